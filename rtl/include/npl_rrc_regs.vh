@@ -1,0 +1,1 @@
+localparam [NPL_CFG_BITS-1:0] NPL_RRC_CFG_RESET = {NPL_CFG_BITS{1'b0}};
