@@ -1,1 +1,72 @@
+// config words
+localparam NPL_RRC_W_OP = 0;
+localparam NPL_RRC_W_TX_TIME_LO = 1;
+localparam NPL_RRC_W_TX_TIME_HI = 2;
+localparam NPL_RRC_W_RX_TIME_LO = 3;
+localparam NPL_RRC_W_RX_TIME_HI = 4;
+localparam NPL_RRC_W_RX_TIMEOUT = 5;
+localparam NPL_RRC_W_STS_CTR = 6;
+
+// op word fields
+localparam NPL_RRC_OP_SESS_LSB = 0;
+localparam NPL_RRC_OP_TX_IMM = 8;
+localparam NPL_RRC_OP_RX_IMM = 9;
+
 localparam [NPL_CFG_BITS-1:0] NPL_RRC_CFG_RESET = {NPL_CFG_BITS{1'b0}};
+
+// status words
+localparam NPL_RRC_S_STATE = 0;
+localparam NPL_RRC_S_REFUSED = 1;
+localparam NPL_RRC_S_RECORDS = 2;
+localparam NPL_RRC_S_ABORTS = 3;
+
+// state word fields
+localparam NPL_RRC_ST_STATE_LSB = 0;
+localparam NPL_RRC_ST_STATE_W = 3;
+localparam NPL_RRC_ST_BUSY = 4;
+localparam NPL_RRC_ST_RX_ON = 5;
+localparam NPL_RRC_ST_LAST_STAT_LSB = 8;
+localparam NPL_RRC_ST_LAST_TYPE_LSB = 12;
+localparam NPL_RRC_ST_RSV_LSB = 16;
+localparam NPL_RRC_ST_RSV_W = 8;
+
+// refused word fields
+localparam NPL_RRC_RF_BUSY_LSB = 0;
+localparam NPL_RRC_RF_OVERRUN_LSB = 16;
+localparam NPL_RRC_CNT_W = 16;
+
+// session table words
+localparam NPL_SESS_W_CTRL = 0;
+localparam NPL_SESS_W_BLK_START_LO = 1;
+localparam NPL_SESS_W_BLK_START_HI = 2;
+localparam NPL_SESS_W_BLK_LEN = 3;
+localparam NPL_SESS_W_SLOT_LEN = 4;
+localparam NPL_SESS_W_REPLY = 5;
+localparam NPL_SESS_W_RESP_ID = 6;
+
+// session control word fields
+localparam NPL_SESS_ENABLE = 0;
+localparam NPL_SESS_ROLE = 1;
+localparam NPL_SESS_HOP = 2;
+localparam NPL_SESS_CONT = 3;
+localparam NPL_SESS_REPORT = 4;
+localparam NPL_SESS_RETRY_LSB = 8;
+localparam NPL_SESS_RETRY_W = 4;
+localparam NPL_SESS_DRIFT_LSB = 16;
+localparam NPL_SESS_DRIFT_W = 5;
+localparam NPL_SESS_ID_LSB = 24;
+localparam NPL_SESS_ID_W = 8;
+
+// block start high word fields
+localparam NPL_SESS_ROUNDS_LSB = 8;
+localparam NPL_SESS_ROUNDS_W = 5;
+localparam NPL_SESS_SLOTS_LSB = 16;
+localparam NPL_SESS_SLOTS_W = 4;
+localparam NPL_SESS_CSLOTS_LSB = 24;
+localparam NPL_SESS_CSLOTS_W = 4;
+
+// sts counter fields
+localparam NPL_CTR_BLK_LSB = 16;
+localparam NPL_CTR_ROUND_LSB = 11;
+localparam NPL_CTR_SLOT_LSB = 7;
+localparam NPL_CTR_AES_LSB = 0;

@@ -1,0 +1,783 @@
+Nopal-UWB design
+================
+
+Nopal-UWB is the digital baseband and ranging controller of a UWB car-access
+anchor. It transmits and receives HRP-style frames, timestamps every frame at
+its ranging marker, finds the first path, checks the scrambled timestamp
+sequence (STS) against the preamble and runs double-sided two-way ranging for
+up to eight sessions in hardware. The host microcontroller sees an APB slave, a
+result FIFO of typed records and one interrupt line.
+
+The block is synchronous to one 62.4 MHz clock (``clk``). The converter
+delivers eight complex samples per cycle at 499.2 Msps, one sample per chip,
+and the transmitter sends eight ternary chips per cycle. The receive and
+transmit datapaths have no backpressure: every unit between the converter and
+the CIR memories accepts eight samples in every cycle.
+
+Time units
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - tick (timestamp unit)
+     - 1/(128 x 499.2 MHz), 15.65 ps
+   * - chip
+     - 128 ticks, 2.003 ns
+   * - cycle
+     - 8 chips, 1024 ticks, 16.03 ns
+   * - system time
+     - 40-bit tick counter, advances by 1024 every cycle, wraps after 17.2 s
+
+System time is kept by the SFD and timestamp unit and is visible on
+``sfd_systime``. Its 10 low bits are always zero. In the cycle where
+``sfd_systime`` equals X, lane j of a sample or chip bus carries the sample
+taken, or the chip sent, at X + 128 j ticks. Lane 0 is the earliest, and lane j
+of a bus of W-bit lanes is bits ``[j*W +: W]``.
+
+Frame format
+------------
+
+A frame is a preamble, an SFD, an STS, a silent STS gap, the PHR and the
+payload. The lengths are fields of the frame-format register block, which the
+transmitter and the receiver share.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Structure
+   * - preamble
+     - N_pre symbols. A symbol is the code of length K from the code table, one
+       code chip every L chips, so a symbol lasts P = K L chips. K = 127 goes
+       with L = 4 or 8, and K = 31 with L = 16 or 32. P must not exceed
+       CIR_TAPS.
+   * - SFD
+     - N_sfd symbols (8 or 16). Symbol i is the preamble symbol multiplied by
+       entry i of the SFD table (+1, -1 or 0). Entry 0 is sent first.
+   * - STS
+     - N_sts symbols of S = CIR_TAPS/8 pulses. A pulse is sent at chip 0 of
+       every group of 8 chips, so an STS symbol lasts 8 S chips (S cycles).
+   * - STS gap
+     - 8 S silent chips after the last STS symbol.
+   * - PHR
+     - 16 bits, coded on its own, in data symbols.
+   * - payload
+     - 0 to 127 bytes and the CRC-16, coded together, in data symbols.
+
+The default preamble is K = 127 and L = 4 (P = 508) with the binary
+m-sequence of length 127, whose 127 chips are all nonzero. A 64-pulse code
+would give 3 dB less symbol energy and no margin for the acquisition target.
+The default channel is channel 5 (6489.6 MHz carrier), and the frame-format
+block holds the ratio of chip rate to carrier frequency (default 5041/65536) so
+that the tracker converts frequency to ppm without a divider.
+
+The ranging marker (RMARKER) is the first chip of the first STS symbol. Every
+timestamp, received or transmitted, is an RMARKER time in ticks.
+
+STS sequence
+~~~~~~~~~~~~
+
+The STS pulses are the bits of AES-128 in counter mode. For a lower counter
+value c, the block is AES(K_sts, {U, c}), where U is the 96-bit upper part of
+the counter block given by the key derivation and c fills the 32 least
+significant bits. The first block of a frame uses the counter that the round
+controller gives with the operation (``rrc_sts_ctr``), and c increases by one
+for each following block of the same frame.
+
+Bit b (0 to 127) of a block is bit 7 - (b mod 8) of byte b/8, so the most
+significant bit of byte 0 is bit 0. Pulse n of the STS, counted from its first
+pulse, takes block n/128 and, within it, bit ``map[n mod 128]`` of the STS
+bit-map table. A bit of value 0 gives a +1 pulse and a 1 gives a -1 pulse. The
+table resets to the identity.
+
+Data symbols
+~~~~~~~~~~~~
+
+A data symbol carries one coded bit in 128 chips (16 cycles). It has 16 pulses,
+one at chip 0 of every group of 8, and pulse j has the polarity of bit j of
+``NPL_DATA_PATTERN`` (16'b0010_1100_1110_1010), multiplied by +1 for a coded 0
+and by -1 for a coded 1.
+
+The PHR holds the payload length in bytes in bits [6:0]. Bits [15:7] are zero.
+The PHR and the payload bytes are sent least significant bit first. The CRC-16
+has the polynomial 0x1021 and the initial value 0. It is computed over the PHR
+bits and then the payload bits in transmission order: for each bit b,
+f = b xor crc[15], crc = (crc << 1) mod 2^16, and if f is set crc = crc xor
+0x1021. The CRC follows the payload, most significant bit first.
+
+The convolutional code has constraint length 7, generators 133 and 171
+(octal), the g0 output first, and a register that starts at zero. The PHR is
+coded and terminated with 6 zero tail bits on its own (44 coded bits), so the
+payload length is known before the payload arrives. The payload, the CRC and 6
+tail bits are coded as a second block of 2 (8 len + 22) coded bits.
+
+Units
+-----
+
+The design has twelve units, each with its own signal prefix. ``npl_top``
+instantiates them and the reset synchronizer and adds no logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Prefix
+     - Contents
+   * - converter front end
+     - ``fe``
+     - DC removal, clipping detection, tracking notch for one narrowband
+       interferer, gain code with hysteresis (frozen from acquisition to the
+       end of the frame)
+   * - carrier and clock tracker
+     - ``trk``
+     - derotating NCO (8 phases a cycle) with sample slip and lane realigner,
+       coarse and fine frequency estimators, binary-search arctangent,
+       least-squares fit of phase against symbol index, ppm estimate, crystal
+       trim
+   * - acquisition
+     - ``acq``
+     - ternary matched filter shared by preamble, STS and data, two-stage
+       preamble search, noise-floor thresholds, code-boundary search
+   * - CIR accumulator
+     - ``cir``
+     - preamble and STS banks of CIR_TAPS complex taps in SRAM, block floating
+       point, readout to the first-path unit and the host
+   * - SFD and timestamp
+     - ``sfd``
+     - system time, symbol classification, SFD match and timeout, receive
+       timeline and phases, receive timestamp arithmetic
+   * - first-path detector
+     - ``fp``
+     - peak, noise floor, leading-edge search, sub-chip interpolation,
+       multipath and NLOS indicators, rake finger selection
+   * - STS unit
+     - ``sts``
+     - STS bits from AES blocks, matched-filter coefficients, transmit
+       pulses, preamble against STS consistency check
+   * - payload codec
+     - ``pay``
+     - CRC-16, convolutional encoder, rake demodulator, soft-decision
+       Viterbi decoder, receive buffer
+   * - transmitter
+     - ``tx``
+     - frame assembly, delayed transmit placed to the chip
+   * - ranging round controller
+     - ``rrc``
+     - session table, slot scheduler, radio sequencer, DS-TWR exchange and
+       time of flight, contention and hopping draws, retries, aborts, result
+       records
+   * - key unit
+     - ``key``
+     - root key, AES-128 engine and its arbiter, KDF, derived key store,
+       zeroization
+   * - host interface
+     - ``hif``
+     - APB registers, tables, result FIFO, interrupts, CIR readback, soft
+       reset and commands
+
+Streams between units
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Signals
+     - Content
+   * - fe
+     - trk
+     - ``fe_vld``, ``fe_i``, ``fe_q``
+     - 8 cleaned complex samples a cycle
+   * - trk
+     - acq
+     - ``trk_vld``, ``trk_i``, ``trk_q``, ``trk_tap``
+     - 8 derotated samples a cycle and the symbol-grid position of lane 0
+       (lane j is at (``trk_tap`` + j) mod P)
+   * - acq
+     - cir, sfd, pay
+     - ``acq_mf_vld``, ``acq_mf_i``, ``acq_mf_q``, ``acq_mf_tap``
+     - 8 matched-filter outputs a cycle, lane j for tap
+       (``acq_mf_tap`` + j) mod P_mode
+   * - acq
+     - cir
+     - ``acq_seg_i``, ``acq_seg_q``
+     - the two half-code segment sums per lane during search (segment 1 is
+       zero when P is 508 or less)
+   * - cir
+     - acq
+     - ``cir_d_vld``, ``cir_d_i``, ``cir_d_q``, ``cir_d_tap``
+     - stored search statistics read back for the next segment
+   * - acq
+     - trk, sfd
+     - ``acq_det``, ``acq_det_tap``, ``acq_det_bin``, ``acq_det_diff_*``,
+       ``acq_det_qsum_*``
+     - detection, code boundary, DFT bin, differential and quarter-code sums
+       for the coarse frequency
+   * - sfd
+     - all receive units
+     - ``sfd_phase``, ``sfd_mf_mode``, ``sfd_frame_active``
+     - receive phase and matched-filter mode
+   * - sfd
+     - cir, trk
+     - ``sfd_commit_vld``, ``sfd_commit``, ``sfd_zk_*``
+     - symbol commit decisions and the per-symbol peak-window sums
+   * - sfd
+     - fp, pay, rrc
+     - ``sfd_sfd_det``, ``sfd_fp_start``, ``sfd_fp_bank``, ``sfd_data_sym``,
+       ``sfd_rx_end``, ``sfd_rx_status``, ``sfd_ts_vld``, ``sfd_ts``
+     - timeline events, end of reception and the receive timestamp
+   * - cir
+     - fp
+     - ``cir_fp_rvld``, ``cir_fp_rdata``
+     - 8 taps a cycle of the bank that fp requested with ``fp_cir_*``
+   * - fp
+     - sfd, sts, pay, rrc
+     - ``fp_done``, ``fp_bank``, ``fp_tap``, ``fp_frac`` and the powers,
+       ``fp_rake_*``
+     - first-path result for each bank, rake fingers and weights
+   * - sts
+     - acq
+     - ``sts_coef_vld``, ``sts_coef``, with ``acq_coef_take``
+     - coefficients of the next STS symbol
+   * - sts, pay
+     - tx
+     - ``sts_tx_rdy``, ``sts_tx_pol``, ``pay_tx_rdy``, ``pay_tx_bit``,
+       ``pay_tx_last``
+     - STS pulse polarities and coded bits for the frame being sent
+   * - sts, rrc
+     - key
+     - ``sts_key_*``, ``rrc_key_*``
+     - tagged AES requests naming a key by session and kind
+   * - rrc
+     - tx, sfd, sts, key
+     - ``rrc_tx_*``, ``rrc_rx_*``, ``rrc_abort``, ``rrc_sts_*``,
+       ``rrc_blk_bound``
+     - radio operations, aborts, STS counters and block boundaries
+   * - rrc
+     - hif
+     - ``rrc_fifo_*``, ``rrc_rec_push``, ``rrc_rec_data``, ``rrc_overrun``
+     - FIFO reservations and result records
+   * - hif
+     - all
+     - ``hif_cfg_*``, ``hif_sess_cfg``, tables, ``hif_cmd``, ``hif_srst``
+     - configuration, commands and soft reset
+
+Receive path
+------------
+
+The samples pass through the front end and the tracker into the matched
+filter. The matched-filter output is the one stream that every later stage
+uses: the detector, the CIR banks, the SFD classifier, the tracker's symbol
+phase, the STS correlation and the data demodulator. The receive phase is
+driven by the SFD unit on ``sfd_phase`` and changes only at symbol boundaries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Matched filter
+     - CIR memories
+     - Ends when
+   * - IDLE
+     - off
+     - idle, readable
+     - a receive is armed
+   * - SEARCH
+     - preamble code
+     - preamble bank holds the leaky differential sum, STS bank the previous
+       segment, history RAM the last 8,128 segment values
+     - the coherent confirmation of a candidate passes its threshold
+   * - LOCK
+     - preamble code
+     - idle
+     - coarse and fine frequency are applied to the NCO
+   * - ACCUM
+     - preamble code
+     - preamble bank accumulates symbols classified +1
+     - SFD matched, or SFD timeout
+   * - STS
+     - STS coefficients (L = 8, S taps, reloaded every symbol)
+     - STS bank accumulates the STS symbols
+     - last STS symbol
+   * - GAP
+     - STS coefficients
+     - STS bank takes the lags of the last STS symbol
+     - end of the gap
+   * - DATA
+     - data pattern (L = 8, 16 taps)
+     - idle, preamble bank read for rake weights
+     - payload end, PHR error
+
+Search uses coherent segments of at most 508 chips, the whole symbol when P
+is 508 or less and each half code when P is 992 or 1016, because a longer
+segment loses the preamble at 80 ppm relative offset. The first stage keeps,
+for every tap, a leaky differential sum D = D - D/2^m + y_k conj(y_(k-1)),
+summed coherently over a sliding window of W taps (1 to 4). The window with
+the largest magnitude above a low threshold in each symbol is the candidate.
+The second stage evaluates a 32-point DFT over the stored segments of every
+tap of the candidate window and declares the preamble when the best bin
+exceeds a threshold scaled from the noise floor, after a minimum number of
+stored symbols. The winning window is the code boundary, and the symbol grid is
+placed so that it lands at the peak-tap register (default 64).
+
+At lock the DFT bin gives the coarse frequency and the adjacent-period angle
+of D refines it. The phase between quarter-code partial sums selects the
+branch, because at 80 ppm both the bin and the adjacent-period angle can wrap.
+The fine estimate is the angle of z_k conj(z_(k-D)) over symbols D apart (D is
+4 or 8). At lock the realigner shifts the sample stream so that every symbol
+starts on lane 0, or on lanes 0 and 4 in turn when P/4 is odd, and from then on
+it drops or repeats one sample whenever the drift reaches half a chip. Each
+slip is counted for the timestamp.
+
+During accumulation each symbol is classified from z_k against the CIR phase
+reference and only +1 symbols are committed to the preamble bank. The tracker
+fits the phase of z_k against the symbol index, and at SFD detection the NCO
+takes the residual slope and the extrapolated phase.
+
+The SFD unit switches the matched filter to STS mode as soon as the SFD is
+matched. The accumulator then takes the most recent grid symbol boundary as
+the start of STS symbol 0. The STS bank accumulates coherently on the same tap
+grid as the preamble bank, so the two first paths are directly comparable.
+
+First path
+~~~~~~~~~~
+
+The first-path unit runs on the preamble bank at SFD detection and on the STS
+bank after the last STS symbol. For the taps h[t] of a bank, with power
+p[t] = I^2 + Q^2:
+
+1. The peak tap is the tap of largest power, the lowest index on a tie.
+2. The noise floor is the mean power over a window of taps set by two fp
+   registers (start tap and log2 of the length).
+3. The threshold is T = max(NF x noise, PF x peak power), NF and PF being fp
+   registers.
+4. The first-path tap f is the smallest tap in [peak - W, peak], clipped at
+   tap 0, whose power exceeds T (W is an fp register).
+5. The fraction phi, in units of 1/128 chip and in [-64, 63], maximizes
+   E(phi) = \|sum over m = -2..2 of h[f+m] r(m - phi/128)\|^2, where r is the
+   constant reference pulse table.
+
+The hardware streams the bank at 8 taps a cycle, and its leading-edge pass
+must give the same f as the rule above. The fraction is found by a
+hierarchical search of 7 halving steps, which may differ from the exhaustive
+maximum by at most 2 units. The first-path time within a bank is 128 f + phi
+ticks.
+
+STS check
+~~~~~~~~~
+
+A frame fails the STS check (STS_FAIL) when the STS first-path time minus the
+preamble first-path time exceeds DELTA_MAX ticks, or when
+fp_pow_sts / peak_pow_sts < (fp_pow_pre / peak_pow_pre) x 2^-R. The ratio test
+is computed by cross-multiplication. DELTA_MAX and R are STS-unit registers.
+
+Data
+~~~~
+
+The demodulator combines up to 16 rake fingers taken from the preamble CIR at
+the first path and after it, weighted by the conjugate taps, into 4-bit soft
+bits, one every 16 cycles. The Viterbi decoder (64 states, one trellis step per
+cycle) feeds the CRC check. A PHR that fails its check ends the frame with
+PHR_ERROR.
+
+Transmit path
+-------------
+
+The round controller arms a transmission with the session, the STS counter and
+the RMARKER time, or as an immediate transmission. The transmitter ignores the
+7 sub-chip bits of the programmed time, computes the start cycle and chip
+offset from the frame-format block and shifts the whole chip stream by that
+offset, so the RMARKER is sent on the programmed chip. An immediate
+transmission starts at the first cycle boundary after the setup margin and
+its RMARKER time follows from the frame lengths. A transmission whose start
+cycle is nearer than the setup margin when it is armed is not sent and ends as
+TX_LATE. The STS unit prefetches two AES blocks before the STS begins.
+
+Timestamps
+----------
+
+Transmit timestamp. The programmed RMARKER time with its 7 low bits cleared,
+plus the transmit antenna delay (tx register). For an immediate transmission
+the RMARKER time is the one the transmitter chose. The round controller uses
+this same value for Ra, Rb, Da and Db, because a sub-chip fraction that the
+transmitter never applied would bias the time of flight by up to 45 cm.
+
+Receive timestamp. The RMARKER arrival time of the first path in the
+receiver's system time, less the receive antenna delay (sfd register). It is
+the sum of these terms, all in ticks:
+
+1. the boundary of the symbol after the last SFD symbol on the unslipped grid
+   (system time less the slips since lock),
+2. the preamble first-path time 128 f + phi,
+3. the mean slip count over the committed symbols times 128, computed as the
+   sum of the slip count at each committed symbol times the 1/N constant of
+   the least-squares table, so that a fraction of a chip is kept,
+4. the drift term, the ppm estimate times the time from the centre of the
+   committed symbols to the RMARKER,
+5. minus the receive antenna delay.
+
+Adding the slips since lock instead of their mean would count a slip after the
+CIR centre twice and put up to 60 cm of error on most frames at 40 ppm. The
+arithmetic is pipelined with one 40-bit add per stage.
+
+Ranging
+-------
+
+Sessions, blocks, rounds and slots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each session has a role (initiator or responder), a block start time and
+length, a number of rounds per block, slots of fixed length, a reply delay, a
+retry limit and enables for hopping and contention. The scheduler keeps the
+next event time of every session and serves the earliest. One radio operation
+is armed at a time. An operation is armed only if its frame or receive window
+lies inside its slot and the FIFO words of every record it can produce have
+been reserved.
+
+In hopping mode the round used in block b + 1 is drawn from an AES output under
+the session's hopping key and reduced to the number of rounds by
+multiply-high. In the contention phase each responder draws its slot in the
+same way under the contention key, and the initiator arms one receive per
+contention slot. The AES input blocks of the draws are numbered by position,
+not by how many draws were made:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Draw
+     - AES input block (byte 0 first)
+     - Result
+   * - hopping
+     - 0x01, 11 zero bytes, block index b + 1 (32 bits, big-endian)
+     - round = (Y[127:96] x rounds) >> 32
+   * - contention
+     - 0x02, 3 zero bytes, responder identifier (32 bits), block index b
+       (32 bits), round index (16 bits), contention draw number in the round
+       (16 bits), all big-endian
+     - slot = (Y[127:96] x contention slots) >> 32
+
+Y[127:96] is the first four bytes of the AES output, read big-endian. The
+responder identifier is a session-table field written by the host, and it
+keeps two responders of one contention phase from drawing the same slot
+sequence.
+
+The responder re-anchors its block start to the receive timestamp of every
+POLL that passes the STS check. For its next receive it widens the window,
+within its slot, by the worst drift since that POLL, computed as the elapsed
+time shifted right by the session's drift shift (13 gives 122 ppm, which
+covers two ends at 40 ppm with margin). A retry takes place in the next round,
+up to the retry limit.
+
+DS-TWR exchange
+~~~~~~~~~~~~~~~
+
+The initiator sends POLL, the responder answers RESP after its reply delay,
+and the initiator sends FINAL after its own reply delay. An optional REPORT
+returns the result to the initiator. With the transmit and receive timestamps
+of each end:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interval
+     - Measured by
+     - Definition
+   * - Ra
+     - initiator
+     - RX(RESP) - TX(POLL)
+   * - Da
+     - initiator
+     - TX(FINAL) - RX(RESP)
+   * - Rb
+     - responder
+     - RX(FINAL) - TX(RESP)
+   * - Db
+     - responder
+     - TX(RESP) - RX(POLL)
+
+Each interval is the 40-bit difference taken modulo 2^40 and kept as a 32-bit
+unsigned number of ticks (up to 67 ms). The responder computes
+
+   ToF = (Ra x Rb - Da x Db) / (Ra + Rb + Da + Db)
+
+as a signed number with 4 fractional bits (units of 1/16 tick), rounded toward
+zero. The products are formed by shift and add and the quotient by a
+non-restoring divider, one bit a cycle, once per exchange.
+
+Messages
+~~~~~~~~
+
+Every ranging message starts with a 4-byte header. Multi-byte fields are
+little-endian and are sent in byte order, byte 0 first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - message type (1 POLL, 2 RESP, 3 FINAL, 4 REPORT)
+   * - 1
+     - session identifier
+   * - 2
+     - block index, bits [7:0]
+   * - 3
+     - round index
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - Payload after the header
+     - Length (bytes)
+   * - POLL
+     - none
+     - 4
+   * - RESP
+     - none
+     - 4
+   * - FINAL
+     - Ra (bytes 4 to 7), Da (bytes 8 to 11), tag (bytes 12 to 19)
+     - 20
+   * - REPORT
+     - ToF (bytes 4 to 7, signed, 1/16 tick), tag (bytes 8 to 15)
+     - 16
+
+FINAL and REPORT carry a message-authentication tag because the STS only
+authenticates the timing of a frame, not its PHR and payload. An attacker who
+overpowers FINAL after a genuine preamble and STS could otherwise shorten Ra or
+lengthen Da and so the range. The tag is the 8 most significant bytes of
+AES-CMAC(K_msg, C || m), where C is the frame's first STS counter (32 bits,
+big-endian) and m is the payload bytes before the tag. A receiver computes no
+time of flight from a FINAL, and an initiator accepts no ToF from a REPORT,
+before the tag has been checked. A tag mismatch ends the exchange like an STS
+failure.
+
+Keys and counters
+-----------------
+
+Key derivation
+~~~~~~~~~~~~~~
+
+Keys are derived by NIST SP 800-108 in counter mode with AES-CMAC keyed by the
+root key as the PRF. Output i is CMAC(root, M_i) with the 16-byte message
+
+   M_i = [i]_8 || "NPL-KDF" || 0x00 || session identifier (8 bits) ||
+   key epoch (32 bits, big-endian) || [512]_16
+
+in which "NPL-KDF" is 7 ASCII bytes and [512]_16 is big-endian. M_i is exactly
+one complete block, so CMAC(root, M_i) = AES(root, M_i xor K1) with K1 the CMAC
+subkey obtained from AES(root, 0^128).
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - Output
+   * - 1
+     - STS key K_sts
+   * - 2
+     - hopping key
+   * - 3
+     - contention key
+   * - 4
+     - the 96 most significant bits are U, the upper part of the STS counter
+       block
+   * - 5
+     - message key K_msg for the FINAL and REPORT tags
+
+The length field stays [512]_16 for all five outputs, so that the first four
+are unchanged by the message key. A derivation takes six AES blocks (the
+subkey and five outputs).
+
+The context is the session identifier and a host-written key epoch, both of
+which the two ends of a session agree on. Within one root-key load the key unit
+refuses a derivation whose (session identifier, epoch) pair has been used
+before and reports the error. The hardware keeps no record across a reset or
+zeroization, so the host must supply a fresh epoch after either.
+
+Key sets
+~~~~~~~~
+
+Each session has an active and a pending key set. A derivation writes the
+pending set. The pending set becomes the active set at the session's next
+block boundary (``rrc_blk_bound``), so no block mixes keys, and an AES block in
+progress keeps the keys it started with. Keys never leave the key unit: a
+client names a key by session and kind.
+
+Counters
+~~~~~~~~
+
+The 32-bit lower counter of every STS block follows from the position of the
+block in the schedule, so that both ends compute the same value even after one
+of them skips an operation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [31:16]
+     - block number since the block in which the key set became active
+   * - [15:11]
+     - round index within the block
+   * - [10:7]
+     - slot index within the round
+   * - [6:0]
+     - AES block index within the frame
+
+Every frame of a session lies in its own slot and no frame needs more than 127
+AES blocks, so no counter value repeats under one key. When the block number
+would pass 65535, counter allocation stops and the session's operations end as
+KEY_NOT_READY until a new derivation. Host-armed operations take the counter
+from an rrc config word, and the host is responsible for not repeating it.
+
+AES engine
+~~~~~~~~~~
+
+One iterative AES-128 encryption engine serves three clients with fixed
+priority: the STS unit first, then the round controller, then the KDF. Every
+request carries a tag (client and a frame sequence bit). An abort, a
+zeroization or a soft reset flushes the STS client port, and a response whose
+tag no longer matches is dropped, so a block computed for an aborted frame is
+never used by the next. The counter of a dropped block stays consumed.
+
+Zeroization
+~~~~~~~~~~~
+
+The ZEROIZE command and the hardware reset clear the root key, both key sets
+of every session, the used-epoch record and the AES engine state within 32
+cycles. ``key_zeroizing`` is high for that time. A derivation in progress is
+aborted with an error, every session loses ``key_ready``, and the round
+controller aborts the operation in flight.
+
+Crystal trim
+~~~~~~~~~~~~
+
+The crystal-trim code changes only between exchanges, because a change in the
+middle of a DS-TWR exchange scales one end's reply time and biases the
+result. A TRIM_LOAD command that arrives while any session has an exchange in
+progress (``rrc_sess_active`` not zero) is held by the host interface and
+issued in the first cycle in which no exchange is in progress.
+
+Errors and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - no preamble detected in the receive window
+     - NO_FRAME record at the end of the window
+   * - SFD never comes
+     - SFD_TIMEOUT record, a set number of symbols after lock (sfd register)
+   * - PHR check fails
+     - PHR_ERROR record with timestamp and first path
+   * - payload CRC error
+     - CRC_ERROR record with timestamp and first path
+   * - STS inconsistent
+     - STS_FAIL flag in the record, no time of flight from the exchange
+   * - host abort, zeroization, soft reset
+     - radio stopped within two cycles, ABORTED record
+   * - transmit too late
+     - not sent, TX_LATE record
+   * - FIFO lacks the words of every record an operation can produce
+     - not armed, overrun count and sticky status, no record
+   * - session conflict
+     - lower-priority session skipped, SKIPPED record
+   * - keys not ready
+     - operation not started, KEY_NOT_READY record
+
+The hardware reset ``rst_n`` is asserted asynchronously and released through
+the two flip-flops of ``npl_rst_sync``. Every unit is reset from the
+synchronizer output, and timing checks recovery and removal from there. The
+soft reset resets the radio datapath and leaves the time base, registers, keys,
+session table and FIFO. There is no second clock domain and no clock gate.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+   * - SESSIONS
+     - 1 to 8
+     - 8
+   * - CIR_TAPS
+     - 512 to 1016, a multiple of 8
+     - 1016
+   * - ADC_WIDTH
+     - 5 to 8
+     - 6
+
+Three builds are linted and tested: default (8, 1016, 6), small (1, 512, 5)
+and wide (8, 1016, 8).
+
+Budgets
+-------
+
+Clock. 16.03 ns at the IHP SG13G2 slow corner. A register follows every
+multiply, every 40-bit add and every two or three levels of an adder tree, and
+every RAM access is registered on both sides. The AES round and the Viterbi
+add-compare-select each take one cycle.
+
+AES. The engine takes 12 cycles per block. The STS needs one block every 128
+cycles and holds two blocks ahead, so the worst wait behind another client (one
+block) costs nothing. A derivation of six blocks takes under 100 cycles.
+
+Acquisition. At -15 dB per pulse a 127-pulse symbol has 6 dB of correlator SNR,
+less 1 dB for the carrier turning within a symbol at 40 ppm and up to 3.9 dB on
+one tap when a pulse falls halfway between two samples. Differential detection
+alone over 15 symbol pairs reaches 99% only near -13 dB in that sampling phase.
+Coherent confirmation over 16 symbols with 32 bins and a two-tap window keeps
+about 16 dB in the worst phase, about 3 dB above the threshold that the false
+alarm target needs.
+
+Clock offset. At -10 dB per pulse a least-squares fit over about 48 symbols
+gives about 0.05 ppm rms against the 0.1 ppm target. Over a 300 us reply,
+0.1 ppm is 30 ps.
+
+First-path latency. The run on the preamble bank must end no later than
+S + 48 cycles after ``sfd_fp_start``, because the rake weights are needed by
+the first PHR symbol. The SFD is detected at most 16 cycles after the RMARKER
+and the PHR starts (N_sts + 1) S cycles after it, so every N_sts of 1 or more
+leaves time. This limit holds for a leading-edge window W of at most 128 taps.
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Requirement
+   * - acquisition
+     - 99% detection within 16 symbols at -15 dB per-pulse SNR and up to
+       40 ppm either way, under one false alarm in 1,000 noise-only windows
+       of 64 symbols
+   * - first path
+     - within 10 cm on 95% of frames at 20 dB CIR peak-to-noise, within 30 cm
+       on 90% of frames with the first path 10 dB under the strongest
+   * - clock offset
+     - under 0.1 ppm rms over a 64-symbol preamble at -10 dB per pulse
+   * - transmit timing
+     - every delayed transmit sends its RMARKER on the programmed chip
+
+References
+----------
+
+The two-step carrier-offset estimation and the binary-search arctangent follow
+section 2.3.2 of "A Dynamic Phase-Frequency Recovery Method for Wireless Body
+Area Network" (NCTU master's thesis, 2007). The energy search over sampling
+phase, used here for sub-chip first-path interpolation, follows its section
+3.3, and the least-squares fit of phase against symbol index and the feedback
+of the frequency estimate to the clock follow its section 3.4. The key
+derivation follows NIST SP 800-108 and the message tag NIST SP 800-38B.

@@ -1,0 +1,909 @@
+Nopal-UWB interface
+===================
+
+This manual gives what can be seen at the ports of ``npl_top``: the signals,
+the register map, the table and record formats, the resets, and the outcome of
+every case where two requests meet on one address or resource. Numbers are
+decimal unless written in hexadecimal with a 0x prefix. Bit fields are written
+[msb:lsb].
+
+Ports
+-----
+
+Every input is sampled and every output is driven on the rising edge of
+``clk``. Outputs come from registers, except ``prdata``, ``pready`` and
+``pslverr``, which are valid in the access phase of an APB transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 62.4 MHz clock, the only clock
+   * - ``rst_n``
+     - in
+     - 1
+     - hardware reset, active low, asynchronous assertion, release
+       synchronized inside
+   * - ``adc_i``, ``adc_q``
+     - in
+     - 8 ADC_WIDTH
+     - converter samples, two's complement. In the cycle where
+       ``sfd_systime`` is X, lane j (bits ``[j*ADC_WIDTH +: ADC_WIDTH]``) is
+       the sample taken at X + 128 j ticks
+   * - ``rx_en``
+     - out
+     - 1
+     - receiver enable to the analog part, high while a receive window is
+       open (``rrc_rx_on``)
+   * - ``rx_gain``
+     - out
+     - 6
+     - gain code to the analog part, held from acquisition to the end of the
+       frame
+   * - ``tx_chip``
+     - out
+     - 16
+     - 8 ternary chips, lane j at ``[2*j +: 2]`` sent at X + 128 j ticks in
+       the cycle where ``sfd_systime`` is X. 2'b00 is no pulse, 2'b01 is +1,
+       2'b11 is -1. Zero whenever ``tx_active`` is low
+   * - ``tx_active``
+     - out
+     - 1
+     - high from the first to the last chip of a frame
+   * - ``xtal_trim``
+     - out
+     - 8
+     - crystal-trim code, changes only between exchanges
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB control
+   * - ``paddr``
+     - in
+     - 16
+     - APB byte address, bits [1:0] ignored
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data, valid with ``pready`` in the access phase
+   * - ``pready``
+     - out
+     - 1
+     - high in the first access cycle for every access except a CIR read,
+       which is extended by at most 8 cycles
+   * - ``pslverr``
+     - out
+     - 1
+     - transfer error, valid with ``pready``
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, OR of IRQ_STATUS AND IRQ_MASK
+
+The APB slave takes no byte strobes and no protection bits. A write that ends
+with PSLVERR has no effect, and a read that ends with PSLVERR returns zero.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Region
+     - Access
+   * - 0x0000 to 0x002C
+     - global registers
+     - see below
+   * - 0x0100 + 0x40 u + 4 w
+     - config word w (0 to 7) of unit u
+     - read/write
+   * - 0x0120 + 0x40 u + 4 w
+     - status word w (0 to 3) of unit u
+     - read only
+   * - 0x0400 + 0x20 s + 4 w
+     - session table, word w (0 to 7) of session s
+     - read/write
+   * - 0x0600 + 4 i
+     - root key word i (0 to 3)
+     - write only
+   * - 0x0800 + 4 w
+     - transmit buffer, word w (0 to 31)
+     - read/write
+   * - 0x0C00 + 4 w
+     - code table, words 0 to 7
+     - read/write
+   * - 0x0C40
+     - SFD table
+     - read/write
+   * - 0x0C80 + 4 w
+     - STS bit-map table, words 0 to 27
+     - read/write
+   * - 0x4000 + 4 t
+     - preamble CIR bank, tap t
+     - read only
+   * - 0x5000 + 4 t
+     - STS CIR bank, tap t
+     - read only
+
+Any other address, a session s of SESSIONS or more, a tap t of CIR_TAPS or
+more, a write to a read-only location and a read of a write-only location end
+with PSLVERR.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x0000
+     - ID
+     - RO
+     - 0x4E504C31
+     - block identifier ("NPL1")
+   * - 0x0004
+     - PARAM
+     - RO
+     - build
+     - [3:0] SESSIONS, [14:4] CIR_TAPS, [19:16] ADC_WIDTH
+   * - 0x0008
+     - CTRL
+     - WO
+     - 0
+     - writing 1 to bit n issues command n for one cycle (table below).
+       Reads return zero
+   * - 0x000C
+     - STATUS
+     - RO, W1C
+     - 0x10
+     - [0] SRST soft reset in progress, [1] BUSY radio operation armed,
+       [2] ZEROIZE zeroization in progress, [3] OVERRUN sticky, cleared by
+       writing 1, [4] EMPTY result FIFO empty
+   * - 0x0010
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - interrupt events (table below)
+   * - 0x0014
+     - IRQ_MASK
+     - RW
+     - 0
+     - one enable per IRQ_STATUS bit
+   * - 0x0018
+     - TIME_LO
+     - RO
+     - 0
+     - system time [31:0]. A read latches [39:32] into TIME_HI
+   * - 0x001C
+     - TIME_HI
+     - RO
+     - 0
+     - [7:0] system time [39:32] latched by the last TIME_LO read
+   * - 0x0020
+     - FIFO_DATA
+     - RO
+     - 0
+     - pops one word of the result FIFO
+   * - 0x0024
+     - FIFO_LEVEL
+     - RO
+     - 0x02000000
+     - [9:0] words held, [25:16] words free (512 less held less reserved)
+   * - 0x0028
+     - OVERRUN
+     - RW
+     - 0
+     - count of operations not armed for lack of FIFO room, saturating at
+       2^32 - 1. Any write clears it
+   * - 0x002C
+     - CIR_EXP
+     - RO
+     - 0
+     - [3:0] exponent of the preamble bank, [7:4] exponent of the STS bank
+
+.. list-table::
+   :header-rows: 1
+
+   * - CTRL bit
+     - Command
+     - Effect
+   * - 0
+     - SRST
+     - soft reset, ``hif_srst`` high for 16 cycles
+   * - 1
+     - ABORT
+     - stop the radio and end the armed operation
+   * - 2
+     - ZEROIZE
+     - clear every key and abort the armed operation
+   * - 3
+     - TX_ARM
+     - arm a transmission from the rrc config words
+   * - 4
+     - RX_ARM
+     - arm a receive from the rrc config words
+   * - 5
+     - KDF
+     - start a derivation from the key config words
+   * - 6
+     - TRIM_LOAD
+     - load the crystal trim, held while an exchange is in progress
+   * - 7
+     - SESS_START
+     - start the enabled sessions of the session table
+
+Several bits may be set in one write. SRST, ABORT and ZEROIZE take effect
+before TX_ARM and RX_ARM of the same write, so such arms are refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - IRQ bit
+     - Name
+     - Set by
+   * - 0
+     - RECORD
+     - a record completed in the FIFO
+   * - 1
+     - OVERRUN
+     - an operation not armed for lack of FIFO room
+   * - 2
+     - TX_DONE
+     - the end of a transmit operation (any status)
+   * - 3
+     - RX_DONE
+     - the end of a receive operation (any status)
+   * - 4
+     - KEY_DONE
+     - a derivation completed
+   * - 5
+     - KEY_ERR
+     - a derivation refused or aborted
+   * - 6
+     - CLIP
+     - converter clipping
+   * - 7
+     - SRST_DONE
+     - the end of a soft reset
+
+Frame-format block
+~~~~~~~~~~~~~~~~~~
+
+The frame-format block is unit 11 (0x03C0). It has config words only, and its
+status words read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - [6:0]
+     - K
+     - 127
+     - code length, 31 or 127
+   * - 0
+     - [10:8]
+     - LLOG2
+     - 2
+     - log2 of the chip spacing L
+   * - 0
+     - [23:16]
+     - NPRE
+     - 64
+     - preamble symbols
+   * - 0
+     - [28:24]
+     - NSFD
+     - 8
+     - SFD symbols, 8 or 16
+   * - 1
+     - [6:0]
+     - NSTS
+     - 16
+     - STS symbols, 1 to 127
+   * - 2
+     - [15:0]
+     - RATIO
+     - 5041
+     - chip rate over carrier frequency, unsigned, 16 fractional bits
+
+Unit register blocks
+~~~~~~~~~~~~~~~~~~~~
+
+Every unit u has eight read/write config words at 0x0100 + 0x40 u and four
+read-only status words at 0x0120 + 0x40 u. Unused bits read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - u
+     - Unit
+     - Config base
+     - Status base
+   * - 0
+     - fe
+     - 0x0100
+     - 0x0120
+   * - 1
+     - trk
+     - 0x0140
+     - 0x0160
+   * - 2
+     - acq
+     - 0x0180
+     - 0x01A0
+   * - 3
+     - cir
+     - 0x01C0
+     - 0x01E0
+   * - 4
+     - sfd
+     - 0x0200
+     - 0x0220
+   * - 5
+     - fp
+     - 0x0240
+     - 0x0260
+   * - 6
+     - sts
+     - 0x0280
+     - 0x02A0
+   * - 7
+     - pay
+     - 0x02C0
+     - 0x02E0
+   * - 8
+     - tx
+     - 0x0300
+     - 0x0320
+   * - 9
+     - rrc
+     - 0x0340
+     - 0x0360
+   * - 10
+     - key
+     - 0x0380
+     - 0x03A0
+   * - 11
+     - frm
+     - 0x03C0
+     - none
+
+Round controller block (unit 9)
+"""""""""""""""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - [2:0]
+     - SESS
+     - 0
+     - session of a host-armed operation
+   * - 0
+     - [8]
+     - TX_IMM
+     - 0
+     - transmit at once instead of at TX_TIME
+   * - 0
+     - [9]
+     - RX_IMM
+     - 0
+     - open the receive window at once instead of at RX_TIME
+   * - 1, 2
+     - [31:0], [7:0]
+     - TX_TIME
+     - 0
+     - RMARKER time of a delayed transmission, ticks
+   * - 3, 4
+     - [31:0], [7:0]
+     - RX_TIME
+     - 0
+     - start of the receive window, ticks (the window opens in the first
+       cycle whose system time is at or after it)
+   * - 5
+     - [31:0]
+     - RX_TIMEOUT
+     - 0
+     - length of the receive window in cycles, 0 is taken as 1
+   * - 6
+     - [31:0]
+     - STS_CTR
+     - 0
+     - lower STS counter of the operation's first AES block
+
+The RX_TIME comparison is made on the difference RX_TIME - system time taken
+modulo 2^40: a difference of 2^39 or more counts as past, so the window
+opens at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status word
+     - Bits
+     - Field
+     - Content
+   * - 0
+     - [2:0]
+     - STATE
+     - sequencer state: 0 idle, 1 transmit, 2 receive wait, 3 receive
+       window, 4 frame, 5 record
+   * - 0
+     - [4]
+     - BUSY
+     - an operation is armed
+   * - 0
+     - [5]
+     - RX_ON
+     - receive window open
+   * - 0
+     - [11:8]
+     - LAST_STATUS
+     - status of the last record written
+   * - 0
+     - [15:12]
+     - LAST_TYPE
+     - type of the last record written
+   * - 0
+     - [23:16]
+     - RSV
+     - FIFO words reserved by the round controller
+   * - 1
+     - [15:0]
+     - REFUSED
+     - arms refused because an operation was armed or a soft reset was in
+       progress, saturating
+   * - 1
+     - [31:16]
+     - NO_ROOM
+     - arms refused for lack of FIFO room, saturating
+   * - 2
+     - [31:0]
+     - RECORDS
+     - records written, wrapping
+   * - 3
+     - [15:0]
+     - ABORTS
+     - operations ended as ABORTED, saturating
+
+The blocks of the other units are listed in their own sections below.
+
+Session table
+~~~~~~~~~~~~~
+
+Each session s has eight words at 0x0400 + 0x20 s. They are read by the
+scheduler of the round controller.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Content
+   * - 0
+     - [0]
+     - ENABLE
+     - the session runs after SESS_START
+   * - 0
+     - [1]
+     - ROLE
+     - 0 initiator, 1 responder
+   * - 0
+     - [2]
+     - HOP
+     - hopping mode
+   * - 0
+     - [3]
+     - CONT
+     - contention phase in every round
+   * - 0
+     - [4]
+     - REPORT
+     - the responder sends REPORT
+   * - 0
+     - [11:8]
+     - RETRY
+     - retry limit
+   * - 0
+     - [20:16]
+     - DRIFT
+     - drift shift for window widening (13 for 122 ppm)
+   * - 0
+     - [31:24]
+     - ID
+     - session identifier used by the KDF and in message headers
+   * - 1, 2
+     - [31:0], [7:0]
+     - BLK_START
+     - start time of block 0, ticks
+   * - 2
+     - [12:8]
+     - ROUNDS
+     - rounds per block, 1 to 31
+   * - 2
+     - [19:16]
+     - SLOTS
+     - slots per round, 1 to 15
+   * - 2
+     - [27:24]
+     - CSLOTS
+     - contention slots per round, 0 to 15
+   * - 3
+     - [31:0]
+     - BLK_LEN
+     - block length in cycles
+   * - 4
+     - [23:0]
+     - SLOT_LEN
+     - slot length in cycles
+   * - 5
+     - [31:0]
+     - REPLY
+     - reply delay in ticks
+   * - 6
+     - [31:0]
+     - RESP_ID
+     - responder identifier for contention draws
+   * - 7
+     - [31:0]
+     - none
+     - reserved, reads as written
+
+All words reset to zero.
+
+Root key and transmit buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The root key is written as four words, word 0 holding key bytes 0 to 3 with
+byte 0 in bits [31:24]. A derivation uses the key as last written. The
+transmit buffer holds the payload of the next transmission: byte 4 w + b is in
+bits [8 b + 7 : 8 b] of word w.
+
+Tables
+~~~~~~
+
+The tables are bit vectors packed into consecutive words, bit 32 w + k of the
+vector being bit k of word w.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Vector
+     - Entry i
+     - Reset
+   * - code
+     - 254 bits, words 0 to 7
+     - ternary chip i at bits [2 i + 1 : 2 i], i = 0 to 126, only the first K
+       used
+     - zero
+   * - SFD
+     - 32 bits, word 0
+     - ternary multiplier of SFD symbol i at [2 i + 1 : 2 i], i = 0 to 15,
+       entry 0 sent first
+     - zero
+   * - STS bit map
+     - 896 bits, words 0 to 27
+     - map[i] at [7 i + 6 : 7 i], i = 0 to 127 (entries straddle word
+       boundaries)
+     - map[i] = i
+
+Ternary entries are 2'b00 for 0, 2'b01 for +1 and 2'b11 for -1. The value
+2'b10 is taken as 0.
+
+CIR readback
+~~~~~~~~~~~~
+
+Tap t of a bank reads as I in bits [15:0] and Q in bits [31:16], two's
+complement. The tap value is the word times 2 to the power of the bank's
+exponent in CIR_EXP.
+
+Result records
+--------------
+
+The round controller writes records into the 512-word result FIFO. A record is
+a header word followed by LEN words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header bits
+     - Field
+   * - [31:28]
+     - TYPE: 1 RX, 2 TX, 3 RANGE, 4 SKIP, 5 ERR
+   * - [27:24]
+     - STATUS (table below)
+   * - [23:16]
+     - session index
+   * - [15:8]
+     - sequence number, one more than the previous record's, wrapping
+   * - [7:0]
+     - LEN, words after the header
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Used in
+   * - 0
+     - OK
+     - RX, TX, RANGE
+   * - 1
+     - NO_FRAME
+     - RX
+   * - 2
+     - SFD_TIMEOUT
+     - RX
+   * - 3
+     - CRC_ERROR
+     - RX
+   * - 4
+     - STS_FAIL
+     - RX, RANGE
+   * - 5
+     - ABORTED
+     - RX, TX
+   * - 6
+     - TX_LATE
+     - TX
+   * - 7
+     - KEY_NOT_READY
+     - RX, TX, ERR
+   * - 8
+     - SKIPPED
+     - SKIP
+   * - 9
+     - PHR_ERROR
+     - RX
+
+RX record
+~~~~~~~~~
+
+An RX record with status OK, STS_FAIL or CRC_ERROR has the six fixed words
+followed by the payload words. PHR_ERROR has the six fixed words only.
+NO_FRAME, SFD_TIMEOUT, ABORTED and KEY_NOT_READY have LEN 0. The status is
+PHR_ERROR if the PHR check failed, else CRC_ERROR if the CRC failed, else
+STS_FAIL if the STS check failed, else OK. The flags in word 1 report each
+condition on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - 0
+     - [31:0]
+     - receive timestamp [31:0]
+   * - 1
+     - [7:0]
+     - receive timestamp [39:32]
+   * - 1
+     - [8], [9], [10], [11], [12], [13]
+     - flags STS_FAIL, CRC_ERR, NLOS, MPATH, CLIP, PHR_ERR
+   * - 1
+     - [31:16]
+     - clock offset estimate (``trk_ppm``)
+   * - 2
+     - [9:0], [16:10], [26:17]
+     - first-path tap, fraction (signed, 1/128 chip), peak tap
+   * - 3
+     - [15:0], [31:16]
+     - first-path power, peak power
+   * - 4
+     - [15:0], [31:16]
+     - noise floor, STS minus preamble first path (signed ticks)
+   * - 5
+     - [15:0], [22:16]
+     - PHR, payload length in bytes
+   * - 6 onward
+     - [31:0]
+     - payload, ceil(length / 4) words, byte 4 w + b in bits [8 b + 7 : 8 b]
+       of word 6 + w
+
+The CRC is not part of the payload words. Words 2 to 4 hold the preamble-bank
+first path and the STS check result. An RX record is at most
+NPL_RX_MAX_WORDS = 38 words after its header.
+
+Other records
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - LEN
+     - Words
+   * - TX, status OK
+     - 2
+     - transmit timestamp [31:0], then [7:0] timestamp [39:32]
+   * - TX, TX_LATE, ABORTED, KEY_NOT_READY
+     - 0
+     - none
+   * - RANGE
+     - 5
+     - ToF (signed, 1/16 tick), Ra, Rb, Da, Db (ticks)
+   * - SKIP
+     - 1
+     - [15:0] block number, [20:16] round, [27:24] slot
+   * - ERR
+     - 1
+     - same layout as SKIP
+
+Reservation
+~~~~~~~~~~~
+
+Before an operation is armed, the round controller reserves the FIFO words of
+every record that the operation can produce: 39 for a receive (38 words and
+the header) and 3 for a transmission. The words free, seen on FIFO_LEVEL and
+``hif_fifo_free``, are 512 less the words held and the words reserved. A
+reservation is released in the cycle after the last word of its record is
+pushed, so a record never finds the FIFO full. An arm that finds fewer free
+words than it needs is not armed, writes no record, increments OVERRUN and the
+NO_ROOM count, sets STATUS.OVERRUN and IRQ OVERRUN.
+
+Radio operations
+----------------
+
+The host arms one radio operation at a time with TX_ARM or RX_ARM. The
+operation uses SESS, TX_TIME or RX_TIME, RX_TIMEOUT and STS_CTR from the rrc
+config words as they are in the cycle of the command. Every arm produces
+exactly one record, unless it is refused. An arm is refused, with no record and
+the REFUSED count incremented, while another operation is armed or while a soft
+reset is in progress.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Transmit
+     - Receive
+   * - arm
+     - reserve 3 words, STS arm with the session and counter, transmitter
+       armed
+     - reserve 39 words, STS arm with the session and counter
+   * - key not ready
+     - TX record, KEY_NOT_READY
+     - RX record, KEY_NOT_READY
+   * - run
+     - until the transmitter reports done or late
+     - window opens at RX_TIME (or at once), closes RX_TIMEOUT cycles later
+       unless a preamble has been detected, the frame then runs to its end
+   * - end
+     - TX record OK with the transmit timestamp, or TX_LATE
+     - RX record from the receive result, or NO_FRAME when the window
+       closes with no detection
+
+A preamble counts as detected once the receive phase has left SEARCH. When the
+window closes in the same cycle as a detection, the window end wins and the
+record is NO_FRAME.
+
+Aborts
+~~~~~~
+
+The ABORT command, the ZEROIZE command and the start of a soft reset each
+stop the radio. The round controller pulses ``rrc_abort`` in the cycle after
+the command, and ``rx_en`` is low from that cycle on. ``tx_active`` is low and
+``tx_chip`` zero within two cycles of the command. An operation that is armed
+and has not yet started its record ends with one record of its own type and
+status ABORTED. An operation whose record has already started has ended: the
+record completes and no ABORTED record follows.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Resets
+     - Leaves
+   * - hardware (``rst_n``)
+     - everything: registers, tables, session table, FIFO, time base, keys,
+       all units
+     - nothing
+   * - soft (CTRL.SRST)
+     - the radio datapath: fe, trk, acq, cir, sfd receive timeline, fp, sts,
+       pay, tx, and the operation in flight (ABORTED record)
+     - time base, registers, tables, session table, root and derived keys,
+       FIFO and its reservations
+
+``rst_n`` is asserted asynchronously and released through two flip-flops, so
+the block leaves reset on the second rising edge of ``clk`` after ``rst_n``
+rises. During a hardware reset the APB slave answers no transfer (``pready``
+low). In the first cycle after either reset ends every port accepts a transfer
+normally.
+
+The soft reset lasts 16 cycles. While it is in progress the register file,
+the tables, the session table, the root key and the FIFO answer APB accesses
+normally. Accesses to datapath resources (the CIR windows and the transmit
+buffer) end with PSLVERR, TX_ARM and RX_ARM are refused, and no unit of the
+radio datapath accepts a request.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - host CIR read while that bank accumulates or the first-path unit
+       reads it
+     - PSLVERR, read data zero
+   * - host write to the code, SFD or STS map table, or the frame-format
+       block, while a frame is received or sent
+     - PSLVERR, no effect
+   * - host write to the session table words of a session with an exchange
+       in progress
+     - PSLVERR, no effect
+   * - host write to the transmit buffer while a transmission is armed
+     - PSLVERR, no effect
+   * - host write to a unit config word during an operation
+     - the write completes; which frame first sees the value is free
+   * - host abort against a record being written
+     - a record whose first word has been pushed completes and is the only
+       record of its operation; an abort before that word ends the operation
+       as ABORTED and its result is dropped
+   * - ABORT, ZEROIZE and soft reset in the same cycle or in successive
+       cycles
+     - one ABORTED record for the operation in flight
+   * - arm while an operation is armed, or during a soft reset
+     - refused, REFUSED count, no record
+   * - arm with fewer free FIFO words than its records need
+     - not armed, overrun, no record
+   * - FIFO push and pop in one cycle
+     - both succeed; a pop of an empty FIFO does not see a word pushed in
+       the same cycle and ends with PSLVERR
+   * - FIFO reservation and host pop in one cycle
+     - both take effect, the free count includes both in the next cycle
+   * - zeroization against a KDF derivation
+     - the derivation is aborted, KEY_ERR is raised and the key status shows
+       the abort
+   * - zeroization against an STS request
+     - the request is answered with an error and the operation ends as
+       ABORTED (the zeroization aborts it); later operations of the session
+       end as KEY_NOT_READY until a new derivation
+   * - root key write while a derivation runs
+     - PSLVERR, no effect
+   * - KDF command while a derivation runs
+     - refused, KEY_ERR
+   * - soft reset against an APB access
+     - PSLVERR for datapath resources, normal for registers
+   * - two sessions due at the same time
+     - the lower session index wins, the other gets a SKIPPED record
+   * - two AES clients in one cycle
+     - fixed priority: STS, then round controller, then KDF
+   * - key change against a block boundary
+     - the pending key set becomes active exactly at the boundary, a block in
+       progress keeps its keys
+   * - TRIM_LOAD while an exchange is in progress
+     - held, issued in the first cycle with no exchange in progress
+   * - receive window end against a preamble detection in the same cycle
+     - the window end wins, NO_FRAME

@@ -1,0 +1,27 @@
+Known issues
+============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Issue
+     - Reason
+   * - Round controller: block, round and slot scheduling not built.
+     - Only the radio sequencer for host-armed operations exists. The session
+       table words are at their final addresses but nothing reads them.
+   * - Round controller: DS-TWR exchange, time of flight and the RANGE record
+       not built.
+     - Follows the scheduler. ``rrc_pay_raddr`` is used only to copy received
+       payload into RX records.
+   * - Round controller: contention, hopping draws and retries not built.
+     - Follows the scheduler. ``rrc_key_req`` is held low and
+       ``rrc_blk_bound`` is zero.
+   * - Message tags of FINAL and REPORT, position-based counters, responder
+       re-anchoring and window widening not built.
+     - Part of the DS-TWR exchange.
+   * - ``rrc_sess_active`` is zero, so TRIM_LOAD is never held.
+     - No exchange exists yet.
+   * - No target has been measured.
+     - The receive chain and the measurement benches are not complete.
+   * - Coverage, formal, mutants and place and route not run.
+     - The design is not yet complete at the top level.

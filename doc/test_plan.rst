@@ -1,0 +1,133 @@
+Test plan
+=========
+
+Every test runs from a random initial state with assertions on and a cycle
+watchdog. Expected values come from the Python model or from an independent
+implementation (NumPy, the cryptography package or plain Python), never from
+the design. Unit benches exist for the matched filter and acquisition, the
+tracker, the first-path unit, the Viterbi decoder, the key unit and the round
+controller. The top-level tests run two instances of ``npl_top`` on their own
+clocks, joined by the channel model. Each test runs on the default build and,
+where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 40 34
+
+   * - Area
+     - Test
+     - Checks
+     - Cover points
+   * - round controller sequencer
+     - ``rrc``
+     - one record per armed receive, record fields from the modelled
+       neighbours, TX record with ``tx_ts``, TX_LATE, arm refused while busy
+     - each RX status (OK, CRC_ERROR, PHR_ERROR, STS_FAIL, NO_FRAME,
+       SFD_TIMEOUT, ABORTED, KEY_NOT_READY), each TX status, immediate and
+       delayed arms, window start in the past
+   * - round controller aborts
+     - ``rrc``
+     - ``rrc_abort`` and ``rx_en`` low within two cycles of ABORT, ZEROIZE and
+       soft reset, one ABORTED record
+     - abort in each sequencer state, abort in the cycle a record starts,
+       abort with nothing armed, abort causes in one cycle
+   * - FIFO reservation
+     - ``rrc``
+     - reserved words released after each record, overrun with no record when
+       free words are short
+     - free exactly equal to the need, one word short, reservation while the
+       host pops
+   * - random operations
+     - ``rrc``
+     - random arms, results and aborts against a reference sequencer in
+       Python
+     - every state pair of the sequencer visited
+   * - DS-TWR
+     - top level
+     - ToF against the model, reply times with sub-chip fractions (review 1)
+     - initiator and responder roles, REPORT on and off
+   * - message tags
+     - top level
+     - FINAL with altered Ra or Da after a genuine STS is rejected (review 16)
+     - tag mismatch in FINAL and in REPORT
+   * - counters
+     - rrc, key
+     - counters from position after a skipped operation (review 17), no
+       counter reuse, stop at the last block number (review 12)
+     - skipped POLL, skipped FINAL, block number 65535
+   * - drift
+     - top level
+     - +40 ppm against -40 ppm over many blocks, responder stays in its slot
+       (review 18, corner case)
+     - window widened to the slot edge
+   * - contention
+     - top level
+     - two responders in one contention phase draw different slots
+       (review 19), two in one slot (corner case)
+     - collision in a contention slot
+   * - crystal trim
+     - top level
+     - TRIM_LOAD during an exchange is held (review 20)
+     - TRIM_LOAD at the first and last cycle of an exchange
+   * - resets
+     - top level
+     - each reset alone, in mid-traffic, and an access in the first cycle
+       after it ends; reset release synchronized (review 21)
+     - soft reset in every receive phase, ``rst_n`` released on each clock
+       phase
+   * - transmit timestamp
+     - tx, top level
+     - RMARKER on the programmed chip, timestamp with 7 low bits cleared plus
+       delay (review 1)
+     - every chip offset within a cycle, TX_LATE at the margin
+   * - receive timestamp
+     - top level
+     - timestamp against the true arrival at +40 and -40 ppm with slips before,
+       inside and after the committed symbols (review 2)
+     - slips of both signs
+   * - acquisition target
+     - measurement bench
+     - detection and false alarm over random sampling phase, both offset
+       signs, noise lead-in up to 64 symbols (reviews 3, 4, 14)
+     - P = 508 and P = 1016
+   * - fine estimator
+     - trk
+     - wrap rate at -15 dB (review 13)
+     - D = 4 and D = 8
+   * - STS gap
+     - top level
+     - one STS symbol at both CIR_TAPS ends decodes the PHR and passes the STS
+       check (review 5), small and wide builds
+     - N_sts = 1
+   * - CIR overflow
+     - cir, top level
+     - 64-symbol strong frames on the wide build, CIR readback against the
+       model (review 7)
+     - exponent increments
+   * - CIR memories
+     - all
+     - RAM wrapper assertion of one access per cycle (reviews 10, 11)
+     - detection at every lane offset, with slips
+   * - AES tags
+     - key, top level
+     - abort during STS reception followed by a new frame, soft reset in
+       mid-STS (review 8, corner case)
+     - stale response dropped
+   * - KDF
+     - key
+     - outputs 1 to 5 against the cryptography package, two instances
+       deriving different session sets agree (review 9), repeated epoch
+       refused, zeroization bound
+     - zeroization during a derivation, key change between blocks
+   * - STS consistency
+     - top level
+     - copy of the frame 10 ns early with a wrong STS raises STS_FAIL
+     - delta and power-ratio failures
+   * - SFD timeout
+     - top level
+     - SFD that never comes gives SFD_TIMEOUT
+     - timeout at the last symbol
+   * - first path
+     - fp
+     - first-path tap and fraction against the backward-search rule
+     - ties at the peak, window clipped at tap 0

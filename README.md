@@ -1,0 +1,61 @@
+# Nopal-UWB
+
+Nopal-UWB is the digital baseband and ranging controller of a UWB car-access
+anchor, written in Verilog-2005. It receives and transmits HRP-style frames at
+eight samples per 62.4 MHz cycle, timestamps them in 15.65 ps ticks, finds the
+first path, checks the STS against the preamble and runs up to eight ranging
+sessions in hardware.
+
+```
+ adc_i/q                                                       rx_en, rx_gain
+ ------> fe --> trk --> acq (matched filter) --+--> cir <--> fp
+          |      ^        ^       |            |      |       |
+          |      |        |       +--> sfd <---+------+-------+
+          |      +--------+-----------  | timeline, timestamps
+          |                             v
+          |                 sts <----> key (AES, KDF, zeroize)
+          |                  |  ^        ^
+          |                  v  |        |
+ tx_chip <------------------ tx <-- pay  |
+ xtal_trim <-- trk                  ^    |
+                                    |    |
+                        rrc (sessions, sequencer, DS-TWR)
+                                    |
+ APB <----------------------------> hif (registers, tables, FIFO, irq)
+```
+
+## Features
+
+- Preamble codes of length 31 or 127 from a loadable table, SFD patterns and
+  the STS bit map in loadable tables.
+- Two-stage preamble search, carrier and clock tracking with sample slip and a
+  crystal-trim output.
+- CIR accumulation in preamble and STS banks of up to 1,016 taps, first-path
+  search with sub-chip interpolation, multipath and NLOS indicators.
+- AES-128 counter-mode STS with a consistency check against the preamble.
+- Rate-1/2 convolutional code with a soft-decision Viterbi decoder and CRC-16.
+- Delayed transmission placed to the chip.
+- Key derivation by NIST SP 800-108 with AES-CMAC, zeroization.
+- APB slave, result FIFO of typed records, one interrupt.
+- Build parameters SESSIONS (1 to 8), CIR_TAPS (512 to 1016) and ADC_WIDTH
+  (5 to 8).
+
+The specification is in `doc/`: `design.rst`, `interface.rst`,
+`test_plan.rst`, `design_review.rst` and `known_issues.rst`.
+
+## Running the tests
+
+```
+make lint
+make elab
+make test
+```
+
+`make test` runs every testbench under `dv/tests/`, and `make test-NAME` runs
+one. The tools that run each step and their versions are listed in
+`tools/README.rst`.
+
+## Measured results
+
+No target has been measured yet. Each figure added here names the make target
+that measured it.
