@@ -1,0 +1,127 @@
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PYTHON ?= python3
+
+BUILDS := default small wide
+BUILD ?= default
+
+# lint and elab run on npl_top, or on one module given as UNIT=npl_<unit>
+UNIT ?=
+TOP := $(if $(UNIT),$(UNIT),npl_top)
+
+TEST_ROOT := build/test
+TESTS := $(sort $(patsubst dv/tests/%/test.mk,%,$(wildcard dv/tests/*/test.mk)))
+
+include tools/flow.mk
+
+.PHONY: all test lint elab regs clean
+.DEFAULT_GOAL := all
+
+all: lint elab test
+
+# file lists
+rtl_words := $(shell sed -E -e '/^[[:space:]]*(#|\/\/|$$)/d' rtl/npl_files.f)
+rtl_files := $(filter-out -% +%,$(rtl_words))
+rtl_abs := $(foreach w,$(rtl_words),$(if $(filter +incdir+%,$(w)),+incdir+$(ROOT)/$(patsubst +incdir+%,%,$(w)),$(if $(filter -% +%,$(w)),$(w),$(ROOT)/$(w))))
+checker_files := $(sort $(wildcard $(ROOT)/dv/checkers/*.sv))
+
+# NAME=VALUE pairs of a build, read from its file list
+build_values = $(shell sed -n 's/^-G//p' rtl/npl_$(1).f)
+
+# parameter names of module $(1), whose file is one of $(2)
+module_file = $(firstword $(filter %/$(1).v %/$(1).sv,$(2)))
+module_params = $(if $(call module_file,$(1),$(2)),$(shell sed -nE 's/^[^/]*\<parameter[[:space:]]+(integer[[:space:]]+)?([A-Za-z_][A-Za-z0-9_]*).*/\2/p' $(call module_file,$(1),$(2))))
+
+# -G words for module $(1) from NAME=VALUE pairs $(2), those it declares among files $(3)
+param_words = $(foreach p,$(2),$(if $(filter $(firstword $(subst =, ,$(p))),$(call module_params,$(1),$(3))),-G$(p)))
+
+# design arguments of build $(1) for the top in use
+design_args = $(if $(UNIT),-f rtl/npl_files.f $(call param_words,$(TOP),$(call build_values,$(1)),$(rtl_files)),-f rtl/npl_$(1).f)
+
+# lint: verilator and slang on every build
+VERILATOR_FLAGS := --lint-only -Wall --error-limit 100 lint/waivers.vlt
+SLANG_FLAGS := -q --error-limit 100 -f lint/slang_waivers.f
+
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@mkdir -p build/lint
+	@echo "lint $(TOP) ($*)"
+	@verilator $(VERILATOR_FLAGS) $(call design_args,$*) --top-module $(TOP) > build/lint/verilator_$*.log 2>&1 \
+	  || { cat build/lint/verilator_$*.log; exit 1; }
+	@slang $(SLANG_FLAGS) $(call design_args,$*) --top $(TOP) > build/lint/slang_$*.log 2>&1 \
+	  || { cat build/lint/slang_$*.log; exit 1; }
+
+# elab: synthesis front end on every build
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p build/elab
+	@echo "elab $(TOP) ($*)"
+	@$(call elab_check,$(TOP),$(call design_args,$*),build/elab/$*.log) \
+	  || { cat build/elab/$*.log; exit 1; }
+
+# test: every folder of dv/tests, each in build/test/<name>
+.PHONY: $(addprefix test-,$(TESTS)) $(addprefix run-,$(TESTS)) bench
+
+test:
+	@rm -f $(addsuffix /counts,$(addprefix $(TEST_ROOT)/,$(TESTS)))
+	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS)) || true
+	@$(PYTHON) scripts/cocotb_tests.py total $(addprefix $(TEST_ROOT)/,$(TESTS))
+
+$(addprefix test-,$(TESTS)): test-%:
+	@rm -f $(TEST_ROOT)/$*/counts
+	@$(MAKE) --no-print-directory run-$* || true
+	@$(PYTHON) scripts/cocotb_tests.py total $(TEST_ROOT)/$*
+
+$(addprefix run-,$(TESTS)): run-%:
+	@$(MAKE) --no-print-directory bench TEST=$*
+
+ifdef TEST
+TEST_SRC := dv/tests/$(TEST)
+TEST_RUN := $(TEST_ROOT)/$(TEST)
+SOURCES :=
+PARAMS :=
+DUT :=
+include $(TEST_SRC)/test.mk
+DUT := $(or $(DUT),$(TOPLEVEL))
+BUILD ?= default
+
+source_abs := $(foreach f,$(SOURCES),$(if $(filter /% -% +%,$(f)),$(f),$(ROOT)/$(f)))
+sim_files := $(rtl_abs) $(source_abs) $(checker_files)
+param_names := $(foreach p,$(PARAMS),$(firstword $(subst =, ,$(p))))
+test_values := $(foreach p,$(call build_values,$(BUILD)),$(if $(filter $(firstword $(subst =, ,$(p))),$(param_names)),,$(p))) $(PARAMS)
+test_params := $(call param_words,$(TOPLEVEL),$(test_values),$(rtl_files) $(SOURCES))
+test_env := $(foreach p,$(test_values),NPL_$(p)) NPL_BUILD=$(BUILD)
+test_path := $(ROOT)/$(TEST_SRC):$(ROOT)/dv/tests:$(ROOT)/dv/model
+
+# Every cocotb test runs in a simulation of its own, from its own random start state.
+bench:
+	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)
+	@echo "test $(TEST) ($(BUILD))"
+	@grep -qsE '^[[:space:]]*module[[:space:]]+$(DUT)\>' $(sim_files) \
+	  || { echo "$(TEST): module $(DUT) not found in the sources"; echo "0 1" > $(TEST_RUN)/counts; exit 1; }
+	@names=$$($(PYTHON) scripts/cocotb_tests.py list $(TEST_SRC) $(subst $(comma), ,$(COCOTB_TEST_MODULES))); \
+	for name in $$names; do \
+	  run=$(ROOT)/$(TEST_RUN)/$$name; mkdir -p $$run; \
+	  seed=$$(printf '%s' "$(TEST)/$$name" | cksum | cut -d' ' -f1); \
+	  ( cd $$run && \
+	    COCOTB_TEST_MODULES='$(COCOTB_TEST_MODULES)' COCOTB_TOPLEVEL=$(TOPLEVEL) \
+	    COCOTB_TEST_FILTER="^$$(echo $$name | sed 's/\./\\./')\b" \
+	    COCOTB_RANDOM_SEED=$$seed COCOTB_RESULTS_FILE=$$run/results.xml \
+	    PYTHONPATH=$(test_path) $(test_env) \
+	    $(call sim_cocotb,$(TOPLEVEL),$(DUT),$$seed,$(test_params),$(sim_files),$$run/sim.log); \
+	    echo $$? > $$run/rc ); \
+	done; \
+	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $$names
+endif
+
+comma := ,
+
+# register header
+regs:
+	$(PYTHON) scripts/gen_regs_h.py rtl/include sw/npl_regs.h
+
+clean:
+	rm -rf build

@@ -1,0 +1,1 @@
+// slang takes the waivers of the team as options, each with its reason

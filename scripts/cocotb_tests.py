@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+"""List the cocotb tests of a testbench folder and sum their results.
+
+  cocotb_tests.py list FOLDER MODULE...      print module.function of every test
+  cocotb_tests.py count RUN_FOLDER NAME...   sum one testbench, write RUN_FOLDER/counts
+  cocotb_tests.py total RUN_FOLDER...        print 'N passed, N failed' over testbenches
+"""
+
+import ast
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+
+def is_test_decorator(node):
+    target = node.func if isinstance(node, ast.Call) else node
+    if isinstance(target, ast.Attribute):
+        return target.attr == "test" and isinstance(target.value, ast.Name) and target.value.id == "cocotb"
+    return isinstance(target, ast.Name) and target.id == "test"
+
+
+def is_skipped(node):
+    if not isinstance(node, ast.Call):
+        return False
+    for keyword in node.keywords:
+        if keyword.arg == "skip" and isinstance(keyword.value, ast.Constant) and keyword.value.value is True:
+            return True
+    return False
+
+
+def list_tests(folder, modules):
+    names = []
+    for module in modules:
+        path = Path(folder, *module.split(".")).with_suffix(".py")
+        tree = ast.parse(path.read_text(), filename=str(path))
+        for node in tree.body:
+            if not isinstance(node, (ast.AsyncFunctionDef, ast.FunctionDef)):
+                continue
+            decorators = [d for d in node.decorator_list if is_test_decorator(d)]
+            if decorators and not any(is_skipped(d) for d in decorators):
+                names.append(f"{module}.{node.name}")
+    return names
+
+
+def count_run(run_folder, name):
+    """Return (passed, failed, notes) of one simulation."""
+    folder = Path(run_folder, name)
+    results = folder / "results.xml"
+    rc_file = folder / "rc"
+    rc = int(rc_file.read_text().strip() or 1) if rc_file.exists() else 1
+    if not results.exists():
+        return 0, 1, [f"{name}: no results (exit {rc}), see {folder}/sim.log"]
+
+    passed = failed = 0
+    notes = []
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        if case.find("skipped") is not None:
+            continue
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed += 1
+            notes.append(f"{name}: {case.get('name')} failed, see {folder}/sim.log")
+        else:
+            passed += 1
+
+    # an assertion that fires after the last test only shows in the exit code
+    if rc != 0 and failed == 0:
+        failed = 1
+        notes.append(f"{name}: simulator exit {rc}, see {folder}/sim.log")
+    if passed + failed == 0:
+        failed = 1
+        notes.append(f"{name}: no test ran")
+    return passed, failed, notes
+
+
+def count(run_folder, names):
+    passed = failed = 0
+    if not names:
+        failed = 1
+        print(f"{run_folder}: no tests found")
+    for name in names:
+        run_passed, run_failed, notes = count_run(run_folder, name)
+        passed += run_passed
+        failed += run_failed
+        for note in notes:
+            print(note)
+    Path(run_folder, "counts").write_text(f"{passed} {failed}\n")
+    print(f"{run_folder}: {passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+def total(run_folders):
+    passed = failed = 0
+    for folder in run_folders:
+        counts = Path(folder, "counts")
+        if counts.exists():
+            bench_passed, bench_failed = (int(word) for word in counts.read_text().split())
+        else:
+            print(f"{folder}: did not run")
+            bench_passed, bench_failed = 0, 1
+        passed += bench_passed
+        failed += bench_failed
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+def main(argv):
+    if len(argv) < 3:
+        print(__doc__, file=sys.stderr)
+        return 2
+    command, first, rest = argv[1], argv[2], argv[3:]
+    if command == "list":
+        print(" ".join(list_tests(first, rest)))
+        return 0
+    if command == "count":
+        return count(first, rest)
+    if command == "total":
+        return total([first] + rest)
+    print(__doc__, file=sys.stderr)
+    return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
