@@ -63,6 +63,11 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  || { cat build/elab/$*.log; exit 1; }
 
 # test: every folder of dv/tests, each in build/test/<name>
+# A folder's test.mk sets TOPLEVEL and COCOTB_TEST_MODULES, and may set SOURCES (test
+# wrapper and other HDL, paths from the repository root, +define+ words kept as they
+# are), BUILD (default, small or wide), PARAMS (NAME=VALUE words for the top) and DUT
+# (the module whose instances start from a random state, TOPLEVEL by default).
+# The RTL of rtl/npl_files.f and every checker in dv/checkers are always compiled.
 .PHONY: $(addprefix test-,$(TESTS)) $(addprefix run-,$(TESTS)) bench
 
 test:
