@@ -1,0 +1,330 @@
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import codec, frame, pulse, timing
+
+PEAK_TAP = 64
+
+
+# matched filters
+
+def matched_filter(x, code, spacing):
+    """y[n] = sum_k code[k] x[n + k*spacing], window starting at sample n, zero past the end."""
+    x = np.asarray(x, dtype=complex)
+    code = np.asarray(code, dtype=float)
+    span = len(code) * spacing
+    padded = np.concatenate([x, np.zeros(span, dtype=complex)])
+    y = np.zeros(len(x), dtype=complex)
+    for k, c in enumerate(code):
+        if c:
+            y += c * padded[k * spacing: k * spacing + len(x)]
+    return y
+
+
+def segment_filters(x, code, spacing, segments=4):
+    """Partial sums of the matched filter over consecutive parts of the code."""
+    code = np.asarray(code, dtype=float)
+    bounds = np.linspace(0, len(code), segments + 1).astype(int)
+    parts = []
+    for s in range(segments):
+        masked = np.zeros_like(code)
+        masked[bounds[s]:bounds[s + 1]] = code[bounds[s]:bounds[s + 1]]
+        parts.append(matched_filter(x, masked, spacing))
+    return parts, bounds * spacing
+
+
+# two-stage preamble search
+
+def differential_search(symbols, leak_log2=2, window=2):
+    """Leaky differential sum per tap and the window of largest magnitude after each symbol.
+
+    symbols is (count, P) matched-filter output on the symbol grid. Returns (D, candidates)
+    with D after the last symbol and one (start tap, magnitude) per symbol from the second on.
+    """
+    symbols = np.asarray(symbols)
+    diff = np.zeros(symbols.shape[1], dtype=complex)
+    candidates = []
+    for k in range(1, symbols.shape[0]):
+        diff = diff - diff / (1 << leak_log2) + symbols[k] * np.conj(symbols[k - 1])
+        windowed = sum(np.roll(diff, -w) for w in range(window))
+        start = int(np.argmax(np.abs(windowed)))
+        candidates.append((start, float(np.abs(windowed[start]))))
+    return diff, candidates
+
+
+def coherent_confirm(symbols, start, window=2, bins=32):
+    """Energy at each of `bins` carrier bins for the taps start..start+window-1.
+
+    Returns (best bin, best energy, noise floor, statistic). The statistic is the best bin
+    energy over (stored symbols x window x noise floor), so noise alone gives about 1.
+    """
+    symbols = np.asarray(symbols)
+    count, period = symbols.shape
+    taps = [(start + w) % period for w in range(window)]
+    spectrum = np.fft.fft(symbols[:, taps], n=bins, axis=0)
+    energy = np.sum(np.abs(spectrum) ** 2, axis=1)
+    best = int(np.argmax(energy))
+    noise = float(np.mean(np.abs(symbols) ** 2))
+    statistic = float(energy[best] / (count * window * noise)) if noise > 0 else np.inf
+    return best, float(energy[best]), noise, statistic
+
+
+def bin_frequency(bin_index, symbol_s, bins=32):
+    signed = bin_index - bins if bin_index >= bins // 2 else bin_index
+    return signed / (bins * symbol_s)
+
+
+# carrier and clock
+
+def fine_frequency(z, lag, symbol_s, coarse_hz=0.0):
+    """Frequency from the angle of z_k conj(z_{k-lag}), branch picked nearest the coarse value."""
+    z = np.asarray(z)
+    angle = np.angle(np.sum(z[lag:] * np.conj(z[:-lag])))
+    span = lag * symbol_s
+    turns = np.round(coarse_hz * span - angle / (2 * np.pi))
+    return (angle / (2 * np.pi) + turns) / span
+
+
+def phase_fit(phases):
+    """Least-squares intercept and slope (radians per symbol) of unwrapped phases."""
+    phases = np.unwrap(np.asarray(phases, dtype=float))
+    index = np.arange(len(phases))
+    slope, intercept = np.polyfit(index, phases, 1)
+    return float(intercept), float(slope)
+
+
+def frequency_to_ppm(offset_hz, carrier_hz=timing.CARRIER_HZ):
+    """Transmitter clock less receiver clock, in ppm of the receiver's."""
+    return offset_hz / carrier_hz * 1e6
+
+
+# first path
+
+@dataclass
+class FirstPath:
+    tap: int
+    fraction: int
+    peak_tap: int
+    fp_power: float
+    peak_power: float
+    noise: float
+    threshold: float
+
+    @property
+    def ticks(self):
+        return timing.TICKS_PER_CHIP * self.tap + self.fraction
+
+
+def first_path(h, noise_start, noise_log2, noise_factor, peak_fraction, window):
+    """Backward leading-edge rule on a bank of complex taps."""
+    power = np.abs(np.asarray(h)) ** 2
+    peak = int(np.argmax(power))
+    length = 1 << noise_log2
+    noise_taps = [(noise_start + n) % len(power) for n in range(length)]
+    noise = float(np.mean(power[noise_taps]))
+    threshold = max(noise_factor * noise, peak_fraction * power[peak])
+    low = max(0, peak - window)
+    above = np.nonzero(power[low:peak + 1] > threshold)[0]
+    tap = low + int(above[0]) if len(above) else peak
+    fraction = subchip_fraction(h, tap)
+    return FirstPath(tap, fraction, peak, float(power[tap]), float(power[peak]), noise, float(threshold))
+
+
+def interpolation_energy(h, tap, phi):
+    h = np.asarray(h)
+    m = np.arange(-2, 3)
+    index = np.clip(tap + m, 0, len(h) - 1)
+    valid = (tap + m >= 0) & (tap + m < len(h))
+    reference = pulse.shape(m - phi / pulse.STEPS_PER_CHIP)
+    return float(np.abs(np.sum(np.where(valid, h[index], 0) * reference)) ** 2)
+
+
+def subchip_fraction(h, tap):
+    """Exhaustive argmax of E(phi) over phi = -64..63, lowest phi on a tie."""
+    energies = [interpolation_energy(h, tap, phi) for phi in range(-64, 64)]
+    return int(np.argmax(energies)) - 64
+
+
+def subchip_hierarchical(h, tap, steps=7):
+    """Halving search as the hardware does it, start at 0 with step 32."""
+    phi, step = 0, 32
+    for _ in range(steps):
+        candidates = [phi - step, phi, phi + step]
+        candidates = [min(63, max(-64, c)) for c in candidates]
+        phi = max(candidates, key=lambda c: interpolation_energy(h, tap, c))
+        step = max(1, step // 2)
+    return phi
+
+
+def sts_check(sts_fp_ticks, pre_fp_ticks, delta_max, sts_fp_power, sts_peak_power, pre_fp_power,
+              pre_peak_power, ratio_log2):
+    """True when the frame fails: STS first path too late or too weak against the preamble's."""
+    late = (sts_fp_ticks - pre_fp_ticks) > delta_max
+    weak = sts_fp_power * pre_peak_power * (1 << ratio_log2) < pre_fp_power * sts_peak_power
+    return bool(late or weak)
+
+
+# data
+
+def rake_fingers(h, tap, count):
+    """Taps tap..tap+count-1 with conjugate weights."""
+    h = np.asarray(h)
+    taps = [(tap + i) % len(h) for i in range(count)]
+    return taps, np.conj(h[taps])
+
+
+def data_soft(x, first_chip, symbols, taps, weights, origin):
+    """Rake-combined soft values of consecutive data symbols, positive for coded bit 0."""
+    pattern = frame.data_pattern().astype(float)
+    x = np.asarray(x)
+    soft = np.zeros(symbols)
+    for d in range(symbols):
+        base = origin + first_chip + frame.DATA_CHIPS * d
+        total = 0.0 + 0.0j
+        for tap, weight in zip(taps, weights):
+            index = base + tap + frame.PULSE_SPACING * np.arange(frame.DATA_PULSES)
+            if index[-1] >= len(x) or index[0] < 0:
+                continue
+            total += weight * np.sum(pattern * x[index])
+        soft[d] = total.real
+    return soft
+
+
+# reference receiver
+
+def resample(x, ratio, count=None):
+    """Band-limited interpolation of x at indices m * ratio (16-tap windowed sinc)."""
+    x = np.asarray(x, dtype=complex)
+    count = count if count is not None else int(len(x) / ratio)
+    position = np.arange(count) * ratio
+    base = np.floor(position).astype(int)
+    fraction = position - base
+    taps = np.arange(-7, 9)
+    index = base[:, None] + taps[None, :]
+    distance = fraction[:, None] - taps[None, :]
+    kernel = np.sinc(distance) * (0.5 + 0.5 * np.cos(np.pi * distance / 8.5))
+    valid = (index >= 0) & (index < len(x))
+    return np.sum(np.where(valid, x[np.clip(index, 0, len(x) - 1)], 0) * kernel, axis=1)
+
+
+@dataclass
+class RxSettings:
+    noise_factor: float = 8.0
+    peak_fraction: float = 0.25
+    window: int = 48
+    noise_start: int = 256
+    noise_log2: int = 7
+    delta_max: int = 256
+    ratio_log2: int = 3
+    rake: int = 8
+    fine_lag: int = 4
+
+
+def receive(samples, config, settings=None):
+    """Floating-point reference receiver for one frame of known format in a sample buffer.
+
+    Returns a dict with the RMARKER arrival in receiver samples (chips of its own clock,
+    from sample 0), the first paths, the STS result, the ppm estimate and the decoded payload.
+    """
+    settings = settings or RxSettings()
+    x = np.asarray(samples, dtype=complex)
+    period = config.symbol_chips
+    spacing = config.spacing
+    symbol_s = period * timing.CHIP_S
+
+    # code phase by energy over quarter sums
+    parts, _ = segment_filters(x, config.code[:config.k], spacing)
+    usable = (len(x) // period) * period
+    energy = sum(np.abs(p[:usable]) ** 2 for p in parts).reshape(-1, period)
+    phase_tap = int(np.argmax(energy.sum(axis=0)))
+
+    # carrier from quarter sums, then symbol differences
+    peaks = np.arange(phase_tap, usable, period)
+    strong = energy[:, phase_tap] > 0.25 * np.max(energy[:, phase_tap])
+    quarter = sum(np.sum(parts[q + 1][peaks[strong]] * np.conj(parts[q][peaks[strong]])) for q in range(3))
+    coarse_hz = np.angle(quarter) / (2 * np.pi * (period / 4) * timing.CHIP_S)
+    z = sum(parts)[peaks]
+    run = np.nonzero(strong)[0]
+    first, last = run[0], run[-1]
+    lag = min(settings.fine_lag, max(1, (last - first) // 2))
+    offset_hz = fine_frequency(z[first:last + 1], 1, symbol_s, coarse_hz)
+    offset_hz = fine_frequency(z[first:last + 1], lag, symbol_s, offset_hz) if last - first > lag else offset_hz
+
+    # derotate and put on the transmitter's chip grid
+    times = np.arange(len(x)) * timing.CHIP_S
+    x = x * np.exp(-2j * np.pi * offset_hz * times)
+    drift = offset_hz / timing.CARRIER_HZ
+    ratio = 1.0 - drift
+    grid = resample(x, ratio)
+
+    # frame start by symbol pattern
+    y = matched_filter(grid, config.code[:config.k], spacing)
+    count = len(y) // period
+    z = y[phase_tap % period: phase_tap % period + period * (count - 1): period][: count - 1]
+    reference = np.array([1.0] * config.n_pre + [float(config.sfd[i]) for i in range(config.n_sfd)])
+    scores = [np.abs(np.sum(z[s:s + len(reference)] * reference)) if s + len(reference) <= len(z) else 0
+              for s in range(len(z))]
+    start = int(np.argmax(scores))
+    peak_first = phase_tap % period + start * period
+
+    # preamble cir, first path and timestamp
+    origin = peak_first - PEAK_TAP
+    pre = np.array([y[origin + k * period: origin + (k + 1) * period] for k in range(config.n_pre)])
+    _, slope = phase_fit(np.angle(pre[:, PEAK_TAP]))
+    pre = pre * np.exp(-1j * slope * np.arange(config.n_pre))[:, None]
+    h_pre = pre.mean(axis=0)
+    fp_pre = first_path(h_pre, settings.noise_start % period, settings.noise_log2, settings.noise_factor,
+                        settings.peak_fraction, settings.window)
+    rmarker = config.n_pre * period + config.n_sfd * period
+    arrival_tx = origin + fp_pre.tap + fp_pre.fraction / pulse.STEPS_PER_CHIP + rmarker
+    arrival_rx = arrival_tx * ratio
+
+    # sts cir against the known pulses
+    frame_chips = frame.build_chips(config)
+    s_count = config.sts_pulses
+    symbol_len = config.sts_symbol_chips
+    rotation = np.exp(-1j * slope * (rmarker / period))
+    h_sts = np.zeros(symbol_len, dtype=complex)
+    for s in range(config.n_sts):
+        polarity = frame_chips.sts[s * s_count:(s + 1) * s_count]
+        base = origin + rmarker + s * symbol_len
+        for j in range(s_count):
+            index = base + 8 * j + np.arange(symbol_len)
+            index = index[index < len(grid)]
+            h_sts[:len(index)] += polarity[j] * grid[index]
+    h_sts *= rotation * config.k / (s_count * config.n_sts)
+    fp_sts = first_path(h_sts, settings.noise_start % symbol_len, settings.noise_log2,
+                        settings.noise_factor, settings.peak_fraction, settings.window)
+    sts_fail = sts_check(fp_sts.ticks, fp_pre.ticks, settings.delta_max, fp_sts.fp_power, fp_sts.peak_power,
+                         fp_pre.fp_power, fp_pre.peak_power, settings.ratio_log2)
+
+    # data
+    data_start = frame_chips.sections["phr"][0]
+    taps, weights = rake_fingers(h_pre, fp_pre.tap, settings.rake)
+    phase_at_data = np.exp(-1j * slope * (data_start / period))
+    total = codec.data_symbol_count(127)
+    available = (len(grid) - origin - data_start - settings.rake) // frame.DATA_CHIPS
+    soft = data_soft(grid * phase_at_data, data_start, min(total, max(0, available)), taps, weights, origin)
+    phr = payload = None
+    crc_ok = False
+    if len(soft) >= codec.PHR_CODED:
+        phr, _ = codec.decode_phr(soft)
+        length = phr & 0x7F
+        if len(soft) >= codec.data_symbol_count(length):
+            phr, payload, crc_ok = codec.decode_frame(soft[:codec.data_symbol_count(length)])
+
+    return {
+        "arrival_rx_chips": float(arrival_rx),
+        "fp_pre": fp_pre,
+        "fp_sts": fp_sts,
+        "sts_fail": sts_fail,
+        "sts_delta_ticks": fp_sts.ticks - fp_pre.ticks,
+        "offset_hz": float(offset_hz),
+        "ppm": frequency_to_ppm(offset_hz),
+        "phr": phr,
+        "payload": payload,
+        "crc_ok": crc_ok,
+        "h_pre": h_pre,
+        "h_sts": h_sts,
+    }
