@@ -1,0 +1,2 @@
+TOPLEVEL = npl_key
+COCOTB_TEST_MODULES = test_key
