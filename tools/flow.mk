@@ -21,5 +21,7 @@ sim_cocotb = PYGPI_PYTHON_BIN='$(COCOTB_PYTHON)' GPI_USERS='$(COCOTB_GPI_USERS)'
   -vpi $(COCOTB_VPI) > $(6) 2>&1
 
 # elaboration checks: latches, loops, undriven and multiply driven nets
-# $(1) top module, $(2) sources and file-list words, $(3) log
-elab_check = gatesyn lint --top $(1) --rules chip --no-latches $(2) > $(3) 2>&1
+# $(1) top module, $(2) sources and file-list words, $(3) log, $(4) macro models,
+# which are read as trusted and not judged
+elab_check = gatesyn lint --top $(1) --rules chip --no-latches \
+  $(foreach f,$(4),--ours $(f)) $(2) > $(3) 2>&1
