@@ -53,13 +53,16 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@slang $(SLANG_FLAGS) $(call design_args,$*) --top $(TOP) > build/lint/slang_$*.log 2>&1 \
 	  || { cat build/lint/slang_$*.log; exit 1; }
 
-# elab: synthesis front end on every build
+# elab: synthesis front end on every build, with RAMs mapped to the PDK macros
+SRAM_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+sram_models := $(wildcard $(SRAM_VERILOG)/RM_IHPSG13_1P_*_bm_bist.v)
+
 elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p build/elab
 	@echo "elab $(TOP) ($*)"
-	@$(call elab_check,$(TOP),$(call design_args,$*),build/elab/$*.log) \
+	@$(call elab_check,$(TOP),-DNPL_SYNTH_MACROS $(call design_args,$*),build/elab/$*.log,$(sram_models)) \
 	  || { cat build/elab/$*.log; exit 1; }
 
 # test: every folder of dv/tests, each in build/test/<name>
@@ -99,7 +102,7 @@ param_names := $(foreach p,$(PARAMS),$(firstword $(subst =, ,$(p))))
 test_values := $(foreach p,$(call build_values,$(BUILD)),$(if $(filter $(firstword $(subst =, ,$(p))),$(param_names)),,$(p))) $(PARAMS)
 test_params := $(call param_words,$(TOPLEVEL),$(test_values),$(rtl_files) $(SOURCES))
 test_env := $(foreach p,$(test_values),NPL_$(p)) NPL_BUILD=$(BUILD)
-test_path := $(ROOT)/$(TEST_SRC):$(ROOT)/dv/tests:$(ROOT)/dv/model
+test_path := $(ROOT)/$(TEST_SRC):$(ROOT)/dv/tests:$(ROOT)/dv/model$(if $(TEST_PYTHONPATH),:$(TEST_PYTHONPATH))
 
 # Every cocotb test runs in a simulation of its own, from its own random start state.
 bench:
@@ -107,7 +110,7 @@ bench:
 	@echo "test $(TEST) ($(BUILD))"
 	@grep -qsE '^[[:space:]]*module[[:space:]]+$(DUT)\>' $(sim_files) \
 	  || { echo "$(TEST): module $(DUT) not found in the sources"; echo "0 1" > $(TEST_RUN)/counts; exit 1; }
-	@names=$$($(PYTHON) scripts/cocotb_tests.py list $(TEST_SRC) $(subst $(comma), ,$(COCOTB_TEST_MODULES))); \
+	@names=$$($(PYTHON) scripts/cocotb_tests.py list $(test_path) $(subst $(comma), ,$(COCOTB_TEST_MODULES))); \
 	for name in $$names; do \
 	  run=$(ROOT)/$(TEST_RUN)/$$name; mkdir -p $$run; \
 	  seed=$$(printf '%s' "$(TEST)/$$name" | cksum | cut -d' ' -f1); \

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """List the cocotb tests of a testbench folder and sum their results.
 
-  cocotb_tests.py list FOLDER MODULE...      print module.function of every test
+  cocotb_tests.py list PATH MODULE...        print module.function of every test,
+                                             PATH being folders joined by ':'
   cocotb_tests.py count RUN_FOLDER NAME...   sum one testbench, write RUN_FOLDER/counts
   cocotb_tests.py total RUN_FOLDER...        print 'N passed, N failed' over testbenches
 """
@@ -28,10 +29,18 @@ def is_skipped(node):
     return False
 
 
-def list_tests(folder, modules):
+def find_module(search_path, module):
+    for folder in search_path.split(":"):
+        path = Path(folder, *module.split(".")).with_suffix(".py")
+        if path.exists():
+            return path
+    raise SystemExit(f"test module {module} not found in {search_path}")
+
+
+def list_tests(search_path, modules):
     names = []
     for module in modules:
-        path = Path(folder, *module.split(".")).with_suffix(".py")
+        path = find_module(search_path, module)
         tree = ast.parse(path.read_text(), filename=str(path))
         for node in tree.body:
             if not isinstance(node, (ast.AsyncFunctionDef, ast.FunctionDef)):
