@@ -13,6 +13,10 @@ TESTS := $(sort $(patsubst dv/tests/%/test.mk,%,$(wildcard dv/tests/*/test.mk)))
 
 include tools/flow.mk
 
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
 .PHONY: all test lint elab regs clean
 .DEFAULT_GOAL := all
 
@@ -70,6 +74,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # wrapper and other HDL, paths from the repository root, +define+ words kept as they
 # are), BUILD (default, small or wide), PARAMS (NAME=VALUE words for the top) and DUT
 # (the module whose instances start from a random state, TOPLEVEL by default).
+# PYTHONPATH_EXTRA adds folders to the Python path. KIND = pytest runs the tests of
+# PYTEST_PATHS with pytest instead of a simulation.
 # The RTL of rtl/npl_files.f and every checker in dv/checkers are always compiled.
 .PHONY: $(addprefix test-,$(TESTS)) $(addprefix run-,$(TESTS)) bench
 
@@ -89,9 +95,12 @@ $(addprefix run-,$(TESTS)): run-%:
 ifdef TEST
 TEST_SRC := dv/tests/$(TEST)
 TEST_RUN := $(TEST_ROOT)/$(TEST)
+KIND := cocotb
 SOURCES :=
 PARAMS :=
 DUT :=
+PYTEST_PATHS :=
+PYTHONPATH_EXTRA :=
 include $(TEST_SRC)/test.mk
 DUT := $(or $(DUT),$(TOPLEVEL))
 BUILD ?= default
@@ -102,10 +111,12 @@ param_names := $(foreach p,$(PARAMS),$(firstword $(subst =, ,$(p))))
 test_values := $(foreach p,$(call build_values,$(BUILD)),$(if $(filter $(firstword $(subst =, ,$(p))),$(param_names)),,$(p))) $(PARAMS)
 test_params := $(call param_words,$(TOPLEVEL),$(test_values),$(rtl_files) $(SOURCES))
 test_env := $(foreach p,$(test_values),NPL_$(p)) NPL_BUILD=$(BUILD)
-test_path := $(ROOT)/$(TEST_SRC):$(ROOT)/dv/tests:$(ROOT)/dv/model$(if $(TEST_PYTHONPATH),:$(TEST_PYTHONPATH))
+test_path := $(subst $(space),:,$(strip $(ROOT)/$(TEST_SRC) $(ROOT)/dv/tests $(ROOT)/dv/model $(addprefix $(ROOT)/,$(PYTHONPATH_EXTRA))))
+
+bench: bench-$(KIND)
 
 # Every cocotb test runs in a simulation of its own, from its own random start state.
-bench:
+bench-cocotb:
 	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)
 	@echo "test $(TEST) ($(BUILD))"
 	@grep -qsE '^[[:space:]]*module[[:space:]]+$(DUT)\>' $(sim_files) \
@@ -123,9 +134,15 @@ bench:
 	    echo $$? > $$run/rc ); \
 	done; \
 	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $$names
-endif
 
-comma := ,
+bench-pytest:
+	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)/pytest
+	@echo "test $(TEST) (pytest)"
+	@PYTHONPATH=$(test_path) $(PYTHON) -m pytest -q -p no:cacheprovider \
+	  --junitxml=$(TEST_RUN)/pytest/results.xml $(PYTEST_PATHS) > $(TEST_RUN)/pytest/sim.log 2>&1; \
+	echo $$? > $(TEST_RUN)/pytest/rc; \
+	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) pytest
+endif
 
 # register header
 regs:
