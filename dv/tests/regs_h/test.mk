@@ -1,0 +1,2 @@
+KIND = pytest
+PYTEST_PATHS = dv/tests/regs_h
