@@ -9,3 +9,4 @@ rtl/key/npl_key_aes.v
 rtl/key/npl_key_store.v
 rtl/key/npl_key_kdf.v
 rtl/key/npl_key.v
+rtl/rrc/npl_rrc.v

@@ -1,0 +1,147 @@
+module npl_rrc_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        rrc_rx_on,
+    input logic        rrc_rx_arm,
+    input logic        rrc_tx_arm,
+    input logic        rrc_abort,
+    input logic        rrc_fifo_rsv,
+    input logic [ 7:0] rrc_fifo_rsv_words,
+    input logic        rrc_fifo_rel,
+    input logic [ 7:0] rrc_fifo_rel_words,
+    input logic        rrc_rec_push,
+    input logic [31:0] rrc_rec_data,
+    input logic        rrc_overrun,
+    input logic        rrc_busy
+);
+
+  localparam logic [7:0] RX_RESERVE = 8'd39;
+  localparam logic [3:0] TYPE_RX = 4'd1;
+
+  // operation bookkeeping
+  logic       op_open;
+  logic [7:0] op_words;
+  logic [7:0] op_pushed;
+  logic [3:0] op_records;
+  logic       op_rx;
+  logic [7:0] words_left;
+  logic       header_now;
+
+  assign header_now = rrc_rec_push && (words_left == 8'd0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_open <= 1'b0;
+      op_words <= 8'd0;
+      op_pushed <= 8'd0;
+      op_records <= 4'd0;
+      op_rx <= 1'b0;
+      words_left <= 8'd0;
+    end else begin
+      if (rrc_fifo_rel) begin
+        op_open <= 1'b0;
+      end
+      if (rrc_fifo_rsv) begin
+        op_open <= 1'b1;
+        op_words <= rrc_fifo_rsv_words;
+        op_pushed <= 8'd0;
+        op_records <= 4'd0;
+        op_rx <= (rrc_fifo_rsv_words == RX_RESERVE);
+      end
+      if (rrc_rec_push) begin
+        op_pushed <= op_pushed + 8'd1;
+        words_left <= header_now ? rrc_rec_data[7:0] : words_left - 8'd1;
+        if (header_now) begin
+          op_records <= op_records + 4'd1;
+        end
+      end
+    end
+  end
+
+  // radio stops after an abort
+  a_abort_rx_off :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_abort |-> ##[0:2] !rrc_rx_on)
+  else $error("%m: receiver still on two cycles after rrc_abort");
+
+  a_abort_no_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_abort |-> !rrc_rx_arm && !rrc_tx_arm)
+  else $error("%m: radio armed in an abort cycle");
+
+  // one operation at a time
+  a_no_arm_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_fifo_rsv |-> !op_open || rrc_fifo_rel)
+  else $error("%m: operation armed while another holds a reservation");
+
+  a_radio_arm_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) (rrc_rx_arm || rrc_tx_arm) |->
+      op_open || rrc_fifo_rsv)
+  else $error("%m: radio armed without a reservation");
+
+  a_rx_on_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_rx_on |-> op_open && op_rx)
+  else $error("%m: receiver on outside a receive operation");
+
+  a_busy_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_busy |-> op_open || rrc_fifo_rsv)
+  else $error("%m: busy without a reservation");
+
+  a_overrun_no_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_overrun |-> !rrc_fifo_rsv)
+  else $error("%m: overrun and reservation together");
+
+  // reservation accounting
+  a_push_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_rec_push |-> op_open && !rrc_fifo_rsv)
+  else $error("%m: record word pushed outside a reservation");
+
+  a_push_within_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_rec_push |-> op_pushed < op_words)
+  else $error("%m: more words pushed than reserved");
+
+  a_release_words :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_fifo_rel |-> op_open &&
+      rrc_fifo_rel_words == op_words)
+  else $error("%m: release of %0d words, %0d reserved", rrc_fifo_rel_words, op_words);
+
+  a_release_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_fifo_rel |-> words_left == 8'd0 &&
+      !rrc_rec_push)
+  else $error("%m: reservation released inside a record");
+
+  // exactly one record per operation
+  a_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_fifo_rel |-> op_records == 4'd1)
+  else $error("%m: operation ended with %0d records", op_records);
+
+  a_second_header :
+  assert property (@(posedge clk) disable iff (!rst_n) header_now |-> op_records == 4'd0)
+  else $error("%m: second record in one operation");
+
+  a_record_type :
+  assert property (@(posedge clk) disable iff (!rst_n) header_now |->
+      (rrc_rec_data[31:28] == TYPE_RX) == op_rx)
+  else $error("%m: record type %0d does not match the operation", rrc_rec_data[31:28]);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({rrc_rx_on, rrc_abort, rrc_fifo_rsv, rrc_fifo_rel, rrc_rec_push, rrc_busy}))
+  else $error("%m: control output unknown");
+
+endmodule
+
+bind npl_rrc npl_rrc_chk u_rrc_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rrc_rx_on         (rrc_rx_on),
+    .rrc_rx_arm        (rrc_rx_arm),
+    .rrc_tx_arm        (rrc_tx_arm),
+    .rrc_abort         (rrc_abort),
+    .rrc_fifo_rsv      (rrc_fifo_rsv),
+    .rrc_fifo_rsv_words(rrc_fifo_rsv_words),
+    .rrc_fifo_rel      (rrc_fifo_rel),
+    .rrc_fifo_rel_words(rrc_fifo_rel_words),
+    .rrc_rec_push      (rrc_rec_push),
+    .rrc_rec_data      (rrc_rec_data),
+    .rrc_overrun       (rrc_overrun),
+    .rrc_busy          (rrc_busy)
+);

@@ -1,0 +1,2 @@
+TOPLEVEL = npl_rrc
+COCOTB_TEST_MODULES = test_rrc
