@@ -1,3 +1,4 @@
+import bisect
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -113,21 +114,36 @@ class Link:
         self.clip_count = 0
 
     def push(self, times, values):
+        """Add chips; a second transmitter's chips may arrive out of time order."""
         for t, v in zip(times, values):
-            if v:
+            if not v:
+                continue
+            if self.chip_times and t < self.chip_times[-1]:
+                index = bisect.bisect_right(self.chip_times, float(t))
+                self.chip_times.insert(index, float(t))
+                self.chip_values.insert(index, float(v))
+            else:
                 self.chip_times.append(float(t))
                 self.chip_values.append(float(v))
 
     def forget_before(self, time_s):
-        keep = np.searchsorted(self.chip_times, time_s - 2 * pulse.SPAN_CHIPS * timing.CHIP_S
-                               - max(p.delay_s for p in self.config.paths))
+        keep = bisect.bisect_left(self.chip_times, time_s - 2 * pulse.SPAN_CHIPS * timing.CHIP_S
+                                  - max(p.delay_s for p in self.config.paths))
         if keep > 4096:
             del self.chip_times[:keep]
             del self.chip_values[:keep]
 
     def analog(self, sample_times):
         sample_times = np.asarray(sample_times, dtype=float)
-        signal = render(self.chip_times, self.chip_values, sample_times, self.config, self.chip_period)
+        reach = pulse.SPAN_CHIPS * timing.CHIP_S
+        delays = [p.delay_s for p in self.config.paths]
+        low = bisect.bisect_left(self.chip_times, sample_times.min() - max(delays) - reach)
+        high = bisect.bisect_right(self.chip_times, sample_times.max() - min(delays) + reach)
+        if high > low:
+            signal = render(self.chip_times[low:high], self.chip_values[low:high], sample_times, self.config,
+                            self.chip_period)
+        else:
+            signal = np.zeros(len(sample_times), dtype=complex)
         sigma = self.config.noise_sigma
         if sigma > 0:
             signal = signal + sigma * (self.rng.standard_normal(len(sample_times))

@@ -44,6 +44,7 @@ class SessionKeys:
     hop_key: bytes
     cont_key: bytes
     upper96: bytes
+    msg_key: bytes = None
 
     @property
     def upper96_int(self):
@@ -51,19 +52,19 @@ class SessionKeys:
 
 
 def kdf(root_key, session, epoch):
-    """SP 800-108 counter mode, PRF = AES-CMAC(root_key), one 16-byte block per output."""
-    outputs = [cmac_aes(root_key, kdf_message(i, session, epoch)) for i in range(1, 5)]
-    return SessionKeys(outputs[0], outputs[1], outputs[2], outputs[3][:12])
+    """SP 800-108 counter mode, PRF = AES-CMAC(root_key), one 16-byte block per output (five outputs)."""
+    outputs = [cmac_aes(root_key, kdf_message(i, session, epoch)) for i in range(1, 6)]
+    return SessionKeys(outputs[0], outputs[1], outputs[2], outputs[3][:12], outputs[4])
 
 
 def kdf_single_block(root_key, session, epoch):
     """The five-AES form the key unit implements: AES(root, M_i xor K1)."""
     k1 = int.from_bytes(cmac_subkey1(root_key), "big")
     outputs = []
-    for i in range(1, 5):
+    for i in range(1, 6):
         message = int.from_bytes(kdf_message(i, session, epoch), "big")
         outputs.append(aes_encrypt(root_key, (message ^ k1).to_bytes(16, "big")))
-    return SessionKeys(outputs[0], outputs[1], outputs[2], outputs[3][:12])
+    return SessionKeys(outputs[0], outputs[1], outputs[2], outputs[3][:12], outputs[4])
 
 
 def sts_block(sts_key, upper96, counter):

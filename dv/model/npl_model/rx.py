@@ -228,8 +228,10 @@ def receive(samples, config, settings=None):
     from sample 0), the first paths, the STS result, the ppm estimate and the decoded payload.
     """
     settings = settings or RxSettings()
-    x = np.asarray(samples, dtype=complex)
     period = config.symbol_chips
+    # a frame may start at sample 0, and the cir window reaches back before its peak
+    lead = period
+    x = np.concatenate([np.zeros(lead, dtype=complex), np.asarray(samples, dtype=complex)])
     spacing = config.spacing
     symbol_s = period * timing.CHIP_S
 
@@ -278,7 +280,7 @@ def receive(samples, config, settings=None):
                         settings.peak_fraction, settings.window)
     rmarker = config.n_pre * period + config.n_sfd * period
     arrival_tx = origin + fp_pre.tap + fp_pre.fraction / pulse.STEPS_PER_CHIP + rmarker
-    arrival_rx = arrival_tx * ratio
+    arrival_rx = arrival_tx * ratio - lead
 
     # sts cir against the known pulses
     frame_chips = frame.build_chips(config)

@@ -39,7 +39,7 @@ def test_kdf_context_separates_sessions_and_epochs():
     a = crypto.kdf(root, 1, 10)
     assert a != crypto.kdf(root, 2, 10)
     assert a != crypto.kdf(root, 1, 11)
-    assert len({a.sts_key, a.hop_key, a.cont_key}) == 3
+    assert len({a.sts_key, a.hop_key, a.cont_key, a.msg_key}) == 4
     assert len(a.upper96) == 12
 
 

@@ -1,0 +1,104 @@
+import numpy as np
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
+
+from npl_model import channel, frame, timing
+
+LINE_DELAY_S = 60e-9
+
+
+class Side:
+    """What one instance sends and when its clock edges fell."""
+
+    def __init__(self, device, ppm, adc_width):
+        self.device = device
+        self.ppm = ppm
+        self.adc_width = adc_width
+        self.period_s = 1.0 / (timing.CHIP_RATE_HZ / 8 * (1 + ppm * 1e-6))
+        self.edges = []
+        self.tx_cycles = []
+
+
+class Radio:
+    """Two npl_top instances joined by the channel model, one link each way.
+
+    The chip in lane j of a cycle leaves at the rising edge that starts the cycle plus
+    j eighths of a period, and a sample is taken the same way, so both ends use the
+    convention of the interface manual with no offset of their own.
+    """
+
+    def __init__(self, dut, device_a, device_b, link_ab, link_ba, adc_width):
+        self.dut = dut
+        self.a = Side(device_a, link_ab.tx_ppm, adc_width)
+        self.b = Side(device_b, link_ab.rx_ppm, adc_width)
+        # keyed by the receiving end
+        self.link = {"a": channel.Link(link_ba), "b": channel.Link(link_ab)}
+        self.running = True
+
+    def side(self, name):
+        return self.a if name == "a" else self.b
+
+    def adc_signals(self, name):
+        return getattr(self.dut, f"adc_{name}_i"), getattr(self.dut, f"adc_{name}_q")
+
+    async def run(self, name):
+        """Per cycle of one instance: record its chips, then drive its converter inputs."""
+        side = self.side(name)
+        other = "b" if name == "a" else "a"
+        incoming = self.link[name]
+        outgoing = self.link[other]
+        clock = side.device.clock
+        tx_chip = getattr(self.dut, f"tx_chip_{name}")
+        tx_active = getattr(self.dut, f"tx_active_{name}")
+        adc_i, adc_q = self.adc_signals(name)
+        gain = getattr(self.dut, f"rx_gain_{name}")
+        lanes = np.arange(8) / 8.0
+        width = side.adc_width
+        while self.running:
+            await RisingEdge(clock)
+            now = get_sim_time("fs") * 1e-15
+            await ReadOnly()
+            try:
+                systime = side.device.systime
+            except ValueError:
+                systime = None
+            side.edges.append((now, systime))
+            chips_word = int(tx_chip.value) if tx_chip.value.is_resolvable else 0
+            active = bool(tx_active.value.is_resolvable and int(tx_active.value))
+            chips = frame.from_codes(frame.unpack_lanes(chips_word))
+            if active or chips.any():
+                side.tx_cycles.append((now, systime, active, chips_word))
+                outgoing.push(now + lanes * side.period_s + LINE_DELAY_S, chips)
+            code = int(gain.value) if gain.value.is_resolvable else channel.GAIN_REFERENCE_CODE
+            i, q = incoming.sample(now + lanes * side.period_s, code)
+            # inputs cannot change in the read-only phase, so they follow at the falling edge
+            await FallingEdge(clock)
+            adc_i.value = channel.lane_words(i, width)
+            adc_q.value = channel.lane_words(q, width)
+            if len(side.edges) > 200000:
+                del side.edges[:100000]
+            incoming.forget_before(now)
+
+    def systime_at(self, name, when_s):
+        """Receiver system time in ticks at an absolute time, from the recorded edges."""
+        edges = self.side(name).edges
+        times = np.array([e[0] for e in edges])
+        index = int(np.searchsorted(times, when_s, side="right")) - 1
+        if index < 0 or edges[index][1] is None:
+            raise ValueError("no edge recorded before that time")
+        t_edge, systime = edges[index]
+        return systime + (when_s - t_edge) / self.side(name).period_s * timing.TICKS_PER_CYCLE
+
+    def transmissions(self, name):
+        """Split the recorded tx cycles into frames: (first edge time, systime, chip array)."""
+        frames = []
+        current = None
+        for now, systime, active, word in self.side(name).tx_cycles:
+            chips = frame.from_codes(frame.unpack_lanes(word))
+            if current is None or now - current["last"] > 1.5 * self.side(name).period_s:
+                current = {"start": now, "systime": systime, "chips": [], "last": now}
+                frames.append(current)
+            current["chips"].extend(chips.tolist())
+            current["last"] = now
+        return frames
+
