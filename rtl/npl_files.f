@@ -10,3 +10,10 @@ rtl/key/npl_key_store.v
 rtl/key/npl_key_kdf.v
 rtl/key/npl_key.v
 rtl/rrc/npl_rrc.v
+rtl/acq/npl_acq_mf_lane.v
+rtl/acq/npl_acq_mf.v
+rtl/acq/npl_acq_ctl.v
+rtl/acq/npl_acq_win.v
+rtl/acq/npl_acq_hist.v
+rtl/acq/npl_acq_eval.v
+rtl/acq/npl_acq.v

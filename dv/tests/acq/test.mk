@@ -1,0 +1,2 @@
+TOPLEVEL = npl_acq
+COCOTB_TEST_MODULES = test_acq_mf
