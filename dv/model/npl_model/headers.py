@@ -36,8 +36,8 @@ def load(names=("npl_defs.vh", "npl_regs.vh", "npl_rec.vh"), include_dir=INCLUDE
 class Defs:
     """Attribute access to the include-file constants (NPL_ prefix optional)."""
 
-    def __init__(self, include_dir=INCLUDE_DIR):
-        self._values = load(include_dir=include_dir)
+    def __init__(self, names=("npl_defs.vh", "npl_regs.vh", "npl_rec.vh"), include_dir=INCLUDE_DIR):
+        self._values = load(names, include_dir)
 
     def __getattr__(self, name):
         values = self.__dict__["_values"]

@@ -3,20 +3,14 @@ import random
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 from npl_model import frame as frame_model
-from npl_model.headers import Defs, DEFS
+from npl_model.headers import DEFS, Defs
 
 from .apb import ApbMaster
 from .records import Record, parse_stream
 
-KEY = Defs()
-KEY._values.update(__import__("npl_model.headers", fromlist=["load"]).load(("npl_defs.vh", "npl_key_regs.vh")))
-RRC = Defs()
-RRC._values.update(__import__("npl_model.headers", fromlist=["load"]).load(("npl_defs.vh", "npl_rrc_regs.vh")))
-
-# The interface manual has no payload length field for a host-armed transmission yet.
-# Word 2 [6:0] of the tx block is assumed until it names one.
-TX_LENGTH_WORD = 2
-TX_LENGTH_LSB = 0
+KEY = Defs(("npl_defs.vh", "npl_key_regs.vh"))
+RRC = Defs(("npl_defs.vh", "npl_rrc_regs.vh"))
+PAY = Defs(("npl_defs.vh", "npl_pay_regs.vh"))
 
 
 def unit_config(unit, word):
@@ -90,7 +84,7 @@ class Device:
             await self.apb.write(DEFS.ROOT_KEY_BASE + 4 * i, int.from_bytes(key[4 * i:4 * i + 4], "big"))
 
     async def derive(self, session, epoch, timeout_cycles=2000):
-        await self.apb.write(session_word(session, 0), (session << RRC.SESS_ID_LSB) | (1 << RRC.SESS_ENABLE))
+        await self.apb.write(session_word(session, 0), session << RRC.SESS_ID_LSB)
         await self.write_unit(DEFS.UNIT_KEY, 0, (session << KEY.KEY_CFG_SESS_LSB)
                               | (KEY.KEY_OP_DERIVE << KEY.KEY_CFG_OP_LSB))
         await self.write_unit(DEFS.UNIT_KEY, 1, epoch)
@@ -110,7 +104,8 @@ class Device:
         padded = bytes(payload) + bytes((-len(payload)) % 4)
         for w in range(len(padded) // 4):
             await self.apb.write(DEFS.TXBUF_BASE + 4 * w, int.from_bytes(padded[4 * w:4 * w + 4], "little"))
-        await self.write_unit(DEFS.UNIT_TX, TX_LENGTH_WORD, len(payload) << TX_LENGTH_LSB)
+        await self.write_unit(DEFS.UNIT_PAY, PAY.PAY_CFG_TXLEN_LSB // 32,
+                              len(payload) << (PAY.PAY_CFG_TXLEN_LSB % 32))
 
     async def arm_tx(self, session, counter, at_time=None):
         op = session << RRC.RRC_OP_SESS_LSB

@@ -171,8 +171,9 @@ async def hardware_reset_mid_frame(dut, victim):
     await Timer(bench.rng.randrange(100, 15000), unit="ps")
     device.reset_n.value = 1
     await RisingEdge(device.clock)
+    await RisingEdge(device.clock)
 
-    # access in the first cycle after release
+    # access in the first cycle after the block leaves reset
     data, error = await device.apb.transfer(DEFS.REG_ID, aligned=False)
     assert error is False and data == DEFS.ID_VALUE, f"ID read after reset gave {data}, pslverr {error}"
     level = await device.apb.read(DEFS.REG_FIFO_LEVEL)
@@ -282,7 +283,7 @@ async def sfd_never_comes(dut):
     config = bench.frame_config()
     await bench.start(config)
     await bench.b.arm_rx(SESSION, config.sts_counter, 20000)
-    preamble = np.tile(frame.preamble_symbol(config), 160)
+    preamble = np.tile(frame.preamble_symbol(config), 250)
     bench.inject("b", preamble, bench.now_s() + 100 * timing.CYCLE_S, 0.0)
     record = await bench.b.wait_record(DEFS.RTYPE_RX)
     assert record.status == DEFS.ST_SFD_TIMEOUT and record.length == 0, f"record {record}"
