@@ -17,3 +17,9 @@ rtl/acq/npl_acq_win.v
 rtl/acq/npl_acq_hist.v
 rtl/acq/npl_acq_eval.v
 rtl/acq/npl_acq.v
+rtl/tx/npl_tx_gen.v
+rtl/tx/npl_tx_out.v
+rtl/tx/npl_tx.v
+rtl/sts/npl_sts_gen.v
+rtl/sts/npl_sts_consist.v
+rtl/sts/npl_sts.v

@@ -1,0 +1,262 @@
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+import sts_ref
+from stsbench import CMD_ZEROIZE, PH_STS, ST_BUSY, ST_COEF_LATE, ST_KEY_ERR, ST_STALE, StsBench
+
+
+async def transmit(tb, counter, limit=20000):
+    """Arm for transmit and pop every pulse; returns the popped polarity bits."""
+    tb.popped = []
+    await tb.arm(counter, transmit=True)
+    await tb.cycles(random.randint(60, 200))
+    tb.pop_enable = True
+    total = tb.n_sts * tb.sts_pulses
+    for _ in range(limit):
+        if len(tb.popped) >= total and not int(tb.dut.sts_tx_rdy.value):
+            break
+        await FallingEdge(tb.dut.clk)
+    tb.pop_enable = False
+    await tb.cycles(4)
+    return tb.popped
+
+
+@cocotb.test()
+async def test_tx_bits(dut):
+    """Transmit pulses against AES-CTR and the bit map, random keys, maps and stalls."""
+    tb = StsBench(dut)
+    await tb.start()
+    for n_sts in (1, 2, 3, 5):
+        tb.key = bytes(random.getrandbits(8) for _ in range(16))
+        tb.upper96 = bytes(random.getrandbits(8) for _ in range(12))
+        tb.set_map(random.sample(range(128), 128))
+        tb.set_cfg(n_sts=n_sts)
+        tb.pop_probability = random.choice((1.0, 0.6))
+        counter = random.getrandbits(31) if n_sts != 3 else 0xFFFF_FFFF - 3
+        requests = len(tb.requests)
+        popped = await transmit(tb, counter)
+        assert popped == tb.expected_bits(counter), f"{n_sts} symbols: pulses differ"
+        blocks = (n_sts * tb.sts_pulses + 127) // 128
+        counters = [r[1] for r in tb.requests[requests:]]
+        assert counters == [(counter + i) & 0xFFFFFFFF for i in range(blocks)], counters
+        assert not tb.status(ST_BUSY)
+        assert not int(dut.sts_key_req.value)
+
+
+@cocotb.test()
+async def test_prefetch_two_blocks(dut):
+    """Two blocks are fetched ahead of the first pop, and never more."""
+    tb = StsBench(dut)
+    await tb.start()
+    tb.set_cfg(n_sts=6)
+    tb.gnt_probability = 1.0
+    tb.latency = (12, 12)
+    await tb.arm(random.getrandbits(31), transmit=True)
+    await tb.cycles(80)
+    assert len(tb.requests) == 2, f"{len(tb.requests)} blocks fetched before the STS"
+    first = tb.requests[0][0]
+    second_answer = tb.requests[1][0] + 12
+    dut._log.info("arm to second block in hand: %d cycles", second_answer - first + 2)
+    tb.pop_enable = True
+    await tb.cycles(6 * tb.sts_pulses + 50)
+    assert len(tb.requests) == (6 * tb.sts_pulses + 127) // 128
+
+
+@cocotb.test()
+async def test_rx_coefficients(dut):
+    """Receive shadow register: bits per symbol, valid one symbol ahead of each take."""
+    tb = StsBench(dut)
+    await tb.start()
+    for n_sts in (1, 4):
+        tb.set_cfg(n_sts=n_sts)
+        tb.set_map(random.sample(range(128), 128))
+        counter = random.getrandbits(32)
+        await tb.arm(counter, transmit=False)
+        armed = tb.cycle
+        symbols, first_valid, refill = await tb.receive()
+        dut.sfd_phase.value = PH_STS
+        bits = tb.expected_bits(counter)
+        for index, symbol in enumerate(symbols):
+            expected = bits[index * tb.sts_pulses:(index + 1) * tb.sts_pulses]
+            assert symbol == expected, f"symbol {index} coefficients differ"
+        dut._log.info("arm to first symbol valid %d cycles, refill after take %s cycles",
+                      first_valid - armed, sorted(set(refill)))
+        assert all(r < tb.sts_pulses for r in refill)
+        await tb.cycles(10)
+        assert not tb.status(ST_COEF_LATE)
+        assert not tb.status(ST_BUSY)
+        dut.sfd_phase.value = 0
+        await tb.cycles(2)
+
+
+@cocotb.test()
+async def test_rx_coef_late(dut):
+    """The STS phase starting before the first symbol is valid is flagged."""
+    tb = StsBench(dut)
+    await tb.start()
+    tb.set_cfg(n_sts=1)
+    tb.latency = (300, 300)
+    await tb.arm(random.getrandbits(31), transmit=False)
+    await tb.cycles(20)
+    dut.sfd_phase.value = PH_STS
+    await tb.cycles(3)
+    assert tb.status(ST_COEF_LATE)
+    assert not int(dut.sts_coef_vld.value)
+
+
+@cocotb.test()
+async def test_consistency_check(dut):
+    """STS_FAIL at both sides of the delta and power thresholds, and delta saturation."""
+    tb = StsBench(dut)
+    await tb.start()
+
+    async def run_check(pre, sts, order=("pre", "sts")):
+        for which in order:
+            values = pre if which == "pre" else sts
+            dut.fp_bank.value = 0 if which == "pre" else 1
+            dut.fp_tap.value = values[0]
+            dut.fp_frac.value = values[1] & 0x7F
+            dut.fp_fp_pow.value = values[2]
+            dut.fp_peak_pow.value = values[3]
+            dut.fp_done.value = 1
+            await FallingEdge(dut.clk)
+            dut.fp_done.value = 0
+            if which != order[-1]:
+                await tb.cycles(random.randint(0, 20))
+        for _ in range(10):
+            if int(dut.sts_chk_done.value):
+                return bool(int(dut.sts_fail.value)), dut.sts_fp_delta.value.to_signed()
+            await FallingEdge(dut.clk)
+        return None
+
+    cases = 0
+    for _ in range(12):
+        delta_max = random.randint(0, 2000)
+        ratio_log2 = random.randint(0, 6)
+        tb.set_cfg(delta_max=delta_max, ratio_log2=ratio_log2)
+        pre_tap = random.randint(20, 900)
+        pre = (pre_tap, random.randint(-64, 63), random.randint(100, 30000), 0)
+        pre = (pre[0], pre[1], pre[2], random.randint(pre[2], 65535))
+        base = sts_ref.fp_time(pre[0], pre[1])
+        for target in (delta_max, delta_max + 1):
+            time = base + target
+            tap, frac = divmod(time + 64, 128)
+            sts_fp = random.randint(1000, 65535)
+            sts = (tap, frac - 64, sts_fp, sts_fp)
+            expected = sts_ref.check(pre, sts, delta_max, ratio_log2)
+            assert expected[2] == (target > delta_max) and not expected[3]
+            result = await run_check(pre, sts)
+            assert result == (expected[0], expected[1]), (target, result, expected)
+            cases += 1
+        # power ratio exactly at the bound, then one step under
+        peak_sts = random.randint(1 << 10, 65535)
+        for step in (0, 1):
+            numerator = pre[2] * peak_sts
+            fp_sts = -(-numerator // (pre[3] << ratio_log2)) - step
+            if fp_sts < 0 or fp_sts > 65535:
+                continue
+            sts = (pre[0], pre[1], fp_sts, peak_sts)
+            expected = sts_ref.check(pre, sts, delta_max, ratio_log2)
+            assert expected[3] == bool(step) or step == 0
+            result = await run_check(pre, sts)
+            assert result == (expected[0], expected[1]), ("power", step, result, expected)
+            cases += 1
+
+    # saturation both ways
+    tb.set_cfg(delta_max=100, ratio_log2=0)
+    for pre, sts in (((0, -64, 5, 10), (1015, 63, 5, 10)), ((1015, 63, 5, 10), (0, -64, 5, 10))):
+        expected = sts_ref.check(pre, sts, 100, 0)
+        result = await run_check(pre, sts)
+        assert result == (expected[0], expected[1]), (result, expected)
+    dut._log.info("%d threshold cases checked", cases)
+
+    # an STS result without a preamble result gives no check
+    assert await run_check(None, (5, 0, 1, 1), order=("sts",)) is None
+
+
+@cocotb.test()
+async def test_abort_flush(dut):
+    """A response for the aborted frame's tag is dropped; the next frame is intact."""
+    tb = StsBench(dut)
+    await tb.start()
+    tb.set_cfg(n_sts=2)
+    tb.gnt_probability = 1.0
+    tb.latency = (40, 40)
+    old_counter = random.getrandbits(31)
+    await tb.arm(old_counter, transmit=True)
+    for _ in range(200):
+        if tb.requests:
+            break
+        await FallingEdge(dut.clk)
+    await tb.cycles(3)
+    old_tag = tb.requests[-1][2]
+    await tb.pulse("rrc_abort")
+    assert (int(dut.sts_key_tag.value) ^ old_tag) & 1, "sequence bit not flipped"
+    requests = len(tb.requests)
+    new_counter = old_counter + 10
+    await tb.arm(new_counter, transmit=True)
+    # the old responses arrive while the new frame waits; they must be dropped
+    await tb.cycles(50)
+    assert tb.status(ST_STALE), "stale response not seen"
+    assert len(tb.requests) == requests, "request sent during the hold after a flush"
+    # a response with the old tag while the new frame has requests outstanding
+    await tb.cycles(40)
+    assert len(tb.requests) > requests
+    tb.extra.append((new_counter + 99, old_tag))
+    popped = await transmit_pending(tb, new_counter)
+    assert popped == tb.expected_bits(new_counter), "stale block used by the new frame"
+
+
+async def transmit_pending(tb, counter, limit=20000):
+    tb.popped = []
+    tb.pop_enable = True
+    total = tb.n_sts * tb.sts_pulses
+    for _ in range(limit):
+        if len(tb.popped) >= total and not int(tb.dut.sts_tx_rdy.value):
+            break
+        await FallingEdge(tb.dut.clk)
+    tb.pop_enable = False
+    return tb.popped
+
+
+@cocotb.test()
+async def test_key_error_and_resets(dut):
+    """A key error ends the operation with status; zeroize and soft reset flush."""
+    tb = StsBench(dut)
+    await tb.start()
+    tb.set_cfg(n_sts=3)
+    counter = random.getrandbits(31)
+    tb.error_counters = {counter + 1}
+    await tb.arm(counter, transmit=False)
+    await tb.cycles(200)
+    assert tb.status(ST_KEY_ERR)
+    assert not tb.status(ST_BUSY)
+    assert not int(dut.sts_key_req.value)
+    tb.error_counters = set()
+
+    for flush in ("zeroize", "srst"):
+        counter += 10
+        requests = len(tb.requests)
+        await tb.arm(counter, transmit=True)
+        for _ in range(200):
+            if len(tb.requests) > requests:
+                break
+            await FallingEdge(dut.clk)
+        await tb.cycles(random.randint(0, 20))
+        seq = int(dut.sts_key_tag.value) & 1
+        if flush == "zeroize":
+            await tb.pulse("hif_cmd", 1 << CMD_ZEROIZE)
+        else:
+            dut.srst.value = 1
+            await tb.cycles(4)
+            dut.srst.value = 0
+            await FallingEdge(dut.clk)
+        assert (int(dut.sts_key_tag.value) & 1) != seq
+        assert not tb.status(ST_BUSY)
+        assert not int(dut.sts_tx_rdy.value)
+        await tb.cycles(100)
+        counter += 10
+        popped = await transmit(tb, counter)
+        assert popped == tb.expected_bits(counter), f"frame after {flush} differs"

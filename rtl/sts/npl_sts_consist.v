@@ -1,0 +1,125 @@
+module npl_sts_consist (
+    clk,
+    rst_n,
+    clear,
+    delta_max,
+    ratio_log2,
+    fp_done,
+    fp_bank,
+    fp_tap,
+    fp_frac,
+    fp_fp_pow,
+    fp_peak_pow,
+    chk_done,
+    chk_fail,
+    fail_delta,
+    fail_power,
+    fp_delta,
+    sts_alone
+);
+
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_sts_regs.vh"
+
+  localparam TIME_W = NPL_TAP_W + NPL_TICK_CHIP_LOG2 + 1;
+  localparam DELTA_W = TIME_W + 1;
+  localparam PRODUCT_W = 2 * NPL_POW_W;
+  localparam SCALED_W = PRODUCT_W + 15;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire [NPL_STS_DELTA_MAX_W-1:0] delta_max;
+  input wire [NPL_STS_RATIO_LOG2_W-1:0] ratio_log2;
+  input wire fp_done;
+  input wire fp_bank;
+  input wire [NPL_TAP_W-1:0] fp_tap;
+  input wire [NPL_FRAC_W-1:0] fp_frac;
+  input wire [NPL_POW_W-1:0] fp_fp_pow;
+  input wire [NPL_POW_W-1:0] fp_peak_pow;
+  output reg chk_done;
+  output reg chk_fail;
+  output reg fail_delta;
+  output reg fail_power;
+  output reg [15:0] fp_delta;
+  output reg sts_alone;
+
+  reg pre_have_q;
+  reg signed [TIME_W-1:0] pre_time_q;
+  reg [NPL_POW_W-1:0] pre_fp_pow_q;
+  reg [NPL_POW_W-1:0] pre_peak_pow_q;
+  reg check_s1;
+  reg signed [DELTA_W-1:0] delta_s1;
+  reg [PRODUCT_W-1:0] sts_product_s1;
+  reg [PRODUCT_W-1:0] pre_product_s1;
+
+  // first-path time within the bank, 128 tap + frac ticks
+  wire signed [TIME_W-1:0] fp_time = $signed(
+      {1'b0, fp_tap, {NPL_TICK_CHIP_LOG2{1'b0}}}
+  ) + $signed(
+      {{(TIME_W - NPL_FRAC_W) {fp_frac[NPL_FRAC_W-1]}}, fp_frac}
+  );
+  wire pre_done = fp_done && (fp_bank == NPL_BANK_PRE);
+  wire sts_done = fp_done && (fp_bank == NPL_BANK_STS);
+
+  // sts ratio below the preamble ratio times 2^-r, cross-multiplied
+  wire [SCALED_W-1:0] sts_scaled = {15'd0, sts_product_s1} << ratio_log2;
+  wire signed [DELTA_W-1:0] delta_limit = $signed(
+      {{(DELTA_W - NPL_STS_DELTA_MAX_W) {1'b0}}, delta_max}
+  );
+  wire signed [DELTA_W-1:0] delta_high = 32767;
+  wire signed [DELTA_W-1:0] delta_low = -32768;
+  wire too_late = delta_s1 > delta_limit;
+  wire too_weak = sts_scaled < {15'd0, pre_product_s1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_have_q <= 1'b0;
+      pre_time_q <= {TIME_W{1'b0}};
+      pre_fp_pow_q <= {NPL_POW_W{1'b0}};
+      pre_peak_pow_q <= {NPL_POW_W{1'b0}};
+      check_s1 <= 1'b0;
+      delta_s1 <= {DELTA_W{1'b0}};
+      sts_product_s1 <= {PRODUCT_W{1'b0}};
+      pre_product_s1 <= {PRODUCT_W{1'b0}};
+      chk_done <= 1'b0;
+      chk_fail <= 1'b0;
+      fail_delta <= 1'b0;
+      fail_power <= 1'b0;
+      fp_delta <= 16'd0;
+      sts_alone <= 1'b0;
+    end else begin
+      check_s1  <= 1'b0;
+      chk_done  <= 1'b0;
+      sts_alone <= 1'b0;
+
+      if (clear) begin
+        pre_have_q <= 1'b0;
+      end else if (pre_done) begin
+        pre_have_q <= 1'b1;
+        pre_time_q <= fp_time;
+        pre_fp_pow_q <= fp_fp_pow;
+        pre_peak_pow_q <= fp_peak_pow;
+      end else if (sts_done) begin
+        pre_have_q <= 1'b0;
+        check_s1 <= pre_have_q;
+        sts_alone <= !pre_have_q;
+        delta_s1 <= fp_time - pre_time_q;
+        sts_product_s1 <= fp_fp_pow * pre_peak_pow_q;
+        pre_product_s1 <= pre_fp_pow_q * fp_peak_pow;
+      end
+
+      if (check_s1 && !clear) begin
+        chk_done   <= 1'b1;
+        chk_fail   <= too_late || too_weak;
+        fail_delta <= too_late;
+        fail_power <= too_weak;
+        if (delta_s1 > delta_high) fp_delta <= 16'h7FFF;
+        else if (delta_s1 < delta_low) fp_delta <= 16'h8000;
+        else fp_delta <= delta_s1[15:0];
+      end
+    end
+  end
+
+endmodule
