@@ -23,3 +23,10 @@ rtl/tx/npl_tx.v
 rtl/sts/npl_sts_gen.v
 rtl/sts/npl_sts_consist.v
 rtl/sts/npl_sts.v
+rtl/fe/npl_fe_sincos.v
+rtl/fe/npl_fe_dc.v
+rtl/fe/npl_fe_clip.v
+rtl/fe/npl_fe_agc.v
+rtl/fe/npl_fe_notch_lane.v
+rtl/fe/npl_fe_notch.v
+rtl/fe/npl_fe.v
