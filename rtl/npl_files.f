@@ -30,3 +30,12 @@ rtl/fe/npl_fe_agc.v
 rtl/fe/npl_fe_notch_lane.v
 rtl/fe/npl_fe_notch.v
 rtl/fe/npl_fe.v
+rtl/cir/npl_cir_lane.v
+rtl/cir/npl_cir.v
+rtl/sfd/npl_sfd_recip.v
+rtl/sfd/npl_sfd_ts.v
+rtl/sfd/npl_sfd.v
+rtl/fp/npl_fp_pulse.v
+rtl/fp/npl_fp_db.v
+rtl/fp/npl_fp_interp.v
+rtl/fp/npl_fp.v

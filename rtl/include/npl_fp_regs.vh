@@ -1,1 +1,62 @@
-localparam [NPL_CFG_BITS-1:0] NPL_FP_CFG_RESET = {NPL_CFG_BITS{1'b0}};
+// config word 0: noise window and leading-edge window
+localparam NPL_FP_NOISE_START_LSB = 0;
+localparam NPL_FP_NOISE_START_W = 10;
+localparam NPL_FP_NOISE_LOG2_LSB = 12;
+localparam NPL_FP_NOISE_LOG2_W = 3;
+localparam NPL_FP_WIN_LSB = 16;
+localparam NPL_FP_WIN_W = 8;
+
+// config word 1: threshold factors
+localparam NPL_FP_NF_LSB = 32;
+localparam NPL_FP_NF_W = 8;
+localparam NPL_FP_PF_LSB = 40;
+localparam NPL_FP_PF_W = 8;
+
+// config word 2: multipath and nlos indicators
+localparam NPL_FP_MP_FRAC_LSB = 64;
+localparam NPL_FP_MP_FRAC_W = 8;
+localparam NPL_FP_MP_WIN_LSB = 72;
+localparam NPL_FP_MP_WIN_W = 5;
+localparam NPL_FP_NLOS_DB_LSB = 80;
+localparam NPL_FP_NLOS_DB_W = 5;
+
+// config word 3: rake fingers
+localparam NPL_FP_RAKE_N_LSB = 96;
+localparam NPL_FP_RAKE_N_W = 5;
+localparam NPL_FP_RAKE_WIN_LSB = 104;
+localparam NPL_FP_RAKE_WIN_W = 6;
+
+localparam [NPL_CFG_BITS-1:0] NPL_FP_CFG_RESET = {
+  128'd0,
+  18'd0,
+  6'd32,
+  3'd0,
+  5'd8,
+  11'd0,
+  5'd6,
+  3'd0,
+  5'd31,
+  8'd64,
+  16'd0,
+  8'd13,
+  8'd96,
+  8'd0,
+  8'd32,
+  1'd0,
+  3'd5,
+  2'd0,
+  10'd0
+};
+
+// status word 0: first path of the last run
+localparam NPL_FP_ST_TAP_LSB = 0;
+localparam NPL_FP_ST_FRAC_LSB = 10;
+localparam NPL_FP_ST_BANK_LSB = 17;
+localparam NPL_FP_ST_MPATH_LSB = 18;
+localparam NPL_FP_ST_NLOS_LSB = 19;
+localparam NPL_FP_ST_RAKE_N_LSB = 20;
+localparam NPL_FP_ST_PEAK_LSB = 32;
+
+// status word 2: run length in cycles and run count
+localparam NPL_FP_ST_CYCLES_LSB = 64;
+localparam NPL_FP_ST_RUNS_LSB = 80;

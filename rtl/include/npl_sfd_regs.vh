@@ -1,1 +1,59 @@
-localparam [NPL_CFG_BITS-1:0] NPL_SFD_CFG_RESET = {NPL_CFG_BITS{1'b0}};
+// config word 0: peak window and accumulation start
+localparam NPL_SFD_PEAK_TAP_LSB = 0;
+localparam NPL_SFD_PEAK_TAP_W = 10;
+localparam NPL_SFD_ZK_WIN_LSB = 16;
+localparam NPL_SFD_ZK_WIN_W = 3;
+localparam NPL_SFD_ACC_SKIP_LSB = 24;
+localparam NPL_SFD_ACC_SKIP_W = 4;
+
+// config word 1: classification, pattern match and slips
+localparam NPL_SFD_TIMEOUT_LSB = 32;
+localparam NPL_SFD_TIMEOUT_W = 8;
+localparam NPL_SFD_ZERO_SHIFT_LSB = 40;
+localparam NPL_SFD_ZERO_SHIFT_W = 4;
+localparam NPL_SFD_MAX_ERR_LSB = 44;
+localparam NPL_SFD_MAX_ERR_W = 2;
+localparam NPL_SFD_SLIP_DELAY_LSB = 48;
+localparam NPL_SFD_SLIP_DELAY_W = 5;
+
+// config word 2: receive datapath latency in ticks
+localparam NPL_SFD_RX_LAT_LSB = 64;
+localparam NPL_SFD_RX_LAT_W = 20;
+
+// config word 3: receive antenna delay in ticks
+localparam NPL_SFD_ANT_DELAY_LSB = 96;
+localparam NPL_SFD_ANT_DELAY_W = 16;
+
+localparam [NPL_CFG_BITS-1:0] NPL_SFD_CFG_RESET = {
+  128'd0,
+  32'd0,
+  32'd16384,
+  11'd0,
+  5'd8,
+  2'd0,
+  2'd0,
+  4'd2,
+  8'd128,
+  4'd0,
+  4'd2,
+  5'd0,
+  3'd2,
+  6'd0,
+  10'd64
+};
+
+// status word 0: receive state
+localparam NPL_SFD_ST_PHASE_LSB = 0;
+localparam NPL_SFD_ST_STATUS_LSB = 4;
+localparam NPL_SFD_ST_COMMITS_LSB = 8;
+localparam NPL_SFD_ST_SLIPS_LSB = 16;
+localparam NPL_SFD_ST_SYMS_LSB = 24;
+
+// status words 1 and 2: last receive timestamp
+localparam NPL_SFD_ST_TS_LO_LSB = 32;
+localparam NPL_SFD_ST_TS_HI_LSB = 64;
+
+// status word 3: class counts of the last receive
+localparam NPL_SFD_ST_POS_LSB = 96;
+localparam NPL_SFD_ST_NEG_LSB = 104;
+localparam NPL_SFD_ST_ZERO_LSB = 112;

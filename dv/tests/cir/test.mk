@@ -1,0 +1,2 @@
+TOPLEVEL = npl_cir
+COCOTB_TEST_MODULES = test_cir

@@ -1,0 +1,1001 @@
+module npl_cir #(
+    parameter CIR_TAPS = 1016
+) (
+    clk,
+    rst_n,
+    srst,
+    cfg,
+    cfg_frm,
+    sfd_phase,
+    acq_mf_vld,
+    acq_mf_i,
+    acq_mf_q,
+    acq_mf_tap,
+    acq_seg_i,
+    acq_seg_q,
+    sfd_commit_vld,
+    sfd_commit,
+    fp_cir_rd,
+    fp_cir_bank,
+    fp_cir_row,
+    fp_busy,
+    hif_cir_rd,
+    hif_cir_bank,
+    hif_cir_tap,
+    cir_d_vld,
+    cir_d_i,
+    cir_d_q,
+    cir_d_tap,
+    cir_fp_rvld,
+    cir_fp_rdata,
+    cir_hif_rvld,
+    cir_hif_rdata,
+    cir_busy,
+    cir_exp_pre,
+    cir_exp_sts,
+    cir_stat
+);
+
+`include "npl_defs.vh"
+`include "npl_regs.vh"
+`include "npl_cir_regs.vh"
+
+  localparam LANES = NPL_LANES;
+  localparam CW = NPL_CIR_W;
+  localparam WORD_W = 2 * CW;
+  localparam BLOCK_W = 4 * WORD_W;
+  localparam ROW_W = 2 * BLOCK_W;
+  localparam ROWS = CIR_TAPS / 8;
+  localparam RADDR_W = $clog2(ROWS);
+  localparam BLK_W = NPL_TAP_W - 2;
+  localparam TAIL_TAPS = 48;
+  localparam TAIL_BLOCKS = TAIL_TAPS / 4;
+  localparam TB_W = 4;
+  localparam SEG_LONG = 508;
+
+  localparam [1:0] MODE_NONE = 2'd0;
+  localparam [1:0] MODE_SEARCH = 2'd1;
+  localparam [1:0] MODE_ACC = 2'd2;
+  localparam [1:0] MODE_STS = 2'd3;
+
+  localparam REQ_ACC_RD = 0;
+  localparam REQ_ACC_WR = 1;
+  localparam REQ_FP = 2;
+  localparam REQ_HIF = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire srst;
+  input wire [NPL_CFG_BITS-1:0] cfg;
+  input wire [NPL_CFG_BITS-1:0] cfg_frm;
+  input wire [NPL_PH_W-1:0] sfd_phase;
+  input wire acq_mf_vld;
+  input wire [LANES*NPL_MF_W-1:0] acq_mf_i;
+  input wire [LANES*NPL_MF_W-1:0] acq_mf_q;
+  input wire [NPL_TAP_W-1:0] acq_mf_tap;
+  input wire [2*LANES*NPL_MF_W-1:0] acq_seg_i;
+  input wire [2*LANES*NPL_MF_W-1:0] acq_seg_q;
+  input wire sfd_commit_vld;
+  input wire sfd_commit;
+  input wire fp_cir_rd;
+  input wire fp_cir_bank;
+  input wire [NPL_TAP_W-4:0] fp_cir_row;
+  input wire fp_busy;
+  input wire hif_cir_rd;
+  input wire hif_cir_bank;
+  input wire [NPL_TAP_W-1:0] hif_cir_tap;
+  output reg cir_d_vld;
+  output reg [LANES*NPL_D_W-1:0] cir_d_i;
+  output reg [LANES*NPL_D_W-1:0] cir_d_q;
+  output reg [NPL_TAP_W-1:0] cir_d_tap;
+  output reg cir_fp_rvld;
+  output reg [LANES*WORD_W-1:0] cir_fp_rdata;
+  output reg cir_hif_rvld;
+  output reg [31:0] cir_hif_rdata;
+  output reg [1:0] cir_busy;
+  output wire [NPL_EXP_W-1:0] cir_exp_pre;
+  output wire [NPL_EXP_W-1:0] cir_exp_sts;
+  output wire [NPL_STS_BITS-1:0] cir_stat;
+
+  // configuration
+  wire [NPL_CIR_LEAK_W-1:0] cfg_leak = cfg[NPL_CIR_LEAK_LSB+:NPL_CIR_LEAK_W];
+  wire [NPL_CIR_SEG_SHIFT_W-1:0] cfg_seg_shift = cfg[NPL_CIR_SEG_SHIFT_LSB+:NPL_CIR_SEG_SHIFT_W];
+  wire [NPL_CIR_PROD_SHIFT_W-1:0] cfg_prod_shift = cfg[NPL_CIR_PROD_SHIFT_LSB+:NPL_CIR_PROD_SHIFT_W];
+  wire [NPL_FRM_K_W-1:0] frm_k = cfg_frm[NPL_FRM_K_LSB+:NPL_FRM_K_W];
+  wire [NPL_FRM_LLOG2_W-1:0] frm_llog2 = cfg_frm[NPL_FRM_LLOG2_LSB+:NPL_FRM_LLOG2_W];
+  wire [NPL_FRM_NSTS_W-1:0] frm_nsts = cfg_frm[NPL_FRM_NSTS_LSB+:NPL_FRM_NSTS_W];
+
+  reg [NPL_TAP_W:0] sym_len;
+  reg two_seg;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_len <= 11'd508;
+      two_seg <= 1'b0;
+    end else begin
+      sym_len <= {4'd0, frm_k} << frm_llog2;
+      two_seg <= ({4'd0, frm_k} << frm_llog2) > SEG_LONG;
+    end
+  end
+
+  // input registers
+  reg vld_s0;
+  reg [NPL_TAP_W-1:0] tap_s0;
+  reg [NPL_PH_W-1:0] phase_s0;
+  reg [NPL_PH_W-1:0] phase_prev;
+  reg commit_vld_s0;
+  reg commit_s0;
+  reg [LANES*NPL_MF_W-1:0] mf_i_s0;
+  reg [LANES*NPL_MF_W-1:0] mf_q_s0;
+  reg [2*LANES*NPL_MF_W-1:0] seg_i_s0;
+  reg [2*LANES*NPL_MF_W-1:0] seg_q_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vld_s0        <= 1'b0;
+      tap_s0        <= {NPL_TAP_W{1'b0}};
+      phase_s0      <= NPL_PH_IDLE;
+      phase_prev    <= NPL_PH_IDLE;
+      commit_vld_s0 <= 1'b0;
+      commit_s0     <= 1'b0;
+    end else if (srst) begin
+      vld_s0        <= 1'b0;
+      phase_s0      <= NPL_PH_IDLE;
+      phase_prev    <= NPL_PH_IDLE;
+      commit_vld_s0 <= 1'b0;
+    end else begin
+      vld_s0        <= acq_mf_vld;
+      tap_s0        <= acq_mf_tap;
+      phase_s0      <= sfd_phase;
+      phase_prev    <= phase_s0;
+      commit_vld_s0 <= sfd_commit_vld;
+      commit_s0     <= sfd_commit;
+    end
+  end
+
+  always @(posedge clk) begin
+    mf_i_s0  <= acq_mf_i;
+    mf_q_s0  <= acq_mf_q;
+    seg_i_s0 <= acq_seg_i;
+    seg_q_s0 <= acq_seg_q;
+  end
+
+  // beat geometry
+  wire in_sts_phase = (phase_s0 == NPL_PH_STS) || (phase_s0 == NPL_PH_GAP);
+  wire [NPL_TAP_W:0] mode_len = in_sts_phase ? CIR_TAPS[NPL_TAP_W:0] : sym_len;
+  wire [NPL_TAP_W:0] tap_ext = {1'b0, tap_s0};
+  wire [BLK_W-1:0] blk0 = tap_s0[NPL_TAP_W-1:2];
+  wire wrap1 = (tap_ext + 11'd4) == mode_len;
+  wire [BLK_W-1:0] blk1 = wrap1 ? {BLK_W{1'b0}} : blk0 + 1'b1;
+  wire start0 = vld_s0 && (tap_s0 == {NPL_TAP_W{1'b0}});
+  wire start1 = vld_s0 && wrap1;
+  wire end0 = vld_s0 && wrap1;
+  wire end1 = vld_s0 && ((tap_ext + 11'd8) == mode_len);
+  wire [BLK_W:0] tail_blk = (mode_len - TAIL_TAPS) >> 2;
+
+  // bank state
+  reg [1:0] rd_copy;
+  reg [1:0] first;
+  reg [1:0] shift_pending;
+  reg [1:0] half_seen;
+  reg [NPL_EXP_W-1:0] exp_bank[0:1];
+  reg [7:0] sym_count[0:1];
+  reg [NPL_TAP_W:0] bank_len[0:1];
+  reg search_first;
+  reg pass_act;
+  reg [1:0] pass_mode;
+  reg pass_commit;
+  reg pass_shift;
+  reg [NPL_EXP_W-1:0] pass_exp;
+
+  reg [1:0] rd_copy_n;
+  reg [1:0] first_n;
+  reg [1:0] shift_pending_n;
+  reg [1:0] half_clear;
+  reg [NPL_EXP_W-1:0] exp_pre_n;
+  reg [NPL_EXP_W-1:0] exp_sts_n;
+  reg [7:0] count_pre_n;
+  reg [7:0] count_sts_n;
+  reg search_first_n;
+  reg pass_act_n;
+  reg [1:0] pass_mode_n;
+  reg pass_commit_n;
+  reg pass_shift_n;
+  reg [NPL_EXP_W-1:0] pass_exp_n;
+
+  reg [1:0] grp_act;
+  reg [1:0] grp_mode[0:1];
+  reg [1:0] grp_first;
+  reg [1:0] grp_shift;
+  reg [NPL_EXP_W-1:0] grp_exp[0:1];
+  reg [1:0] grp_copy;
+  reg [1:0] grp_commit;
+
+  wire phase_search = phase_s0 == NPL_PH_SEARCH;
+  wire phase_accum = phase_s0 == NPL_PH_ACCUM;
+  wire run_search = phase_search && (phase_prev != NPL_PH_SEARCH);
+  wire run_accum = phase_accum && (phase_prev != NPL_PH_ACCUM);
+  wire run_sts = in_sts_phase && !((phase_prev == NPL_PH_STS) || (phase_prev == NPL_PH_GAP));
+
+  wire [1:0] new_mode = phase_search ? MODE_SEARCH :
+                        phase_accum ? MODE_ACC :
+                        (in_sts_phase && (sym_count[1] < {1'b0, frm_nsts})) ? MODE_STS : MODE_NONE;
+
+  wire mode_holds = (pass_mode == MODE_SEARCH && phase_search) ||
+                    (pass_mode == MODE_ACC && phase_accum) ||
+                    (pass_mode == MODE_STS && in_sts_phase);
+
+  integer g;
+  reg grp_start;
+  reg grp_end;
+  reg ends_commit;
+  reg [NPL_EXP_W-1:0] bank_exp;
+  reg bank_sel;
+
+  // pass control, group 0 then group 1 of a beat
+  always @(*) begin
+    rd_copy_n       = rd_copy;
+    first_n         = first;
+    shift_pending_n = shift_pending;
+    half_clear      = 2'b00;
+    exp_pre_n       = exp_bank[0];
+    exp_sts_n       = exp_bank[1];
+    count_pre_n     = sym_count[0];
+    count_sts_n     = sym_count[1];
+    search_first_n  = search_first;
+    pass_act_n      = pass_act && mode_holds;
+    pass_mode_n     = pass_mode;
+    pass_commit_n   = pass_commit || (commit_vld_s0 && commit_s0);
+    pass_shift_n    = pass_shift;
+    pass_exp_n      = pass_exp;
+    grp_act         = 2'b00;
+    bank_exp        = {NPL_EXP_W{1'b0}};
+    ends_commit     = 1'b0;
+    grp_first       = 2'b00;
+    grp_shift       = 2'b00;
+    grp_copy        = 2'b00;
+    grp_commit      = 2'b00;
+    for (g = 0; g < 2; g = g + 1) begin
+      grp_mode[g] = MODE_NONE;
+      grp_exp[g]  = {NPL_EXP_W{1'b0}};
+    end
+
+    if (run_search) search_first_n = 1'b1;
+    if (run_accum) begin
+      first_n[0]         = 1'b1;
+      shift_pending_n[0] = 1'b0;
+      exp_pre_n          = {NPL_EXP_W{1'b0}};
+      count_pre_n        = 8'd0;
+      half_clear[0]      = 1'b1;
+    end
+    if (run_sts) begin
+      first_n[1]         = 1'b1;
+      shift_pending_n[1] = 1'b0;
+      exp_sts_n          = {NPL_EXP_W{1'b0}};
+      count_sts_n        = 8'd0;
+      half_clear[1]      = 1'b1;
+    end
+
+    for (g = 0; g < 2; g = g + 1) begin
+      grp_start = (g == 0) ? start0 : start1;
+      grp_end   = (g == 0) ? end0 : end1;
+
+      if (grp_start) begin
+        pass_act_n    = (new_mode != MODE_NONE);
+        pass_mode_n   = new_mode;
+        pass_commit_n = (new_mode != MODE_ACC);
+        bank_sel      = (new_mode == MODE_STS);
+        bank_exp      = bank_sel ? exp_sts_n : exp_pre_n;
+        pass_shift_n  = (new_mode != MODE_SEARCH) && !first_n[bank_sel] && shift_pending_n[bank_sel];
+        pass_exp_n    = (new_mode == MODE_SEARCH) ? {NPL_EXP_W{1'b0}} : bank_exp + pass_shift_n;
+      end
+
+      bank_sel      = (pass_mode_n == MODE_STS);
+      grp_act[g]    = vld_s0 && pass_act_n;
+      grp_mode[g]   = pass_mode_n;
+      grp_first[g]  = (pass_mode_n == MODE_SEARCH) ? search_first_n : first_n[bank_sel];
+      grp_shift[g]  = pass_shift_n;
+      grp_exp[g]    = pass_exp_n;
+      grp_copy[g]   = rd_copy_n[bank_sel];
+      grp_commit[g] = pass_commit_n;
+
+      if (grp_end && pass_act_n) begin
+        ends_commit = pass_commit_n;
+        if (pass_mode_n == MODE_SEARCH) begin
+          rd_copy_n      = {2{~rd_copy_n[0]}};
+          search_first_n = 1'b0;
+        end else if (ends_commit) begin
+          rd_copy_n[bank_sel]         = ~rd_copy_n[bank_sel];
+          first_n[bank_sel]           = 1'b0;
+          shift_pending_n[bank_sel]   = half_seen[bank_sel];
+          if (bank_sel) begin
+            exp_sts_n   = pass_exp_n;
+            count_sts_n = count_sts_n + 1'b1;
+          end else begin
+            exp_pre_n   = pass_exp_n;
+            count_pre_n = count_pre_n + 1'b1;
+          end
+        end
+        if (pass_mode_n != MODE_SEARCH) half_clear[bank_sel] = 1'b1;
+        pass_act_n = 1'b0;
+      end
+    end
+  end
+
+  // lane half and accumulate flags, collected from the lanes
+  wire [LANES-1:0] lane_half;
+  wire [LANES-1:0] lane_acc_sat;
+  wire [LANES-1:0] lane_d_sat;
+  reg [1:0] grp_bank_s4;
+  reg [1:0] grp_act_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_copy       <= 2'b00;
+      first         <= 2'b11;
+      shift_pending <= 2'b00;
+      half_seen     <= 2'b00;
+      exp_bank[0]   <= {NPL_EXP_W{1'b0}};
+      exp_bank[1]   <= {NPL_EXP_W{1'b0}};
+      sym_count[0]  <= 8'd0;
+      sym_count[1]  <= 8'd0;
+      bank_len[0]   <= 11'd508;
+      bank_len[1]   <= CIR_TAPS[NPL_TAP_W:0];
+      search_first  <= 1'b1;
+      pass_act      <= 1'b0;
+      pass_mode     <= MODE_NONE;
+      pass_commit   <= 1'b0;
+      pass_shift    <= 1'b0;
+      pass_exp      <= {NPL_EXP_W{1'b0}};
+    end else if (srst) begin
+      first        <= 2'b11;
+      half_seen    <= 2'b00;
+      search_first <= 1'b1;
+      pass_act     <= 1'b0;
+      pass_mode    <= MODE_NONE;
+      pass_commit  <= 1'b0;
+    end else begin
+      rd_copy       <= rd_copy_n;
+      first         <= first_n;
+      shift_pending <= shift_pending_n;
+      exp_bank[0]   <= exp_pre_n;
+      exp_bank[1]   <= exp_sts_n;
+      sym_count[0]  <= count_pre_n;
+      sym_count[1]  <= count_sts_n;
+      search_first  <= search_first_n;
+      pass_act      <= pass_act_n;
+      pass_mode     <= pass_mode_n;
+      pass_commit   <= pass_commit_n;
+      pass_shift    <= pass_shift_n;
+      pass_exp      <= pass_exp_n;
+      if (run_search || run_accum) bank_len[0] <= sym_len;
+      if (run_search) bank_len[1] <= sym_len;
+      if (run_sts) bank_len[1] <= CIR_TAPS[NPL_TAP_W:0];
+      for (g = 0; g < 2; g = g + 1) begin
+        if (half_clear[g]) half_seen[g] <= 1'b0;
+        else if (grp_act_s4[0] && grp_bank_s4[0] == g[0] && |lane_half[3:0]) half_seen[g] <= 1'b1;
+        else if (grp_act_s4[1] && grp_bank_s4[1] == g[0] && |lane_half[7:4]) half_seen[g] <= 1'b1;
+      end
+    end
+  end
+
+  // stage 1: per group control and lane inputs
+  reg [1:0] act_s1;
+  reg [1:0] search_s1;
+  reg [1:0] bank_s1;
+  reg [1:0] first_s1;
+  reg [1:0] shift_s1;
+  reg [NPL_EXP_W-1:0] exp_s1[0:1];
+  reg [1:0] copy_s1;
+  reg [1:0] commit_s1;
+  reg [1:0] tail_s1;
+  reg [1:0] half_s1;
+  reg [RADDR_W-1:0] row_s1[0:1];
+  reg [TB_W-1:0] tb_s1[0:1];
+  reg [NPL_TAP_W-1:0] tap_s1;
+  reg two_seg_s1;
+  reg [LANES*NPL_MF_W-1:0] mf_i_s1;
+  reg [LANES*NPL_MF_W-1:0] mf_q_s1;
+  reg [LANES*CW-1:0] y0_i_s1;
+  reg [LANES*CW-1:0] y0_q_s1;
+  reg [LANES*CW-1:0] y1_i_s1;
+  reg [LANES*CW-1:0] y1_q_s1;
+
+  function [CW-1:0] seg_scale;
+    input [NPL_MF_W-1:0] value;
+    input [NPL_CIR_SEG_SHIFT_W-1:0] amount;
+    reg signed [NPL_MF_W-1:0] shifted;
+    begin
+      shifted = $signed(value) >>> amount;
+      if (shifted > $signed({{(NPL_MF_W - CW + 1) {1'b0}}, {(CW - 1) {1'b1}}}))
+        seg_scale = {1'b0, {(CW - 1) {1'b1}}};
+      else if (shifted < -$signed({{(NPL_MF_W - CW) {1'b0}}, 1'b1, {(CW - 1) {1'b0}}}))
+        seg_scale = {1'b1, {(CW - 1) {1'b0}}};
+      else seg_scale = shifted[CW-1:0];
+    end
+  endfunction
+
+  wire [BLK_W-1:0] grp_blk[0:1];
+  assign grp_blk[0] = blk0;
+  assign grp_blk[1] = blk1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_s1 <= 2'b00;
+    end else if (srst) begin
+      act_s1 <= 2'b00;
+    end else begin
+      act_s1 <= grp_act;
+    end
+  end
+
+  integer lane;
+  always @(posedge clk) begin
+    tap_s1     <= tap_s0;
+    two_seg_s1 <= two_seg;
+    for (g = 0; g < 2; g = g + 1) begin
+      search_s1[g] <= grp_mode[g] == MODE_SEARCH;
+      bank_s1[g]   <= grp_mode[g] == MODE_STS;
+      first_s1[g]  <= grp_first[g];
+      shift_s1[g]  <= grp_shift[g];
+      exp_s1[g]    <= grp_exp[g];
+      copy_s1[g]   <= grp_copy[g];
+      commit_s1[g] <= grp_commit[g];
+      tail_s1[g]   <= {1'b0, grp_blk[g]} >= tail_blk;
+      half_s1[g]   <= grp_blk[g][0];
+      row_s1[g]    <= grp_blk[g][RADDR_W:1];
+      tb_s1[g]     <= grp_blk[g][TB_W-1:0] - tail_blk[TB_W-1:0];
+    end
+    mf_i_s1 <= mf_i_s0;
+    mf_q_s1 <= mf_q_s0;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      y0_i_s1[lane*CW+:CW] <= seg_scale(seg_i_s0[lane*NPL_MF_W+:NPL_MF_W], cfg_seg_shift);
+      y0_q_s1[lane*CW+:CW] <= seg_scale(seg_q_s0[lane*NPL_MF_W+:NPL_MF_W], cfg_seg_shift);
+      y1_i_s1[lane*CW+:CW] <= seg_scale(seg_i_s0[(LANES+lane)*NPL_MF_W+:NPL_MF_W], cfg_seg_shift);
+      y1_q_s1[lane*CW+:CW] <= seg_scale(seg_q_s0[(LANES+lane)*NPL_MF_W+:NPL_MF_W], cfg_seg_shift);
+    end
+  end
+
+  // tail registers, the last taps of every symbol
+  reg [BLOCK_W-1:0] tail_pre[0:TAIL_BLOCKS-1];
+  reg [BLOCK_W-1:0] tail_sts[0:TAIL_BLOCKS-1];
+
+  // read ports, registered requests
+  reg fp_rd_r1;
+  reg fp_bank_r1;
+  reg [NPL_TAP_W-4:0] fp_row_r1;
+  reg hif_rd_r1;
+  reg hif_bank_r1;
+  reg [NPL_TAP_W-1:0] hif_tap_r1;
+  reg [1:0] acc_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_rd_r1  <= 1'b0;
+      hif_rd_r1 <= 1'b0;
+    end else begin
+      fp_rd_r1  <= fp_cir_rd && !srst;
+      hif_rd_r1 <= hif_cir_rd && !srst;
+    end
+  end
+
+  always @(posedge clk) begin
+    fp_bank_r1  <= fp_cir_bank;
+    fp_row_r1   <= fp_cir_row;
+    hif_bank_r1 <= hif_cir_bank;
+    hif_tap_r1  <= hif_cir_tap;
+  end
+
+  wire fp_ram_ok = fp_rd_r1 && !acc_busy[fp_bank_r1];
+  wire hif_ram_ok = hif_rd_r1 && !acc_busy[hif_bank_r1] && !(fp_rd_r1 && fp_bank_r1 == hif_bank_r1);
+  wire [RADDR_W-1:0] hif_row_r1 = hif_tap_r1[RADDR_W+2:3];
+
+  // write stage signals from stage 6
+  reg [1:0] act_s6;
+  reg [1:0] search_s6;
+  reg [1:0] bank_s6;
+  reg [1:0] copy_s6;
+  reg [1:0] commit_s6;
+  reg [1:0] tail_s6;
+  reg [1:0] half_s6;
+  reg [RADDR_W-1:0] row_s6[0:1];
+  reg [TB_W-1:0] tb_s6[0:1];
+  wire [LANES*CW-1:0] res_i_s6;
+  wire [LANES*CW-1:0] res_q_s6;
+  wire [LANES*CW-1:0] segw_i_s6;
+  wire [LANES*CW-1:0] segw_q_s6;
+
+  function [BLOCK_W-1:0] pack_block;
+    input [4*CW-1:0] part_i;
+    input [4*CW-1:0] part_q;
+    integer k;
+    begin
+      for (k = 0; k < 4; k = k + 1) pack_block[k*WORD_W+:WORD_W] = {part_q[k*CW+:CW], part_i[k*CW+:CW]};
+    end
+  endfunction
+
+  wire [BLOCK_W-1:0] wr_res[0:1];
+  wire [BLOCK_W-1:0] wr_seg[0:1];
+  assign wr_res[0] = pack_block(res_i_s6[0+:4*CW], res_q_s6[0+:4*CW]);
+  assign wr_res[1] = pack_block(res_i_s6[4*CW+:4*CW], res_q_s6[4*CW+:4*CW]);
+  assign wr_seg[0] = pack_block(segw_i_s6[0+:4*CW], segw_q_s6[0+:4*CW]);
+  assign wr_seg[1] = pack_block(segw_i_s6[4*CW+:4*CW], segw_q_s6[4*CW+:4*CW]);
+
+  // macros: bank, copy, half
+  wire [BLOCK_W-1:0] ram_rdata[0:7];
+  genvar bank_g;
+  genvar copy_g;
+  genvar half_g;
+  generate
+    for (bank_g = 0; bank_g < 2; bank_g = bank_g + 1) begin : g_bank
+      for (copy_g = 0; copy_g < 2; copy_g = copy_g + 1) begin : g_copy
+        for (half_g = 0; half_g < 2; half_g = half_g + 1) begin : g_half
+          localparam M = bank_g * 4 + copy_g * 2 + half_g;
+          reg [3:0] req;
+          reg we;
+          reg [RADDR_W-1:0] addr;
+          reg [BLOCK_W-1:0] wdata;
+          integer gs;
+
+          always @(*) begin
+            req   = 4'b0000;
+            we    = 1'b0;
+            addr  = {RADDR_W{1'b0}};
+            wdata = {BLOCK_W{1'b0}};
+            for (gs = 0; gs < 2; gs = gs + 1) begin
+              if (act_s1[gs] && !tail_s1[gs] && !first_s1[gs] && copy_s1[gs] == copy_g[0] &&
+                  half_s1[gs] == half_g[0] && (bank_s1[gs] == bank_g[0] || search_s1[gs])) begin
+                req[REQ_ACC_RD] = 1'b1;
+                addr            = row_s1[gs];
+              end
+              if (act_s6[gs] && !tail_s6[gs] && copy_s6[gs] != copy_g[0] && half_s6[gs] == half_g[0] &&
+                  (bank_s6[gs] == bank_g[0] || search_s6[gs])) begin
+                req[REQ_ACC_WR] = 1'b1;
+                we              = 1'b1;
+                addr            = row_s6[gs];
+                wdata           = (bank_g == 1 && search_s6[gs]) ? wr_seg[gs] : wr_res[gs];
+              end
+            end
+            if (fp_ram_ok && fp_bank_r1 == bank_g[0] && rd_copy[bank_g] == copy_g[0]) begin
+              req[REQ_FP] = 1'b1;
+              addr        = fp_row_r1[RADDR_W-1:0];
+            end
+            if (hif_ram_ok && hif_bank_r1 == bank_g[0] && rd_copy[bank_g] == copy_g[0] &&
+                hif_tap_r1[2] == half_g[0]) begin
+              req[REQ_HIF] = 1'b1;
+              addr         = hif_row_r1;
+            end
+          end
+
+          npl_ram_sp #(
+              .DEPTH (ROWS),
+              .WIDTH (BLOCK_W),
+              .MASK_W(1),
+              .REQ_W (4)
+          ) u_ram (
+              .clk  (clk),
+              .req  (req),
+              .en   (|req),
+              .we   (we),
+              .addr (addr),
+              .wdata(wdata),
+              .wmask(1'b1),
+              .rdata(ram_rdata[M])
+          );
+        end
+      end
+    end
+  endgenerate
+
+  // stage 2: ram data arrives, tail data registered
+  reg [1:0] act_s2;
+  reg [1:0] search_s2;
+  reg [1:0] bank_s2;
+  reg [1:0] first_s2;
+  reg [1:0] shift_s2;
+  reg [NPL_EXP_W-1:0] exp_s2[0:1];
+  reg [1:0] copy_s2;
+  reg [1:0] commit_s2;
+  reg [1:0] tail_s2;
+  reg [1:0] half_s2;
+  reg [RADDR_W-1:0] row_s2[0:1];
+  reg [TB_W-1:0] tb_s2[0:1];
+  reg [NPL_TAP_W-1:0] tap_s2;
+  reg two_seg_s2;
+  reg [BLOCK_W-1:0] tail_a_s2[0:1];
+  reg [BLOCK_W-1:0] tail_b_s2[0:1];
+  reg [LANES*NPL_MF_W-1:0] mf_i_s2;
+  reg [LANES*NPL_MF_W-1:0] mf_q_s2;
+  reg [LANES*CW-1:0] y0_i_s2;
+  reg [LANES*CW-1:0] y0_q_s2;
+  reg [LANES*CW-1:0] y1_i_s2;
+  reg [LANES*CW-1:0] y1_q_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) act_s2 <= 2'b00;
+    else if (srst) act_s2 <= 2'b00;
+    else act_s2 <= act_s1;
+  end
+
+  always @(posedge clk) begin
+    search_s2  <= search_s1;
+    bank_s2    <= bank_s1;
+    first_s2   <= first_s1;
+    shift_s2   <= shift_s1;
+    copy_s2    <= copy_s1;
+    commit_s2  <= commit_s1;
+    tail_s2    <= tail_s1;
+    half_s2    <= half_s1;
+    tap_s2     <= tap_s1;
+    two_seg_s2 <= two_seg_s1;
+    for (g = 0; g < 2; g = g + 1) begin
+      exp_s2[g]    <= exp_s1[g];
+      row_s2[g]    <= row_s1[g];
+      tb_s2[g]     <= tb_s1[g];
+      tail_a_s2[g] <= bank_s1[g] ? tail_sts[tb_s1[g]] : tail_pre[tb_s1[g]];
+      tail_b_s2[g] <= tail_sts[tb_s1[g]];
+    end
+    mf_i_s2 <= mf_i_s1;
+    mf_q_s2 <= mf_q_s1;
+    y0_i_s2 <= y0_i_s1;
+    y0_q_s2 <= y0_q_s1;
+    y1_i_s2 <= y1_i_s1;
+    y1_q_s2 <= y1_q_s1;
+  end
+
+  // stage 3: old values selected and registered
+  reg [1:0] act_s3;
+  reg [1:0] search_s3;
+  reg [1:0] bank_s3;
+  reg [1:0] first_s3;
+  reg [1:0] shift_s3;
+  reg [NPL_EXP_W-1:0] exp_s3[0:1];
+  reg [1:0] copy_s3;
+  reg [1:0] commit_s3;
+  reg [1:0] tail_s3;
+  reg [1:0] half_s3;
+  reg [RADDR_W-1:0] row_s3[0:1];
+  reg [TB_W-1:0] tb_s3[0:1];
+  reg [NPL_TAP_W-1:0] tap_s3;
+  reg two_seg_s3;
+  reg [BLOCK_W-1:0] old_a_s3[0:1];
+  reg [BLOCK_W-1:0] old_b_s3[0:1];
+  reg [LANES*NPL_MF_W-1:0] mf_i_s3;
+  reg [LANES*NPL_MF_W-1:0] mf_q_s3;
+  reg [LANES*CW-1:0] y0_i_s3;
+  reg [LANES*CW-1:0] y0_q_s3;
+  reg [LANES*CW-1:0] y1_i_s3;
+  reg [LANES*CW-1:0] y1_q_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) act_s3 <= 2'b00;
+    else if (srst) act_s3 <= 2'b00;
+    else act_s3 <= act_s2;
+  end
+
+  always @(posedge clk) begin
+    search_s3  <= search_s2;
+    bank_s3    <= bank_s2;
+    first_s3   <= first_s2;
+    shift_s3   <= shift_s2;
+    copy_s3    <= copy_s2;
+    commit_s3  <= commit_s2;
+    tail_s3    <= tail_s2;
+    half_s3    <= half_s2;
+    tap_s3     <= tap_s2;
+    two_seg_s3 <= two_seg_s2;
+    for (g = 0; g < 2; g = g + 1) begin
+      exp_s3[g]   <= exp_s2[g];
+      row_s3[g]   <= row_s2[g];
+      tb_s3[g]    <= tb_s2[g];
+      old_a_s3[g] <= tail_s2[g] ? tail_a_s2[g] :
+                     ram_rdata[{bank_s2[g], copy_s2[g], half_s2[g]}];
+      old_b_s3[g] <= tail_s2[g] ? tail_b_s2[g] : ram_rdata[{1'b1, copy_s2[g], half_s2[g]}];
+    end
+    mf_i_s3 <= mf_i_s2;
+    mf_q_s3 <= mf_q_s2;
+    y0_i_s3 <= y0_i_s2;
+    y0_q_s3 <= y0_q_s2;
+    y1_i_s3 <= y1_i_s2;
+    y1_q_s3 <= y1_q_s2;
+  end
+
+  // lanes
+  genvar lane_g;
+  generate
+    for (lane_g = 0; lane_g < LANES; lane_g = lane_g + 1) begin : g_lane
+      localparam GRP = lane_g / 4;
+      localparam SLOT = lane_g % 4;
+      npl_cir_lane #(
+          .MF_W (NPL_MF_W),
+          .CW   (CW),
+          .EXP_W(NPL_EXP_W)
+      ) u_lane (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .search_s3 (search_s3[GRP]),
+          .two_seg_s3(two_seg_s3),
+          .first_s3  (first_s3[GRP]),
+          .shift_s3  (shift_s3[GRP]),
+          .exp_s3    (exp_s3[GRP]),
+          .leak      (cfg_leak),
+          .prod_shift(cfg_prod_shift),
+          .mf_i_s3   (mf_i_s3[lane_g*NPL_MF_W+:NPL_MF_W]),
+          .mf_q_s3   (mf_q_s3[lane_g*NPL_MF_W+:NPL_MF_W]),
+          .y0_i_s3   (y0_i_s3[lane_g*CW+:CW]),
+          .y0_q_s3   (y0_q_s3[lane_g*CW+:CW]),
+          .y1_i_s3   (y1_i_s3[lane_g*CW+:CW]),
+          .y1_q_s3   (y1_q_s3[lane_g*CW+:CW]),
+          .old_i_s3  (old_a_s3[GRP][SLOT*WORD_W+:CW]),
+          .old_q_s3  (old_a_s3[GRP][SLOT*WORD_W+CW+:CW]),
+          .prev_i_s3 (old_b_s3[GRP][SLOT*WORD_W+:CW]),
+          .prev_q_s3 (old_b_s3[GRP][SLOT*WORD_W+CW+:CW]),
+          .res_i_s6  (res_i_s6[lane_g*CW+:CW]),
+          .res_q_s6  (res_q_s6[lane_g*CW+:CW]),
+          .seg_i_s6  (segw_i_s6[lane_g*CW+:CW]),
+          .seg_q_s6  (segw_q_s6[lane_g*CW+:CW]),
+          .half_s4   (lane_half[lane_g]),
+          .acc_sat_s4(lane_acc_sat[lane_g]),
+          .d_sat_s6  (lane_d_sat[lane_g])
+      );
+    end
+  endgenerate
+
+  // stages 4 to 6: control follows the lanes
+  reg [1:0] act_s4;
+  reg [1:0] act_s5;
+  reg [1:0] search_s4;
+  reg [1:0] search_s5;
+  reg [1:0] bank_s4;
+  reg [1:0] bank_s5;
+  reg [1:0] copy_s4;
+  reg [1:0] copy_s5;
+  reg [1:0] commit_s4;
+  reg [1:0] commit_s5;
+  reg [1:0] tail_s4;
+  reg [1:0] tail_s5;
+  reg [1:0] half_s4;
+  reg [1:0] half_s5;
+  reg [RADDR_W-1:0] row_s4[0:1];
+  reg [RADDR_W-1:0] row_s5[0:1];
+  reg [TB_W-1:0] tb_s4[0:1];
+  reg [TB_W-1:0] tb_s5[0:1];
+  reg [NPL_TAP_W-1:0] tap_s4;
+  reg [NPL_TAP_W-1:0] tap_s5;
+  reg [NPL_TAP_W-1:0] tap_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_s4 <= 2'b00;
+      act_s5 <= 2'b00;
+      act_s6 <= 2'b00;
+    end else if (srst) begin
+      act_s4 <= 2'b00;
+      act_s5 <= 2'b00;
+      act_s6 <= 2'b00;
+    end else begin
+      act_s4 <= act_s3;
+      act_s5 <= act_s4;
+      act_s6 <= act_s5;
+    end
+  end
+
+  always @(*) begin
+    grp_act_s4  = act_s4 & ~search_s4;
+    grp_bank_s4 = bank_s4;
+  end
+
+  always @(posedge clk) begin
+    search_s4 <= search_s3;
+    search_s5 <= search_s4;
+    search_s6 <= search_s5;
+    bank_s4   <= bank_s3;
+    bank_s5   <= bank_s4;
+    bank_s6   <= bank_s5;
+    copy_s4   <= copy_s3;
+    copy_s5   <= copy_s4;
+    copy_s6   <= copy_s5;
+    tail_s4   <= tail_s3;
+    tail_s5   <= tail_s4;
+    tail_s6   <= tail_s5;
+    half_s4   <= half_s3;
+    half_s5   <= half_s4;
+    half_s6   <= half_s5;
+    tap_s4    <= tap_s3;
+    tap_s5    <= tap_s4;
+    tap_s6    <= tap_s5;
+    for (g = 0; g < 2; g = g + 1) begin
+      row_s4[g] <= row_s3[g];
+      row_s5[g] <= row_s4[g];
+      row_s6[g] <= row_s5[g];
+      tb_s4[g]  <= tb_s3[g];
+      tb_s5[g]  <= tb_s4[g];
+      tb_s6[g]  <= tb_s5[g];
+    end
+  end
+
+  // the commit of a pass can arrive after its first beats, so the tail write looks at the
+  // latest value for the pass that is still running
+  always @(posedge clk) begin
+    commit_s4 <= commit_s3;
+    commit_s5 <= commit_s4;
+    commit_s6 <= commit_s5;
+  end
+
+  // tail writes
+  always @(posedge clk) begin
+    for (g = 0; g < 2; g = g + 1) begin
+      if (act_s6[g] && tail_s6[g] && commit_s6[g]) begin
+        if (search_s6[g]) begin
+          tail_pre[tb_s6[g]] <= wr_res[g];
+          tail_sts[tb_s6[g]] <= wr_seg[g];
+        end else if (bank_s6[g]) begin
+          tail_sts[tb_s6[g]] <= wr_res[g];
+        end else begin
+          tail_pre[tb_s6[g]] <= wr_res[g];
+        end
+      end
+    end
+  end
+
+  // search statistic stream
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cir_d_vld <= 1'b0;
+    else if (srst) cir_d_vld <= 1'b0;
+    else cir_d_vld <= |(act_s6 & search_s6);
+  end
+
+  always @(posedge clk) begin
+    cir_d_tap <= tap_s6;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      cir_d_i[lane*NPL_D_W+:NPL_D_W] <= {{(NPL_D_W - CW) {res_i_s6[lane*CW+CW-1]}}, res_i_s6[lane*CW+:CW]};
+      cir_d_q[lane*NPL_D_W+:NPL_D_W] <= {{(NPL_D_W - CW) {res_q_s6[lane*CW+CW-1]}}, res_q_s6[lane*CW+:CW]};
+    end
+  end
+
+  // busy and in-flight accounting
+  wire [1:0] flight_bank;
+  assign flight_bank[0] = |((act_s1 & (~bank_s1 | search_s1)) | (act_s2 & (~bank_s2 | search_s2)) |
+                            (act_s3 & (~bank_s3 | search_s3)) | (act_s4 & (~bank_s4 | search_s4)) |
+                            (act_s5 & (~bank_s5 | search_s5)) | (act_s6 & (~bank_s6 | search_s6)));
+  assign flight_bank[1] = |((act_s1 & (bank_s1 | search_s1)) | (act_s2 & (bank_s2 | search_s2)) |
+                            (act_s3 & (bank_s3 | search_s3)) | (act_s4 & (bank_s4 | search_s4)) |
+                            (act_s5 & (bank_s5 | search_s5)) | (act_s6 & (bank_s6 | search_s6)));
+
+  wire sts_running = in_sts_phase && (sym_count[1] < {1'b0, frm_nsts});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_busy <= 2'b00;
+      cir_busy <= 2'b00;
+    end else begin
+      acc_busy[0] <= phase_search || phase_accum || flight_bank[0] || (|grp_act);
+      acc_busy[1] <= phase_search || sts_running || flight_bank[1] || (|grp_act);
+      cir_busy[0] <= srst || phase_search || phase_accum || flight_bank[0] ||
+                     (fp_busy && fp_cir_bank == NPL_BANK_PRE);
+      cir_busy[1] <= srst || phase_search || sts_running || flight_bank[1] ||
+                     (fp_busy && fp_cir_bank == NPL_BANK_STS);
+    end
+  end
+
+  // read port data
+  reg fp_rd_r2;
+  reg fp_ok_r2;
+  reg fp_bank_r2;
+  reg [NPL_TAP_W-4:0] fp_row_r2;
+  reg hif_rd_r2;
+  reg hif_ok_r2;
+  reg hif_bank_r2;
+  reg [NPL_TAP_W-1:0] hif_tap_r2;
+  reg [ROW_W-1:0] fp_tail_r2;
+  reg [BLOCK_W-1:0] hif_tail_r2;
+  reg [1:0] fp_copy_r2;
+  reg hif_copy_r2;
+
+  wire [BLK_W:0] fp_tail_blk = (bank_len[fp_bank_r1] - TAIL_TAPS) >> 2;
+  wire [BLK_W:0] hif_tail_blk = (bank_len[hif_bank_r1] - TAIL_TAPS) >> 2;
+  wire [BLK_W:0] fp_blk0 = {fp_row_r1, 1'b0};
+  wire [BLK_W:0] fp_blk1 = {fp_row_r1, 1'b1};
+  wire [BLK_W:0] hif_blk = {1'b0, hif_tap_r1[NPL_TAP_W-1:2]};
+  wire [BLK_W:0] fp_tb0 = fp_blk0 - fp_tail_blk;
+  wire [BLK_W:0] fp_tb1 = fp_blk1 - fp_tail_blk;
+  wire [BLK_W:0] hif_tb = hif_blk - hif_tail_blk;
+  wire [BLK_W:0] fp_len_blk = bank_len[fp_bank_r1] >> 2;
+  wire [BLK_W:0] hif_len_blk = bank_len[hif_bank_r1] >> 2;
+
+  reg [1:0] fp_src_r2;
+  reg [1:0] fp_zero_r2;
+  reg hif_src_r2;
+  reg hif_zero_r2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_rd_r2  <= 1'b0;
+      hif_rd_r2 <= 1'b0;
+    end else begin
+      fp_rd_r2  <= fp_rd_r1 && !srst;
+      hif_rd_r2 <= hif_rd_r1 && !srst;
+    end
+  end
+
+  always @(posedge clk) begin
+    fp_ok_r2      <= fp_ram_ok;
+    fp_bank_r2    <= fp_bank_r1;
+    fp_row_r2     <= fp_row_r1;
+    fp_copy_r2    <= {2{rd_copy[fp_bank_r1]}};
+    fp_src_r2[0]  <= fp_blk0 >= fp_tail_blk;
+    fp_src_r2[1]  <= fp_blk1 >= fp_tail_blk;
+    fp_zero_r2[0] <= !fp_ram_ok || fp_blk0 >= fp_len_blk;
+    fp_zero_r2[1] <= !fp_ram_ok || fp_blk1 >= fp_len_blk;
+    fp_tail_r2    <= {
+      fp_bank_r1 ? tail_sts[fp_tb1[TB_W-1:0]] : tail_pre[fp_tb1[TB_W-1:0]],
+      fp_bank_r1 ? tail_sts[fp_tb0[TB_W-1:0]] : tail_pre[fp_tb0[TB_W-1:0]]
+    };
+    hif_ok_r2     <= hif_ram_ok;
+    hif_bank_r2   <= hif_bank_r1;
+    hif_tap_r2    <= hif_tap_r1;
+    hif_copy_r2   <= rd_copy[hif_bank_r1];
+    hif_src_r2    <= hif_blk >= hif_tail_blk;
+    hif_zero_r2   <= !hif_ram_ok || hif_blk >= hif_len_blk;
+    hif_tail_r2   <= hif_bank_r1 ? tail_sts[hif_tb[TB_W-1:0]] : tail_pre[hif_tb[TB_W-1:0]];
+  end
+
+  wire [BLOCK_W-1:0] fp_ram0 = ram_rdata[{fp_bank_r2, fp_copy_r2[0], 1'b0}];
+  wire [BLOCK_W-1:0] fp_ram1 = ram_rdata[{fp_bank_r2, fp_copy_r2[1], 1'b1}];
+  wire [BLOCK_W-1:0] hif_ram = ram_rdata[{hif_bank_r2, hif_copy_r2, hif_tap_r2[2]}];
+  wire [BLOCK_W-1:0] hif_block = hif_src_r2 ? hif_tail_r2 : hif_ram;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cir_fp_rvld  <= 1'b0;
+      cir_hif_rvld <= 1'b0;
+    end else begin
+      cir_fp_rvld  <= fp_rd_r2 && !srst;
+      cir_hif_rvld <= hif_rd_r2 && !srst;
+    end
+  end
+
+  always @(posedge clk) begin
+    cir_fp_rdata[0+:BLOCK_W] <= fp_zero_r2[0] ? {BLOCK_W{1'b0}} :
+                                fp_src_r2[0] ? fp_tail_r2[0+:BLOCK_W] : fp_ram0;
+    cir_fp_rdata[BLOCK_W+:BLOCK_W] <= fp_zero_r2[1] ? {BLOCK_W{1'b0}} :
+                                      fp_src_r2[1] ? fp_tail_r2[BLOCK_W+:BLOCK_W] : fp_ram1;
+    cir_hif_rdata <= hif_zero_r2 ? 32'd0 : hif_block[hif_tap_r2[1:0]*WORD_W+:WORD_W];
+  end
+
+  // status
+  reg [NPL_CIR_ST_SAT_W-1:0] acc_sat_count;
+  reg [NPL_CIR_ST_SAT_W-1:0] d_sat_count;
+  wire acc_sat_hit = (grp_act_s4[0] && |lane_acc_sat[3:0]) || (grp_act_s4[1] && |lane_acc_sat[7:4]);
+  wire d_sat_hit = (act_s6[0] && search_s6[0] && |lane_d_sat[3:0]) ||
+                   (act_s6[1] && search_s6[1] && |lane_d_sat[7:4]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_sat_count <= {NPL_CIR_ST_SAT_W{1'b0}};
+      d_sat_count   <= {NPL_CIR_ST_SAT_W{1'b0}};
+    end else if (srst) begin
+      acc_sat_count <= {NPL_CIR_ST_SAT_W{1'b0}};
+      d_sat_count   <= {NPL_CIR_ST_SAT_W{1'b0}};
+    end else begin
+      if (run_accum) acc_sat_count <= {NPL_CIR_ST_SAT_W{1'b0}};
+      else if (acc_sat_hit && !(&acc_sat_count)) acc_sat_count <= acc_sat_count + 1'b1;
+      if (run_search) d_sat_count <= {NPL_CIR_ST_SAT_W{1'b0}};
+      else if (d_sat_hit && !(&d_sat_count)) d_sat_count <= d_sat_count + 1'b1;
+    end
+  end
+
+  assign cir_exp_pre = exp_bank[0];
+  assign cir_exp_sts = exp_bank[1];
+  assign cir_stat = {
+    64'd0,
+    d_sat_count,
+    acc_sat_count,
+    8'd0,
+    exp_bank[1],
+    exp_bank[0],
+    sym_count[1],
+    sym_count[0]
+  };
+
+endmodule

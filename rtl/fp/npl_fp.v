@@ -1,0 +1,634 @@
+module npl_fp #(
+    parameter CIR_TAPS = 1016
+) (
+    clk,
+    rst_n,
+    srst,
+    cfg,
+    sfd_fp_start,
+    sfd_fp_bank,
+    cir_fp_rvld,
+    cir_fp_rdata,
+    cir_exp_pre,
+    cir_exp_sts,
+    fp_cir_rd,
+    fp_cir_bank,
+    fp_cir_row,
+    fp_busy,
+    fp_done,
+    fp_bank,
+    fp_tap,
+    fp_frac,
+    fp_peak_tap,
+    fp_fp_pow,
+    fp_peak_pow,
+    fp_noise,
+    fp_mpath,
+    fp_nlos,
+    fp_rake_vld,
+    fp_rake_n,
+    fp_rake_tap,
+    fp_rake_wi,
+    fp_rake_wq,
+    fp_stat
+);
+
+`include "npl_defs.vh"
+`include "npl_regs.vh"
+`include "npl_fp_regs.vh"
+
+  localparam LANES = NPL_LANES;
+  localparam CW = NPL_CIR_W;
+  localparam WORD_W = 2 * CW;
+  localparam ROWS = CIR_TAPS / 8;
+  localparam ROW_W = NPL_TAP_W - 3;
+  localparam POW_W = 2 * CW;
+  localparam BUF_ROWS = 6;
+  localparam BUF_TAPS = 8 * BUF_ROWS;
+  localparam BUF_W = 6;
+  localparam NOISE_W = POW_W + 7;
+  localparam [2:0] PIPE_WAIT = 3'd6;
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_PEAK = 4'd1;
+  localparam [3:0] ST_PEAK_END = 4'd2;
+  localparam [3:0] ST_NOISE = 4'd3;
+  localparam [3:0] ST_THR = 4'd4;
+  localparam [3:0] ST_THR_MAX = 4'd5;
+  localparam [3:0] ST_EDGE = 4'd6;
+  localparam [3:0] ST_EDGE_END = 4'd7;
+  localparam [3:0] ST_NEAR_SETUP = 4'd8;
+  localparam [3:0] ST_NEAR = 4'd9;
+  localparam [3:0] ST_NEAR_END = 4'd10;
+  localparam [3:0] ST_POST = 4'd11;
+  localparam [3:0] ST_DONE = 4'd12;
+
+  input wire clk;
+  input wire rst_n;
+  input wire srst;
+  input wire [NPL_CFG_BITS-1:0] cfg;
+  input wire sfd_fp_start;
+  input wire sfd_fp_bank;
+  input wire cir_fp_rvld;
+  input wire [LANES*WORD_W-1:0] cir_fp_rdata;
+  input wire [NPL_EXP_W-1:0] cir_exp_pre;
+  input wire [NPL_EXP_W-1:0] cir_exp_sts;
+  output reg fp_cir_rd;
+  output reg fp_cir_bank;
+  output reg [ROW_W-1:0] fp_cir_row;
+  output reg fp_busy;
+  output reg fp_done;
+  output reg fp_bank;
+  output reg [NPL_TAP_W-1:0] fp_tap;
+  output reg [NPL_FRAC_W-1:0] fp_frac;
+  output reg [NPL_TAP_W-1:0] fp_peak_tap;
+  output reg [NPL_POW_W-1:0] fp_fp_pow;
+  output reg [NPL_POW_W-1:0] fp_peak_pow;
+  output reg [NPL_POW_W-1:0] fp_noise;
+  output reg fp_mpath;
+  output reg fp_nlos;
+  output reg fp_rake_vld;
+  output reg [4:0] fp_rake_n;
+  output reg [NPL_RAKE_N*NPL_TAP_W-1:0] fp_rake_tap;
+  output reg [NPL_RAKE_N*NPL_RAKE_W-1:0] fp_rake_wi;
+  output reg [NPL_RAKE_N*NPL_RAKE_W-1:0] fp_rake_wq;
+  output wire [NPL_STS_BITS-1:0] fp_stat;
+
+  // configuration
+  wire [NPL_TAP_W-1:0] cfg_noise_start = cfg[NPL_FP_NOISE_START_LSB+:NPL_FP_NOISE_START_W];
+  wire [2:0] cfg_noise_log2 = cfg[NPL_FP_NOISE_LOG2_LSB+:NPL_FP_NOISE_LOG2_W];
+  wire [7:0] cfg_win = cfg[NPL_FP_WIN_LSB+:NPL_FP_WIN_W];
+  wire [7:0] cfg_nf = cfg[NPL_FP_NF_LSB+:NPL_FP_NF_W];
+  wire [7:0] cfg_pf = cfg[NPL_FP_PF_LSB+:NPL_FP_PF_W];
+  wire [7:0] cfg_mp_frac = cfg[NPL_FP_MP_FRAC_LSB+:NPL_FP_MP_FRAC_W];
+  wire [4:0] cfg_mp_win = cfg[NPL_FP_MP_WIN_LSB+:NPL_FP_MP_WIN_W];
+  wire [4:0] cfg_nlos_db = cfg[NPL_FP_NLOS_DB_LSB+:NPL_FP_NLOS_DB_W];
+  wire [4:0] cfg_rake_n = cfg[NPL_FP_RAKE_N_LSB+:NPL_FP_RAKE_N_W];
+  wire [5:0] cfg_rake_win = cfg[NPL_FP_RAKE_WIN_LSB+:NPL_FP_RAKE_WIN_W];
+
+  reg [3:0] state;
+  reg [ROW_W-1:0] issue_row;
+  reg [ROW_W-1:0] issue_last;
+  reg [ROW_W-1:0] ret_row;
+  reg [2:0] drain;
+  reg [15:0] cycles;
+
+  // powers of a returned row
+  reg pw_vld;
+  reg [ROW_W-1:0] pw_row;
+  reg [POW_W-1:0] pw[0:LANES-1];
+  reg [LANES*WORD_W-1:0] raw;
+  integer lane;
+
+  always @(posedge clk) begin
+    pw_row <= ret_row;
+    raw    <= cir_fp_rdata;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      pw[lane] <= $signed(cir_fp_rdata[lane*WORD_W+:CW]) * $signed(cir_fp_rdata[lane*WORD_W+:CW]) +
+                  $signed(cir_fp_rdata[lane*WORD_W+CW+:CW]) * $signed(cir_fp_rdata[lane*WORD_W+CW+:CW]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pw_vld <= 1'b0;
+    else pw_vld <= cir_fp_rvld && fp_busy && !srst;
+  end
+
+  // peak and noise of a row
+  reg [POW_W-1:0] row_max;
+  reg [2:0] row_lane;
+  reg [POW_W+3:0] row_noise;
+  reg [POW_W-1:0] best;
+  reg [2:0] best_lane;
+  reg [POW_W+3:0] noise_part;
+  reg [NPL_TAP_W:0] tap_n;
+  reg [NPL_TAP_W:0] noise_dist;
+  reg [7:0] noise_len;
+
+  always @(*) begin
+    best       = pw[0];
+    best_lane  = 3'd0;
+    noise_part = {(POW_W + 4) {1'b0}};
+    noise_len  = 8'd1 << cfg_noise_log2;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (pw[lane] > best) begin
+        best      = pw[lane];
+        best_lane = lane[2:0];
+      end
+      tap_n = {1'b0, pw_row, 3'd0} + lane;
+      noise_dist = (tap_n >= {1'b0, cfg_noise_start}) ? tap_n - {1'b0, cfg_noise_start} :
+                   tap_n + CIR_TAPS[NPL_TAP_W:0] - {1'b0, cfg_noise_start};
+      if (noise_dist < {3'd0, noise_len}) noise_part = noise_part + pw[lane];
+    end
+  end
+
+  reg peak_vld;
+  reg [ROW_W-1:0] peak_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) peak_vld <= 1'b0;
+    else peak_vld <= pw_vld && (state == ST_PEAK || state == ST_PEAK_END);
+  end
+
+  always @(posedge clk) begin
+    row_max   <= best;
+    row_lane  <= best_lane;
+    row_noise <= noise_part;
+    peak_row  <= pw_row;
+  end
+
+  reg [POW_W-1:0] peak;
+  reg [NPL_TAP_W-1:0] peak_tap;
+  reg [NOISE_W-1:0] noise_sum;
+  reg [POW_W-1:0] noise;
+  reg [POW_W-1:0] thr;
+  reg [POW_W+7:0] thr_noise;
+  reg [POW_W+7:0] thr_peak;
+  reg [POW_W+7:0] thr_mp;
+  reg [NPL_TAP_W-1:0] edge_lo;
+  reg [NPL_TAP_W-1:0] first_tap;
+  reg found;
+  reg [ROW_W-1:0] near_row;
+  reg [NPL_TAP_W-1:0] base_tap;
+
+  // leading edge of a row
+  reg [LANES-1:0] hit;
+  reg [2:0] hit_lane;
+  reg any_hit;
+  reg [NPL_TAP_W:0] edge_tap;
+
+  always @(*) begin
+    hit_lane = 3'd0;
+    any_hit  = 1'b0;
+    for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
+      edge_tap  = {1'b0, pw_row, 3'd0} + lane;
+      hit[lane] = (edge_tap >= {1'b0, edge_lo}) && (edge_tap <= {1'b0, peak_tap}) && (pw[lane] > thr);
+      if (hit[lane]) begin
+        hit_lane = lane[2:0];
+        any_hit  = 1'b1;
+      end
+    end
+  end
+
+  // window buffer around the first path
+  reg [WORD_W-1:0] buf_tap[0:BUF_TAPS-1];
+  reg [POW_W-1:0] buf_pow[0:BUF_TAPS-1];
+  wire [ROW_W-1:0] buf_slot_row = pw_row - near_row;
+
+  always @(posedge clk) begin
+    if (pw_vld && (state == ST_NEAR || state == ST_NEAR_END) && buf_slot_row < BUF_ROWS) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        buf_tap[buf_slot_row*8+lane] <= raw[lane*WORD_W+:WORD_W];
+        buf_pow[buf_slot_row*8+lane] <= pw[lane];
+      end
+    end
+  end
+
+  // control
+  wire [NPL_TAP_W:0] edge_lo_n = (peak_tap > {2'd0, cfg_win}) ? peak_tap - {2'd0, cfg_win} : {NPL_TAP_W + 1{1'b0}};
+  wire [NPL_TAP_W-1:0] near_tap = (first_tap > 10'd2) ? first_tap - 10'd2 : 10'd0;
+  wire [ROW_W:0] near_last = {1'b0, near_tap[NPL_TAP_W-1:3]} + BUF_ROWS - 1;
+  wire post_done;
+  wire interp_done;
+  wire [6:0] interp_phi;
+  reg interp_go;
+  reg rake_go;
+  reg interp_busy;
+  reg rake_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state       <= ST_IDLE;
+      fp_busy     <= 1'b0;
+      fp_cir_rd   <= 1'b0;
+      fp_cir_bank <= NPL_BANK_PRE;
+      fp_cir_row  <= {ROW_W{1'b0}};
+      issue_row   <= {ROW_W{1'b0}};
+      issue_last  <= {ROW_W{1'b0}};
+      ret_row     <= {ROW_W{1'b0}};
+      drain       <= 3'd0;
+      peak        <= {POW_W{1'b0}};
+      peak_tap    <= {NPL_TAP_W{1'b0}};
+      noise_sum   <= {NOISE_W{1'b0}};
+      noise       <= {POW_W{1'b0}};
+      thr         <= {POW_W{1'b0}};
+      thr_noise   <= {(POW_W + 8) {1'b0}};
+      thr_peak    <= {(POW_W + 8) {1'b0}};
+      thr_mp      <= {(POW_W + 8) {1'b0}};
+      edge_lo     <= {NPL_TAP_W{1'b0}};
+      first_tap   <= {NPL_TAP_W{1'b0}};
+      found       <= 1'b0;
+      near_row    <= {ROW_W{1'b0}};
+      base_tap    <= {NPL_TAP_W{1'b0}};
+      interp_go   <= 1'b0;
+      rake_go     <= 1'b0;
+      cycles      <= 16'd0;
+    end else if (srst) begin
+      state     <= ST_IDLE;
+      fp_busy   <= 1'b0;
+      fp_cir_rd <= 1'b0;
+      interp_go <= 1'b0;
+      rake_go   <= 1'b0;
+    end else begin
+      interp_go <= 1'b0;
+      rake_go   <= 1'b0;
+      if (cir_fp_rvld && fp_busy) ret_row <= ret_row + 1'b1;
+      if (fp_busy) cycles <= cycles + 1'b1;
+      if (drain != 3'd0) drain <= drain - 1'b1;
+
+      // peak and noise accumulation
+      if (peak_vld) begin
+        if (row_max > peak) begin
+          peak     <= row_max;
+          peak_tap <= {peak_row, row_lane};
+        end
+        noise_sum <= noise_sum + row_noise;
+      end
+
+      // leading edge, first hit in address order
+      if (pw_vld && (state == ST_EDGE || state == ST_EDGE_END) && any_hit && !found) begin
+        found     <= 1'b1;
+        first_tap <= {pw_row, hit_lane};
+      end
+
+      case (state)
+        ST_IDLE: begin
+          if (sfd_fp_start) begin
+            state       <= ST_PEAK;
+            fp_busy     <= 1'b1;
+            fp_cir_bank <= sfd_fp_bank;
+            fp_cir_rd   <= 1'b1;
+            fp_cir_row  <= {ROW_W{1'b0}};
+            issue_row   <= {ROW_W{1'b0}};
+            issue_last  <= ROWS[ROW_W-1:0] - 1'b1;
+            ret_row     <= {ROW_W{1'b0}};
+            peak        <= {POW_W{1'b0}};
+            peak_tap    <= {NPL_TAP_W{1'b0}};
+            noise_sum   <= {NOISE_W{1'b0}};
+            found       <= 1'b0;
+            cycles      <= 16'd0;
+          end
+        end
+
+        ST_PEAK, ST_EDGE, ST_NEAR: begin
+          if (issue_row == issue_last) begin
+            fp_cir_rd <= 1'b0;
+            drain     <= PIPE_WAIT;
+            state     <= state + 1'b1;
+          end else begin
+            issue_row  <= issue_row + 1'b1;
+            fp_cir_row <= issue_row + 1'b1;
+          end
+        end
+
+        ST_PEAK_END: if (drain == 3'd0) state <= ST_NOISE;
+
+        ST_NOISE: begin
+          noise <= noise_sum[NOISE_W-1:0] >> cfg_noise_log2;
+          state <= ST_THR;
+        end
+
+        ST_THR: begin
+          thr_noise <= cfg_nf * noise;
+          thr_peak  <= cfg_pf * peak;
+          thr_mp    <= cfg_mp_frac * peak;
+          edge_lo   <= edge_lo_n[NPL_TAP_W-1:0];
+          state     <= ST_THR_MAX;
+        end
+
+        ST_THR_MAX: begin
+          thr        <= ((thr_noise >> 4) > (thr_peak >> 8)) ? thr_noise[POW_W+3:4] : thr_peak[POW_W+7:8];
+          state      <= ST_EDGE;
+          fp_cir_rd  <= 1'b1;
+          fp_cir_row <= edge_lo[NPL_TAP_W-1:3];
+          issue_row  <= edge_lo[NPL_TAP_W-1:3];
+          issue_last <= peak_tap[NPL_TAP_W-1:3];
+          ret_row    <= edge_lo[NPL_TAP_W-1:3];
+        end
+
+        ST_EDGE_END: begin
+          if (drain == 3'd0) begin
+            if (!found) first_tap <= peak_tap;
+            state <= ST_NEAR_SETUP;
+          end
+        end
+
+        ST_NEAR_SETUP: begin
+          state      <= ST_NEAR;
+          fp_cir_rd  <= 1'b1;
+          fp_cir_row <= near_tap[NPL_TAP_W-1:3];
+          issue_row  <= near_tap[NPL_TAP_W-1:3];
+          issue_last <= (near_last >= ROWS) ? ROWS[ROW_W-1:0] - 1'b1 : near_last[ROW_W-1:0];
+          ret_row    <= near_tap[NPL_TAP_W-1:3];
+          near_row   <= near_tap[NPL_TAP_W-1:3];
+          base_tap   <= {near_tap[NPL_TAP_W-1:3], 3'd0};
+        end
+
+        ST_NEAR_END: begin
+          if (drain == 3'd0) begin
+            state     <= ST_POST;
+            interp_go <= 1'b1;
+            rake_go   <= 1'b1;
+          end
+        end
+
+        ST_POST: if (post_done) state <= ST_DONE;
+
+        ST_DONE: begin
+          state   <= ST_IDLE;
+          fp_busy <= 1'b0;
+        end
+
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // sub-chip interpolation on the taps around the first path
+  wire [BUF_W-1:0] first_slot = first_tap - base_tap;
+  reg [5*CW-1:0] near_i;
+  reg [5*CW-1:0] near_q;
+  integer m;
+  reg [NPL_TAP_W:0] near_abs;
+
+  always @(*) begin
+    for (m = 0; m < 5; m = m + 1) begin
+      near_abs = {1'b0, first_tap} + m - 2;
+      if ({1'b0, first_tap} + m < 2 || near_abs >= CIR_TAPS) begin
+        near_i[m*CW+:CW] = {CW{1'b0}};
+        near_q[m*CW+:CW] = {CW{1'b0}};
+      end else begin
+        near_i[m*CW+:CW] = buf_tap[first_slot+m-2][0+:CW];
+        near_q[m*CW+:CW] = buf_tap[first_slot+m-2][CW+:CW];
+      end
+    end
+  end
+
+  npl_fp_interp #(
+      .CW(CW)
+  ) u_interp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .srst (srst),
+      .go   (interp_go),
+      .h_i  (near_i),
+      .h_q  (near_q),
+      .done (interp_done),
+      .phi  (interp_phi)
+  );
+
+  // rake fingers: strongest taps of the window, one pick every two cycles
+  reg rake_phase;
+  reg [4:0] rake_count;
+  reg [BUF_TAPS-1:0] taken;
+  reg [BUF_TAPS-1:0] cand;
+  reg [POW_W-1:0] group_max[0:5];
+  reg [2:0] group_slot[0:5];
+  reg [NPL_TAP_W-1:0] finger_tap[0:NPL_RAKE_N-1];
+  reg [WORD_W-1:0] finger_h[0:NPL_RAKE_N-1];
+  reg [POW_W-1:0] pick_pow;
+  reg [BUF_W-1:0] pick_slot;
+  reg [POW_W-1:0] gmax;
+  reg [2:0] gslot;
+  integer slot;
+  integer grp;
+  reg [NPL_TAP_W:0] slot_tap;
+
+  always @(*) begin
+    for (slot = 0; slot < BUF_TAPS; slot = slot + 1) begin
+      slot_tap   = {1'b0, base_tap} + slot;
+      cand[slot] = !taken[slot] && slot_tap >= {1'b0, first_tap} &&
+                   slot_tap < {1'b0, first_tap} + cfg_rake_win && slot_tap < CIR_TAPS;
+    end
+    pick_pow  = {POW_W{1'b0}};
+    pick_slot = {BUF_W{1'b0}};
+    for (grp = 5; grp >= 0; grp = grp - 1) begin
+      if (group_max[grp] >= pick_pow && group_max[grp] != {POW_W{1'b0}}) begin
+        pick_pow  = group_max[grp];
+        pick_slot = grp * 8 + group_slot[grp];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (grp = 0; grp < 6; grp = grp + 1) begin
+      gmax  = {POW_W{1'b0}};
+      gslot = 3'd0;
+      for (slot = 7; slot >= 0; slot = slot - 1) begin
+        if (cand[grp*8+slot] && buf_pow[grp*8+slot] >= gmax && buf_pow[grp*8+slot] != {POW_W{1'b0}}) begin
+          gmax  = buf_pow[grp*8+slot];
+          gslot = slot[2:0];
+        end
+      end
+      group_max[grp]  <= gmax;
+      group_slot[grp] <= gslot;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rake_busy  <= 1'b0;
+      rake_phase <= 1'b0;
+      rake_count <= 5'd0;
+      taken      <= {BUF_TAPS{1'b0}};
+    end else if (srst) begin
+      rake_busy <= 1'b0;
+    end else if (rake_go) begin
+      rake_busy  <= 1'b1;
+      rake_phase <= 1'b0;
+      rake_count <= 5'd0;
+      taken      <= {BUF_TAPS{1'b0}};
+    end else if (rake_busy) begin
+      rake_phase <= !rake_phase;
+      if (rake_phase) begin
+        if (rake_count == cfg_rake_n || rake_count == NPL_RAKE_N || pick_pow == {POW_W{1'b0}}) begin
+          rake_busy <= 1'b0;
+        end else begin
+          taken[pick_slot]       <= 1'b1;
+          finger_tap[rake_count] <= base_tap + pick_slot;
+          finger_h[rake_count]   <= buf_tap[pick_slot];
+          rake_count             <= rake_count + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign post_done = !rake_busy && !interp_busy && !rake_go && !interp_go;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) interp_busy <= 1'b0;
+    else if (srst || interp_done) interp_busy <= 1'b0;
+    else if (interp_go) interp_busy <= 1'b1;
+  end
+
+  // weight scale from the strongest finger
+  wire [CW-1:0] lead_i = finger_h[0][CW-1] ? ~finger_h[0][0+:CW] + 1'b1 : finger_h[0][0+:CW];
+  wire [CW-1:0] lead_q = finger_h[0][WORD_W-1] ? ~finger_h[0][CW+:CW] + 1'b1 : finger_h[0][CW+:CW];
+  wire [CW-1:0] lead = (lead_i > lead_q) ? lead_i : lead_q;
+  reg [3:0] weight_shift;
+  integer bit_index;
+
+  always @(*) begin
+    weight_shift = 4'd0;
+    for (bit_index = NPL_RAKE_W - 1; bit_index < CW; bit_index = bit_index + 1) begin
+      if (lead[bit_index]) weight_shift = bit_index[3:0] - (NPL_RAKE_W - 2);
+    end
+  end
+
+  function [NPL_RAKE_W-1:0] weight;
+    input [CW-1:0] value;
+    input [3:0] amount;
+    input negate;
+    reg signed [CW:0] scaled;
+    begin
+      scaled = $signed({value[CW-1], value}) >>> amount;
+      if (negate) scaled = -scaled;
+      if (scaled > $signed(17'sd127)) weight = 8'sd127;
+      else if (scaled < -$signed(17'sd127)) weight = -8'sd127;
+      else weight = scaled[NPL_RAKE_W-1:0];
+    end
+  endfunction
+
+  // power outputs on a common scale that fits the peak in 16 bits
+  reg [4:0] pow_shift;
+  always @(*) begin
+    pow_shift = 5'd0;
+    for (bit_index = NPL_POW_W; bit_index < POW_W; bit_index = bit_index + 1) begin
+      if (peak[bit_index]) pow_shift = bit_index[4:0] - (NPL_POW_W - 1);
+    end
+  end
+
+  wire [POW_W-1:0] first_pow = buf_pow[first_slot];
+  wire [15:0] nlos_scale;
+  npl_fp_db u_db (
+      .db   (cfg_nlos_db),
+      .scale(nlos_scale)
+  );
+
+  reg mpath_any;
+  reg [NPL_TAP_W:0] mp_tap;
+  integer mp_slot;
+  always @(*) begin
+    mpath_any = 1'b0;
+    for (mp_slot = 0; mp_slot < BUF_TAPS; mp_slot = mp_slot + 1) begin
+      mp_tap = {1'b0, base_tap} + mp_slot;
+      if (mp_tap >= {1'b0, first_tap} + 2'd2 && mp_tap <= {1'b0, first_tap} + cfg_mp_win &&
+          {8'd0, buf_pow[mp_slot]} > (thr_mp >> 8))
+        mpath_any = 1'b1;
+    end
+  end
+
+  integer finger;
+  reg [15:0] runs;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_done     <= 1'b0;
+      fp_bank     <= NPL_BANK_PRE;
+      fp_tap      <= {NPL_TAP_W{1'b0}};
+      fp_frac     <= {NPL_FRAC_W{1'b0}};
+      fp_peak_tap <= {NPL_TAP_W{1'b0}};
+      fp_fp_pow   <= {NPL_POW_W{1'b0}};
+      fp_peak_pow <= {NPL_POW_W{1'b0}};
+      fp_noise    <= {NPL_POW_W{1'b0}};
+      fp_mpath    <= 1'b0;
+      fp_nlos     <= 1'b0;
+      fp_rake_vld <= 1'b0;
+      fp_rake_n   <= 5'd0;
+      fp_rake_tap <= {NPL_RAKE_N * NPL_TAP_W{1'b0}};
+      fp_rake_wi  <= {NPL_RAKE_N * NPL_RAKE_W{1'b0}};
+      fp_rake_wq  <= {NPL_RAKE_N * NPL_RAKE_W{1'b0}};
+      runs        <= 16'd0;
+    end else if (srst) begin
+      fp_done     <= 1'b0;
+      fp_rake_vld <= 1'b0;
+    end else begin
+      fp_done <= state == ST_DONE;
+      if (sfd_fp_start && state == ST_IDLE && sfd_fp_bank == NPL_BANK_PRE) fp_rake_vld <= 1'b0;
+      if (state == ST_DONE) begin
+        runs        <= runs + 1'b1;
+        fp_bank     <= fp_cir_bank;
+        fp_tap      <= first_tap;
+        fp_frac     <= interp_phi;
+        fp_peak_tap <= peak_tap;
+        fp_fp_pow   <= first_pow >> pow_shift;
+        fp_peak_pow <= peak >> pow_shift;
+        fp_noise    <= noise >> pow_shift;
+        fp_mpath    <= mpath_any;
+        fp_nlos     <= {first_pow, 16'd0} < peak * nlos_scale;
+        if (fp_cir_bank == NPL_BANK_PRE) begin
+          fp_rake_vld <= 1'b1;
+          fp_rake_n   <= rake_count;
+          for (finger = 0; finger < NPL_RAKE_N; finger = finger + 1) begin
+            if (finger < rake_count) begin
+              fp_rake_tap[finger*NPL_TAP_W+:NPL_TAP_W] <= finger_tap[finger];
+              fp_rake_wi[finger*NPL_RAKE_W+:NPL_RAKE_W] <= weight(finger_h[finger][0+:CW], weight_shift, 1'b0);
+              fp_rake_wq[finger*NPL_RAKE_W+:NPL_RAKE_W] <= weight(finger_h[finger][CW+:CW], weight_shift, 1'b1);
+            end else begin
+              fp_rake_tap[finger*NPL_TAP_W+:NPL_TAP_W] <= {NPL_TAP_W{1'b0}};
+              fp_rake_wi[finger*NPL_RAKE_W+:NPL_RAKE_W] <= {NPL_RAKE_W{1'b0}};
+              fp_rake_wq[finger*NPL_RAKE_W+:NPL_RAKE_W] <= {NPL_RAKE_W{1'b0}};
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign fp_stat = {
+    32'd0,
+    runs,
+    cycles,
+    16'd0,
+    fp_peak_tap[NPL_TAP_W-1:0],
+    6'd0,
+    7'd0,
+    fp_rake_n,
+    fp_nlos,
+    fp_mpath,
+    fp_bank,
+    fp_frac,
+    fp_tap
+  };
+
+endmodule

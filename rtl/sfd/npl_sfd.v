@@ -1,0 +1,697 @@
+module npl_sfd #(
+    parameter CIR_TAPS = 1016
+) (
+    clk,
+    rst_n,
+    srst,
+    cfg,
+    cfg_frm,
+    hif_sfd_tbl,
+    rrc_rx_arm,
+    rrc_rx_stop,
+    rrc_abort,
+    acq_mf_vld,
+    acq_mf_i,
+    acq_mf_q,
+    acq_mf_tap,
+    acq_det,
+    trk_lock,
+    trk_slip,
+    trk_slip_dir,
+    trk_ppm_vld,
+    trk_ppm,
+    fp_done,
+    fp_bank,
+    fp_tap,
+    fp_frac,
+    sts_chk_done,
+    pay_rx_phr_vld,
+    pay_rx_phr_ok,
+    pay_rx_len,
+    pay_rx_done,
+    sfd_systime,
+    sfd_phase,
+    sfd_mf_mode,
+    sfd_frame_active,
+    sfd_commit_vld,
+    sfd_commit,
+    sfd_zk_vld,
+    sfd_zk_i,
+    sfd_zk_q,
+    sfd_zk_commit,
+    sfd_sfd_det,
+    sfd_fp_start,
+    sfd_fp_bank,
+    sfd_data_sym,
+    sfd_rx_end,
+    sfd_rx_status,
+    sfd_ts_vld,
+    sfd_ts,
+    sfd_stat
+);
+
+`include "npl_defs.vh"
+`include "npl_regs.vh"
+`include "npl_sfd_regs.vh"
+
+  localparam LANES = NPL_LANES;
+  localparam STS_LEN = CIR_TAPS;
+  localparam DATA_LEN = 128;
+  localparam SIGMA_W = 12;
+  localparam SUMS_W = 16;
+  localparam CYC_W = 24;
+  localparam ZS_W = 16;
+  localparam RN_W = 16;
+  localparam E_W = 2 * ZS_W + 1;
+  localparam PROJ_W = NPL_ZK_W + RN_W + 1;
+  localparam R_W = NPL_ZK_W + 8;
+  localparam FP_STS_DELAY = 10;
+  localparam [11:0] DATA_SYM_MAX = 12'd2200;
+
+  input wire clk;
+  input wire rst_n;
+  input wire srst;
+  input wire [NPL_CFG_BITS-1:0] cfg;
+  input wire [NPL_CFG_BITS-1:0] cfg_frm;
+  input wire [NPL_SFD_MAX*NPL_TERN_W-1:0] hif_sfd_tbl;
+  input wire rrc_rx_arm;
+  input wire rrc_rx_stop;
+  input wire rrc_abort;
+  input wire acq_mf_vld;
+  input wire [LANES*NPL_MF_W-1:0] acq_mf_i;
+  input wire [LANES*NPL_MF_W-1:0] acq_mf_q;
+  input wire [NPL_TAP_W-1:0] acq_mf_tap;
+  input wire acq_det;
+  input wire trk_lock;
+  input wire trk_slip;
+  input wire trk_slip_dir;
+  input wire trk_ppm_vld;
+  input wire [NPL_PPM_W-1:0] trk_ppm;
+  input wire fp_done;
+  input wire fp_bank;
+  input wire [NPL_TAP_W-1:0] fp_tap;
+  input wire [NPL_FRAC_W-1:0] fp_frac;
+  input wire sts_chk_done;
+  input wire pay_rx_phr_vld;
+  input wire pay_rx_phr_ok;
+  input wire [6:0] pay_rx_len;
+  input wire pay_rx_done;
+  output reg [NPL_TS_W-1:0] sfd_systime;
+  output reg [NPL_PH_W-1:0] sfd_phase;
+  output reg [NPL_MF_MODE_W-1:0] sfd_mf_mode;
+  output wire sfd_frame_active;
+  output reg sfd_commit_vld;
+  output reg sfd_commit;
+  output reg sfd_zk_vld;
+  output reg [NPL_ZK_W-1:0] sfd_zk_i;
+  output reg [NPL_ZK_W-1:0] sfd_zk_q;
+  output reg sfd_zk_commit;
+  output reg sfd_sfd_det;
+  output reg sfd_fp_start;
+  output reg sfd_fp_bank;
+  output wire sfd_data_sym;
+  output reg sfd_rx_end;
+  output reg [NPL_STAT_W-1:0] sfd_rx_status;
+  output wire sfd_ts_vld;
+  output wire [NPL_TS_W-1:0] sfd_ts;
+  output wire [NPL_STS_BITS-1:0] sfd_stat;
+
+  // configuration
+  wire [NPL_TAP_W-1:0] cfg_peak_tap = cfg[NPL_SFD_PEAK_TAP_LSB+:NPL_SFD_PEAK_TAP_W];
+  wire [NPL_SFD_ZK_WIN_W-1:0] cfg_zk_win = cfg[NPL_SFD_ZK_WIN_LSB+:NPL_SFD_ZK_WIN_W];
+  wire [NPL_SFD_ACC_SKIP_W-1:0] cfg_acc_skip = cfg[NPL_SFD_ACC_SKIP_LSB+:NPL_SFD_ACC_SKIP_W];
+  wire [NPL_SFD_TIMEOUT_W-1:0] cfg_timeout = cfg[NPL_SFD_TIMEOUT_LSB+:NPL_SFD_TIMEOUT_W];
+  wire [NPL_SFD_ZERO_SHIFT_W-1:0] cfg_zero_shift = cfg[NPL_SFD_ZERO_SHIFT_LSB+:NPL_SFD_ZERO_SHIFT_W];
+  wire [NPL_SFD_MAX_ERR_W-1:0] cfg_max_err = cfg[NPL_SFD_MAX_ERR_LSB+:NPL_SFD_MAX_ERR_W];
+  wire [NPL_SFD_SLIP_DELAY_W-1:0] cfg_slip_delay = cfg[NPL_SFD_SLIP_DELAY_LSB+:NPL_SFD_SLIP_DELAY_W];
+  wire [NPL_SFD_RX_LAT_W-1:0] cfg_rx_lat = cfg[NPL_SFD_RX_LAT_LSB+:NPL_SFD_RX_LAT_W];
+  wire [NPL_SFD_ANT_DELAY_W-1:0] cfg_ant_delay = cfg[NPL_SFD_ANT_DELAY_LSB+:NPL_SFD_ANT_DELAY_W];
+  wire [NPL_FRM_K_W-1:0] frm_k = cfg_frm[NPL_FRM_K_LSB+:NPL_FRM_K_W];
+  wire [NPL_FRM_LLOG2_W-1:0] frm_llog2 = cfg_frm[NPL_FRM_LLOG2_LSB+:NPL_FRM_LLOG2_W];
+  wire [NPL_FRM_NSFD_W-1:0] frm_nsfd = cfg_frm[NPL_FRM_NSFD_LSB+:NPL_FRM_NSFD_W];
+  wire [NPL_FRM_NSTS_W-1:0] frm_nsts = cfg_frm[NPL_FRM_NSTS_LSB+:NPL_FRM_NSTS_W];
+
+  reg [NPL_TAP_W:0] sym_len;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sym_len <= 11'd508;
+    else sym_len <= {4'd0, frm_k} << frm_llog2;
+  end
+
+  // system time, left alone by the soft reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sfd_systime <= {NPL_TS_W{1'b0}};
+    else sfd_systime <= sfd_systime + NPL_TICK_CYCLE;
+  end
+
+  // slips, delayed to line up with the correlator output
+  reg [31:0] slip_line;
+  reg [31:0] slip_dir_line;
+  reg signed [SIGMA_W-1:0] sigma;
+  wire slip_late = slip_line[cfg_slip_delay];
+  wire slip_dir_late = slip_dir_line[cfg_slip_delay];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_line     <= 32'd0;
+      slip_dir_line <= 32'd0;
+    end else begin
+      slip_line     <= {slip_line[30:0], trk_slip && !srst};
+      slip_dir_line <= {slip_dir_line[30:0], trk_slip_dir};
+    end
+  end
+
+  // receive phases
+  reg [NPL_PH_W-1:0] phase_n;
+  reg end_n;
+  reg [NPL_STAT_W-1:0] status_n;
+  reg matched;
+  reg timed_out;
+  reg last_sts_end;
+  reg gap_start;
+  reg fp_sts_due;
+  reg [11:0] data_syms;
+  wire stop = srst || rrc_abort || rrc_rx_stop;
+
+  always @(*) begin
+    phase_n  = sfd_phase;
+    end_n    = 1'b0;
+    status_n = NPL_ST_OK;
+    case (sfd_phase)
+      NPL_PH_IDLE: if (rrc_rx_arm) phase_n = NPL_PH_SEARCH;
+      NPL_PH_SEARCH: if (acq_det) phase_n = NPL_PH_LOCK;
+      NPL_PH_LOCK: if (trk_lock) phase_n = NPL_PH_ACCUM;
+      NPL_PH_ACCUM: begin
+        if (matched) phase_n = NPL_PH_STS;
+        else if (timed_out) begin
+          phase_n  = NPL_PH_IDLE;
+          end_n    = 1'b1;
+          status_n = NPL_ST_SFD_TIMEOUT;
+        end
+      end
+      NPL_PH_STS: begin
+        if (last_sts_end) phase_n = NPL_PH_DATA;
+        else if (gap_start) phase_n = NPL_PH_GAP;
+      end
+      NPL_PH_GAP: if (last_sts_end) phase_n = NPL_PH_DATA;
+      NPL_PH_DATA: begin
+        if (pay_rx_done) begin
+          phase_n = NPL_PH_IDLE;
+          end_n   = 1'b1;
+        end else if ((pay_rx_phr_vld && !pay_rx_phr_ok) || data_syms > DATA_SYM_MAX) begin
+          phase_n  = NPL_PH_IDLE;
+          end_n    = 1'b1;
+          status_n = NPL_ST_PHR_ERROR;
+        end
+      end
+      default: phase_n = NPL_PH_IDLE;
+    endcase
+    if (stop) begin
+      phase_n = NPL_PH_IDLE;
+      end_n   = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfd_phase     <= NPL_PH_IDLE;
+      sfd_mf_mode   <= NPL_MF_OFF;
+      sfd_rx_end    <= 1'b0;
+      sfd_rx_status <= NPL_ST_OK;
+    end else begin
+      sfd_phase  <= phase_n;
+      sfd_rx_end <= end_n;
+      if (end_n) sfd_rx_status <= status_n;
+      case (phase_n)
+        NPL_PH_SEARCH, NPL_PH_LOCK, NPL_PH_ACCUM: sfd_mf_mode <= NPL_MF_PRE;
+        NPL_PH_STS, NPL_PH_GAP: sfd_mf_mode <= NPL_MF_STS;
+        NPL_PH_DATA: sfd_mf_mode <= NPL_MF_DATA;
+        default: sfd_mf_mode <= NPL_MF_OFF;
+      endcase
+    end
+  end
+
+  assign sfd_frame_active = (sfd_phase != NPL_PH_IDLE) && (sfd_phase != NPL_PH_SEARCH);
+  assign sfd_data_sym = acq_mf_vld && (acq_mf_tap == {NPL_TAP_W{1'b0}}) && (sfd_phase == NPL_PH_DATA) &&
+      (sfd_mf_mode == NPL_MF_DATA);
+
+  // correlator input registers
+  reg vld_s1;
+  reg [NPL_TAP_W-1:0] tap_s1;
+  reg [NPL_MF_MODE_W-1:0] mode_s1;
+  reg [NPL_TS_W-1:0] time_s1;
+  reg [LANES*NPL_MF_W-1:0] mf_i_s1;
+  reg [LANES*NPL_MF_W-1:0] mf_q_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vld_s1 <= 1'b0;
+    end else begin
+      vld_s1 <= acq_mf_vld && !srst;
+    end
+  end
+
+  always @(posedge clk) begin
+    tap_s1  <= acq_mf_tap;
+    mode_s1 <= sfd_mf_mode;
+    time_s1 <= sfd_systime;
+    mf_i_s1 <= acq_mf_i;
+    mf_q_s1 <= acq_mf_q;
+  end
+
+  // symbol boundaries on the correlator stream
+  wire [NPL_TAP_W:0] mode_len = (mode_s1 == NPL_MF_STS) ? STS_LEN[NPL_TAP_W:0] :
+                                (mode_s1 == NPL_MF_DATA) ? DATA_LEN[NPL_TAP_W:0] : sym_len;
+  wire [NPL_TAP_W:0] tap_ext = {1'b0, tap_s1};
+  wire beat_start = vld_s1 && ((tap_s1 == {NPL_TAP_W{1'b0}}) || (tap_ext + 11'd8 > mode_len));
+  wire beat_end = vld_s1 && (tap_ext + 11'd8 >= mode_len);
+  wire [NPL_TAP_W:0] start_lane = (tap_s1 == {NPL_TAP_W{1'b0}}) ? 11'd0 : mode_len - tap_ext;
+
+  // peak window sum
+  reg [LANES-1:0] in_win;
+  reg [LANES-1:0] win_last;
+  integer lane;
+  reg [NPL_TAP_W:0] lane_tap;
+  reg [NPL_TAP_W:0] win_end;
+
+  always @(*) begin
+    win_end = {1'b0, cfg_peak_tap} + {8'd0, cfg_zk_win};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      lane_tap = tap_ext + lane;
+      if (lane_tap >= sym_len) lane_tap = lane_tap - sym_len;
+      in_win[lane] = vld_s1 && (mode_s1 == NPL_MF_PRE) && (lane_tap >= {1'b0, cfg_peak_tap}) && (lane_tap < win_end);
+      win_last[lane] = in_win[lane] && (lane_tap + 1'b1 == win_end);
+    end
+  end
+
+  localparam PAIR_W = NPL_MF_W + 1;
+  reg signed [PAIR_W-1:0] pair_i_s2[0:3];
+  reg signed [PAIR_W-1:0] pair_q_s2[0:3];
+  reg any_s2;
+  reg last_s2;
+
+  function signed [NPL_MF_W-1:0] lane_value;
+    input [LANES*NPL_MF_W-1:0] bus;
+    input [LANES-1:0] mask;
+    input integer index;
+    begin
+      lane_value = mask[index] ? bus[index*NPL_MF_W+:NPL_MF_W] : {NPL_MF_W{1'b0}};
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_s2  <= 1'b0;
+      last_s2 <= 1'b0;
+    end else begin
+      any_s2  <= |in_win;
+      last_s2 <= |win_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < 4; lane = lane + 1) begin
+      pair_i_s2[lane] <= lane_value(mf_i_s1, in_win, 2 * lane) + lane_value(mf_i_s1, in_win, 2 * lane + 1);
+      pair_q_s2[lane] <= lane_value(mf_q_s1, in_win, 2 * lane) + lane_value(mf_q_s1, in_win, 2 * lane + 1);
+    end
+  end
+
+  reg signed [NPL_ZK_W-1:0] z_i;
+  reg signed [NPL_ZK_W-1:0] z_q;
+  reg z_open;
+  reg z_done;
+  wire signed [NPL_ZK_W-1:0] quad_i = pair_i_s2[0] + pair_i_s2[1] + pair_i_s2[2] + pair_i_s2[3];
+  wire signed [NPL_ZK_W-1:0] quad_q = pair_q_s2[0] + pair_q_s2[1] + pair_q_s2[2] + pair_q_s2[3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      z_i    <= {NPL_ZK_W{1'b0}};
+      z_q    <= {NPL_ZK_W{1'b0}};
+      z_open <= 1'b0;
+      z_done <= 1'b0;
+    end else if (srst) begin
+      z_open <= 1'b0;
+      z_done <= 1'b0;
+    end else begin
+      z_done <= any_s2 && last_s2;
+      if (any_s2) begin
+        z_i    <= (z_open ? z_i : {NPL_ZK_W{1'b0}}) + quad_i;
+        z_q    <= (z_open ? z_q : {NPL_ZK_W{1'b0}}) + quad_q;
+        z_open <= !last_s2;
+      end
+    end
+  end
+
+  // classification against the phase reference
+  reg signed [R_W-1:0] ref_i;
+  reg signed [R_W-1:0] ref_q;
+  reg signed [RN_W-1:0] rn_i;
+  reg signed [RN_W-1:0] rn_q;
+  reg [E_W-1:0] energy_avg;
+  reg have_ref;
+
+  function signed [ZS_W-1:0] z_scale;
+    input signed [NPL_ZK_W-1:0] value;
+    begin
+      z_scale = value >>> (NPL_ZK_W - ZS_W);
+    end
+  endfunction
+
+  reg signed [2*ZS_W-1:0] sq_i_s4;
+  reg signed [2*ZS_W-1:0] sq_q_s4;
+  reg signed [PROJ_W-1:0] proj_i_s4;
+  reg signed [PROJ_W-1:0] proj_q_s4;
+  reg done_s4;
+  reg signed [NPL_ZK_W-1:0] z_i_s4;
+  reg signed [NPL_ZK_W-1:0] z_q_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) done_s4 <= 1'b0;
+    else done_s4 <= z_done && !srst;
+  end
+
+  always @(posedge clk) begin
+    sq_i_s4   <= z_scale(z_i) * z_scale(z_i);
+    sq_q_s4   <= z_scale(z_q) * z_scale(z_q);
+    proj_i_s4 <= z_i * rn_i;
+    proj_q_s4 <= z_q * rn_q;
+    z_i_s4    <= z_i;
+    z_q_s4    <= z_q;
+  end
+
+  wire [E_W-1:0] energy = sq_i_s4 + sq_q_s4;
+  wire signed [E_W:0] energy_diff = $signed({1'b0, energy}) - $signed({1'b0, energy_avg});
+  wire signed [E_W:0] energy_step = energy_diff >>> 3;
+  wire signed [PROJ_W:0] proj = proj_i_s4 + proj_q_s4;
+
+  // symbol bookkeeping
+  reg [7:0] acc_syms;
+  reg [7:0] commits;
+  reg [4:0] hist_count;
+  reg [2*NPL_SFD_MAX-1:0] hist;
+  reg [7:0] count_pos;
+  reg [7:0] count_neg;
+  reg [7:0] count_zero;
+
+  localparam REF_STEP = (R_W - RN_W) / 2;
+  wire ref_fits_narrow = (ref_i[R_W-1:RN_W-1] == {(R_W - RN_W + 1) {ref_i[R_W-1]}}) &&
+      (ref_q[R_W-1:RN_W-1] == {(R_W - RN_W + 1) {ref_q[R_W-1]}});
+  wire ref_fits_mid = (ref_i[R_W-1:RN_W+REF_STEP-1] == {(R_W - RN_W - REF_STEP + 1) {ref_i[R_W-1]}}) &&
+      (ref_q[R_W-1:RN_W+REF_STEP-1] == {(R_W - RN_W - REF_STEP + 1) {ref_q[R_W-1]}});
+  wire in_accum = sfd_phase == NPL_PH_ACCUM;
+  wire skipping = acc_syms < {4'd0, cfg_acc_skip};
+  wire forced = in_accum && !skipping && !have_ref;
+  reg [NPL_CLASS_W-1:0] sym_class;
+
+  always @(*) begin
+    if (forced) sym_class = NPL_CLASS_POS;
+    else if (energy < (energy_avg >> cfg_zero_shift)) sym_class = NPL_CLASS_ZERO;
+    else if (!proj[PROJ_W]) sym_class = NPL_CLASS_POS;
+    else sym_class = NPL_CLASS_NEG;
+  end
+
+  // pattern match with the new class at the front of the history
+  wire [2*NPL_SFD_MAX-1:0] hist_n = {hist[2*NPL_SFD_MAX-3:0], sym_class};
+  reg [4:0] mismatches;
+  integer entry;
+
+  always @(*) begin
+    mismatches = 5'd0;
+    for (entry = 0; entry < NPL_SFD_MAX; entry = entry + 1) begin
+      if (entry < frm_nsfd && hist_n[2*(frm_nsfd-1-entry)+:2] != hif_sfd_tbl[2*entry+:2])
+        mismatches = mismatches + 1'b1;
+    end
+  end
+
+  wire classify = done_s4 && in_accum && !skipping;
+  wire match_now = classify && (hist_count + 1'b1 >= frm_nsfd) && (mismatches <= {3'd0, cfg_max_err});
+  wire commit_now = classify && (sym_class == NPL_CLASS_POS) && !match_now;
+
+  // symbol start times and slip counts
+  reg [NPL_TS_W-1:0] start_ts;
+  reg signed [SIGMA_W-1:0] start_sigma;
+  reg [NPL_CYC_W-1:0] start_cyc;
+  reg [NPL_CYC_W-1:0] first_cyc;
+  reg signed [SUMS_W-1:0] sum_sigma;
+  reg [CYC_W-1:0] sum_cyc;
+  reg [NPL_TS_W-1:0] bnd_ts;
+  reg signed [SIGMA_W-1:0] bnd_sigma;
+  reg [CYC_W-1:0] bnd_rel_cyc;
+  reg [7:0] sts_syms;
+  reg [4:0] fp_sts_count;
+  reg [NPL_TAP_W-1:0] fp_pre_tap;
+  reg [NPL_FRAC_W-1:0] fp_pre_frac;
+  reg fp_pre_seen;
+  reg [NPL_PPM_W-1:0] ppm;
+  reg ppm_seen;
+  reg ts_armed;
+  wire ts_go;
+  wire [NPL_CYC_W-1:0] rel_cyc = start_cyc - first_cyc;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sigma       <= {SIGMA_W{1'b0}};
+      start_ts    <= {NPL_TS_W{1'b0}};
+      start_sigma <= {SIGMA_W{1'b0}};
+      start_cyc   <= {NPL_CYC_W{1'b0}};
+    end else begin
+      if (sfd_phase == NPL_PH_LOCK) sigma <= {SIGMA_W{1'b0}};
+      else if (slip_late) sigma <= slip_dir_late ? sigma - 1'b1 : sigma + 1'b1;
+      if (beat_start && mode_s1 == NPL_MF_PRE) begin
+        start_ts    <= time_s1 + {start_lane[2:0], 7'd0};
+        start_sigma <= sigma;
+        start_cyc   <= time_s1[NPL_TS_W-1:10];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_i          <= {R_W{1'b0}};
+      ref_q          <= {R_W{1'b0}};
+      rn_i           <= {RN_W{1'b0}};
+      rn_q           <= {RN_W{1'b0}};
+      energy_avg     <= {E_W{1'b0}};
+      have_ref       <= 1'b0;
+      acc_syms       <= 8'd0;
+      commits        <= 8'd0;
+      hist_count     <= 5'd0;
+      hist           <= {2 * NPL_SFD_MAX{1'b0}};
+      count_pos      <= 8'd0;
+      count_neg      <= 8'd0;
+      count_zero     <= 8'd0;
+      matched        <= 1'b0;
+      timed_out      <= 1'b0;
+      first_cyc      <= {NPL_CYC_W{1'b0}};
+      sum_sigma      <= {SUMS_W{1'b0}};
+      sum_cyc        <= {CYC_W{1'b0}};
+      bnd_ts         <= {NPL_TS_W{1'b0}};
+      bnd_sigma      <= {SIGMA_W{1'b0}};
+      bnd_rel_cyc    <= {CYC_W{1'b0}};
+      sfd_commit_vld <= 1'b0;
+      sfd_commit     <= 1'b0;
+      sfd_zk_vld     <= 1'b0;
+      sfd_zk_i       <= {NPL_ZK_W{1'b0}};
+      sfd_zk_q       <= {NPL_ZK_W{1'b0}};
+      sfd_zk_commit  <= 1'b0;
+      sfd_sfd_det    <= 1'b0;
+    end else if (srst || sfd_phase == NPL_PH_IDLE || sfd_phase == NPL_PH_SEARCH) begin
+      have_ref       <= 1'b0;
+      acc_syms       <= 8'd0;
+      commits        <= 8'd0;
+      hist_count     <= 5'd0;
+      matched        <= 1'b0;
+      timed_out      <= 1'b0;
+      sum_sigma      <= {SUMS_W{1'b0}};
+      sum_cyc        <= {CYC_W{1'b0}};
+      sfd_commit_vld <= 1'b0;
+      sfd_zk_vld     <= 1'b0;
+      sfd_zk_commit  <= 1'b0;
+      sfd_sfd_det    <= 1'b0;
+      if (sfd_phase == NPL_PH_SEARCH && !srst) begin
+        count_pos  <= 8'd0;
+        count_neg  <= 8'd0;
+        count_zero <= 8'd0;
+      end
+    end else begin
+      sfd_zk_vld     <= done_s4 && (sfd_phase == NPL_PH_LOCK || in_accum);
+      sfd_zk_i       <= z_i_s4;
+      sfd_zk_q       <= z_q_s4;
+      sfd_zk_commit  <= commit_now;
+      sfd_commit_vld <= done_s4 && in_accum;
+      sfd_commit     <= commit_now;
+      sfd_sfd_det    <= match_now;
+      matched        <= match_now;
+      timed_out      <= done_s4 && in_accum && (acc_syms + 1'b1 >= cfg_timeout) && !match_now;
+
+      // reference scaled to the multiplier width
+      if (ref_fits_narrow) begin
+        rn_i <= ref_i[RN_W-1:0];
+        rn_q <= ref_q[RN_W-1:0];
+      end else if (ref_fits_mid) begin
+        rn_i <= ref_i[RN_W+REF_STEP-1:REF_STEP];
+        rn_q <= ref_q[RN_W+REF_STEP-1:REF_STEP];
+      end else begin
+        rn_i <= ref_i[R_W-1:R_W-RN_W];
+        rn_q <= ref_q[R_W-1:R_W-RN_W];
+      end
+
+      if (done_s4 && in_accum) begin
+        acc_syms <= acc_syms + 1'b1;
+        if (!skipping) begin
+          hist       <= hist_n;
+          hist_count <= (hist_count == 5'd16) ? hist_count : hist_count + 1'b1;
+          case (sym_class)
+            NPL_CLASS_POS: count_pos <= count_pos + 1'b1;
+            NPL_CLASS_NEG: count_neg <= count_neg + 1'b1;
+            default: count_zero <= count_zero + 1'b1;
+          endcase
+        end
+      end
+
+      if (commit_now) begin
+        have_ref   <= 1'b1;
+        ref_i      <= (have_ref ? ref_i : $signed({R_W{1'b0}})) + z_i_s4;
+        ref_q      <= (have_ref ? ref_q : $signed({R_W{1'b0}})) + z_q_s4;
+        energy_avg <= have_ref ? energy_avg + energy_step[E_W-1:0] : energy;
+        commits    <= commits + 1'b1;
+        sum_sigma  <= sum_sigma + start_sigma;
+        if (!have_ref) first_cyc <= start_cyc;
+        else sum_cyc <= sum_cyc + rel_cyc[CYC_W-1:0];
+      end
+
+      if (match_now) begin
+        bnd_ts      <= start_ts;
+        bnd_sigma   <= start_sigma;
+        bnd_rel_cyc <= rel_cyc[CYC_W-1:0];
+      end
+    end
+  end
+
+  // sts and gap on the correlator stream, then the data mode
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_syms     <= 8'd0;
+      gap_start    <= 1'b0;
+      last_sts_end <= 1'b0;
+      fp_sts_due   <= 1'b0;
+      fp_sts_count <= 5'd0;
+      data_syms    <= 12'd0;
+    end else if (stop || sfd_phase == NPL_PH_IDLE) begin
+      sts_syms     <= 8'd0;
+      gap_start    <= 1'b0;
+      last_sts_end <= 1'b0;
+      fp_sts_due   <= 1'b0;
+      fp_sts_count <= 5'd0;
+      data_syms    <= 12'd0;
+    end else begin
+      gap_start    <= 1'b0;
+      last_sts_end <= 1'b0;
+      if ((sfd_phase == NPL_PH_STS || sfd_phase == NPL_PH_GAP) && mode_s1 == NPL_MF_STS && vld_s1) begin
+        if (beat_start && sts_syms + beat_end + 1'b1 == {1'b0, frm_nsts}) gap_start <= 1'b1;
+        if (beat_end) begin
+          sts_syms <= sts_syms + 1'b1;
+          if (sts_syms + 1'b1 == {1'b0, frm_nsts}) begin
+            last_sts_end <= 1'b1;
+            gap_start    <= sfd_phase == NPL_PH_STS;
+            fp_sts_due   <= 1'b1;
+            fp_sts_count <= FP_STS_DELAY;
+          end
+        end
+      end
+      if (fp_sts_due) begin
+        fp_sts_count <= fp_sts_count - 1'b1;
+        if (fp_sts_count == 5'd0) fp_sts_due <= 1'b0;
+      end
+      if (sfd_phase == NPL_PH_DATA && sfd_data_sym) data_syms <= data_syms + 1'b1;
+    end
+  end
+
+  // first path runs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfd_fp_start <= 1'b0;
+      sfd_fp_bank  <= NPL_BANK_PRE;
+    end else if (srst) begin
+      sfd_fp_start <= 1'b0;
+    end else begin
+      sfd_fp_start <= match_now || (fp_sts_due && fp_sts_count == 5'd0);
+      if (match_now) sfd_fp_bank <= NPL_BANK_PRE;
+      else if (fp_sts_due && fp_sts_count == 5'd0) sfd_fp_bank <= NPL_BANK_STS;
+    end
+  end
+
+  // timestamp inputs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_pre_tap  <= {NPL_TAP_W{1'b0}};
+      fp_pre_frac <= {NPL_FRAC_W{1'b0}};
+      fp_pre_seen <= 1'b0;
+      ppm         <= {NPL_PPM_W{1'b0}};
+      ppm_seen    <= 1'b0;
+      ts_armed    <= 1'b0;
+    end else if (srst || sfd_phase == NPL_PH_SEARCH || (sfd_phase == NPL_PH_IDLE && rrc_rx_arm)) begin
+      fp_pre_seen <= 1'b0;
+      ppm_seen    <= 1'b0;
+      ts_armed    <= 1'b0;
+    end else begin
+      if (fp_done && fp_bank == NPL_BANK_PRE && ts_armed) begin
+        fp_pre_tap  <= fp_tap;
+        fp_pre_frac <= fp_frac;
+        fp_pre_seen <= 1'b1;
+      end
+      if (trk_ppm_vld) begin
+        ppm      <= trk_ppm;
+        ppm_seen <= 1'b1;
+      end
+      if (match_now) ts_armed <= 1'b1;
+      else if (ts_go) ts_armed <= 1'b0;
+    end
+  end
+
+  assign ts_go = ts_armed && fp_pre_seen && ppm_seen;
+
+  npl_sfd_ts #(
+      .TS_W   (NPL_TS_W),
+      .CYC_W  (CYC_W),
+      .SIGMA_W(SIGMA_W),
+      .SUMS_W (SUMS_W),
+      .PPM_W  (NPL_PPM_W)
+  ) u_ts (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .srst       (srst),
+      .go         (ts_go),
+      .bnd_ts     (bnd_ts),
+      .bnd_sigma  (bnd_sigma),
+      .bnd_rel_cyc(bnd_rel_cyc),
+      .sum_sigma  (sum_sigma),
+      .sum_cyc    (sum_cyc),
+      .commits    (commits),
+      .sym_len    (sym_len),
+      .fp_tap     (fp_pre_tap),
+      .fp_frac    (fp_pre_frac),
+      .ppm        (ppm),
+      .rx_lat     (cfg_rx_lat),
+      .ant_delay  (cfg_ant_delay),
+      .ts_vld     (sfd_ts_vld),
+      .ts         (sfd_ts)
+  );
+
+  assign sfd_stat = {
+    8'd0,
+    count_zero,
+    count_neg,
+    count_pos,
+    24'd0,
+    sfd_ts[NPL_TS_W-1:32],
+    sfd_ts[31:0],
+    acc_syms,
+    sigma[7:0],
+    commits,
+    sfd_rx_status,
+    1'b0,
+    sfd_phase
+  };
+
+endmodule
