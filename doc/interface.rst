@@ -10,9 +10,9 @@ decimal unless written in hexadecimal with a 0x prefix. Bit fields are written
 Ports
 -----
 
-Every input is sampled and every output is driven on the rising edge of
-``clk``. Outputs come from registers, except ``prdata``, ``pready`` and
-``pslverr``, which are valid in the access phase of an APB transfer.
+Every input is sampled on the rising edge of ``clk`` and every output changes
+only after it. ``prdata``, ``pready`` and ``pslverr`` are valid in the access
+phase of an APB transfer.
 
 .. list-table::
    :header-rows: 1
@@ -802,7 +802,34 @@ reset is in progress.
 
 A preamble counts as detected once the receive phase has left SEARCH. When the
 window closes in the same cycle as a detection, the window end wins and the
-record is NO_FRAME.
+record is NO_FRAME. After the window has closed, a frame whose receive phase
+returns to IDLE or SEARCH for two cycles without ``sfd_rx_end`` also ends as
+NO_FRAME.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event, with the command in cycle t
+     - Cycle
+   * - ``rrc_fifo_rsv``, ``rrc_sts_arm``, ``rrc_tx_arm`` (or ``rrc_overrun``)
+     - t + 1
+   * - ``rrc_rx_on`` and ``rrc_rx_arm`` of an immediate or past window
+     - t + 2
+   * - ``rrc_rx_on`` and ``rrc_rx_arm`` of a later window
+     - the first cycle whose system time is at or after RX_TIME
+   * - ``rrc_rx_stop`` and ``rrc_rx_on`` low at the window end
+     - the cycle after the last window cycle
+   * - record header
+     - two cycles after the end event, one word a cycle after it
+   * - ``rrc_fifo_rel``, ``rrc_evt_tx_done`` or ``rrc_evt_rx_done``
+     - the cycle after the last record word
+
+The received payload is read from the payload codec with ``rrc_pay_raddr``,
+and ``pay_rx_rdata`` must hold the word addressed in the previous cycle. The
+receive results are taken from their strobes while the operation runs
+(``sfd_ts_vld``, ``trk_ppm_vld``, ``fp_done`` for the preamble bank,
+``sts_chk_done``, ``pay_rx_phr_vld``, ``pay_rx_done``) and must all come
+before ``sfd_rx_end``.
 
 Aborts
 ~~~~~~
@@ -866,30 +893,33 @@ Where requests meet
    * - host write to the transmit buffer while a transmission is armed
      - PSLVERR, no effect
    * - host write to a unit config word during an operation
-     - the write completes; which frame first sees the value is free
+     - The write completes. Which frame first sees the new value is free.
    * - host abort against a record being written
-     - a record whose first word has been pushed completes and is the only
-       record of its operation; an abort before that word ends the operation
-       as ABORTED and its result is dropped
+     - A record that has started completes and is the only record of its
+       operation. An abort that arrives no later than the end of the
+       operation (the cycle of ``sfd_rx_end``, ``tx_done`` or ``tx_late``)
+       ends it as ABORTED and its result is dropped.
    * - ABORT, ZEROIZE and soft reset in the same cycle or in successive
        cycles
      - one ABORTED record for the operation in flight
    * - arm while an operation is armed, or during a soft reset
      - refused, REFUSED count, no record
+   * - TX_ARM and RX_ARM in the same cycle
+     - the transmission is armed and the receive is refused
    * - arm with fewer free FIFO words than its records need
      - not armed, overrun, no record
    * - FIFO push and pop in one cycle
-     - both succeed; a pop of an empty FIFO does not see a word pushed in
-       the same cycle and ends with PSLVERR
+     - Both succeed. A pop of an empty FIFO does not see a word pushed in
+       the same cycle and ends with PSLVERR.
    * - FIFO reservation and host pop in one cycle
      - both take effect, the free count includes both in the next cycle
    * - zeroization against a KDF derivation
      - the derivation is aborted, KEY_ERR is raised and the key status shows
        the abort
    * - zeroization against an STS request
-     - the request is answered with an error and the operation ends as
-       ABORTED (the zeroization aborts it); later operations of the session
-       end as KEY_NOT_READY until a new derivation
+     - The request is answered with an error and the operation ends as
+       ABORTED, because the zeroization also aborts it. Later operations of
+       the session end as KEY_NOT_READY until a new derivation.
    * - root key write while a derivation runs
      - PSLVERR, no effect
    * - KDF command while a derivation runs

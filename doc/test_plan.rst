@@ -72,7 +72,7 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - resets
      - top level
      - each reset alone, in mid-traffic, and an access in the first cycle
-       after it ends; reset release synchronized (review 21)
+       after it ends, with the reset release synchronized (review 21)
      - soft reset in every receive phase, ``rst_n`` released on each clock
        phase
    * - transmit timestamp

@@ -151,6 +151,7 @@ class RrcBench:
         self.free_seen = FIFO_DEPTH
         self.free_override = None
         self.pop_rate = 0.0
+        self.used_max = 0
 
         # radio models
         self.frames = []
@@ -291,6 +292,7 @@ class RrcBench:
             self.push(c, int(dut.rrc_rec_data.value))
         if self.pop_rate and self.used and self.rng.random() < self.pop_rate:
             self.used -= 1
+        self.used_max = max(self.used_max, self.used)
         assert self.used + self.reserved <= FIFO_DEPTH + RX_RESERVE, "fifo accounting overflow"
 
         # receive datapath

@@ -302,9 +302,9 @@ async def random_operations(dut):
     """Random arms, outcomes, aborts, refused arms and FIFO pressure against the expected records."""
     bench = RrcBench(dut, watchdog=400000)
     await bench.start()
-    bench.pop_rate = 0.3
     kinds = FRAME_KINDS
     expected = []
+    stall_left = 0
     for _ in range(250):
         r = bench.rng.random()
         if r < 0.55:
@@ -323,8 +323,15 @@ async def random_operations(dut):
         reservations = len(bench.reservations)
         overruns = len(bench.overruns)
         aborted = False
+        if stall_left:
+            stall_left -= 1
+            bench.pop_rate = 0.0
+        elif bench.rng.random() < 0.05:
+            stall_left = bench.rng.randint(40, 70)
+        else:
+            bench.pop_rate = 0.3
         for _ in range(bench.rng.randint(1, 120)):
-            if bench.rng.random() < 0.01:
+            if bench.rng.random() < 0.004:
                 bench.command(bench.rng.choice([CMD_ABORT, CMD_ZEROIZE, CMD_SRST]))
                 aborted = True
             if bench.rng.random() < 0.02:
@@ -366,3 +373,8 @@ async def random_operations(dut):
                 assert record.status == TX_LATE
     bench.check_sequence()
     assert bench.reserved == 0
+    tally = {}
+    for record in records:
+        tally[(record.rtype, record.status)] = tally.get((record.rtype, record.status), 0) + 1
+    dut._log.info(f"records by (type, status): {sorted(tally.items())}, overruns {len(bench.overruns)}, most words held {bench.used_max}")
+    assert bench.overruns, "the FIFO never ran short"
