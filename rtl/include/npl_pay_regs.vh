@@ -1,1 +1,33 @@
-localparam [NPL_CFG_BITS-1:0] NPL_PAY_CFG_RESET = {NPL_CFG_BITS{1'b0}};
+// config word 0: transmit payload length in bytes
+localparam NPL_PAY_CFG_TXLEN_LSB = 0;
+localparam NPL_PAY_CFG_TXLEN_W = 7;
+
+// config word 1: right shift of the rake sum before the soft bit is clipped
+localparam NPL_PAY_CFG_SHIFT_LSB = 32;
+localparam NPL_PAY_CFG_SHIFT_W = 5;
+localparam [NPL_PAY_CFG_SHIFT_W-1:0] NPL_PAY_SHIFT_RESET = 5'd16;
+
+localparam [NPL_CFG_BITS-1:0] NPL_PAY_CFG_RESET = {
+  {(NPL_CFG_BITS - NPL_PAY_CFG_SHIFT_LSB - NPL_PAY_CFG_SHIFT_W) {1'b0}},
+  NPL_PAY_SHIFT_RESET,
+  {NPL_PAY_CFG_SHIFT_LSB{1'b0}}
+};
+
+// status word 0: codec state and the last frame's outcome
+localparam NPL_PAY_ST_TX_BUSY = 0;
+localparam NPL_PAY_ST_RX_BUSY = 1;
+localparam NPL_PAY_ST_PHR_OK = 2;
+localparam NPL_PAY_ST_CRC_OK = 3;
+localparam NPL_PAY_ST_RX_LEN_LSB = 8;
+localparam NPL_PAY_ST_PHR_LSB = 16;
+
+// status word 1: decoded frames and crc failures; word 2: phr failures
+localparam NPL_PAY_ST_FRAMES_LSB = 32;
+localparam NPL_PAY_ST_CRC_ERR_LSB = 48;
+localparam NPL_PAY_ST_PHR_ERR_LSB = 64;
+localparam NPL_PAY_ST_COUNT_W = 16;
+
+// soft bits: two's complement, positive for coded bit 0
+localparam NPL_PAY_SOFT_LIMIT = 7;
+localparam NPL_PAY_STEP_W = 11;
+localparam NPL_PAY_PHR_STEPS = NPL_PHR_W + NPL_CONV_TAIL;

@@ -1,0 +1,2 @@
+TOPLEVEL = npl_pay
+COCOTB_TEST_MODULES = test_pay

@@ -1,0 +1,236 @@
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from codec_ref import frame_bits
+
+PH_IDLE = 0
+PH_DATA = 6
+LANES = 8
+MF_W = 18
+SYMBOL_CYCLES = 16
+SHIFT = 16
+
+
+def pack(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (int(value) & ((1 << width) - 1)) << (index * width)
+    return word
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+    for name in ("srst", "rrc_abort", "tx_pay_start", "tx_pay_rd", "hif_txbuf_rdata", "sfd_data_sym",
+                 "acq_mf_vld", "acq_mf_i", "acq_mf_q", "acq_mf_tap", "fp_rake_vld", "fp_rake_n",
+                 "fp_rake_tap", "fp_rake_wi", "fp_rake_wq", "rrc_pay_raddr"):
+        getattr(dut, name).value = 0
+    dut.sfd_phase.value = PH_IDLE
+    dut.cfg.value = SHIFT << 32
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+
+async def transmit(dut, payload, pop_chance=1.0, abort_after=None):
+    """Run the encoder with the transmitter's pops; return the coded bits and the last flags."""
+    words = [0] * 32
+    for index, byte in enumerate(payload):
+        words[index // 4] |= byte << (8 * (index % 4))
+    dut.cfg.value = (SHIFT << 32) | len(payload)
+    await FallingEdge(dut.clk)
+    dut.tx_pay_start.value = 1
+    await FallingEdge(dut.clk)
+    dut.tx_pay_start.value = 0
+    bits = []
+    lasts = []
+    for cycle in range(20000):
+        await FallingEdge(dut.clk)
+        if abort_after is not None and len(bits) == abort_after:
+            dut.rrc_abort.value = 1
+            dut.tx_pay_rd.value = 0
+            await FallingEdge(dut.clk)
+            dut.rrc_abort.value = 0
+            return bits, lasts
+        dut.hif_txbuf_rdata.value = words[int(dut.pay_txbuf_addr.value)]
+        ready = int(dut.pay_tx_rdy.value)
+        pop = ready and random.random() < pop_chance
+        dut.tx_pay_rd.value = int(pop)
+        await ReadOnly()
+        if pop:
+            bits.append(int(dut.pay_tx_bit.value))
+            lasts.append(int(dut.pay_tx_last.value))
+        if not ready and bits:
+            break
+    await FallingEdge(dut.clk)
+    dut.tx_pay_rd.value = 0
+    return bits, lasts
+
+
+@cocotb.test()
+async def test_encoder_exact(dut):
+    await start(dut)
+    for length in (0, 1, 5, 127, random.randrange(2, 127)):
+        payload = bytes(random.getrandbits(8) for _ in range(length))
+        bits, lasts = await transmit(dut, payload, pop_chance=random.choice((1.0, 0.3)))
+        expected = frame_bits(payload)
+        mismatch = [i for i, (a, b) in enumerate(zip(bits, expected)) if a != b]
+        assert bits == expected, f"length {length}: {len(bits)} of {len(expected)} bits, first differences {mismatch[:8]}"
+        assert lasts == [0] * (len(expected) - 1) + [1]
+        assert int(dut.pay_tx_rdy.value) == 0
+
+
+@cocotb.test()
+async def test_encoder_abort(dut):
+    await start(dut)
+    payload = bytes(random.getrandbits(8) for _ in range(20))
+    await transmit(dut, payload, abort_after=100)
+    assert int(dut.pay_tx_rdy.value) == 0
+    bits, _ = await transmit(dut, payload)
+    assert bits == frame_bits(payload)
+
+
+class Channel:
+    def __init__(self, fingers=3, noise=0.0):
+        self.lags = sorted(random.sample(range(128), fingers))
+        self.gains = [complex(*np.random.default_rng(random.getrandbits(32)).normal(size=2))
+                      for _ in range(fingers)]
+        scale = 100 / max(abs(g) for g in self.gains)
+        self.gains = [g * scale / 100 for g in self.gains]
+        self.weights = [(int(round(100 * g.real)), int(round(-100 * g.imag))) for g in self.gains]
+        self.amplitude = 1500
+        self.noise = noise
+        self.rng = np.random.default_rng(random.getrandbits(32))
+
+    def symbol(self, coded_bit):
+        sign = 1 - 2 * coded_bit
+        samples = self.noise * (self.rng.standard_normal(128) + 1j * self.rng.standard_normal(128))
+        for lag, gain in zip(self.lags, self.gains):
+            samples[lag] += sign * self.amplitude * gain
+        return np.round(samples.real).astype(int), np.round(samples.imag).astype(int)
+
+
+async def load_fingers(dut, channel):
+    await FallingEdge(dut.clk)
+    dut.fp_rake_n.value = len(channel.lags)
+    dut.fp_rake_tap.value = pack(channel.lags, 10)
+    dut.fp_rake_wi.value = pack([w[0] for w in channel.weights], 8)
+    dut.fp_rake_wq.value = pack([w[1] for w in channel.weights], 8)
+    dut.fp_rake_vld.value = 1
+    await FallingEdge(dut.clk)
+    dut.fp_rake_vld.value = 0
+
+
+async def receive(dut, coded, channel, limit=None, srst_at=None):
+    """Play data symbols on the matched-filter stream; return the phr and done observations."""
+    result = {"phr": None, "done": None}
+    await FallingEdge(dut.clk)
+    dut.sfd_phase.value = PH_DATA
+    symbols = list(coded)
+    limit = limit or SYMBOL_CYCLES * (len(symbols) + 120)
+    cycle = 0
+    index = 0
+    while cycle < limit:
+        if index < len(symbols):
+            real, imag = channel.symbol(symbols[index])
+        else:
+            real = imag = np.zeros(128, dtype=int)
+        if srst_at is not None and index == srst_at:
+            await FallingEdge(dut.clk)
+            dut.srst.value = 1
+            dut.sfd_phase.value = PH_IDLE
+            dut.acq_mf_vld.value = 0
+            for _ in range(16):
+                await FallingEdge(dut.clk)
+            dut.srst.value = 0
+            break
+        for step in range(SYMBOL_CYCLES):
+            await FallingEdge(dut.clk)
+            lags = slice(8 * step, 8 * step + 8)
+            dut.acq_mf_vld.value = 1
+            dut.acq_mf_tap.value = 8 * step
+            dut.sfd_data_sym.value = int(index < len(symbols))
+            dut.acq_mf_i.value = pack(real[lags], MF_W)
+            dut.acq_mf_q.value = pack(imag[lags], MF_W)
+            await ReadOnly()
+            if int(dut.pay_rx_phr_vld.value):
+                result["phr"] = (int(dut.pay_rx_phr.value), int(dut.pay_rx_phr_ok.value),
+                                 int(dut.pay_rx_len.value))
+            if int(dut.pay_rx_done.value):
+                result["done"] = int(dut.pay_rx_crc_ok.value)
+            cycle += 1
+            if result["done"] is not None:
+                break
+        if result["done"] is not None:
+            break
+        index += 1
+    await FallingEdge(dut.clk)
+    dut.sfd_phase.value = PH_IDLE
+    dut.acq_mf_vld.value = 0
+    dut.sfd_data_sym.value = 0
+    await FallingEdge(dut.clk)
+    return result
+
+
+async def read_buffer(dut):
+    words = []
+    for address in range(32):
+        await FallingEdge(dut.clk)
+        dut.rrc_pay_raddr.value = address
+        await ReadOnly()
+        words.append(int(dut.pay_rx_rdata.value))
+    await FallingEdge(dut.clk)
+    return b"".join(w.to_bytes(4, "little") for w in words)
+
+
+@cocotb.test()
+async def test_receive_frames(dut):
+    await start(dut)
+    for length, noise in ((0, 0.0), (3, 0.0), (40, 300.0), (127, 0.0)):
+        channel = Channel(fingers=random.randint(1, 16), noise=noise)
+        await load_fingers(dut, channel)
+        payload = bytes(random.getrandbits(8) for _ in range(length))
+        coded = frame_bits(payload)
+        result = await receive(dut, coded, channel, limit=16 * (len(coded) + 120))
+        assert result["phr"] == (length, 1, length), result
+        assert result["done"] == 1, result
+        data = await read_buffer(dut)
+        assert data[:length] == payload
+        assert data[length:] == bytes(128 - length)
+
+
+@cocotb.test()
+async def test_receive_errors(dut):
+    await start(dut)
+    channel = Channel()
+    await load_fingers(dut, channel)
+    payload = bytes(random.getrandbits(8) for _ in range(12))
+    result = await receive(dut, frame_bits(payload, crc_flip=0x0100), channel)
+    assert result["phr"] == (12, 1, 12)
+    assert result["done"] == 0
+    assert (await read_buffer(dut))[:12] == payload
+    result = await receive(dut, frame_bits(payload, phr=0x0200 | 12), channel)
+    assert result["phr"] is not None and result["phr"][1] == 0
+    assert result["done"] == 0
+    status = int(dut.pay_stat.value)
+    assert (status >> 48) & 0xFFFF == 1
+    assert (status >> 64) & 0xFFFF == 1
+
+
+@cocotb.test()
+async def test_soft_reset_mid_frame(dut):
+    await start(dut)
+    channel = Channel()
+    await load_fingers(dut, channel)
+    payload = bytes(random.getrandbits(8) for _ in range(30))
+    result = await receive(dut, frame_bits(payload), channel, srst_at=100)
+    assert result["done"] is None
+    assert int(dut.pay_stat.value) & 0b10 == 0
+    result = await receive(dut, frame_bits(payload), channel)
+    assert result["done"] == 1
+    assert (await read_buffer(dut))[:30] == payload

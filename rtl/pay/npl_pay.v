@@ -1,0 +1,147 @@
+module npl_pay (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             srst,
+    input  wire [    255:0] cfg,
+    input  wire             rrc_abort,
+    input  wire             tx_pay_start,
+    input  wire             tx_pay_rd,
+    input  wire [     31:0] hif_txbuf_rdata,
+    input  wire [      2:0] sfd_phase,
+    input  wire             sfd_data_sym,
+    input  wire             acq_mf_vld,
+    input  wire [ 8*18-1:0] acq_mf_i,
+    input  wire [ 8*18-1:0] acq_mf_q,
+    input  wire [      9:0] acq_mf_tap,
+    input  wire             fp_rake_vld,
+    input  wire [      4:0] fp_rake_n,
+    input  wire [16*10-1:0] fp_rake_tap,
+    input  wire [ 16*8-1:0] fp_rake_wi,
+    input  wire [ 16*8-1:0] fp_rake_wq,
+    input  wire [      4:0] rrc_pay_raddr,
+    output wire [      4:0] pay_txbuf_addr,
+    output wire             pay_tx_rdy,
+    output wire             pay_tx_bit,
+    output wire             pay_tx_last,
+    output wire             pay_rx_phr_vld,
+    output wire [     15:0] pay_rx_phr,
+    output wire             pay_rx_phr_ok,
+    output wire             pay_rx_done,
+    output wire             pay_rx_crc_ok,
+    output wire [      6:0] pay_rx_len,
+    output wire [     31:0] pay_rx_rdata,
+    output wire [    127:0] pay_stat
+);
+
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_pay_regs.vh"
+
+  localparam COUNT_W = NPL_PAY_ST_COUNT_W;
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+
+  wire               clear;
+  wire               data_mode;
+  wire               tx_busy;
+  wire               rx_busy;
+  wire               soft_vld;
+  wire [        3:0] soft_value;
+  reg                phr_ok_q;
+  reg                crc_ok_q;
+  reg  [COUNT_W-1:0] frames_q;
+  reg  [COUNT_W-1:0] crc_err_q;
+  reg  [COUNT_W-1:0] phr_err_q;
+
+  assign clear = srst || rrc_abort;
+  assign data_mode = (sfd_phase == NPL_PH_DATA);
+
+  npl_pay_enc u_enc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .start      (tx_pay_start),
+      .length     (cfg[NPL_PAY_CFG_TXLEN_LSB+:NPL_PAY_CFG_TXLEN_W]),
+      .pop        (tx_pay_rd),
+      .txbuf_rdata(hif_txbuf_rdata),
+      .txbuf_addr (pay_txbuf_addr),
+      .rdy        (pay_tx_rdy),
+      .coded_bit  (pay_tx_bit),
+      .last       (pay_tx_last),
+      .busy       (tx_busy)
+  );
+
+  // fingers are taken only outside the data phase so a frame keeps one set
+  npl_pay_rake u_rake (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .data_mode (data_mode),
+      .data_sym  (sfd_data_sym),
+      .mf_vld    (acq_mf_vld),
+      .mf_i      (acq_mf_i),
+      .mf_q      (acq_mf_q),
+      .mf_tap    (acq_mf_tap),
+      .rake_load (fp_rake_vld && !data_mode),
+      .rake_n    (fp_rake_n),
+      .rake_tap  (fp_rake_tap),
+      .rake_wi   (fp_rake_wi),
+      .rake_wq   (fp_rake_wq),
+      .shift     (cfg[NPL_PAY_CFG_SHIFT_LSB+:NPL_PAY_CFG_SHIFT_W]),
+      .soft_vld  (soft_vld),
+      .soft_value(soft_value)
+  );
+
+  npl_pay_rx u_rx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .data_mode (data_mode),
+      .soft_vld  (soft_vld),
+      .soft_value(soft_value),
+      .rd_addr   (rrc_pay_raddr),
+      .rd_data   (pay_rx_rdata),
+      .phr_vld   (pay_rx_phr_vld),
+      .phr       (pay_rx_phr),
+      .phr_ok    (pay_rx_phr_ok),
+      .done      (pay_rx_done),
+      .crc_ok    (pay_rx_crc_ok),
+      .length    (pay_rx_len),
+      .busy      (rx_busy)
+  );
+
+  // outcome of the last frame and saturating counters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phr_ok_q  <= 1'b0;
+      crc_ok_q  <= 1'b0;
+      frames_q  <= {COUNT_W{1'b0}};
+      crc_err_q <= {COUNT_W{1'b0}};
+      phr_err_q <= {COUNT_W{1'b0}};
+    end else begin
+      if (pay_rx_phr_vld) begin
+        phr_ok_q <= pay_rx_phr_ok;
+        crc_ok_q <= 1'b0;
+        if (!pay_rx_phr_ok && (phr_err_q != COUNT_MAX)) phr_err_q <= phr_err_q + 1'b1;
+      end
+      if (pay_rx_done && pay_rx_phr_ok) begin
+        crc_ok_q <= pay_rx_crc_ok;
+        if (frames_q != COUNT_MAX) frames_q <= frames_q + 1'b1;
+        if (!pay_rx_crc_ok && (crc_err_q != COUNT_MAX)) crc_err_q <= crc_err_q + 1'b1;
+      end
+    end
+  end
+
+  assign pay_stat[NPL_PAY_ST_TX_BUSY] = tx_busy;
+  assign pay_stat[NPL_PAY_ST_RX_BUSY] = rx_busy;
+  assign pay_stat[NPL_PAY_ST_PHR_OK] = phr_ok_q;
+  assign pay_stat[NPL_PAY_ST_CRC_OK] = crc_ok_q;
+  assign pay_stat[NPL_PAY_ST_RX_LEN_LSB-1:NPL_PAY_ST_CRC_OK+1] = 4'd0;
+  assign pay_stat[NPL_PAY_ST_RX_LEN_LSB+:7] = pay_rx_len;
+  assign pay_stat[NPL_PAY_ST_PHR_LSB-1] = 1'b0;
+  assign pay_stat[NPL_PAY_ST_PHR_LSB+:16] = pay_rx_phr;
+  assign pay_stat[NPL_PAY_ST_FRAMES_LSB+:COUNT_W] = frames_q;
+  assign pay_stat[NPL_PAY_ST_CRC_ERR_LSB+:COUNT_W] = crc_err_q;
+  assign pay_stat[NPL_PAY_ST_PHR_ERR_LSB+:COUNT_W] = phr_err_q;
+  assign pay_stat[127:NPL_PAY_ST_PHR_ERR_LSB+COUNT_W] = 48'd0;
+
+endmodule

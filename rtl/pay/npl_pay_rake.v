@@ -1,0 +1,197 @@
+module npl_pay_rake (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             clear,
+    input  wire             data_mode,
+    input  wire             data_sym,
+    input  wire             mf_vld,
+    input  wire [ 8*18-1:0] mf_i,
+    input  wire [ 8*18-1:0] mf_q,
+    input  wire [      9:0] mf_tap,
+    input  wire             rake_load,
+    input  wire [      4:0] rake_n,
+    input  wire [16*10-1:0] rake_tap,
+    input  wire [ 16*8-1:0] rake_wi,
+    input  wire [ 16*8-1:0] rake_wq,
+    input  wire [      4:0] shift,
+    output wire             soft_vld,
+    output wire [      3:0] soft_value
+);
+
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_pay_regs.vh"
+
+  localparam FINGERS = NPL_RAKE_N;
+  localparam LAG_W = 7;
+  localparam SAMPLE_W = NPL_MF_W;
+  localparam WEIGHT_W = NPL_RAKE_W;
+  localparam PROD_W = SAMPLE_W + WEIGHT_W;
+  localparam ACC_W = PROD_W + 5;
+  localparam [3:0] CYCLE_LAST = 4'd15;
+  localparam signed [ACC_W-1:0] SOFT_HI = NPL_PAY_SOFT_LIMIT;
+  localparam signed [ACC_W-1:0] SOFT_LO = -NPL_PAY_SOFT_LIMIT;
+
+  // fingers, held for the whole frame
+  reg         [         4:0] count_q;
+  reg         [   LAG_W-1:0] lag_q       [  0:FINGERS-1];
+  reg         [WEIGHT_W-1:0] wi_q        [  0:FINGERS-1];
+  reg         [WEIGHT_W-1:0] wq_q        [  0:FINGERS-1];
+
+  // samples at the finger lags, one bank filling while the other is summed
+  reg         [SAMPLE_W-1:0] cap_i_q     [0:2*FINGERS-1];
+  reg         [SAMPLE_W-1:0] cap_q_q     [0:2*FINGERS-1];
+  reg                        bank_q;
+  reg                        open_q;
+
+  // sum pipeline
+  reg                        mac_run_q;
+  reg         [         3:0] mac_index_q;
+  reg                        mac_bank_q;
+  reg                        s1_vld_q;
+  reg                        s1_first_q;
+  reg                        s1_last_q;
+  reg signed  [SAMPLE_W-1:0] s1_yi_q;
+  reg signed  [SAMPLE_W-1:0] s1_yq_q;
+  reg signed  [WEIGHT_W-1:0] s1_wi_q;
+  reg signed  [WEIGHT_W-1:0] s1_wq_q;
+  reg                        s2_vld_q;
+  reg                        s2_first_q;
+  reg                        s2_last_q;
+  reg signed  [  PROD_W-1:0] s2_pi_q;
+  reg signed  [  PROD_W-1:0] s2_pq_q;
+  reg signed  [   ACC_W-1:0] acc_q;
+  reg                        s3_vld_q;
+  reg signed  [   ACC_W-1:0] s3_sum_q;
+  reg                        soft_vld_q;
+  reg         [         3:0] soft_q;
+
+  wire        [         3:0] cycle_index;
+  wire                       sym_cycle;
+  wire                       sym_end;
+  wire signed [   ACC_W-1:0] acc_next;
+  wire signed [   ACC_W-1:0] pi_wide;
+  wire signed [   ACC_W-1:0] pq_wide;
+  wire signed [   ACC_W-1:0] scaled;
+  integer                    f;
+
+  // a symbol opens on lag 0 when the timeline marks it as data
+  assign cycle_index = mf_tap[6:3];
+  assign sym_cycle = data_mode && mf_vld && ((cycle_index == 4'd0) ? data_sym : open_q);
+  assign sym_end = sym_cycle && (cycle_index == CYCLE_LAST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= 5'd0;
+      for (f = 0; f < FINGERS; f = f + 1) begin
+        lag_q[f] <= {LAG_W{1'b0}};
+        wi_q[f]  <= {WEIGHT_W{1'b0}};
+        wq_q[f]  <= {WEIGHT_W{1'b0}};
+      end
+    end else if (rake_load) begin
+      count_q <= (rake_n > FINGERS) ? FINGERS[4:0] : rake_n;
+      for (f = 0; f < FINGERS; f = f + 1) begin
+        lag_q[f] <= rake_tap[f*NPL_TAP_W+:LAG_W];
+        wi_q[f]  <= rake_wi[f*WEIGHT_W+:WEIGHT_W];
+        wq_q[f]  <= rake_wq[f*WEIGHT_W+:WEIGHT_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_q <= 1'b0;
+      open_q <= 1'b0;
+      for (f = 0; f < 2 * FINGERS; f = f + 1) begin
+        cap_i_q[f] <= {SAMPLE_W{1'b0}};
+        cap_q_q[f] <= {SAMPLE_W{1'b0}};
+      end
+    end else if (clear) begin
+      bank_q <= 1'b0;
+      open_q <= 1'b0;
+    end else begin
+      if (sym_cycle) open_q <= !sym_end;
+      if (sym_end) bank_q <= !bank_q;
+      for (f = 0; f < FINGERS; f = f + 1) begin
+        if (sym_cycle && (lag_q[f][6:3] == cycle_index)) begin
+          cap_i_q[{bank_q, f[3:0]}] <= mf_i[lag_q[f][2:0]*SAMPLE_W+:SAMPLE_W];
+          cap_q_q[{bank_q, f[3:0]}] <= mf_q[lag_q[f][2:0]*SAMPLE_W+:SAMPLE_W];
+        end
+      end
+    end
+  end
+
+  // one finger a cycle: select, multiply, accumulate Re(w y)
+  assign pi_wide  = {{(ACC_W - PROD_W) {s2_pi_q[PROD_W-1]}}, s2_pi_q};
+  assign pq_wide  = {{(ACC_W - PROD_W) {s2_pq_q[PROD_W-1]}}, s2_pq_q};
+  assign acc_next = (s2_first_q ? {ACC_W{1'b0}} : acc_q) + pi_wide - pq_wide;
+  assign scaled   = s3_sum_q >>> shift;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mac_run_q <= 1'b0;
+      mac_index_q <= 4'd0;
+      mac_bank_q <= 1'b0;
+      s1_vld_q <= 1'b0;
+      s1_first_q <= 1'b0;
+      s1_last_q <= 1'b0;
+      s1_yi_q <= {SAMPLE_W{1'b0}};
+      s1_yq_q <= {SAMPLE_W{1'b0}};
+      s1_wi_q <= {WEIGHT_W{1'b0}};
+      s1_wq_q <= {WEIGHT_W{1'b0}};
+      s2_vld_q <= 1'b0;
+      s2_first_q <= 1'b0;
+      s2_last_q <= 1'b0;
+      s2_pi_q <= {PROD_W{1'b0}};
+      s2_pq_q <= {PROD_W{1'b0}};
+      acc_q <= {ACC_W{1'b0}};
+      s3_vld_q <= 1'b0;
+      s3_sum_q <= {ACC_W{1'b0}};
+      soft_vld_q <= 1'b0;
+      soft_q <= 4'd0;
+    end else if (clear) begin
+      mac_run_q  <= 1'b0;
+      s1_vld_q   <= 1'b0;
+      s2_vld_q   <= 1'b0;
+      s3_vld_q   <= 1'b0;
+      soft_vld_q <= 1'b0;
+    end else begin
+      if (sym_end) begin
+        mac_run_q   <= 1'b1;
+        mac_index_q <= 4'd0;
+        mac_bank_q  <= bank_q;
+      end else if (mac_run_q) begin
+        mac_index_q <= mac_index_q + 1'b1;
+        if (mac_index_q == CYCLE_LAST) mac_run_q <= 1'b0;
+      end
+
+      s1_vld_q <= mac_run_q;
+      s1_first_q <= (mac_index_q == 4'd0);
+      s1_last_q <= (mac_index_q == CYCLE_LAST);
+      s1_yi_q <= cap_i_q[{mac_bank_q, mac_index_q}];
+      s1_yq_q <= cap_q_q[{mac_bank_q, mac_index_q}];
+      s1_wi_q <= ({1'b0, mac_index_q} < count_q) ? wi_q[mac_index_q] : {WEIGHT_W{1'b0}};
+      s1_wq_q <= ({1'b0, mac_index_q} < count_q) ? wq_q[mac_index_q] : {WEIGHT_W{1'b0}};
+
+      s2_vld_q <= s1_vld_q;
+      s2_first_q <= s1_first_q;
+      s2_last_q <= s1_last_q;
+      s2_pi_q <= s1_yi_q * s1_wi_q;
+      s2_pq_q <= s1_yq_q * s1_wq_q;
+
+      if (s2_vld_q) acc_q <= acc_next;
+      s3_vld_q <= s2_vld_q && s2_last_q;
+      if (s2_vld_q && s2_last_q) s3_sum_q <= acc_next;
+
+      soft_vld_q <= s3_vld_q;
+      if (s3_vld_q) begin
+        soft_q <= (scaled > SOFT_HI) ? SOFT_HI[3:0] :
+            (scaled < SOFT_LO) ? SOFT_LO[3:0] : scaled[3:0];
+      end
+    end
+  end
+
+  assign soft_vld   = soft_vld_q;
+  assign soft_value = soft_q;
+
+endmodule
