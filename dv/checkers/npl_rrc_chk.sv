@@ -49,7 +49,7 @@ module npl_rrc_chk (
         op_rx <= (rrc_fifo_rsv_words == RX_RESERVE);
       end
       if (rrc_rec_push) begin
-        op_pushed <= op_pushed + 8'd1;
+        op_pushed  <= op_pushed + 8'd1;
         words_left <= header_now ? rrc_rec_data[7:0] : words_left - 8'd1;
         if (header_now) begin
           op_records <= op_records + 4'd1;
@@ -123,8 +123,9 @@ module npl_rrc_chk (
   else $error("%m: record type %0d does not match the operation", rrc_rec_data[31:28]);
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({rrc_rx_on, rrc_abort, rrc_fifo_rsv, rrc_fifo_rel, rrc_rec_push, rrc_busy}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rrc_rx_on, rrc_abort, rrc_fifo_rsv, rrc_fifo_rel, rrc_rec_push, rrc_busy}
+  ))
   else $error("%m: control output unknown");
 
 endmodule
