@@ -53,7 +53,9 @@ class KeyBench:
         self.key_writes = collections.deque()
         self.done_events = []
         self.err_events = []
-        self.grant_log = []
+        self.sts_waits = []
+        self.kdf_command_cycle = None
+        self._sts_head = None
 
     async def start(self):
         dut = self.dut
@@ -86,6 +88,8 @@ class KeyBench:
             await RisingEdge(dut.clk)
             self.cycle += 1
             sts = self.sts_queue[0] if self.sts_queue else None
+            if sts is not None and self._sts_head is None:
+                self._sts_head = self.cycle
             dut.sts_key_req.value = 1 if sts else 0
             if sts:
                 dut.sts_key_sess.value = sts[0]
@@ -98,6 +102,8 @@ class KeyBench:
                 dut.rrc_key_kind.value = rrc[1]
                 dut.rrc_key_din.value = rrc[2]
             dut.hif_cmd.value = self.cmd
+            if self.cmd >> CMD_KDF & 1:
+                self.kdf_command_cycle = self.cycle
             self.cmd = 0
             dut.rrc_abort.value = self.abort
             self.abort = 0
@@ -116,6 +122,8 @@ class KeyBench:
             if sts_gnt:
                 assert sts, "sts grant without a request"
                 self.sts_accepted.append((self.cycle, self.sts_queue.popleft()))
+                self.sts_waits.append(self.cycle - self._sts_head)
+                self._sts_head = None
             if rrc_gnt:
                 assert rrc, "rrc grant without a request"
                 self.rrc_accepted.append((self.cycle, self.rrc_queue.popleft()))

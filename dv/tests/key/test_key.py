@@ -41,11 +41,16 @@ async def test_kdf_outputs_and_aes(dut):
                 assert not rsp.error
                 assert rsp.data == key_ref.to_int(key_ref.aes(keys[name], din)), name
         counter = random.getrandbits(31)
+        grant = tb.sts_accepted[-1][0] if tb.sts_accepted else None
         for step in range(3):
             rsp = await tb.sts_request(session, counter + step, tag=step & 1)
             assert not rsp.error
             assert rsp.tag == step & 1
             assert rsp.data == key_ref.to_int(key_ref.sts_block(keys, counter + step))
+            assert rsp.cycle - tb.sts_accepted[-1][0] == 12
+    kdf_cycles = tb.done_events[-1] - tb.kdf_command_cycle
+    dut._log.info("derivation from command to done event: %d cycles", kdf_cycles)
+    assert kdf_cycles <= 80
 
 
 @cocotb.test()
@@ -294,19 +299,15 @@ async def test_arbitration_under_load(dut):
         requested -= got
         assert held >= 1, f"sts block missing in period {period}"
         held -= 1
-    accepted = {c: cyc for cyc, (s, c, t) in tb.sts_accepted}
+    latencies = []
     for (cycle, request), rsp in zip(tb.sts_accepted, tb.sts_responses):
         assert not rsp.error
         assert rsp.data == key_ref.to_int(key_ref.sts_block(keys[sts_session], request[1]))
-    queued = {}
-    for cycle, request in tb.sts_accepted:
-        queued[request[1]] = cycle
-    first_drive = {}
-    for rsp_index, (cycle, request) in enumerate(tb.sts_accepted):
-        waits.append(tb.sts_responses[rsp_index].cycle - cycle)
-    worst = max(waits)
-    dut._log.info("worst sts latency from grant to block: %d cycles", worst)
-    assert worst <= 40
+        latencies.append(rsp.cycle - cycle)
+    waits = [wait + latency for wait, latency in zip(tb.sts_waits, latencies)]
+    dut._log.info("sts under load: worst wait for a grant %d cycles, worst grant to block %d, "
+                  "worst request to block %d", max(tb.sts_waits), max(latencies), max(waits))
+    assert max(waits) <= 40
     assert len(tb.rrc_responses) > 100
     assert epoch[0] > 10
 

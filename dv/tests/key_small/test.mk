@@ -1,0 +1,3 @@
+TOPLEVEL = npl_key
+COCOTB_TEST_MODULES = test_key_small
+BUILD = small
