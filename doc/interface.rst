@@ -825,7 +825,7 @@ NO_FRAME.
      - the cycle after the last record word
 
 The received payload is read from the payload codec with ``rrc_pay_raddr``,
-and ``pay_rx_rdata`` must hold the word addressed in the previous cycle. The
+and ``pay_rx_rdata`` holds the addressed word in the same cycle. The
 receive results are taken from their strobes while the operation runs
 (``sfd_ts_vld``, ``trk_ppm_vld``, ``fp_done`` for the preamble bank,
 ``sts_chk_done``, ``pay_rx_phr_vld``, ``pay_rx_done``) and must all come

@@ -527,10 +527,9 @@ module npl_rrc #(
       rrc_rec_push <= (state == ST_RECORD);
       rrc_rec_data <= (state == ST_RECORD) ? word_next : 32'd0;
 
-      // payload word k is read while word 6 + k is pushed
       if (state != ST_RECORD) begin
         rrc_pay_raddr <= 5'd0;
-      end else if (rec_index >= {2'd0, PAYLOAD_FIRST} - 8'd1) begin
+      end else if (rec_index >= {2'd0, PAYLOAD_FIRST}) begin
         rrc_pay_raddr <= rrc_pay_raddr + 5'd1;
       end
 

@@ -160,7 +160,6 @@ class RrcBench:
         self.phase = PH_IDLE
         self.tx_plan = []
         self.tx_job = None
-        self.pay_addr_prev = 0
         self.payload_words = [0] * 32
 
         # observations
@@ -344,9 +343,8 @@ class RrcBench:
         dut.hif_fifo_free.value = max(0, min(free, FIFO_DEPTH))
         self.free_seen = FIFO_DEPTH - self.used - self.reserved
 
-        # receive buffer, registered read
-        dut.pay_rx_rdata.value = self.payload_words[self.pay_addr_prev]
-        self.pay_addr_prev = self.raddr
+        # receive buffer, read in the same cycle
+        dut.pay_rx_rdata.value = self.payload_words[self.raddr]
 
         strobes = {
             "sfd_rx_end": 0, "sfd_ts_vld": 0, "trk_ppm_vld": 0, "fp_done": 0,
