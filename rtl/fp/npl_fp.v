@@ -552,7 +552,7 @@ module npl_fp #(
     mpath_any = 1'b0;
     for (mp_slot = 0; mp_slot < BUF_TAPS; mp_slot = mp_slot + 1) begin
       mp_tap = {1'b0, base_tap} + mp_slot;
-      if (mp_tap >= {1'b0, first_tap} + 2'd2 && mp_tap <= {1'b0, first_tap} + cfg_mp_win &&
+      if (mp_tap >= {1'b0, first_tap} + 2'd2 && mp_tap <= {1'b0, first_tap} + cfg_mp_win && mp_tap < CIR_TAPS &&
           {8'd0, buf_pow[mp_slot]} > (thr_mp >> 8))
         mpath_any = 1'b1;
     end

@@ -1,0 +1,90 @@
+import cocotb
+import numpy as np
+
+from fp_bench import CIR_TAPS, FpBench, Reference, channel_cir, config
+
+# the run must end inside one STS symbol and its gap, less the SFD decision delay
+SFD_DECISION_CYCLES = 30
+
+
+def compare(result, ref):
+    assert result["peak_tap"] == ref.peak_tap, f"peak tap {result['peak_tap']} expected {ref.peak_tap}"
+    assert result["tap"] == ref.tap, f"first path {result['tap']} expected {ref.tap}"
+    assert result["frac"] == ref.frac, f"fraction {result['frac']} expected {ref.frac}"
+    assert result["peak_pow"] == ref.peak_pow and result["fp_pow"] == ref.fp_pow, "powers differ"
+    assert result["noise"] == ref.noise_pow, f"noise {result['noise']} expected {ref.noise_pow}"
+    assert result["mpath"] == ref.mpath and result["nlos"] == ref.nlos, "indicators differ"
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def first_path_rule(dut):
+    """Random channels against the integer reference of the backward-search rule."""
+    rng = np.random.default_rng(11)
+    word, cfg = config()
+    bench = FpBench(dut)
+    await bench.start(word)
+    far = 0
+    longest = 0
+    for trial in range(12):
+        paths = [(0.0, 1.0)] if trial % 3 == 0 else [(0.0, 10 ** (-rng.uniform(0, 12) / 20)),
+                                                    (rng.uniform(2, 12), 1.0), (rng.uniform(12, 30), 0.4)]
+        delay = rng.uniform(40, 80)
+        h_i, h_q = channel_cir(rng, delay, paths, rng.uniform(2000, 20000), rng.uniform(12, 30))
+        bank = trial % 2
+        bench.bank[bank] = (h_i, h_q)
+        result = await bench.run(bank)
+        ref = Reference(h_i, h_q, cfg)
+        compare(result, ref)
+        assert result["bank"] == bank
+        far += abs(ref.exhaustive() - result["frac"]) > 2
+        longest = max(longest, result["cycles"])
+        if bank == 0:
+            assert result["rake_vld"] == 1
+            assert result["fingers"] == ref.fingers, f"fingers {result['fingers']} expected {ref.fingers}"
+            assert result["weights"] == ref.weights, f"weights {result['weights']} expected {ref.weights}"
+    dut._log.info("run length %d cycles, %d of 12 fractions more than 2 from the exhaustive argmax", longest, far)
+    assert longest + SFD_DECISION_CYCLES <= 2 * CIR_TAPS // 8 * (2 if CIR_TAPS < 1016 else 1), \
+        f"run of {longest} cycles does not fit the shortest STS and gap"
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def edge_cases(dut):
+    """First path at tap 0 and 1, peak at the bank end, an empty bank, every tap equal."""
+    word, cfg = config(WIN=64, NOISE_START=CIR_TAPS - 16, NOISE_LOG2=4)
+    bench = FpBench(dut)
+    await bench.start(word)
+    rng = np.random.default_rng(3)
+    cases = []
+    for delay in (0.2, 1.0, CIR_TAPS - 3.4):
+        cases.append(channel_cir(rng, delay, [(0.0, 1.0)], 9000, 25))
+    cases.append((np.zeros(CIR_TAPS, dtype=int), np.zeros(CIR_TAPS, dtype=int)))
+    cases.append((np.full(CIR_TAPS, 300), np.full(CIR_TAPS, -200)))
+    for h_i, h_q in cases:
+        bench.bank[0] = (h_i, h_q)
+        result = await bench.run(0)
+        compare(result, Reference(h_i, h_q, cfg))
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def soft_reset_mid_run(dut):
+    """A soft reset in mid-run drops it, and a run started in the first cycle after completes."""
+    word, cfg = config()
+    bench = FpBench(dut)
+    await bench.start(word)
+    rng = np.random.default_rng(4)
+    h_i, h_q = channel_cir(rng, 60.3, [(0.0, 1.0)], 8000, 20)
+    bench.bank[0] = (h_i, h_q)
+    dut.sfd_fp_start.value = 1
+    await cocotb.triggers.FallingEdge(dut.clk)
+    dut.sfd_fp_start.value = 0
+    await cocotb.triggers.ClockCycles(dut.clk, 40)
+    await cocotb.triggers.FallingEdge(dut.clk)
+    dut.srst.value = 1
+    await cocotb.triggers.ClockCycles(dut.clk, 16)
+    await cocotb.triggers.FallingEdge(dut.clk)
+    dut.srst.value = 0
+    assert int(dut.fp_busy.value) == 0
+    await cocotb.triggers.ClockCycles(dut.clk, 4)
+    await cocotb.triggers.FallingEdge(dut.clk)
+    result = await bench.run(0)
+    compare(result, Reference(h_i, h_q, cfg))

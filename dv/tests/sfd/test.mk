@@ -1,0 +1,2 @@
+TOPLEVEL = npl_sfd
+COCOTB_TEST_MODULES = test_sfd

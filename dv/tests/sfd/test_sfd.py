@@ -1,0 +1,179 @@
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+from sfd_bench import (CIR_TAPS, DEFAULT_SFD, DEFS, MF_DATA, MF_STS, PH, SfdBench, reference_timestamp)
+
+ST_OK = DEFS["NPL_ST_OK"]
+ST_SFD_TIMEOUT = DEFS["NPL_ST_SFD_TIMEOUT"]
+BANK_PRE = 0
+BANK_STS = 1
+
+
+async def wait_for(dut, predicate, limit, what):
+    for _ in range(limit):
+        await FallingEdge(dut.clk)
+        if predicate():
+            return
+    raise AssertionError(f"timed out waiting for {what}")
+
+
+async def lock(bench):
+    dut = bench.dut
+    await bench.pulse("rrc_rx_arm")
+    assert int(dut.sfd_phase.value) == PH["SEARCH"]
+    assert not int(dut.sfd_frame_active.value)
+    await ClockCycles(dut.clk, 20)
+    await FallingEdge(dut.clk)
+    await bench.pulse("acq_det")
+    assert int(dut.sfd_phase.value) == PH["LOCK"]
+    assert int(dut.sfd_frame_active.value)
+    dut.trk_lock.value = 1
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.sfd_phase.value) == PH["ACCUM"]
+
+
+def expected_commits(classes, skip, sfd_len):
+    commits = []
+    for index, cls in enumerate(classes):
+        if index < skip:
+            commits.append(0)
+        elif index == len(classes) - 1:
+            commits.append(0)
+        else:
+            commits.append(int(cls == 1))
+    return commits
+
+
+def slip_sigma(bench, time):
+    delay = (bench.fields["SLIP_DELAY"] + 1) * 1024
+    return sum((-1 if direction else 1) for slip_time, direction in bench.slip_cycles if time >= slip_time + delay)
+
+
+async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=DEFAULT_SFD, nsts=1, data=6):
+    bench = SfdBench(dut, sfd=sfd, nsts=nsts, rx_lat=20000, ant_delay=300)
+    await bench.start()
+    await lock(bench)
+    skip = bench.fields["ACC_SKIP"]
+    classes = [1] * (skip + preamble) + list(sfd)
+    record = await bench.play_symbols(classes, slip_at=slip_at)
+    assert len(record) == len(classes), f"stream stopped after {len(record)} of {len(classes)} symbols"
+    assert int(dut.sfd_mf_mode.value) == MF_STS and int(dut.sfd_phase.value) == PH["STS"]
+
+    # commits and peak-window sums
+    want = expected_commits(classes, skip, len(sfd))
+    assert bench.commits == want, f"commits {bench.commits} expected {want}"
+    committed = [z for z in bench.zk if z[2]]
+    assert all((z[0], z[1]) == (2 * 900, -2 * 400) for z in committed), f"committed sums {committed[:3]}"
+    dets = [e for e in bench.events if e[1] == "sfd_sfd_det"]
+    starts = [e for e in bench.events if e[1] == "sfd_fp_start"]
+    assert len(dets) == 1 and len(starts) == 1 and starts[0][2] == BANK_PRE
+
+    # timestamp once the first path and the clock offset are in
+    dut.trk_ppm.value = ppm & 0xFFFF
+    await bench.pulse("trk_ppm_vld")
+    dut.fp_tap.value = fp_tap
+    dut.fp_frac.value = fp_frac & 0x7F
+    dut.fp_bank.value = BANK_PRE
+    await bench.pulse("fp_done")
+    await wait_for(dut, lambda: any(e[1] == "sfd_ts_vld" for e in bench.events), 40, "timestamp")
+    for index, entry in enumerate(record):
+        entry["commit"] = want[index]
+        entry["match"] = index == len(record) - 1
+        entry["sigma"] = slip_sigma(bench, entry["time"])
+    expected = reference_timestamp(record, bench.fields, bench.sym_len, fp_tap, fp_frac, ppm)
+    got = int(dut.sfd_ts.value)
+    assert got == expected, f"timestamp {got} expected {expected} (difference {got - expected})"
+
+    # sts symbols, then the gap, then data
+    await ClockCycles(dut.clk, CIR_TAPS // 8)
+    await FallingEdge(dut.clk)
+    await bench.play_mode(CIR_TAPS, nsts - 1, MF_STS)
+    assert int(dut.sfd_phase.value) == PH["STS"] or nsts == 1
+    await bench.play_mode(CIR_TAPS, 1, MF_STS)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.sfd_phase.value) == PH["DATA"] and int(dut.sfd_mf_mode.value) == MF_DATA
+    await ClockCycles(dut.clk, 14)
+    await FallingEdge(dut.clk)
+    starts = [e for e in bench.events if e[1] == "sfd_fp_start"]
+    assert len(starts) == 2 and starts[1][2] == BANK_STS, "no first-path run on the STS bank"
+    await bench.play_mode(128, data, MF_DATA)
+    await FallingEdge(dut.clk)
+    marks = [e for e in bench.events if e[1] == "sfd_data_sym"]
+    assert len(marks) == data, f"{len(marks)} data symbol marks for {data}"
+    await bench.pulse("pay_rx_done")
+    await FallingEdge(dut.clk)
+    ends = [e for e in bench.events if e[1] == "sfd_rx_end"]
+    assert len(ends) == 1 and ends[0][3] == ST_OK
+    assert int(dut.sfd_phase.value) == PH["IDLE"] and not int(dut.sfd_frame_active.value)
+    return bench
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def frame_timeline(dut):
+    """Lock, accumulation, SFD match, STS, gap, data and the end of the receive."""
+    await frame(dut, 12)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def sixteen_symbol_sfd(dut):
+    """A 16-symbol pattern with two STS symbols."""
+    pattern = [1, -1, 0, 1, 0, -1, -1, 0, 1, 1, 0, -1, 0, 1, -1, -1]
+    await frame(dut, 8, sfd=pattern, nsts=2)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def timestamp_with_slips(dut):
+    """Slips before, inside and after the committed symbols at +40 and -40 ppm."""
+    random.seed(7)
+    for ppm, direction in ((40 * 256, 0), (-40 * 256, 1)):
+        for place in ("before", "inside", "after", "all"):
+            beats = {"before": [20], "inside": [64 * 9], "after": [64 * 23], "all": [20, 64 * 9, 64 * 15, 64 * 23]}
+            slips = {beat + random.randint(0, 30): direction for beat in beats[place]}
+            await frame(dut, 14, slip_at=slips, ppm=ppm, fp_tap=random.randint(40, 90),
+                        fp_frac=random.randint(-64, 63), data=1)
+            dut.trk_lock.value = 0
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def sfd_timeout(dut):
+    """No SFD: the receive ends as SFD_TIMEOUT the set number of symbols after lock."""
+    bench = SfdBench(dut, timeout=20)
+    await bench.start()
+    await lock(bench)
+    await bench.play_symbols([1] * 40)
+    ends = [e for e in bench.events if e[1] == "sfd_rx_end"]
+    assert len(ends) == 1 and ends[0][3] == ST_SFD_TIMEOUT, f"ends {ends}"
+    assert int(dut.sfd_phase.value) == PH["IDLE"]
+    assert len(bench.commits) == 20
+    assert not [e for e in bench.events if e[1] == "sfd_sfd_det"]
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def abort_and_soft_reset(dut):
+    """Abort and soft reset return to idle with no end of receive, the time base runs on, and an arm in the
+    first cycle after each is taken."""
+    bench = SfdBench(dut)
+    await bench.start()
+    await lock(bench)
+    task = cocotb.start_soon(bench.play_symbols([1] * 6))
+    await ClockCycles(dut.clk, 150)
+    await FallingEdge(dut.clk)
+    await bench.pulse("rrc_abort")
+    assert int(dut.sfd_phase.value) == PH["IDLE"]
+    await bench.pulse("rrc_rx_arm")
+    assert int(dut.sfd_phase.value) == PH["SEARCH"]
+    before = int(dut.sfd_systime.value)
+    dut.srst.value = 1
+    await ClockCycles(dut.clk, 16)
+    await FallingEdge(dut.clk)
+    dut.srst.value = 0
+    assert int(dut.sfd_phase.value) == PH["IDLE"]
+    assert int(dut.sfd_systime.value) == before + 16 * 1024, "soft reset touched the time base"
+    await bench.pulse("rrc_rx_arm")
+    assert int(dut.sfd_phase.value) == PH["SEARCH"]
+    task.cancel()
+    assert not [e for e in bench.events if e[1] == "sfd_rx_end"]
