@@ -48,8 +48,11 @@ module npl_sts (
   input wire clk;
   input wire rst_n;
   input wire srst;
+  // register blocks are read in part
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [NPL_CFG_BITS-1:0] cfg;
   input wire [NPL_CFG_BITS-1:0] cfg_frm;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [NPL_STS_MAP_N*NPL_STS_MAP_W-1:0] hif_sts_map;
   input wire [NPL_CMD_W-1:0] hif_cmd;
   input wire rrc_sts_arm;

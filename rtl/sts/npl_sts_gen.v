@@ -110,8 +110,8 @@ module npl_sts_gen (
   wire restart = arm && busy;
   wire stop = flush || restart;
   wire [TOTAL_W-1:0] total_pulses = n_sts * PULSES;
-  wire [TOTAL_W:0] total_round = {1'b0, total_pulses} + {{(TOTAL_W - BIT_W + 1) {1'b0}}, {BIT_W{1'b1}}};
-  wire [BLOCKS_W-1:0] arm_blocks = total_round[TOTAL_W:BIT_W];
+  wire [BLOCKS_W-1:0] arm_blocks = {1'b0, total_pulses[TOTAL_W-1:BIT_W]} +
+      {{(BLOCKS_W - 1) {1'b0}}, |total_pulses[BIT_W-1:0]};
 
   // key port
   wire [NPL_TAG_W-1:0] tag_now = {NPL_CLIENT_STS, seq};

@@ -42,7 +42,6 @@ module npl_tx (
   localparam [1:0] ST_WAIT = 2'd2;
   localparam [1:0] ST_RUN = 2'd3;
 
-  localparam [2:0] CALC_LAST = 3'd4;
   localparam SLOT_W = 8;
   localparam SYMBOL_W = 9;
   localparam PRODUCT_W = SYMBOL_W + NPL_FRM_K_W;
@@ -52,6 +51,8 @@ module npl_tx (
   input wire clk;
   input wire rst_n;
   input wire srst;
+  // register blocks are read in part, and times below one chip are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [NPL_CFG_BITS-1:0] cfg;
   input wire [NPL_CFG_BITS-1:0] cfg_frm;
   input wire [NPL_CODE_MAX*NPL_TERN_W-1:0] hif_code_tbl;
@@ -60,6 +61,7 @@ module npl_tx (
   input wire rrc_tx_arm;
   input wire rrc_tx_immediate;
   input wire [NPL_TS_W-1:0] rrc_tx_time;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire rrc_abort;
   input wire sts_tx_rdy;
   input wire sts_tx_pol;
@@ -108,7 +110,7 @@ module npl_tx (
 
   wire [NPL_FRM_NPRE_W-1:0] cfg_n_pre = cfg_frm[NPL_FRM_NPRE_LSB+:NPL_FRM_NPRE_W];
   wire [NPL_FRM_NSFD_W-1:0] cfg_n_sfd = cfg_frm[NPL_FRM_NSFD_LSB+:NPL_FRM_NSFD_W];
-  wire [NPL_FRM_LLOG2_W-1:0] cfg_log2_spacing = cfg_frm[NPL_FRM_LLOG2_LSB+:NPL_FRM_LLOG2_W];
+  wire [1:0] cfg_log2_spacing = cfg_frm[NPL_FRM_LLOG2_LSB+:2];
   wire [NPL_TX_MARGIN_W-1:0] cfg_margin = cfg[NPL_TX_MARGIN_LSB+:NPL_TX_MARGIN_W];
   wire [NPL_TX_MARGIN_W-1:0] margin_eff =
       (cfg_margin < NPL_TX_MARGIN_MIN) ? NPL_TX_MARGIN_MIN : cfg_margin;
@@ -170,7 +172,7 @@ module npl_tx (
               ant_delay_q <= cfg[NPL_TX_ANT_DELAY_LSB+:NPL_TX_ANT_DELAY_W];
               margin_q <= margin_eff;
               k_q <= cfg_frm[NPL_FRM_K_LSB+:NPL_FRM_K_W];
-              code_shift_q <= cfg_log2_spacing[1:0] - 2'd2;
+              code_shift_q <= cfg_log2_spacing - 2'd2;
               n_pre_q <= cfg_n_pre;
               n_prefix_q <= {1'b0, cfg_n_pre} + {4'd0, cfg_n_sfd};
               n_sts_q <= cfg_frm[NPL_FRM_NSTS_LSB+:NPL_FRM_NSTS_W];

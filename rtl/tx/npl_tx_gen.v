@@ -34,6 +34,7 @@ module npl_tx_gen (
   localparam SYMBOL_W = 9;
   localparam PULSE_W = 7;
   localparam CHIPS_W = NPL_LANES * NPL_TERN_W;
+  localparam CODE_SLOTS = 1 << SLOT_W;
 
   localparam [2:0] SEC_IDLE = 3'd0;
   localparam [2:0] SEC_PRE = 3'd1;
@@ -92,20 +93,20 @@ module npl_tx_gen (
     input [SYMBOL_W-1:0] symbol;
     input [1:0] shift;
     input [NPL_FRM_NPRE_W-1:0] pre_count;
-    input [(NPL_CODE_MAX+1)*NPL_TERN_W-1:0] codes;
+    input [CODE_SLOTS*NPL_TERN_W-1:0] codes;
     input [NPL_SFD_MAX*NPL_TERN_W-1:0] pattern;
     reg [SLOT_W-1:0] index;
     reg [SLOT_W-1:0] spacing_mask;
-    reg [SYMBOL_W-1:0] sfd_index;
+    reg [3:0] sfd_index;
     reg [1:0] code;
     begin
       index = slot >> shift;
       spacing_mask = ({{(SLOT_W - 1) {1'b0}}, 1'b1} << shift) - 1'b1;
-      code = codes[NPL_TERN_W*index[6:0]+:NPL_TERN_W];
-      sfd_index = symbol - {1'b0, pre_count};
+      code = codes[NPL_TERN_W*index+:NPL_TERN_W];
+      sfd_index = symbol[3:0] - pre_count[3:0];
       if ((slot & spacing_mask) != 0) prefix_chip = NPL_TERN_ZERO;
       else if (symbol < {1'b0, pre_count}) prefix_chip = code;
-      else prefix_chip = ternary_mul(code, pattern[NPL_TERN_W*sfd_index[3:0]+:NPL_TERN_W]);
+      else prefix_chip = ternary_mul(code, pattern[NPL_TERN_W*sfd_index+:NPL_TERN_W]);
     end
   endfunction
 
@@ -119,7 +120,9 @@ module npl_tx_gen (
   reg data_bit_q;
   reg data_last_q;
 
-  wire [(NPL_CODE_MAX+1)*NPL_TERN_W-1:0] codes = {NPL_TERN_ZERO, code_tbl};
+  wire [CODE_SLOTS*NPL_TERN_W-1:0] codes = {
+    {((CODE_SLOTS - NPL_CODE_MAX) * NPL_TERN_W) {1'b0}}, code_tbl
+  };
 
   // slot pair of the cycle
   wire wrap_a = (slot_q == slot_last);

@@ -35,9 +35,8 @@ module npl_tx_out (
   wire [2*CHIPS_W-1:0] chip_pair = {gen_chip, prev_chip_q};
   wire [2*NPL_LANES-1:0] mask_pair = {gen_mask, prev_mask_q};
   wire [3:0] shift = 4'd8 - {1'b0, offset};
-  wire [2*CHIPS_W-1:0] chip_shifted = chip_pair >> (NPL_TERN_W * shift);
-  wire [2*NPL_LANES-1:0] mask_shifted = mask_pair >> shift;
-  wire [NPL_LANES-1:0] out_mask = mask_shifted[NPL_LANES-1:0];
+  wire [CHIPS_W-1:0] chip_shifted = chip_pair[NPL_TERN_W*shift+:CHIPS_W];
+  wire [NPL_LANES-1:0] out_mask = mask_pair[shift+:NPL_LANES];
   wire last_now = (gen_last && offset == 0) || tail_q;
 
   reg [CHIPS_W-1:0] out_chip;

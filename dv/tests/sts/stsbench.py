@@ -115,8 +115,10 @@ class StsBench:
         for _ in range(count):
             await FallingEdge(self.dut.clk)
 
-    async def arm(self, counter, transmit):
+    async def arm(self, counter, transmit, release=None):
         dut = self.dut
+        if release:
+            getattr(dut, release[0]).value = release[1]
         dut.rrc_sts_ctr.value = counter
         dut.rrc_sts_sess.value = random.randrange(8)
         dut.rrc_sts_tx.value = int(transmit)

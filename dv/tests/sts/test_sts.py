@@ -7,10 +7,10 @@ import sts_ref
 from stsbench import CMD_ZEROIZE, PH_STS, ST_BUSY, ST_COEF_LATE, ST_KEY_ERR, ST_STALE, StsBench
 
 
-async def transmit(tb, counter, limit=20000):
+async def transmit(tb, counter, limit=20000, release=None):
     """Arm for transmit and pop every pulse; returns the popped polarity bits."""
     tb.popped = []
-    await tb.arm(counter, transmit=True)
+    await tb.arm(counter, transmit=True, release=release)
     await tb.cycles(random.randint(60, 200))
     tb.pop_enable = True
     total = tb.n_sts * tb.sts_pulses
@@ -251,8 +251,13 @@ async def test_key_error_and_resets(dut):
         else:
             dut.srst.value = 1
             await tb.cycles(4)
-            dut.srst.value = 0
-            await FallingEdge(dut.clk)
+            assert not tb.status(ST_BUSY)
+            # arm in the first cycle after the soft reset ends
+            counter += 10
+            popped = await transmit(tb, counter, release=("srst", 0))
+            assert popped == tb.expected_bits(counter), "frame armed as the soft reset ends"
+            assert (int(dut.sts_key_tag.value) & 1) != seq
+            continue
         assert (int(dut.sts_key_tag.value) & 1) != seq
         assert not tb.status(ST_BUSY)
         assert not int(dut.sts_tx_rdy.value)

@@ -12,7 +12,7 @@ def random_bits(count):
     return [random.getrandbits(1) for _ in range(count)]
 
 
-async def delayed_frame(tb, offset=None, lead_cycles=None, coded=None, counter=None):
+async def delayed_frame(tb, offset=None, lead_cycles=None, coded=None, counter=None, release=None):
     """One delayed transmit, checked chip by chip; returns the programmed RMARKER chip."""
     coded = coded if coded is not None else random_bits(random.randint(2, 6))
     counter = counter if counter is not None else random.getrandbits(31)
@@ -22,7 +22,7 @@ async def delayed_frame(tb, offset=None, lead_cycles=None, coded=None, counter=N
     offset = offset if offset is not None else random.randrange(8)
     rmarker_chip = (tb.now_cycle() + lead) * 8 + offset
     ticks = rmarker_chip * 128 + random.randrange(128)
-    await tb.arm(ticks, counter)
+    await tb.arm(ticks, counter, release=release)
     await tb.wait_idle()
     await tb.cycles(4)
     tb.check_frame(rmarker_chip - rmarker_index, chips)
@@ -182,3 +182,53 @@ async def test_soft_reset_and_busy_arm(dut):
     assert not int(dut.tx_active.value) and not int(dut.tx_busy.value)
     tb.pay_bits.clear()
     await delayed_frame(tb)
+
+
+@cocotb.test()
+async def test_arm_after_reset(dut):
+    """Soft and hardware reset in mid-frame, then an arm in the first cycle after each."""
+    tb = TxBench(dut)
+    await tb.start()
+    for reset, active in (("srst", 1), ("rst_n", 0)):
+        tb.set_frame(127, 2, 1, 8, 2)
+        coded = random_bits(4)
+        chips, rmarker_index = tb.expected_frame(7, coded)
+        tb.pay_bits.extend(coded)
+        rmarker_chip = (tb.now_cycle() + len(chips) // 8 + 60) * 8 + random.randrange(8)
+        await tb.arm(rmarker_chip * 128, 7)
+        while tb.now_cycle() < rmarker_chip // 8 + 10:
+            await FallingEdge(dut.clk)
+        assert int(dut.tx_active.value)
+        getattr(dut, reset).value = active
+        await tb.cycles(3)
+        assert not int(dut.tx_active.value) and not int(dut.tx_chip.value), reset
+        if reset == "rst_n":
+            tb.forget_history()
+        tb.pay_bits.clear()
+        tb.set_frame(31, 4, 1, 16, 1)
+        await delayed_frame(tb, release=(reset, 1 - active))
+
+
+@cocotb.test()
+async def test_model_frame(dut):
+    """Whole frames with a payload, against the reference model's frame builder."""
+    from npl_model import frame as model_frame
+
+    tb = TxBench(dut)
+    await tb.start()
+    for k, log2_spacing in ((127, 2), (31, 5)):
+        config = model_frame.FrameConfig(
+            k=k, l_log2=log2_spacing, n_pre=2, n_sfd=8, n_sts=2, cir_taps=8 * tb.sts_pulses,
+            sts_map=random.sample(range(128), 128), sts_key=tb.key, upper96=tb.upper96,
+            sts_counter=random.getrandbits(31), payload=bytes(random.getrandbits(8) for _ in range(2)))
+        model = model_frame.build_chips(config)
+        tb.set_map(config.sts_map)
+        tb.set_frame(k, log2_spacing, config.n_pre, config.n_sfd, config.n_sts,
+                     code=list(config.code), sfd=list(config.sfd[:16]))
+        tb.pay_bits.extend(model.coded)
+        rmarker_chip = (tb.now_cycle() + len(model.chips) // 8 + 80) * 8 + random.randrange(8)
+        await tb.arm(rmarker_chip * 128 + random.randrange(128), config.sts_counter)
+        await tb.wait_idle(limit=200_000)
+        await tb.cycles(4)
+        tb.check_frame(rmarker_chip - model.rmarker, model.chips)
+        dut._log.info("k %d: %d chips equal to the model's frame", k, len(model.chips))

@@ -139,6 +139,13 @@ class TxBench:
                 self.responses.append((self.cycle + self.key_latency, ctr, tag))
             await FallingEdge(dut.clk)
 
+    def forget_history(self):
+        """After a hardware reset: the key unit owes nothing and the time base starts over."""
+        self.responses.clear()
+        self.chips.clear()
+        self.active_cycles.clear()
+        self.done_cycles.clear()
+
     async def cycles(self, count):
         for _ in range(count):
             await FallingEdge(self.dut.clk)
@@ -156,9 +163,11 @@ class TxBench:
         return tx_ref.build_frame(self.k, self.spacing, self.code, self.sfd, self.n_pre,
                                   self.n_sfd, self.n_sts, self.sts_pulses, pol, coded_bits)
 
-    async def arm(self, rmarker_ticks=None, counter=0, immediate=False):
-        """Arm the sts unit and the transmitter in the same cycle."""
+    async def arm(self, rmarker_ticks=None, counter=0, immediate=False, release=None):
+        """Arm the sts unit and the transmitter in the same cycle, optionally as a reset ends."""
         dut = self.dut
+        if release:
+            getattr(dut, release[0]).value = release[1]
         dut.rrc_sts_ctr.value = counter
         dut.rrc_sts_sess.value = random.randrange(8)
         dut.rrc_tx_immediate.value = int(immediate)
