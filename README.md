@@ -7,21 +7,29 @@ first path, checks the STS against the preamble and runs up to eight ranging
 sessions in hardware.
 
 ```
- adc_i/q                                                       rx_en, rx_gain
- ------> fe --> trk --> acq (matched filter) --+--> cir <--> fp
-          |      ^        ^       |            |      |       |
-          |      |        |       +--> sfd <---+------+-------+
-          |      +--------+-----------  | timeline, timestamps
-          |                             v
-          |                 sts <----> key (AES, KDF, zeroize)
-          |                  |  ^        ^
-          |                  v  |        |
- tx_chip <------------------ tx <-- pay  |
- xtal_trim <-- trk                  ^    |
-                                    |    |
-                        rrc (sessions, sequencer, DS-TWR)
+ adc_i/q   +----+   +-----+   +-----+   +-----+   +----+
+ --------->| fe |-->| trk |-->| acq |-->| cir |<->| fp |
+           +----+   +-----+   +-----+   +-----+   +----+
+             |         |         |                   |
+   rx_gain <-+         |         +------>+-----+<----+
+   xtal_trim <---------+         |       | sfd |  time base, timestamps
+                                 |       +-----+
+                                 +------>+-----+       +-----+
+                                 |       | sts |<----->| key |  AES, KDF
+                                 |       +-----+       +-----+
+                                 +------>+-----+          ^
+                                         | pay |  Viterbi, CRC
+                                         +-----+          |
+ tx_chip   +----+                                         |
+ <---------| tx |<------- STS pulses, coded bits          |
+           +----+                                         |
+              ^        +---------------------------+      |
+              +--------| rrc  sequencer, sessions  |------+
+                       +---------------------------+
                                     |
- APB <----------------------------> hif (registers, tables, FIFO, irq)
+ APB, irq  +----------------------------------------+
+ <-------->| hif  registers, tables, FIFO, CIR read |
+           +----------------------------------------+
 ```
 
 ## Features
