@@ -1,0 +1,2 @@
+TOPLEVEL = npl_fp
+COCOTB_TEST_MODULES = test_fp_target
