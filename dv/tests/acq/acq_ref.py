@@ -1,0 +1,198 @@
+"""Integer reference of the two-stage preamble search, written from the acquisition
+section of the reference manual. Streams are lists of cycles as seen at the ports."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+LANES = 8
+D_W = 24
+Q_MAX = 7
+BINS = 32
+TWIDDLE_GAIN = 127 * 127
+COS_TABLE = [127, 125, 117, 106, 90, 71, 49, 25, 0]
+
+
+def cosine(k):
+    k %= 32
+    quadrant, r = divmod(k, 8)
+    if quadrant == 0:
+        return COS_TABLE[r]
+    if quadrant == 1:
+        return -COS_TABLE[8 - r]
+    if quadrant == 2:
+        return -COS_TABLE[r]
+    return COS_TABLE[8 - r]
+
+
+def saturate(value, width=D_W):
+    top = (1 << (width - 1)) - 1
+    return max(-top - 1, min(top, int(value)))
+
+
+def quantize(value, shift):
+    value = int(value)
+    if shift:
+        value += 1 << (shift - 1)
+    value >>= shift
+    return max(-Q_MAX, min(Q_MAX, value))
+
+
+def edge_lane(tap0, period):
+    """Lane of the symbol edge in a cycle whose lane 0 is at tap0, or None."""
+    if tap0 == 0:
+        return 0
+    if tap0 + 8 > period:
+        return period - tap0
+    return None
+
+
+def magnitude(i, q):
+    a, b = abs(i), abs(q)
+    return max(a, b) + (min(a, b) >> 1)
+
+
+@dataclass
+class Candidate:
+    tap: int
+    d_i: int
+    d_q: int
+    edge: int
+
+
+def stage_one(d_cycles, period, win, cthr):
+    """d_cycles: (tap0, d_i[8], d_q[8]) per valid cycle. One candidate (or None) per edge."""
+    prev_i = [0, 0, 0]
+    prev_q = [0, 0, 0]
+    best = None
+    out = []
+    for tap0, d_i, d_q in d_cycles:
+        ext_i = prev_i + list(d_i)
+        ext_q = prev_q + list(d_q)
+        lanes = []
+        for j in range(LANES):
+            si = sum(ext_i[j + 3 - w] for w in range(win))
+            sq = sum(ext_q[j + 3 - w] for w in range(win))
+            lanes.append((magnitude(si, sq), j, si, sq))
+        prev_i = list(d_i[5:])
+        prev_q = list(d_q[5:])
+        edge = edge_lane(tap0, period)
+        old = [x for x in lanes if x[0] > cthr and (edge is None or x[1] < edge)]
+        new = [x for x in lanes if x[0] > cthr and edge is not None and x[1] >= edge]
+        for x in old:
+            if best is None or x[0] > best[0][0]:
+                best = (x, tap0)
+        if edge is not None:
+            if best is None:
+                out.append(None)
+            else:
+                (mag, lane, si, sq), base = best
+                tap = (base + lane + 1 - win) % period
+                out.append(Candidate(tap, saturate(si), saturate(sq), len(out)))
+            best = None
+            for x in new:
+                if best is None or x[0] > best[0][0]:
+                    best = (x, tap0)
+    return out
+
+
+@dataclass
+class History:
+    period: int
+    long_code: bool
+    symbols: list = field(default_factory=list)
+    energy: list = field(default_factory=list)
+
+
+def history(seg_cycles, period, long_code, shift):
+    """seg_cycles: (tap0, seg_i[8][2], seg_q[8][2]) per valid preamble cycle in search.
+
+    Symbol 0 is the part before the first edge; each symbol maps tap to its quantized
+    segment pair (complex), and energy holds the symbol's noise-floor sum.
+    """
+    hist = History(period, long_code)
+    current = {}
+    acc = 0
+    for tap0, seg_i, seg_q in seg_cycles:
+        edge = edge_lane(tap0, period)
+        new_part = {}
+        new_acc = 0
+        for j in range(LANES):
+            values = [complex(quantize(seg_i[j][s], shift), quantize(seg_q[j][s], shift)) for s in range(2)]
+            e = sum(int(v.real) ** 2 + int(v.imag) ** 2 for v in values)
+            tap = (tap0 + j) % period
+            if edge is not None and j >= edge:
+                new_part[tap] = values
+                new_acc += e
+            else:
+                current[tap] = values
+                acc += e
+        if edge is not None:
+            hist.symbols.append(current)
+            hist.energy.append(acc)
+            current = new_part
+            acc = new_acc
+    return hist
+
+
+@dataclass
+class Evaluation:
+    tap: int
+    bin: int
+    energy: int
+    found: bool
+    d_i: int
+    d_q: int
+
+
+def evaluate(cand, hist, win, nmin, dthr):
+    """Stage two for the candidate closed at edge number cand.edge (counted from 0)."""
+    done = cand.edge  # complete symbols 1 .. edge, symbol 0 is partial
+    if done < max(nmin, 1):
+        return None
+    depth = 3 if hist.long_code else 15
+    avail = min(done, depth)
+    taps = [(cand.tap + w) % hist.period for w in range(win)]
+    v = []
+    for sym in range(cand.edge - avail + 1, cand.edge + 1):
+        values = hist.symbols[sym]
+        segs = 2 if hist.long_code else 1
+        for s in range(segs):
+            v.append(sum(values[t][s] for t in taps))
+    # oldest valid sample first, positions of missing symbols are zero
+    missing = (depth - avail) * (2 if hist.long_code else 1)
+    v = [complex(0, 0)] * missing + v
+    best_bin, best_energy = 0, -1
+    for b in range(BINS):
+        xr = 0
+        xi = 0
+        for n, value in enumerate(v):
+            c = cosine(b * n)
+            s = cosine(b * n - 8)
+            vr, vi = int(value.real), int(value.imag)
+            xr += vr * c + vi * s
+            xi += vi * c - vr * s
+        energy = xr * xr + xi * xi
+        if energy > best_energy:
+            best_bin, best_energy = b, energy
+    n_eff = avail * (2 if hist.long_code else 1)
+    count = hist.period * (2 if hist.long_code else 1)
+    nf = hist.energy[cand.edge]
+    found = best_energy * count * 16 > dthr * n_eff * win * TWIDDLE_GAIN * nf
+    return Evaluation(cand.tap, best_bin, best_energy, found, cand.d_i, cand.d_q)
+
+
+def search(d_cycles, seg_cycles, period, long_code, win=2, cthr=0, shift=5, nmin=8, dthr=240):
+    """Every evaluation in order, up to and including the first detection."""
+    hist = history(seg_cycles, period, long_code, shift)
+    evaluations = []
+    for cand in stage_one(d_cycles, period, win, cthr):
+        if cand is None or cand.edge >= len(hist.symbols):
+            continue
+        result = evaluate(cand, hist, win, nmin, dthr)
+        if result is None:
+            continue
+        evaluations.append(result)
+        if result.found:
+            break
+    return evaluations
