@@ -592,7 +592,8 @@ subkey obtained from AES(root, 0^128).
 
 The length field stays [512]_16 for all five outputs, so that the first four
 are unchanged by the message key. A derivation takes six AES blocks (the
-subkey and five outputs).
+subkey and five outputs). The round controller names the message key as key
+kind 3.
 
 The context is the session identifier and a host-written key epoch, both of
 which the two ends of a session agree on. Within one root-key load the key unit
@@ -634,7 +635,14 @@ Every frame of a session lies in its own slot and no frame needs more than 127
 AES blocks, so no counter value repeats under one key. When the block number
 would pass 65535, counter allocation stops and the session's operations end as
 KEY_NOT_READY until a new derivation. Host-armed operations take the counter
-from an rrc config word, and the host is responsible for not repeating it.
+from an rrc config word.
+
+The key unit enforces the rule as well. It keeps, for each session, the highest
+counter served under the active key set (the counter floor) and answers an STS
+request whose counter is not above it with an error, which the STS unit
+reports as a key error. The host can raise the floor with a KDF command (OP 1),
+and the floor returns to zero when a new key set becomes active. A session
+whose floor reaches 2^32 - 1 is exhausted and loses ``key_ready``.
 
 AES engine
 ~~~~~~~~~~
@@ -649,9 +657,11 @@ never used by the next. The counter of a dropped block stays consumed.
 Zeroization
 ~~~~~~~~~~~
 
-The ZEROIZE command and the hardware reset clear the root key, both key sets
-of every session, the used-epoch record and the AES engine state within 32
-cycles. ``key_zeroizing`` is high for that time. A derivation in progress is
+The ZEROIZE command clears the root key, both key sets of every session, the
+used-epoch record, the counter floors and the AES engine state. The clear takes
+effect in the cycle of the command, and ``key_zeroizing`` is high for the 4
+cycles after it. In those cycles every request is refused and every root-key
+write is ignored. The hardware reset clears the same state. A derivation in progress is
 aborted with an error, every session loses ``key_ready``, and the round
 controller aborts the operation in flight.
 

@@ -388,6 +388,526 @@ read-only status words at 0x0120 + 0x40 u. Unused bits read as zero.
      - 0x03C0
      - none
 
+Front end block (unit 0)
+""""""""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - [0]
+     - DC_EN
+     - 1
+     - DC removal on
+   * - 0
+     - [1]
+     - NOTCH_EN
+     - 0
+     - tone canceller on
+   * - 0
+     - [2]
+     - AGC_EN
+     - 0
+     - gain-code loop on
+   * - 0
+     - [7:4]
+     - DC_BLOCK
+     - 4
+     - log2 of the DC averaging block, cycles
+   * - 0
+     - [11:8]
+     - DC_LEAK
+     - 3
+     - right shift of the DC level update
+   * - 0
+     - [15:12]
+     - NOTCH_BLOCK
+     - 4
+     - log2 of the canceller update block, cycles
+   * - 0
+     - [19:16]
+     - NOTCH_MU
+     - 1
+     - extra right shift of the amplitude (LMS) step
+   * - 0
+     - [24:20]
+     - NOTCH_KF
+     - 7
+     - right shift of the frequency-loop step
+   * - 0
+     - [31:26]
+     - NOTCH_MIN
+     - 24
+     - smallest error magnitude, as a bit position, at which the frequency
+       loop steps
+   * - 1
+     - [19:0]
+     - NOTCH_FREQ
+     - 0
+     - canceller start frequency, 2^-20 turn per sample
+   * - 2
+     - [3:0]
+     - CLIP_WIN
+     - 8
+     - log2 of the clipping window, cycles
+   * - 2
+     - [31:16]
+     - CLIP_THR
+     - 8
+     - clipped samples in a window above which a clip event is raised
+   * - 3
+     - [15:0]
+     - PWR_HIGH
+     - 1024
+     - mean power per complex sample above which the gain code steps down
+   * - 3
+     - [31:16]
+     - PWR_LOW
+     - 256
+     - mean power per complex sample below which the gain code steps up
+   * - 4
+     - [5:0]
+     - GAIN_INIT
+     - 32
+     - gain code after reset and soft reset
+   * - 4
+     - [13:8]
+     - GAIN_MIN
+     - 0
+     - lowest gain code
+   * - 4
+     - [21:16]
+     - GAIN_MAX
+     - 63
+     - highest gain code
+   * - 4
+     - [27:24]
+     - AGC_WIN
+     - 10
+     - log2 of the power window of the gain loop, cycles
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status word
+     - Bits
+     - Content
+   * - 0
+     - [15:0], [31:16]
+     - clipped samples in the last window, windows over CLIP_THR (saturating)
+   * - 1
+     - [5:0], [31:16]
+     - gain code, mean power of the last gain window
+   * - 2
+     - [15:0], [31:16]
+     - DC level of I and of Q, signed, 4 fractional bits
+   * - 3
+     - [19:0], [31:24]
+     - canceller frequency, canceller amplitude
+
+Tracker block (unit 1)
+""""""""""""""""""""""
+
+The tracker block has no fields yet. Its config words read as written and its
+status words read as zero.
+
+Acquisition block (unit 2)
+""""""""""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - [2:0]
+     - WIN
+     - 2
+     - taps in the sliding window of the first search stage, 1 to 4 (0 is
+       taken as 1, more than 4 as 4)
+   * - 0
+     - [7:4]
+     - QSHIFT
+     - 5
+     - right shift of a segment value before it is quantized into the history
+   * - 0
+     - [12:8]
+     - NMIN
+     - 8
+     - stored symbols before the second stage tests a candidate
+   * - 0
+     - [25:16]
+     - DTHR
+     - 240
+     - second-stage threshold over the noise floor, 4 fractional bits
+   * - 1
+     - [27:0]
+     - CTHR
+     - 0
+     - first-stage threshold on the window magnitude
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status word
+     - Bits
+     - Content
+   * - 0
+     - [9:0], [20:16], [28:24]
+     - detected code boundary tap, DFT bin, stored symbols
+   * - 1
+     - [31:0]
+     - best second-stage energy, 32 most significant bits
+   * - 2
+     - [19:0]
+     - noise-floor sum
+   * - 3
+     - [15:0], [31]
+     - second-stage evaluations, STS coefficients late (sticky)
+
+CIR block (unit 3)
+""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - [3:0]
+     - LEAK
+     - 3
+     - leak m of the differential sum, D = D - D/2^m + product
+   * - 0
+     - [11:8]
+     - SEG_SHIFT
+     - 2
+     - right shift of a segment value before the differential product
+   * - 0
+     - [20:16]
+     - PROD_SHIFT
+     - 6
+     - right shift of the differential product before it is added to D
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status word
+     - Bits
+     - Content
+   * - 0
+     - [7:0], [15:8]
+     - symbols accumulated in the preamble bank, in the STS bank
+   * - 0
+     - [19:16], [23:20]
+     - exponent of the preamble bank, of the STS bank
+   * - 1
+     - [15:0], [31:16]
+     - saturated accumulator taps, saturated D values (saturating counts)
+
+SFD block (unit 4)
+""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - [9:0]
+     - PEAK_TAP
+     - 64
+     - grid tap at which the code boundary is placed at lock
+   * - 0
+     - [18:16]
+     - ZK_WIN
+     - 2
+     - taps from PEAK_TAP summed into the symbol value z_k
+   * - 0
+     - [27:24]
+     - ACC_SKIP
+     - 2
+     - symbols after lock that are classified but not accumulated
+   * - 1
+     - [7:0]
+     - TIMEOUT
+     - 128
+     - symbols in ACCUM without an SFD match before SFD_TIMEOUT
+   * - 1
+     - [11:8]
+     - ZERO_SHIFT
+     - 2
+     - a symbol whose energy is below the running mean shifted right by this
+       is classified 0
+   * - 1
+     - [13:12]
+     - MAX_ERR
+     - 0
+     - SFD symbols that may differ from the pattern in a match
+   * - 1
+     - [20:16]
+     - SLIP_DELAY
+     - 8
+     - cycles by which a slip is delayed to line up with the committed
+       symbols
+   * - 2
+     - [19:0]
+     - RX_LAT
+     - 16384
+     - receive datapath latency in ticks, subtracted from the timestamp
+   * - 3
+     - [15:0]
+     - ANT_DELAY
+     - 0
+     - receive antenna delay in ticks
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status word
+     - Bits
+     - Content
+   * - 0
+     - [2:0], [7:4]
+     - receive phase, status of the last reception
+   * - 0
+     - [15:8], [23:16], [31:24]
+     - committed symbols, slip sum, accumulated symbols
+   * - 1, 2
+     - [31:0], [7:0]
+     - last receive timestamp
+   * - 3
+     - [7:0], [15:8], [23:16]
+     - symbols classified +1, -1 and 0 in the last reception
+
+First-path block (unit 5)
+"""""""""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - [9:0]
+     - NOISE_START
+     - 0
+     - first tap of the noise window
+   * - 0
+     - [14:12]
+     - NOISE_LOG2
+     - 5
+     - log2 of the noise window length in taps
+   * - 0
+     - [23:16]
+     - WIN
+     - 32
+     - leading-edge window W in taps before the peak
+   * - 1
+     - [7:0]
+     - NF
+     - 96
+     - noise factor, 4 fractional bits
+   * - 1
+     - [15:8]
+     - PF
+     - 13
+     - peak factor, 8 fractional bits
+   * - 2
+     - [7:0]
+     - MP_FRAC
+     - 64
+     - multipath flag threshold as a fraction of the peak power, 8 fractional
+       bits
+   * - 2
+     - [12:8]
+     - MP_WIN
+     - 31
+     - last tap after the first path searched for a multipath component,
+       the search starting two taps after the first path
+   * - 2
+     - [20:16]
+     - NLOS_DB
+     - 6
+     - NLOS flag when the first path is more than this many dB under the peak
+   * - 3
+     - [4:0]
+     - RAKE_N
+     - 8
+     - rake fingers, at most 16
+   * - 3
+     - [13:8]
+     - RAKE_WIN
+     - 32
+     - taps from the first path in which fingers are chosen
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status word
+     - Bits
+     - Content
+   * - 0
+     - [9:0], [16:10], [17]
+     - first-path tap, fraction, bank of the last run
+   * - 0
+     - [18], [19], [24:20]
+     - multipath flag, NLOS flag, rake fingers
+   * - 1
+     - [9:0]
+     - peak tap
+   * - 2
+     - [15:0], [31:16]
+     - cycles of the last run, runs
+
+STS block (unit 6)
+""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - [15:0]
+     - DELTA_MAX
+     - 256
+     - largest STS minus preamble first-path time that passes, ticks
+   * - 0
+     - [19:16]
+     - R
+     - 2
+     - power-ratio margin of the STS check, as 2^-R
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status word
+     - Bits
+     - Content
+   * - 0
+     - [0], [1], [2], [3]
+     - busy, transmit direction, key error, coefficients late
+   * - 0
+     - [4], [5], [6], [7]
+     - check done, STS_FAIL, failed on delta, failed on power ratio
+   * - 0
+     - [8], [9], [10]
+     - stale AES block dropped, request sequence bit, STS result without a
+       preamble result
+   * - 1
+     - [15:0]
+     - STS minus preamble first-path time, signed ticks
+   * - 2
+     - [31:0]
+     - counter of the next AES request
+
+The flags of status word 0 are sticky and cleared by the next
+``rrc_sts_arm``.
+
+Payload codec block (unit 7)
+""""""""""""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - [6:0]
+     - TXLEN
+     - 0
+     - payload length of the next transmission in bytes
+   * - 1
+     - [4:0]
+     - SHIFT
+     - 16
+     - right shift of the rake sum before the soft bit is clipped
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status word
+     - Bits
+     - Content
+   * - 0
+     - [0], [1], [2], [3]
+     - encoder busy, decoder busy, PHR check passed, CRC passed
+   * - 0
+     - [14:8], [31:16]
+     - received payload length, received PHR
+   * - 1
+     - [15:0], [31:16]
+     - decoded frames, CRC failures
+   * - 2
+     - [15:0]
+     - PHR failures
+
+Transmitter block (unit 8)
+""""""""""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - [15:0]
+     - ANT_DELAY
+     - 0
+     - transmit antenna delay in ticks
+   * - 1
+     - [9:0]
+     - MARGIN
+     - 16
+     - setup margin in cycles (at least 4)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status word
+     - Bits
+     - Content
+   * - 0
+     - [0], [1], [2], [3]
+     - busy, sending, TX_LATE, STS pulses late
+   * - 0
+     - [4], [5], [6], [10:8]
+     - payload bits late, armed while busy, aborted, chip offset of the
+       RMARKER within its cycle
+   * - 1, 2
+     - [31:0], [7:0]
+     - transmit timestamp
+   * - 3
+     - [29:0]
+     - start cycle of the last frame
+
 Round controller block (unit 9)
 """""""""""""""""""""""""""""""
 
@@ -490,7 +1010,86 @@ opens at once.
      - ABORTS
      - operations ended as ABORTED, saturating
 
-The blocks of the other units are listed in their own sections below.
+Key block (unit 10)
+"""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - [2:0]
+     - SESS
+     - 0
+     - session of the KDF command
+   * - 0
+     - [8]
+     - OP
+     - 0
+     - 0 derive the pending key set, 1 raise the counter floor
+   * - 1
+     - [31:0]
+     - EPOCH
+     - 0
+     - key epoch of the derivation
+   * - 2
+     - [31:0]
+     - FLOOR
+     - 0
+     - counter floor for OP 1
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status word
+     - Bits
+     - Content
+   * - 0
+     - [0], [1], [2], [3], [4]
+     - derivation busy, last command done, last command failed,
+       zeroizing, root key loaded
+   * - 0
+     - [11:8], [18:16]
+     - error cause (table below), session of the last command
+   * - 1
+     - [7:0], [15:8], [23:16]
+     - per session: keys ready, pending set valid, active set valid
+   * - 2
+     - [7:0]
+     - per session: counter exhausted
+   * - 3
+     - [15:0], [31:16]
+     - refused STS requests, refused round controller requests
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Meaning
+   * - 1
+     - (session, epoch) pair already used under this root key
+   * - 2
+     - derivation already running
+   * - 3
+     - no root key loaded
+   * - 4
+     - session index out of range
+   * - 5
+     - zeroized
+   * - 6
+     - root key written during the derivation
+   * - 7
+     - floor command for a session without an active set
+   * - 8
+     - STS request for a session without keys
+   * - 9
+     - STS request whose counter is not above the floor
+   * - 10
+     - round controller request for a session without keys
 
 Session table
 ~~~~~~~~~~~~~
@@ -582,7 +1181,8 @@ Root key and transmit buffer
 The root key is written as four words, word 0 holding key bytes 0 to 3 with
 byte 0 in bits [31:24]. A derivation uses the key as last written. The
 transmit buffer holds the payload of the next transmission: byte 4 w + b is in
-bits [8 b + 7 : 8 b] of word w.
+bits [8 b + 7 : 8 b] of word w. The payload length is the TXLEN field of the
+payload codec block.
 
 Tables
 ~~~~~~
@@ -921,7 +1521,9 @@ Where requests meet
        ABORTED, because the zeroization also aborts it. Later operations of
        the session end as KEY_NOT_READY until a new derivation.
    * - root key write while a derivation runs
-     - PSLVERR, no effect
+     - the write takes effect and the derivation is aborted with cause 6
+   * - root key write in the cycle of a KDF command
+     - the command is refused with cause 6
    * - KDF command while a derivation runs
      - refused, KEY_ERR
    * - soft reset against an APB access

@@ -51,6 +51,7 @@ module npl_key_store #(
   localparam [2:0] OUT_MSG = 3'd5;
   localparam [31:0] CTR_LAST = 32'hFFFF_FFFF;
   localparam [3:0] SESS_LIMIT = SESSIONS[3:0];
+  localparam INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
 
   reg [127:0] root_q;
   reg [3:0] root_mask_q;
@@ -79,22 +80,22 @@ module npl_key_store #(
   wire [3:0] root_mask_next;
   wire root_load_done;
   wire [SESSIONS-1:0] activate;
-  wire [2:0] rd_index;
-  wire [2:0] epoch_index;
-  wire [2:0] floor_index;
-  wire [2:0] pend_slot;
-  wire [2:0] ctr_slot;
+  wire [INDEX_W-1:0] rd_index;
+  wire [INDEX_W-1:0] epoch_index;
+  wire [INDEX_W-1:0] floor_index;
+  wire [INDEX_W-1:0] pend_slot;
+  wire [INDEX_W-1:0] ctr_slot;
   wire same_session;
   wire [31:0] merged_value;
   reg [127:0] rd_key_mux;
   integer s;
 
   // out-of-range sessions read entry 0, callers refuse them first
-  assign rd_index = ({1'b0, rd_sess} < SESS_LIMIT) ? rd_sess : 3'd0;
-  assign epoch_index = ({1'b0, epoch_sess} < SESS_LIMIT) ? epoch_sess : 3'd0;
-  assign floor_index = ({1'b0, floor_sess} < SESS_LIMIT) ? floor_sess : 3'd0;
-  assign pend_slot = ({1'b0, pend_sess} < SESS_LIMIT) ? pend_sess : 3'd0;
-  assign ctr_slot = ({1'b0, ctr_sess} < SESS_LIMIT) ? ctr_sess : 3'd0;
+  assign rd_index = ({1'b0, rd_sess} < SESS_LIMIT) ? rd_sess[INDEX_W-1:0] : {INDEX_W{1'b0}};
+  assign epoch_index = ({1'b0, epoch_sess} < SESS_LIMIT) ? epoch_sess[INDEX_W-1:0] : {INDEX_W{1'b0}};
+  assign floor_index = ({1'b0, floor_sess} < SESS_LIMIT) ? floor_sess[INDEX_W-1:0] : {INDEX_W{1'b0}};
+  assign pend_slot = ({1'b0, pend_sess} < SESS_LIMIT) ? pend_sess[INDEX_W-1:0] : {INDEX_W{1'b0}};
+  assign ctr_slot = ({1'b0, ctr_sess} < SESS_LIMIT) ? ctr_sess[INDEX_W-1:0] : {INDEX_W{1'b0}};
 
   // root key, word 0 holds bits 127:96
   assign root_mask_next = root_mask_q | (4'b0001 << root_widx);

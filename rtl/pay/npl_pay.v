@@ -2,7 +2,10 @@ module npl_pay (
     input  wire             clk,
     input  wire             rst_n,
     input  wire             srst,
+    // the config block is read in part
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [    255:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire             rrc_abort,
     input  wire             tx_pay_start,
     input  wire             tx_pay_rd,

@@ -67,6 +67,7 @@ module npl_pay_rake (
   reg         [         3:0] soft_q;
 
   wire        [         3:0] cycle_index;
+  wire                       aligned;
   wire                       sym_cycle;
   wire                       sym_end;
   wire signed [   ACC_W-1:0] acc_next;
@@ -77,7 +78,8 @@ module npl_pay_rake (
 
   // a symbol opens on lag 0 when the timeline marks it as data
   assign cycle_index = mf_tap[6:3];
-  assign sym_cycle = data_mode && mf_vld && ((cycle_index == 4'd0) ? data_sym : open_q);
+  assign aligned = (mf_tap[2:0] == 3'd0) && (mf_tap[9:7] == 3'd0);
+  assign sym_cycle = data_mode && mf_vld && aligned && ((cycle_index == 4'd0) ? data_sym : open_q);
   assign sym_end = sym_cycle && (cycle_index == CYCLE_LAST);
 
   always @(posedge clk or negedge rst_n) begin
