@@ -11,8 +11,8 @@ result FIFO of typed records and one interrupt line.
 The block is synchronous to one 62.4 MHz clock (``clk``). The converter
 delivers eight complex samples per cycle at 499.2 Msps, one sample per chip,
 and the transmitter sends eight ternary chips per cycle. The receive and
-transmit datapaths have no backpressure: every unit between the converter and
-the CIR memories accepts eight samples in every cycle.
+transmit datapaths have no backpressure, and every unit between the converter
+and the CIR memories accepts eight samples in every cycle.
 
 Time units
 ----------
@@ -273,7 +273,7 @@ The samples pass through the front end and the tracker into the matched
 filter. The matched-filter output is the one stream that every later stage
 uses: the detector, the CIR banks, the SFD classifier, the tracker's symbol
 phase, the STS correlation and the data demodulator. The receive phase is
-driven by the SFD unit on ``sfd_phase`` and changes only at symbol boundaries.
+driven by the SFD unit on ``sfd_phase``.
 
 .. list-table::
    :header-rows: 1
@@ -607,8 +607,8 @@ Key sets
 Each session has an active and a pending key set. A derivation writes the
 pending set. The pending set becomes the active set at the session's next
 block boundary (``rrc_blk_bound``), so no block mixes keys, and an AES block in
-progress keeps the keys it started with. Keys never leave the key unit: a
-client names a key by session and kind.
+progress keeps the keys it started with. Keys never leave the key unit, and
+a client names a key by session and kind.
 
 Counters
 ~~~~~~~~

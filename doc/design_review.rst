@@ -24,7 +24,7 @@ covers it.
        the antenna delay, and Ra, Rb, Da, Db use it.
      - not yet covered
    * - 2
-     - Receive timestamp added the slips since lock: at 40 ppm a slip after the
+     - Receive timestamp added the slips since lock. At 40 ppm a slip after the
        CIR centre added 128 ticks (60 cm) on about 65% of frames.
      - serious
      - Start from the unslipped grid boundary, add the mean slip count over
@@ -34,8 +34,8 @@ covers it.
      - A running differential sum gave 90% detection at -15 dB and 40 ppm, 83%
        after a 64-symbol noise lead-in.
      - serious
-     - Two-stage search: leaky differential sum over a window of taps, then
-       coherent 32-bin DFT confirmation over a 16-symbol history.
+     - Two-stage search, a leaky differential sum over a window of taps and
+       then a coherent 32-bin DFT confirmation over a 16-symbol history.
      - not yet covered
    * - 4
      - Search over whole symbols of P = 992 or 1016 lost the preamble at

@@ -1180,7 +1180,7 @@ Root key and transmit buffer
 
 The root key is written as four words, word 0 holding key bytes 0 to 3 with
 byte 0 in bits [31:24]. A derivation uses the key as last written. The
-transmit buffer holds the payload of the next transmission: byte 4 w + b is in
+transmit buffer holds the payload of the next transmission, byte 4 w + b in
 bits [8 b + 7 : 8 b] of word w. The payload length is the TXLEN field of the
 payload codec block.
 
@@ -1439,7 +1439,7 @@ stop the radio. The round controller pulses ``rrc_abort`` in the cycle after
 the command, and ``rx_en`` is low from that cycle on. ``tx_active`` is low and
 ``tx_chip`` zero within two cycles of the command. An operation that is armed
 and has not yet started its record ends with one record of its own type and
-status ABORTED. An operation whose record has already started has ended: the
+status ABORTED. An operation whose record has already started has ended, so the
 record completes and no ABORTED record follows.
 
 Resets

@@ -6,14 +6,14 @@ Known issues
 
    * - Issue
      - Reason
-   * - Round controller: block, round and slot scheduling not built.
+   * - Round controller block, round and slot scheduling not built.
      - Only the radio sequencer for host-armed operations exists. The session
        table words are at their final addresses but nothing reads them.
-   * - Round controller: DS-TWR exchange, time of flight and the RANGE record
+   * - Round controller DS-TWR exchange, time of flight and the RANGE record
        not built.
      - Follows the scheduler. ``rrc_pay_raddr`` is used only to copy received
        payload into RX records.
-   * - Round controller: contention, hopping draws and retries not built.
+   * - Round controller contention, hopping draws and retries not built.
      - Follows the scheduler. ``rrc_key_req`` is held low and
        ``rrc_blk_bound`` is zero.
    * - Message tags of FINAL and REPORT, position-based counters, responder
