@@ -44,9 +44,9 @@ module npl_sts_gen (
   localparam FIFO_COUNT_W = 3;
   localparam TOTAL_W = NPL_FRM_NSTS_W + PULSE_W;
 
-  // Requests stay off this long after a flush that left a block in flight. The AES engine
-  // answers within two blocks, so a stale block has arrived before the sequence bit can
-  // come back to its value after a second flush.
+  // hold requests off this long after a flush that left a block in flight, so that the
+  // stale block (the engine answers within two blocks) arrives before a second flush can
+  // bring its sequence bit back
   localparam HOLD_CYCLES = 64;
   localparam HOLD_W = 7;
 

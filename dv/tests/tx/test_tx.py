@@ -86,9 +86,12 @@ async def test_immediate(dut):
         counter = random.getrandbits(31)
         chips, rmarker_index = tb.expected_frame(counter, coded)
         tb.pay_bits.extend(coded)
-        await tb.arm(counter=counter, immediate=True)
+        first_active = len(tb.active_cycles)
+        arm_cycle = await tb.arm(counter=counter, immediate=True)
         await tb.wait_idle()
         await tb.cycles(4)
+        # first output cycle: three cycles of set-up, the margin, then three of pipeline
+        assert tb.active_cycles[first_active] == arm_cycle + tb.margin + 6
         ts = int(dut.tx_ts.value) - tb.ant_delay
         assert ts % 1024 == 0, "immediate RMARKER not on chip 0 of a cycle"
         tb.check_frame(ts // 128 - rmarker_index, chips)
