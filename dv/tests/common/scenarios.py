@@ -66,6 +66,9 @@ class Bench:
             await device.program_frame(config)
             await device.load_root_key(ROOT_KEY)
             await device.derive(SESSION, EPOCH)
+            sets = await device.read_status(DEFS.UNIT_KEY, 1)
+            device.dut._log.info("%s key sets: ready %02x pending %02x active %02x", device.side, sets & 0xFF,
+                                 (sets >> 8) & 0xFF, (sets >> 16) & 0xFF)
 
     # expected values
 
@@ -122,10 +125,14 @@ def check_rx_record(record, config, expected_ts=None, ts_tolerance=TS_TOLERANCE_
     return rx
 
 
-async def wait_tx_end(bench, device_name="a", max_cycles=WATCHDOG_CYCLES):
-    device = bench.a if device_name == "a" else bench.b
-    record = await device.wait_record(DEFS.RTYPE_TX, max_cycles)
-    return record
+async def wait_in_air(bench, cycles):
+    """Wait until instance a has been sending its first frame for the given number of its cycles."""
+    for _ in range(WATCHDOG_CYCLES):
+        await RisingEdge(bench.a.clock)
+        if len(bench.radio.a.tx_cycles) >= cycles:
+            return
+    records = " ".join(str(r) for r in bench.a.records)
+    raise AssertionError(f"a never sent {cycles} cycles of a frame (a records: {records or 'none read'})")
 
 
 async def first_frame(dut, ppm_a, ppm_b):
@@ -164,7 +171,9 @@ async def hardware_reset_mid_frame(dut, victim):
     await bench.a.arm_tx(SESSION, config.sts_counter)
 
     device = bench.a if victim == "a" else bench.b
-    await ClockCycles(device.clock, 1500)
+    await wait_in_air(bench, 1000)
+    if victim == "b":
+        assert int(dut.rx_en_b.value), "receive window closed before the reset"
     device.reset_n.value = 0
     device.apb.idle()
     await ClockCycles(device.clock, 3)
@@ -200,10 +209,14 @@ async def soft_reset_mid_frame(dut):
     await bench.a.load_payload(config.payload)
     await bench.a.arm_tx(SESSION, config.sts_counter)
 
-    await ClockCycles(bench.b.clock, 1800)
+    await wait_in_air(bench, 1200)
     await bench.b.command(DEFS.CMD_SRST)
-    irq = await First(RisingEdge(dut.irq_b), ClockCycles(bench.b.clock, 200))
-    assert int(dut.irq_b.value) == 1, "no SRST_DONE interrupt after the soft reset"
+    await First(RisingEdge(dut.irq_b), ClockCycles(bench.b.clock, 4 * SRST_CYCLES))
+    if not int(dut.irq_b.value):
+        irq_status = await bench.b.apb.read(DEFS.REG_IRQ_STATUS)
+        status = await bench.b.apb.read(DEFS.REG_STATUS)
+        raise AssertionError(f"no SRST_DONE interrupt within {4 * SRST_CYCLES} cycles of the soft reset "
+                             f"(IRQ_STATUS {irq_status:#x}, STATUS {status:#x})")
 
     # datapath resource in the first cycle after the reset ends
     _, error = await bench.b.apb.transfer(DEFS.TXBUF_BASE, 0x5A5A5A5A, aligned=False)
@@ -235,12 +248,7 @@ async def abort_in_sts(dut):
 
     # wait until the receiver is inside the first STS symbol
     built = frame.build_chips(config)
-    target = built.rmarker + config.sts_symbol_chips // 2
-    for _ in range(WATCHDOG_CYCLES):
-        await RisingEdge(bench.b.clock)
-        frames = bench.radio.transmissions("a")
-        if frames and len(frames[0]["chips"]) >= target:
-            break
+    await wait_in_air(bench, (built.rmarker + config.sts_symbol_chips // 2) // 8)
     await Timer(LINE_DELAY_S * 1e9 + 20, unit="ns")
     await bench.b.command(DEFS.CMD_ABORT)
     record = await bench.b.wait_record(DEFS.RTYPE_RX)
