@@ -20,7 +20,7 @@ module npl_pay_chk (
     input logic       tb_active
 );
 
-  localparam int SOFT_LATENCY = 20;
+  localparam int SOFT_LATENCY = 21;
   localparam int SYMBOL_CYCLES = 16;
 
   logic phr_seen;

@@ -34,13 +34,13 @@ module npl_pay_rake (
 
   // fingers, held for the whole frame
   reg         [         4:0] count_q;
-  reg         [   LAG_W-1:0] lag_q       [  0:FINGERS-1];
-  reg         [WEIGHT_W-1:0] wi_q        [  0:FINGERS-1];
-  reg         [WEIGHT_W-1:0] wq_q        [  0:FINGERS-1];
+  reg         [   LAG_W-1:0] lag_q         [  0:FINGERS-1];
+  reg         [WEIGHT_W-1:0] wi_q          [  0:FINGERS-1];
+  reg         [WEIGHT_W-1:0] wq_q          [  0:FINGERS-1];
 
   // samples at the finger lags, one bank filling while the other is summed
-  reg         [SAMPLE_W-1:0] cap_i_q     [0:2*FINGERS-1];
-  reg         [SAMPLE_W-1:0] cap_q_q     [0:2*FINGERS-1];
+  reg         [SAMPLE_W-1:0] cap_i_q       [0:2*FINGERS-1];
+  reg         [SAMPLE_W-1:0] cap_q_q       [0:2*FINGERS-1];
   reg                        bank_q;
   reg                        open_q;
 
@@ -60,6 +60,10 @@ module npl_pay_rake (
   reg                        s2_last_q;
   reg signed  [  PROD_W-1:0] s2_pi_q;
   reg signed  [  PROD_W-1:0] s2_pq_q;
+  reg                        s3_term_vld_q;
+  reg                        s3_first_q;
+  reg                        s3_last_q;
+  reg signed  [    PROD_W:0] s3_term_q;
   reg signed  [   ACC_W-1:0] acc_q;
   reg                        s3_vld_q;
   reg signed  [   ACC_W-1:0] s3_sum_q;
@@ -71,8 +75,9 @@ module npl_pay_rake (
   wire                       sym_cycle;
   wire                       sym_end;
   wire signed [   ACC_W-1:0] acc_next;
-  wire signed [   ACC_W-1:0] pi_wide;
-  wire signed [   ACC_W-1:0] pq_wide;
+  wire signed [    PROD_W:0] pi_wide;
+  wire signed [    PROD_W:0] pq_wide;
+  wire signed [   ACC_W-1:0] term_wide;
   wire signed [   ACC_W-1:0] scaled;
   integer                    f;
 
@@ -124,10 +129,11 @@ module npl_pay_rake (
   end
 
   // one finger a cycle: select, multiply, accumulate Re(w y)
-  assign pi_wide  = {{(ACC_W - PROD_W) {s2_pi_q[PROD_W-1]}}, s2_pi_q};
-  assign pq_wide  = {{(ACC_W - PROD_W) {s2_pq_q[PROD_W-1]}}, s2_pq_q};
-  assign acc_next = (s2_first_q ? {ACC_W{1'b0}} : acc_q) + pi_wide - pq_wide;
-  assign scaled   = s3_sum_q >>> shift;
+  assign pi_wide = {s2_pi_q[PROD_W-1], s2_pi_q};
+  assign pq_wide = {s2_pq_q[PROD_W-1], s2_pq_q};
+  assign term_wide = {{(ACC_W - PROD_W - 1) {s3_term_q[PROD_W]}}, s3_term_q};
+  assign acc_next = (s3_first_q ? {ACC_W{1'b0}} : acc_q) + term_wide;
+  assign scaled = s3_sum_q >>> shift;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,16 +152,21 @@ module npl_pay_rake (
       s2_last_q <= 1'b0;
       s2_pi_q <= {PROD_W{1'b0}};
       s2_pq_q <= {PROD_W{1'b0}};
+      s3_term_vld_q <= 1'b0;
+      s3_first_q <= 1'b0;
+      s3_last_q <= 1'b0;
+      s3_term_q <= {(PROD_W + 1) {1'b0}};
       acc_q <= {ACC_W{1'b0}};
       s3_vld_q <= 1'b0;
       s3_sum_q <= {ACC_W{1'b0}};
       soft_vld_q <= 1'b0;
       soft_q <= 4'd0;
     end else if (clear) begin
-      mac_run_q  <= 1'b0;
-      s1_vld_q   <= 1'b0;
-      s2_vld_q   <= 1'b0;
-      s3_vld_q   <= 1'b0;
+      mac_run_q <= 1'b0;
+      s1_vld_q <= 1'b0;
+      s2_vld_q <= 1'b0;
+      s3_term_vld_q <= 1'b0;
+      s3_vld_q <= 1'b0;
       soft_vld_q <= 1'b0;
     end else begin
       if (sym_end) begin
@@ -181,9 +192,14 @@ module npl_pay_rake (
       s2_pi_q <= s1_yi_q * s1_wi_q;
       s2_pq_q <= s1_yq_q * s1_wq_q;
 
-      if (s2_vld_q) acc_q <= acc_next;
-      s3_vld_q <= s2_vld_q && s2_last_q;
-      if (s2_vld_q && s2_last_q) s3_sum_q <= acc_next;
+      s3_term_vld_q <= s2_vld_q;
+      s3_first_q <= s2_first_q;
+      s3_last_q <= s2_last_q;
+      s3_term_q <= pi_wide - pq_wide;
+
+      if (s3_term_vld_q) acc_q <= acc_next;
+      s3_vld_q <= s3_term_vld_q && s3_last_q;
+      if (s3_term_vld_q && s3_last_q) s3_sum_q <= acc_next;
 
       soft_vld_q <= s3_vld_q;
       if (s3_vld_q) begin

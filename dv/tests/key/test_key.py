@@ -199,8 +199,12 @@ async def test_abort_flushes_sts(dut):
     count = len(tb.sts_responses)
     await tb.cycles(16)
     dut.srst.value = 0
+    tb.sts_queue.append((0, 5001, 0))
     await tb.cycles(20)
-    assert len(tb.sts_responses) == count
+    assert len(tb.sts_responses) == count + 1
+    rsp = tb.sts_responses[-1]
+    assert not rsp.error and rsp.tag == 0
+    assert rsp.data == key_ref.to_int(key_ref.sts_block(keys, 5001))
 
 
 @cocotb.test()

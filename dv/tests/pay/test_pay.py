@@ -234,3 +234,56 @@ async def test_soft_reset_mid_frame(dut):
     result = await receive(dut, frame_bits(payload), channel)
     assert result["done"] == 1
     assert (await read_buffer(dut))[:30] == payload
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Hardware reset during an encode, a start in the first cycle after it, abort in mid-frame."""
+    await start(dut)
+    payload = bytes(random.getrandbits(8) for _ in range(9))
+    dut.cfg.value = (SHIFT << 32) | len(payload)
+    await FallingEdge(dut.clk)
+    dut.tx_pay_start.value = 1
+    await FallingEdge(dut.clk)
+    dut.tx_pay_start.value = 0
+    for _ in range(30):
+        await FallingEdge(dut.clk)
+        dut.tx_pay_rd.value = int(dut.pay_tx_rdy.value)
+    dut.tx_pay_rd.value = 0
+    dut.rst_n.value = 0
+    await ReadOnly()
+    assert int(dut.pay_tx_rdy.value) == 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bits, lasts = await transmit(dut, payload)
+    assert bits == frame_bits(payload)
+    assert lasts[-1] == 1
+
+    channel = Channel()
+    await load_fingers(dut, channel)
+    coded = frame_bits(payload)
+    result = {"done": None}
+    await FallingEdge(dut.clk)
+    dut.sfd_phase.value = PH_DATA
+    for index in range(60):
+        real, imag = channel.symbol(coded[index])
+        for step in range(SYMBOL_CYCLES):
+            await FallingEdge(dut.clk)
+            dut.acq_mf_vld.value = 1
+            dut.acq_mf_tap.value = 8 * step
+            dut.sfd_data_sym.value = 1
+            dut.acq_mf_i.value = pack(real[8 * step:8 * step + 8], MF_W)
+            dut.acq_mf_q.value = pack(imag[8 * step:8 * step + 8], MF_W)
+    await FallingEdge(dut.clk)
+    dut.rrc_abort.value = 1
+    dut.sfd_phase.value = PH_IDLE
+    dut.acq_mf_vld.value = 0
+    await FallingEdge(dut.clk)
+    dut.rrc_abort.value = 0
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+        assert int(dut.pay_rx_done.value) == 0
+    result = await receive(dut, coded, channel)
+    assert result["done"] == 1
+    assert (await read_buffer(dut))[:len(payload)] == payload
