@@ -112,6 +112,20 @@ module npl_acq_ctl #(
     end
   end
 
+  // valid cycles since the last grid boundary, for the bound checker
+  reg [6:0] since_edge;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_edge <= 7'd0;
+    end else if (srst) begin
+      since_edge <= 7'd0;
+    end else if (trk_vld) begin
+      if (trk_tap == 0 || grid_edge) since_edge <= 7'd0;
+      else if (since_edge != 7'h7f) since_edge <= since_edge + 1'b1;
+    end
+  end
+
   // output labels and periods
   wire [NPL_TAP_W:0] sts_label = sts_pos_next;
   wire [NPL_TAP_W:0] data_label = data_pos_next;
