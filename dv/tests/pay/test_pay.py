@@ -158,11 +158,16 @@ async def receive(dut, coded, channel, limit=None, srst_at=None):
             dut.acq_mf_i.value = pack(real[lags], MF_W)
             dut.acq_mf_q.value = pack(imag[lags], MF_W)
             await ReadOnly()
+            if step == SYMBOL_CYCLES - 1 and index in (43, len(symbols) - 1):
+                result[f"end{index}"] = cycle
             if int(dut.pay_rx_phr_vld.value):
                 result["phr"] = (int(dut.pay_rx_phr.value), int(dut.pay_rx_phr_ok.value),
                                  int(dut.pay_rx_len.value))
+                result["phr_latency"] = cycle - result.get("end43", cycle)
             if int(dut.pay_rx_done.value):
                 result["done"] = int(dut.pay_rx_crc_ok.value)
+                last_end = result.get(f"end{len(symbols) - 1}")
+                result["done_latency"] = None if last_end is None else cycle - last_end
             cycle += 1
             if result["done"] is not None:
                 break
@@ -199,6 +204,8 @@ async def test_receive_frames(dut):
         result = await receive(dut, coded, channel, limit=16 * (len(coded) + 120))
         assert result["phr"] == (length, 1, length), result
         assert result["done"] == 1, result
+        dut._log.info("length %d: header %d cycles after its last symbol, done %d cycles after the last",
+                      length, result["phr_latency"], result["done_latency"])
         data = await read_buffer(dut)
         assert data[:length] == payload
         assert data[length:] == bytes(128 - length)
