@@ -157,15 +157,15 @@ module npl_acq #(
   );
 
   reg [3*NPL_MF_MODE_W-1:0] mode_pipe;
-  reg [3*(NPL_TAP_W+2)-1:0] shape_pipe;
+  reg [3*(NPL_TAP_W+1)-1:0] shape_pipe;
 
   always @(posedge clk) begin
     mode_pipe  <= {mode_pipe[0+:2*NPL_MF_MODE_W], line_mode};
-    shape_pipe <= {shape_pipe[0+:2*(NPL_TAP_W+2)], line_long, line_period};
+    shape_pipe <= {shape_pipe[0+:2*(NPL_TAP_W+1)], line_period};
   end
 
   wire [NPL_MF_MODE_W-1:0] out_mode = mode_pipe[2*NPL_MF_MODE_W+:NPL_MF_MODE_W];
-  wire [NPL_TAP_W:0] out_period = shape_pipe[2*(NPL_TAP_W+2)+:NPL_TAP_W+1];
+  wire [NPL_TAP_W:0] out_period = shape_pipe[2*(NPL_TAP_W+1)+:NPL_TAP_W+1];
   wire pre_vld = acq_mf_vld && (out_mode == NPL_MF_PRE);
 
   // Code length and spacing come straight from the frame block for the search,
@@ -286,12 +286,12 @@ module npl_acq #(
 
   always @* begin
     for (j = 0; j < NPL_LANES; j = j + 1) begin
-      offset = {2'b00, acq_mf_tap} + j - cap_tap;
+      offset = {2'b00, acq_mf_tap} + j[NPL_TAP_W+1:0] - {2'b00, cap_tap};
       if (offset[NPL_TAP_W+1]) offset = offset + out_period;
       else if (offset >= {1'b0, out_period}) offset = offset - out_period;
-      in_win[j]   = (offset < win);
+      in_win[j]   = (offset < {9'd0, win});
       is_first[j] = (offset == 0);
-      is_last[j]  = (offset == win - 1'b1);
+      is_last[j]  = (offset == {9'd0, win} - 12'd1);
     end
   end
 

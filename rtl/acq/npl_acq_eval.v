@@ -68,7 +68,7 @@ module npl_acq_eval (
   localparam TW = 8;
   localparam PW = SW + TW + 1;
   localparam XW = PW + 4;
-  localparam BINS = 32;
+  localparam [4:0] LAST_BIN = 5'd31;
 
   localparam [1:0] R_IDLE = 2'd0;
   localparam [1:0] R_SETUP = 2'd1;
@@ -90,7 +90,7 @@ module npl_acq_eval (
   wire [3:0] win_mask = (win == 3'd1) ? 4'b0001 : (win == 3'd2) ? 4'b0011 : (win == 3'd3) ? 4'b0111 : 4'b1111;
   wire [4:0] depth = long_code ? 5'd3 : 5'd15;
   wire [4:0] done_sym = (nsym == 0) ? 5'd0 : nsym - 1'b1;
-  wire start_ok = cand_vld && enable && (rstate == R_IDLE) && (done_sym >= {1'b0, nmin}) && (done_sym != 0);
+  wire start_ok = cand_vld && enable && (rstate == R_IDLE) && (done_sym >= nmin) && (done_sym != 0);
 
   function [5:0] row_sel;
     input [NPL_TAP_W-1:0] tap;
@@ -100,20 +100,29 @@ module npl_acq_eval (
     end
   endfunction
 
-  reg     [       NPL_TAP_W:0] tap_sum;
-  integer                      w;
+  reg [NPL_TAP_W:0] tap_sum;
+  reg [4*NPL_TAP_W-1:0] w_tap_next;
+  integer w;
+
+  always @* begin
+    for (w = 0; w < 4; w = w + 1) begin
+      tap_sum = {1'b0, cand_tap} + w[NPL_TAP_W:0];
+      if (tap_sum >= period) tap_sum = tap_sum - period;
+      w_tap_next[w*NPL_TAP_W+:NPL_TAP_W] = tap_sum[NPL_TAP_W-1:0];
+    end
+  end
 
   // read sequence, oldest slot first
-  reg     [               4:0] r_age;
-  reg                          r_second;
-  wire                         two_rows = (row_first != row_last);
-  wire    [               3:0] r_slot = c_slot + 4'd1 + r_age[3:0];
-  wire    [               5:0] r_row = r_second ? row_last : row_first;
-  wire    [NPL_ACQ_ROW_AW-1:0] r_addr = long_code ? {r_slot[1:0], r_row} : {r_slot, r_row[3:0]};
-  wire                         r_last = (r_age == depth - 1'b1) && (r_second || !two_rows);
-  reg     [               4:0] pend;
-  reg     [               5:0] tag_p1;
-  reg     [               5:0] tag_p2;
+  reg  [               4:0] r_age;
+  reg                       r_second;
+  wire                      two_rows = (row_first != row_last);
+  wire [               3:0] r_slot = c_slot + 4'd1 + r_age[3:0];
+  wire [               5:0] r_row = r_second ? row_last : row_first;
+  wire [NPL_ACQ_ROW_AW-1:0] r_addr = long_code ? {r_slot[1:0], r_row} : {r_slot, r_row[3:0]};
+  wire                      r_last = (r_age == depth - 1'b1) && (r_second || !two_rows);
+  reg  [               4:0] pend;
+  reg  [               5:0] tag_p1;
+  reg  [               5:0] tag_p2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,11 +181,7 @@ module npl_acq_eval (
       c_slot <= wr_slot;
       c_avail <= (done_sym > depth) ? depth : done_sym;
       w_on <= win_mask;
-      for (w = 0; w < 4; w = w + 1) begin
-        tap_sum = {1'b0, cand_tap} + w;
-        if (tap_sum >= period) tap_sum = tap_sum - period;
-        w_tap[w*NPL_TAP_W+:NPL_TAP_W] <= tap_sum[NPL_TAP_W-1:0];
-      end
+      w_tap <= w_tap_next;
     end
     if (rstate == R_SETUP) begin
       row_first <= row_sel(w_tap[0+:NPL_TAP_W], long_code);
@@ -273,7 +278,6 @@ module npl_acq_eval (
   reg                     dft_run;
   reg  [             4:0] bin;
   reg  [     2*NT*SW-1:0] dft_v;
-  reg  [             4:0] dft_n;
   reg  [             4:0] dft_avail;
   reg  [   NPL_TAP_W-1:0] dft_tap;
   reg  [     NPL_D_W-1:0] dft_i;
@@ -301,7 +305,7 @@ module npl_acq_eval (
       tail <= 8'd0;
     end else if (dft_run) begin
       bin <= bin + 1'b1;
-      if (bin == BINS - 1) dft_run <= 1'b0;
+      if (bin == LAST_BIN) dft_run <= 1'b0;
     end else if (dft_busy) begin
       tail <= tail + 1'b1;
       if (tail == 8'd11) dft_busy <= 1'b0;
@@ -320,49 +324,46 @@ module npl_acq_eval (
   end
 
   // products
-  reg [NT*2*PW-1:0] prod_d1;
-  reg [4:0] kk;
-  reg signed [TW-1:0] cv;
-  reg signed [TW-1:0] sv;
-  reg signed [SW-1:0] vr;
-  reg signed [SW-1:0] vi;
-  reg signed [PW-1:0] pr;
-  reg signed [PW-1:0] pi;
-  integer n;
+  reg  [NT*2*PW-1:0] prod_d1;
+  wire [NT*2*PW-1:0] prod;
+
+  genvar gn;
+  generate
+    for (gn = 0; gn < NT; gn = gn + 1) begin : g_prod
+      localparam [4:0] IDX = gn;
+      wire [4:0] kk = bin * IDX;
+      wire signed [TW-1:0] cv = cosine(kk);
+      wire signed [TW-1:0] sv = cosine(kk - 5'd8);
+      wire signed [SW-1:0] vr = dft_v[(2*gn)*SW+:SW];
+      wire signed [SW-1:0] vi = dft_v[(2*gn+1)*SW+:SW];
+      assign prod[(2*gn)*PW+:PW]   = vr * cv + vi * sv;
+      assign prod[(2*gn+1)*PW+:PW] = vi * cv - vr * sv;
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    for (n = 0; n < NT; n = n + 1) begin
-      kk = bin * n;
-      cv = cosine(kk);
-      sv = cosine(kk - 5'd8);
-      vr = dft_v[(2*n)*SW+:SW];
-      vi = dft_v[(2*n+1)*SW+:SW];
-      pr = vr * cv + vi * sv;
-      pi = vi * cv - vr * sv;
-      prod_d1[(2*n)*PW+:PW]   <= pr;
-      prod_d1[(2*n+1)*PW+:PW] <= pi;
-    end
+    prod_d1 <= prod;
   end
 
   // adder tree, two levels a stage
+  reg [4*2*(PW+2)-1:0] part;
   reg [4*2*(PW+2)-1:0] part_d2;
   reg [2*XW-1:0] x_d3;
-  reg [PW+1:0] acc_r;
-  reg [PW+1:0] acc_i;
   reg [XW-1:0] tot_r;
   reg [XW-1:0] tot_i;
   integer g;
+  integer n;
 
-  always @(posedge clk) begin
+  always @* begin
     for (g = 0; g < 4; g = g + 1) begin
-      acc_r = {(PW + 2) {1'b0}};
-      acc_i = {(PW + 2) {1'b0}};
+      part[(2*g)*(PW+2)+:PW+2]   = {(PW + 2) {1'b0}};
+      part[(2*g+1)*(PW+2)+:PW+2] = {(PW + 2) {1'b0}};
       for (n = 0; n < 4; n = n + 1) begin
-        acc_r = acc_r + {{2{prod_d1[(2*(4*g+n))*PW+PW-1]}}, prod_d1[(2*(4*g+n))*PW+:PW]};
-        acc_i = acc_i + {{2{prod_d1[(2*(4*g+n)+1)*PW+PW-1]}}, prod_d1[(2*(4*g+n)+1)*PW+:PW]};
+        part[(2*g)*(PW+2)+:PW+2] = part[(2*g)*(PW+2)+:PW+2] +
+            {{2{prod_d1[(2*(4*g+n))*PW+PW-1]}}, prod_d1[(2*(4*g+n))*PW+:PW]};
+        part[(2*g+1)*(PW+2)+:PW+2] = part[(2*g+1)*(PW+2)+:PW+2] +
+            {{2{prod_d1[(2*(4*g+n)+1)*PW+PW-1]}}, prod_d1[(2*(4*g+n)+1)*PW+:PW]};
       end
-      part_d2[(2*g)*(PW+2)+:PW+2]   <= acc_r;
-      part_d2[(2*g+1)*(PW+2)+:PW+2] <= acc_i;
     end
     tot_r = {XW{1'b0}};
     tot_i = {XW{1'b0}};
@@ -370,6 +371,10 @@ module npl_acq_eval (
       tot_r = tot_r + {{2{part_d2[(2*g)*(PW+2)+PW+1]}}, part_d2[(2*g)*(PW+2)+:PW+2]};
       tot_i = tot_i + {{2{part_d2[(2*g+1)*(PW+2)+PW+1]}}, part_d2[(2*g+1)*(PW+2)+:PW+2]};
     end
+  end
+
+  always @(posedge clk) begin
+    part_d2 <= part;
     x_d3 <= {tot_i, tot_r};
   end
 
@@ -380,10 +385,12 @@ module npl_acq_eval (
   wire signed [XW-1:0] xr = x_d3[XW-1:0];
   wire signed [XW-1:0] xi = x_d3[2*XW-1:XW];
 
+  wire [2*XW:0] en_sum = {1'b0, sq_r_d4} + {1'b0, sq_i_d4};
+
   always @(posedge clk) begin
     sq_r_d4 <= xr * xr;
     sq_i_d4 <= xi * xi;
-    en_d5   <= sq_r_d4 + sq_i_d4;
+    en_d5   <= en_sum[NPL_ACQ_EN_W-1:0];
   end
 
   reg [5:0] vpipe;
@@ -416,8 +423,11 @@ module npl_acq_eval (
   reg [NPL_ACQ_NF_W+NPL_ACQ_DTHR_W-1:0] rhs1;
   reg [NPL_ACQ_NF_W+NPL_ACQ_DTHR_W+6-1:0] rhs2;
   reg [NPL_ACQ_NF_W+NPL_ACQ_DTHR_W+6+14-1:0] rhs3;
-  reg [NPL_ACQ_EN_W+NPL_TAP_W+2+4-1:0] lhs;
-  wire [5:0] nwin = dft_avail * (w_on[3] ? 3'd4 : w_on[2] ? 3'd3 : w_on[1] ? 3'd2 : 3'd1);
+  localparam LW = NPL_ACQ_EN_W + NPL_TAP_W + 2 + 4;
+  reg [LW-1:0] lhs;
+  wire [NPL_ACQ_EN_W+NPL_TAP_W+2-1:0] lhs_prod = best_en * count;
+  wire [5:0] win_taps = w_on[3] ? 6'd4 : w_on[2] ? 6'd3 : w_on[1] ? 6'd2 : 6'd1;
+  wire [5:0] nwin = {1'b0, dft_avail} * win_taps;
   wire [NPL_TAP_W+1:0] count = long_code ? {period, 1'b0} : {1'b0, period};
   localparam [13:0] TWIDDLE_GAIN = 14'd16129;
 
@@ -425,7 +435,7 @@ module npl_acq_eval (
     rhs1 <= dft_nf * dthr;
     rhs2 <= rhs1 * nwin;
     rhs3 <= rhs2 * TWIDDLE_GAIN;
-    lhs  <= {best_en * count, 4'd0};
+    lhs  <= {lhs_prod, 4'd0};
   end
 
   wire last_bin = vpipe[5] && !vpipe[4];
@@ -443,7 +453,7 @@ module npl_acq_eval (
     end else begin
       judge <= last_bin;
       eval_done <= judge;
-      found <= judge && (lhs > rhs3);
+      found <= judge && (lhs > {{(LW - NPL_ACQ_NF_W - NPL_ACQ_DTHR_W - 20) {1'b0}}, rhs3});
     end
   end
 

@@ -131,9 +131,10 @@ module npl_acq_hist (
     for (j = 0; j < NPL_LANES; j = j + 1) begin
       e0 = energy(val_h1[(2*j)*VW+:VW]);
       e1 = energy(val_h1[(2*j+1)*VW+:VW]);
-      lane_en[j*LEW+:LEW] = e0 + e1;
-      if (edge_h1 && j >= edge_lane_h1) en_new = en_new + lane_en[j*LEW+:LEW];
-      else en_old = en_old + lane_en[j*LEW+:LEW];
+      lane_en[j*LEW+:LEW] = {1'b0, e0} + {1'b0, e1};
+      if (edge_h1 && j >= edge_lane_h1)
+        en_new = en_new + {{(CW - LEW) {1'b0}}, lane_en[j*LEW+:LEW]};
+      else en_old = en_old + {{(CW - LEW) {1'b0}}, lane_en[j*LEW+:LEW]};
     end
   end
 
@@ -150,11 +151,11 @@ module npl_acq_hist (
       nsym   <= 5'd0;
     end else if (vld_h1) begin
       if (edge_h1) begin
-        nf_acc <= en_new;
-        nf_sum <= nf_acc + en_old;
+        nf_acc <= {{(NPL_ACQ_NF_W - CW) {1'b0}}, en_new};
+        nf_sum <= nf_acc + {{(NPL_ACQ_NF_W - CW) {1'b0}}, en_old};
         if (nsym != 5'd31) nsym <= nsym + 1'b1;
       end else begin
-        nf_acc <= nf_acc + en_old;
+        nf_acc <= nf_acc + {{(NPL_ACQ_NF_W - CW) {1'b0}}, en_old};
       end
     end
   end

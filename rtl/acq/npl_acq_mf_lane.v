@@ -48,7 +48,6 @@ module npl_acq_mf_lane #(
   localparam [1:0] SP4 = 2'd0;
   localparam [1:0] SP8 = 2'd1;
   localparam [1:0] SP16 = 2'd2;
-  localparam [1:0] SP32 = 2'd3;
 
   // tap select and ternary product
   wire [128*PW-1:0] prod_i;

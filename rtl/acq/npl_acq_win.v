@@ -104,8 +104,9 @@ module npl_acq_win (
     for (j = 0; j < NPL_LANES; j = j + 1) begin
       abs_i = sum_i_s1[j*SW+SW-1] ? -sum_i_s1[j*SW+:SW] : sum_i_s1[j*SW+:SW];
       abs_q = sum_q_s1[j*SW+SW-1] ? -sum_q_s1[j*SW+:SW] : sum_q_s1[j*SW+:SW];
-      if (abs_i > abs_q) mag[j*MW+:MW] = abs_i + (abs_q >> 1);
-      else mag[j*MW+:MW] = abs_q + (abs_i >> 1);
+      if (abs_i > abs_q)
+        mag[j*MW+:MW] = {{(MW - SW) {1'b0}}, abs_i} + {{(MW - SW + 1) {1'b0}}, abs_q[SW-1:1]};
+      else mag[j*MW+:MW] = {{(MW - SW) {1'b0}}, abs_q} + {{(MW - SW + 1) {1'b0}}, abs_i[SW-1:1]};
     end
   end
 
@@ -144,7 +145,7 @@ module npl_acq_win (
   always @* begin
     for (j = 0; j < NPL_LANES; j = j + 1) begin
       over = mag_s2[j*MW+:MW] > cthr;
-      lane = j;
+      lane = j[IW-1:0];
       leaf_old[j*ENTRY_W+:ENTRY_W] = {
         over && (!edge_s2 || j < edge_lane_s2),
         mag_s2[j*MW+:MW],
@@ -202,7 +203,6 @@ module npl_acq_win (
   wire [ENTRY_W-1:0] cyc_new = pick(top_new_s3[0+:ENTRY_W], top_new_s3[ENTRY_W+:ENTRY_W]);
   reg [ENTRY_W-1:0] best;
   reg [NPL_TAP_W-1:0] best_base;
-  reg [NPL_TAP_W-1:0] new_base;
   wire [ENTRY_W-1:0] closed = pick(best, cyc_old);
   wire closed_new = cyc_old[ENTRY_W-1] && (!best[ENTRY_W-1] || cyc_old[ENTRY_W-2-:MW] > best[ENTRY_W-2-:MW]);
   wire [NPL_TAP_W-1:0] closed_base = closed_new ? tap_s3 : best_base;
@@ -227,7 +227,8 @@ module npl_acq_win (
 
   // window start tap and saturated sums of the closed symbol
   wire [IW-1:0] closed_lane = closed[2*SW+:IW];
-  wire [NPL_TAP_W+1:0] start_raw = {2'b00, closed_base} + closed_lane + {{NPL_TAP_W{1'b0}}, 2'b01} - win;
+  wire [NPL_TAP_W+1:0] start_raw = {2'b00, closed_base} + {{(NPL_TAP_W - 1) {1'b0}}, closed_lane} + 12'd1 -
+      {{(NPL_TAP_W - 1) {1'b0}}, win};
   wire [NPL_TAP_W+1:0] start_wrap = start_raw[NPL_TAP_W+1] ? start_raw + period :
                                     (start_raw >= {1'b0, period}) ? start_raw - period : start_raw;
   wire [SW-1:0] closed_i = closed[SW+:SW];
