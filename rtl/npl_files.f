@@ -44,3 +44,12 @@ rtl/pay/npl_pay_vit.v
 rtl/pay/npl_pay_rake.v
 rtl/pay/npl_pay_rx.v
 rtl/pay/npl_pay.v
+rtl/trk/npl_trk_sincos.v
+rtl/trk/npl_trk_tan.v
+rtl/trk/npl_trk_recip.v
+rtl/trk/npl_trk_atan.v
+rtl/trk/npl_trk_nco.v
+rtl/trk/npl_trk_align.v
+rtl/trk/npl_trk_est.v
+rtl/trk/npl_trk_trim.v
+rtl/trk/npl_trk.v

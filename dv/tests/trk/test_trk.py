@@ -1,0 +1,344 @@
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge
+
+from trk_bench import (
+    CMD_TRIM_LOAD,
+    LANES,
+    PH_ACCUM,
+    PH_IDLE,
+    PH_LOCK,
+    PH_SEARCH,
+    RATIO,
+    TrkBench,
+    pack_lanes,
+    ppm_model,
+    signed,
+    unpack_lanes,
+)
+
+RATIO_REAL = RATIO / 65536.0
+
+
+def rng():
+    return np.random.default_rng(random.getrandbits(32))
+
+
+def carrier_for_ppm(ppm):
+    """Carrier offset in turns per sample for a clock offset in ppm, with the chip/carrier ratio."""
+    return ppm * 1e-6 / RATIO_REAL
+
+
+class Stream:
+    """Eight samples a cycle from a function of the sample index, with a record of what came out."""
+
+    def __init__(self, bench, sample):
+        self.bench = bench
+        self.sample = sample
+        self.index = 0
+        self.valid = True
+        self.words = []
+
+    async def run(self):
+        dut = self.bench.dut
+        while True:
+            values = self.sample(np.arange(self.index, self.index + LANES))
+            dut.fe_i.value = pack_lanes(np.round(values.real))
+            dut.fe_q.value = pack_lanes(np.round(values.imag))
+            dut.fe_vld.value = int(self.valid)
+            await FallingEdge(dut.clk)
+            self.index += LANES
+            record = {
+                "cycle": self.bench.cycle,
+                "vld": bool(dut.trk_vld.value),
+                "tap": dut.trk_tap.value.to_unsigned(),
+                "slip": bool(dut.trk_slip.value),
+                "dir": bool(dut.trk_slip_dir.value),
+                "lock": bool(dut.trk_lock.value),
+            }
+            if record["vld"]:
+                record["i"] = unpack_lanes(dut.trk_i.value.to_unsigned())
+                record["q"] = unpack_lanes(dut.trk_q.value.to_unsigned())
+            self.words.append(record)
+
+
+async def pulse(bench, signal, cycles=1):
+    signal.value = 1
+    await bench.tick(cycles)
+    signal.value = 0
+
+
+async def detect(bench, freq, tap, gen):
+    """Present a detection whose quarter sums, bin and adjacent-period product carry the carrier offset."""
+    dut = bench.dut
+    period = bench.period
+    start = gen.random()
+    qsum_i = 0
+    qsum_q = 0
+    for quarter in range(4):
+        value = 20000 * np.exp(2j * np.pi * (start + freq * period / 4 * quarter)) + gen.normal(0, 300, 2) @ [1, 1j]
+        qsum_i |= (int(round(value.real)) & 0x3FFFF) << (18 * quarter)
+        qsum_q |= (int(round(value.imag)) & 0x3FFFF) << (18 * quarter)
+    turn = freq * period
+    diff = 2_000_000 * np.exp(2j * np.pi * turn) + gen.normal(0, 2e4, 2) @ [1, 1j]
+    dut.acq_det_qsum_i.value = qsum_i
+    dut.acq_det_qsum_q.value = qsum_q
+    dut.acq_det_diff_i.value = int(round(diff.real)) & 0xFFFFFF
+    dut.acq_det_diff_q.value = int(round(diff.imag)) & 0xFFFFFF
+    dut.acq_det_bin.value = int(round(turn * 32)) % 32
+    dut.acq_det_tap.value = tap
+    await pulse(bench, dut.acq_det)
+
+
+async def send_zk(bench, phase_turns, commit=0, amplitude=1.5e6, gap=64):
+    dut = bench.dut
+    value = amplitude * np.exp(2j * np.pi * phase_turns)
+    dut.sfd_zk_i.value = int(round(value.real)) & 0x3FFFFF
+    dut.sfd_zk_q.value = int(round(value.imag)) & 0x3FFFFF
+    dut.sfd_zk_commit.value = commit
+    await pulse(bench, dut.sfd_zk_vld)
+    dut.sfd_zk_commit.value = 0
+    await bench.tick(gap - 1)
+
+
+async def wait_for(bench, signal, limit):
+    for _ in range(limit):
+        if signal.value:
+            return True
+        await bench.tick()
+    return False
+
+
+async def lock(bench, freq_true, tap, gen, fine_d=4, fine_pairs=4):
+    """Search, detection, coarse, fine: returns the oscillator words after coarse and after fine."""
+    dut = bench.dut
+    dut.sfd_phase.value = PH_SEARCH
+    await bench.tick(20)
+    await detect(bench, freq_true, tap, gen)
+    dut.sfd_phase.value = PH_LOCK
+    await bench.tick(400)
+    coarse = bench.nco_freq()
+    residual = freq_true - coarse / 2**32
+    phase = gen.random()
+    skip = bench.config["zk_skip"]
+    locked = False
+    for symbol in range(skip + fine_d + fine_pairs + 2):
+        await send_zk(bench, phase + residual * bench.period * symbol + gen.normal(0, 0.0005))
+        if bench.status(0) >> 17 & 1:
+            locked = True
+        if symbol >= skip + fine_d + fine_pairs - 1 and locked:
+            break
+    for _ in range(200):
+        if locked:
+            break
+        await bench.tick()
+        locked = bool(bench.status(0) >> 17 & 1)
+    assert locked, "no trk_lock after the fine symbols"
+    await bench.tick(40)
+    return coarse, bench.nco_freq()
+
+
+@cocotb.test()
+async def atan_against_numpy(dut):
+    """Binary-search arctangent over all octants and magnitudes, against numpy.arctan2."""
+    bench = TrkBench(dut)
+    await bench.start()
+    gen = rng()
+    vectors = [(1 << 22, 0), (0, 1 << 22), (-(1 << 23), 0), (0, -(1 << 23)), (5000, 5000), (-7, 7), (1, 0)]
+    for _ in range(400):
+        magnitude = 2 ** gen.uniform(5, 22.9)
+        angle = gen.uniform(-np.pi, np.pi)
+        vectors.append((int(magnitude * np.cos(angle)), int(magnitude * np.sin(angle))))
+    worst = 0.0
+    for re, im in vectors:
+        dut.atan_re.value = re & 0xFFFFFF
+        dut.atan_im.value = im & 0xFFFFFF
+        await pulse(bench, dut.atan_start)
+        assert await wait_for(bench, dut.atan_done, 60), "arctangent did not finish"
+        got = signed(dut.atan_angle.value.to_unsigned(), 16) / 65536.0
+        expected = np.arctan2(im, re) / (2 * np.pi)
+        error = (got - expected + 0.5) % 1.0 - 0.5
+        limit = 4 / 65536 + 1.0 / (2 * np.pi * np.hypot(re, im))
+        assert abs(error) <= limit, f"atan({im}, {re}) = {got}, expected {expected}"
+        worst = max(worst, abs(error))
+    dut._log.info("arctangent worst error %.2e turn (%.1f LSB)", worst, worst * 65536)
+
+
+@cocotb.test()
+async def nco_derotation(dut):
+    """A tone at the programmed oscillator frequency comes out at one phase, with a free-running grid."""
+    bench = TrkBench(dut)
+    freq = 2.9e-4
+    word = int(round(freq * 2**32))
+    await bench.start(freq_init=word)
+    gen = rng()
+    start = gen.random()
+    stream = Stream(bench, lambda n: 300 * np.exp(2j * np.pi * (start + freq * n)))
+    cocotb.start_soon(stream.run())
+    await bench.tick(1200)
+    assert bench.nco_freq() == word
+    words = [w for w in stream.words[100:] if w["vld"]]
+    assert len(words) > 1000
+    out = np.array([np.array(w["i"]) + 1j * np.array(w["q"]) for w in words]).ravel()
+    rotation = np.angle(out * np.conj(out.mean())) / (2 * np.pi)
+    offset = word / 2**32 - freq
+    drift = offset * len(out)
+    dut._log.info("output phase spread %.2e turn, rms %.3f, drift over the run %.2e turn", rotation.std(), np.abs(out).mean(), drift)
+    assert np.abs(rotation).max() < 0.004 + abs(drift)
+    assert abs(np.abs(out).mean() - 300 * 511 / 512) < 1.0
+    taps = [w["tap"] for w in words]
+    for first, second in zip(taps, taps[1:]):
+        assert second == (first + 8) % bench.period, "grid does not run freely"
+
+
+@cocotb.test()
+async def fit_and_ppm(dut):
+    """Coarse and fine lock, then the least-squares slope, ppm and oscillator update against numpy."""
+    bench = TrkBench(dut)
+    await bench.start()
+    gen = rng()
+    freq_true = carrier_for_ppm(23.0) + 2.5e-6
+    stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
+    cocotb.start_soon(stream.run())
+    coarse, fine = await lock(bench, freq_true, 100, gen)
+    dut._log.info("coarse %d, fine %d, true %.1f", coarse, fine, freq_true * 2**32)
+    # coarse: the adjacent-period angle carries 0.01 rad of noise; fine: 5e-4 turn per symbol over D = 4
+    assert abs(coarse - freq_true * 2**32) < 4 * 0.01 / (2 * np.pi) / bench.period * 2**32, "coarse frequency"
+    assert abs(fine - freq_true * 2**32) < 4000, "fine frequency"
+    assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(fine)
+
+    # committed symbols with a residual slope
+    dut.sfd_phase.value = PH_ACCUM
+    slope = 0.0021
+    intercept = 0.12
+    count = 40
+    for _ in range(bench.config["zk_skip"]):
+        await send_zk(bench, 0.0, commit=1)
+    measured = []
+    for symbol in range(count):
+        phase = intercept + slope * symbol + gen.normal(0, 0.01)
+        value = 1.5e6 * np.exp(2j * np.pi * phase)
+        measured.append(np.angle(np.round(value.real) + 1j * np.round(value.imag)) / (2 * np.pi))
+        await send_zk(bench, phase, commit=1)
+    await pulse(bench, dut.sfd_sfd_det)
+    assert await wait_for(bench, dut.trk_ppm_vld, 300), "no ppm after the fit"
+    await bench.tick(5)
+
+    unwrapped = np.unwrap(np.array(measured) * 2 * np.pi) / (2 * np.pi)
+    fit_slope, fit_intercept = np.polyfit(np.arange(count), unwrapped, 1)
+    got_slope = bench.fit_slope() / 2**20
+    dut._log.info("slope %.6e turn/symbol, numpy %.6e, intercept %.4f", got_slope, fit_slope, fit_intercept)
+    assert abs(got_slope - fit_slope) < 2e-6 + 1e-4 * abs(fit_slope)
+    after = bench.nco_freq()
+    expected_step = fit_slope / bench.period * 2**32
+    dut._log.info("oscillator step %d, expected %.1f", after - fine, expected_step)
+    assert abs((after - fine) - expected_step) < 3
+    assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(after)
+    assert bench.status(3) & 0xFF == count
+
+
+async def slip_run(dut, ppm):
+    bench = TrkBench(dut)
+    await bench.start()
+    gen = rng()
+    freq_true = carrier_for_ppm(ppm)
+    ramp = lambda n: (30 + 7 * (n % 64)) * np.exp(2j * np.pi * freq_true * n)
+    stream = Stream(bench, ramp)
+    cocotb.start_soon(stream.run())
+    await bench.tick(30)
+    det_tap = int(gen.integers(0, bench.period))
+    coarse, fine = await lock(bench, freq_true, det_tap, gen)
+    dut.sfd_phase.value = PH_ACCUM
+    lock_word = next(i for i, w in enumerate(stream.words) if w["lock"])
+    run = 9000
+    await bench.tick(run)
+
+    # bit-true drift model: the rate is f R / 32 per valid cycle, half a sample is 2^39
+    rate = (fine * RATIO) >> 5
+    interval = (1 << 40) / abs(rate)
+    slips = [(i, w["dir"]) for i, w in enumerate(stream.words) if w["slip"]]
+    dut._log.info("%+.0f ppm: oscillator %d, slip every %.1f cycles, slips at %s", ppm, fine, interval, slips)
+    assert slips, "no slip"
+    assert all(direction == (ppm < 0) for _, direction in slips), "slip direction"
+    gaps = np.diff([i for i, _ in slips])
+    assert all(abs(gap - interval) <= 2 for gap in gaps), f"slip spacing {gaps}"
+    expected = len([k for k in range(20) if (k + 0.5) * interval < (len(stream.words) - lock_word)])
+    assert abs(len(slips) - expected) <= 1
+
+    # the realignment puts the detected boundary at the peak tap: find the one grid jump
+    valid = [(i, w) for i, w in enumerate(stream.words) if w["vld"]]
+    jumps = [k for k in range(1, len(valid)) if valid[k][1]["tap"] != (valid[k - 1][1]["tap"] + 8) % bench.period]
+    assert len(jumps) == 1, f"grid jumps at {jumps}"
+    before, after_jump = valid[jumps[0] - 1][1], valid[jumps[0]][1]
+    gain = 511 / 512
+    last = abs(before["i"][7] + 1j * before["q"][7])
+    first = abs(after_jump["i"][0] + 1j * after_jump["q"][0])
+    advance = int(round((first - last) / (7 * gain))) % 64
+    shift = (bench.config["peak_tap"] - det_tap) % bench.period
+    expected_tap = (before["tap"] + 7 + advance + shift) % bench.period
+    dut._log.info("detected tap %d, first tap after the realignment %d, expected %d", det_tap, after_jump["tap"], expected_tap)
+    assert after_jump["tap"] == expected_tap
+    align_index = valid[jumps[0]][0]
+    # the drift runs at the coarse rate until the fine estimate lands, then at the fine rate
+    coarse_rate = (coarse * RATIO) >> 5
+    coarse_part = (lock_word - align_index) * coarse_rate
+    first_expected = lock_word + ((1 << 39) - abs(coarse_part)) / abs(rate)
+    dut._log.info("first slip at %d, expected %.1f", slips[0][0], first_expected)
+    assert abs(slips[0][0] - first_expected) <= 4, "first slip not at half a sample of drift"
+
+    # every symbol starts on lane 0 or 4, and the grid never jumps after the realignment
+    after = [w for w in stream.words[lock_word + 30 :] if w["vld"]]
+    for first, second in zip(after, after[1:]):
+        assert first["tap"] % 4 == 0
+        assert second["tap"] == (first["tap"] + 8) % bench.period, "grid jump"
+
+    # samples come out in order: a repeat shows the same ramp value twice, a drop skips one
+    values = np.concatenate([np.abs(np.array(w["i"]) + 1j * np.array(w["q"])) for w in after])
+    steps = np.round(np.diff(values) / (7 * gain)).astype(int) % 64
+    repeats = int(np.sum(steps == 0))
+    drops = int(np.sum(steps == 2))
+    others = int(np.sum((steps != 1) & (steps != 0) & (steps != 2)))
+    dut._log.info("repeats %d, drops %d, other steps %d", repeats, drops, others)
+    assert others == 0
+    slips_seen = len([1 for i, _ in slips if i >= lock_word + 30])
+    assert repeats + drops == slips_seen
+    invalid = [w for w in stream.words[lock_word + 30 :] if not w["vld"]]
+    assert len(invalid) <= max(0, drops) // 8 + 1
+    return bench
+
+
+@cocotb.test()
+async def slips_plus_40ppm(dut):
+    """At +40 ppm a sample is repeated every half chip of drift, with lanes kept."""
+    await slip_run(dut, 40.0)
+
+
+@cocotb.test()
+async def slips_minus_40ppm(dut):
+    """At -40 ppm a sample is dropped every half chip of drift, with lanes kept."""
+    await slip_run(dut, -40.0)
+
+
+@cocotb.test()
+async def trim_load_and_hold(dut):
+    """The trim code takes the host value on TRIM_LOAD within limits, and waits while a frame is received."""
+    bench = TrkBench(dut)
+    await bench.start(trim_value=200, trim_min=20, trim_max=180)
+    assert dut.trk_trim.value.to_unsigned() == 128
+    dut.sfd_phase.value = PH_LOCK
+    dut.hif_cmd.value = 1 << CMD_TRIM_LOAD
+    await bench.tick()
+    dut.hif_cmd.value = 0
+    await bench.tick(10)
+    assert dut.trk_trim.value.to_unsigned() == 128, "trim moved during a frame"
+    dut.sfd_phase.value = PH_IDLE
+    await bench.tick(3)
+    assert dut.trk_trim.value.to_unsigned() == 180
+    bench.configure(trim_value=5)
+    dut.hif_cmd.value = 1 << CMD_TRIM_LOAD
+    await bench.tick()
+    dut.hif_cmd.value = 0
+    await bench.tick(3)
+    assert dut.trk_trim.value.to_unsigned() == 20

@@ -1,0 +1,241 @@
+module npl_trk #(
+    parameter CIR_TAPS = 1016
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           srst,
+    input  wire [       NPL_CFG_BITS-1:0] cfg,
+    input  wire [       NPL_CFG_BITS-1:0] cfg_frm,
+    input  wire [          NPL_CMD_W-1:0] hif_cmd,
+    input  wire                           fe_vld,
+    input  wire [ NPL_LANES*NPL_FE_W-1:0] fe_i,
+    input  wire [ NPL_LANES*NPL_FE_W-1:0] fe_q,
+    input  wire [           NPL_PH_W-1:0] sfd_phase,
+    input  wire                           acq_det,
+    input  wire [          NPL_TAP_W-1:0] acq_det_tap,
+    input  wire [          NPL_BIN_W-1:0] acq_det_bin,
+    input  wire [            NPL_D_W-1:0] acq_det_diff_i,
+    input  wire [            NPL_D_W-1:0] acq_det_diff_q,
+    input  wire [         4*NPL_MF_W-1:0] acq_det_qsum_i,
+    input  wire [         4*NPL_MF_W-1:0] acq_det_qsum_q,
+    input  wire                           sfd_zk_vld,
+    input  wire [           NPL_ZK_W-1:0] sfd_zk_i,
+    input  wire [           NPL_ZK_W-1:0] sfd_zk_q,
+    input  wire                           sfd_zk_commit,
+    input  wire                           sfd_sfd_det,
+    output wire                           trk_vld,
+    output wire [NPL_LANES*NPL_TRK_W-1:0] trk_i,
+    output wire [NPL_LANES*NPL_TRK_W-1:0] trk_q,
+    output wire [          NPL_TAP_W-1:0] trk_tap,
+    output wire                           trk_slip,
+    output wire                           trk_slip_dir,
+    output wire                           trk_lock,
+    output wire                           trk_ppm_vld,
+    output wire [          NPL_PPM_W-1:0] trk_ppm,
+    output wire [         NPL_TRIM_W-1:0] trk_trim,
+    output wire [       NPL_STS_BITS-1:0] trk_stat
+);
+
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_trk_regs.vh"
+
+  localparam FREQ_W = 24;
+  localparam DRIFT_W = 42;
+  localparam BUFFER_DEPTH = 64;
+
+  // configuration
+  wire [NPL_TAP_W-1:0] peak_tap = cfg[NPL_TRK_PEAK_TAP_LSB+:NPL_TAP_W];
+  wire                 fine_d8 = cfg[NPL_TRK_FINE_D8];
+  wire [          1:0] fine_pairs = cfg[NPL_TRK_FINE_PAIRS_LSB+:NPL_TRK_FINE_PAIRS_W];
+  wire [          3:0] zk_skip = cfg[NPL_TRK_ZK_SKIP_LSB+:NPL_TRK_ZK_SKIP_W];
+  wire [          3:0] lead = cfg[NPL_TRK_LEAD_LSB+:NPL_TRK_LEAD_W];
+  wire                 ls_en = cfg[NPL_TRK_LS_EN];
+  wire                 slip_en = cfg[NPL_TRK_SLIP_EN];
+  wire [   FREQ_W-1:0] freq_init = cfg[NPL_TRK_FREQ_INIT_LSB+:NPL_TRK_FREQ_W];
+  wire [          7:0] trim_value = cfg[NPL_TRK_TRIM_VALUE_LSB+:8];
+  wire [          7:0] trim_min = cfg[NPL_TRK_TRIM_MIN_LSB+:8];
+  wire [          7:0] trim_max = cfg[NPL_TRK_TRIM_MAX_LSB+:8];
+  wire                 trim_auto = cfg[NPL_TRK_TRIM_AUTO];
+  wire [         15:0] trim_gain = cfg[NPL_TRK_TRIM_GAIN_LSB+:NPL_TRK_TRIM_GAIN_W];
+  wire [          6:0] code_len = cfg_frm[NPL_FRM_K_LSB+:NPL_FRM_K_W];
+  wire [          2:0] spread_log2 = cfg_frm[NPL_FRM_LLOG2_LSB+:NPL_FRM_LLOG2_W];
+  wire [         15:0] ratio = cfg_frm[NPL_FRM_RATIO_LSB+:NPL_FRM_RATIO_W];
+
+  // symbol period and search segment
+  reg  [NPL_TAP_W-1:0] period;
+  reg                  half_segment;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period       <= {NPL_TAP_W{1'b0}};
+      half_segment <= 1'b0;
+    end else begin
+      period       <= {3'd0, code_len} << spread_log2;
+      half_segment <= (({3'd0, code_len} << spread_log2) > 10'd508);
+    end
+  end
+
+  // receive phase
+  wire               idle = (sfd_phase == NPL_PH_IDLE);
+  wire               searching = (sfd_phase == NPL_PH_SEARCH);
+  wire               frame_active = !idle && !searching;
+
+  // estimators
+  wire               freq_load;
+  wire [ FREQ_W-1:0] freq_est;
+  wire               phase_add;
+  wire [       31:0] phase_step;
+  wire               lock_req;
+  wire [DRIFT_W-1:0] drift_rate;
+  wire               trim_vld;
+  wire [       15:0] trim_delta;
+  wire               fine_done;
+  wire               zk_missed;
+  wire [        8:0] fit_count;
+  wire [       31:0] fit_slope;
+
+  npl_trk_est u_est (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .srst           (srst),
+      .idle           (idle),
+      .searching      (searching),
+      .code_len       (code_len),
+      .spread_log2    (spread_log2),
+      .half_segment   (half_segment),
+      .ratio          (ratio),
+      .fine_d8        (fine_d8),
+      .fine_pairs_log2(fine_pairs),
+      .zk_skip        (zk_skip),
+      .lead           (lead),
+      .ls_en          (ls_en),
+      .freq_init      (freq_init),
+      .trim_gain      (trim_gain),
+      .acq_det        (acq_det),
+      .acq_det_bin    (acq_det_bin),
+      .acq_det_diff_i (acq_det_diff_i),
+      .acq_det_diff_q (acq_det_diff_q),
+      .acq_det_qsum_i (acq_det_qsum_i),
+      .acq_det_qsum_q (acq_det_qsum_q),
+      .zk_vld         (sfd_zk_vld),
+      .zk_i           (sfd_zk_i),
+      .zk_q           (sfd_zk_q),
+      .zk_commit      (sfd_zk_commit),
+      .sfd_det        (sfd_sfd_det),
+      .freq_load      (freq_load),
+      .freq_est       (freq_est),
+      .phase_add      (phase_add),
+      .phase_step     (phase_step),
+      .lock_req       (lock_req),
+      .lock_pulse     (trk_lock),
+      .ppm_vld        (trk_ppm_vld),
+      .ppm            (trk_ppm),
+      .drift_rate     (drift_rate),
+      .trim_vld       (trim_vld),
+      .trim_delta     (trim_delta),
+      .fine_done      (fine_done),
+      .zk_missed      (zk_missed),
+      .fit_count      (fit_count),
+      .fit_slope      (fit_slope)
+  );
+
+  // derotation
+  wire                           rot_vld;
+  wire [NPL_LANES*NPL_TRK_W-1:0] rot_i;
+  wire [NPL_LANES*NPL_TRK_W-1:0] rot_q;
+  wire [             FREQ_W-1:0] nco_freq;
+
+  npl_trk_nco #(
+      .LANES   (NPL_LANES),
+      .SAMPLE_W(NPL_TRK_W),
+      .FREQ_W  (FREQ_W),
+      .PHASE_W (32)
+  ) u_nco (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .srst      (srst),
+      .in_vld    (fe_vld),
+      .in_i      (fe_i),
+      .in_q      (fe_q),
+      .freq_load (freq_load),
+      .freq_value(freq_est),
+      .phase_add (phase_add),
+      .phase_step(phase_step),
+      .freq      (nco_freq),
+      .out_vld   (rot_vld),
+      .out_i     (rot_i),
+      .out_q     (rot_q)
+  );
+
+  // grid, realignment and slips
+  wire       locked;
+  wire [6:0] fill;
+  wire       overflow;
+
+  npl_trk_align #(
+      .LANES   (NPL_LANES),
+      .SAMPLE_W(NPL_TRK_W),
+      .TAP_W   (NPL_TAP_W),
+      .DEPTH   (BUFFER_DEPTH),
+      .DRIFT_W (DRIFT_W)
+  ) u_align (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .srst        (srst),
+      .in_vld      (rot_vld),
+      .in_i        (rot_i),
+      .in_q        (rot_q),
+      .period      (period),
+      .lock_req    (lock_req),
+      .det_tap     (acq_det_tap),
+      .peak_tap    (peak_tap),
+      .release_lock(idle),
+      .drift_rate  (slip_en ? drift_rate : {DRIFT_W{1'b0}}),
+      .locked      (locked),
+      .out_vld     (trk_vld),
+      .out_i       (trk_i),
+      .out_q       (trk_q),
+      .out_tap     (trk_tap),
+      .slip        (trk_slip),
+      .slip_dir    (trk_slip_dir),
+      .fill        (fill),
+      .overflow    (overflow)
+  );
+
+  // crystal trim
+  npl_trk_trim u_trim (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .srst        (srst),
+      .load_cmd    (hif_cmd[NPL_CMD_TRIM_LOAD]),
+      .auto_en     (trim_auto),
+      .frame_active(frame_active),
+      .trim_value  (trim_value),
+      .trim_min    (trim_min),
+      .trim_max    (trim_max),
+      .delta_vld   (trim_vld),
+      .delta       (trim_delta),
+      .trim        (trk_trim)
+  );
+
+  // net slips since lock
+  reg [7:0] slip_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_count <= 8'd0;
+    end else if (srst || lock_req) begin
+      slip_count <= 8'd0;
+    end else if (trk_slip) begin
+      slip_count <= trk_slip_dir ? slip_count - 8'd1 : slip_count + 8'd1;
+    end
+  end
+
+  // status
+  assign trk_stat[31:0]   = {slip_count, 4'd0, zk_missed, overflow, fine_done, locked, trk_ppm};
+  assign trk_stat[63:32]  = {{(32 - FREQ_W) {nco_freq[FREQ_W-1]}}, nco_freq};
+  assign trk_stat[95:64]  = fit_slope;
+  assign trk_stat[127:96] = {8'd0, trk_trim, 1'b0, fill, fit_count[7:0]};
+
+endmodule

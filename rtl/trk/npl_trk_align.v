@@ -1,0 +1,202 @@
+module npl_trk_align #(
+    parameter LANES    = 8,
+    parameter SAMPLE_W = 10,
+    parameter TAP_W    = 10,
+    parameter DEPTH    = 64,
+    parameter DRIFT_W  = 42
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      srst,
+    input  wire                      in_vld,
+    input  wire [LANES*SAMPLE_W-1:0] in_i,
+    input  wire [LANES*SAMPLE_W-1:0] in_q,
+    input  wire [         TAP_W-1:0] period,
+    input  wire                      lock_req,
+    input  wire [         TAP_W-1:0] det_tap,
+    input  wire [         TAP_W-1:0] peak_tap,
+    input  wire                      release_lock,
+    input  wire [       DRIFT_W-1:0] drift_rate,
+    output reg                       locked,
+    output reg                       out_vld,
+    output reg  [LANES*SAMPLE_W-1:0] out_i,
+    output reg  [LANES*SAMPLE_W-1:0] out_q,
+    output reg  [         TAP_W-1:0] out_tap,
+    output reg                       slip,
+    output reg                       slip_dir,
+    output reg  [               6:0] fill,
+    output reg                       overflow
+);
+
+  localparam SRC_N = LANES + 1;
+  localparam SPAN = DEPTH + LANES;
+  localparam CW = 2 * SAMPLE_W;
+  localparam [6:0] FILL_MAX = DEPTH;
+  localparam [DRIFT_W-1:0] ONE_SAMPLE = {{(DRIFT_W - 41) {1'b0}}, 1'b1, 40'd0};
+  localparam [DRIFT_W-1:0] HALF_SAMPLE = {{(DRIFT_W - 40) {1'b0}}, 1'b1, 39'd0};
+
+  integer             k;
+
+  reg     [TAP_W-1:0] head_tap;
+
+  // relabel offset, taken one cycle ahead of the realignment
+  reg                 align_now;
+  reg     [TAP_W-1:0] relabel;
+  wire    [  TAP_W:0] relabel_raw = {1'b0, peak_tap} + {1'b0, period} - {1'b0, det_tap};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_now <= 1'b0;
+      relabel   <= {TAP_W{1'b0}};
+    end else if (srst) begin
+      align_now <= 1'b0;
+      relabel   <= {TAP_W{1'b0}};
+    end else begin
+      align_now <= lock_req;
+      if (lock_req) begin
+        relabel <= (relabel_raw >= {1'b0, period}) ? relabel_raw - {1'b0, period} : relabel_raw[TAP_W-1:0];
+      end
+    end
+  end
+
+  // grid position of the next input sample, and the lanes dropped to put a symbol start on lane 0
+  wire [2:0] grid_mask = period[2] ? 3'b011 : 3'b111;
+  wire [TAP_W:0] next_label_raw = {1'b0, head_tap} + {{(TAP_W - 6) {1'b0}}, fill};
+  wire [TAP_W-1:0] next_label = (next_label_raw >= {1'b0, period}) ? next_label_raw - {1'b0, period} : next_label_raw[TAP_W-1:0];
+  wire [TAP_W:0] moved_raw = {1'b0, next_label} + {1'b0, relabel};
+  wire [TAP_W-1:0] moved = (moved_raw >= {1'b0, period}) ? moved_raw - {1'b0, period} : moved_raw[TAP_W-1:0];
+  wire [2:0] skip = (3'd0 - moved[2:0]) & grid_mask;
+  wire [TAP_W:0] aligned_raw = {1'b0, moved} + {{(TAP_W - 2) {1'b0}}, skip};
+  wire [TAP_W-1:0] aligned = (aligned_raw >= {1'b0, period}) ? aligned_raw - {1'b0, period} : aligned_raw[TAP_W-1:0];
+
+  // slip decision from the drift, applied to the next word
+  reg signed [DRIFT_W-1:0] drift;
+  reg slip_pending;
+  reg slip_pending_drop;
+  wire signed [DRIFT_W-1:0] drift_next = drift + $signed(drift_rate);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drift             <= {DRIFT_W{1'b0}};
+      slip_pending      <= 1'b0;
+      slip_pending_drop <= 1'b0;
+    end else if (srst || !locked || align_now) begin
+      drift             <= {DRIFT_W{1'b0}};
+      slip_pending      <= 1'b0;
+      slip_pending_drop <= 1'b0;
+    end else if (in_vld) begin
+      if (slip_pending) begin
+        slip_pending <= 1'b0;
+        drift        <= drift_next;
+      end else if (drift_next >= $signed(HALF_SAMPLE)) begin
+        slip_pending      <= 1'b1;
+        slip_pending_drop <= 1'b0;
+        drift             <= drift_next - $signed(ONE_SAMPLE);
+      end else if (drift_next <= -$signed(HALF_SAMPLE)) begin
+        slip_pending      <= 1'b1;
+        slip_pending_drop <= 1'b1;
+        drift             <= drift_next + $signed(ONE_SAMPLE);
+      end else begin
+        drift <= drift_next;
+      end
+    end
+  end
+
+  // new samples of this cycle: the word, less a dropped or skipped lane, or with its last lane twice
+  wire do_slip = locked && in_vld && slip_pending && !align_now;
+  wire do_drop = do_slip && slip_pending_drop;
+  wire do_repeat = do_slip && !slip_pending_drop;
+  wire [     3:0] write_count = !in_vld ? 4'd0 : align_now ? 4'd8 - {1'b0, skip} : do_drop ? 4'd7 : do_repeat ? 4'd9 : 4'd8;
+  wire [6:0] base = align_now ? 7'd0 : fill;
+  wire [7:0] total = {1'b0, base} + {4'd0, write_count};
+  wire emit = total >= 8'd8;
+  reg [CW-1:0] source[0:SRC_N-1];
+  reg [CW-1:0] buffer[0:DEPTH-1];
+  reg [CW-1:0] joined[0:SPAN-1];
+
+  always @(*) begin
+    for (k = 0; k < SRC_N; k = k + 1) begin
+      if (align_now) begin
+        source[k] = (k + skip < LANES) ? {in_q[(k+skip)*SAMPLE_W+:SAMPLE_W], in_i[(k+skip)*SAMPLE_W+:SAMPLE_W]} : {CW{1'b0}};
+      end else if (k < LANES) begin
+        source[k] = {in_q[k*SAMPLE_W+:SAMPLE_W], in_i[k*SAMPLE_W+:SAMPLE_W]};
+      end else begin
+        source[k] = {in_q[(LANES-1)*SAMPLE_W+:SAMPLE_W], in_i[(LANES-1)*SAMPLE_W+:SAMPLE_W]};
+      end
+    end
+    for (k = 0; k < SPAN; k = k + 1) begin
+      if (k < base) begin
+        joined[k] = buffer[k];
+      end else if (k - base < SRC_N) begin
+        joined[k] = source[k-base];
+      end else begin
+        joined[k] = {CW{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      buffer[k] <= emit ? joined[k+LANES] : joined[k];
+    end
+    if (emit) begin
+      for (k = 0; k < LANES; k = k + 1) begin
+        out_i[k*SAMPLE_W+:SAMPLE_W] <= joined[k][SAMPLE_W-1:0];
+        out_q[k*SAMPLE_W+:SAMPLE_W] <= joined[k][CW-1:SAMPLE_W];
+      end
+    end
+  end
+
+  // fill level, grid and lock state
+  wire [TAP_W-1:0] word_tap = align_now ? aligned : head_tap;
+  wire [  TAP_W:0] tap_step_raw = {1'b0, word_tap} + (emit ? {{(TAP_W - 3) {1'b0}}, 4'd8} : {(TAP_W + 1) {1'b0}});
+  wire [TAP_W-1:0] tap_next = (tap_step_raw >= {1'b0, period}) ? tap_step_raw - {1'b0, period} : tap_step_raw[TAP_W-1:0];
+  wire [7:0] fill_raw = emit ? total - 8'd8 : total;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked   <= 1'b0;
+      fill     <= 7'd0;
+      out_vld  <= 1'b0;
+      head_tap <= {TAP_W{1'b0}};
+      out_tap  <= {TAP_W{1'b0}};
+      slip     <= 1'b0;
+      slip_dir <= 1'b0;
+      overflow <= 1'b0;
+    end else if (srst) begin
+      locked   <= 1'b0;
+      fill     <= 7'd0;
+      out_vld  <= 1'b0;
+      head_tap <= {TAP_W{1'b0}};
+      out_tap  <= {TAP_W{1'b0}};
+      slip     <= 1'b0;
+      slip_dir <= 1'b0;
+      overflow <= 1'b0;
+    end else if (release_lock && locked) begin
+      locked  <= 1'b0;
+      fill    <= 7'd0;
+      out_vld <= 1'b0;
+      slip    <= 1'b0;
+    end else begin
+      out_vld  <= emit;
+      slip     <= do_slip;
+      slip_dir <= do_slip ? do_drop : slip_dir;
+      if (align_now) begin
+        locked <= 1'b1;
+      end
+      if (fill_raw > {1'b0, FILL_MAX}) begin
+        fill     <= FILL_MAX;
+        overflow <= 1'b1;
+      end else begin
+        fill <= fill_raw[6:0];
+      end
+      if (emit) begin
+        out_tap  <= word_tap;
+        head_tap <= tap_next;
+      end else if (align_now) begin
+        head_tap <= aligned;
+      end
+    end
+  end
+
+endmodule
