@@ -871,9 +871,9 @@ module npl_cir #(
     end else begin
       acc_busy[0] <= phase_search || phase_accum || flight_bank[0] || (|grp_act);
       acc_busy[1] <= phase_search || sts_running || flight_bank[1] || (|grp_act);
-      cir_busy[0] <= srst || phase_search || phase_accum || flight_bank[0] ||
+      cir_busy[0] <= phase_search || phase_accum || flight_bank[0] ||
                      (fp_busy && fp_cir_bank == NPL_BANK_PRE);
-      cir_busy[1] <= srst || phase_search || sts_running || flight_bank[1] ||
+      cir_busy[1] <= phase_search || sts_running || flight_bank[1] ||
                      (fp_busy && fp_cir_bank == NPL_BANK_STS);
     end
   end

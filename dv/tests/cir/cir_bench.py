@@ -271,6 +271,8 @@ class CirBench:
         await ClockCycles(dut.clk, 8)
         await FallingEdge(dut.clk)
         dut.fp_busy.value = 0
+        await ClockCycles(dut.clk, 2)
+        await FallingEdge(dut.clk)
         assert len(got) == len(rows), f"{len(got)} rows returned for {len(rows)} reads"
         taps_i, taps_q = [], []
         for word in got:

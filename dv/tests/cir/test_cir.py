@@ -142,10 +142,12 @@ async def search_statistic_one_segment(dut):
     await search(dut, 127, 2, 6)
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms", skip=CIR_TAPS < 1016)
+@cocotb.test(timeout_time=30, timeout_unit="ms")
 async def search_statistic_two_segments(dut):
-    """Leaky differential sum D against NumPy, two half-code segments a symbol (P 1016)."""
-    await search(dut, 127, 3, 5)
+    """Leaky differential sum D against NumPy, two half-code segments a symbol (P 1016). Builds with fewer
+    taps have no symbol over 508 taps and run the 496-tap grid instead."""
+    k, llog2 = (127, 3) if CIR_TAPS >= 1016 else (31, 4)
+    await search(dut, k, llog2, 5)
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")

@@ -1,0 +1,49 @@
+module npl_fp_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       srst,
+    input logic       sfd_fp_start,
+    input logic       fp_cir_rd,
+    input logic       fp_busy,
+    input logic       fp_done,
+    input logic [4:0] fp_rake_n
+);
+
+  // one run at a time
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) sfd_fp_start |-> !fp_busy)
+  else $error("%m: run requested while one is in progress");
+
+  a_reads_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) fp_cir_rd |-> fp_busy)
+  else $error("%m: CIR read outside a run");
+
+  a_done_ends_run :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) fp_done |-> !fp_busy ##1 !fp_done)
+  else $error("%m: done while busy or longer than a cycle");
+
+  // a run ends within its stated length
+  a_run_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) sfd_fp_start |-> ##[1:400] fp_done)
+  else $error("%m: run did not finish");
+
+  a_fingers :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_rake_n <= 5'd16)
+  else $error("%m: %0d rake fingers", fp_rake_n);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({fp_busy, fp_done, fp_cir_rd}))
+  else $error("%m: control output unknown");
+
+endmodule
+
+bind npl_fp npl_fp_chk u_npl_fp_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .srst        (srst),
+    .sfd_fp_start(sfd_fp_start),
+    .fp_cir_rd   (fp_cir_rd),
+    .fp_busy     (fp_busy),
+    .fp_done     (fp_done),
+    .fp_rake_n   (fp_rake_n)
+);
