@@ -76,6 +76,8 @@ module npl_acq_eval (
   localparam [1:0] R_HAND = 2'd3;
 
   // candidate window
+  reg dft_busy;
+  wire [NPL_TAP_W+1:0] count = long_code ? {period, 1'b0} : {1'b0, period};
   reg [1:0] rstate;
   reg [NPL_TAP_W-1:0] c_tap;
   reg [NPL_D_W-1:0] c_i;
@@ -228,8 +230,8 @@ module npl_acq_eval (
     end
   end
 
-  wire [4:0] n0 = long_code ? {tag_age[3:0], 1'b0} : tag_age;
-  wire [4:0] n1 = {tag_age[3:0], 1'b1};
+  wire [3:0] n0 = long_code ? {tag_age[2:0], 1'b0} : tag_age[3:0];
+  wire [3:0] n1 = {tag_age[2:0], 1'b1};
 
   always @(posedge clk) begin
     if (rstate == R_SETUP) begin
@@ -274,7 +276,6 @@ module npl_acq_eval (
     end
   endfunction
 
-  reg                     dft_busy;
   reg                     dft_run;
   reg  [             4:0] bin;
   reg  [     2*NT*SW-1:0] dft_v;
@@ -428,7 +429,6 @@ module npl_acq_eval (
   wire [NPL_ACQ_EN_W+NPL_TAP_W+2-1:0] lhs_prod = best_en * count;
   wire [5:0] win_taps = w_on[3] ? 6'd4 : w_on[2] ? 6'd3 : w_on[1] ? 6'd2 : 6'd1;
   wire [5:0] nwin = {1'b0, dft_avail} * win_taps;
-  wire [NPL_TAP_W+1:0] count = long_code ? {period, 1'b0} : {1'b0, period};
   localparam [13:0] TWIDDLE_GAIN = 14'd16129;
 
   always @(posedge clk) begin
