@@ -53,3 +53,7 @@ rtl/trk/npl_trk_align.v
 rtl/trk/npl_trk_est.v
 rtl/trk/npl_trk_trim.v
 rtl/trk/npl_trk.v
+rtl/hif/npl_hif_decode.v
+rtl/hif/npl_hif_fifo.v
+rtl/hif/npl_hif_regs.v
+rtl/hif/npl_hif.v

@@ -1,0 +1,2 @@
+TOPLEVEL = npl_hif
+COCOTB_TEST_MODULES = test_hif
