@@ -25,6 +25,7 @@ module npl_fe #(
   localparam SCALE = NPL_FE_W - ADC_WIDTH;
   localparam DC_FRAC = 4;
   localparam LEVEL_W = NPL_FE_W + DC_FRAC;
+  localparam [LEVEL_W:0] DC_HALF = 1 << (DC_FRAC - 1);
   localparam DIFF_W = NPL_FE_W + 1;
   localparam NOTCH_W = DIFF_W + 1;
   localparam VLD_DELAY = 5;
@@ -119,16 +120,8 @@ module npl_fe #(
   );
 
   // round the levels to whole samples
-  wire signed [LEVEL_W:0] dc_i_sum = $signed(
-      dc_i
-  ) + $signed(
-      {1'b0, {(DC_FRAC - 1) {1'b0}}, 1'b1, {(DC_FRAC - 1) {1'b0}}}
-  );
-  wire signed [LEVEL_W:0] dc_q_sum = $signed(
-      dc_q
-  ) + $signed(
-      {1'b0, {(DC_FRAC - 1) {1'b0}}, 1'b1, {(DC_FRAC - 1) {1'b0}}}
-  );
+  wire signed [LEVEL_W:0] dc_i_sum = {dc_i[LEVEL_W-1], dc_i} + DC_HALF;
+  wire signed [LEVEL_W:0] dc_q_sum = {dc_q[LEVEL_W-1], dc_q} + DC_HALF;
   wire signed [NPL_FE_W:0] dc_i_round = dc_i_sum[LEVEL_W:DC_FRAC];
   wire signed [NPL_FE_W:0] dc_q_round = dc_q_sum[LEVEL_W:DC_FRAC];
   reg [LANES*DIFF_W-1:0] diff_i_s1;

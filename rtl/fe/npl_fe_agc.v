@@ -24,7 +24,6 @@ module npl_fe_agc #(
   localparam SCALE = 8 - ADC_WIDTH;
   localparam SQUARE_W = 15;
   localparam PAIR_W = 17;
-  localparam QUAD_W = 18;
   localparam CYCLE_W = 19;
   localparam WINDOW_W = CYCLE_W + 13;
   localparam [GAIN_W-1:0] GAIN_RESET = 6'd32;
@@ -37,8 +36,8 @@ module npl_fe_agc #(
   genvar g;
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_square
-      wire signed [ 7:0] scaled_i = $signed(adc_i[g*ADC_WIDTH+:ADC_WIDTH]) <<< SCALE;
-      wire signed [ 7:0] scaled_q = $signed(adc_q[g*ADC_WIDTH+:ADC_WIDTH]) <<< SCALE;
+      wire signed [ 7:0] scaled_i = {adc_i[g*ADC_WIDTH+:ADC_WIDTH], {SCALE{1'b0}}};
+      wire signed [ 7:0] scaled_q = {adc_q[g*ADC_WIDTH+:ADC_WIDTH], {SCALE{1'b0}}};
       wire signed [15:0] square_i = scaled_i * scaled_i;
       wire signed [15:0] square_q = scaled_q * scaled_q;
 

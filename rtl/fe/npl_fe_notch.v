@@ -61,14 +61,14 @@ module npl_fe_notch #(
       phase_base <= {PHASE_W{1'b0}};
       freq       <= freq_init;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        lane_offset[lane] <= freq_init * lane;
+        lane_offset[lane] <= freq_init * lane[2:0];
       end
     end else begin
       phase_base <= phase_base + (freq << 3);
       if (freq_load) begin
         freq <= freq_pending;
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          lane_offset[lane] <= freq_pending * lane;
+          lane_offset[lane] <= freq_pending * lane[2:0];
         end
       end
     end
@@ -105,6 +105,13 @@ module npl_fe_notch #(
   endgenerate
 
   // lane sum
+  function signed [LANE_SUM_W-1:0] widen;
+    input [CORR_W-1:0] value;
+    begin
+      widen = {{(LANE_SUM_W - CORR_W) {value[CORR_W-1]}}, value};
+    end
+  endfunction
+
   reg signed [LANE_SUM_W-1:0] pair_i_s1[0:3];
   reg signed [LANE_SUM_W-1:0] pair_q_s1[0:3];
   reg signed [LANE_SUM_W-1:0] sum_i_s2;
@@ -112,14 +119,14 @@ module npl_fe_notch #(
 
   always @(posedge clk) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
-      pair_i_s1[lane] <= $signed(
+      pair_i_s1[lane] <= widen(
           corr_i[2*lane*CORR_W+:CORR_W]
-      ) + $signed(
+      ) + widen(
           corr_i[(2*lane+1)*CORR_W+:CORR_W]
       );
-      pair_q_s1[lane] <= $signed(
+      pair_q_s1[lane] <= widen(
           corr_q[2*lane*CORR_W+:CORR_W]
-      ) + $signed(
+      ) + widen(
           corr_q[(2*lane+1)*CORR_W+:CORR_W]
       );
     end
@@ -128,14 +135,14 @@ module npl_fe_notch #(
   end
 
   // block accumulation, restarted after each update so that every sum sees one amplitude
-  reg         [       14:0] block_cycle;
-  reg         [        4:0] settle;
-  reg signed  [BLOCK_W-1:0] block_i;
-  reg signed  [BLOCK_W-1:0] block_q;
-  reg                       block_done;
-  wire        [       14:0] block_last = (15'd1 << block_log2) - 15'd1;
-  wire signed [BLOCK_W-1:0] block_i_next = block_i + sum_i_s2;
-  wire signed [BLOCK_W-1:0] block_q_next = block_q + sum_q_s2;
+  reg [14:0] block_cycle;
+  reg [4:0] settle;
+  reg signed [BLOCK_W-1:0] block_i;
+  reg signed [BLOCK_W-1:0] block_q;
+  reg block_done;
+  wire [14:0] block_last = (15'd1 << block_log2) - 15'd1;
+  wire signed [BLOCK_W-1:0] block_i_next = block_i + {{(BLOCK_W - LANE_SUM_W) {sum_i_s2[LANE_SUM_W-1]}}, sum_i_s2};
+  wire signed [BLOCK_W-1:0] block_q_next = block_q + {{(BLOCK_W - LANE_SUM_W) {sum_q_s2[LANE_SUM_W-1]}}, sum_q_s2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,12 +184,12 @@ module npl_fe_notch #(
   reg signed [ACC_W-1:0] amp_q_prev;
   reg signed [BLOCK_W-1:0] step_i;
   reg signed [BLOCK_W-1:0] step_q;
-  reg [5:0] update_pipe;
+  reg [4:0] update_pipe;
   wire [5:0] step_shift = {2'b00, block_log2} + {2'b00, mu_shift};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      update_pipe <= 6'd0;
+      update_pipe <= 5'd0;
       step_i      <= {BLOCK_W{1'b0}};
       step_q      <= {BLOCK_W{1'b0}};
       amp_i       <= {ACC_W{1'b0}};
@@ -192,7 +199,7 @@ module npl_fe_notch #(
       amp_i_round <= {AMP_W{1'b0}};
       amp_q_round <= {AMP_W{1'b0}};
     end else if (srst || !enable) begin
-      update_pipe <= 6'd0;
+      update_pipe <= 5'd0;
       step_i      <= {BLOCK_W{1'b0}};
       step_q      <= {BLOCK_W{1'b0}};
       amp_i       <= {ACC_W{1'b0}};
@@ -202,7 +209,7 @@ module npl_fe_notch #(
       amp_i_round <= {AMP_W{1'b0}};
       amp_q_round <= {AMP_W{1'b0}};
     end else begin
-      update_pipe <= {update_pipe[4:0], block_done};
+      update_pipe <= {update_pipe[3:0], block_done};
       if (block_done) begin
         step_i <= block_i >>> step_shift;
         step_q <= block_q >>> step_shift;
@@ -245,8 +252,11 @@ module npl_fe_notch #(
 
   wire signed [TURN_W-1:0] turn_norm = (msb > ERROR_W - 2) ? (turn >>> (msb - (ERROR_W - 2))) : (turn <<< ((ERROR_W - 2) - msb));
   wire signed [ERROR_W+1:0] error_half = (freq_shift == 5'd0) ? {(ERROR_W + 2) {1'b0}} : ({{(ERROR_W + 1) {1'b0}}, 1'b1} <<< (freq_shift - 5'd1));
-  wire signed [ERROR_W+1:0] error_round = error + error_half;
-  wire signed [PHASE_W-1:0] freq_step = error_round >>> freq_shift;
+  wire signed [ERROR_W+1:0] error_round = {{2{error[ERROR_W-1]}}, error} + error_half;
+  wire signed [ERROR_W+1:0] error_scaled = error_round >>> freq_shift;
+  wire signed [PHASE_W-1:0] freq_step = {
+    {(PHASE_W - ERROR_W - 2) {error_scaled[ERROR_W+1]}}, error_scaled
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

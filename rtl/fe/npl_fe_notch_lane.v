@@ -82,10 +82,10 @@ module npl_fe_notch_lane #(
   end
 
   // cancel
-  wire signed [TONE_PROD_W-TONE_SHIFT:0] tone_i = tone_i_s3 >>> TONE_SHIFT;
-  wire signed [TONE_PROD_W-TONE_SHIFT:0] tone_q = tone_q_s3 >>> TONE_SHIFT;
-  wire signed [SAMPLE_W+1:0] diff_i = in_i_s3 - tone_i;
-  wire signed [SAMPLE_W+1:0] diff_q = in_q_s3 - tone_q;
+  wire signed [SAMPLE_W+1:0] tone_i = tone_i_s3[TONE_SHIFT+:SAMPLE_W+2];
+  wire signed [SAMPLE_W+1:0] tone_q = tone_q_s3[TONE_SHIFT+:SAMPLE_W+2];
+  wire signed [SAMPLE_W+1:0] diff_i = {{2{in_i_s3[SAMPLE_W-1]}}, in_i_s3} - tone_i;
+  wire signed [SAMPLE_W+1:0] diff_q = {{2{in_q_s3[SAMPLE_W-1]}}, in_q_s3} - tone_q;
   wire diff_i_over = diff_i[SAMPLE_W+1] != diff_i[SAMPLE_W];
   wire diff_q_over = diff_q[SAMPLE_W+1] != diff_q[SAMPLE_W];
 

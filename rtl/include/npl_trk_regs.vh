@@ -42,5 +42,5 @@ localparam NPL_TRK_ST_SLIPS_LSB = 24;
 localparam NPL_TRK_ST_FREQ_LSB = 32;
 localparam NPL_TRK_ST_SLOPE_LSB = 64;
 localparam NPL_TRK_ST_COUNT_LSB = 96;
-localparam NPL_TRK_ST_FILL_LSB = 104;
+localparam NPL_TRK_ST_FILL_LSB = 105;
 localparam NPL_TRK_ST_TRIM_LSB = 112;

@@ -236,6 +236,6 @@ module npl_trk #(
   assign trk_stat[31:0]   = {slip_count, 4'd0, zk_missed, overflow, fine_done, locked, trk_ppm};
   assign trk_stat[63:32]  = {{(32 - FREQ_W) {nco_freq[FREQ_W-1]}}, nco_freq};
   assign trk_stat[95:64]  = fit_slope;
-  assign trk_stat[127:96] = {8'd0, trk_trim, 1'b0, fill, fit_count[7:0]};
+  assign trk_stat[127:96] = {8'd0, trk_trim, fill, fit_count};
 
 endmodule

@@ -35,6 +35,17 @@ module npl_trk_align #(
   localparam [DRIFT_W-1:0] ONE_SAMPLE = {{(DRIFT_W - 41) {1'b0}}, 1'b1, 40'd0};
   localparam [DRIFT_W-1:0] HALF_SAMPLE = {{(DRIFT_W - 40) {1'b0}}, 1'b1, 39'd0};
 
+  // one conditional subtraction brings a sum of two grid positions back into the period
+  function [TAP_W-1:0] wrap;
+    input [TAP_W:0] value;
+    input [TAP_W-1:0] limit;
+    reg [TAP_W-1:0] reduced;
+    begin
+      reduced = value[TAP_W-1:0] - limit;
+      wrap = (value >= {1'b0, limit}) ? reduced : value[TAP_W-1:0];
+    end
+  endfunction
+
   integer             k;
 
   reg     [TAP_W-1:0] head_tap;
@@ -54,7 +65,7 @@ module npl_trk_align #(
     end else begin
       align_now <= lock_req;
       if (lock_req) begin
-        relabel <= (relabel_raw >= {1'b0, period}) ? relabel_raw - {1'b0, period} : relabel_raw[TAP_W-1:0];
+        relabel <= wrap(relabel_raw, period);
       end
     end
   end
@@ -62,12 +73,12 @@ module npl_trk_align #(
   // grid position of the next input sample, and the lanes dropped to put a symbol start on lane 0
   wire [2:0] grid_mask = period[2] ? 3'b011 : 3'b111;
   wire [TAP_W:0] next_label_raw = {1'b0, head_tap} + {{(TAP_W - 6) {1'b0}}, fill};
-  wire [TAP_W-1:0] next_label = (next_label_raw >= {1'b0, period}) ? next_label_raw - {1'b0, period} : next_label_raw[TAP_W-1:0];
+  wire [TAP_W-1:0] next_label = wrap(next_label_raw, period);
   wire [TAP_W:0] moved_raw = {1'b0, next_label} + {1'b0, relabel};
-  wire [TAP_W-1:0] moved = (moved_raw >= {1'b0, period}) ? moved_raw - {1'b0, period} : moved_raw[TAP_W-1:0];
+  wire [TAP_W-1:0] moved = wrap(moved_raw, period);
   wire [2:0] skip = (3'd0 - moved[2:0]) & grid_mask;
   wire [TAP_W:0] aligned_raw = {1'b0, moved} + {{(TAP_W - 2) {1'b0}}, skip};
-  wire [TAP_W-1:0] aligned = (aligned_raw >= {1'b0, period}) ? aligned_raw - {1'b0, period} : aligned_raw[TAP_W-1:0];
+  wire [TAP_W-1:0] aligned = wrap(aligned_raw, period);
 
   // slip decision from the drift, applied to the next word
   reg signed [DRIFT_W-1:0] drift;
@@ -117,7 +128,7 @@ module npl_trk_align #(
   always @(*) begin
     for (k = 0; k < SRC_N; k = k + 1) begin
       if (align_now) begin
-        source[k] = (k + skip < LANES) ? {in_q[(k+skip)*SAMPLE_W+:SAMPLE_W], in_i[(k+skip)*SAMPLE_W+:SAMPLE_W]} : {CW{1'b0}};
+        source[k] = (k + {29'd0, skip} < LANES) ? {in_q[(k+{29'd0, skip})*SAMPLE_W+:SAMPLE_W], in_i[(k+{29'd0, skip})*SAMPLE_W+:SAMPLE_W]} : {CW{1'b0}};
       end else if (k < LANES) begin
         source[k] = {in_q[k*SAMPLE_W+:SAMPLE_W], in_i[k*SAMPLE_W+:SAMPLE_W]};
       end else begin
@@ -125,10 +136,10 @@ module npl_trk_align #(
       end
     end
     for (k = 0; k < SPAN; k = k + 1) begin
-      if (k < base) begin
+      if (k < {25'd0, base}) begin
         joined[k] = buffer[k];
-      end else if (k - base < SRC_N) begin
-        joined[k] = source[k-base];
+      end else if (k - {25'd0, base} < SRC_N) begin
+        joined[k] = source[k-{25'd0, base}];
       end else begin
         joined[k] = {CW{1'b0}};
       end
@@ -150,7 +161,7 @@ module npl_trk_align #(
   // fill level, grid and lock state
   wire [TAP_W-1:0] word_tap = align_now ? aligned : head_tap;
   wire [  TAP_W:0] tap_step_raw = {1'b0, word_tap} + (emit ? {{(TAP_W - 3) {1'b0}}, 4'd8} : {(TAP_W + 1) {1'b0}});
-  wire [TAP_W-1:0] tap_next = (tap_step_raw >= {1'b0, period}) ? tap_step_raw - {1'b0, period} : tap_step_raw[TAP_W-1:0];
+  wire [TAP_W-1:0] tap_next = wrap(tap_step_raw, period);
   wire [7:0] fill_raw = emit ? total - 8'd8 : total;
 
   always @(posedge clk or negedge rst_n) begin

@@ -71,8 +71,8 @@ module npl_trk_atan #(
 
   wire signed [VEC_W-1:0] vec_x_s = vec_x;
   wire signed [VEC_W-1:0] vec_y_s = vec_y;
-  wire signed [PROD_W-TAN_FRAC-1:0] xt = prod_xt >>> TAN_FRAC;
-  wire signed [PROD_W-TAN_FRAC-1:0] yt = prod_yt >>> TAN_FRAC;
+  wire signed [PROD_W-1:0] xt = prod_xt >>> TAN_FRAC;
+  wire signed [PROD_W-1:0] yt = prod_yt >>> TAN_FRAC;
   wire signed [VEC_W:0] next_x = vec_x_s + yt[VEC_W:0];
   wire signed [VEC_W:0] next_y = vec_y_s - xt[VEC_W:0];
   wire [ANG_W-1:0] step_angle = {{(ANG_W - 1) {1'b0}}, 1'b1} << (ANG_W - 4 - step);

@@ -132,11 +132,30 @@ module npl_trk_est (
   reg [71:0] det_qsum_q;
   reg [1:0] quarter;
   reg [ANG_W-1:0] quarter_angle[0:3];
+  reg [QSUM_W-1:0] next_qsum_i;
+  reg [QSUM_W-1:0] next_qsum_q;
+
+  always @(*) begin
+    case (quarter)
+      2'd0: begin
+        next_qsum_i = det_qsum_i[1*QSUM_W+:QSUM_W];
+        next_qsum_q = det_qsum_q[1*QSUM_W+:QSUM_W];
+      end
+      2'd1: begin
+        next_qsum_i = det_qsum_i[2*QSUM_W+:QSUM_W];
+        next_qsum_q = det_qsum_q[2*QSUM_W+:QSUM_W];
+      end
+      default: begin
+        next_qsum_i = det_qsum_i[3*QSUM_W+:QSUM_W];
+        next_qsum_q = det_qsum_q[3*QSUM_W+:QSUM_W];
+      end
+    endcase
+  end
 
   // coarse branch choice: quarter sums, then the search bin, then the adjacent-period angle
-  wire signed [ANG_W:0] quarter_step_1 = $signed(quarter_angle[1] - quarter_angle[0]);
-  wire signed [ANG_W:0] quarter_step_2 = $signed(quarter_angle[2] - quarter_angle[1]);
-  wire signed [ANG_W:0] quarter_step_3 = $signed(quarter_angle[3] - quarter_angle[2]);
+  wire signed [ANG_W-1:0] quarter_step_1 = $signed(quarter_angle[1] - quarter_angle[0]);
+  wire signed [ANG_W-1:0] quarter_step_2 = $signed(quarter_angle[2] - quarter_angle[1]);
+  wire signed [ANG_W-1:0] quarter_step_3 = $signed(quarter_angle[3] - quarter_angle[2]);
   wire signed [ANG_W+2:0] quarter_total = {{3{quarter_step_1[ANG_W-1]}}, quarter_step_1[ANG_W-1:0]}
                                         + {{3{quarter_step_2[ANG_W-1]}}, quarter_step_2[ANG_W-1:0]}
                                         + {{3{quarter_step_3[ANG_W-1]}}, quarter_step_3[ANG_W-1:0]};
@@ -150,7 +169,6 @@ module npl_trk_est (
   wire signed [ANG_W+5:0] diff_angle = {{6{atan_angle[ANG_W-1]}}, atan_angle};
   wire signed [ANG_W+5:0] diff_turns = (segment_bin - diff_angle + 22'sd32768) >>> ANG_W;
   wire signed [ANG_W+5:0] segment_angle = diff_angle + (diff_turns <<< ANG_W);
-  reg signed [ANG_W+5:0] coarse_angle;
 
   // fine estimate over symbols D apart, and the fit of the committed symbols
   reg [1:0] mode;
@@ -173,9 +191,9 @@ module npl_trk_est (
   reg signed [SXY_W-1:0] sum_xy;
   reg [8:0] symbol_next;
   reg zk_was_commit;
-  reg signed [MUL_A_W-1:0] work;
+  reg signed [19:0] work;
   reg signed [MUL_A_W-1:0] slope;
-  reg signed [MUL_A_W-1:0] freq_step;
+  reg signed [23:0] freq_step;
   reg from_fit;
 
   // pending events
@@ -231,7 +249,6 @@ module npl_trk_est (
       for (k = 0; k < 8; k = k + 1) begin
         ring[k] <= {ANG_W{1'b0}};
       end
-      coarse_angle   <= {(ANG_W + 6) {1'b0}};
       skip_left      <= 4'd0;
       ring_count     <= 4'd0;
       pairs          <= 4'd0;
@@ -242,9 +259,9 @@ module npl_trk_est (
       sum_xy         <= {SXY_W{1'b0}};
       symbol_next    <= 9'd0;
       zk_was_commit  <= 1'b0;
-      work           <= {MUL_A_W{1'b0}};
+      work           <= 20'd0;
       slope          <= {MUL_A_W{1'b0}};
-      freq_step      <= {MUL_A_W{1'b0}};
+      freq_step      <= 24'd0;
       from_fit       <= 1'b0;
       det_pending    <= 1'b0;
       zk_pending     <= 1'b0;
@@ -361,21 +378,14 @@ module npl_trk_est (
               state   <= ST_DIFF;
             end else begin
               quarter <= quarter + 2'd1;
-              atan_re <= {
-                {(ATAN_IN_W - QSUM_W) {det_qsum_i[(quarter+1)*QSUM_W+QSUM_W-1]}},
-                det_qsum_i[(quarter+1)*QSUM_W+:QSUM_W]
-              };
-              atan_im <= {
-                {(ATAN_IN_W - QSUM_W) {det_qsum_q[(quarter+1)*QSUM_W+QSUM_W-1]}},
-                det_qsum_q[(quarter+1)*QSUM_W+:QSUM_W]
-              };
+              atan_re <= {{(ATAN_IN_W - QSUM_W) {next_qsum_i[QSUM_W-1]}}, next_qsum_i};
+              atan_im <= {{(ATAN_IN_W - QSUM_W) {next_qsum_q[QSUM_W-1]}}, next_qsum_q};
             end
           end
         end
 
         ST_DIFF: begin
           if (atan_done) begin
-            coarse_angle <= segment_angle;
             mul_a <= {{(MUL_A_W - ANG_W - 22) {segment_angle[ANG_W+5]}}, segment_angle, 16'd0};
             mul_b <= recip_b;
             mul_shift <= coarse_shift;
@@ -496,7 +506,7 @@ module npl_trk_est (
 
         // mean phase plus the slope times the distance from the centre of the fit
         ST_LS_FREQ: begin
-          freq_step <= product[MUL_A_W-1:0];
+          freq_step <= product[23:0];
           mul_a     <= {{(MUL_A_W - SY_W - 4) {sum_y[SY_W-1]}}, sum_y, 4'd0};
           mul_b     <= recip_b;
           mul_shift <= {1'b0, recip_shift};
@@ -505,7 +515,7 @@ module npl_trk_est (
         end
 
         ST_LS_MEAN: begin
-          work      <= product[MUL_A_W-1:0];
+          work      <= product[19:0];
           mul_a     <= slope;
           mul_b     <= {{(MUL_B_W - 11) {extrap_index[10]}}, extrap_index};
           mul_shift <= 6'd1;
@@ -514,7 +524,7 @@ module npl_trk_est (
         end
 
         ST_LS_PHASE: begin
-          freq_est   <= freq_est + freq_step[23:0];
+          freq_est   <= freq_est + freq_step;
           freq_load  <= 1'b1;
           phase_add  <= 1'b1;
           phase_step <= {work[19:0] + product[19:0], 12'd0};

@@ -25,6 +25,9 @@ module npl_trk_nco #(
   localparam PROD_W = SAMPLE_W + TABLE_W;
   localparam SUM_W = PROD_W + 1;
   localparam SHIFT = TABLE_W - 1;
+  localparam signed [SUM_W-1:0] ROUND_HALF = 1 <<< (SHIFT - 1);
+  localparam signed [SUM_W-1:0] LIMIT_POS = (1 <<< (SAMPLE_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] LIMIT_NEG = -((1 <<< (SAMPLE_W - 1)) - 1);
 
   integer lane;
 
@@ -78,7 +81,7 @@ module npl_trk_nco #(
   reg  [      LANES*TABLE_W-1:0] sin_s2;
   wire [      LANES*TABLE_W-1:0] table_cos;
   wire [      LANES*TABLE_W-1:0] table_sin;
-  reg  [                    3:0] vld_pipe;
+  reg  [                    2:0] vld_pipe;
   wire [LANES*TABLE_PHASE_W-1:0] lane_phase;
 
   genvar g;
@@ -142,13 +145,13 @@ module npl_trk_nco #(
   function [SAMPLE_W-1:0] scale;
     input signed [SUM_W-1:0] value;
     reg signed [SUM_W-1:0] rounded;
-    reg signed [SUM_W-SHIFT-1:0] shifted;
+    reg signed [SUM_W-1:0] shifted;
     begin
-      rounded = value + (1 <<< (SHIFT - 1));
+      rounded = value + ROUND_HALF;
       shifted = rounded >>> SHIFT;
-      if (shifted > $signed({1'b0, {(SAMPLE_W - 1) {1'b1}}})) begin
+      if (shifted > LIMIT_POS) begin
         scale = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-      end else if (shifted < -$signed({1'b0, {(SAMPLE_W - 1) {1'b1}}})) begin
+      end else if (shifted < LIMIT_NEG) begin
         scale = {1'b1, {(SAMPLE_W - 2) {1'b0}}, 1'b1};
       end else begin
         scale = shifted[SAMPLE_W-1:0];
@@ -178,13 +181,13 @@ module npl_trk_nco #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vld_pipe <= 4'd0;
+      vld_pipe <= 3'd0;
       out_vld  <= 1'b0;
     end else if (srst) begin
-      vld_pipe <= 4'd0;
+      vld_pipe <= 3'd0;
       out_vld  <= 1'b0;
     end else begin
-      vld_pipe <= {vld_pipe[2:0], in_vld};
+      vld_pipe <= {vld_pipe[1:0], in_vld};
       out_vld  <= vld_pipe[2];
     end
   end
