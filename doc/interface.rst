@@ -137,8 +137,8 @@ Register map
      - read only
 
 Any other address, a session s of SESSIONS or more, a tap t of CIR_TAPS or
-more, a write to a read-only location and a read of a write-only location end
-with PSLVERR.
+more, and a write to a read-only location end with PSLVERR. Reads of CTRL and
+of the root key return zero.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1467,11 +1467,13 @@ rises. During a hardware reset the APB slave answers no transfer (``pready``
 low). In the first cycle after either reset ends every port accepts a transfer
 normally.
 
-The soft reset lasts 16 cycles. While it is in progress the register file,
-the tables, the session table, the root key and the FIFO answer APB accesses
-normally. Accesses to datapath resources (the CIR windows and the transmit
-buffer) end with PSLVERR, TX_ARM and RX_ARM are refused, and no unit of the
-radio datapath accepts a request.
+The soft reset lasts 16 cycles from the CTRL write, and IRQ SRST_DONE is set
+in its last cycle. While it is in progress the global registers, the tables,
+the session table, the root key, the round controller and key blocks and the
+FIFO answer APB accesses normally. Accesses to the datapath resources end with
+PSLVERR: the CIR windows, the transmit buffer and the config and status words
+of units 0 to 8. TX_ARM and RX_ARM are refused, and no unit of the radio
+datapath accepts a request.
 
 Where requests meet
 -------------------
@@ -1484,13 +1486,12 @@ Where requests meet
    * - host CIR read while that bank accumulates or the first-path unit
        reads it
      - PSLVERR, read data zero
-   * - host write to the code, SFD or STS map table, or the frame-format
-       block, while a frame is received or sent
+   * - host write to the code, SFD or STS map table, the frame-format block
+       or the transmit buffer while a radio operation is armed
+       (STATUS.BUSY)
      - PSLVERR, no effect
    * - host write to the session table words of a session with an exchange
        in progress
-     - PSLVERR, no effect
-   * - host write to the transmit buffer while a transmission is armed
      - PSLVERR, no effect
    * - host write to a unit config word during an operation
      - The write completes. Which frame first sees the new value is free.
@@ -1521,13 +1522,19 @@ Where requests meet
        ABORTED, because the zeroization also aborts it. Later operations of
        the session end as KEY_NOT_READY until a new derivation.
    * - root key write while a derivation runs
-     - the write takes effect and the derivation is aborted with cause 6
+     - PSLVERR, no effect
    * - root key write in the cycle of a KDF command
      - the command is refused with cause 6
    * - KDF command while a derivation runs
      - refused, KEY_ERR
    * - soft reset against an APB access
      - PSLVERR for datapath resources, normal for registers
+   * - IRQ_STATUS write of 1 in the cycle of a new event on that bit
+     - the event wins and the bit stays set
+   * - OVERRUN write in the cycle of an overrun
+     - the count restarts at 1
+   * - CIR read that gets no tap word within 8 wait cycles
+     - PSLVERR, read data zero
    * - two sessions due at the same time
      - the lower session index wins, the other gets a SKIPPED record
    * - two AES clients in one cycle

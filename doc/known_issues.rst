@@ -19,8 +19,9 @@ Known issues
    * - Message tags of FINAL and REPORT, position-based counters, responder
        re-anchoring and window widening not built.
      - Part of the DS-TWR exchange.
-   * - ``rrc_sess_active`` is zero, so TRIM_LOAD is never held.
-     - No exchange exists yet.
+   * - TRIM_LOAD is not held while an exchange is in progress.
+     - The host interface issues the command at once. No exchange exists
+       yet (``rrc_sess_active`` is zero), so no range is biased today.
    * - No target has been measured.
      - The receive chain and the measurement benches are not complete.
    * - Coverage, formal, mutants and place and route not run.
