@@ -151,4 +151,7 @@ class Device:
                     return record
             await ClockCycles(self.clock, poll_cycles)
             waited += poll_cycles
-        raise AssertionError(f"{self.side}: no record of type {record_type} within {max_cycles} cycles")
+        rrc_state = await self.read_status(DEFS.UNIT_RRC, 0)
+        rx_phase = await self.read_status(DEFS.UNIT_SFD, 0)
+        raise AssertionError(f"{self.side}: no record of type {record_type} within {max_cycles} cycles "
+                             f"(rrc status {rrc_state:#010x}, sfd status {rx_phase:#010x})")
