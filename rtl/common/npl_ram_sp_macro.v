@@ -17,7 +17,7 @@ module npl_ram_sp_macro #(
   wire [ WIDTH-1:0] bist_data = {WIDTH{1'b0}};
 
   // the read enable stays low on writes so that the output keeps the last read
-`define NPL_SRAM(name)     \
+  `define NPL_SRAM(name)     \
   name u_sram (             \
       .A_CLK      (clk),     \
       .A_MEN      (en),      \
@@ -41,7 +41,28 @@ module npl_ram_sp_macro #(
   generate
 `ifdef NPL_SRAM_MODEL
     begin : g_model
-      `NPL_SRAM(npl_sram_model #(.DEPTH(DEPTH), .WIDTH(WIDTH)))
+      npl_sram_model #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) u_sram (
+          .A_CLK      (clk),
+          .A_MEN      (en),
+          .A_WEN      (we),
+          .A_REN      (!we),
+          .A_ADDR     (addr),
+          .A_DIN      (wdata),
+          .A_DLY      (1'b1),
+          .A_DOUT     (rdata),
+          .A_BM       (bit_mask),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR(bist_addr),
+          .A_BIST_DIN (bist_data),
+          .A_BIST_BM  (bist_data)
+      );
     end
 `else
     if (DEPTH == 64 && WIDTH == 64) begin : g_64x64
@@ -82,6 +103,6 @@ module npl_ram_sp_macro #(
 `endif
   endgenerate
 
-`undef NPL_SRAM
+  `undef NPL_SRAM
 
 endmodule

@@ -76,14 +76,13 @@ module npl_ram_sp_tiles #(
     integer best_area;
     begin
       best_macro = 0;
-      best_area = 0;
+      best_area  = 0;
       for (index = 0; index < MACROS; index = index + 1) begin
-        area = ((depth + macro_depth(index) - 1) / macro_depth(index))
-             * ((width + macro_width(index) - 1) / macro_width(index))
-             * macro_area(index);
+        area = ((depth + macro_depth(index) - 1) / macro_depth(index)) *
+            ((width + macro_width(index) - 1) / macro_width(index)) * macro_area(index);
         if (index == 0 || area < best_area) begin
           best_macro = index;
-          best_area = area;
+          best_area  = area;
         end
       end
     end
@@ -123,10 +122,10 @@ module npl_ram_sp_tiles #(
   generate
     if (FULL_W > WIDTH) begin : g_pad
       assign wdata_full = {{(FULL_W - WIDTH) {1'b0}}, wdata};
-      assign mask_full = {{(FULL_W - WIDTH) {1'b0}}, bit_mask};
+      assign mask_full  = {{(FULL_W - WIDTH) {1'b0}}, bit_mask};
     end else begin : g_exact
       assign wdata_full = wdata;
-      assign mask_full = bit_mask;
+      assign mask_full  = bit_mask;
     end
   endgenerate
 

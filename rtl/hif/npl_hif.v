@@ -75,10 +75,10 @@ module npl_hif #(
     output wire [            10:0] hif_fifo_free
 );
 
-`include "npl_defs.vh"
-`include "npl_regs.vh"
-`include "npl_hif_map.vh"
-`include "npl_key_regs.vh"
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_hif_map.vh"
+  `include "npl_key_regs.vh"
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_ACCESS = 2'd1;
@@ -351,15 +351,15 @@ module npl_hif #(
       .irq            (irq)
   );
 
-  assign hif_cfg_fe = cfg[NPL_UNIT_FE*256+:256];
+  assign hif_cfg_fe  = cfg[NPL_UNIT_FE*256+:256];
   assign hif_cfg_trk = cfg[NPL_UNIT_TRK*256+:256];
   assign hif_cfg_acq = cfg[NPL_UNIT_ACQ*256+:256];
   assign hif_cfg_cir = cfg[NPL_UNIT_CIR*256+:256];
   assign hif_cfg_sfd = cfg[NPL_UNIT_SFD*256+:256];
-  assign hif_cfg_fp = cfg[NPL_UNIT_FP*256+:256];
+  assign hif_cfg_fp  = cfg[NPL_UNIT_FP*256+:256];
   assign hif_cfg_sts = cfg[NPL_UNIT_STS*256+:256];
   assign hif_cfg_pay = cfg[NPL_UNIT_PAY*256+:256];
-  assign hif_cfg_tx = cfg[NPL_UNIT_TX*256+:256];
+  assign hif_cfg_tx  = cfg[NPL_UNIT_TX*256+:256];
   assign hif_cfg_rrc = cfg[NPL_UNIT_RRC*256+:256];
   assign hif_cfg_key = cfg[NPL_UNIT_KEY*256+:256];
   assign hif_cfg_frm = cfg[NPL_UNIT_FRM*256+:256];

@@ -11,9 +11,9 @@ module npl_hif_decode #(
     output reg  [ 9:0] tap
 );
 
-`include "npl_defs.vh"
-`include "npl_regs.vh"
-`include "npl_hif_map.vh"
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_hif_map.vh"
 
   localparam [3:0] SESS_LIMIT = SESSIONS[3:0];
   localparam [10:0] TAP_LIMIT = CIR_TAPS[10:0];
@@ -42,7 +42,7 @@ module npl_hif_decode #(
               region = NPL_HIF_R_UCFG;
             end else if (!addr[4]) begin
               region = NPL_HIF_R_USTAT;
-              word = {3'b000, addr[3:2]};
+              word   = {3'b000, addr[3:2]};
             end
           end
 

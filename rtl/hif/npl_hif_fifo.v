@@ -1,25 +1,25 @@
 module npl_hif_fifo (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        push,
-    input  wire [                31:0] push_data,
-    input  wire                        rsv,
-    input  wire [                 7:0] rsv_words,
-    input  wire                        rel,
-    input  wire [                 7:0] rel_words,
-    input  wire                        head_req,
-    input  wire                        pop,
-    output wire                        head_ok,
-    output wire [                31:0] head_data,
-    output wire [                 9:0] used,
-    output wire [                 9:0] free,
-    output wire                        empty,
-    output reg                         record_done
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        push,
+    input  wire [31:0] push_data,
+    input  wire        rsv,
+    input  wire [ 7:0] rsv_words,
+    input  wire        rel,
+    input  wire [ 7:0] rel_words,
+    input  wire        head_req,
+    input  wire        pop,
+    output wire        head_ok,
+    output wire [31:0] head_data,
+    output wire [ 9:0] used,
+    output wire [ 9:0] free,
+    output wire        empty,
+    output reg         record_done
 );
 
-`include "npl_defs.vh"
-`include "npl_regs.vh"
-`include "npl_rec.vh"
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_rec.vh"
 
   // Words are stored two to a row of a 256 x 64 RAM. Rows are written at most every
   // other cycle, which leaves the port free for the head read in the setup cycle of
@@ -90,8 +90,8 @@ module npl_hif_fifo (
 
       if (row_done) begin
         row_data <= {push_data, lane0_word};
-        row_ptr <= tail[PTR_W-1:1];
-        row_vld <= 1'b1;
+        row_ptr  <= tail[PTR_W-1:1];
+        row_vld  <= 1'b1;
       end else if (ram_write) begin
         row_vld <= 1'b0;
       end
@@ -110,8 +110,8 @@ module npl_hif_fifo (
       if (pop && head_ok_q) head <= head + 1'b1;
 
       if (head_req) begin
-        head_ok_q <= nonempty || push_ok;
-        head_ram_q <= head_in_ram;
+        head_ok_q   <= nonempty || push_ok;
+        head_ram_q  <= head_in_ram;
         head_lane_q <= head[0];
         if (!nonempty) head_word_q <= push_data;
         else if (head_in_row) head_word_q <= head[0] ? row_data[63:32] : row_data[31:0];
@@ -122,7 +122,7 @@ module npl_hif_fifo (
     end
   end
 
-  assign head_ok = head_ok_q;
+  assign head_ok   = head_ok_q;
   assign head_data = !head_ram_q ? head_word_q : head_lane_q ? ram_rdata[63:32] : ram_rdata[31:0];
 
   // reservations: a push uses one reserved word, a release returns the rest
@@ -144,8 +144,8 @@ module npl_hif_fifo (
   wire [PTR_W+1:0] taken = {2'b00, used_count} + {1'b0, rsv_count};
   wire [PTR_W-1:0] room = DEPTH[PTR_W-1:0] - taken[PTR_W-1:0];
 
-  assign used = used_count;
-  assign free = taken >= {1'b0, DEPTH} ? {PTR_W{1'b0}} : room;
+  assign used  = used_count;
+  assign free  = taken >= {1'b0, DEPTH} ? {PTR_W{1'b0}} : room;
   assign empty = !nonempty;
 
   // record boundaries from the header lengths

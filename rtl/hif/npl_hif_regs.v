@@ -3,68 +3,68 @@ module npl_hif_regs #(
     parameter CIR_TAPS  = 1016,
     parameter ADC_WIDTH = 6
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         rd_setup,
-    input  wire [                  3:0] rd_region,
-    input  wire [                  3:0] rd_unit,
-    input  wire [                  4:0] rd_word,
-    input  wire [                  2:0] rd_sess,
-    output reg  [                 31:0] rd_data,
-    input  wire                         wr_en,
-    input  wire                         rd_done,
-    input  wire [                  3:0] acc_region,
-    input  wire [                  3:0] acc_unit,
-    input  wire [                  4:0] acc_word,
-    input  wire [                  2:0] acc_sess,
-    input  wire [                 31:0] wr_data,
-    input  wire [                 39:0] sfd_systime,
-    input  wire [           12*128-1:0] unit_stat,
-    input  wire [                  3:0] cir_exp_pre,
-    input  wire [                  3:0] cir_exp_sts,
-    input  wire                         rrc_busy,
-    input  wire                         key_zeroizing,
-    input  wire                         fe_clip_evt,
-    input  wire                         rrc_evt_tx_done,
-    input  wire                         rrc_evt_rx_done,
-    input  wire                         key_evt_done,
-    input  wire                         key_evt_err,
-    input  wire                         rrc_overrun,
-    input  wire                         fifo_record,
-    input  wire                         fifo_empty,
-    input  wire [                  9:0] fifo_used,
-    input  wire [                  9:0] fifo_free,
-    input  wire [                  4:0] pay_txbuf_addr,
-    output reg                          hif_srst,
-    output reg  [                  7:0] hif_cmd,
-    output reg  [           12*256-1:0] cfg,
-    output reg  [       SESSIONS*256-1:0] sess_cfg,
-    output wire [                253:0] code_tbl,
-    output reg  [                 31:0] sfd_tbl,
-    output reg  [                895:0] sts_map,
-    output wire [                 31:0] txbuf_rdata,
-    output reg                          key_wr,
-    output reg  [                  1:0] key_widx,
-    output reg  [                 31:0] key_wdata,
-    output reg                          irq
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    rd_setup,
+    input  wire [             3:0] rd_region,
+    input  wire [             3:0] rd_unit,
+    input  wire [             4:0] rd_word,
+    input  wire [             2:0] rd_sess,
+    output reg  [            31:0] rd_data,
+    input  wire                    wr_en,
+    input  wire                    rd_done,
+    input  wire [             3:0] acc_region,
+    input  wire [             3:0] acc_unit,
+    input  wire [             4:0] acc_word,
+    input  wire [             2:0] acc_sess,
+    input  wire [            31:0] wr_data,
+    input  wire [            39:0] sfd_systime,
+    input  wire [      12*128-1:0] unit_stat,
+    input  wire [             3:0] cir_exp_pre,
+    input  wire [             3:0] cir_exp_sts,
+    input  wire                    rrc_busy,
+    input  wire                    key_zeroizing,
+    input  wire                    fe_clip_evt,
+    input  wire                    rrc_evt_tx_done,
+    input  wire                    rrc_evt_rx_done,
+    input  wire                    key_evt_done,
+    input  wire                    key_evt_err,
+    input  wire                    rrc_overrun,
+    input  wire                    fifo_record,
+    input  wire                    fifo_empty,
+    input  wire [             9:0] fifo_used,
+    input  wire [             9:0] fifo_free,
+    input  wire [             4:0] pay_txbuf_addr,
+    output reg                     hif_srst,
+    output reg  [             7:0] hif_cmd,
+    output reg  [      12*256-1:0] cfg,
+    output reg  [SESSIONS*256-1:0] sess_cfg,
+    output wire [           253:0] code_tbl,
+    output reg  [            31:0] sfd_tbl,
+    output reg  [           895:0] sts_map,
+    output wire [            31:0] txbuf_rdata,
+    output reg                     key_wr,
+    output reg  [             1:0] key_widx,
+    output reg  [            31:0] key_wdata,
+    output reg                     irq
 );
 
-`include "npl_defs.vh"
-`include "npl_regs.vh"
-`include "npl_rec.vh"
-`include "npl_hif_map.vh"
-`include "npl_hif_tables.vh"
-`include "npl_fe_regs.vh"
-`include "npl_trk_regs.vh"
-`include "npl_acq_regs.vh"
-`include "npl_cir_regs.vh"
-`include "npl_sfd_regs.vh"
-`include "npl_fp_regs.vh"
-`include "npl_sts_regs.vh"
-`include "npl_pay_regs.vh"
-`include "npl_tx_regs.vh"
-`include "npl_rrc_regs.vh"
-`include "npl_key_regs.vh"
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_rec.vh"
+  `include "npl_hif_map.vh"
+  `include "npl_hif_tables.vh"
+  `include "npl_fe_regs.vh"
+  `include "npl_trk_regs.vh"
+  `include "npl_acq_regs.vh"
+  `include "npl_cir_regs.vh"
+  `include "npl_sfd_regs.vh"
+  `include "npl_fp_regs.vh"
+  `include "npl_sts_regs.vh"
+  `include "npl_pay_regs.vh"
+  `include "npl_tx_regs.vh"
+  `include "npl_rrc_regs.vh"
+  `include "npl_key_regs.vh"
 
   localparam CODE_BITS = NPL_CODE_MAX * NPL_TERN_W;
   localparam [3:0] SRST_LAST = NPL_HIF_SRST_LAST[3:0];
@@ -136,7 +136,7 @@ module npl_hif_regs #(
     end else begin
       hif_cmd <= wr_ctrl ? wr_data[NPL_CMD_W-1:0] : {NPL_CMD_W{1'b0}};
       if (wr_ctrl && wr_data[NPL_CMD_SRST]) begin
-        hif_srst <= 1'b1;
+        hif_srst   <= 1'b1;
         srst_count <= SRST_LAST;
       end else if (srst_done) begin
         hif_srst <= 1'b0;
@@ -147,8 +147,8 @@ module npl_hif_regs #(
   end
 
   // interrupts: events set, write 1 clears, an event wins over a clear
-  reg [NPL_IRQ_W-1:0] irq_status;
-  reg [NPL_IRQ_W-1:0] irq_mask;
+  reg  [NPL_IRQ_W-1:0] irq_status;
+  reg  [NPL_IRQ_W-1:0] irq_mask;
   wire [NPL_IRQ_W-1:0] irq_events;
 
   assign irq_events[NPL_IRQ_RECORD] = fifo_record;
@@ -179,7 +179,7 @@ module npl_hif_regs #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      overrun_count <= 32'd0;
+      overrun_count  <= 32'd0;
       overrun_sticky <= 1'b0;
     end else begin
       if (wr_overrun) overrun_count <= {31'd0, rrc_overrun};
@@ -246,7 +246,7 @@ module npl_hif_regs #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      code_q <= NPL_CODE_DEFAULT;
+      code_q  <= NPL_CODE_DEFAULT;
       sfd_tbl <= NPL_SFD_DEFAULT;
       sts_map <= MAP_RESET;
     end else if (wr_en) begin
@@ -295,7 +295,7 @@ module npl_hif_regs #(
   // read mux, padded to whole powers of two
   wire [16*256-1:0] cfg_pad = {{(4 * 256) {1'b0}}, cfg};
   wire [16*128-1:0] stat_pad = {{(4 * 128) {1'b0}}, unit_stat};
-  wire [8*256-1:0] sess_pad;
+  wire [ 8*256-1:0] sess_pad;
 
   generate
     if (SESSIONS < 8) begin : g_sess_pad
@@ -305,7 +305,7 @@ module npl_hif_regs #(
     end
   endgenerate
 
-  wire [255:0] code_pad = {2'b00, code_q};
+  wire [ 255:0] code_pad = {2'b00, code_q};
   wire [1023:0] map_pad = {128'd0, sts_map};
 
   always @* begin

@@ -80,7 +80,7 @@ class Watch:
                 self.seen.append((self.cycle, value))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def reset_values(dut):
     """Every register, table and buffer word after hardware reset."""
     apb = await start(dut)
@@ -133,7 +133,7 @@ async def reset_values(dut):
         assert port.value.to_unsigned() == C[f"NPL_{name}_CFG_RESET"], name
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def read_write_every_field(dut):
     """Random values in every read/write word, all written before any is read back."""
     apb = await start(dut)
@@ -173,7 +173,7 @@ async def read_write_every_field(dut):
         await RisingEdge(dut.clk)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def unit_status_words(dut):
     """Status words follow the unit ports, the frame block reads zero, writes are refused."""
     apb = await start(dut)
@@ -196,7 +196,7 @@ async def unit_status_words(dut):
     assert await apb.read(REG["CIR_EXP"]) == 0x39
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def root_key_write_only(dut):
     """Key words go out as one-cycle writes, read as zero, and are refused while a derivation runs."""
     apb = await start(dut)
@@ -226,7 +226,7 @@ async def root_key_write_only(dut):
     assert len(watch.seen) == 4, "refused key write reached the key unit"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def commands_and_soft_reset(dut):
     """CTRL bits give one-cycle hif_cmd pulses, SRST a 16-cycle hif_srst and SRST_DONE."""
     apb = await start(dut)
@@ -261,7 +261,7 @@ async def commands_and_soft_reset(dut):
     assert cycles == list(range(cycles[0], cycles[0] + len(cycles))) and len(cycles) > 16
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def interrupts(dut):
     """Events set IRQ_STATUS, write 1 clears, irq is the registered OR of status and mask."""
     apb = await start(dut)
@@ -322,7 +322,7 @@ async def interrupts(dut):
     assert await apb.read(REG["IRQ_STATUS"]) == clip
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def fifo_records(dut):
     """Reserved records in, read back word by word with the level and free count."""
     apb = await start(dut)
@@ -360,7 +360,7 @@ async def fifo_records(dut):
     await apb.read(REG["FIFO_DATA"], error=True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def fifo_push_pop_same_cycle(dut):
     """A push in the access cycle of a pop: both succeed, and an empty FIFO does not see it."""
     apb = await start(dut)
@@ -398,7 +398,7 @@ async def fifo_push_pop_same_cycle(dut):
         assert await apb.read(REG["FIFO_DATA"]) == expected.popleft()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def fifo_full_and_wrap(dut):
     """Fill all 512 words, drain, and run the pointers round twice."""
     apb = await start(dut)
@@ -423,7 +423,7 @@ async def fifo_full_and_wrap(dut):
     await apb.read(REG["FIFO_DATA"], error=True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def fifo_random_traffic(dut):
     """Bursts of records against back-to-back pops, with reservations, checked against a model."""
     apb = await start(dut)
@@ -465,7 +465,7 @@ async def fifo_random_traffic(dut):
     assert await apb.read(REG["FIFO_LEVEL"]) == level(0, DEPTH)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def overrun_count(dut):
     """rrc_overrun counts, sets the sticky status and the interrupt; writes clear them."""
     apb = await start(dut)
@@ -483,7 +483,7 @@ async def overrun_count(dut):
     assert not await apb.read(REG["STATUS"]) & status_bit
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def slave_error_rules(dut):
     """Every PSLVERR case, each leaving the target unchanged."""
     apb = await start(dut)
@@ -532,7 +532,7 @@ async def slave_error_rules(dut):
     dut.rrc_sess_active.value = 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def cir_window(dut):
     """CIR reads through the responder, refused while busy, in soft reset and past the taps."""
     apb = await start(dut)
@@ -565,7 +565,7 @@ async def cir_window(dut):
     assert error and data == 0 and waits == C["NPL_HIF_CIR_WAIT_MAX"]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def time_registers(dut):
     """TIME_LO gives the low word and latches the high byte it was read with into TIME_HI."""
     apb = await start(dut)
@@ -597,7 +597,7 @@ async def time_registers(dut):
         await ClockCycles(dut.clk, random.randint(0, 2000))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def access_after_hardware_reset(dut):
     """No pready in reset, and a transfer in the first cycle after reset ends normally."""
     apb = await start(dut)
@@ -629,7 +629,7 @@ async def access_after_hardware_reset(dut):
     assert await apb.read(unit_cfg_addr(0, 0)) == 0xCAFEF00D
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def soft_reset_mid_traffic(dut):
     """Datapath resources refuse access during the soft reset, the rest carries on."""
     apb = await start(dut)
@@ -681,7 +681,7 @@ async def soft_reset_mid_traffic(dut):
         assert await apb.read(REG["FIFO_DATA"]) == 0x5000 + word
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def fifo_trickle(dut):
     """Pushes slower than pops keep the head in the row being filled or written."""
     apb = await start(dut)

@@ -43,7 +43,7 @@ async def access(dut, we, addr, wdata=0, wmask=0):
     dut.en.value = 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def random_traffic(dut):
     """Masked writes and reads against a model, including back-to-back read after write."""
     await start(dut)
@@ -66,7 +66,7 @@ async def random_traffic(dut):
             assert dut.rdata.value.to_unsigned() == model[addr], f"read {addr:#x}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def rdata_holds(dut):
     """Read data stays until the next read, whatever is written meanwhile."""
     await start(dut)
