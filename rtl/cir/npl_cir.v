@@ -36,9 +36,9 @@ module npl_cir #(
     cir_stat
 );
 
-`include "npl_defs.vh"
-`include "npl_regs.vh"
-`include "npl_cir_regs.vh"
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_cir_regs.vh"
 
   localparam LANES = NPL_LANES;
   localparam CW = NPL_CIR_W;
@@ -97,7 +97,8 @@ module npl_cir #(
   output wire [NPL_EXP_W-1:0] cir_exp_sts;
   output wire [NPL_STS_BITS-1:0] cir_stat;
 
-  // configuration
+  // configuration, with the fields this unit does not read gathered for lint
+  wire unused_cfg = &{1'b0, cfg, cfg_frm, 1'b0};
   wire [NPL_CIR_LEAK_W-1:0] cfg_leak = cfg[NPL_CIR_LEAK_LSB+:NPL_CIR_LEAK_W];
   wire [NPL_CIR_SEG_SHIFT_W-1:0] cfg_seg_shift = cfg[NPL_CIR_SEG_SHIFT_LSB+:NPL_CIR_SEG_SHIFT_W];
   wire [NPL_CIR_PROD_SHIFT_W-1:0] cfg_prod_shift = cfg[NPL_CIR_PROD_SHIFT_LSB+:NPL_CIR_PROD_SHIFT_W];
@@ -171,7 +172,8 @@ module npl_cir #(
   wire start1 = vld_s0 && wrap1;
   wire end0 = vld_s0 && wrap1;
   wire end1 = vld_s0 && ((tap_ext + 11'd8) == mode_len);
-  wire [BLK_W:0] tail_blk = (mode_len - TAIL_TAPS) >> 2;
+  wire [NPL_TAP_W:0] tail_start = mode_len - TAIL_TAPS[NPL_TAP_W:0];
+  wire [BLK_W:0] tail_blk = tail_start[NPL_TAP_W:2];
 
   // bank state
   reg [1:0] rd_copy;
@@ -281,13 +283,13 @@ module npl_cir #(
       grp_end   = (g == 0) ? end0 : end1;
 
       if (grp_start) begin
-        pass_act_n    = (new_mode != MODE_NONE);
-        pass_mode_n   = new_mode;
+        pass_act_n = (new_mode != MODE_NONE);
+        pass_mode_n = new_mode;
         pass_commit_n = (new_mode != MODE_ACC);
-        bank_sel      = (new_mode == MODE_STS);
-        bank_exp      = bank_sel ? exp_sts_n : exp_pre_n;
-        pass_shift_n  = (new_mode != MODE_SEARCH) && !first_n[bank_sel] && shift_pending_n[bank_sel];
-        pass_exp_n    = (new_mode == MODE_SEARCH) ? {NPL_EXP_W{1'b0}} : bank_exp + pass_shift_n;
+        bank_sel = (new_mode == MODE_STS);
+        bank_exp = bank_sel ? exp_sts_n : exp_pre_n;
+        pass_shift_n = (new_mode != MODE_SEARCH) && !first_n[bank_sel] && shift_pending_n[bank_sel];
+        pass_exp_n = (new_mode == MODE_SEARCH) ? {NPL_EXP_W{1'b0}} : bank_exp + pass_shift_n;
       end
 
       bank_sel      = (pass_mode_n == MODE_STS);
@@ -305,9 +307,9 @@ module npl_cir #(
           rd_copy_n      = {2{~rd_copy_n[0]}};
           search_first_n = 1'b0;
         end else if (ends_commit) begin
-          rd_copy_n[bank_sel]         = ~rd_copy_n[bank_sel];
-          first_n[bank_sel]           = 1'b0;
-          shift_pending_n[bank_sel]   = half_seen[bank_sel];
+          rd_copy_n[bank_sel]       = ~rd_copy_n[bank_sel];
+          first_n[bank_sel]         = 1'b0;
+          shift_pending_n[bank_sel] = half_seen[bank_sel];
           if (bank_sel) begin
             exp_sts_n   = pass_exp_n;
             count_sts_n = count_sts_n + 1'b1;
@@ -510,7 +512,8 @@ module npl_cir #(
     input [4*CW-1:0] part_q;
     integer k;
     begin
-      for (k = 0; k < 4; k = k + 1) pack_block[k*WORD_W+:WORD_W] = {part_q[k*CW+:CW], part_i[k*CW+:CW]};
+      for (k = 0; k < 4; k = k + 1)
+      pack_block[k*WORD_W+:WORD_W] = {part_q[k*CW+:CW], part_i[k*CW+:CW]};
     end
   endfunction
 
@@ -848,8 +851,12 @@ module npl_cir #(
   always @(posedge clk) begin
     cir_d_tap <= tap_s6;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      cir_d_i[lane*NPL_D_W+:NPL_D_W] <= {{(NPL_D_W - CW) {res_i_s6[lane*CW+CW-1]}}, res_i_s6[lane*CW+:CW]};
-      cir_d_q[lane*NPL_D_W+:NPL_D_W] <= {{(NPL_D_W - CW) {res_q_s6[lane*CW+CW-1]}}, res_q_s6[lane*CW+:CW]};
+      cir_d_i[lane*NPL_D_W+:NPL_D_W] <= {
+        {(NPL_D_W - CW) {res_i_s6[lane*CW+CW-1]}}, res_i_s6[lane*CW+:CW]
+      };
+      cir_d_q[lane*NPL_D_W+:NPL_D_W] <= {
+        {(NPL_D_W - CW) {res_q_s6[lane*CW+CW-1]}}, res_q_s6[lane*CW+:CW]
+      };
     end
   end
 
@@ -880,28 +887,32 @@ module npl_cir #(
 
   // read port data
   reg fp_rd_r2;
-  reg fp_ok_r2;
   reg fp_bank_r2;
-  reg [NPL_TAP_W-4:0] fp_row_r2;
   reg hif_rd_r2;
-  reg hif_ok_r2;
   reg hif_bank_r2;
-  reg [NPL_TAP_W-1:0] hif_tap_r2;
+  reg [2:0] hif_tap_r2;
   reg [ROW_W-1:0] fp_tail_r2;
   reg [BLOCK_W-1:0] hif_tail_r2;
   reg [1:0] fp_copy_r2;
   reg hif_copy_r2;
 
-  wire [BLK_W:0] fp_tail_blk = (bank_len[fp_bank_r1] - TAIL_TAPS) >> 2;
-  wire [BLK_W:0] hif_tail_blk = (bank_len[hif_bank_r1] - TAIL_TAPS) >> 2;
-  wire [BLK_W:0] fp_blk0 = {fp_row_r1, 1'b0};
-  wire [BLK_W:0] fp_blk1 = {fp_row_r1, 1'b1};
+  wire [NPL_TAP_W:0] fp_tail_start = bank_len[fp_bank_r1] - TAIL_TAPS[NPL_TAP_W:0];
+  wire [NPL_TAP_W:0] hif_tail_start = bank_len[hif_bank_r1] - TAIL_TAPS[NPL_TAP_W:0];
+  wire [BLK_W:0] fp_tail_blk = fp_tail_start[NPL_TAP_W:2];
+  wire [BLK_W:0] hif_tail_blk = hif_tail_start[NPL_TAP_W:2];
+  wire [BLK_W:0] fp_blk0 = {1'b0, fp_row_r1, 1'b0};
+  wire [BLK_W:0] fp_blk1 = {1'b0, fp_row_r1, 1'b1};
   wire [BLK_W:0] hif_blk = {1'b0, hif_tap_r1[NPL_TAP_W-1:2]};
-  wire [BLK_W:0] fp_tb0 = fp_blk0 - fp_tail_blk;
-  wire [BLK_W:0] fp_tb1 = fp_blk1 - fp_tail_blk;
-  wire [BLK_W:0] hif_tb = hif_blk - hif_tail_blk;
-  wire [BLK_W:0] fp_len_blk = bank_len[fp_bank_r1] >> 2;
-  wire [BLK_W:0] hif_len_blk = bank_len[hif_bank_r1] >> 2;
+  wire [TB_W-1:0] fp_tb0 = fp_blk0[TB_W-1:0] - fp_tail_blk[TB_W-1:0];
+  wire [TB_W-1:0] fp_tb1 = fp_blk1[TB_W-1:0] - fp_tail_blk[TB_W-1:0];
+  wire [TB_W-1:0] hif_tb = hif_blk[TB_W-1:0] - hif_tail_blk[TB_W-1:0];
+  wire [NPL_TAP_W:0] fp_len = bank_len[fp_bank_r1];
+  wire [NPL_TAP_W:0] hif_len = bank_len[hif_bank_r1];
+  wire [BLK_W:0] fp_len_blk = fp_len[NPL_TAP_W:2];
+  wire [BLK_W:0] hif_len_blk = hif_len[NPL_TAP_W:2];
+
+  // symbol lengths are multiples of four taps
+  wire unused_low = &{1'b0, tail_start[1:0], fp_tail_start[1:0], hif_tail_start[1:0], fp_len[1:0], hif_len[1:0]};
 
   reg [1:0] fp_src_r2;
   reg [1:0] fp_zero_r2;
@@ -919,25 +930,22 @@ module npl_cir #(
   end
 
   always @(posedge clk) begin
-    fp_ok_r2      <= fp_ram_ok;
-    fp_bank_r2    <= fp_bank_r1;
-    fp_row_r2     <= fp_row_r1;
-    fp_copy_r2    <= {2{rd_copy[fp_bank_r1]}};
-    fp_src_r2[0]  <= fp_blk0 >= fp_tail_blk;
-    fp_src_r2[1]  <= fp_blk1 >= fp_tail_blk;
+    fp_bank_r2 <= fp_bank_r1;
+    fp_copy_r2 <= {2{rd_copy[fp_bank_r1]}};
+    fp_src_r2[0] <= fp_blk0 >= fp_tail_blk;
+    fp_src_r2[1] <= fp_blk1 >= fp_tail_blk;
     fp_zero_r2[0] <= !fp_ram_ok || fp_blk0 >= fp_len_blk;
     fp_zero_r2[1] <= !fp_ram_ok || fp_blk1 >= fp_len_blk;
-    fp_tail_r2    <= {
-      fp_bank_r1 ? tail_sts[fp_tb1[TB_W-1:0]] : tail_pre[fp_tb1[TB_W-1:0]],
-      fp_bank_r1 ? tail_sts[fp_tb0[TB_W-1:0]] : tail_pre[fp_tb0[TB_W-1:0]]
+    fp_tail_r2 <= {
+      fp_bank_r1 ? tail_sts[fp_tb1] : tail_pre[fp_tb1],
+      fp_bank_r1 ? tail_sts[fp_tb0] : tail_pre[fp_tb0]
     };
-    hif_ok_r2     <= hif_ram_ok;
-    hif_bank_r2   <= hif_bank_r1;
-    hif_tap_r2    <= hif_tap_r1;
-    hif_copy_r2   <= rd_copy[hif_bank_r1];
-    hif_src_r2    <= hif_blk >= hif_tail_blk;
-    hif_zero_r2   <= !hif_ram_ok || hif_blk >= hif_len_blk;
-    hif_tail_r2   <= hif_bank_r1 ? tail_sts[hif_tb[TB_W-1:0]] : tail_pre[hif_tb[TB_W-1:0]];
+    hif_bank_r2 <= hif_bank_r1;
+    hif_tap_r2 <= hif_tap_r1[2:0];
+    hif_copy_r2 <= rd_copy[hif_bank_r1];
+    hif_src_r2 <= hif_blk >= hif_tail_blk;
+    hif_zero_r2 <= !hif_ram_ok || hif_blk >= hif_len_blk;
+    hif_tail_r2 <= hif_bank_r1 ? tail_sts[hif_tb] : tail_pre[hif_tb];
   end
 
   wire [BLOCK_W-1:0] fp_ram0 = ram_rdata[{fp_bank_r2, fp_copy_r2[0], 1'b0}];
@@ -988,14 +996,7 @@ module npl_cir #(
   assign cir_exp_pre = exp_bank[0];
   assign cir_exp_sts = exp_bank[1];
   assign cir_stat = {
-    64'd0,
-    d_sat_count,
-    acc_sat_count,
-    8'd0,
-    exp_bank[1],
-    exp_bank[0],
-    sym_count[1],
-    sym_count[0]
+    64'd0, d_sat_count, acc_sat_count, 8'd0, exp_bank[1], exp_bank[0], sym_count[1], sym_count[0]
   };
 
 endmodule

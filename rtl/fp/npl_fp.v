@@ -33,9 +33,9 @@ module npl_fp #(
     fp_stat
 );
 
-`include "npl_defs.vh"
-`include "npl_regs.vh"
-`include "npl_fp_regs.vh"
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_fp_regs.vh"
 
   localparam LANES = NPL_LANES;
   localparam CW = NPL_CIR_W;
@@ -94,7 +94,8 @@ module npl_fp #(
   output reg [NPL_RAKE_N*NPL_RAKE_W-1:0] fp_rake_wq;
   output wire [NPL_STS_BITS-1:0] fp_stat;
 
-  // configuration
+  // configuration; the exponents are not needed because every result is relative to the same bank
+  wire unused_inputs = &{1'b0, cfg, cir_exp_pre, cir_exp_sts, 1'b0};
   wire [NPL_TAP_W-1:0] cfg_noise_start = cfg[NPL_FP_NOISE_START_LSB+:NPL_FP_NOISE_START_W];
   wire [2:0] cfg_noise_log2 = cfg[NPL_FP_NOISE_LOG2_LSB+:NPL_FP_NOISE_LOG2_W];
   wire [7:0] cfg_win = cfg[NPL_FP_WIN_LSB+:NPL_FP_WIN_W];
@@ -125,7 +126,7 @@ module npl_fp #(
     raw    <= cir_fp_rdata;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       pw[lane] <= $signed(cir_fp_rdata[lane*WORD_W+:CW]) * $signed(cir_fp_rdata[lane*WORD_W+:CW]) +
-                  $signed(cir_fp_rdata[lane*WORD_W+CW+:CW]) * $signed(cir_fp_rdata[lane*WORD_W+CW+:CW]);
+          $signed(cir_fp_rdata[lane*WORD_W+CW+:CW]) * $signed(cir_fp_rdata[lane*WORD_W+CW+:CW]);
     end
   end
 
@@ -155,10 +156,10 @@ module npl_fp #(
         best      = pw[lane];
         best_lane = lane[2:0];
       end
-      tap_n = {1'b0, pw_row, 3'd0} + lane;
+      tap_n = {1'b0, pw_row, lane[2:0]};
       noise_dist = (tap_n >= {1'b0, cfg_noise_start}) ? tap_n - {1'b0, cfg_noise_start} :
                    tap_n + CIR_TAPS[NPL_TAP_W:0] - {1'b0, cfg_noise_start};
-      if (noise_dist < {3'd0, noise_len}) noise_part = noise_part + pw[lane];
+      if (noise_dist < {3'd0, noise_len}) noise_part = noise_part + {4'd0, pw[lane]};
     end
   end
 
@@ -201,7 +202,7 @@ module npl_fp #(
     hit_lane = 3'd0;
     any_hit  = 1'b0;
     for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
-      edge_tap  = {1'b0, pw_row, 3'd0} + lane;
+      edge_tap = {1'b0, pw_row, lane[2:0]};
       hit[lane] = (edge_tap >= {1'b0, edge_lo}) && (edge_tap <= {1'b0, peak_tap}) && (pw[lane] > thr);
       if (hit[lane]) begin
         hit_lane = lane[2:0];
@@ -227,7 +228,8 @@ module npl_fp #(
   // control
   wire [NPL_TAP_W:0] edge_lo_n = (peak_tap > {2'd0, cfg_win}) ? peak_tap - {2'd0, cfg_win} : {NPL_TAP_W + 1{1'b0}};
   wire [NPL_TAP_W-1:0] near_tap = (first_tap > 10'd2) ? first_tap - 10'd2 : 10'd0;
-  wire [ROW_W:0] near_last = {1'b0, near_tap[NPL_TAP_W-1:3]} + BUF_ROWS - 1;
+  wire [ROW_W:0] near_last = {1'b0, near_tap[NPL_TAP_W-1:3]} + BUF_ROWS[ROW_W:0] - 1'b1;
+  wire [NOISE_W-1:0] noise_mean = noise_sum >> cfg_noise_log2;
   wire post_done;
   wire interp_done;
   wire [6:0] interp_phi;
@@ -282,7 +284,7 @@ module npl_fp #(
           peak     <= row_max;
           peak_tap <= {peak_row, row_lane};
         end
-        noise_sum <= noise_sum + row_noise;
+        noise_sum <= noise_sum + {{(NOISE_W - POW_W - 4) {1'b0}}, row_noise};
       end
 
       // leading edge, first hit in address order
@@ -324,7 +326,7 @@ module npl_fp #(
         ST_PEAK_END: if (drain == 3'd0) state <= ST_NOISE;
 
         ST_NOISE: begin
-          noise <= noise_sum[NOISE_W-1:0] >> cfg_noise_log2;
+          noise <= noise_mean[POW_W-1:0];
           state <= ST_THR;
         end
 
@@ -337,13 +339,13 @@ module npl_fp #(
         end
 
         ST_THR_MAX: begin
-          thr        <= ((thr_noise >> 4) > (thr_peak >> 8)) ? thr_noise[POW_W+3:4] : thr_peak[POW_W+7:8];
-          state      <= ST_EDGE;
-          fp_cir_rd  <= 1'b1;
+          thr <= ((thr_noise >> 4) > (thr_peak >> 8)) ? thr_noise[POW_W+3:4] : thr_peak[POW_W+7:8];
+          state <= ST_EDGE;
+          fp_cir_rd <= 1'b1;
           fp_cir_row <= edge_lo[NPL_TAP_W-1:3];
-          issue_row  <= edge_lo[NPL_TAP_W-1:3];
+          issue_row <= edge_lo[NPL_TAP_W-1:3];
           issue_last <= peak_tap[NPL_TAP_W-1:3];
-          ret_row    <= edge_lo[NPL_TAP_W-1:3];
+          ret_row <= edge_lo[NPL_TAP_W-1:3];
         end
 
         ST_EDGE_END: begin
@@ -354,14 +356,14 @@ module npl_fp #(
         end
 
         ST_NEAR_SETUP: begin
-          state      <= ST_NEAR;
-          fp_cir_rd  <= 1'b1;
+          state <= ST_NEAR;
+          fp_cir_rd <= 1'b1;
           fp_cir_row <= near_tap[NPL_TAP_W-1:3];
-          issue_row  <= near_tap[NPL_TAP_W-1:3];
-          issue_last <= (near_last >= ROWS) ? ROWS[ROW_W-1:0] - 1'b1 : near_last[ROW_W-1:0];
-          ret_row    <= near_tap[NPL_TAP_W-1:3];
-          near_row   <= near_tap[NPL_TAP_W-1:3];
-          base_tap   <= {near_tap[NPL_TAP_W-1:3], 3'd0};
+          issue_row <= near_tap[NPL_TAP_W-1:3];
+          issue_last <= (near_last >= ROWS[ROW_W:0]) ? ROWS[ROW_W-1:0] - 1'b1 : near_last[ROW_W-1:0];
+          ret_row <= near_tap[NPL_TAP_W-1:3];
+          near_row <= near_tap[NPL_TAP_W-1:3];
+          base_tap <= {near_tap[NPL_TAP_W-1:3], 3'd0};
         end
 
         ST_NEAR_END: begin
@@ -385,7 +387,8 @@ module npl_fp #(
   end
 
   // sub-chip interpolation on the taps around the first path
-  wire [BUF_W-1:0] first_slot = first_tap - base_tap;
+  wire [NPL_TAP_W-1:0] first_offset = first_tap - base_tap;
+  wire [BUF_W-1:0] first_slot = first_offset[BUF_W-1:0];
   reg [5*CW-1:0] near_i;
   reg [5*CW-1:0] near_q;
   integer m;
@@ -393,13 +396,13 @@ module npl_fp #(
 
   always @(*) begin
     for (m = 0; m < 5; m = m + 1) begin
-      near_abs = {1'b0, first_tap} + m - 2;
-      if ({1'b0, first_tap} + m < 2 || near_abs >= CIR_TAPS) begin
+      near_abs = {1'b0, first_tap} + m[NPL_TAP_W:0] - 11'd2;
+      if ({1'b0, first_tap} + m[NPL_TAP_W:0] < 11'd2 || near_abs >= CIR_TAPS[NPL_TAP_W:0]) begin
         near_i[m*CW+:CW] = {CW{1'b0}};
         near_q[m*CW+:CW] = {CW{1'b0}};
       end else begin
-        near_i[m*CW+:CW] = buf_tap[first_slot+m-2][0+:CW];
-        near_q[m*CW+:CW] = buf_tap[first_slot+m-2][CW+:CW];
+        near_i[m*CW+:CW] = buf_tap[first_slot+m[BUF_W-1:0]-6'd2][0+:CW];
+        near_q[m*CW+:CW] = buf_tap[first_slot+m[BUF_W-1:0]-6'd2][CW+:CW];
       end
     end
   end
@@ -428,40 +431,49 @@ module npl_fp #(
   reg [WORD_W-1:0] finger_h[0:NPL_RAKE_N-1];
   reg [POW_W-1:0] pick_pow;
   reg [BUF_W-1:0] pick_slot;
-  reg [POW_W-1:0] gmax;
-  reg [2:0] gslot;
   integer slot;
   integer grp;
   reg [NPL_TAP_W:0] slot_tap;
 
   always @(*) begin
     for (slot = 0; slot < BUF_TAPS; slot = slot + 1) begin
-      slot_tap   = {1'b0, base_tap} + slot;
+      slot_tap = {1'b0, base_tap} + slot[NPL_TAP_W:0];
       cand[slot] = !taken[slot] && slot_tap >= {1'b0, first_tap} &&
-                   slot_tap < {1'b0, first_tap} + cfg_rake_win && slot_tap < CIR_TAPS;
+                   slot_tap < {1'b0, first_tap} + {5'd0, cfg_rake_win} && slot_tap < CIR_TAPS[NPL_TAP_W:0];
     end
     pick_pow  = {POW_W{1'b0}};
     pick_slot = {BUF_W{1'b0}};
     for (grp = 5; grp >= 0; grp = grp - 1) begin
       if (group_max[grp] >= pick_pow && group_max[grp] != {POW_W{1'b0}}) begin
         pick_pow  = group_max[grp];
-        pick_slot = grp * 8 + group_slot[grp];
+        pick_slot = {grp[2:0], group_slot[grp]};
+      end
+    end
+  end
+
+  reg [POW_W-1:0] gmax_n[0:5];
+  reg [2:0] gslot_n[0:5];
+  integer group;
+  integer member;
+
+  always @(*) begin
+    for (group = 0; group < 6; group = group + 1) begin
+      gmax_n[group]  = {POW_W{1'b0}};
+      gslot_n[group] = 3'd0;
+      for (member = 7; member >= 0; member = member - 1) begin
+        if (cand[group*8+member] && buf_pow[group*8+member] >= gmax_n[group] &&
+            buf_pow[group*8+member] != {POW_W{1'b0}}) begin
+          gmax_n[group]  = buf_pow[group*8+member];
+          gslot_n[group] = member[2:0];
+        end
       end
     end
   end
 
   always @(posedge clk) begin
     for (grp = 0; grp < 6; grp = grp + 1) begin
-      gmax  = {POW_W{1'b0}};
-      gslot = 3'd0;
-      for (slot = 7; slot >= 0; slot = slot - 1) begin
-        if (cand[grp*8+slot] && buf_pow[grp*8+slot] >= gmax && buf_pow[grp*8+slot] != {POW_W{1'b0}}) begin
-          gmax  = buf_pow[grp*8+slot];
-          gslot = slot[2:0];
-        end
-      end
-      group_max[grp]  <= gmax;
-      group_slot[grp] <= gslot;
+      group_max[grp]  <= gmax_n[grp];
+      group_slot[grp] <= gslot_n[grp];
     end
   end
 
@@ -484,10 +496,10 @@ module npl_fp #(
         if (rake_count == cfg_rake_n || rake_count == NPL_RAKE_N || pick_pow == {POW_W{1'b0}}) begin
           rake_busy <= 1'b0;
         end else begin
-          taken[pick_slot]       <= 1'b1;
-          finger_tap[rake_count] <= base_tap + pick_slot;
-          finger_h[rake_count]   <= buf_tap[pick_slot];
-          rake_count             <= rake_count + 1'b1;
+          taken[pick_slot]            <= 1'b1;
+          finger_tap[rake_count[3:0]] <= base_tap + {4'd0, pick_slot};
+          finger_h[rake_count[3:0]]   <= buf_tap[pick_slot];
+          rake_count                  <= rake_count + 1'b1;
         end
       end
     end
@@ -539,6 +551,14 @@ module npl_fp #(
   end
 
   wire [POW_W-1:0] first_pow = buf_pow[first_slot];
+  wire [POW_W-1:0] first_scaled = first_pow >> pow_shift;
+  wire [POW_W-1:0] peak_scaled = peak >> pow_shift;
+  wire [POW_W-1:0] noise_scaled = noise >> pow_shift;
+
+  // upper bits are zero by the scaling, slots and rows by construction
+  wire unused_bits = &{1'b0, first_scaled[POW_W-1:NPL_POW_W], peak_scaled[POW_W-1:NPL_POW_W],
+                       noise_scaled[POW_W-1:NPL_POW_W], first_offset[NPL_TAP_W-1:BUF_W], edge_lo_n[NPL_TAP_W],
+                       near_tap[2:0], noise_mean[NOISE_W-1:POW_W]};
   wire [15:0] nlos_scale;
   npl_fp_db u_db (
       .db   (cfg_nlos_db),
@@ -551,8 +571,9 @@ module npl_fp #(
   always @(*) begin
     mpath_any = 1'b0;
     for (mp_slot = 0; mp_slot < BUF_TAPS; mp_slot = mp_slot + 1) begin
-      mp_tap = {1'b0, base_tap} + mp_slot;
-      if (mp_tap >= {1'b0, first_tap} + 2'd2 && mp_tap <= {1'b0, first_tap} + cfg_mp_win && mp_tap < CIR_TAPS &&
+      mp_tap = {1'b0, base_tap} + mp_slot[NPL_TAP_W:0];
+      if (mp_tap >= {1'b0, first_tap} + 11'd2 && mp_tap <= {1'b0, first_tap} + {6'd0, cfg_mp_win} &&
+          mp_tap < CIR_TAPS[NPL_TAP_W:0] &&
           {8'd0, buf_pow[mp_slot]} > (thr_mp >> 8))
         mpath_any = 1'b1;
     end
@@ -591,9 +612,9 @@ module npl_fp #(
         fp_tap      <= first_tap;
         fp_frac     <= interp_phi;
         fp_peak_tap <= peak_tap;
-        fp_fp_pow   <= first_pow >> pow_shift;
-        fp_peak_pow <= peak >> pow_shift;
-        fp_noise    <= noise >> pow_shift;
+        fp_fp_pow   <= first_scaled[NPL_POW_W-1:0];
+        fp_peak_pow <= peak_scaled[NPL_POW_W-1:0];
+        fp_noise    <= noise_scaled[NPL_POW_W-1:0];
         fp_mpath    <= mpath_any;
         fp_nlos     <= {first_pow, 16'd0} < peak * nlos_scale;
         if (fp_cir_bank == NPL_BANK_PRE) begin
@@ -602,10 +623,14 @@ module npl_fp #(
           for (finger = 0; finger < NPL_RAKE_N; finger = finger + 1) begin
             if (finger < rake_count) begin
               fp_rake_tap[finger*NPL_TAP_W+:NPL_TAP_W] <= finger_tap[finger];
-              fp_rake_wi[finger*NPL_RAKE_W+:NPL_RAKE_W] <= weight(finger_h[finger][0+:CW], weight_shift, 1'b0);
-              fp_rake_wq[finger*NPL_RAKE_W+:NPL_RAKE_W] <= weight(finger_h[finger][CW+:CW], weight_shift, 1'b1);
+              fp_rake_wi[finger*NPL_RAKE_W+:NPL_RAKE_W] <= weight(
+                  finger_h[finger][0+:CW], weight_shift, 1'b0
+              );
+              fp_rake_wq[finger*NPL_RAKE_W+:NPL_RAKE_W] <= weight(
+                  finger_h[finger][CW+:CW], weight_shift, 1'b1
+              );
             end else begin
-              fp_rake_tap[finger*NPL_TAP_W+:NPL_TAP_W] <= {NPL_TAP_W{1'b0}};
+              fp_rake_tap[finger*NPL_TAP_W+:NPL_TAP_W]  <= {NPL_TAP_W{1'b0}};
               fp_rake_wi[finger*NPL_RAKE_W+:NPL_RAKE_W] <= {NPL_RAKE_W{1'b0}};
               fp_rake_wq[finger*NPL_RAKE_W+:NPL_RAKE_W] <= {NPL_RAKE_W{1'b0}};
             end

@@ -1,14 +1,14 @@
 module npl_fp_interp #(
     parameter CW = 16
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          srst,
-    input  wire          go,
+    input  wire            clk,
+    input  wire            rst_n,
+    input  wire            srst,
+    input  wire            go,
     input  wire [5*CW-1:0] h_i,
     input  wire [5*CW-1:0] h_q,
-    output reg           done,
-    output reg  [   6:0] phi
+    output reg             done,
+    output reg  [     6:0] phi
 );
 
   localparam R_W = 10;
@@ -32,7 +32,6 @@ module npl_fp_interp #(
   reg signed [6:0] high;
   reg [E_W-1:0] e_center;
   reg [E_W-1:0] e_low;
-  reg [E_W-1:0] e_high;
   reg [LAT-1:0] pend;
   reg [2*LAT-1:0] pend_tag;
 
@@ -97,13 +96,42 @@ module npl_fp_interp #(
   // sums, reduced
   reg signed [RED_W-1:0] sum_i_e2;
   reg signed [RED_W-1:0] sum_q_e2;
-  wire signed [SUM_W-1:0] sum_i = prod_i_e1[0] + prod_i_e1[1] + prod_i_e1[2] + prod_i_e1[3] + prod_i_e1[4];
-  wire signed [SUM_W-1:0] sum_q = prod_q_e1[0] + prod_q_e1[1] + prod_q_e1[2] + prod_q_e1[3] + prod_q_e1[4];
+  function signed [SUM_W-1:0] widen;
+    input signed [PROD_W-1:0] value;
+    begin
+      widen = {{(SUM_W - PROD_W) {value[PROD_W-1]}}, value};
+    end
+  endfunction
+
+  wire signed [SUM_W-1:0] sum_i = widen(
+      prod_i_e1[0]
+  ) + widen(
+      prod_i_e1[1]
+  ) + widen(
+      prod_i_e1[2]
+  ) + widen(
+      prod_i_e1[3]
+  ) + widen(
+      prod_i_e1[4]
+  );
+  wire signed [SUM_W-1:0] sum_q = widen(
+      prod_q_e1[0]
+  ) + widen(
+      prod_q_e1[1]
+  ) + widen(
+      prod_q_e1[2]
+  ) + widen(
+      prod_q_e1[3]
+  ) + widen(
+      prod_q_e1[4]
+  );
 
   always @(posedge clk) begin
-    sum_i_e2 <= sum_i >>> RED_SHIFT;
-    sum_q_e2 <= sum_q >>> RED_SHIFT;
+    sum_i_e2 <= sum_i[SUM_W-1:RED_SHIFT];
+    sum_q_e2 <= sum_q[SUM_W-1:RED_SHIFT];
   end
+
+  wire unused_low = &{1'b0, sum_i[RED_SHIFT-1:0], sum_q[RED_SHIFT-1:0]};
 
   // squares
   reg [2*RED_W-1:0] sq_i_e3;
@@ -132,7 +160,6 @@ module npl_fp_interp #(
       center   <= 7'sd0;
       e_center <= {E_W{1'b0}};
       e_low    <= {E_W{1'b0}};
-      e_high   <= {E_W{1'b0}};
       pend     <= {LAT{1'b0}};
       pend_tag <= {2 * LAT{1'b0}};
       done     <= 1'b0;
@@ -146,11 +173,8 @@ module npl_fp_interp #(
       pend     <= {pend[LAT-2:0], issue};
       pend_tag <= {pend_tag[2*LAT-3:0], issue_tag};
       if (ret) begin
-        case (ret_tag)
-          2'd0: e_center <= energy_e4;
-          2'd1: e_low <= energy_e4;
-          default: e_high <= energy_e4;
-        endcase
+        if (ret_tag == 2'd0) e_center <= energy_e4;
+        if (ret_tag == 2'd1) e_low <= energy_e4;
       end
       case (state)
         ST_IDLE: begin

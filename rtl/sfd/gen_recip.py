@@ -2,6 +2,8 @@
 """Write rtl/sfd/npl_sfd_recip.v, the table of round(2^16 / N) for N = 0..255 (entry 0 is 0)."""
 
 import pathlib
+import shutil
+import subprocess
 import sys
 
 ENTRIES = 256
@@ -24,10 +26,19 @@ def main(path):
         "  always @(*) begin",
         "    case (count)",
     ]
+    label_width = len(f"8'd{ENTRIES - 1}:") + 1
     for count in range(ENTRIES):
-        lines.append(f"      8'd{count}: recip = {WIDTH}'d{value(count)};")
+        label = f"8'd{count}:".ljust(label_width)
+        lines.append(f"      {label}recip = {WIDTH}'d{value(count)};")
     lines += [f"      default: recip = {WIDTH}'d0;", "    endcase", "  end", "", "endmodule", ""]
     pathlib.Path(path).write_text("\n".join(lines))
+    format_file(path)
+
+
+def format_file(path):
+    """Lay the table out as the formatter of the RTL does, where it is installed."""
+    if shutil.which("verible-verilog-format"):
+        subprocess.run(["verible-verilog-format", "--inplace", str(path)], check=True)
 
 
 if __name__ == "__main__":

@@ -50,9 +50,9 @@ module npl_sfd #(
     sfd_stat
 );
 
-`include "npl_defs.vh"
-`include "npl_regs.vh"
-`include "npl_sfd_regs.vh"
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_sfd_regs.vh"
 
   localparam LANES = NPL_LANES;
   localparam STS_LEN = CIR_TAPS;
@@ -116,7 +116,8 @@ module npl_sfd #(
   output wire [NPL_TS_W-1:0] sfd_ts;
   output wire [NPL_STS_BITS-1:0] sfd_stat;
 
-  // configuration
+  // configuration, with the inputs this unit does not read gathered for lint
+  wire unused_inputs = &{1'b0, cfg, cfg_frm, sts_chk_done, pay_rx_len, 1'b0};
   wire [NPL_TAP_W-1:0] cfg_peak_tap = cfg[NPL_SFD_PEAK_TAP_LSB+:NPL_SFD_PEAK_TAP_W];
   wire [NPL_SFD_ZK_WIN_W-1:0] cfg_zk_win = cfg[NPL_SFD_ZK_WIN_LSB+:NPL_SFD_ZK_WIN_W];
   wire [NPL_SFD_ACC_SKIP_W-1:0] cfg_acc_skip = cfg[NPL_SFD_ACC_SKIP_LSB+:NPL_SFD_ACC_SKIP_W];
@@ -277,7 +278,7 @@ module npl_sfd #(
   always @(*) begin
     win_end = {1'b0, cfg_peak_tap} + {8'd0, cfg_zk_win};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_tap = tap_ext + lane;
+      lane_tap = tap_ext + lane[NPL_TAP_W:0];
       if (lane_tap >= sym_len) lane_tap = lane_tap - sym_len;
       in_win[lane] = vld_s1 && (mode_s1 == NPL_MF_PRE) && (lane_tap >= {1'b0, cfg_peak_tap}) && (lane_tap < win_end);
       win_last[lane] = in_win[lane] && (lane_tap + 1'b1 == win_end);
@@ -311,8 +312,16 @@ module npl_sfd #(
 
   always @(posedge clk) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
-      pair_i_s2[lane] <= lane_value(mf_i_s1, in_win, 2 * lane) + lane_value(mf_i_s1, in_win, 2 * lane + 1);
-      pair_q_s2[lane] <= lane_value(mf_q_s1, in_win, 2 * lane) + lane_value(mf_q_s1, in_win, 2 * lane + 1);
+      pair_i_s2[lane] <= lane_value(
+          mf_i_s1, in_win, 2 * lane
+      ) + lane_value(
+          mf_i_s1, in_win, 2 * lane + 1
+      );
+      pair_q_s2[lane] <= lane_value(
+          mf_q_s1, in_win, 2 * lane
+      ) + lane_value(
+          mf_q_s1, in_win, 2 * lane + 1
+      );
     end
   end
 
@@ -320,8 +329,31 @@ module npl_sfd #(
   reg signed [NPL_ZK_W-1:0] z_q;
   reg z_open;
   reg z_done;
-  wire signed [NPL_ZK_W-1:0] quad_i = pair_i_s2[0] + pair_i_s2[1] + pair_i_s2[2] + pair_i_s2[3];
-  wire signed [NPL_ZK_W-1:0] quad_q = pair_q_s2[0] + pair_q_s2[1] + pair_q_s2[2] + pair_q_s2[3];
+  function signed [NPL_ZK_W-1:0] pair_ext;
+    input signed [PAIR_W-1:0] value;
+    begin
+      pair_ext = {{(NPL_ZK_W - PAIR_W) {value[PAIR_W-1]}}, value};
+    end
+  endfunction
+
+  wire signed [NPL_ZK_W-1:0] quad_i = pair_ext(
+      pair_i_s2[0]
+  ) + pair_ext(
+      pair_i_s2[1]
+  ) + pair_ext(
+      pair_i_s2[2]
+  ) + pair_ext(
+      pair_i_s2[3]
+  );
+  wire signed [NPL_ZK_W-1:0] quad_q = pair_ext(
+      pair_q_s2[0]
+  ) + pair_ext(
+      pair_q_s2[1]
+  ) + pair_ext(
+      pair_q_s2[2]
+  ) + pair_ext(
+      pair_q_s2[3]
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -350,12 +382,8 @@ module npl_sfd #(
   reg [E_W-1:0] energy_avg;
   reg have_ref;
 
-  function signed [ZS_W-1:0] z_scale;
-    input signed [NPL_ZK_W-1:0] value;
-    begin
-      z_scale = value >>> (NPL_ZK_W - ZS_W);
-    end
-  endfunction
+  wire signed [ZS_W-1:0] zs_i = z_i[NPL_ZK_W-1:NPL_ZK_W-ZS_W];
+  wire signed [ZS_W-1:0] zs_q = z_q[NPL_ZK_W-1:NPL_ZK_W-ZS_W];
 
   reg signed [2*ZS_W-1:0] sq_i_s4;
   reg signed [2*ZS_W-1:0] sq_q_s4;
@@ -371,8 +399,8 @@ module npl_sfd #(
   end
 
   always @(posedge clk) begin
-    sq_i_s4   <= z_scale(z_i) * z_scale(z_i);
-    sq_q_s4   <= z_scale(z_q) * z_scale(z_q);
+    sq_i_s4   <= zs_i * zs_i;
+    sq_q_s4   <= zs_q * zs_q;
     proj_i_s4 <= z_i * rn_i;
     proj_q_s4 <= z_q * rn_q;
     z_i_s4    <= z_i;
@@ -413,12 +441,15 @@ module npl_sfd #(
   // pattern match with the new class at the front of the history
   wire [2*NPL_SFD_MAX-1:0] hist_n = {hist[2*NPL_SFD_MAX-3:0], sym_class};
   reg [4:0] mismatches;
+  reg [3:0] position;
   integer entry;
 
   always @(*) begin
     mismatches = 5'd0;
+    position   = 4'd0;
     for (entry = 0; entry < NPL_SFD_MAX; entry = entry + 1) begin
-      if (entry < frm_nsfd && hist_n[2*(frm_nsfd-1-entry)+:2] != hif_sfd_tbl[2*entry+:2])
+      position = frm_nsfd[3:0] - 4'd1 - entry[3:0];
+      if (entry[4:0] < frm_nsfd && hist_n[{position, 1'b0}+:2] != hif_sfd_tbl[2*entry+:2])
         mismatches = mismatches + 1'b1;
     end
   end
@@ -448,6 +479,10 @@ module npl_sfd #(
   wire ts_go;
   wire [NPL_CYC_W-1:0] rel_cyc = start_cyc - first_cyc;
 
+  // lanes are 0 to 7, the history keeps 15 older classes and offsets stay under 2^24 cycles
+  wire unused_bits = &{1'b0, start_lane[NPL_TAP_W:3], energy_step[E_W], hist[2*NPL_SFD_MAX-1:2*NPL_SFD_MAX-2],
+                       rel_cyc[NPL_CYC_W-1:CYC_W]};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sigma       <= {SIGMA_W{1'b0}};
@@ -458,7 +493,7 @@ module npl_sfd #(
       if (sfd_phase == NPL_PH_LOCK) sigma <= {SIGMA_W{1'b0}};
       else if (slip_late) sigma <= slip_dir_late ? sigma - 1'b1 : sigma + 1'b1;
       if (beat_start && mode_s1 == NPL_MF_PRE) begin
-        start_ts    <= time_s1 + {start_lane[2:0], 7'd0};
+        start_ts    <= time_s1 + {{(NPL_TS_W - 10) {1'b0}}, start_lane[2:0], 7'd0};
         start_sigma <= sigma;
         start_cyc   <= time_s1[NPL_TS_W-1:10];
       end
@@ -550,12 +585,16 @@ module npl_sfd #(
       end
 
       if (commit_now) begin
-        have_ref   <= 1'b1;
-        ref_i      <= (have_ref ? ref_i : $signed({R_W{1'b0}})) + z_i_s4;
-        ref_q      <= (have_ref ? ref_q : $signed({R_W{1'b0}})) + z_q_s4;
+        have_ref <= 1'b1;
+        ref_i <= (have_ref ? ref_i : $signed(
+            {R_W{1'b0}}
+        )) + {{(R_W - NPL_ZK_W) {z_i_s4[NPL_ZK_W-1]}}, z_i_s4};
+        ref_q <= (have_ref ? ref_q : $signed(
+            {R_W{1'b0}}
+        )) + {{(R_W - NPL_ZK_W) {z_q_s4[NPL_ZK_W-1]}}, z_q_s4};
         energy_avg <= have_ref ? energy_avg + energy_step[E_W-1:0] : energy;
-        commits    <= commits + 1'b1;
-        sum_sigma  <= sum_sigma + start_sigma;
+        commits <= commits + 1'b1;
+        sum_sigma <= sum_sigma + {{(SUMS_W - SIGMA_W) {start_sigma[SIGMA_W-1]}}, start_sigma};
         if (!have_ref) first_cyc <= start_cyc;
         else sum_cyc <= sum_cyc + rel_cyc[CYC_W-1:0];
       end

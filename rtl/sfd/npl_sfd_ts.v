@@ -32,6 +32,9 @@ module npl_sfd_ts #(
   localparam CENTER_SHIFT = 16;
   localparam STAGES = 7;
 
+  // the drift interval needs P/16 only, and the centre keeps whole cycles
+  wire unused_bits;
+
   wire [16:0] recip;
 
   npl_sfd_recip u_recip (
@@ -61,9 +64,13 @@ module npl_sfd_ts #(
   reg signed [SIGMA_W-1:0] bnd_sigma_t1;
 
   always @(posedge clk) begin
-    acc_t1       <= bnd_ts - {{(TS_W - 20) {1'b0}}, rx_lat};
-    recip_t1     <= recip;
-    fp_ticks_t1  <= $signed({{(TS_W - 17) {1'b0}}, fp_tap, 7'd0}) + $signed(fp_frac);
+    acc_t1 <= bnd_ts - {{(TS_W - 20) {1'b0}}, rx_lat};
+    recip_t1 <= recip;
+    fp_ticks_t1 <= $signed(
+        {{(TS_W - 17) {1'b0}}, fp_tap, 7'd0}
+    ) + $signed(
+        {{(TS_W - 7) {fp_frac[6]}}, fp_frac}
+    );
     bnd_sigma_t1 <= bnd_sigma;
   end
 
@@ -74,9 +81,9 @@ module npl_sfd_ts #(
   reg [CYC_W+16:0] center_prod_t2;
 
   always @(posedge clk) begin
-    acc_t2         <= acc_t1 - {{(TS_W - SIGMA_W - 7) {bnd_sigma_t1[SIGMA_W-1]}}, bnd_sigma_t1, 7'd0};
-    fp_ticks_t2    <= fp_ticks_t1;
-    slip_prod_t2   <= $signed(sum_sigma) * $signed({1'b0, recip_t1});
+    acc_t2 <= acc_t1 - {{(TS_W - SIGMA_W - 7) {bnd_sigma_t1[SIGMA_W-1]}}, bnd_sigma_t1, 7'd0};
+    fp_ticks_t2 <= fp_ticks_t1;
+    slip_prod_t2 <= $signed(sum_sigma) * $signed({1'b0, recip_t1});
     center_prod_t2 <= sum_cyc * recip_t1;
   end
 
@@ -86,10 +93,15 @@ module npl_sfd_ts #(
   reg signed [CYC_W:0] delta_t3;
 
   always @(posedge clk) begin
-    acc_t3       <= acc_t2 + fp_ticks_t2;
+    acc_t3 <= acc_t2 + fp_ticks_t2;
     mean_slip_t3 <= slip_prod_t2 >>> SLIP_SHIFT;
-    delta_t3     <= $signed({1'b0, bnd_rel_cyc}) + $signed({1'b0, {(CYC_W - 7) {1'b0}}, sym_len[10:4]}) -
-                    $signed({1'b0, center_prod_t2[CYC_W+CENTER_SHIFT-1:CENTER_SHIFT]});
+    delta_t3 <= $signed(
+        {1'b0, bnd_rel_cyc}
+    ) + $signed(
+        {1'b0, {(CYC_W - 7) {1'b0}}, sym_len[10:4]}
+    ) - $signed(
+        {1'b0, center_prod_t2[CYC_W+CENTER_SHIFT-1:CENTER_SHIFT]}
+    );
   end
 
   // stage 4: mean slip added, drift product
@@ -112,12 +124,15 @@ module npl_sfd_ts #(
 
   // stage 6: drift added
   reg [TS_W-1:0] acc_t6;
-  wire signed [PPM_W+CYC_W+16-DRIFT_SHIFT:0] drift_ticks = drift_b_t5 >>> DRIFT_SHIFT;
+  wire signed [PPM_W+CYC_W+16-DRIFT_SHIFT:0] drift_ticks = drift_b_t5[PPM_W+CYC_W+16:DRIFT_SHIFT];
 
   always @(posedge clk) begin
     acc_t6 <= acc_t5 + {{(TS_W - (PPM_W + CYC_W + 17 - DRIFT_SHIFT)) {drift_ticks[PPM_W+CYC_W+16-DRIFT_SHIFT]}},
                         drift_ticks};
   end
+
+  assign unused_bits = &{1'b0, sym_len[3:0], center_prod_t2[CYC_W+16], center_prod_t2[CENTER_SHIFT-1:0],
+                        drift_b_t5[DRIFT_SHIFT-1:0]};
 
   // stage 7: antenna delay
   always @(posedge clk or negedge rst_n) begin
