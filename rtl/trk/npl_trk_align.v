@@ -128,7 +128,7 @@ module npl_trk_align #(
   always @(*) begin
     for (k = 0; k < SRC_N; k = k + 1) begin
       if (align_now) begin
-        source[k] = (k + {29'd0, skip} < LANES) ? {in_q[(k+{29'd0, skip})*SAMPLE_W+:SAMPLE_W], in_i[(k+{29'd0, skip})*SAMPLE_W+:SAMPLE_W]} : {CW{1'b0}};
+        source[k] = (k + {29'd0, skip} < LANES) ? {in_q[((k+{29'd0, skip})&(LANES-1))*SAMPLE_W+:SAMPLE_W], in_i[((k+{29'd0, skip})&(LANES-1))*SAMPLE_W+:SAMPLE_W]} : {CW{1'b0}};
       end else if (k < LANES) begin
         source[k] = {in_q[k*SAMPLE_W+:SAMPLE_W], in_i[k*SAMPLE_W+:SAMPLE_W]};
       end else begin

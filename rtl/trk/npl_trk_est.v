@@ -291,8 +291,9 @@ module npl_trk_est (
       det_pending <= 1'b0;
       zk_pending  <= 1'b0;
       sfd_pending <= 1'b0;
-      freq_load   <= freq_est != freq_init;
-      freq_est    <= freq_init;
+      // the oscillator itself clears on a soft reset, and takes the start frequency in the next idle cycle
+      freq_load   <= !srst && (freq_est != freq_init);
+      freq_est    <= srst ? 24'd0 : freq_init;
       phase_add   <= 1'b0;
       lock_req    <= 1'b0;
       lock_pulse  <= 1'b0;

@@ -210,3 +210,26 @@ async def gain_hysteresis_and_freeze(dut):
     assert gains[2999] < 32 and gains[2999] == gains[2500], "gain did not settle in the band"
     assert (gains[3000:4200 + latency] == gains[3000]).all(), "gain not frozen"
     assert gains[-1] < gains[3000], "gain did not fall after the frame"
+
+
+@cocotb.test()
+async def soft_reset_mid_traffic(dut):
+    """A soft reset in mid-traffic clears the estimators and the gain, and valid returns after the pipeline."""
+    bench = FeBench(dut)
+    await bench.start(agc_en=1, agc_win=4, gain_init=40, pwr_high=64, pwr_low=16)
+    gen = rng()
+    cycles = 600
+    x_i = quantize(gen.normal(3.0, 40.0, (cycles, LANES)))
+    x_q = quantize(gen.normal(-3.0, 40.0, (cycles, LANES)))
+    reset_at = 300
+
+    def control(cycle):
+        dut.srst.value = int(reset_at <= cycle < reset_at + 3)
+
+    out = await bench.run(x_i, x_q, on_cycle=control)
+    assert out["gain"][reset_at - 1] < 40, "gain did not move before the reset"
+    assert out["gain"][reset_at + 1] == 40, "gain not back at its start value"
+    assert not out["vld"][reset_at : reset_at + 3].any()
+    first = reset_at + 3 + np.argmax(out["vld"][reset_at + 3 :])
+    assert first - (reset_at + 3) == 6, f"valid back after {first - reset_at - 3} cycles"
+    assert out["vld"][first:].all()

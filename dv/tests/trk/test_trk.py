@@ -342,3 +342,31 @@ async def trim_load_and_hold(dut):
     dut.hif_cmd.value = 0
     await bench.tick(3)
     assert dut.trk_trim.value.to_unsigned() == 20
+
+
+@cocotb.test()
+async def soft_reset_after_lock(dut):
+    """A soft reset after lock returns the grid to free running and the oscillator to its start frequency."""
+    bench = TrkBench(dut)
+    start_word = 12345
+    await bench.start(freq_init=start_word)
+    gen = rng()
+    stream = Stream(bench, lambda n: 200 * np.exp(2j * np.pi * carrier_for_ppm(30.0) * n))
+    cocotb.start_soon(stream.run())
+    await lock(bench, carrier_for_ppm(30.0), 200, gen)
+    dut.sfd_phase.value = PH_ACCUM
+    await bench.tick(300)
+    assert bench.status(0) >> 16 & 1, "not locked"
+    dut.srst.value = 1
+    await bench.tick(4)
+    dut.srst.value = 0
+    dut.sfd_phase.value = PH_IDLE
+    mark = len(stream.words)
+    await bench.tick(1)
+    assert not bench.status(0) >> 16 & 1, "still locked after the soft reset"
+    await bench.tick(20)
+    assert bench.nco_freq() == start_word
+    words = [w for w in stream.words[mark + 6 :] if True]
+    assert all(w["vld"] for w in words), "output not valid after the soft reset"
+    taps = [w["tap"] for w in words]
+    assert all(b == (a + 8) % bench.period for a, b in zip(taps, taps[1:]))
