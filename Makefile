@@ -43,7 +43,7 @@ design_args = $(if $(UNIT),-f rtl/npl_files.f $(call param_words,$(TOP),$(call b
 
 # lint: verilator and slang on every build
 VERILATOR_FLAGS := --lint-only -Wall --error-limit 100 lint/waivers.vlt
-SLANG_FLAGS := -q --error-limit 100 -f lint/slang_waivers.f
+SLANG_FLAGS := -q -Werror --error-limit 100 -f lint/slang_waivers.f
 
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -143,6 +143,29 @@ bench-pytest:
 	echo $$? > $(TEST_RUN)/pytest/rc; \
 	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) pytest
 endif
+
+# synth: the default build at the slow corner, whole or unit by unit, into build/syn
+SYN_ROOT := build/syn
+UNITS := fe trk acq cir sfd fp sts pay tx rrc key hif
+
+.PHONY: synth synth-units $(addprefix synth-,$(UNITS))
+
+synth:
+	@rm -rf $(SYN_ROOT)/npl_top && mkdir -p $(SYN_ROOT)/npl_top
+	@echo "synth npl_top (default)"
+	@$(call synth_run,npl_top,-f rtl/npl_default.f,syn/npl_top.sdc,$(SYN_ROOT)/npl_top) \
+	  || { tail -n 40 $(SYN_ROOT)/npl_top/synth.log; exit 1; }
+	@cat $(SYN_ROOT)/npl_top/clock.txt
+	@$(call synth_table,top,$(SYN_ROOT)/npl_top)
+
+synth-units: $(addprefix synth-,$(UNITS))
+	@$(call synth_table,unit,$(addprefix $(SYN_ROOT)/,$(UNITS)))
+
+$(addprefix synth-,$(UNITS)): synth-%:
+	@rm -rf $(SYN_ROOT)/$* && mkdir -p $(SYN_ROOT)/$*
+	@echo "synth npl_$* (default)"
+	@$(call synth_run,npl_$*,-f rtl/npl_files.f $(call param_words,npl_$*,$(call build_values,default),$(rtl_files)),syn/npl_unit.sdc,$(SYN_ROOT)/$*) \
+	  || { tail -n 40 $(SYN_ROOT)/$*/synth.log; exit 1; }
 
 # register header
 regs:
