@@ -451,10 +451,10 @@ module npl_cir #(
     mf_i_s1 <= mf_i_s0;
     mf_q_s1 <= mf_q_s0;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      y0_i_s1[lane*CW+:CW] <= seg_scale(seg_i_s0[lane*NPL_MF_W+:NPL_MF_W], cfg_seg_shift);
-      y0_q_s1[lane*CW+:CW] <= seg_scale(seg_q_s0[lane*NPL_MF_W+:NPL_MF_W], cfg_seg_shift);
-      y1_i_s1[lane*CW+:CW] <= seg_scale(seg_i_s0[(LANES+lane)*NPL_MF_W+:NPL_MF_W], cfg_seg_shift);
-      y1_q_s1[lane*CW+:CW] <= seg_scale(seg_q_s0[(LANES+lane)*NPL_MF_W+:NPL_MF_W], cfg_seg_shift);
+      y0_i_s1[lane*CW+:CW] <= seg_scale(seg_i_s0[(2*lane)*NPL_MF_W+:NPL_MF_W], cfg_seg_shift);
+      y0_q_s1[lane*CW+:CW] <= seg_scale(seg_q_s0[(2*lane)*NPL_MF_W+:NPL_MF_W], cfg_seg_shift);
+      y1_i_s1[lane*CW+:CW] <= seg_scale(seg_i_s0[(2*lane+1)*NPL_MF_W+:NPL_MF_W], cfg_seg_shift);
+      y1_q_s1[lane*CW+:CW] <= seg_scale(seg_q_s0[(2*lane+1)*NPL_MF_W+:NPL_MF_W], cfg_seg_shift);
     end
   end
 

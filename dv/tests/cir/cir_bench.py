@@ -215,8 +215,9 @@ class CirBench:
             dut.acq_mf_tap.value = lanes[0][1] if lanes[0][1] is not None else 0
             dut.acq_mf_i.value = pack(values_i, MF_W)
             dut.acq_mf_q.value = pack(values_q, MF_W)
-            dut.acq_seg_i.value = pack(seg[0] + seg[2], MF_W)
-            dut.acq_seg_q.value = pack(seg[1] + seg[3], MF_W)
+            # segment s of lane j sits at position 2j + s
+            dut.acq_seg_i.value = pack([v for pair in zip(seg[0], seg[2]) for v in pair], MF_W)
+            dut.acq_seg_q.value = pack([v for pair in zip(seg[1], seg[3]) for v in pair], MF_W)
             k_now = lanes[0][0]
             in_symbol = lanes[0][1]
             dut.sfd_commit_vld.value = 0
