@@ -466,7 +466,15 @@ module npl_sfd #(
   reg signed [SUMS_W-1:0] sum_sigma;
   reg [CYC_W-1:0] sum_cyc;
   reg [NPL_TS_W-1:0] bnd_ts;
-  reg signed [SIGMA_W-1:0] bnd_sigma;
+  reg [2:0] bnd_lane;
+  reg [2:0] start_lane_q;
+  reg [NPL_TS_W-1:0] grid_time;
+  reg grid_run;
+
+  // Time of a beat on the unslipped grid: the first beat after lock keeps its system time and every later
+  // beat adds one cycle, because the realigner takes slips up in its buffer and a beat always carries eight
+  // grid samples.
+  wire [NPL_TS_W-1:0] beat_grid_time = grid_run ? grid_time + NPL_TICK_CYCLE : time_s1;
   reg [CYC_W-1:0] bnd_rel_cyc;
   reg [7:0] sts_syms;
   reg [4:0] fp_sts_count;
@@ -485,15 +493,24 @@ module npl_sfd #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sigma       <= {SIGMA_W{1'b0}};
-      start_ts    <= {NPL_TS_W{1'b0}};
-      start_sigma <= {SIGMA_W{1'b0}};
-      start_cyc   <= {NPL_CYC_W{1'b0}};
+      sigma        <= {SIGMA_W{1'b0}};
+      start_ts     <= {NPL_TS_W{1'b0}};
+      start_lane_q <= 3'd0;
+      grid_time    <= {NPL_TS_W{1'b0}};
+      grid_run     <= 1'b0;
+      start_sigma  <= {SIGMA_W{1'b0}};
+      start_cyc    <= {NPL_CYC_W{1'b0}};
     end else begin
       if (sfd_phase == NPL_PH_LOCK) sigma <= {SIGMA_W{1'b0}};
-      else if (slip_late) sigma <= slip_dir_late ? sigma - 1'b1 : sigma + 1'b1;
+      else if (slip_late) sigma <= slip_dir_late ? sigma + 1'b1 : sigma - 1'b1;
+      if (sfd_phase != NPL_PH_ACCUM) grid_run <= 1'b0;
+      else if (vld_s1) begin
+        grid_time <= beat_grid_time;
+        grid_run  <= 1'b1;
+      end
       if (beat_start && mode_s1 == NPL_MF_PRE) begin
-        start_ts    <= time_s1 + {{(NPL_TS_W - 10) {1'b0}}, start_lane[2:0], 7'd0};
+        start_ts    <= beat_grid_time;
+        start_lane_q <= start_lane[2:0];
         start_sigma <= sigma;
         start_cyc   <= time_s1[NPL_TS_W-1:10];
       end
@@ -521,7 +538,7 @@ module npl_sfd #(
       sum_sigma      <= {SUMS_W{1'b0}};
       sum_cyc        <= {CYC_W{1'b0}};
       bnd_ts         <= {NPL_TS_W{1'b0}};
-      bnd_sigma      <= {SIGMA_W{1'b0}};
+      bnd_lane       <= 3'd0;
       bnd_rel_cyc    <= {CYC_W{1'b0}};
       sfd_commit_vld <= 1'b0;
       sfd_commit     <= 1'b0;
@@ -601,7 +618,7 @@ module npl_sfd #(
 
       if (match_now) begin
         bnd_ts      <= start_ts;
-        bnd_sigma   <= start_sigma;
+        bnd_lane    <= start_lane_q;
         bnd_rel_cyc <= rel_cyc[CYC_W-1:0];
       end
     end
@@ -691,18 +708,17 @@ module npl_sfd #(
   assign ts_go = ts_armed && fp_pre_seen && ppm_seen;
 
   npl_sfd_ts #(
-      .TS_W   (NPL_TS_W),
-      .CYC_W  (CYC_W),
-      .SIGMA_W(SIGMA_W),
-      .SUMS_W (SUMS_W),
-      .PPM_W  (NPL_PPM_W)
+      .TS_W  (NPL_TS_W),
+      .CYC_W (CYC_W),
+      .SUMS_W(SUMS_W),
+      .PPM_W (NPL_PPM_W)
   ) u_ts (
       .clk        (clk),
       .rst_n      (rst_n),
       .srst       (srst),
       .go         (ts_go),
       .bnd_ts     (bnd_ts),
-      .bnd_sigma  (bnd_sigma),
+      .bnd_lane   (bnd_lane),
       .bnd_rel_cyc(bnd_rel_cyc),
       .sum_sigma  (sum_sigma),
       .sum_cyc    (sum_cyc),

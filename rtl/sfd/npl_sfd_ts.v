@@ -1,28 +1,27 @@
 module npl_sfd_ts #(
-    parameter TS_W    = 40,
-    parameter CYC_W   = 24,
-    parameter SIGMA_W = 12,
-    parameter SUMS_W  = 16,
-    parameter PPM_W   = 16
+    parameter TS_W   = 40,
+    parameter CYC_W  = 24,
+    parameter SUMS_W = 16,
+    parameter PPM_W  = 16
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               srst,
-    input  wire               go,
-    input  wire [   TS_W-1:0] bnd_ts,
-    input  wire [SIGMA_W-1:0] bnd_sigma,
-    input  wire [  CYC_W-1:0] bnd_rel_cyc,
-    input  wire [ SUMS_W-1:0] sum_sigma,
-    input  wire [  CYC_W-1:0] sum_cyc,
-    input  wire [        7:0] commits,
-    input  wire [       10:0] sym_len,
-    input  wire [        9:0] fp_tap,
-    input  wire [        6:0] fp_frac,
-    input  wire [  PPM_W-1:0] ppm,
-    input  wire [       19:0] rx_lat,
-    input  wire [       15:0] ant_delay,
-    output reg                ts_vld,
-    output reg  [   TS_W-1:0] ts
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              srst,
+    input  wire              go,
+    input  wire [  TS_W-1:0] bnd_ts,
+    input  wire [       2:0] bnd_lane,
+    input  wire [ CYC_W-1:0] bnd_rel_cyc,
+    input  wire [SUMS_W-1:0] sum_sigma,
+    input  wire [ CYC_W-1:0] sum_cyc,
+    input  wire [       7:0] commits,
+    input  wire [      10:0] sym_len,
+    input  wire [       9:0] fp_tap,
+    input  wire [       6:0] fp_frac,
+    input  wire [ PPM_W-1:0] ppm,
+    input  wire [      19:0] rx_lat,
+    input  wire [      15:0] ant_delay,
+    output reg               ts_vld,
+    output reg  [  TS_W-1:0] ts
 );
 
   // ticks per cycle times 2^-8 ppm, scaled by 2^32
@@ -61,7 +60,7 @@ module npl_sfd_ts #(
   reg [TS_W-1:0] acc_t1;
   reg [16:0] recip_t1;
   reg signed [TS_W-1:0] fp_ticks_t1;
-  reg signed [SIGMA_W-1:0] bnd_sigma_t1;
+  reg [2:0] bnd_lane_t1;
 
   always @(posedge clk) begin
     acc_t1 <= bnd_ts - {{(TS_W - 20) {1'b0}}, rx_lat};
@@ -71,17 +70,17 @@ module npl_sfd_ts #(
     ) + $signed(
         {{(TS_W - 7) {fp_frac[6]}}, fp_frac}
     );
-    bnd_sigma_t1 <= bnd_sigma;
+    bnd_lane_t1 <= bnd_lane;
   end
 
-  // stage 2: slips since lock removed, mean products
+  // stage 2: lane of the boundary, mean products
   reg [TS_W-1:0] acc_t2;
   reg signed [TS_W-1:0] fp_ticks_t2;
   reg signed [SUMS_W+17:0] slip_prod_t2;
   reg [CYC_W+16:0] center_prod_t2;
 
   always @(posedge clk) begin
-    acc_t2 <= acc_t1 - {{(TS_W - SIGMA_W - 7) {bnd_sigma_t1[SIGMA_W-1]}}, bnd_sigma_t1, 7'd0};
+    acc_t2 <= acc_t1 + {{(TS_W - 10) {1'b0}}, bnd_lane_t1, 7'd0};
     fp_ticks_t2 <= fp_ticks_t1;
     slip_prod_t2 <= $signed(sum_sigma) * $signed({1'b0, recip_t1});
     center_prod_t2 <= sum_cyc * recip_t1;
@@ -104,18 +103,20 @@ module npl_sfd_ts #(
     );
   end
 
-  // stage 4: mean slip added, drift product
+  // stage 4: mean slip added, drift product; a positive clock offset means the received chips come early,
+  // which shortens the time to the marker
+  wire signed [PPM_W:0] late_rate = -$signed({ppm[PPM_W-1], ppm});
   reg [TS_W-1:0] acc_t4;
-  reg signed [PPM_W+CYC_W:0] drift_a_t4;
+  reg signed [PPM_W+CYC_W+1:0] drift_a_t4;
 
   always @(posedge clk) begin
     acc_t4     <= acc_t3 + {{(TS_W - SUMS_W - 18) {mean_slip_t3[SUMS_W+17]}}, mean_slip_t3};
-    drift_a_t4 <= $signed(ppm) * delta_t3;
+    drift_a_t4 <= late_rate * delta_t3;
   end
 
   // stage 5: drift scaled to ticks
   reg [TS_W-1:0] acc_t5;
-  reg signed [PPM_W+CYC_W+16:0] drift_b_t5;
+  reg signed [PPM_W+CYC_W+17:0] drift_b_t5;
 
   always @(posedge clk) begin
     acc_t5     <= acc_t4;
@@ -124,10 +125,10 @@ module npl_sfd_ts #(
 
   // stage 6: drift added
   reg [TS_W-1:0] acc_t6;
-  wire signed [PPM_W+CYC_W+16-DRIFT_SHIFT:0] drift_ticks = drift_b_t5[PPM_W+CYC_W+16:DRIFT_SHIFT];
+  wire signed [PPM_W+CYC_W+17-DRIFT_SHIFT:0] drift_ticks = drift_b_t5[PPM_W+CYC_W+17:DRIFT_SHIFT];
 
   always @(posedge clk) begin
-    acc_t6 <= acc_t5 + {{(TS_W - (PPM_W + CYC_W + 17 - DRIFT_SHIFT)) {drift_ticks[PPM_W+CYC_W+16-DRIFT_SHIFT]}},
+    acc_t6 <= acc_t5 + {{(TS_W - (PPM_W + CYC_W + 18 - DRIFT_SHIFT)) {drift_ticks[PPM_W+CYC_W+17-DRIFT_SHIFT]}},
                         drift_ticks};
   end
 

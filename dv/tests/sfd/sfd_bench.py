@@ -66,11 +66,13 @@ def reference_timestamp(record, fields, sym_len, fp_tap, fp_frac, ppm):
     sum_sigma = sum(s["sigma"] for s in committed)
     sum_cyc = sum((s["time"] >> 10) - first_cycle for s in committed)
     rel = (boundary["time"] >> 10) - first_cycle
-    ts = boundary["time"] + 128 * boundary["lane"] - fields["RX_LAT"] - 128 * boundary["sigma"]
+    # the boundary on the unslipped grid: one cycle per beat from the first beat after lock
+    ts = record[0]["grid0"] + 1024 * boundary["beat"] + 128 * boundary["lane"] - fields["RX_LAT"]
     ts += 128 * fp_tap + fp_frac
     ts += (sum_sigma * inv) >> 9
     delta = rel + (sym_len >> 4) - ((sum_cyc * inv) >> 16)
-    ts += (ppm * delta * 17180) >> 32
+    # a positive clock offset from the tracker means the received chips come early
+    ts += (-ppm * delta * 17180) >> 32
     ts -= fields["ANT_DELAY"]
     return ts & TS_MASK
 
@@ -143,7 +145,7 @@ class SfdBench:
             return (random.randint(-20, 20), random.randint(-20, 20))
         return (cls * base[0], cls * base[1])
 
-    async def play_symbols(self, classes, slip_at=None, phase=0):
+    async def play_symbols(self, classes, slip_at=None, phase=0, gap_prob=0.0):
         """Preamble-mode correlator symbols of the given classes, with a record per symbol start."""
         dut = self.dut
         record = []
@@ -152,7 +154,15 @@ class SfdBench:
         current = -1
         beat = 0
         slip_at = slip_at or {}
+        grid0 = None
         while True:
+            if gap_prob and random.random() < gap_prob:
+                dut.acq_mf_vld.value = 0
+                dut.trk_slip.value = 0
+                await FallingEdge(dut.clk)
+                continue
+            if grid0 is None:
+                grid0 = int(dut.sfd_systime.value)
             taps = [(tap0 + j) % length for j in range(LANES)]
             wrap = taps.index(0) if 0 in taps else None
             if wrap is not None:
@@ -160,7 +170,7 @@ class SfdBench:
                 if current >= len(classes):
                     break
                 record.append({"time": int(dut.sfd_systime.value), "lane": wrap, "class": classes[current],
-                               "beat": beat})
+                               "beat": beat, "grid0": grid0})
             values_i, values_q = [], []
             for j, t in enumerate(taps):
                 owner = current if (wrap is None or j >= wrap) else current - 1

@@ -49,16 +49,18 @@ def expected_commits(classes, skip, sfd_len):
 
 def slip_sigma(bench, time):
     delay = (bench.fields["SLIP_DELAY"] + 1) * 1024
-    return sum((-1 if direction else 1) for slip_time, direction in bench.slip_cycles if time >= slip_time + delay)
+    # a dropped sample (direction 1) moves every later grid sample one sample later
+    return sum((1 if direction else -1) for slip_time, direction in bench.slip_cycles if time >= slip_time + delay)
 
 
-async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=DEFAULT_SFD, nsts=1, data=6):
+async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=DEFAULT_SFD, nsts=1, data=6,
+                gap_prob=0.0):
     bench = SfdBench(dut, sfd=sfd, nsts=nsts, rx_lat=20000, ant_delay=300)
     await bench.start()
     await lock(bench)
     skip = bench.fields["ACC_SKIP"]
     classes = [1] * (skip + preamble) + list(sfd)
-    record = await bench.play_symbols(classes, slip_at=slip_at)
+    record = await bench.play_symbols(classes, slip_at=slip_at, gap_prob=gap_prob)
     assert len(record) == len(classes), f"stream stopped after {len(record)} of {len(classes)} symbols"
     assert int(dut.sfd_mf_mode.value) == MF_STS and int(dut.sfd_phase.value) == PH["STS"]
 
@@ -129,12 +131,13 @@ async def sixteen_symbol_sfd(dut):
 async def timestamp_with_slips(dut):
     """Slips before, inside and after the committed symbols at +40 and -40 ppm."""
     random.seed(7)
+    # the tracker repeats samples when its offset is positive and drops them when it is negative
     for ppm, direction in ((40 * 256, 0), (-40 * 256, 1)):
         for place in ("before", "inside", "after", "all"):
             beats = {"before": [20], "inside": [64 * 9], "after": [64 * 23], "all": [20, 64 * 9, 64 * 15, 64 * 23]}
             slips = {beat + random.randint(0, 30): direction for beat in beats[place]}
             await frame(dut, 14, slip_at=slips, ppm=ppm, fp_tap=random.randint(40, 90),
-                        fp_frac=random.randint(-64, 63), data=1)
+                        fp_frac=random.randint(-64, 63), data=1, gap_prob=0.02)
             dut.trk_lock.value = 0
 
 
