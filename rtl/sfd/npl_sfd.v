@@ -656,14 +656,16 @@ module npl_sfd #(
         end
       end
       if (fp_sts_due) begin
-        fp_sts_count <= fp_sts_count - 1'b1;
-        if (fp_sts_count == 5'd0) fp_sts_due <= 1'b0;
+        if (fp_sts_count != 5'd0) fp_sts_count <= fp_sts_count - 1'b1;
+        else if (fp_pre_seen) fp_sts_due <= 1'b0;
       end
       if (sfd_phase == NPL_PH_DATA && sfd_data_sym) data_syms <= data_syms + 1'b1;
     end
   end
 
-  // first path runs
+  // first path runs; the STS bank waits for the end of the preamble run
+  wire fp_sts_fire = fp_sts_due && fp_sts_count == 5'd0 && fp_pre_seen;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sfd_fp_start <= 1'b0;
@@ -671,9 +673,9 @@ module npl_sfd #(
     end else if (srst) begin
       sfd_fp_start <= 1'b0;
     end else begin
-      sfd_fp_start <= match_now || (fp_sts_due && fp_sts_count == 5'd0);
+      sfd_fp_start <= match_now || fp_sts_fire;
       if (match_now) sfd_fp_bank <= NPL_BANK_PRE;
-      else if (fp_sts_due && fp_sts_count == 5'd0) sfd_fp_bank <= NPL_BANK_STS;
+      else if (fp_sts_fire) sfd_fp_bank <= NPL_BANK_STS;
     end
   end
 
