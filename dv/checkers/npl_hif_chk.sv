@@ -95,8 +95,6 @@ module npl_hif_fifo_chk (
     input logic       head_ok,
     input logic [9:0] used,
     input logic [10:0] rsv_count,
-    input logic [11:0] rsv_sum,
-    input logic [10:0] rsv_sub,
     input logic       row_done,
     input logic       row_vld,
     input logic       ram_write
@@ -113,10 +111,6 @@ module npl_hif_fifo_chk (
   a_reserved_fits :
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, used} + rsv_count <= 11'd512)
   else $error("%m: %0d words used and %0d reserved", used, rsv_count);
-
-  a_release_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) rsv_sum >= {1'b0, rsv_sub})
-  else $error("%m: more words released than reserved");
 
   a_row_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !(row_done && row_vld && !ram_write))
@@ -138,8 +132,6 @@ bind npl_hif_fifo npl_hif_fifo_chk u_fifo_chk (
     .head_ok  (head_ok),
     .used     (used),
     .rsv_count(rsv_count),
-    .rsv_sum  (rsv_sum),
-    .rsv_sub  (rsv_sub),
     .row_done (row_done),
     .row_vld  (row_vld),
     .ram_write(ram_write)

@@ -6,17 +6,27 @@ module npl_ram_sp_chk #(
     input logic             en
 );
 
+  // The wrapper has no reset. The state drawn at random before the first clock edge
+  // can request anything, so the checks start once the design has seen two edges.
+  logic armed;
+
+  initial begin
+    armed = 1'b0;
+    repeat (3) @(posedge clk);
+    armed = 1'b1;
+  end
+
   // one access a cycle
   a_one_access :
-  assert property (@(posedge clk) $onehot0(req))
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(req))
   else $error("%m: %0d accesses in one cycle (req %b)", $countones(req), req);
 
   a_en_requested :
-  assert property (@(posedge clk) en |-> (req != '0))
+  assert property (@(posedge clk) disable iff (!armed) en |-> (req != '0))
   else $error("%m: enable without a request");
 
   a_known :
-  assert property (@(posedge clk) !$isunknown(en))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(en))
   else $error("%m: enable unknown");
 
 endmodule

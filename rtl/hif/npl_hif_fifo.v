@@ -125,7 +125,9 @@ module npl_hif_fifo (
   assign head_ok   = head_ok_q;
   assign head_data = !head_ram_q ? head_word_q : head_lane_q ? ram_rdata[63:32] : ram_rdata[31:0];
 
-  // reservations: a push uses one reserved word, a release returns the rest
+  // A push uses one reserved word and a release returns what is left. A release of
+  // more words than are left clears the reservation, so a controller that releases
+  // its whole reservation after the record gets the same count.
   wire [PTR_W:0] rsv_add = rsv ? {{(PTR_W - 7) {1'b0}}, rsv_words} : {(PTR_W + 1) {1'b0}};
   wire [PTR_W:0] rsv_sub = (rel ? {{(PTR_W - 7) {1'b0}}, rel_words} : {(PTR_W + 1) {1'b0}})
                          + {{PTR_W{1'b0}}, push_ok && (rsv_count != 0)};

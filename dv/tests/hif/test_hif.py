@@ -351,6 +351,15 @@ async def fifo_records(dut):
     await rrc.cycle(rel=38)
     assert (await sample(dut, dut.hif_fifo_free)).to_unsigned() == DEPTH - len(expected)
 
+    # the whole reservation released after a record of six words
+    await rrc.cycle(rsv=39)
+    for word in [header(2, 0, 0, sequence + 1, 5)] + [random.getrandbits(32) for _ in range(5)]:
+        await rrc.cycle(push=word)
+        expected.append(word)
+    assert (await sample(dut, dut.hif_fifo_free)).to_unsigned() == DEPTH - len(expected) - 33
+    await rrc.cycle(rel=39)
+    assert (await sample(dut, dut.hif_fifo_free)).to_unsigned() == DEPTH - len(expected)
+
     status = await apb.read(REG["STATUS"])
     assert not status & (1 << C["NPL_STATUS_EMPTY"])
     while expected:
