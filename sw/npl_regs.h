@@ -653,7 +653,7 @@
 #define NPL_TRK_ST_FREQ_LSB 32u
 #define NPL_TRK_ST_SLOPE_LSB 64u
 #define NPL_TRK_ST_COUNT_LSB 96u
-#define NPL_TRK_ST_FILL_LSB 104u
+#define NPL_TRK_ST_FILL_LSB 105u
 #define NPL_TRK_ST_TRIM_LSB 112u
 
 /* npl_tx_regs.vh */
