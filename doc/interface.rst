@@ -1362,9 +1362,11 @@ Reservation
 Before an operation is armed, the round controller reserves the FIFO words of
 every record that the operation can produce: 39 for a receive (38 words and
 the header) and 3 for a transmission. The words free, seen on FIFO_LEVEL and
-``hif_fifo_free``, are 512 less the words held and the words reserved. A
-reservation is released in the cycle after the last word of its record is
-pushed, so a record never finds the FIFO full. An arm that finds fewer free
+``hif_fifo_free``, are 512 less the words held and the words reserved. Every
+word pushed takes one reserved word, so a record never finds the FIFO full. In
+the cycle after the last word of its record, the round controller releases the
+reserved words that the record did not use (``rrc_fifo_rel_words``, zero for a
+receive record of 38 words). An arm that finds fewer free
 words than it needs is not armed, writes no record, increments OVERRUN and the
 NO_ROOM count, sets STATUS.OVERRUN and IRQ OVERRUN.
 

@@ -100,8 +100,14 @@ module npl_rrc_chk (
 
   a_release_words :
   assert property (@(posedge clk) disable iff (!rst_n) rrc_fifo_rel |-> op_open &&
-      rrc_fifo_rel_words == op_words)
-  else $error("%m: release of %0d words, %0d reserved", rrc_fifo_rel_words, op_words);
+      rrc_fifo_rel_words == op_words - op_pushed)
+  else
+    $error(
+        "%m: release of %0d words, %0d reserved and %0d pushed",
+        rrc_fifo_rel_words,
+        op_words,
+        op_pushed
+    );
 
   a_release_after_record :
   assert property (@(posedge clk) disable iff (!rst_n) rrc_fifo_rel |-> words_left == 8'd0 &&

@@ -535,7 +535,8 @@ module npl_rrc #(
 
       release_q <= (state == ST_RECORD) & record_last;
       release_rx_q <= rx_op;
-      release_words_q <= op_reserve;
+      // each pushed word used one reserved word, the rest goes back
+      release_words_q <= op_reserve - rec_len - 8'd1;
       rrc_fifo_rel <= release_q;
       rrc_fifo_rel_words <= release_q ? release_words_q : 8'd0;
       rrc_evt_tx_done <= release_q & ~release_rx_q;

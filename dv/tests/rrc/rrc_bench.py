@@ -246,7 +246,8 @@ class RrcBench:
         await self.cycles(3)
         for _ in range(limit):
             await self.step()
-            if not self.busy and self.reserved == 0 and self.open_record is None:
+            settled = len(self.releases) == len(self.reservations)
+            if not self.busy and settled and self.reserved == 0 and self.open_record is None:
                 return
         raise AssertionError(f"round controller still busy after {limit} cycles")
 
@@ -289,6 +290,8 @@ class RrcBench:
             assert self.reserved >= 0, "released more words than reserved"
         if int(dut.rrc_rec_push.value):
             self.push(c, int(dut.rrc_rec_data.value))
+            assert self.reserved > 0, "record word pushed without a reserved word"
+            self.reserved -= 1
         if self.pop_rate and self.used and self.rng.random() < self.pop_rate:
             self.used -= 1
         self.used_max = max(self.used_max, self.used)

@@ -21,8 +21,9 @@ def check_rx_record(record, frame, sess):
 
 def check_single_operation(bench, need):
     assert len(bench.reservations) == 1 and bench.reservations[0][1] == need, bench.reservations
-    assert len(bench.releases) == 1 and bench.releases[0][1] == need, bench.releases
     assert len(bench.records) == 1, bench.records
+    unused = need - 1 - bench.records[0].length
+    assert len(bench.releases) == 1 and bench.releases[0][1] == unused, bench.releases
     last_push = bench.records[0].cycle + bench.records[0].length
     assert bench.releases[0][0] == last_push + 1, "release is not in the cycle after the last word"
 
@@ -263,8 +264,8 @@ async def reservation_and_overrun(dut):
             else:
                 assert len(bench.overruns) == overruns, f"{kind} free {free}: overrun"
                 assert bench.reservations[-1][1] == need
-                assert bench.releases[-1][1] == need
                 assert len(bench.records) == records + 1
+                assert bench.releases[-1][1] == need - 1 - bench.records[-1].length
     assert bench.stat(1) >> 16 == 4
     assert bench.reserved == 0
 
