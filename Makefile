@@ -167,6 +167,19 @@ $(addprefix synth-,$(UNITS)): synth-%:
 	@$(call synth_run,npl_$*,-f rtl/npl_files.f $(call param_words,npl_$*,$(call build_values,default),$(rtl_files)),syn/npl_unit.sdc,$(SYN_ROOT)/$*) \
 	  || { tail -n 40 $(SYN_ROOT)/$*/synth.log; exit 1; }
 
+# pnr: layout of one unit from its synth-<unit> netlist, outside CI
+PNR_UNIT ?= sfd
+PNR_ROOT := $(SYN_ROOT)/pnr
+
+.PHONY: pnr
+
+pnr: synth-$(PNR_UNIT)
+	@rm -rf $(PNR_ROOT)/$(PNR_UNIT) && mkdir -p $(PNR_ROOT)/$(PNR_UNIT)
+	@echo "pnr npl_$(PNR_UNIT)"
+	@$(call pnr_run,$(ROOT)/syn/layout/config.mk,$(PNR_ROOT)/$(PNR_UNIT),$(PNR_UNIT)) \
+	  || { tail -n 40 $(PNR_ROOT)/$(PNR_UNIT)/flow.log; exit 1; }
+	@$(call pnr_summary,$(PNR_ROOT)/$(PNR_UNIT),npl_$(PNR_UNIT))
+
 # register header
 regs:
 	$(PYTHON) scripts/gen_regs_h.py rtl/include sw/npl_regs.h
