@@ -3,7 +3,7 @@ import random
 
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 CIR_TAPS = int(os.environ.get("NPL_CIR_TAPS", "1016"))
 S = CIR_TAPS // 8
@@ -89,6 +89,9 @@ class AcqBench:
         dut.cfg.value = pack_config(values)
         dut.cfg_frm.value = pack_frame(k, log2l, n_sts)
         dut.hif_code_tbl.value = ternary_word(list(self.code) + [0] * (127 - k))
+        dut.rst_n.value = 1
+        dut.clk.value = 0
+        await Timer(4, unit="ns")
         dut.rst_n.value = 0
         dut.srst.value = 0
         self.idle_inputs()
@@ -100,8 +103,9 @@ class AcqBench:
         dut.cir_d_i.value = 0
         dut.cir_d_q.value = 0
         dut.cir_d_tap.value = 0
+        await Timer(20, unit="ns")
         clock = Clock(dut.clk, 16, unit="ns")
-        clock.start()
+        clock.start(start_high=False)
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 2)
