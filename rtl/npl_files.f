@@ -37,6 +37,7 @@ rtl/sfd/npl_sfd_ts.v
 rtl/sfd/npl_sfd.v
 rtl/fp/npl_fp_pulse.v
 rtl/fp/npl_fp_db.v
+rtl/fp/npl_fp_energy.v
 rtl/fp/npl_fp_interp.v
 rtl/fp/npl_fp.v
 rtl/pay/npl_pay_enc.v

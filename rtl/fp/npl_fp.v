@@ -43,9 +43,11 @@ module npl_fp #(
   localparam ROWS = CIR_TAPS / 8;
   localparam ROW_W = NPL_TAP_W - 3;
   localparam POW_W = 2 * CW;
-  localparam BUF_ROWS = 6;
+  localparam BUF_ROWS = 8;
   localparam BUF_TAPS = 8 * BUF_ROWS;
   localparam BUF_W = 6;
+  localparam RAKE_SPAN = 32;
+  localparam [ROW_W-1:0] TAIL_ROWS = 5;
   localparam NOISE_W = POW_W + 7;
   localparam [2:0] PIPE_WAIT = 3'd6;
 
@@ -57,11 +59,8 @@ module npl_fp #(
   localparam [3:0] ST_THR_MAX = 4'd5;
   localparam [3:0] ST_EDGE = 4'd6;
   localparam [3:0] ST_EDGE_END = 4'd7;
-  localparam [3:0] ST_NEAR_SETUP = 4'd8;
-  localparam [3:0] ST_NEAR = 4'd9;
-  localparam [3:0] ST_NEAR_END = 4'd10;
-  localparam [3:0] ST_POST = 4'd11;
-  localparam [3:0] ST_DONE = 4'd12;
+  localparam [3:0] ST_POST = 4'd8;
+  localparam [3:0] ST_DONE = 4'd9;
 
   input wire clk;
   input wire rst_n;
@@ -189,8 +188,6 @@ module npl_fp #(
   reg [NPL_TAP_W-1:0] edge_lo;
   reg [NPL_TAP_W-1:0] first_tap;
   reg found;
-  reg [ROW_W-1:0] near_row;
-  reg [NPL_TAP_W-1:0] base_tap;
 
   // leading edge of a row
   reg [LANES-1:0] hit;
@@ -211,60 +208,69 @@ module npl_fp #(
     end
   end
 
-  // window buffer around the first path
+  // window buffer: the last eight rows of the edge pass, tap t in slot t mod 64
   reg [WORD_W-1:0] buf_tap[0:BUF_TAPS-1];
   reg [POW_W-1:0] buf_pow[0:BUF_TAPS-1];
-  wire [ROW_W-1:0] buf_slot_row = pw_row - near_row;
+  reg [ROW_W-1:0] row_in;
+  reg row_in_any;
+  wire edge_pass = state == ST_EDGE || state == ST_EDGE_END;
 
   always @(posedge clk) begin
-    if (pw_vld && (state == ST_NEAR || state == ST_NEAR_END) && buf_slot_row < BUF_ROWS) begin
+    if (pw_vld && edge_pass) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        buf_tap[buf_slot_row*8+lane] <= raw[lane*WORD_W+:WORD_W];
-        buf_pow[buf_slot_row*8+lane] <= pw[lane];
+        buf_tap[{pw_row[2:0], lane[2:0]}] <= raw[lane*WORD_W+:WORD_W];
+        buf_pow[{pw_row[2:0], lane[2:0]}] <= pw[lane];
       end
     end
   end
 
   // control
   wire [NPL_TAP_W:0] edge_lo_n = (peak_tap > {2'd0, cfg_win}) ? peak_tap - {2'd0, cfg_win} : {NPL_TAP_W + 1{1'b0}};
-  wire [NPL_TAP_W-1:0] near_tap = (first_tap > 10'd2) ? first_tap - 10'd2 : 10'd0;
-  wire [ROW_W:0] near_last = {1'b0, near_tap[NPL_TAP_W-1:3]} + BUF_ROWS[ROW_W:0] - 1'b1;
+  wire [NPL_TAP_W-1:0] edge_start = (edge_lo > 10'd2) ? edge_lo - 10'd2 : 10'd0;
+  wire [ROW_W:0] peak_stop = {1'b0, peak_tap[NPL_TAP_W-1:3]} + {1'b0, TAIL_ROWS};
+  wire [ROW_W:0] found_stop = {1'b0, first_tap[NPL_TAP_W-1:3]} + {1'b0, TAIL_ROWS};
+  wire [ROW_W:0] stop_row = found ? found_stop : peak_stop;
+  wire last_issue = {1'b0, issue_row} >= stop_row || issue_row == ROWS[ROW_W-1:0] - 1'b1;
+  wire [NPL_TAP_W:0] near_end = {1'b0, first_tap} + 11'd2;
+  wire near_in = row_in_any && ({1'b0, row_in} >= near_end[NPL_TAP_W:3] || near_end >= CIR_TAPS[NPL_TAP_W:0]);
   wire [NOISE_W-1:0] noise_mean = noise_sum >> cfg_noise_log2;
   wire post_done;
   wire interp_done;
   wire [6:0] interp_phi;
   reg interp_go;
+  reg interp_started;
   reg rake_go;
   reg interp_busy;
   reg rake_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= ST_IDLE;
-      fp_busy     <= 1'b0;
-      fp_cir_rd   <= 1'b0;
-      fp_cir_bank <= NPL_BANK_PRE;
-      fp_cir_row  <= {ROW_W{1'b0}};
-      issue_row   <= {ROW_W{1'b0}};
-      issue_last  <= {ROW_W{1'b0}};
-      ret_row     <= {ROW_W{1'b0}};
-      drain       <= 3'd0;
-      peak        <= {POW_W{1'b0}};
-      peak_tap    <= {NPL_TAP_W{1'b0}};
-      noise_sum   <= {NOISE_W{1'b0}};
-      noise       <= {POW_W{1'b0}};
-      thr         <= {POW_W{1'b0}};
-      thr_noise   <= {(POW_W + 8) {1'b0}};
-      thr_peak    <= {(POW_W + 8) {1'b0}};
-      thr_mp      <= {(POW_W + 8) {1'b0}};
-      edge_lo     <= {NPL_TAP_W{1'b0}};
-      first_tap   <= {NPL_TAP_W{1'b0}};
-      found       <= 1'b0;
-      near_row    <= {ROW_W{1'b0}};
-      base_tap    <= {NPL_TAP_W{1'b0}};
-      interp_go   <= 1'b0;
-      rake_go     <= 1'b0;
-      cycles      <= 16'd0;
+      state          <= ST_IDLE;
+      fp_busy        <= 1'b0;
+      fp_cir_rd      <= 1'b0;
+      fp_cir_bank    <= NPL_BANK_PRE;
+      fp_cir_row     <= {ROW_W{1'b0}};
+      issue_row      <= {ROW_W{1'b0}};
+      issue_last     <= {ROW_W{1'b0}};
+      ret_row        <= {ROW_W{1'b0}};
+      drain          <= 3'd0;
+      peak           <= {POW_W{1'b0}};
+      peak_tap       <= {NPL_TAP_W{1'b0}};
+      noise_sum      <= {NOISE_W{1'b0}};
+      noise          <= {POW_W{1'b0}};
+      thr            <= {POW_W{1'b0}};
+      thr_noise      <= {(POW_W + 8) {1'b0}};
+      thr_peak       <= {(POW_W + 8) {1'b0}};
+      thr_mp         <= {(POW_W + 8) {1'b0}};
+      edge_lo        <= {NPL_TAP_W{1'b0}};
+      first_tap      <= {NPL_TAP_W{1'b0}};
+      found          <= 1'b0;
+      row_in         <= {ROW_W{1'b0}};
+      row_in_any     <= 1'b0;
+      interp_go      <= 1'b0;
+      interp_started <= 1'b0;
+      rake_go        <= 1'b0;
+      cycles         <= 16'd0;
     end else if (srst) begin
       state     <= ST_IDLE;
       fp_busy   <= 1'b0;
@@ -288,35 +294,47 @@ module npl_fp #(
       end
 
       // leading edge, first hit in address order
-      if (pw_vld && (state == ST_EDGE || state == ST_EDGE_END) && any_hit && !found) begin
-        found     <= 1'b1;
-        first_tap <= {pw_row, hit_lane};
+      if (pw_vld && edge_pass) begin
+        row_in     <= pw_row;
+        row_in_any <= 1'b1;
+        if (any_hit && !found) begin
+          found     <= 1'b1;
+          first_tap <= {pw_row, hit_lane};
+        end
+      end
+
+      // interpolation starts once the taps around the first path are in
+      if (edge_pass && found && near_in && !interp_started) begin
+        interp_go      <= 1'b1;
+        interp_started <= 1'b1;
       end
 
       case (state)
         ST_IDLE: begin
           if (sfd_fp_start) begin
-            state       <= ST_PEAK;
-            fp_busy     <= 1'b1;
-            fp_cir_bank <= sfd_fp_bank;
-            fp_cir_rd   <= 1'b1;
-            fp_cir_row  <= {ROW_W{1'b0}};
-            issue_row   <= {ROW_W{1'b0}};
-            issue_last  <= ROWS[ROW_W-1:0] - 1'b1;
-            ret_row     <= {ROW_W{1'b0}};
-            peak        <= {POW_W{1'b0}};
-            peak_tap    <= {NPL_TAP_W{1'b0}};
-            noise_sum   <= {NOISE_W{1'b0}};
-            found       <= 1'b0;
-            cycles      <= 16'd0;
+            state          <= ST_PEAK;
+            fp_busy        <= 1'b1;
+            fp_cir_bank    <= sfd_fp_bank;
+            fp_cir_rd      <= 1'b1;
+            fp_cir_row     <= {ROW_W{1'b0}};
+            issue_row      <= {ROW_W{1'b0}};
+            issue_last     <= ROWS[ROW_W-1:0] - 1'b1;
+            ret_row        <= {ROW_W{1'b0}};
+            peak           <= {POW_W{1'b0}};
+            peak_tap       <= {NPL_TAP_W{1'b0}};
+            noise_sum      <= {NOISE_W{1'b0}};
+            found          <= 1'b0;
+            row_in_any     <= 1'b0;
+            interp_started <= 1'b0;
+            cycles         <= 16'd0;
           end
         end
 
-        ST_PEAK, ST_EDGE, ST_NEAR: begin
+        ST_PEAK: begin
           if (issue_row == issue_last) begin
             fp_cir_rd <= 1'b0;
             drain     <= PIPE_WAIT;
-            state     <= state + 1'b1;
+            state     <= ST_PEAK_END;
           end else begin
             issue_row  <= issue_row + 1'b1;
             fp_cir_row <= issue_row + 1'b1;
@@ -342,35 +360,33 @@ module npl_fp #(
           thr <= ((thr_noise >> 4) > (thr_peak >> 8)) ? thr_noise[POW_W+3:4] : thr_peak[POW_W+7:8];
           state <= ST_EDGE;
           fp_cir_rd <= 1'b1;
-          fp_cir_row <= edge_lo[NPL_TAP_W-1:3];
-          issue_row <= edge_lo[NPL_TAP_W-1:3];
-          issue_last <= peak_tap[NPL_TAP_W-1:3];
-          ret_row <= edge_lo[NPL_TAP_W-1:3];
+          fp_cir_row <= edge_start[NPL_TAP_W-1:3];
+          issue_row <= edge_start[NPL_TAP_W-1:3];
+          ret_row <= edge_start[NPL_TAP_W-1:3];
+        end
+
+        // one pass from just before the window to five rows past the first path, which covers the
+        // interpolation taps and the rake span
+        ST_EDGE: begin
+          if (last_issue) begin
+            fp_cir_rd <= 1'b0;
+            drain     <= PIPE_WAIT;
+            state     <= ST_EDGE_END;
+          end else begin
+            issue_row  <= issue_row + 1'b1;
+            fp_cir_row <= issue_row + 1'b1;
+          end
         end
 
         ST_EDGE_END: begin
           if (drain == 3'd0) begin
-            if (!found) first_tap <= peak_tap;
-            state <= ST_NEAR_SETUP;
-          end
-        end
-
-        ST_NEAR_SETUP: begin
-          state <= ST_NEAR;
-          fp_cir_rd <= 1'b1;
-          fp_cir_row <= near_tap[NPL_TAP_W-1:3];
-          issue_row <= near_tap[NPL_TAP_W-1:3];
-          issue_last <= (near_last >= ROWS[ROW_W:0]) ? ROWS[ROW_W-1:0] - 1'b1 : near_last[ROW_W-1:0];
-          ret_row <= near_tap[NPL_TAP_W-1:3];
-          near_row <= near_tap[NPL_TAP_W-1:3];
-          base_tap <= {near_tap[NPL_TAP_W-1:3], 3'd0};
-        end
-
-        ST_NEAR_END: begin
-          if (drain == 3'd0) begin
-            state     <= ST_POST;
-            interp_go <= 1'b1;
-            rake_go   <= 1'b1;
+            if (!found) begin
+              first_tap <= peak_tap;
+              found     <= 1'b1;
+            end else begin
+              state   <= ST_POST;
+              rake_go <= 1'b1;
+            end
           end
         end
 
@@ -387,8 +403,6 @@ module npl_fp #(
   end
 
   // sub-chip interpolation on the taps around the first path
-  wire [NPL_TAP_W-1:0] first_offset = first_tap - base_tap;
-  wire [BUF_W-1:0] first_slot = first_offset[BUF_W-1:0];
   reg [5*CW-1:0] near_i;
   reg [5*CW-1:0] near_q;
   integer m;
@@ -401,8 +415,8 @@ module npl_fp #(
         near_i[m*CW+:CW] = {CW{1'b0}};
         near_q[m*CW+:CW] = {CW{1'b0}};
       end else begin
-        near_i[m*CW+:CW] = buf_tap[first_slot+m[BUF_W-1:0]-6'd2][0+:CW];
-        near_q[m*CW+:CW] = buf_tap[first_slot+m[BUF_W-1:0]-6'd2][CW+:CW];
+        near_i[m*CW+:CW] = buf_tap[near_abs[BUF_W-1:0]][0+:CW];
+        near_q[m*CW+:CW] = buf_tap[near_abs[BUF_W-1:0]][CW+:CW];
       end
     end
   end
@@ -420,62 +434,69 @@ module npl_fp #(
       .phi  (interp_phi)
   );
 
-  // rake fingers: strongest taps of the window, one pick every two cycles
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) interp_busy <= 1'b0;
+    else if (srst || interp_done) interp_busy <= 1'b0;
+    else if (interp_go) interp_busy <= 1'b1;
+  end
+
+  // rake fingers: strongest taps of the span after the first path, one pick every two cycles, the
+  // earlier tap on equal power
   reg rake_phase;
   reg [4:0] rake_count;
   reg [BUF_TAPS-1:0] taken;
   reg [BUF_TAPS-1:0] cand;
-  reg [POW_W-1:0] group_max[0:5];
-  reg [2:0] group_slot[0:5];
+  reg [BUF_W-1:0] offset[0:BUF_TAPS-1];
+  reg [POW_W-1:0] group_max[0:7];
+  reg [BUF_W-1:0] group_off[0:7];
   reg [NPL_TAP_W-1:0] finger_tap[0:NPL_RAKE_N-1];
   reg [WORD_W-1:0] finger_h[0:NPL_RAKE_N-1];
   reg [POW_W-1:0] pick_pow;
-  reg [BUF_W-1:0] pick_slot;
+  reg [BUF_W-1:0] pick_off;
+  wire [BUF_W:0] rake_span = (cfg_rake_win > RAKE_SPAN) ? RAKE_SPAN[BUF_W:0] : {1'b0, cfg_rake_win};
   integer slot;
   integer grp;
+  integer member;
   reg [NPL_TAP_W:0] slot_tap;
+  reg [POW_W-1:0] gmax_n[0:7];
+  reg [BUF_W-1:0] goff_n[0:7];
 
   always @(*) begin
     for (slot = 0; slot < BUF_TAPS; slot = slot + 1) begin
-      slot_tap = {1'b0, base_tap} + slot[NPL_TAP_W:0];
-      cand[slot] = !taken[slot] && slot_tap >= {1'b0, first_tap} &&
-                   slot_tap < {1'b0, first_tap} + {5'd0, cfg_rake_win} && slot_tap < CIR_TAPS[NPL_TAP_W:0];
+      offset[slot] = slot[BUF_W-1:0] - first_tap[BUF_W-1:0];
+      slot_tap = {1'b0, first_tap} + {5'd0, offset[slot]};
+      cand[slot]   = !taken[slot] && {1'b0, offset[slot]} < rake_span && slot_tap < CIR_TAPS[NPL_TAP_W:0] &&
+                     buf_pow[slot] != {POW_W{1'b0}};
     end
-    pick_pow  = {POW_W{1'b0}};
-    pick_slot = {BUF_W{1'b0}};
-    for (grp = 5; grp >= 0; grp = grp - 1) begin
-      if (group_max[grp] >= pick_pow && group_max[grp] != {POW_W{1'b0}}) begin
-        pick_pow  = group_max[grp];
-        pick_slot = {grp[2:0], group_slot[grp]};
+    for (grp = 0; grp < 8; grp = grp + 1) begin
+      gmax_n[grp] = {POW_W{1'b0}};
+      goff_n[grp] = {BUF_W{1'b1}};
+      for (member = 0; member < 8; member = member + 1) begin
+        if (cand[grp*8+member] && (buf_pow[grp*8+member] > gmax_n[grp] ||
+            (buf_pow[grp*8+member] == gmax_n[grp] && offset[grp*8+member] < goff_n[grp]))) begin
+          gmax_n[grp] = buf_pow[grp*8+member];
+          goff_n[grp] = offset[grp*8+member];
+        end
       end
     end
-  end
-
-  reg [POW_W-1:0] gmax_n[0:5];
-  reg [2:0] gslot_n[0:5];
-  integer group;
-  integer member;
-
-  always @(*) begin
-    for (group = 0; group < 6; group = group + 1) begin
-      gmax_n[group]  = {POW_W{1'b0}};
-      gslot_n[group] = 3'd0;
-      for (member = 7; member >= 0; member = member - 1) begin
-        if (cand[group*8+member] && buf_pow[group*8+member] >= gmax_n[group] &&
-            buf_pow[group*8+member] != {POW_W{1'b0}}) begin
-          gmax_n[group]  = buf_pow[group*8+member];
-          gslot_n[group] = member[2:0];
-        end
+    pick_pow = {POW_W{1'b0}};
+    pick_off = {BUF_W{1'b1}};
+    for (grp = 0; grp < 8; grp = grp + 1) begin
+      if (group_max[grp] > pick_pow || (group_max[grp] == pick_pow && group_off[grp] < pick_off)) begin
+        pick_pow = group_max[grp];
+        pick_off = group_off[grp];
       end
     end
   end
 
   always @(posedge clk) begin
-    for (grp = 0; grp < 6; grp = grp + 1) begin
-      group_max[grp]  <= gmax_n[grp];
-      group_slot[grp] <= gslot_n[grp];
+    for (grp = 0; grp < 8; grp = grp + 1) begin
+      group_max[grp] <= gmax_n[grp];
+      group_off[grp] <= goff_n[grp];
     end
   end
+
+  wire [BUF_W-1:0] pick_slot = first_tap[BUF_W-1:0] + pick_off;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -497,7 +518,7 @@ module npl_fp #(
           rake_busy <= 1'b0;
         end else begin
           taken[pick_slot]            <= 1'b1;
-          finger_tap[rake_count[3:0]] <= base_tap + {4'd0, pick_slot};
+          finger_tap[rake_count[3:0]] <= first_tap + {4'd0, pick_off};
           finger_h[rake_count[3:0]]   <= buf_tap[pick_slot];
           rake_count                  <= rake_count + 1'b1;
         end
@@ -505,13 +526,7 @@ module npl_fp #(
     end
   end
 
-  assign post_done = !rake_busy && !interp_busy && !rake_go && !interp_go;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) interp_busy <= 1'b0;
-    else if (srst || interp_done) interp_busy <= 1'b0;
-    else if (interp_go) interp_busy <= 1'b1;
-  end
+  assign post_done = !rake_busy && !interp_busy && !rake_go && !interp_go && interp_started;
 
   // weight scale from the strongest finger
   wire [CW-1:0] lead_i = finger_h[0][CW-1] ? ~finger_h[0][0+:CW] + 1'b1 : finger_h[0][0+:CW];
@@ -550,15 +565,15 @@ module npl_fp #(
     end
   end
 
-  wire [POW_W-1:0] first_pow = buf_pow[first_slot];
+  wire [POW_W-1:0] first_pow = buf_pow[first_tap[BUF_W-1:0]];
   wire [POW_W-1:0] first_scaled = first_pow >> pow_shift;
   wire [POW_W-1:0] peak_scaled = peak >> pow_shift;
   wire [POW_W-1:0] noise_scaled = noise >> pow_shift;
 
   // upper bits are zero by the scaling, slots and rows by construction
   wire unused_bits = &{1'b0, first_scaled[POW_W-1:NPL_POW_W], peak_scaled[POW_W-1:NPL_POW_W],
-                       noise_scaled[POW_W-1:NPL_POW_W], first_offset[NPL_TAP_W-1:BUF_W], edge_lo_n[NPL_TAP_W],
-                       near_tap[2:0], noise_mean[NOISE_W-1:POW_W]};
+                       noise_scaled[POW_W-1:NPL_POW_W], edge_lo_n[NPL_TAP_W], edge_start[2:0],
+                       noise_mean[NOISE_W-1:POW_W]};
   wire [15:0] nlos_scale;
   npl_fp_db u_db (
       .db   (cfg_nlos_db),
@@ -566,14 +581,12 @@ module npl_fp #(
   );
 
   reg mpath_any;
-  reg [NPL_TAP_W:0] mp_tap;
   integer mp_slot;
   always @(*) begin
     mpath_any = 1'b0;
     for (mp_slot = 0; mp_slot < BUF_TAPS; mp_slot = mp_slot + 1) begin
-      mp_tap = {1'b0, base_tap} + mp_slot[NPL_TAP_W:0];
-      if (mp_tap >= {1'b0, first_tap} + 11'd2 && mp_tap <= {1'b0, first_tap} + {6'd0, cfg_mp_win} &&
-          mp_tap < CIR_TAPS[NPL_TAP_W:0] &&
+      if (offset[mp_slot] >= 6'd2 && {1'b0, offset[mp_slot]} <= {2'd0, cfg_mp_win} &&
+          {1'b0, first_tap} + {5'd0, offset[mp_slot]} < CIR_TAPS[NPL_TAP_W:0] &&
           {8'd0, buf_pow[mp_slot]} > (thr_mp >> 8))
         mpath_any = 1'b1;
     end

@@ -17,23 +17,20 @@ module npl_fp_interp #(
   localparam RED_SHIFT = 10;
   localparam RED_W = SUM_W - RED_SHIFT;
   localparam E_W = 2 * RED_W + 1;
-  localparam LAT = 4;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_CENTER = 3'd1;
-  localparam [2:0] ST_LOW = 3'd2;
-  localparam [2:0] ST_HIGH = 3'd3;
-  localparam [2:0] ST_WAIT = 3'd4;
+  localparam [1:0] TAG_CENTER = 2'd0;
+  localparam [1:0] TAG_HIGH = 2'd2;
 
-  reg [2:0] state;
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_HIGH = 2'd1;
+  localparam [1:0] ST_WAIT = 2'd2;
+  localparam [1:0] ST_ISSUE = 2'd3;
+
+  reg [1:0] state;
   reg [2:0] step;
   reg signed [6:0] center;
-  reg signed [6:0] low;
-  reg signed [6:0] high;
   reg [E_W-1:0] e_center;
   reg [E_W-1:0] e_low;
-  reg [LAT-1:0] pend;
-  reg [2*LAT-1:0] pend_tag;
 
   wire [5:0] step_size = (step == 3'd0) ? 6'd32 : (step == 3'd1) ? 6'd16 : (step == 3'd2) ? 6'd8 :
                          (step == 3'd3) ? 6'd4 : (step == 3'd4) ? 6'd2 : 6'd1;
@@ -47,111 +44,76 @@ module npl_fp_interp #(
     end
   endfunction
 
-  // candidate issue
-  reg issue;
-  reg [1:0] issue_tag;
-  reg signed [6:0] issue_phi;
+  wire signed [6:0] low = clip_phi({center[6], center[6], center} - {3'd0, step_size});
+  wire signed [6:0] high = clip_phi({center[6], center[6], center} + {3'd0, step_size});
+
+  // two evaluation engines: A takes the centre, then the high side; B takes the low side
+  reg issue_a;
+  reg issue_b;
+  reg [1:0] tag_a;
+  reg signed [6:0] phi_a;
 
   always @(*) begin
-    issue     = 1'b0;
-    issue_tag = 2'd0;
-    issue_phi = center;
+    issue_a = 1'b0;
+    issue_b = 1'b0;
+    tag_a   = TAG_HIGH;
+    phi_a   = high;
     case (state)
-      ST_CENTER: begin
-        issue = 1'b1;
+      ST_IDLE: begin
+        issue_a = go;
+        issue_b = go;
+        tag_a   = TAG_CENTER;
+        phi_a   = 7'sd0;
       end
-      ST_LOW: begin
-        issue     = 1'b1;
-        issue_tag = 2'd1;
-        issue_phi = low;
-      end
-      ST_HIGH: begin
-        issue     = 1'b1;
-        issue_tag = 2'd2;
-        issue_phi = high;
+      ST_HIGH, ST_ISSUE: begin
+        issue_a = 1'b1;
+        issue_b = state == ST_ISSUE;
       end
       default: ;
     endcase
   end
 
-  // table lookups and products
-  wire [R_W-1:0] ref_value[0:4];
-  reg signed [PROD_W-1:0] prod_i_e1[0:4];
-  reg signed [PROD_W-1:0] prod_q_e1[0:4];
-  genvar tap_g;
-  generate
-    for (tap_g = 0; tap_g < 5; tap_g = tap_g + 1) begin : g_tap
-      wire [9:0] index = 10'd64 + tap_g * 128 - {{3{issue_phi[6]}}, issue_phi};
-      npl_fp_pulse u_pulse (
-          .index(index),
-          .value(ref_value[tap_g])
-      );
-      always @(posedge clk) begin
-        prod_i_e1[tap_g] <= $signed(h_i[tap_g*CW+:CW]) * $signed(ref_value[tap_g]);
-        prod_q_e1[tap_g] <= $signed(h_q[tap_g*CW+:CW]) * $signed(ref_value[tap_g]);
-      end
-    end
-  endgenerate
+  wire go_low = state == ST_IDLE;
+  wire signed [6:0] phi_b = go_low ? -7'sd32 : low;
 
-  // sums, reduced
-  reg signed [RED_W-1:0] sum_i_e2;
-  reg signed [RED_W-1:0] sum_q_e2;
-  function signed [SUM_W-1:0] widen;
-    input signed [PROD_W-1:0] value;
-    begin
-      widen = {{(SUM_W - PROD_W) {value[PROD_W-1]}}, value};
-    end
-  endfunction
+  wire [E_W-1:0] energy_a;
+  wire [E_W-1:0] energy_b;
+  reg [2:0] vld_a;
+  reg [2:0] vld_b;
+  reg [5:0] tags_a;
 
-  wire signed [SUM_W-1:0] sum_i = widen(
-      prod_i_e1[0]
-  ) + widen(
-      prod_i_e1[1]
-  ) + widen(
-      prod_i_e1[2]
-  ) + widen(
-      prod_i_e1[3]
-  ) + widen(
-      prod_i_e1[4]
-  );
-  wire signed [SUM_W-1:0] sum_q = widen(
-      prod_q_e1[0]
-  ) + widen(
-      prod_q_e1[1]
-  ) + widen(
-      prod_q_e1[2]
-  ) + widen(
-      prod_q_e1[3]
-  ) + widen(
-      prod_q_e1[4]
+  npl_fp_energy #(
+      .CW(CW)
+  ) u_engine_a (
+      .clk   (clk),
+      .phi   (phi_a),
+      .h_i   (h_i),
+      .h_q   (h_q),
+      .energy(energy_a)
   );
 
-  always @(posedge clk) begin
-    sum_i_e2 <= sum_i[SUM_W-1:RED_SHIFT];
-    sum_q_e2 <= sum_q[SUM_W-1:RED_SHIFT];
-  end
+  npl_fp_energy #(
+      .CW(CW)
+  ) u_engine_b (
+      .clk   (clk),
+      .phi   (phi_b),
+      .h_i   (h_i),
+      .h_q   (h_q),
+      .energy(energy_b)
+  );
 
-  wire unused_low = &{1'b0, sum_i[RED_SHIFT-1:0], sum_q[RED_SHIFT-1:0]};
+  wire ret_a = vld_a[2];
+  wire ret_b = vld_b[2];
+  wire [1:0] ret_tag_a = tags_a[5:4];
 
-  // squares
-  reg [2*RED_W-1:0] sq_i_e3;
-  reg [2*RED_W-1:0] sq_q_e3;
-
-  always @(posedge clk) begin
-    sq_i_e3 <= sum_i_e2 * sum_i_e2;
-    sq_q_e3 <= sum_q_e2 * sum_q_e2;
-  end
-
-  reg [E_W-1:0] energy_e4;
-  always @(posedge clk) energy_e4 <= sq_i_e3 + sq_q_e3;
-
-  wire ret = pend[LAT-1];
-  wire [1:0] ret_tag = pend_tag[2*LAT-1-:2];
-
-  // halving search, lowest phase on a tie; the high candidate returns last, so its energy is
-  // taken from the pipeline directly
-  wire pick_low_now = (e_low >= e_center) && (e_low >= energy_e4);
-  wire pick_center_now = !pick_low_now && (e_center >= energy_e4);
+  // halving search, lowest phase on a tie; the high side returns last
+  wire [E_W-1:0] low_now = ret_b ? energy_b : e_low;
+  wire [E_W-1:0] center_now = (ret_a && ret_tag_a == TAG_CENTER) ? energy_a : e_center;
+  wire decide = ret_a && ret_tag_a == TAG_HIGH;
+  wire pick_low = (low_now >= center_now) && (low_now >= energy_a);
+  wire pick_center = !pick_low && (center_now >= energy_a);
+  wire signed [6:0] best = pick_low ? low : pick_center ? center : high;
+  wire [E_W-1:0] best_energy = pick_low ? low_now : pick_center ? center_now : energy_a;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,59 +122,49 @@ module npl_fp_interp #(
       center   <= 7'sd0;
       e_center <= {E_W{1'b0}};
       e_low    <= {E_W{1'b0}};
-      pend     <= {LAT{1'b0}};
-      pend_tag <= {2 * LAT{1'b0}};
+      vld_a    <= 3'd0;
+      vld_b    <= 3'd0;
+      tags_a   <= 6'd0;
       done     <= 1'b0;
       phi      <= 7'd0;
     end else if (srst) begin
       state <= ST_IDLE;
-      pend  <= {LAT{1'b0}};
+      vld_a <= 3'd0;
+      vld_b <= 3'd0;
       done  <= 1'b0;
     end else begin
-      done     <= 1'b0;
-      pend     <= {pend[LAT-2:0], issue};
-      pend_tag <= {pend_tag[2*LAT-3:0], issue_tag};
-      if (ret) begin
-        if (ret_tag == 2'd0) e_center <= energy_e4;
-        if (ret_tag == 2'd1) e_low <= energy_e4;
-      end
+      done   <= 1'b0;
+      vld_a  <= {vld_a[1:0], issue_a};
+      vld_b  <= {vld_b[1:0], issue_b};
+      tags_a <= {tags_a[3:0], tag_a};
+      if (ret_a && ret_tag_a == TAG_CENTER) e_center <= energy_a;
+      if (ret_b) e_low <= energy_b;
       case (state)
         ST_IDLE: begin
           if (go) begin
             center <= 7'sd0;
             step   <= 3'd0;
-            state  <= ST_CENTER;
+            state  <= ST_HIGH;
           end
         end
-        ST_CENTER: state <= ST_LOW;
-        ST_LOW: state <= ST_HIGH;
-        ST_HIGH: state <= ST_WAIT;
+        ST_HIGH:  state <= ST_WAIT;
+        ST_ISSUE: state <= ST_WAIT;
         default: begin
-          if (ret && ret_tag == 2'd2) begin
-            if (pick_low_now) begin
-              center   <= low;
-              e_center <= e_low;
-            end else if (!pick_center_now) begin
-              center   <= high;
-              e_center <= energy_e4;
-            end
+          if (decide) begin
+            center   <= best;
+            e_center <= best_energy;
             if (step == 3'd6) begin
               state <= ST_IDLE;
               done  <= 1'b1;
-              phi   <= pick_low_now ? low : pick_center_now ? center : high;
+              phi   <= best;
             end else begin
               step  <= step + 1'b1;
-              state <= ST_LOW;
+              state <= ST_ISSUE;
             end
           end
         end
       endcase
     end
-  end
-
-  always @(*) begin
-    low  = clip_phi({center[6], center[6], center} - {3'd0, step_size});
-    high = clip_phi({center[6], center[6], center} + {3'd0, step_size});
   end
 
 endmodule

@@ -3,8 +3,9 @@ import numpy as np
 
 from fp_bench import CIR_TAPS, FpBench, Reference, channel_cir, config
 
-# the run must end inside one STS symbol and its gap, less the SFD decision delay
-SFD_DECISION_CYCLES = 30
+# The preamble run starts about 16 cycles into the symbol after the last SFD symbol and must end before the
+# first data-mode output, 2 S + 16 cycles after that symbol starts, with a single STS symbol.
+SFD_DECISION_CYCLES = 16
 
 
 def compare(result, ref):
@@ -43,8 +44,8 @@ async def first_path_rule(dut):
             assert result["fingers"] == ref.fingers, f"fingers {result['fingers']} expected {ref.fingers}"
             assert result["weights"] == ref.weights, f"weights {result['weights']} expected {ref.weights}"
     dut._log.info("run length %d cycles, %d of 12 fractions more than 2 from the exhaustive argmax", longest, far)
-    assert longest + SFD_DECISION_CYCLES <= 2 * CIR_TAPS // 8 * (2 if CIR_TAPS < 1016 else 1), \
-        f"run of {longest} cycles does not fit the shortest STS and gap"
+    assert longest + SFD_DECISION_CYCLES <= 2 * (CIR_TAPS // 8) + 16, \
+        f"run of {longest} cycles does not fit one STS symbol and its gap"
 
 
 @cocotb.test(timeout_time=50, timeout_unit="ms")
