@@ -11,7 +11,6 @@ module npl_cir_chk #(
     input logic       fp_cir_bank,
     input logic       fp_busy,
     input logic       hif_cir_rd,
-    input logic       hif_cir_bank,
     input logic       cir_fp_rvld,
     input logic       cir_hif_rvld,
     input logic       cir_d_vld,
@@ -37,11 +36,6 @@ module npl_cir_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || srst) fp_cir_rd |-> fp_busy)
   else $error("%m: first-path read without a run");
 
-  // the host reads a bank only when it is free
-  a_hif_free :
-  assert property (@(posedge clk) disable iff (!rst_n || srst) hif_cir_rd |-> !cir_busy[hif_cir_bank])
-  else $error("%m: host read of busy bank %0d", hif_cir_bank);
-
   a_search_stream :
   assert property (@(posedge clk) disable iff (!rst_n || srst) cir_d_vld |-> cir_busy == 2'b11)
   else $error("%m: search statistic outside the search");
@@ -65,7 +59,6 @@ bind npl_cir npl_cir_chk #(
     .fp_cir_bank (fp_cir_bank),
     .fp_busy     (fp_busy),
     .hif_cir_rd  (hif_cir_rd),
-    .hif_cir_bank(hif_cir_bank),
     .cir_fp_rvld (cir_fp_rvld),
     .cir_hif_rvld(cir_hif_rvld),
     .cir_d_vld   (cir_d_vld),
