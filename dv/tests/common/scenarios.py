@@ -131,6 +131,7 @@ async def wait_in_air(bench, cycles):
         await RisingEdge(bench.a.clock)
         if len(bench.radio.a.tx_cycles) >= cycles:
             return
+    await bench.a.drain()
     records = " ".join(str(r) for r in bench.a.records)
     raise AssertionError(f"a never sent {cycles} cycles of a frame (a records: {records or 'none read'})")
 
