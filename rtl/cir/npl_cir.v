@@ -860,14 +860,52 @@ module npl_cir #(
     end
   end
 
-  // busy and in-flight accounting
-  wire [1:0] flight_bank;
-  assign flight_bank[0] = |((act_s1 & (~bank_s1 | search_s1)) | (act_s2 & (~bank_s2 | search_s2)) |
-                            (act_s3 & (~bank_s3 | search_s3)) | (act_s4 & (~bank_s4 | search_s4)) |
-                            (act_s5 & (~bank_s5 | search_s5)) | (act_s6 & (~bank_s6 | search_s6)));
-  assign flight_bank[1] = |((act_s1 & (bank_s1 | search_s1)) | (act_s2 & (bank_s2 | search_s2)) |
-                            (act_s3 & (bank_s3 | search_s3)) | (act_s4 & (bank_s4 | search_s4)) |
-                            (act_s5 & (bank_s5 | search_s5)) | (act_s6 & (bank_s6 | search_s6)));
+  // busy and in-flight accounting: reads of a pass use the current copy, and its writes reach the current
+  // copy only once the pass has committed, so writes of an abandoned pass do not hold the bank
+  function [1:0] hits;
+    input [1:0] act;
+    input [1:0] bank;
+    input [1:0] search;
+    input [1:0] copy;
+    input [1:0] current;
+    input write;
+    integer gi;
+    begin
+      hits = 2'b00;
+      for (gi = 0; gi < 2; gi = gi + 1) begin
+        if (act[gi] && (!write || copy[gi] != current[bank[gi]])) begin
+          if (search[gi]) hits = 2'b11;
+          else hits[bank[gi]] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  reg [1:0] grp_bank;
+  reg [1:0] grp_search;
+  always @(*) begin
+    for (g = 0; g < 2; g = g + 1) begin
+      grp_bank[g]   = grp_mode[g] == MODE_STS;
+      grp_search[g] = grp_mode[g] == MODE_SEARCH;
+    end
+  end
+
+  wire [1:0] next_access = hits(
+      grp_act, grp_bank, grp_search, grp_copy, rd_copy_n, 1'b0
+  ) | hits(
+      act_s5, bank_s5, search_s5, copy_s5, rd_copy_n, 1'b1
+  );
+  wire [1:0] flight_bank = next_access | hits(
+      act_s1, bank_s1, search_s1, copy_s1, rd_copy, 1'b0
+  ) | hits(
+      act_s2, bank_s2, search_s2, copy_s2, rd_copy, 1'b1
+  ) | hits(
+      act_s3, bank_s3, search_s3, copy_s3, rd_copy, 1'b1
+  ) | hits(
+      act_s4, bank_s4, search_s4, copy_s4, rd_copy, 1'b1
+  ) | hits(
+      act_s6, bank_s6, search_s6, copy_s6, rd_copy, 1'b1
+  );
 
   wire sts_running = in_sts_phase && (sym_count[1] < {1'b0, frm_nsts});
 
@@ -876,8 +914,7 @@ module npl_cir #(
       acc_busy <= 2'b00;
       cir_busy <= 2'b00;
     end else begin
-      acc_busy[0] <= phase_search || phase_accum || flight_bank[0] || (|grp_act);
-      acc_busy[1] <= phase_search || sts_running || flight_bank[1] || (|grp_act);
+      acc_busy <= next_access;
       cir_busy[0] <= phase_search || phase_accum || flight_bank[0] ||
                      (fp_busy && fp_cir_bank == NPL_BANK_PRE);
       cir_busy[1] <= phase_search || sts_running || flight_bank[1] ||

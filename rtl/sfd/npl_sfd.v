@@ -663,8 +663,16 @@ module npl_sfd #(
     end
   end
 
-  // first path runs; the STS bank waits for the end of the preamble run
+  // First path runs. The preamble run starts two cycles after the match, so that the last reads of the
+  // abandoned accumulation have left the bank; the STS run waits for the end of the preamble run.
   wire fp_sts_fire = fp_sts_due && fp_sts_count == 5'd0 && fp_pre_seen;
+  reg [1:0] fp_pre_due;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fp_pre_due <= 2'b00;
+    else if (stop) fp_pre_due <= 2'b00;
+    else fp_pre_due <= {fp_pre_due[0], match_now};
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -673,8 +681,8 @@ module npl_sfd #(
     end else if (srst) begin
       sfd_fp_start <= 1'b0;
     end else begin
-      sfd_fp_start <= match_now || fp_sts_fire;
-      if (match_now) sfd_fp_bank <= NPL_BANK_PRE;
+      sfd_fp_start <= fp_pre_due[1] || fp_sts_fire;
+      if (fp_pre_due[1]) sfd_fp_bank <= NPL_BANK_PRE;
       else if (fp_sts_fire) sfd_fp_bank <= NPL_BANK_STS;
     end
   end

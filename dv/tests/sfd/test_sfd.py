@@ -1,7 +1,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from sfd_bench import (CIR_TAPS, DEFAULT_SFD, DEFS, MF_DATA, MF_STS, PH, SfdBench, reference_timestamp)
 
@@ -69,9 +69,12 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
     assert bench.commits == want, f"commits {bench.commits} expected {want}"
     committed = [z for z in bench.zk if z[2]]
     assert all((z[0], z[1]) == (2 * 900, -2 * 400) for z in committed), f"committed sums {committed[:3]}"
+    await ClockCycles(dut.clk, 4)
+    await FallingEdge(dut.clk)
     dets = [e for e in bench.events if e[1] == "sfd_sfd_det"]
     starts = [e for e in bench.events if e[1] == "sfd_fp_start"]
     assert len(dets) == 1 and len(starts) == 1 and starts[0][2] == BANK_PRE
+    assert starts[0][0] == dets[0][0] + 2, "preamble run not started two cycles after the match"
 
     # timestamp once the first path and the clock offset are in
     dut.trk_ppm.value = ppm & 0xFFFF
