@@ -10,3 +10,23 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*Parameter is not used: 'NPL_*"
 
 // the host interface ignores the two byte-address bits of every word access
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hif/npl_hif.v" -match "*'paddr'[1:0]*"
+
+// front end: low bits dropped by the block averages, rounding and the tone table address
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fe/npl_fe.v" -match "*'dc_?_sum'[3:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fe/npl_fe_dc.v" -match "*'block_mean'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fe/npl_fe_dc.v" -match "*'level_next'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fe/npl_fe_agc.v" -match "*'square_?'[15]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fe/npl_fe_notch.v" -match "*'lane_phase'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fe/npl_fe_notch.v" -match "*'step_?'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fe/npl_fe_notch.v" -match "*'turn_norm'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fe/npl_fe_notch_lane.v" -match "*'tone_?_s3'*"
+
+// tracker: sign-only high bits of the arctangent shifts, phase bits below the table
+// address, and frame fields the tracker does not need; CIR_TAPS is kept so that every
+// receive unit takes the same parameter list
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_atan.v" -match "*'xt'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_atan.v" -match "*'yt'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_atan.v" -match "*'next_x'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_nco.v" -match "*'phase_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk.v" -match "*'cfg_frm'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/trk/npl_trk.v" -match "*'CIR_TAPS'*"
