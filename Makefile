@@ -180,6 +180,11 @@ pnr: synth-$(PNR_UNIT)
 	  || { tail -n 40 $(PNR_ROOT)/$(PNR_UNIT)/flow.log; exit 1; }
 	@$(call pnr_summary,$(PNR_ROOT)/$(PNR_UNIT),npl_$(PNR_UNIT))
 
+# acquisition target at its full count, outside the suite
+.PHONY: acq-target
+acq-target:
+	@NPL_ACQ_TARGET_FULL=1 $(MAKE) --no-print-directory test-acq_target
+
 # register header
 regs:
 	$(PYTHON) scripts/gen_regs_h.py rtl/include sw/npl_regs.h
