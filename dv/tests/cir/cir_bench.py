@@ -18,7 +18,8 @@ PH_SEARCH = DEFS["NPL_PH_SEARCH"]
 PH_ACCUM = DEFS["NPL_PH_ACCUM"]
 PH_STS = DEFS["NPL_PH_STS"]
 TAIL_TAPS = 48
-WATCHDOG_NS = 5_000_000
+_CLOCK = None
+_COLLECTOR = None
 
 
 def sat(value, bits):
@@ -133,7 +134,11 @@ class CirBench:
         dut = self.dut
         import cocotb
 
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        global _CLOCK, _COLLECTOR
+        if _CLOCK is None:
+            _CLOCK = cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        if _COLLECTOR is not None:
+            _COLLECTOR.cancel()
         dut.rst_n.value = 0
         dut.srst.value = 0
         dut.cfg.value = cir_config() if cfg is None else cfg
@@ -158,7 +163,7 @@ class CirBench:
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 4)
-        cocotb.start_soon(self.collect_d())
+        _COLLECTOR = cocotb.start_soon(self.collect_d())
         await FallingEdge(dut.clk)
 
     async def collect_d(self):
@@ -183,9 +188,9 @@ class CirBench:
         taps = []
         for k in range(len(symbols)):
             taps += [(k, t) for t in range(length)]
-        position = 0
+        # a stream that starts inside the first symbol, as after detection at any grid position
+        position = start_tap
         beat_index = 0
-        tap0 = start_tap
         for _ in range(lead_beats):
             await FallingEdge(dut.clk)
         commit_sent = set()

@@ -44,7 +44,7 @@ async def check_bank(bench, bank, model, length):
         assert value == (int(model.m_i[tap]), int(model.m_q[tap])), f"host read of tap {tap}: {value}"
 
 
-async def accumulate(dut, k, llog2, count, scale, gap_prob, commit_prob=0.7, symbols=None):
+async def accumulate(dut, k, llog2, count, scale, gap_prob, commit_prob=0.7, symbols=None, start_tap=0):
     length = k << llog2
     bench = CirBench(dut)
     await bench.start(frame_config(k, llog2))
@@ -53,7 +53,9 @@ async def accumulate(dut, k, llog2, count, scale, gap_prob, commit_prob=0.7, sym
     commits = [random.random() < commit_prob for _ in symbols]
     bench.set_phase(PH_ACCUM)
     await FallingEdge(dut.clk)
-    await bench.stream(symbols, length, gap_prob=gap_prob, commits=commits)
+    await bench.stream(symbols, length, gap_prob=gap_prob, commits=commits, start_tap=start_tap)
+    if start_tap:
+        commits[0] = False
     await ClockCycles(dut.clk, 10)
     await FallingEdge(dut.clk)
     assert int(dut.cir_busy.value) & 1, "preamble bank not busy while accumulating"
@@ -190,3 +192,10 @@ async def soft_reset_mid_accumulation(dut):
     await ReadOnly()
     assert int(dut.cir_busy.value) == 0, "bank busy after the soft reset"
     assert not int(dut.cir_d_vld.value)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def stream_starts_at_any_block(dut):
+    """Streams that begin inside a symbol at several block offsets, on lanes 0 and 4, with idle cycles."""
+    for start_tap in (4, 12, 100, 252, 500):
+        await accumulate(dut, 127, 2, 5, 3000, gap_prob=0.15, start_tap=start_tap)
