@@ -6,7 +6,7 @@ from npl_model import frame as frame_model
 from npl_model.headers import DEFS, Defs
 
 from .apb import ApbMaster
-from .records import Record, parse_stream
+from .records import parse_stream
 
 KEY = Defs(("npl_defs.vh", "npl_key_regs.vh"))
 RRC = Defs(("npl_defs.vh", "npl_rrc_regs.vh"))

@@ -10,7 +10,7 @@ from npl_model import channel, crypto, frame, timing
 from npl_model.channel import ChannelConfig, Path
 from npl_model.headers import DEFS
 
-from .device import Device, unit_config
+from .device import Device
 from .radio import LINE_DELAY_S, Radio
 from .records import RxRecord, tx_timestamp
 
