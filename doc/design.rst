@@ -607,7 +607,8 @@ Key sets
 Each session has an active and a pending key set. A derivation writes the
 pending set. The pending set becomes the active set at the session's next
 block boundary (``rrc_blk_bound``), so no block mixes keys, and an AES block in
-progress keeps the keys it started with. Keys never leave the key unit, and
+progress keeps the keys it started with. An operation armed by the host counts
+as a block boundary of its session. Keys never leave the key unit, and
 a client names a key by session and kind.
 
 Counters

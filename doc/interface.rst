@@ -957,8 +957,8 @@ Round controller block (unit 9)
      - lower STS counter of the operation's first AES block
 
 The RX_TIME comparison is made on the difference RX_TIME - system time taken
-modulo 2^40: a difference of 2^39 or more counts as past, so the window
-opens at once.
+modulo 2^40. A difference of 2^39 or more counts as past, and the window then
+opens as early as it can (four cycles after the command).
 
 .. list-table::
    :header-rows: 1
@@ -971,7 +971,7 @@ opens at once.
      - [2:0]
      - STATE
      - sequencer state: 0 idle, 1 transmit, 2 receive wait, 3 receive
-       window, 4 frame, 5 record
+       window, 4 frame, 5 record, 6 key check
    * - 0
      - [4]
      - BUSY
@@ -1375,7 +1375,10 @@ Radio operations
 
 The host arms one radio operation at a time with TX_ARM or RX_ARM. The
 operation uses SESS, TX_TIME or RX_TIME, RX_TIMEOUT and STS_CTR from the rrc
-config words as they are in the cycle of the command. Every arm produces
+config words as they are in the cycle of the command. A host-armed operation
+is a block boundary of its session, so the round controller pulses
+``rrc_blk_bound`` for the session and a pending key set becomes active before
+the operation starts. Every arm produces
 exactly one record, unless it is refused. An arm is refused, with no record and
 the REFUSED count incremented, while another operation is armed or while a soft
 reset is in progress.
@@ -1387,16 +1390,18 @@ reset is in progress.
      - Transmit
      - Receive
    * - arm
-     - reserve 3 words, STS arm with the session and counter, transmitter
-       armed
-     - reserve 39 words, STS arm with the session and counter
+     - reserve 3 words, block boundary, then STS arm with the session and
+       counter, transmitter armed
+     - reserve 39 words, block boundary, then STS arm with the session and
+       counter
    * - key not ready
      - TX record, KEY_NOT_READY
      - RX record, KEY_NOT_READY
    * - run
      - until the transmitter reports done or late
-     - window opens at RX_TIME (or at once), closes RX_TIMEOUT cycles later
-       unless a preamble has been detected, the frame then runs to its end
+     - window opens at RX_TIME (or at once) and closes RX_TIMEOUT cycles
+       later, unless a preamble has been detected, in which case the frame
+       runs to its end
    * - end
      - TX record OK with the transmit timestamp, or TX_LATE
      - RX record from the receive result, or NO_FRAME when the window
@@ -1413,10 +1418,16 @@ NO_FRAME.
 
    * - Event, with the command in cycle t
      - Cycle
-   * - ``rrc_fifo_rsv``, ``rrc_sts_arm``, ``rrc_tx_arm`` (or ``rrc_overrun``)
+   * - ``rrc_fifo_rsv`` and ``rrc_blk_bound`` of the session (or
+       ``rrc_overrun``)
      - t + 1
-   * - ``rrc_rx_on`` and ``rrc_rx_arm`` of an immediate or past window
+   * - ``key_ready`` of the session checked
      - t + 2
+   * - ``rrc_sts_arm`` and ``rrc_tx_arm``, or the KEY_NOT_READY record
+       started
+     - t + 3
+   * - ``rrc_rx_on`` and ``rrc_rx_arm`` of an immediate or past window
+     - t + 4
    * - ``rrc_rx_on`` and ``rrc_rx_arm`` of a later window
      - the first cycle whose system time is at or after RX_TIME
    * - ``rrc_rx_stop`` and ``rrc_rx_on`` low at the window end

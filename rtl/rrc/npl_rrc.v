@@ -97,6 +97,7 @@ module npl_rrc #(
   localparam [STATE_W-1:0] ST_RX_WIN = 3'd3;
   localparam [STATE_W-1:0] ST_FRAME = 3'd4;
   localparam [STATE_W-1:0] ST_RECORD = 3'd5;
+  localparam [STATE_W-1:0] ST_KEY = 3'd6;
 
   // record sizes
   localparam [7:0] RX_RESERVE = NPL_RX_MAX_WORDS + 1;
@@ -106,6 +107,7 @@ module npl_rrc #(
   localparam [5:0] PAYLOAD_FIRST = NPL_RX_FIXED_WORDS + 1;
 
   localparam [NPL_TS_W-1:0] CYCLE_TICKS = NPL_TICK_CYCLE;
+  localparam [SESSIONS-1:0] SESSION_ONE = 1;
   localparam [NPL_RRC_CNT_W-1:0] CNT_MAX = {NPL_RRC_CNT_W{1'b1}};
 
   // config fields
@@ -137,6 +139,8 @@ module npl_rrc #(
   reg [NPL_TS_W-1:0] rx_open_time;
   reg rx_imm;
   reg [31:0] window_left;
+  reg [SESSIONS-1:0] blk_bound_q;
+  reg key_wait_q;
   reg frame_lost_q;
   reg [NPL_TS_W-1:0] tx_ts_q;
 
@@ -185,7 +189,7 @@ module npl_rrc #(
   // abort causes
   wire srst_rise = srst & ~srst_q;
   wire abort_cause = cmd_abort | cmd_zeroize | cmd_srst | srst_rise;
-  wire in_flight = (state == ST_TX) | (state == ST_RX_WAIT) | (state == ST_RX_WIN) |
+  wire in_flight = (state == ST_KEY) | (state == ST_TX) | (state == ST_RX_WAIT) | (state == ST_RX_WIN) |
       (state == ST_FRAME);
 
   // arm acceptance, transmit first when both arrive together
@@ -195,8 +199,9 @@ module npl_rrc #(
   wire [7:0] arm_need = arm_is_rx ? RX_RESERVE : TX_RESERVE;
   wire arm_room = hif_fifo_free >= {3'd0, arm_need};
   wire arm_go = arm_try & arm_room;
-  wire [7:0] key_ready_all = {{(8 - SESSIONS) {1'b0}}, key_ready};
-  wire arm_key_ok = key_ready_all[cfg_sess];
+  wire [15:0] key_ready_all = {{(16 - SESSIONS) {1'b0}}, key_ready};
+  wire op_key_ok = key_ready_all[{1'b0, op_sess}];
+  wire [SESSIONS-1:0] arm_bound = SESSION_ONE << cfg_sess;
   wire [1:0] refused_now = {1'b0, cmd_tx & arm_blocked} + {1'b0, cmd_rx & (arm_blocked | cmd_tx)};
 
   // window start compare, one cycle ahead
@@ -282,6 +287,8 @@ module npl_rrc #(
       rx_open_time <= {NPL_TS_W{1'b0}};
       rx_imm <= 1'b0;
       window_left <= 32'd0;
+      blk_bound_q <= {SESSIONS{1'b0}};
+      key_wait_q <= 1'b0;
       frame_lost_q <= 1'b0;
       end_phr_err <= 1'b0;
       end_crc_err <= 1'b0;
@@ -308,6 +315,7 @@ module npl_rrc #(
       abort_count <= {NPL_RRC_CNT_W{1'b0}};
     end else begin
       srst_q <= srst;
+      blk_bound_q <= {SESSIONS{1'b0}};
       frame_lost_q <= (state == ST_FRAME) & ~detected;
       rrc_tx_arm <= 1'b0;
       rrc_rx_arm <= 1'b0;
@@ -333,21 +341,31 @@ module npl_rrc #(
             rx_open_time <= cfg_rx_time - CYCLE_TICKS;
             rx_imm <= cfg_rx_imm;
             window_left <= (cfg_timeout == 32'd0) ? 32'd1 : cfg_timeout;
-            if (!arm_key_ok) begin
+            rrc_sts_tx <= ~arm_is_rx;
+            rrc_sts_sess <= cfg_sess;
+            rrc_sts_ctr <= cfg_ctr;
+            rrc_tx_immediate <= cfg_tx_imm;
+            rrc_tx_time <= cfg_tx_time;
+            blk_bound_q <= arm_bound;
+            key_wait_q <= 1'b1;
+            state <= ST_KEY;
+          end
+        end
+
+        // the key unit swaps in a pending set one cycle after the boundary
+        ST_KEY: begin
+          key_wait_q <= 1'b0;
+          if (!key_wait_q) begin
+            if (!op_key_ok) begin
               rec_status <= NPL_ST_KEY_NOT_READY;
               rec_len <= 8'd0;
               state <= ST_RECORD;
             end else begin
-              rrc_sts_arm  <= 1'b1;
-              rrc_sts_tx   <= ~arm_is_rx;
-              rrc_sts_sess <= cfg_sess;
-              rrc_sts_ctr  <= cfg_ctr;
-              if (arm_is_rx) begin
+              rrc_sts_arm <= 1'b1;
+              if (rx_op) begin
                 state <= ST_RX_WAIT;
               end else begin
                 rrc_tx_arm <= 1'b1;
-                rrc_tx_immediate <= cfg_tx_imm;
-                rrc_tx_time <= cfg_tx_time;
                 state <= ST_TX;
               end
             end
@@ -593,8 +611,8 @@ module npl_rrc #(
     stat_state
   };
 
-  // scheduler outputs, idle until the session scheduler is built
-  assign rrc_blk_bound = {SESSIONS{1'b0}};
+  // key port and session flags, idle until the session scheduler is built
+  assign rrc_blk_bound = blk_bound_q;
   assign rrc_key_req = 1'b0;
   assign rrc_key_sess = {NPL_SESS_W{1'b0}};
   assign rrc_key_kind = NPL_KIND_STS;

@@ -144,6 +144,8 @@ class RrcBench:
         self.srst = 0
         self.cfg = [0] * 8
         self.key_ready = (1 << self.sessions) - 1
+        self.key_pending = 0
+        self.key_activate = 0
 
         # fifo model
         self.used = 0
@@ -173,6 +175,7 @@ class RrcBench:
         self.rx_stops = []
         self.tx_arms = []
         self.sts_arms = []
+        self.bounds = []
         self.rx_on = []
 
     def time_at(self, cycle):
@@ -279,6 +282,14 @@ class RrcBench:
             self.sts_arms.append(
                 (c, int(dut.rrc_sts_sess.value), int(dut.rrc_sts_ctr.value), int(dut.rrc_sts_tx.value))
             )
+        # a pending key set becomes active in the cycle after its boundary
+        self.key_ready |= self.key_activate
+        self.key_activate = 0
+        bound = int(dut.rrc_blk_bound.value)
+        if bound:
+            self.bounds.append((c, bound))
+            self.key_activate = bound & self.key_pending
+            self.key_pending &= ~bound
         if int(dut.rrc_fifo_rsv.value):
             words = int(dut.rrc_fifo_rsv_words.value)
             self.reservations.append((c, words))

@@ -43,6 +43,7 @@ async def rx_record_per_status(dut):
         assert len(bench.records) == before + 1, f"{kind}: {len(bench.records) - before} records"
         check_rx_record(bench.records[-1], frame, sess)
         assert bench.sts_arms[-1][1:] == (sess, ctr, 0), bench.sts_arms[-1]
+        assert bench.bounds[-1] == (bench.reservations[-1][0], 1 << sess), "no block boundary at the arm"
         assert len(bench.sts_arms) == number + 1
     bench.check_sequence()
     assert bench.stat(2) == len(bench.records)
@@ -54,7 +55,7 @@ async def rx_window_timing(dut):
     bench = RrcBench(dut)
     await bench.start()
     for case in range(12):
-        lead = bench.rng.randint(3, 60)
+        lead = bench.rng.randint(5, 60)
         offset = bench.rng.randrange(TICKS_PER_CYCLE)
         timeout = bench.rng.choice([0, 1, 2, bench.rng.randint(3, 80)])
         rx_time = (bench.time_at(bench.cycle + lead) + offset) & TS_MASK
@@ -68,7 +69,7 @@ async def rx_window_timing(dut):
         assert on_cycles, "window never opened"
         first = on_cycles[0]
         if case % 4 == 3:
-            assert first == command_cycle + 2, f"past window opened at +{first - command_cycle}"
+            assert first == command_cycle + 4, f"past window opened at +{first - command_cycle}"
         else:
             assert bench.time_at(first) >= rx_time > bench.time_at(first - 1), (
                 f"window opened at {bench.time_at(first):#x} for {rx_time:#x}"
@@ -299,6 +300,23 @@ async def key_not_ready(dut):
 
 
 @cocotb.test()
+async def pending_keys_activated_by_arm(dut):
+    """An arm is a block boundary of its session, so a pending key set is active before the operation starts."""
+    bench = RrcBench(dut)
+    await bench.start()
+    sess = bench.rng.randrange(bench.sessions)
+    bench.key_ready = 0
+    bench.key_pending = 1 << sess
+    await bench.step()
+    frame = Frame(bench.rng, "ok", detect=5)
+    bench.arm_rx(frame, sess=sess, rx_imm=True, timeout=30)
+    await bench.until_idle()
+    check_rx_record(bench.records[-1], frame, sess)
+    assert bench.bounds == [(bench.reservations[0][0], 1 << sess)]
+    assert bench.key_ready == 1 << sess
+
+
+@cocotb.test()
 async def random_operations(dut):
     """Random arms, outcomes, aborts, refused arms and FIFO pressure against the expected records."""
     bench = RrcBench(dut, watchdog=400000)
@@ -307,6 +325,7 @@ async def random_operations(dut):
     expected = []
     stall_left = 0
     for _ in range(250):
+        command_cycle = bench.cycle + 1
         r = bench.rng.random()
         if r < 0.55:
             frame = Frame(bench.rng, bench.rng.choice(kinds))
@@ -328,7 +347,7 @@ async def random_operations(dut):
             stall_left -= 1
             bench.pop_rate = 0.0
         elif bench.rng.random() < 0.05:
-            stall_left = bench.rng.randint(40, 70)
+            stall_left = bench.rng.randint(60, 100)
         else:
             bench.pop_rate = 0.3
         for _ in range(bench.rng.randint(1, 120)):
@@ -343,7 +362,9 @@ async def random_operations(dut):
         bench.tx_plan.clear()
         if len(bench.overruns) > overruns and len(bench.reservations) == reservations:
             continue
-        expected.append((op, aborted, reservations))
+        own = reservations < len(bench.reservations) and bench.reservations[reservations][0] == command_cycle + 1
+        if own:
+            expected.append((op, aborted, reservations))
 
     # records of the operations armed from the test, in order; stray arms add their own
     records = list(bench.records)
@@ -377,5 +398,8 @@ async def random_operations(dut):
     tally = {}
     for record in records:
         tally[(record.rtype, record.status)] = tally.get((record.rtype, record.status), 0) + 1
-    dut._log.info(f"records by (type, status): {sorted(tally.items())}, overruns {len(bench.overruns)}, most words held {bench.used_max}")
+    dut._log.info(f"records by (type, status): {sorted(tally.items())}")
+    dut._log.info(f"overruns {len(bench.overruns)}, most words held {bench.used_max}, "
+                  f"{len(expected)} operations checked")
+    assert len(expected) > 100, "too few operations checked against the expected records"
     assert bench.overruns, "the FIFO never ran short"
