@@ -7,6 +7,7 @@ from sfd_bench import (CIR_TAPS, DEFAULT_SFD, DEFS, MF_DATA, MF_STS, PH, SfdBenc
 
 ST_OK = DEFS["NPL_ST_OK"]
 ST_SFD_TIMEOUT = DEFS["NPL_ST_SFD_TIMEOUT"]
+ST_PHR_ERROR = DEFS["NPL_ST_PHR_ERROR"]
 BANK_PRE = 0
 BANK_STS = 1
 
@@ -54,8 +55,8 @@ def slip_sigma(bench, time):
 
 
 async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=DEFAULT_SFD, nsts=1, data=6,
-                gap_prob=0.0):
-    bench = SfdBench(dut, sfd=sfd, nsts=nsts, rx_lat=20000, ant_delay=300)
+                gap_prob=0.0, sym_len=508, phr_error=False):
+    bench = SfdBench(dut, sym_len=sym_len, sfd=sfd, nsts=nsts, rx_lat=20000, ant_delay=300)
     await bench.start()
     await lock(bench)
     skip = bench.fields["ACC_SKIP"]
@@ -109,10 +110,14 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
     await FallingEdge(dut.clk)
     marks = [e for e in bench.events if e[1] == "sfd_data_sym"]
     assert len(marks) == data, f"{len(marks)} data symbol marks for {data}"
-    await bench.pulse("pay_rx_done")
+    if phr_error:
+        dut.pay_rx_phr_ok.value = 0
+        await bench.pulse("pay_rx_phr_vld")
+    else:
+        await bench.pulse("pay_rx_done")
     await FallingEdge(dut.clk)
     ends = [e for e in bench.events if e[1] == "sfd_rx_end"]
-    assert len(ends) == 1 and ends[0][3] == ST_OK
+    assert len(ends) == 1 and ends[0][3] == (ST_PHR_ERROR if phr_error else ST_OK), f"ends {ends}"
     assert int(dut.sfd_phase.value) == PH["IDLE"] and not int(dut.sfd_frame_active.value)
     return bench
 
@@ -183,3 +188,9 @@ async def abort_and_soft_reset(dut):
     assert int(dut.sfd_phase.value) == PH["SEARCH"]
     task.cancel()
     assert not [e for e in bench.events if e[1] == "sfd_rx_end"]
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def lane_zero_grid_and_phr_error(dut):
+    """496-tap symbols that all start on lane 0, and a receive that ends on a header error."""
+    await frame(dut, 10, sym_len=496, phr_error=True, data=2)
