@@ -234,7 +234,10 @@ module npl_cir #(
   reg [NPL_EXP_W-1:0] bank_exp;
   reg bank_sel;
 
-  // pass control, group 0 then group 1 of a beat
+  // Pass control, group 0 then group 1 of a beat. A pass reads the current copy and always writes the other
+  // one; the copies swap only when the symbol is committed, so an uncommitted symbol leaves the bank as it
+  // was. Half-scale hits of the last beats of a pass can arrive after the next pass has taken its shift, and
+  // then count toward the decision after it; the saturating add covers that case.
   always @(*) begin
     rd_copy_n       = rd_copy;
     first_n         = first;
@@ -817,8 +820,7 @@ module npl_cir #(
     end
   end
 
-  // the commit of a pass can arrive after its first beats, so the tail write looks at the
-  // latest value for the pass that is still running
+  // commit of the pass, known before its tail beats
   always @(posedge clk) begin
     commit_s4 <= commit_s3;
     commit_s5 <= commit_s4;
