@@ -235,9 +235,9 @@ module npl_cir #(
   reg bank_sel;
 
   // Pass control, group 0 then group 1 of a beat. A pass reads the current copy and always writes the other
-  // one; the copies swap only when the symbol is committed, so an uncommitted symbol leaves the bank as it
+  // one. The copies swap only when the symbol is committed, so an uncommitted symbol leaves the bank as it
   // was. Half-scale hits of the last beats of a pass can arrive after the next pass has taken its shift, and
-  // then count toward the decision after it; the saturating add covers that case.
+  // they then count toward the decision after it. The saturating add covers that case.
   always @(*) begin
     rd_copy_n       = rd_copy;
     first_n         = first;

@@ -93,7 +93,8 @@ module npl_fp #(
   output reg [NPL_RAKE_N*NPL_RAKE_W-1:0] fp_rake_wq;
   output wire [NPL_STS_BITS-1:0] fp_stat;
 
-  // configuration; the exponents are not needed because every result is relative to the same bank
+  // configuration
+  // The bank exponents are not read, because every result is relative to taps of one bank.
   wire unused_inputs = &{1'b0, cfg, cir_exp_pre, cir_exp_sts, 1'b0};
   wire [NPL_TAP_W-1:0] cfg_noise_start = cfg[NPL_FP_NOISE_START_LSB+:NPL_FP_NOISE_START_W];
   wire [2:0] cfg_noise_log2 = cfg[NPL_FP_NOISE_LOG2_LSB+:NPL_FP_NOISE_LOG2_W];

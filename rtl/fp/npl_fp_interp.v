@@ -47,7 +47,7 @@ module npl_fp_interp #(
   wire signed [6:0] low = clip_phi({center[6], center[6], center} - {3'd0, step_size});
   wire signed [6:0] high = clip_phi({center[6], center[6], center} + {3'd0, step_size});
 
-  // two evaluation engines: A takes the centre, then the high side; B takes the low side
+  // evaluation engines, A for the centre and the high side, B for the low side
   reg issue_a;
   reg issue_b;
   reg [1:0] tag_a;
@@ -106,7 +106,7 @@ module npl_fp_interp #(
   wire ret_b = vld_b[2];
   wire [1:0] ret_tag_a = tags_a[5:4];
 
-  // halving search, lowest phase on a tie; the high side returns last
+  // halving search, lowest phase on a tie, decided when the high side returns
   wire [E_W-1:0] low_now = ret_b ? energy_b : e_low;
   wire [E_W-1:0] center_now = (ret_a && ret_tag_a == TAG_CENTER) ? energy_a : e_center;
   wire decide = ret_a && ret_tag_a == TAG_HIGH;

@@ -664,7 +664,7 @@ module npl_sfd #(
   end
 
   // First path runs. The preamble run starts two cycles after the match, so that the last reads of the
-  // abandoned accumulation have left the bank; the STS run waits for the end of the preamble run.
+  // abandoned accumulation have left the bank. The STS run waits for the end of the preamble run.
   wire fp_sts_fire = fp_sts_due && fp_sts_count == 5'd0 && fp_pre_seen;
   reg [1:0] fp_pre_due;
 

@@ -103,8 +103,9 @@ module npl_sfd_ts #(
     );
   end
 
-  // stage 4: mean slip added, drift product; a positive clock offset means the received chips come early,
-  // which shortens the time to the marker
+  // stage 4: mean slip added, drift product
+  // A positive offset from the tracker means the received chips come early, which shortens the time to
+  // the marker, so the product takes the negated offset.
   wire signed [PPM_W:0] late_rate = -$signed({ppm[PPM_W-1], ppm});
   reg [TS_W-1:0] acc_t4;
   reg signed [PPM_W+CYC_W+1:0] drift_a_t4;
