@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Write the constant tables of the first-path unit.
 
-rtl/fp/npl_fp_pulse.v holds the reference pulse of the verification model (entry k is r((k - 320)/128 chip)
-in 10-bit two's complement). rtl/fp/npl_fp_db.v holds round(2^16 * 10^(-d/10)) for d = 0..31 dB.
+rtl/fp/npl_fp_pulse.v holds the reference pulse of the verification model in 10-bit two's complement. It is
+addressed by {m, 63 - phi} for the tap m = 0..4 around the first path and the phase phi = -64..63 (1/128 chip),
+and gives r(m - 2 - phi/128); each lookup has a constant m, so it keeps only its own 128 entries.
+rtl/fp/npl_fp_db.v holds round(2^16 * 10^(-d/10)) for d = 0..31 dB.
 """
 
 import pathlib
@@ -39,8 +41,9 @@ def case_module(name, in_name, in_width, out_name, out_width, values, signed):
 
 def main():
     table = pulse.fixed_table()
+    by_tap = [table[128 * m + 1 + offset] for m in range(5) for offset in range(128)]
     (ROOT / "rtl/fp/npl_fp_pulse.v").write_text(
-        case_module("npl_fp_pulse", "index", 10, "value", pulse.TABLE_BITS, table, True))
+        case_module("npl_fp_pulse", "index", 10, "value", pulse.TABLE_BITS, by_tap, True))
     db = [round(65536 * 10 ** (-d / 10)) for d in range(32)]
     db[0] = 65535
     (ROOT / "rtl/fp/npl_fp_db.v").write_text(case_module("npl_fp_db", "db", 5, "scale", 16, db, False))

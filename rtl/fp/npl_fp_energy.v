@@ -21,7 +21,8 @@ module npl_fp_energy #(
   genvar tap_g;
   generate
     for (tap_g = 0; tap_g < 5; tap_g = tap_g + 1) begin : g_tap
-      wire [9:0] index = 10'd64 + tap_g * 128 - {{3{phi[6]}}, phi};
+      wire [2:0] tap = tap_g;
+      wire [9:0] index = {tap, 7'd63 - phi[6:0]};
       npl_fp_pulse u_pulse (
           .index(index),
           .value(ref_value[tap_g])
