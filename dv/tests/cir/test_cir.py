@@ -199,3 +199,11 @@ async def stream_starts_at_any_block(dut):
     """Streams that begin inside a symbol at several block offsets, on lanes 0 and 4, with idle cycles."""
     for start_tap in (4, 12, 100, 252, 500):
         await accumulate(dut, 127, 2, 5, 3000, gap_prob=0.15, start_tap=start_tap)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def longest_symbols(dut):
+    """The longest symbols of the build: 992 taps (K 31, L 32) where they fit, else 508."""
+    k, llog2 = (31, 5) if CIR_TAPS >= 992 else (127, 2)
+    await accumulate(dut, k, llog2, 6, 3000, gap_prob=0.1)
+    await search(dut, k, llog2, 4)
