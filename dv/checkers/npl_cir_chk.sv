@@ -36,8 +36,16 @@ module npl_cir_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || srst) fp_cir_rd |-> fp_busy)
   else $error("%m: first-path read without a run");
 
+  // the search statistic ends within the pipeline depth of the end of the search
+  logic [3:0] since_search;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_search <= 4'hF;
+    else if (sfd_phase == 3'd1) since_search <= 4'd0;
+    else if (since_search != 4'hF) since_search <= since_search + 4'd1;
+  end
+
   a_search_stream :
-  assert property (@(posedge clk) disable iff (!rst_n || srst) cir_d_vld |-> cir_busy == 2'b11)
+  assert property (@(posedge clk) disable iff (!rst_n || srst) cir_d_vld |-> since_search <= 4'd9)
   else $error("%m: search statistic outside the search");
 
   a_known :
