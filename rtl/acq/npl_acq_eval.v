@@ -77,7 +77,8 @@ module npl_acq_eval (
 
   // candidate window
   reg dft_busy;
-  wire [NPL_TAP_W+1:0] count = long_code ? {period, 1'b0} : {1'b0, period};
+  reg [NPL_TAP_W+1:0] count;
+  reg [NPL_ACQ_DTHR_W-1:0] dthr_r;
   reg [1:0] rstate;
   reg [NPL_TAP_W-1:0] c_tap;
   reg [NPL_D_W-1:0] c_i;
@@ -431,8 +432,14 @@ module npl_acq_eval (
   wire [5:0] nwin = {1'b0, dft_avail} * win_taps;
   localparam [13:0] TWIDDLE_GAIN = 14'd16129;
 
+  // static settings, registered to keep them off the multiplier paths
   always @(posedge clk) begin
-    rhs1 <= dft_nf * dthr;
+    count  <= long_code ? {period, 1'b0} : {1'b0, period};
+    dthr_r <= dthr;
+  end
+
+  always @(posedge clk) begin
+    rhs1 <= dft_nf * dthr_r;
     rhs2 <= rhs1 * nwin;
     rhs3 <= rhs2 * TWIDDLE_GAIN;
     lhs  <= {lhs_prod, 4'd0};

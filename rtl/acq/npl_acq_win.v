@@ -88,8 +88,31 @@ module npl_acq_win (
     edge_lane_s1 <= edge_lane_now[IW:0];
   end
 
-  // magnitude as max + min / 2
+  // absolute values
+  reg [NPL_LANES*SW-1:0] abs_i_a;
+  reg [NPL_LANES*SW-1:0] abs_q_a;
+  reg [NPL_LANES*SW-1:0] sum_i_a;
+  reg [NPL_LANES*SW-1:0] sum_q_a;
+  reg [   NPL_TAP_W-1:0] tap_a;
+  reg                    edge_a;
+  reg [            IW:0] edge_lane_a;
+  reg                    vld_a;
+
+  always @(posedge clk) begin
+    for (j = 0; j < NPL_LANES; j = j + 1) begin
+      abs_i_a[j*SW+:SW] <= sum_i_s1[j*SW+SW-1] ? -sum_i_s1[j*SW+:SW] : sum_i_s1[j*SW+:SW];
+      abs_q_a[j*SW+:SW] <= sum_q_s1[j*SW+SW-1] ? -sum_q_s1[j*SW+:SW] : sum_q_s1[j*SW+:SW];
+    end
+    sum_i_a <= sum_i_s1;
+    sum_q_a <= sum_q_s1;
+    tap_a <= tap_s1;
+    edge_a <= edge_s1;
+    edge_lane_a <= edge_lane_s1;
+  end
+
+  // magnitude as max + min / 2, and the candidate threshold
   reg [NPL_LANES*MW-1:0] mag_s2;
+  reg [   NPL_LANES-1:0] over_s2;
   reg [NPL_LANES*SW-1:0] sum_i_s2;
   reg [NPL_LANES*SW-1:0] sum_q_s2;
   reg [   NPL_TAP_W-1:0] tap_s2;
@@ -102,8 +125,8 @@ module npl_acq_win (
 
   always @* begin
     for (j = 0; j < NPL_LANES; j = j + 1) begin
-      abs_i = sum_i_s1[j*SW+SW-1] ? -sum_i_s1[j*SW+:SW] : sum_i_s1[j*SW+:SW];
-      abs_q = sum_q_s1[j*SW+SW-1] ? -sum_q_s1[j*SW+:SW] : sum_q_s1[j*SW+:SW];
+      abs_i = abs_i_a[j*SW+:SW];
+      abs_q = abs_q_a[j*SW+:SW];
       if (abs_i > abs_q)
         mag[j*MW+:MW] = {{(MW - SW) {1'b0}}, abs_i} + {{(MW - SW + 1) {1'b0}}, abs_q[SW-1:1]};
       else mag[j*MW+:MW] = {{(MW - SW) {1'b0}}, abs_q} + {{(MW - SW + 1) {1'b0}}, abs_i[SW-1:1]};
@@ -112,11 +135,14 @@ module npl_acq_win (
 
   always @(posedge clk) begin
     mag_s2 <= mag;
-    sum_i_s2 <= sum_i_s1;
-    sum_q_s2 <= sum_q_s1;
-    tap_s2 <= tap_s1;
-    edge_s2 <= edge_s1;
-    edge_lane_s2 <= edge_lane_s1;
+    for (j = 0; j < NPL_LANES; j = j + 1) begin
+      over_s2[j] <= mag[j*MW+:MW] > cthr;
+    end
+    sum_i_s2 <= sum_i_a;
+    sum_q_s2 <= sum_q_a;
+    tap_s2 <= tap_a;
+    edge_s2 <= edge_a;
+    edge_lane_s2 <= edge_lane_a;
   end
 
   // Lanes before the edge close the old symbol and the rest open the new one,
@@ -144,7 +170,7 @@ module npl_acq_win (
 
   always @* begin
     for (j = 0; j < NPL_LANES; j = j + 1) begin
-      over = mag_s2[j*MW+:MW] > cthr;
+      over = over_s2[j];
       lane = j[IW-1:0];
       leaf_old[j*ENTRY_W+:ENTRY_W] = {
         over && (!edge_s2 || j < edge_lane_s2),
@@ -185,15 +211,18 @@ module npl_acq_win (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vld_s1 <= 1'b0;
+      vld_a  <= 1'b0;
       vld_s2 <= 1'b0;
       vld_s3 <= 1'b0;
     end else if (srst || !enable) begin
       vld_s1 <= 1'b0;
+      vld_a  <= 1'b0;
       vld_s2 <= 1'b0;
       vld_s3 <= 1'b0;
     end else begin
       vld_s1 <= d_vld;
-      vld_s2 <= vld_s1;
+      vld_a  <= vld_s1;
+      vld_s2 <= vld_a;
       vld_s3 <= vld_s2;
     end
   end
@@ -225,14 +254,36 @@ module npl_acq_win (
     end
   end
 
-  // window start tap and saturated sums of the closed symbol
-  wire [IW-1:0] closed_lane = closed[2*SW+:IW];
-  wire [NPL_TAP_W+1:0] start_raw = {2'b00, closed_base} + {{(NPL_TAP_W - 1) {1'b0}}, closed_lane} + 12'd1 -
+  // closed symbol, then its window start tap and saturated sums
+  reg                 fire;
+  reg [  ENTRY_W-1:0] shut;
+  reg [NPL_TAP_W-1:0] shut_base;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fire <= 1'b0;
+      cand_vld <= 1'b0;
+    end else if (srst || !enable) begin
+      fire <= 1'b0;
+      cand_vld <= 1'b0;
+    end else begin
+      fire <= vld_s3 && edge_s3 && closed[ENTRY_W-1];
+      cand_vld <= fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    shut <= closed;
+    shut_base <= closed_base;
+  end
+
+  wire [IW-1:0] shut_lane = shut[2*SW+:IW];
+  wire [NPL_TAP_W+1:0] start_raw = {2'b00, shut_base} + {{(NPL_TAP_W - 1) {1'b0}}, shut_lane} + 12'd1 -
       {{(NPL_TAP_W - 1) {1'b0}}, win};
   wire [NPL_TAP_W+1:0] start_wrap = start_raw[NPL_TAP_W+1] ? start_raw + period :
                                     (start_raw >= {1'b0, period}) ? start_raw - period : start_raw;
-  wire [SW-1:0] closed_i = closed[SW+:SW];
-  wire [SW-1:0] closed_q = closed[0+:SW];
+  wire [SW-1:0] shut_i = shut[SW+:SW];
+  wire [SW-1:0] shut_q = shut[0+:SW];
 
   function [NPL_D_W-1:0] sat;
     input [SW-1:0] v;
@@ -243,20 +294,10 @@ module npl_acq_win (
     end
   endfunction
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_vld <= 1'b0;
-    end else if (srst || !enable) begin
-      cand_vld <= 1'b0;
-    end else begin
-      cand_vld <= vld_s3 && edge_s3 && closed[ENTRY_W-1];
-    end
-  end
-
   always @(posedge clk) begin
     cand_tap <= start_wrap[NPL_TAP_W-1:0];
-    cand_i   <= sat(closed_i);
-    cand_q   <= sat(closed_q);
+    cand_i   <= sat(shut_i);
+    cand_q   <= sat(shut_q);
   end
 
 endmodule
