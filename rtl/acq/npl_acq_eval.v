@@ -426,8 +426,9 @@ module npl_acq_eval (
   reg [NPL_ACQ_NF_W+NPL_ACQ_DTHR_W+6-1:0] rhs2;
   reg [NPL_ACQ_NF_W+NPL_ACQ_DTHR_W+6+14-1:0] rhs3;
   localparam LW = NPL_ACQ_EN_W + NPL_TAP_W + 2 + 4;
-  reg [LW-1:0] lhs;
-  wire [NPL_ACQ_EN_W+NPL_TAP_W+2-1:0] lhs_prod = best_en * count;
+  reg [NPL_ACQ_EN_W+6-1:0] lhs_lo;
+  reg [NPL_ACQ_EN_W+6-1:0] lhs_hi;
+  wire [NPL_ACQ_EN_W+NPL_TAP_W+2-1:0] lhs_prod = {lhs_hi, 6'd0} + {6'd0, lhs_lo};
   wire [5:0] win_taps = w_on[3] ? 6'd4 : w_on[2] ? 6'd3 : w_on[1] ? 6'd2 : 6'd1;
   wire [5:0] nwin = {1'b0, dft_avail} * win_taps;
   localparam [13:0] TWIDDLE_GAIN = 14'd16129;
@@ -439,10 +440,11 @@ module npl_acq_eval (
   end
 
   always @(posedge clk) begin
-    rhs1 <= dft_nf * dthr_r;
-    rhs2 <= rhs1 * nwin;
-    rhs3 <= rhs2 * TWIDDLE_GAIN;
-    lhs  <= {lhs_prod, 4'd0};
+    rhs1   <= dft_nf * dthr_r;
+    rhs2   <= rhs1 * nwin;
+    rhs3   <= rhs2 * TWIDDLE_GAIN;
+    lhs_lo <= best_en * count[5:0];
+    lhs_hi <= best_en * count[11:6];
   end
 
   wire last_bin = vpipe[5] && !vpipe[4];
@@ -460,7 +462,7 @@ module npl_acq_eval (
     end else begin
       judge <= last_bin;
       eval_done <= judge;
-      found <= judge && (lhs > {{(LW - NPL_ACQ_NF_W - NPL_ACQ_DTHR_W - 20) {1'b0}}, rhs3});
+      found <= judge && ({lhs_prod, 4'd0} > {{(LW - NPL_ACQ_NF_W - NPL_ACQ_DTHR_W - 20) {1'b0}}, rhs3});
     end
   end
 

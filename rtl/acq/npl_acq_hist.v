@@ -69,12 +69,18 @@ module npl_acq_hist (
   endfunction
 
   reg [NV*VW-1:0] val;
+  reg [NPL_ACQ_QSHIFT_W-1:0] qshift_r;
+
+  always @(posedge clk) begin
+    qshift_r <= qshift;
+  end
+
   integer v;
 
   always @* begin
     for (v = 0; v < NV; v = v + 1) begin
       val[v*VW+:VW] = {
-        quant(seg_q[v*NPL_MF_W+:NPL_MF_W], qshift), quant(seg_i[v*NPL_MF_W+:NPL_MF_W], qshift)
+        quant(seg_q[v*NPL_MF_W+:NPL_MF_W], qshift_r), quant(seg_i[v*NPL_MF_W+:NPL_MF_W], qshift_r)
       };
     end
   end
