@@ -1,20 +1,22 @@
 module npl_cir_chk #(
     parameter CIR_TAPS = 1016
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       srst,
-    input logic [2:0] sfd_phase,
-    input logic       acq_mf_vld,
-    input logic [9:0] acq_mf_tap,
-    input logic       fp_cir_rd,
-    input logic       fp_cir_bank,
-    input logic       fp_busy,
-    input logic       hif_cir_rd,
-    input logic       cir_fp_rvld,
-    input logic       cir_hif_rvld,
-    input logic       cir_d_vld,
-    input logic [1:0] cir_busy
+    input logic        clk,
+    input logic        rst_n,
+    input logic        srst,
+    input logic [ 2:0] sfd_phase,
+    input logic        acq_mf_vld,
+    input logic [ 9:0] acq_mf_tap,
+    input logic [10:0] sym_len,
+    input logic        sfd_commit_vld,
+    input logic        fp_cir_rd,
+    input logic        fp_cir_bank,
+    input logic        fp_busy,
+    input logic        hif_cir_rd,
+    input logic        cir_fp_rvld,
+    input logic        cir_hif_rvld,
+    input logic        cir_d_vld,
+    input logic [ 1:0] cir_busy
 );
 
   // symbols start on lane 0 or lane 4 in preamble mode
@@ -22,6 +24,12 @@ module npl_cir_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || srst)
     acq_mf_vld && (sfd_phase inside {3'd1, 3'd3}) |-> acq_mf_tap[1:0] == 2'b00)
   else $error("%m: correlator beat at tap %0d is not on a 4-tap block", acq_mf_tap);
+
+  // the commit of a symbol comes before its tail taps, which are written in place
+  a_commit_before_tail :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+    sfd_commit_vld && acq_mf_vld && sfd_phase == 3'd3 |-> {1'b0, acq_mf_tap} + 11'd8 + 11'd48 <= sym_len)
+  else $error("%m: commit at tap %0d, inside the tail of the symbol", acq_mf_tap);
 
   // read ports answer three cycles later
   a_fp_latency :
@@ -49,7 +57,9 @@ module npl_cir_chk #(
   else $error("%m: search statistic outside the search");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({cir_busy, cir_fp_rvld, cir_hif_rvld, cir_d_vld}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {cir_busy, cir_fp_rvld, cir_hif_rvld, cir_d_vld}
+  ))
   else $error("%m: control output unknown");
 
 endmodule
@@ -57,18 +67,20 @@ endmodule
 bind npl_cir npl_cir_chk #(
     .CIR_TAPS(CIR_TAPS)
 ) u_npl_cir_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .srst        (srst),
-    .sfd_phase   (sfd_phase),
-    .acq_mf_vld  (acq_mf_vld),
-    .acq_mf_tap  (acq_mf_tap),
-    .fp_cir_rd   (fp_cir_rd),
-    .fp_cir_bank (fp_cir_bank),
-    .fp_busy     (fp_busy),
-    .hif_cir_rd  (hif_cir_rd),
-    .cir_fp_rvld (cir_fp_rvld),
-    .cir_hif_rvld(cir_hif_rvld),
-    .cir_d_vld   (cir_d_vld),
-    .cir_busy    (cir_busy)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .srst          (srst),
+    .sfd_phase     (sfd_phase),
+    .acq_mf_vld    (acq_mf_vld),
+    .acq_mf_tap    (acq_mf_tap),
+    .sym_len       (sym_len),
+    .sfd_commit_vld(sfd_commit_vld),
+    .fp_cir_rd     (fp_cir_rd),
+    .fp_cir_bank   (fp_cir_bank),
+    .fp_busy       (fp_busy),
+    .hif_cir_rd    (hif_cir_rd),
+    .cir_fp_rvld   (cir_fp_rvld),
+    .cir_hif_rvld  (cir_hif_rvld),
+    .cir_d_vld     (cir_d_vld),
+    .cir_busy      (cir_busy)
 );

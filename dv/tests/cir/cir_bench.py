@@ -226,7 +226,8 @@ class CirBench:
             k_now = lanes[0][0]
             in_symbol = lanes[0][1]
             dut.sfd_commit_vld.value = 0
-            if commits is not None and k_now not in commit_sent and in_symbol >= commit_at:
+            # the commit of a symbol comes early in it, before its tail taps
+            if commits is not None and k_now not in commit_sent and commit_at <= in_symbol < commit_at + 64:
                 commit_sent.add(k_now)
                 dut.sfd_commit_vld.value = 1
                 dut.sfd_commit.value = int(commits[k_now])
