@@ -53,9 +53,7 @@ module npl_cir #(
   localparam TB_W = 4;
   localparam SEG_LONG = 508;
 
-  localparam [1:0] MODE_NONE = 2'd0;
   localparam [1:0] MODE_SEARCH = 2'd1;
-  localparam [1:0] MODE_ACC = 2'd2;
   localparam [1:0] MODE_STS = 2'd3;
 
   localparam REQ_ACC_RD = 0;
@@ -175,157 +173,79 @@ module npl_cir #(
   wire [NPL_TAP_W:0] tail_start = mode_len - TAIL_TAPS[NPL_TAP_W:0];
   wire [BLK_W:0] tail_blk = tail_start[NPL_TAP_W:2];
 
-  // bank state
-  reg [1:0] rd_copy;
-  reg [1:0] first;
-  reg [1:0] shift_pending;
-  reg [1:0] half_seen;
-  reg [NPL_EXP_W-1:0] exp_bank[0:1];
-  reg [7:0] sym_count[0:1];
-  reg [NPL_TAP_W:0] bank_len[0:1];
-  reg search_first;
-  reg pass_act;
-  reg [1:0] pass_mode;
-  reg pass_commit;
-  reg pass_shift;
-  reg [NPL_EXP_W-1:0] pass_exp;
-
-  reg [1:0] rd_copy_n;
-  reg [1:0] first_n;
-  reg [1:0] shift_pending_n;
-  reg [1:0] half_clear;
-  reg [NPL_EXP_W-1:0] exp_pre_n;
-  reg [NPL_EXP_W-1:0] exp_sts_n;
-  reg [7:0] count_pre_n;
-  reg [7:0] count_sts_n;
-  reg search_first_n;
-  reg pass_act_n;
-  reg [1:0] pass_mode_n;
-  reg pass_commit_n;
-  reg pass_shift_n;
-  reg [NPL_EXP_W-1:0] pass_exp_n;
-
-  reg [1:0] grp_act;
-  reg [1:0] grp_mode[0:1];
-  reg [1:0] grp_first;
-  reg [1:0] grp_shift;
-  reg [NPL_EXP_W-1:0] grp_exp[0:1];
-  reg [1:0] grp_copy;
-  reg [1:0] grp_commit;
-
+  // pass and bank state
   wire phase_search = phase_s0 == NPL_PH_SEARCH;
   wire phase_accum = phase_s0 == NPL_PH_ACCUM;
   wire run_search = phase_search && (phase_prev != NPL_PH_SEARCH);
   wire run_accum = phase_accum && (phase_prev != NPL_PH_ACCUM);
   wire run_sts = in_sts_phase && !((phase_prev == NPL_PH_STS) || (phase_prev == NPL_PH_GAP));
+  wire [1:0] grp_act;
+  wire [3:0] grp_mode_bus;
+  wire [1:0] grp_first;
+  wire [1:0] grp_shift;
+  wire [2*NPL_EXP_W-1:0] grp_exp_bus;
+  wire [1:0] grp_copy;
+  wire [1:0] grp_commit;
+  wire [1:0] rd_copy;
+  wire [1:0] rd_copy_n;
+  wire [NPL_EXP_W-1:0] exp_pre;
+  wire [NPL_EXP_W-1:0] exp_sts;
+  wire [7:0] count_pre;
+  wire [7:0] count_sts;
+  wire [NPL_TAP_W:0] len_pre;
+  wire [NPL_TAP_W:0] len_sts;
+  wire [1:0] half_hit;
+  wire [1:0] grp_mode[0:1];
+  wire [NPL_EXP_W-1:0] grp_exp[0:1];
+  wire [NPL_TAP_W:0] bank_len[0:1];
+  assign grp_mode[0] = grp_mode_bus[1:0];
+  assign grp_mode[1] = grp_mode_bus[3:2];
+  assign grp_exp[0]  = grp_exp_bus[0+:NPL_EXP_W];
+  assign grp_exp[1]  = grp_exp_bus[NPL_EXP_W+:NPL_EXP_W];
+  assign bank_len[0] = len_pre;
+  assign bank_len[1] = len_sts;
 
-  wire [1:0] new_mode = phase_search ? MODE_SEARCH :
-                        phase_accum ? MODE_ACC :
-                        (in_sts_phase && (sym_count[1] < {1'b0, frm_nsts})) ? MODE_STS : MODE_NONE;
-
-  wire mode_holds = (pass_mode == MODE_SEARCH && phase_search) ||
-                    (pass_mode == MODE_ACC && phase_accum) ||
-                    (pass_mode == MODE_STS && in_sts_phase);
-
-  integer g;
-  reg grp_start;
-  reg grp_end;
-  reg ends_commit;
-  reg [NPL_EXP_W-1:0] bank_exp;
-  reg bank_sel;
-
-  // Pass control, group 0 then group 1 of a beat. A pass reads the current copy and always writes the other
-  // one. The copies swap only when the symbol is committed, so an uncommitted symbol leaves the bank as it
-  // was. Half-scale hits of the last beats of a pass can arrive after the next pass has taken its shift, and
-  // they then count toward the decision after it. The saturating add covers that case.
-  always @(*) begin
-    rd_copy_n       = rd_copy;
-    first_n         = first;
-    shift_pending_n = shift_pending;
-    half_clear      = 2'b00;
-    exp_pre_n       = exp_bank[0];
-    exp_sts_n       = exp_bank[1];
-    count_pre_n     = sym_count[0];
-    count_sts_n     = sym_count[1];
-    search_first_n  = search_first;
-    pass_act_n      = pass_act && mode_holds;
-    pass_mode_n     = pass_mode;
-    pass_commit_n   = pass_commit || (commit_vld_s0 && commit_s0);
-    pass_shift_n    = pass_shift;
-    pass_exp_n      = pass_exp;
-    grp_act         = 2'b00;
-    bank_exp        = {NPL_EXP_W{1'b0}};
-    ends_commit     = 1'b0;
-    grp_first       = 2'b00;
-    grp_shift       = 2'b00;
-    grp_copy        = 2'b00;
-    grp_commit      = 2'b00;
-    for (g = 0; g < 2; g = g + 1) begin
-      grp_mode[g] = MODE_NONE;
-      grp_exp[g]  = {NPL_EXP_W{1'b0}};
-    end
-
-    if (run_search) search_first_n = 1'b1;
-    if (run_accum) begin
-      first_n[0]         = 1'b1;
-      shift_pending_n[0] = 1'b0;
-      exp_pre_n          = {NPL_EXP_W{1'b0}};
-      count_pre_n        = 8'd0;
-      half_clear[0]      = 1'b1;
-    end
-    if (run_sts) begin
-      first_n[1]         = 1'b1;
-      shift_pending_n[1] = 1'b0;
-      exp_sts_n          = {NPL_EXP_W{1'b0}};
-      count_sts_n        = 8'd0;
-      half_clear[1]      = 1'b1;
-    end
-
-    for (g = 0; g < 2; g = g + 1) begin
-      grp_start = (g == 0) ? start0 : start1;
-      grp_end   = (g == 0) ? end0 : end1;
-
-      if (grp_start) begin
-        pass_act_n = (new_mode != MODE_NONE);
-        pass_mode_n = new_mode;
-        pass_commit_n = (new_mode != MODE_ACC);
-        bank_sel = (new_mode == MODE_STS);
-        bank_exp = bank_sel ? exp_sts_n : exp_pre_n;
-        pass_shift_n = (new_mode != MODE_SEARCH) && !first_n[bank_sel] && shift_pending_n[bank_sel];
-        pass_exp_n = (new_mode == MODE_SEARCH) ? {NPL_EXP_W{1'b0}} : bank_exp + pass_shift_n;
-      end
-
-      bank_sel      = (pass_mode_n == MODE_STS);
-      grp_act[g]    = vld_s0 && pass_act_n;
-      grp_mode[g]   = pass_mode_n;
-      grp_first[g]  = (pass_mode_n == MODE_SEARCH) ? search_first_n : first_n[bank_sel];
-      grp_shift[g]  = pass_shift_n;
-      grp_exp[g]    = pass_exp_n;
-      grp_copy[g]   = rd_copy_n[bank_sel];
-      grp_commit[g] = pass_commit_n;
-
-      if (grp_end && pass_act_n) begin
-        ends_commit = pass_commit_n;
-        if (pass_mode_n == MODE_SEARCH) begin
-          rd_copy_n      = {2{~rd_copy_n[0]}};
-          search_first_n = 1'b0;
-        end else if (ends_commit) begin
-          rd_copy_n[bank_sel]       = ~rd_copy_n[bank_sel];
-          first_n[bank_sel]         = 1'b0;
-          shift_pending_n[bank_sel] = half_seen[bank_sel];
-          if (bank_sel) begin
-            exp_sts_n   = pass_exp_n;
-            count_sts_n = count_sts_n + 1'b1;
-          end else begin
-            exp_pre_n   = pass_exp_n;
-            count_pre_n = count_pre_n + 1'b1;
-          end
-        end
-        if (pass_mode_n != MODE_SEARCH) half_clear[bank_sel] = 1'b1;
-        pass_act_n = 1'b0;
-      end
-    end
-  end
+  npl_cir_ctl #(
+      .CIR_TAPS(CIR_TAPS),
+      .EXP_W   (NPL_EXP_W),
+      .LEN_W   (NPL_TAP_W + 1),
+      .NSTS_W  (NPL_FRM_NSTS_W)
+  ) u_ctl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .srst         (srst),
+      .vld_s0       (vld_s0),
+      .start0       (start0),
+      .start1       (start1),
+      .end0         (end0),
+      .end1         (end1),
+      .phase_search (phase_search),
+      .phase_accum  (phase_accum),
+      .in_sts_phase (in_sts_phase),
+      .run_search   (run_search),
+      .run_accum    (run_accum),
+      .run_sts      (run_sts),
+      .commit_vld_s0(commit_vld_s0),
+      .commit_s0    (commit_s0),
+      .nsts         (frm_nsts),
+      .sym_len      (sym_len),
+      .half_hit     (half_hit),
+      .grp_act      (grp_act),
+      .grp_mode     (grp_mode_bus),
+      .grp_first    (grp_first),
+      .grp_shift    (grp_shift),
+      .grp_exp      (grp_exp_bus),
+      .grp_copy     (grp_copy),
+      .grp_commit   (grp_commit),
+      .rd_copy      (rd_copy),
+      .rd_copy_n    (rd_copy_n),
+      .exp_pre      (exp_pre),
+      .exp_sts      (exp_sts),
+      .count_pre    (count_pre),
+      .count_sts    (count_sts),
+      .len_pre      (len_pre),
+      .len_sts      (len_sts)
+  );
 
   // lane half and accumulate flags, collected from the lanes
   wire [LANES-1:0] lane_half;
@@ -333,56 +253,12 @@ module npl_cir #(
   wire [LANES-1:0] lane_d_sat;
   reg [1:0] grp_bank_s4;
   reg [1:0] grp_act_s4;
+  integer g;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_copy       <= 2'b00;
-      first         <= 2'b11;
-      shift_pending <= 2'b00;
-      half_seen     <= 2'b00;
-      exp_bank[0]   <= {NPL_EXP_W{1'b0}};
-      exp_bank[1]   <= {NPL_EXP_W{1'b0}};
-      sym_count[0]  <= 8'd0;
-      sym_count[1]  <= 8'd0;
-      bank_len[0]   <= 11'd508;
-      bank_len[1]   <= CIR_TAPS[NPL_TAP_W:0];
-      search_first  <= 1'b1;
-      pass_act      <= 1'b0;
-      pass_mode     <= MODE_NONE;
-      pass_commit   <= 1'b0;
-      pass_shift    <= 1'b0;
-      pass_exp      <= {NPL_EXP_W{1'b0}};
-    end else if (srst) begin
-      first        <= 2'b11;
-      half_seen    <= 2'b00;
-      search_first <= 1'b1;
-      pass_act     <= 1'b0;
-      pass_mode    <= MODE_NONE;
-      pass_commit  <= 1'b0;
-    end else begin
-      rd_copy       <= rd_copy_n;
-      first         <= first_n;
-      shift_pending <= shift_pending_n;
-      exp_bank[0]   <= exp_pre_n;
-      exp_bank[1]   <= exp_sts_n;
-      sym_count[0]  <= count_pre_n;
-      sym_count[1]  <= count_sts_n;
-      search_first  <= search_first_n;
-      pass_act      <= pass_act_n;
-      pass_mode     <= pass_mode_n;
-      pass_commit   <= pass_commit_n;
-      pass_shift    <= pass_shift_n;
-      pass_exp      <= pass_exp_n;
-      if (run_search || run_accum) bank_len[0] <= sym_len;
-      if (run_search) bank_len[1] <= sym_len;
-      if (run_sts) bank_len[1] <= CIR_TAPS[NPL_TAP_W:0];
-      for (g = 0; g < 2; g = g + 1) begin
-        if (half_clear[g]) half_seen[g] <= 1'b0;
-        else if (grp_act_s4[0] && grp_bank_s4[0] == g[0] && |lane_half[3:0]) half_seen[g] <= 1'b1;
-        else if (grp_act_s4[1] && grp_bank_s4[1] == g[0] && |lane_half[7:4]) half_seen[g] <= 1'b1;
-      end
-    end
-  end
+  assign half_hit[0] = (grp_act_s4[0] && !grp_bank_s4[0] && |lane_half[3:0]) ||
+                       (grp_act_s4[1] && !grp_bank_s4[1] && |lane_half[7:4]);
+  assign half_hit[1] = (grp_act_s4[0] && grp_bank_s4[0] && |lane_half[3:0]) ||
+                       (grp_act_s4[1] && grp_bank_s4[1] && |lane_half[7:4]);
 
   // stage 1: per group control and lane inputs
   reg [1:0] act_s1;
@@ -909,7 +785,7 @@ module npl_cir #(
       act_s6, bank_s6, search_s6, copy_s6, rd_copy, 1'b1
   );
 
-  wire sts_running = in_sts_phase && (sym_count[1] < {1'b0, frm_nsts});
+  wire sts_running = in_sts_phase && (count_sts < {1'b0, frm_nsts});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1032,10 +908,10 @@ module npl_cir #(
     end
   end
 
-  assign cir_exp_pre = exp_bank[0];
-  assign cir_exp_sts = exp_bank[1];
+  assign cir_exp_pre = exp_pre;
+  assign cir_exp_sts = exp_sts;
   assign cir_stat = {
-    64'd0, d_sat_count, acc_sat_count, 8'd0, exp_bank[1], exp_bank[0], sym_count[1], sym_count[0]
+    64'd0, d_sat_count, acc_sat_count, 8'd0, exp_sts, exp_pre, count_sts, count_pre
   };
 
 endmodule
