@@ -187,6 +187,7 @@ class FpBench:
             "nlos": int(dut.fp_nlos.value),
             "bank": int(dut.fp_bank.value),
             "cycles": cycles,
+            "stat": int(dut.fp_stat.value),
         }
         await FallingEdge(dut.clk)
         result["rake_vld"] = int(dut.fp_rake_vld.value)

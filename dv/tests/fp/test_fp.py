@@ -15,6 +15,10 @@ def compare(result, ref):
     assert result["peak_pow"] == ref.peak_pow and result["fp_pow"] == ref.fp_pow, "powers differ"
     assert result["noise"] == ref.noise_pow, f"noise {result['noise']} expected {ref.noise_pow}"
     assert result["mpath"] == ref.mpath and result["nlos"] == ref.nlos, "indicators differ"
+    stat = result["stat"]
+    fields = (stat & 0x3FF, (stat >> 10) & 0x7F, (stat >> 17) & 1, (stat >> 32) & 0x3FF)
+    assert fields == (result["tap"], result["frac"] & 0x7F, result["bank"], result["peak_tap"]), \
+        f"status word fields {fields}"
 
 
 @cocotb.test(timeout_time=50, timeout_unit="ms")

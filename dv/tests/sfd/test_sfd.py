@@ -92,6 +92,9 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
     expected = reference_timestamp(record, bench.fields, bench.sym_len, fp_tap, fp_frac, ppm)
     got = int(dut.sfd_ts.value)
     assert got == expected, f"timestamp {got} expected {expected} (difference {got - expected})"
+    stat = int(dut.sfd_stat.value)
+    assert (stat >> 32) & ((1 << 40) - 1) == got, "timestamp in the status words"
+    assert (stat >> 8) & 0xFF == sum(want), "commit count in the status word"
 
     # sts symbols, then the gap, then data
     await ClockCycles(dut.clk, CIR_TAPS // 8)
