@@ -27,7 +27,7 @@ def lfsr_msequence(degree, taps, seed=None):
 
 def default_code(k=127):
     if k == 127:
-        return lfsr_msequence(7, (7, 3))
+        return lfsr_msequence(7, (7, 6))
     if k == 31:
         return lfsr_msequence(5, (5, 2))
     raise ValueError("code length must be 31 or 127")
