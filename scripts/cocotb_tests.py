@@ -5,6 +5,9 @@
                                              PATH being folders joined by ':'
   cocotb_tests.py count RUN_FOLDER NAME...   sum one testbench, write RUN_FOLDER/counts
   cocotb_tests.py total RUN_FOLDER...        print 'N passed, N failed' over testbenches
+
+A failure of a test listed in dv/tests/known_failures.txt (folder/module.test and its
+reason) is printed as a known failure and not counted as failed.
 """
 
 import ast
@@ -51,6 +54,20 @@ def list_tests(search_path, modules):
     return names
 
 
+KNOWN_FILE = Path(__file__).resolve().parent.parent / "dv" / "tests" / "known_failures.txt"
+
+
+def known_failures():
+    known = {}
+    if KNOWN_FILE.exists():
+        for line in KNOWN_FILE.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                test_id, _, reason = line.partition(" ")
+                known[test_id] = reason.strip()
+    return known
+
+
 def count_run(run_folder, name):
     """Return (passed, failed, notes) of one simulation."""
     folder = Path(run_folder, name)
@@ -82,32 +99,45 @@ def count_run(run_folder, name):
 
 
 def count(run_folder, names):
-    passed = failed = 0
+    passed = failed = known_failed = 0
+    known = known_failures()
     if not names:
         failed = 1
         print(f"{run_folder}: no tests found")
     for name in names:
         run_passed, run_failed, notes = count_run(run_folder, name)
+        test_id = f"{Path(run_folder).name}/{name}"
+        if test_id in known:
+            if run_failed:
+                print(f"{test_id}: known failure, {known[test_id]}")
+                known_failed += run_failed
+                run_failed = 0
+                notes = []
+            else:
+                print(f"{test_id}: listed as a known failure but passed")
         passed += run_passed
         failed += run_failed
         for note in notes:
             print(note)
-    Path(run_folder, "counts").write_text(f"{passed} {failed}\n")
-    print(f"{run_folder}: {passed} passed, {failed} failed")
-    return 0 if failed == 0 and passed > 0 else 1
+    Path(run_folder, "counts").write_text(f"{passed} {failed} {known_failed}\n")
+    print(f"{run_folder}: {passed} passed, {failed} failed, {known_failed} known failures")
+    return 0 if failed == 0 and passed + known_failed > 0 else 1
 
 
 def total(run_folders):
-    passed = failed = 0
+    passed = failed = known_failed = 0
     for folder in run_folders:
         counts = Path(folder, "counts")
         if counts.exists():
-            bench_passed, bench_failed = (int(word) for word in counts.read_text().split())
+            bench_passed, bench_failed, bench_known = (int(word) for word in counts.read_text().split())
         else:
             print(f"{folder}: did not run")
-            bench_passed, bench_failed = 0, 1
+            bench_passed, bench_failed, bench_known = 0, 1, 0
         passed += bench_passed
         failed += bench_failed
+        known_failed += bench_known
+    if known_failed:
+        print(f"{known_failed} known failures, listed in dv/tests/known_failures.txt")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
 

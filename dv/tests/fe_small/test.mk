@@ -1,0 +1,3 @@
+include dv/tests/fe/test.mk
+BUILD = small
+PYTHONPATH_EXTRA = dv/tests/fe

@@ -1,0 +1,3 @@
+include dv/tests/hif/test.mk
+BUILD = small
+PYTHONPATH_EXTRA = dv/tests/hif

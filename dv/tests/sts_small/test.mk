@@ -1,0 +1,3 @@
+include dv/tests/sts/test.mk
+BUILD = small
+PYTHONPATH_EXTRA = dv/tests/sts

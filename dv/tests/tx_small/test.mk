@@ -1,0 +1,3 @@
+include dv/tests/tx/test.mk
+BUILD = small
+PYTHONPATH_EXTRA = dv/tests/tx
