@@ -30,3 +30,19 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_atan.v" -match "*'next_x'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_nco.v" -match "*'phase_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk.v" -match "*'cfg_frm'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/trk/npl_trk.v" -match "*'CIR_TAPS'*"
+
+// acquisition: fields of the shared blocks it does not use, low bits dropped by the
+// energy and threshold scaling, lane and row bits that a block address does not need,
+// and delay-line entries that no tap of a lane reads (synthesis removes them)
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq.v" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq.v" -match "*'best_energy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_ctl.v" -match "*'cfg_frm'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_win.v" -match "*'edge_lane_now'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_win.v" -match "*'shut'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_win.v" -match "*'start_wrap'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_hist.v" -match "*'edge_lane_now'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_hist.v" -match "*'tap_b'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_hist.v" -match "*'block'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_eval.v" -match "*'tap'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_eval.v" -match "*'en_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_mf_lane.v" -match "*'line_?'*"

@@ -52,7 +52,7 @@ module npl_acq_ctl #(
   output reg coef_underrun;
 
   localparam S = CIR_TAPS / 8;
-  localparam [NPL_TAP_W:0] STS_PERIOD = CIR_TAPS;
+  localparam [NPL_TAP_W:0] STS_PERIOD = CIR_TAPS[NPL_TAP_W:0];
   localparam [NPL_TAP_W:0] DATA_PERIOD = 8 * NPL_DATA_PULSES;
   localparam [NPL_TAP_W:0] LONG_MIN = 512;
   localparam [1:0] SPACING_8 = 2'd1;
@@ -150,10 +150,12 @@ module npl_acq_ctl #(
   end
 
   // Lanes before the STS symbol edge still belong to the old symbol, so they
-  // keep the old coefficients for that one cycle.
+  // keep the old coefficients for that one cycle. The label edge that follows the
+  // last STS symbol starts windows in the gap, which take no coefficients, because
+  // the SFD unit leaves STS mode only once those lags have come out.
   wire label_edge = (label == 0) || (label + 11'd8 > STS_PERIOD);
   wire [NPL_TAP_W:0] label_edge_lane = (label == 0) ? 11'd0 : STS_PERIOD - label;
-  wire take = trk_vld && (sfd_mf_mode == NPL_MF_STS) && label_edge;
+  wire take = trk_vld && (sfd_mf_mode == NPL_MF_STS) && label_edge && (sts_count < {1'b0, sts_symbols});
   wire [NPL_STS_PULSES_MAX-1:0] coef_next = take ? sts_coef : coef_cur;
   reg [NPL_LANES-1:0] lane_old;
   integer j;

@@ -50,8 +50,9 @@ module npl_sts_gen (
   localparam HOLD_CYCLES = 64;
   localparam HOLD_W = 7;
 
-  localparam [PULSE_W-1:0] PULSE_LAST = STS_PULSES - 1;
-  localparam [TOTAL_W-1:0] PULSES = STS_PULSES;
+  localparam STS_PULSE_LAST = STS_PULSES - 1;
+  localparam [PULSE_W-1:0] PULSE_LAST = STS_PULSE_LAST[PULSE_W-1:0];
+  localparam [TOTAL_W-1:0] PULSES = STS_PULSES[TOTAL_W-1:0];
 
   input wire clk;
   input wire rst_n;

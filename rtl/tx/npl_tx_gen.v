@@ -42,7 +42,8 @@ module npl_tx_gen (
   localparam [2:0] SEC_GAP = 3'd3;
   localparam [2:0] SEC_DATA = 3'd4;
 
-  localparam [PULSE_W-1:0] PULSE_LAST = STS_PULSES - 1;
+  localparam STS_PULSE_LAST = STS_PULSES - 1;
+  localparam [PULSE_W-1:0] PULSE_LAST = STS_PULSE_LAST[PULSE_W-1:0];
   localparam [3:0] DATA_LAST = 4'd15;
 
   input wire clk;
