@@ -343,6 +343,13 @@ matched. The accumulator then takes the most recent grid symbol boundary as
 the start of STS symbol 0. The STS bank accumulates coherently on the same tap
 grid as the preamble bank, so the two first paths are directly comparable.
 
+The first STS-mode outputs belong to windows that start inside the SFD. Their
+tap wrap is lag 0 of STS symbol 0, and STS symbols are counted on the
+matched-filter output from there. The SFD unit enters GAP when the lags of the
+last STS symbol begin and DATA when they end. The matched filter takes exactly
+N_sts coefficient sets, one at lag 0 of each STS symbol. Windows that start in
+the gap keep the last set, and their outputs are not used.
+
 First path
 ~~~~~~~~~~
 

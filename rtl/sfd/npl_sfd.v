@@ -477,6 +477,7 @@ module npl_sfd #(
   wire [NPL_TS_W-1:0] beat_grid_time = grid_run ? grid_time + NPL_TICK_CYCLE : time_s1;
   reg [CYC_W-1:0] bnd_rel_cyc;
   reg [7:0] sts_syms;
+  reg sts_started;
   reg [4:0] fp_sts_count;
   reg [NPL_TAP_W-1:0] fp_pre_tap;
   reg [NPL_FRAC_W-1:0] fp_pre_frac;
@@ -625,9 +626,14 @@ module npl_sfd #(
   end
 
   // sts and gap on the correlator stream, then the data mode
+  // The first STS-mode outputs are windows that began inside the SFD, so their tap wrap
+  // is lag 0 of STS symbol 0 and not the end of a symbol.
+  wire sts_end = beat_end && sts_started;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sts_syms     <= 8'd0;
+      sts_started  <= 1'b0;
       gap_start    <= 1'b0;
       last_sts_end <= 1'b0;
       fp_sts_due   <= 1'b0;
@@ -635,6 +641,7 @@ module npl_sfd #(
       data_syms    <= 12'd0;
     end else if (stop || sfd_phase == NPL_PH_IDLE) begin
       sts_syms     <= 8'd0;
+      sts_started  <= 1'b0;
       gap_start    <= 1'b0;
       last_sts_end <= 1'b0;
       fp_sts_due   <= 1'b0;
@@ -644,8 +651,9 @@ module npl_sfd #(
       gap_start    <= 1'b0;
       last_sts_end <= 1'b0;
       if ((sfd_phase == NPL_PH_STS || sfd_phase == NPL_PH_GAP) && mode_s1 == NPL_MF_STS && vld_s1) begin
-        if (beat_start && sts_syms + beat_end + 1'b1 == {1'b0, frm_nsts}) gap_start <= 1'b1;
-        if (beat_end) begin
+        if (beat_start) sts_started <= 1'b1;
+        if (beat_start && sts_syms + sts_end + 1'b1 == {1'b0, frm_nsts}) gap_start <= 1'b1;
+        if (sts_end) begin
           sts_syms <= sts_syms + 1'b1;
           if (sts_syms + 1'b1 == {1'b0, frm_nsts}) begin
             last_sts_end <= 1'b1;
