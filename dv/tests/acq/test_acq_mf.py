@@ -199,7 +199,8 @@ async def sts_data_case(dut, start_lane):
             rel = s - sts_start
             assert np.array_equal((tap + np.arange(LANES)) % (8 * S), rel % (8 * S)), "sts lag labels"
             for lane in np.nonzero(rel >= 0)[0]:
-                sym = rel[lane] // (8 * S)
+                # windows that start in the gap keep the last symbol's coefficients
+                sym = min(rel[lane] // (8 * S), n_sts - 1)
                 coef = 1 - 2 * coefs[sym][:S]
                 ref = correlate(x, coef, 8, [s[lane]])[0]
                 assert out_i[lane] == ref.real and out_q[lane] == ref.imag, (
