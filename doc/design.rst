@@ -335,8 +335,10 @@ slip is counted for the timestamp.
 
 During accumulation each symbol is classified from z_k against the CIR phase
 reference and only +1 symbols are committed to the preamble bank. The tracker
-fits the phase of z_k against the symbol index, and at SFD detection the NCO
-takes the residual slope and the extrapolated phase.
+fits the phase of z_k against the symbol index. At SFD detection the NCO takes
+the residual slope and the phase drift from the centre of the committed
+symbols to the extrapolation point, but not the mean phase, so the STS and
+data keep the phase of the preamble CIR from which the rake weights are taken.
 
 The SFD unit switches the matched filter to STS mode as soon as the SFD is
 matched. The accumulator then takes the most recent grid symbol boundary as

@@ -72,7 +72,6 @@ module npl_trk_est (
   localparam [4:0] ST_LS_NM = 5'd11;
   localparam [4:0] ST_LS_NP = 5'd12;
   localparam [4:0] ST_LS_FREQ = 5'd13;
-  localparam [4:0] ST_LS_MEAN = 5'd14;
   localparam [4:0] ST_LS_PHASE = 5'd15;
   localparam [4:0] ST_RATE = 5'd17;
   localparam [4:0] ST_PPM = 5'd18;
@@ -191,7 +190,6 @@ module npl_trk_est (
   reg signed [SXY_W-1:0] sum_xy;
   reg [8:0] symbol_next;
   reg zk_was_commit;
-  reg signed [19:0] work;
   reg signed [MUL_A_W-1:0] slope;
   reg signed [23:0] freq_step;
   reg from_fit;
@@ -219,7 +217,7 @@ module npl_trk_est (
 
   always @(*) begin
     case (state)
-      ST_LS_T, ST_LS_FREQ: recip_count = fit_count;
+      ST_LS_T: recip_count = fit_count;
       ST_LS_N: recip_count = fit_count - 9'd1;
       ST_LS_NM: recip_count = fit_count + 9'd1;
       default: recip_count = {2'b00, code_len};
@@ -259,7 +257,6 @@ module npl_trk_est (
       sum_xy         <= {SXY_W{1'b0}};
       symbol_next    <= 9'd0;
       zk_was_commit  <= 1'b0;
-      work           <= 20'd0;
       slope          <= {MUL_A_W{1'b0}};
       freq_step      <= 24'd0;
       from_fit       <= 1'b0;
@@ -505,18 +502,10 @@ module npl_trk_est (
           state     <= ST_WAIT;
         end
 
-        // mean phase plus the slope times the distance from the centre of the fit
+        // The phase step is the drift from the centre of the fit only, so the STS and data
+        // keep the phase of the preamble CIR that the rake weights come from.
         ST_LS_FREQ: begin
           freq_step <= product[23:0];
-          mul_a     <= {{(MUL_A_W - SY_W - 4) {sum_y[SY_W-1]}}, sum_y, 4'd0};
-          mul_b     <= recip_b;
-          mul_shift <= {1'b0, recip_shift};
-          resume    <= ST_LS_MEAN;
-          state     <= ST_WAIT;
-        end
-
-        ST_LS_MEAN: begin
-          work      <= product[19:0];
           mul_a     <= slope;
           mul_b     <= {{(MUL_B_W - 11) {extrap_index[10]}}, extrap_index};
           mul_shift <= 6'd1;
@@ -528,7 +517,7 @@ module npl_trk_est (
           freq_est   <= freq_est + freq_step;
           freq_load  <= 1'b1;
           phase_add  <= 1'b1;
-          phase_step <= {work[19:0] + product[19:0], 12'd0};
+          phase_step <= {product[19:0], 12'd0};
           from_fit   <= 1'b1;
           state      <= ST_RATE;
         end
