@@ -217,6 +217,11 @@ Streams between units
        ``acq_det_qsum_*``
      - detection, code boundary, DFT bin, differential and quarter-code sums
        for the coarse frequency
+   * - trk
+     - sfd
+     - ``trk_lock``, ``trk_slip``, ``trk_slip_dir``, ``trk_fill``,
+       ``trk_ppm_vld``, ``trk_ppm``
+     - lock, slips, samples held in the realigner and the clock offset
    * - sfd
      - all receive units
      - ``sfd_phase``, ``sfd_mf_mode``, ``sfd_frame_active``
@@ -432,6 +437,15 @@ the sum of these terms, all in ticks:
 Adding the slips since lock instead of their mean would count a slip after the
 CIR centre twice and put up to 60 cm of error on most frames at 40 ppm. The
 arithmetic is pipelined with one 40-bit add per stage.
+
+The boundary in term 1 is taken from the correlator output. The tap 0 output of
+the last SFD symbol leaves the matched filter (K - 1) L chips after its window
+starts, so the boundary is L chips after that output, less the datapath
+latency RX_LAT (sfd register, 16 cycles for this design). The unslipped grid
+starts at the system time of the first accumulated beat less the samples that
+the realigner held when it sent that word (``trk_fill``). The realignment at
+lock leaves 0 to 7 samples in its buffer, and each of them delays the stream
+by one chip.
 
 Ranging
 -------

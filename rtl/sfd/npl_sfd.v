@@ -18,6 +18,7 @@ module npl_sfd #(
     trk_lock,
     trk_slip,
     trk_slip_dir,
+    trk_fill,
     trk_ppm_vld,
     trk_ppm,
     fp_done,
@@ -85,6 +86,7 @@ module npl_sfd #(
   input wire trk_lock;
   input wire trk_slip;
   input wire trk_slip_dir;
+  input wire [6:0] trk_fill;
   input wire trk_ppm_vld;
   input wire [NPL_PPM_W-1:0] trk_ppm;
   input wire fp_done;
@@ -258,6 +260,16 @@ module npl_sfd #(
     time_s1 <= sfd_systime;
     mf_i_s1 <= acq_mf_i;
     mf_q_s1 <= acq_mf_q;
+  end
+
+  // realigner fill that goes with the word at stage 1, which left the tracker six cycles ago
+  localparam FILL_W = 7;
+  localparam FILL_DELAY = 6;
+  reg [FILL_DELAY*FILL_W-1:0] fill_line;
+  wire [FILL_W-1:0] fill_s1 = fill_line[FILL_DELAY*FILL_W-1-:FILL_W];
+
+  always @(posedge clk) begin
+    fill_line <= {fill_line[(FILL_DELAY-1)*FILL_W-1:0], trk_fill};
   end
 
   // symbol boundaries on the correlator stream
@@ -474,7 +486,9 @@ module npl_sfd #(
   // Time of a beat on the unslipped grid: the first beat after lock keeps its system time and every later
   // beat adds one cycle, because the realigner takes slips up in its buffer and a beat always carries eight
   // grid samples.
-  wire [NPL_TS_W-1:0] beat_grid_time = grid_run ? grid_time + NPL_TICK_CYCLE : time_s1;
+  // The first beat is moved back by the samples that the realigner held when it sent that word.
+  wire [NPL_TS_W-1:0] beat_grid_time = grid_run ? grid_time + NPL_TICK_CYCLE :
+                                                  time_s1 - {{(NPL_TS_W - 14) {1'b0}}, fill_s1, 7'd0};
   reg [CYC_W-1:0] bnd_rel_cyc;
   reg [7:0] sts_syms;
   reg sts_started;
@@ -725,6 +739,10 @@ module npl_sfd #(
 
   assign ts_go = ts_armed && fp_pre_seen && ppm_seen;
 
+  // The tap 0 output of the last SFD symbol leaves the matched filter (K - 1) L chips after its window
+  // starts, so the next symbol boundary is L chips after it.
+  wire [5:0] bnd_chips = {3'd0, bnd_lane} + (6'd1 << frm_llog2);
+
   npl_sfd_ts #(
       .TS_W  (NPL_TS_W),
       .CYC_W (CYC_W),
@@ -736,7 +754,7 @@ module npl_sfd #(
       .srst       (srst),
       .go         (ts_go),
       .bnd_ts     (bnd_ts),
-      .bnd_lane   (bnd_lane),
+      .bnd_chips  (bnd_chips),
       .bnd_rel_cyc(bnd_rel_cyc),
       .sum_sigma  (sum_sigma),
       .sum_cyc    (sum_cyc),

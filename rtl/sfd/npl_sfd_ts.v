@@ -9,7 +9,7 @@ module npl_sfd_ts #(
     input  wire              srst,
     input  wire              go,
     input  wire [  TS_W-1:0] bnd_ts,
-    input  wire [       2:0] bnd_lane,
+    input  wire [       5:0] bnd_chips,
     input  wire [ CYC_W-1:0] bnd_rel_cyc,
     input  wire [SUMS_W-1:0] sum_sigma,
     input  wire [ CYC_W-1:0] sum_cyc,
@@ -60,7 +60,7 @@ module npl_sfd_ts #(
   reg [TS_W-1:0] acc_t1;
   reg [16:0] recip_t1;
   reg signed [TS_W-1:0] fp_ticks_t1;
-  reg [2:0] bnd_lane_t1;
+  reg [5:0] bnd_chips_t1;
 
   always @(posedge clk) begin
     acc_t1 <= bnd_ts - {{(TS_W - 20) {1'b0}}, rx_lat};
@@ -70,17 +70,17 @@ module npl_sfd_ts #(
     ) + $signed(
         {{(TS_W - 7) {fp_frac[6]}}, fp_frac}
     );
-    bnd_lane_t1 <= bnd_lane;
+    bnd_chips_t1 <= bnd_chips;
   end
 
-  // stage 2: lane of the boundary, mean products
+  // stage 2: chips from the beat to the boundary, mean products
   reg [TS_W-1:0] acc_t2;
   reg signed [TS_W-1:0] fp_ticks_t2;
   reg signed [SUMS_W+17:0] slip_prod_t2;
   reg [CYC_W+16:0] center_prod_t2;
 
   always @(posedge clk) begin
-    acc_t2 <= acc_t1 + {{(TS_W - 10) {1'b0}}, bnd_lane_t1, 7'd0};
+    acc_t2 <= acc_t1 + {{(TS_W - 13) {1'b0}}, bnd_chips_t1, 7'd0};
     fp_ticks_t2 <= fp_ticks_t1;
     slip_prod_t2 <= $signed(sum_sigma) * $signed({1'b0, recip_t1});
     center_prod_t2 <= sum_cyc * recip_t1;

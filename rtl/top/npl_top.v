@@ -73,6 +73,7 @@ module npl_top #(
   wire [NPL_TAP_W-1:0]                       trk_tap;
   wire                                       trk_slip;
   wire                                       trk_slip_dir;
+  wire [6:0]                                 trk_fill;
   wire                                       trk_lock;
   wire                                       trk_ppm_vld;
   wire [NPL_PPM_W-1:0]                       trk_ppm;
@@ -293,6 +294,7 @@ module npl_top #(
       .trk_tap        (trk_tap),
       .trk_slip       (trk_slip),
       .trk_slip_dir   (trk_slip_dir),
+      .trk_fill       (trk_fill),
       .trk_lock       (trk_lock),
       .trk_ppm_vld    (trk_ppm_vld),
       .trk_ppm        (trk_ppm),
@@ -396,6 +398,7 @@ module npl_top #(
       .trk_lock         (trk_lock),
       .trk_slip         (trk_slip),
       .trk_slip_dir     (trk_slip_dir),
+      .trk_fill         (trk_fill),
       .trk_ppm_vld      (trk_ppm_vld),
       .trk_ppm          (trk_ppm),
       .fp_done          (fp_done),

@@ -29,6 +29,7 @@ module npl_trk #(
     output wire [          NPL_TAP_W-1:0] trk_tap,
     output wire                           trk_slip,
     output wire                           trk_slip_dir,
+    output wire [                    6:0] trk_fill,
     output wire                           trk_lock,
     output wire                           trk_ppm_vld,
     output wire [          NPL_PPM_W-1:0] trk_ppm,
@@ -202,6 +203,8 @@ module npl_trk #(
       .fill        (fill),
       .overflow    (overflow)
   );
+
+  assign trk_fill = fill;
 
   // crystal trim
   npl_trk_trim u_trim (

@@ -142,6 +142,7 @@ module npl_rx_backend_tb #(
       .trk_lock        (trk_lock),
       .trk_slip        (trk_slip),
       .trk_slip_dir    (trk_slip_dir),
+      .trk_fill        (7'd0),
       .trk_ppm_vld     (trk_ppm_vld),
       .trk_ppm         (trk_ppm),
       .fp_done         (fp_done),

@@ -203,7 +203,7 @@ async def frame_through_backend(dut):
     inv = recip(len(committed))
     sum_cyc = sum((r["time"] >> 10) - first_cycle for r in committed)
     rel = (boundary["time"] >> 10) - first_cycle
-    expected = boundary["grid0"] + 1024 * boundary["beat"] + 128 * boundary["lane"] - fields["RX_LAT"]
+    expected = boundary["grid0"] + 1024 * boundary["beat"] + 128 * (boundary["lane"] + 4) - fields["RX_LAT"]
     expected += 128 * ref.tap + ref.frac
     delta = rel + (SYM_LEN >> 4) - ((sum_cyc * inv) >> 16)
     expected += (-bench.ppm * delta * 17180) >> 32

@@ -66,8 +66,10 @@ def reference_timestamp(record, fields, sym_len, fp_tap, fp_frac, ppm):
     sum_sigma = sum(s["sigma"] for s in committed)
     sum_cyc = sum((s["time"] >> 10) - first_cycle for s in committed)
     rel = (boundary["time"] >> 10) - first_cycle
-    # the boundary on the unslipped grid: one cycle per beat from the first beat after lock
-    ts = record[0]["grid0"] + 1024 * boundary["beat"] + 128 * boundary["lane"] - fields["RX_LAT"]
+    # the boundary on the unslipped grid: one cycle per beat from the first beat after lock, and L chips
+    # after the tap 0 output of the last SFD symbol
+    spacing = {508: 4, 1016: 8, 496: 16}[sym_len]
+    ts = record[0]["grid0"] + 1024 * boundary["beat"] + 128 * (boundary["lane"] + spacing) - fields["RX_LAT"]
     ts += 128 * fp_tap + fp_frac
     ts += (sum_sigma * inv) >> 9
     delta = rel + (sym_len >> 4) - ((sum_cyc * inv) >> 16)
@@ -107,7 +109,7 @@ class SfdBench:
         dut.cfg_frm.value = frame_config(k, llog2, len(self.sfd), self.nsts)
         dut.hif_sfd_tbl.value = pack([TERN[v] for v in self.sfd], 2)
         for name in ("rrc_rx_arm", "rrc_rx_stop", "rrc_abort", "acq_mf_vld", "acq_mf_i", "acq_mf_q", "acq_mf_tap",
-                     "acq_det", "trk_lock", "trk_slip", "trk_slip_dir", "trk_ppm_vld", "trk_ppm", "fp_done",
+                     "acq_det", "trk_lock", "trk_slip", "trk_slip_dir", "trk_fill", "trk_ppm_vld", "trk_ppm", "fp_done",
                      "fp_bank", "fp_tap", "fp_frac", "sts_chk_done", "pay_rx_phr_vld", "pay_rx_phr_ok",
                      "pay_rx_len", "pay_rx_done"):
             getattr(dut, name).value = 0
