@@ -1,0 +1,512 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the table, or run the table.
+
+  mutants.py draw [--seed TEXT] [--control N] [--datapath N] [--table FILE]
+  mutants.py run [-j N] [--only ID,...] [--timeout S] [--table FILE]
+"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+UNITS = "fe trk acq cir sfd fp sts pay tx rrc key hif".split()
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+WORK = ROOT / "build/mutants"
+COPIED = ["rtl", "dv", "scripts", "tools", "lint", "Makefile"]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
+WAIVER_LIMIT = 2
+
+OPERATORS = ["eq_ne", "lt_le", "gt_ge", "invert", "and_or", "add_sub",
+             "off_by_one", "stuck", "ternary_swap", "drop_reset"]
+
+CONTROL_WORDS = set("""state section mode vld valid rdy ready en ena enable busy done start stop
+    active armed arm req ack gnt grant pending lock locked go first last end wrap full empty push
+    pop wr rd we cnt count counter ctr timer ptr sel run clear clr load hit match matched err error
+    fault timeout abort flush strobe tick irq overrun underrun missing stall hold freeze capture
+    open seen found flag evt trigger fire due commit det""".split())
+
+DATA_WORDS = set("bit bits sign pol polarity chip data din dout sample i q coef crc key".split())
+
+TOKEN = re.compile(r"""(?P<num>\d*\s*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|\d[\d_]*)
+    |(?P<id>[A-Za-z_`$][\w$]*)
+    |(?P<op><<<|>>>|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|\+:|-:|\*\*|~&|~\||~\^|\^~|[-+*/%<>!~&|^?:=(){}\[\],;@#.])
+    |(?P<space>\s+)|(?P<other>.)""", re.X)
+SKIP_START = re.compile(r"(module|endmodule|input|output|inout|reg|integer|genvar|localparam|parameter|"
+                        r"function|endfunction|task|endtask|for|generate|endgenerate|initial|case[zx]?|"
+                        r"endcase|`|\.|\)|\$(display|error|fatal|finish|warning|info))\b")
+NET_DECL = re.compile(r"wire\s+(signed\s+)?(\[[^\]]*\]\s*)?(?P<name>\w+)\s*=")
+ONE_BIT = re.compile(r"(?m)^\s*(?:input|output)?\s*(?:wire|reg)\s+(?:signed\s+)?(\w+(?:\s*,\s*\w+)*)\s*[;,=]")
+
+
+def tokenize(text):
+    return [(m.lastgroup, m.group(), m.start(), m.end()) for m in TOKEN.finditer(text) if m.lastgroup != "space"]
+
+
+def close_of(tokens, open_index):
+    depth = 0
+    for index in range(open_index, len(tokens)):
+        depth += tokens[index][1] in "([{" and tokens[index][0] == "op"
+        depth -= tokens[index][1] in ")]}" and tokens[index][0] == "op"
+        if depth == 0:
+            return index
+    return None
+
+
+def label_end(tokens, position):
+    depth = 0
+    for index in range(position, len(tokens)):
+        kind, text = tokens[index][:2]
+        if kind != "op":
+            continue
+        depth += text in ("(", "[", "{")
+        depth -= text in (")", "]", "}")
+        if depth == 0 and text == ":":
+            return index
+        if depth == 0 and text in ("=", "<=", "?", ";"):
+            return None
+    return None
+
+
+def parse_line(code):
+    """Split one complete statement line into its condition and right-hand side token ranges."""
+    tokens = tokenize(code)
+    words = [t[1] for t in tokens]
+    position = 0
+    while position < len(words) and words[position] in ("end", "else"):
+        position += 1
+    parts = {"tokens": tokens, "cond": None, "rhs": None, "lhs": None, "if": False}
+    if position < len(words) and words[position] == "always":
+        position = close_of(tokens, position + 2) + 1 if words[position + 1:position + 3] == ["@", "("] else len(words)
+    if words[position:position + 2] == ["if", "("]:
+        close = close_of(tokens, position + 1)
+        if close is None:
+            return None
+        parts["cond"], parts["if"] = (position + 2, close), True
+        position = close + 1
+    elif label_end(tokens, position) is not None:
+        position = label_end(tokens, position) + 1
+        if words[position:position + 2] == ["if", "("]:
+            close = close_of(tokens, position + 1)
+            if close is None:
+                return None
+            parts["cond"], parts["if"] = (position + 2, close), True
+            position = close + 1
+    rest = words[position:]
+    if rest in ([], ["begin"]):
+        return parts if parts["cond"] else None
+    if rest[0] == "assign":
+        position += 1
+    elif NET_DECL.match(code[tokens[position][2]:]):
+        position = words.index("=", position) - 1
+    for index in range(position, len(words)):
+        if words[index] in ("=", "<=") and words[-1] == ";":
+            parts["lhs"], parts["rhs"] = (position, index), (index + 1, len(words) - 1)
+            return parts
+        if words[index] in ("(", "?", ";"):
+            break
+    return None
+
+
+def lhs_name(parts):
+    first, last = parts["lhs"]
+    return parts["tokens"][first][1] if parts["tokens"][first][0] == "id" else ""
+
+
+def is_control(parts, one_bit):
+    if parts["if"]:
+        return True
+    name = lhs_name(parts)
+    if not name:
+        return False
+    words = {word.rstrip("0123456789") for word in re.sub(r"_(q|d|n|r|s\d|e\d|reg|next)$", "", name).split("_")}
+    target = [t[1] for t in parts["tokens"][parts["lhs"][0]:parts["lhs"][1]]]
+    if one_bit(target) and not words & DATA_WORDS:
+        return True
+    rhs_words = [t[1] for t in parts["tokens"][parts["rhs"][0]:parts["rhs"][1]]]
+    counter = name in rhs_words and ("+" in rhs_words or "-" in rhs_words)
+    return bool(words & CONTROL_WORDS) or "state" in name or counter
+
+
+def sites(parts, first, last):
+    """Token indices of a region that are outside brackets and replication counts."""
+    tokens = parts["tokens"]
+    depth = 0
+    for index in range(first, last):
+        kind, text = tokens[index][:2]
+        if kind == "op" and text == "[":
+            depth += 1
+        elif kind == "op" and text == "]":
+            depth -= 1
+        elif depth == 0:
+            counted = index + 1 < len(tokens) and tokens[index + 1][1] == "{" and tokens[index - 1][1] == "{"
+            if not counted:
+                yield index
+
+
+def binary(tokens, index):
+    before = tokens[index - 1] if index > 0 else ("op", "(", 0, 0)
+    return before[0] in ("id", "num") or before[1] in (")", "]", "}")
+
+
+def bump(text):
+    match = re.fullmatch(r"(\d*)\s*'([sS]?)([bBoOdDhH])([0-9a-fA-F_]+)", text)
+    if not match:
+        if "'" in text:
+            return None
+        return str(int(text.replace("_", "")) - 1 if int(text.replace("_", "")) > 0 else 1)
+    width, signed, base, digits = match.groups()
+    radix = {"b": 2, "o": 8, "d": 10, "h": 16}[base.lower()]
+    value = int(digits.replace("_", ""), radix)
+    limit = (1 << int(width)) - 1 if width else None
+    value = value - 1 if value > 0 else 1
+    if limit is not None and value > limit:
+        return None
+    digits_new = format(value, {2: "b", 8: "o", 10: "d", 16: "x"}[radix])
+    if radix != 10:
+        digits_new = digits_new.zfill(len(digits.replace("_", "")))
+    return f"{width}'{signed}{base}{digits_new}"
+
+
+def ternary_spans(parts, first, last):
+    tokens = parts["tokens"]
+    for question in range(first, last):
+        if tokens[question][1] != "?":
+            continue
+        depth, nested, colon = 0, 0, None
+        for index in range(question + 1, last):
+            text = tokens[index][1]
+            depth += text in "([{"
+            depth -= text in ")]}"
+            if depth < 0:
+                end = index
+                break
+            if depth == 0 and text == "?":
+                nested += 1
+            elif depth == 0 and text == ":":
+                if nested == 0 and colon is None:
+                    colon = index
+                nested -= nested > 0
+            if depth == 0 and text == "," and colon is not None:
+                end = index
+                break
+        else:
+            end = last
+        if colon is not None:
+            return (question + 1, colon - 1), (colon + 1, end - 1)
+    return None
+
+
+def mutations(parts, code, in_reset, one_bit):
+    """Every (operator, new code) the fixed operator list allows on the line."""
+    tokens = parts["tokens"]
+    found = {name: [] for name in OPERATORS}
+    regions = [r for r in (parts["cond"], parts["rhs"]) if r]
+
+    def swap(index, text):
+        return code[:tokens[index][2]] + text + code[tokens[index][3]:]
+
+    pairs = {"eq_ne": {"==": "!=", "!=": "=="}, "lt_le": {"<": "<=", "<=": "<"},
+             "gt_ge": {">": ">=", ">=": ">"}, "and_or": {"&&": "||", "||": "&&", "&": "|", "|": "&"},
+             "add_sub": {"+": "-", "-": "+"}}
+    for first, last in regions:
+        for index in sites(parts, first, last):
+            kind, text = tokens[index][:2]
+            for name, table in pairs.items():
+                if kind == "op" and text in table and (name in ("eq_ne", "lt_le", "gt_ge") or binary(tokens, index)):
+                    found[name].append(swap(index, table[text]))
+            if kind == "num":
+                new = bump(text.replace(" ", ""))
+                if new:
+                    found["off_by_one"].append(swap(index, new))
+    if parts["cond"]:
+        first, last = parts["cond"]
+        start, end = tokens[first][2], tokens[last - 1][3]
+        found["invert"].append(code[:start] + "!(" + code[start:end] + ")" + code[end:])
+    if parts["rhs"]:
+        first, last = parts["rhs"]
+        start, end = tokens[first][2], tokens[last - 1][3]
+        lhs_first, lhs_last = parts["lhs"]
+        target = [t[1] for t in tokens[lhs_first:lhs_last]]
+        if one_bit(target):
+            value = code[start:end].strip()
+            found["stuck"].append(code[:start] + ("1'b1" if value in ("1'b0", "0") else "1'b0") + code[end:])
+            if value not in ("1'b0", "0", "1'b1", "1"):
+                found["stuck"].append(code[:start] + "1'b1" + code[end:])
+        spans = ternary_spans(parts, first, last)
+        if spans:
+            (a0, a1), (b0, b1) = spans
+            a = code[tokens[a0][2]:tokens[a1][3]]
+            b = code[tokens[b0][2]:tokens[b1][3]]
+            found["ternary_swap"].append(code[:tokens[a0][2]] + b + code[tokens[a1][3]:tokens[b0][2]] + a
+                                         + code[tokens[b1][3]:])
+        if in_reset and tokens[parts["lhs"][1]][1] == "<=":
+            prefix = code[:tokens[lhs_first][2]].strip()
+            found["drop_reset"].append(prefix + ";" if prefix else "")
+    return {name: [n for n in news if n.strip() != code.strip()] for name, news in found.items() if news}
+
+
+def scan(path):
+    """Candidate lines of one RTL file: (line number, code, class, mutations)."""
+    lines = path.read_text().splitlines()
+    if lines and "generated" in lines[0] and "do not edit" in lines[0]:
+        return []
+    text = "\n".join(lines)
+    single = set()
+    for match in ONE_BIT.finditer(text):
+        for name in re.split(r"\s*,\s*", match.group(1)):
+            single.add(name)
+    vectors = set(re.findall(r"(?:wire|reg)\s+(?:signed\s+)?\[[^\]]*\]\s*(\w+)\s*[;,=)]", text))
+
+    def one_bit(target):
+        if target == [target[0]] and target[0] in single:
+            return True
+        if len(target) >= 4 and target[0] in vectors and target[1] == "[" and target[-1] == "]":
+            return ":" not in target and "+:" not in target and "-:" not in target
+        return False
+
+    found, stack, ifdef, in_comment = [], [], 0, False
+    for number, raw in enumerate(lines, 1):
+        code = raw
+        if in_comment:
+            if "*/" not in code:
+                continue
+            code, in_comment = code.split("*/", 1)[1], False
+        code = re.sub(r"/\*.*?\*/", "", code.split("//")[0])
+        if "/*" in code:
+            code, in_comment = code.split("/*")[0], True
+        stripped = code.strip()
+        if re.match(r"`(ifdef|ifndef)", stripped):
+            ifdef += 1
+        elif stripped.startswith("`endif"):
+            ifdef -= 1
+        words = re.findall(r"\w+", stripped)
+        leading_end = 1 if words[:1] == ["end"] else 0
+        for _ in range(leading_end):
+            stack and stack.pop()
+        if stripped.startswith("function") or stripped.startswith("task"):
+            stack.append("function")
+        if stripped.startswith("endfunction") or stripped.startswith("endtask"):
+            stack and stack.pop()
+        procedural = "always" in stack or "function" in stack or stripped.startswith("always")
+        in_reset = "reset" in stack
+        reset_if = re.search(r"\bif\s*\(\s*!\s*rst_n\s*\)", stripped)
+        candidate = None
+        if stripped and not ifdef and not SKIP_START.match(stripped) and not reset_if:
+            parts = parse_line(stripped)
+            if parts and parts["lhs"] and lhs_name(parts).startswith("unused"):
+                parts = None
+            elif parts and parts["if"] and not procedural:
+                parts = None
+            elif parts and parts["lhs"] and not procedural and not re.match(r"(assign|wire)\b", stripped):
+                parts = None
+            if parts:
+                options = mutations(parts, stripped, in_reset, one_bit)
+                if options:
+                    candidate = (number, stripped, "control" if is_control(parts, one_bit) else "datapath", options)
+        if candidate:
+            found.append(candidate)
+        if reset_if and not stripped.endswith("begin"):
+            in_reset_line = re.sub(r"^.*?\bif\s*\(\s*!\s*rst_n\s*\)\s*", "", stripped)
+            parts = parse_line(in_reset_line)
+            if parts and parts["lhs"]:
+                prefix = stripped[:len(stripped) - len(in_reset_line)]
+                options = mutations(parts, in_reset_line, True, one_bit)
+                options = {name: [prefix + (new or ";") for new in news] for name, news in options.items()}
+                if options:
+                    found.append((number, stripped, "control" if is_control(parts, one_bit) else "datapath", options))
+        opened = words.count("begin") + words.count("fork")
+        closed = words.count("end") - leading_end + words.count("join")
+        for _ in range(closed):
+            stack and stack.pop()
+        for index in range(opened):
+            if index == opened - 1 and stripped.startswith("always"):
+                stack.append("always")
+            elif index == opened - 1 and reset_if:
+                stack.append("reset")
+            else:
+                stack.append("block")
+    return found
+
+
+def pick(key, options):
+    digest = int(hashlib.sha256(key.encode()).hexdigest(), 16)
+    names = sorted(options, key=OPERATORS.index)
+    name = names[digest % len(names)]
+    return name, options[name][(digest // len(names)) % len(options[name])]
+
+
+def squeeze(text):
+    return re.sub(r"\s+", "", text)
+
+
+def read_table(path):
+    if not path.exists():
+        return []
+    rows = [line.split("\t") for line in path.read_text().splitlines() if line.strip()]
+    return [dict(zip(COLUMNS, row + [""] * (len(COLUMNS) - len(row)))) for row in rows[1:]]
+
+
+def seed_file(seed):
+    WORK.mkdir(parents=True, exist_ok=True)
+    path = WORK / f"seed-{hashlib.sha256(seed.encode()).hexdigest()[:12]}.bin"
+    stream = b"".join(hashlib.sha256(f"{seed}:{n}".encode()).digest() for n in range(1 << 15))
+    path.write_bytes(stream)
+    return path
+
+
+def draw(args):
+    table = Path(args.table)
+    rows = read_table(table)
+    taken = {(row["file"], squeeze(row["old"])) for row in rows}
+    pools = {"control": [], "datapath": []}
+    for unit in UNITS:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
+            relative = str(path.relative_to(ROOT))
+            for number, code, kind, options in scan(path):
+                if (relative, squeeze(code)) not in taken:
+                    pools[kind].append((relative, number, code, options))
+    random_source = seed_file(args.seed)
+    drawn = []
+    for kind, count in (("control", args.control), ("datapath", args.datapath)):
+        listing = "".join(f"{file}:{number}\n" for file, number, _, _ in pools[kind])
+        chosen = subprocess.run(["shuf", "-n", str(count), f"--random-source={random_source}"], input=listing,
+                                capture_output=True, text=True, check=True).stdout.split()
+        index = {f"{entry[0]}:{entry[1]}": entry for entry in pools[kind]}
+        drawn += [(kind, index[key]) for key in chosen]
+    print(f"candidates: {len(pools['control'])} control, {len(pools['datapath'])} datapath")
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    for offset, (kind, (file, number, code, options)) in enumerate(drawn):
+        operator, new = pick(f"{file}:{code}", options)
+        unit = file.split("/")[1]
+        rows.append({"id": f"m{next_id + offset:02d}", "unit": unit, "file": file, "line": str(number),
+                     "class": kind, "old": code, "new": new, "test": unit, "waiver": ""})
+        print(f"m{next_id + offset:02d} {kind:8} {operator:12} {file}:{number}")
+    table.parent.mkdir(parents=True, exist_ok=True)
+    table.write_text("\t".join(COLUMNS) + "\n" + "".join("\t".join(row[c] for c in COLUMNS) + "\n" for row in rows))
+    return 0
+
+
+def make_copy(folder):
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", ".pytest_cache", "sim_build")
+    for name in COPIED:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, folder / name, ignore=ignore)
+        elif source.exists():
+            shutil.copy2(source, folder / name)
+
+
+def apply(folder, row):
+    path = folder / row["file"]
+    if not path.exists():
+        return False
+    lines = path.read_text().splitlines(keepends=True)
+    matches = [n for n, line in enumerate(lines) if squeeze(line) == squeeze(row["old"])]
+    if not matches:
+        return False
+    number = min(matches, key=lambda n: abs(n + 1 - int(row["line"])))
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = (indent + row["new"] + "\n") if row["new"] else "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run_test(folder, test, timeout):
+    """Return 'passed', 'failed', 'no build' or 'timeout' for one test folder of a copy."""
+    log = open(folder / f"test-{test}.log", "w")
+    started = time.monotonic()
+    process = subprocess.Popen(["make", "--no-print-directory", f"test-{test}"], cwd=folder, stdout=log,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return "timeout", time.monotonic() - started
+    elapsed = time.monotonic() - started
+    results = list((folder / "build/test" / test).glob("*/results.xml"))
+    counts = folder / "build/test" / test / "counts"
+    passed, failed = (int(w) for w in counts.read_text().split()) if counts.exists() else (0, 1)
+    if failed == 0 and passed > 0:
+        return "passed", elapsed
+    if any(case.find("failure") is not None or case.find("error") is not None
+           for result in results for case in ElementTree.parse(result).getroot().iter("testcase")):
+        return "failed", elapsed
+    return ("failed" if results else "no build"), elapsed
+
+
+def run(args):
+    rows = read_table(Path(args.table))
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
+    WORK.mkdir(parents=True, exist_ok=True)
+    base = WORK / "base"
+    make_copy(base)
+    tests = sorted({row["test"] for row in rows})
+    outcome, timing = {}, {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, (state, elapsed) in zip(tests, pool.map(lambda t: run_test(base, t, args.timeout), tests)):
+            outcome[test], timing[test] = state, elapsed
+
+        def one(row):
+            if outcome[row["test"]] != "passed":
+                return "waiting"
+            folder = WORK / row["id"]
+            make_copy(folder)
+            if not apply(folder, row):
+                return "line gone"
+            limit = min(args.timeout, max(120, 5 * timing[row["test"]]))
+            state = run_test(folder, row["test"], limit)[0]
+            if state == "passed":
+                return "waived" if row["waiver"] else "survived"
+            return {"failed": "killed"}.get(state, state)
+
+        states = list(pool.map(one, rows))
+    print(f"{'id':4} {'unit':4} {'class':8} {'test':10} status")
+    for row, state in zip(rows, states):
+        print(f"{row['id']:4} {row['unit']:4} {row['class']:8} {row['test']:10} {state}")
+    waived = sum(1 for row in read_table(Path(args.table)) if row["waiver"])
+    passed = sum(state in ("killed", "waived") for state in states)
+    failed = sum(state not in ("killed", "waived", "waiting") for state in states)
+    if waived > WAIVER_LIMIT:
+        print(f"{waived} waivers, at most {WAIVER_LIMIT} allowed")
+        failed += 1
+    for test in tests:
+        if outcome[test] != "passed":
+            print(f"{test}: unit tests do not pass ({outcome[test]}), its rows wait")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--seed", default="nopal-mutants-1")
+    draw_parser.add_argument("--control", type=int, default=15)
+    draw_parser.add_argument("--datapath", type=int, default=15)
+    draw_parser.add_argument("--table", default=str(TABLE))
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--only", default="")
+    run_parser.add_argument("--timeout", type=float, default=900)
+    run_parser.add_argument("--table", default=str(TABLE))
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
