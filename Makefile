@@ -185,6 +185,11 @@ pnr: synth-$(PNR_UNIT)
 acq-target:
 	@NPL_ACQ_TARGET_FULL=1 $(MAKE) --no-print-directory test-acq_target
 
+# mutants: every row of dv/mutants/mutants.tsv in a copy of its own under build/mutants
+.PHONY: mutants
+mutants:
+	@$(PYTHON) scripts/mutants.py run -j $(shell nproc)
+
 # register header
 regs:
 	$(PYTHON) scripts/gen_regs_h.py rtl/include sw/npl_regs.h

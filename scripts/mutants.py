@@ -15,7 +15,6 @@ import signal
 import subprocess
 import sys
 import time
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -437,14 +436,12 @@ def run_test(folder, test, timeout):
         process.wait()
         return "timeout", time.monotonic() - started
     elapsed = time.monotonic() - started
-    results = list((folder / "build/test" / test).glob("*/results.xml"))
+    # counts holds passed, failed and known failures; a listed known failure is no kill
     counts = folder / "build/test" / test / "counts"
-    passed, failed = (int(w) for w in counts.read_text().split()) if counts.exists() else (0, 1)
-    if failed == 0 and passed > 0:
+    passed, failed, known = ([int(w) for w in counts.read_text().split()] + [0])[:3] if counts.exists() else (0, 1, 0)
+    if failed == 0 and passed + known > 0:
         return "passed", elapsed
-    if any(case.find("failure") is not None or case.find("error") is not None
-           for result in results for case in ElementTree.parse(result).getroot().iter("testcase")):
-        return "failed", elapsed
+    results = list((folder / "build/test" / test).glob("*/results.xml"))
     return ("failed" if results else "no build"), elapsed
 
 
