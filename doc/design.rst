@@ -353,7 +353,11 @@ grid as the preamble bank, so the two first paths are directly comparable.
 The first STS-mode outputs belong to windows that start inside the SFD. Their
 tap wrap is lag 0 of STS symbol 0, and STS symbols are counted on the
 matched-filter output from there. The SFD unit enters GAP when the lags of the
-last STS symbol begin and DATA when they end. The matched filter takes exactly
+last STS symbol begin and DATA when they end. STS and data symbols start on
+the lane of the RMARKER, which is lane 4 on about half of the frames when P/4
+is odd. The SFD unit marks the data-mode cycle that carries lag 0
+(``sfd_data_sym``) and the payload unit joins lanes 4 to 7 of that cycle with
+lanes 0 to 3 of the next one. The matched filter takes exactly
 N_sts coefficient sets, one at lag 0 of each STS symbol. Windows that start in
 the gap keep the last set, and their outputs are not used.
 
@@ -779,11 +783,15 @@ Clock offset. At -10 dB per pulse a least-squares fit over about 48 symbols
 gives about 0.05 ppm rms against the 0.1 ppm target. Over a 300 us reply,
 0.1 ppm is 30 ps.
 
-First-path latency. The run on the preamble bank must end no later than
-S + 48 cycles after ``sfd_fp_start``, because the rake weights are needed by
-the first PHR symbol. The SFD is detected at most 16 cycles after the RMARKER
-and the PHR starts (N_sts + 1) S cycles after it, so every N_sts of 1 or more
-leaves time. This limit holds for a leading-edge window W of at most 128 taps.
+First-path latency. The payload unit takes the rake fingers of the preamble
+run whenever they come, also in the DATA phase, and it needs them when it
+captures the first finger of the first PHR symbol. That capture follows the
+start of the PHR by at least the 16 cycles of a data symbol window. The SFD is
+detected at most 16 cycles after the RMARKER and the PHR starts (N_sts + 1) S
+cycles after it, so the run on the preamble bank must end no later than
+2 S cycles after ``sfd_fp_start`` for N_sts of 1, and every longer STS leaves
+more time. The run takes 118 cycles at 512 taps and 181 at 1016. This limit
+holds for a leading-edge window W of at most 128 taps.
 
 Targets
 ~~~~~~~

@@ -55,11 +55,11 @@ module npl_pay_chk (
       (tx_pay_rd && pay_tx_last && !tx_pay_start) |=> !pay_tx_rdy || $past(tx_pay_start))
   else $error("%m: coded bits after the last one");
 
-  // data symbols start on lane 0
+  // data symbols start on lane 0, or on lane 4 when the STS did
   a_symbol_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (data_mode && acq_mf_vld && sfd_data_sym) |-> (acq_mf_tap[2:0] == 3'd0))
-  else $error("%m: data symbol lag %0d not on lane 0", acq_mf_tap);
+      (data_mode && acq_mf_vld && sfd_data_sym) |-> (acq_mf_tap[1:0] == 2'b00))
+  else $error("%m: data symbol tap %0d puts lag 0 on neither lane 0 nor lane 4", acq_mf_tap);
 
   // one soft bit per data symbol, a fixed time after its last lag
   a_soft_per_symbol :

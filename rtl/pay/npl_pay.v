@@ -73,18 +73,54 @@ module npl_pay (
       .busy       (tx_busy)
   );
 
-  // fingers are taken only outside the data phase so a frame keeps one set
+  // Lag 0 of a data symbol is on lane 4 when the STS started on lane 4 (P/4 odd). Such words are
+  // joined from two cycles so that lag 0 is on lane 0 again, which costs one cycle on every word.
+  localparam MF_W = 18;
+  localparam HALF_W = 4 * MF_W;
+  wire               lane4 = acq_mf_tap[2];
+  reg  [ HALF_W-1:0] hold_i;
+  reg  [ HALF_W-1:0] hold_q;
+  reg                hold_sym;
+  reg                mf_vld_s1;
+  reg                data_sym_s1;
+  reg  [        9:0] mf_tap_s1;
+  reg  [ 8*MF_W-1:0] mf_i_s1;
+  reg  [ 8*MF_W-1:0] mf_q_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_sym    <= 1'b0;
+      mf_vld_s1   <= 1'b0;
+      data_sym_s1 <= 1'b0;
+    end else begin
+      if (acq_mf_vld) hold_sym <= sfd_data_sym;
+      mf_vld_s1   <= acq_mf_vld;
+      data_sym_s1 <= lane4 ? hold_sym : sfd_data_sym;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (acq_mf_vld) begin
+      hold_i <= acq_mf_i[8*MF_W-1-:HALF_W];
+      hold_q <= acq_mf_q[8*MF_W-1-:HALF_W];
+    end
+    mf_tap_s1 <= lane4 ? acq_mf_tap - 10'd4 : acq_mf_tap;
+    mf_i_s1   <= lane4 ? {acq_mf_i[HALF_W-1:0], hold_i} : acq_mf_i;
+    mf_q_s1   <= lane4 ? {acq_mf_q[HALF_W-1:0], hold_q} : acq_mf_q;
+  end
+
+  // the preamble run gives one set of fingers a frame, which may come in the DATA phase
   npl_pay_rake u_rake (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
       .data_mode (data_mode),
-      .data_sym  (sfd_data_sym),
-      .mf_vld    (acq_mf_vld),
-      .mf_i      (acq_mf_i),
-      .mf_q      (acq_mf_q),
-      .mf_tap    (acq_mf_tap),
-      .rake_load (fp_rake_vld && !data_mode),
+      .data_sym  (data_sym_s1),
+      .mf_vld    (mf_vld_s1),
+      .mf_i      (mf_i_s1),
+      .mf_q      (mf_q_s1),
+      .mf_tap    (mf_tap_s1),
+      .rake_load (fp_rake_vld),
       .rake_n    (fp_rake_n),
       .rake_tap  (fp_rake_tap),
       .rake_wi   (fp_rake_wi),

@@ -235,8 +235,9 @@ module npl_sfd #(
   end
 
   assign sfd_frame_active = (sfd_phase != NPL_PH_IDLE) && (sfd_phase != NPL_PH_SEARCH);
-  assign sfd_data_sym = acq_mf_vld && (acq_mf_tap == {NPL_TAP_W{1'b0}}) && (sfd_phase == NPL_PH_DATA) &&
-      (sfd_mf_mode == NPL_MF_DATA);
+  // lag 0 is on lane 0 or lane 4, as the STS started
+  wire data_lag0 = (acq_mf_tap == {NPL_TAP_W{1'b0}}) || ({1'b0, acq_mf_tap} + 11'd8 > DATA_LEN[NPL_TAP_W:0]);
+  assign sfd_data_sym = acq_mf_vld && data_lag0 && (sfd_phase == NPL_PH_DATA) && (sfd_mf_mode == NPL_MF_DATA);
 
   // correlator input registers
   reg vld_s1;
