@@ -793,6 +793,22 @@ cycles after it, so the run on the preamble bank must end no later than
 more time. The run takes 118 cycles at 512 taps and 181 at 1016. This limit
 holds for a leading-edge window W of at most 128 taps.
 
+Preamble length. Accumulation must start while preamble symbols remain,
+because the first classified symbol becomes the phase reference and the SFD
+match needs N_sfd classified symbols. The preamble is detected one to two
+symbols after NMIN stored symbols, the coarse frequency and the realignment
+take about 150 cycles, and the fine estimate then needs one symbol to settle
+and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
+accumulated. With the reset values this adds up to about 24 symbols at
+P = 508. A 16-symbol preamble needs NMIN = 4, FINE_PAIRS = 0, ZK_SKIP = 0 and
+ACC_SKIP = 1, which leave about two preamble symbols to accumulate ahead of
+the SFD.
+
+The tracker drops every z_k that arrives within P/8 + 12 cycles of an
+oscillator change, because its window began before the change and mixes two
+frequencies. ZK_SKIP counts the z_k dropped after that. ACC_SKIP = 1 is
+enough because the lock always comes within half a symbol after a z_k.
+
 Targets
 ~~~~~~~
 

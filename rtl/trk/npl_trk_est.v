@@ -215,6 +215,23 @@ module npl_trk_est (
   wire signed [     10:0] extrap_index = {1'b0, symbol_next, 1'b0} + {6'd0, lead, 1'b0} - {2'b00, fit_count} + 11'sd1;
   wire ppm_over = (product > 68'sd32767) || (product < -68'sd32768);
 
+  // A z_k whose window began before an oscillator change mixes two frequencies. Every z_k that arrives
+  // within one symbol and the correlator and peak-window latency of a change is dropped, whatever the
+  // phase of the change within the symbol, and ZK_SKIP counts the ones after that.
+  localparam [7:0] ZK_SETTLE = 8'd12;
+  wire [9:0] symbol_chips = {3'd0, code_len} << spread_log2;
+  reg  [7:0] settle_left;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_left <= 8'd0;
+    end else if (freq_load || phase_add) begin
+      settle_left <= {1'b0, symbol_chips[9:3]} + {7'd0, |symbol_chips[2:0]} + ZK_SETTLE;
+    end else if (settle_left != 8'd0) begin
+      settle_left <= settle_left - 8'd1;
+    end
+  end
+
   always @(*) begin
     case (state)
       ST_LS_T: recip_count = fit_count;
@@ -320,7 +337,7 @@ module npl_trk_est (
         det_qsum_i  <= acq_det_qsum_i;
         det_qsum_q  <= acq_det_qsum_q;
       end
-      if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM)) begin
+      if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM) && settle_left == 8'd0) begin
         if (zk_pending) begin
           zk_missed <= 1'b1;
         end

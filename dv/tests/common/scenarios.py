@@ -8,7 +8,7 @@ from cocotb.utils import get_sim_time
 
 from npl_model import channel, crypto, frame, timing
 from npl_model.channel import ChannelConfig, Path
-from npl_model.headers import DEFS
+from npl_model.headers import DEFS, Defs
 
 from .device import Device
 from .radio import LINE_DELAY_S, Radio
@@ -22,6 +22,29 @@ SESSION = 0
 EPOCH = 0x00000101
 WATCHDOG_CYCLES = 40000
 SRST_CYCLES = 16
+
+FIELDS = Defs(("npl_defs.vh", "npl_regs.vh", "npl_acq_regs.vh", "npl_trk_regs.vh", "npl_sfd_regs.vh",
+               "npl_fp_regs.vh"))
+
+# A 16-symbol preamble needs the short-preamble settings of the design manual, or accumulation
+# starts after the SFD has gone by. The peak factor is the model receiver's 1/4, which keeps the
+# first path off the first sidelobe of the reference pulse on these single-path channels.
+SHORT_PREAMBLE = [
+    (DEFS.UNIT_ACQ, FIELDS.ACQ_NMIN_LSB, FIELDS.ACQ_NMIN_W, 4),
+    (DEFS.UNIT_TRK, FIELDS.TRK_FINE_PAIRS_LSB, FIELDS.TRK_FINE_PAIRS_W, 0),
+    (DEFS.UNIT_TRK, FIELDS.TRK_ZK_SKIP_LSB, FIELDS.TRK_ZK_SKIP_W, 0),
+    (DEFS.UNIT_SFD, FIELDS.SFD_ACC_SKIP_LSB, FIELDS.SFD_ACC_SKIP_W, 1),
+    (DEFS.UNIT_FP, FIELDS.FP_PF_LSB, FIELDS.FP_PF_W, 64),
+]
+
+
+async def set_fields(device, fields):
+    for unit, lsb, width, value in fields:
+        word = lsb // 32
+        shift = lsb % 32
+        mask = ((1 << width) - 1) << shift
+        old = await device.apb.read(DEFS.UNIT_BASE + unit * DEFS.UNIT_STRIDE + 4 * word)
+        await device.write_unit(unit, word, (old & ~mask) | (value << shift))
 
 
 class Bench:
@@ -64,6 +87,7 @@ class Bench:
         for device in (self.a, self.b):
             assert await device.apb.read(DEFS.REG_ID) == DEFS.ID_VALUE
             await device.program_frame(config)
+            await set_fields(device, SHORT_PREAMBLE)
             await device.load_root_key(ROOT_KEY)
             await device.derive(SESSION, EPOCH)
             sets = await device.read_status(DEFS.UNIT_KEY, 1)
@@ -191,6 +215,7 @@ async def hardware_reset_mid_frame(dut, victim):
     if victim == "a":
         assert not int(dut.tx_active_a.value), "still transmitting after reset"
     await device.program_frame(config)
+    await set_fields(device, SHORT_PREAMBLE)
     await device.load_root_key(ROOT_KEY)
     await device.derive(SESSION, EPOCH)
 

@@ -136,7 +136,8 @@ async def lock(bench, freq_true, tap, gen, fine_d=4, fine_pairs=4):
         await bench.tick()
         locked = bool(bench.status(0) >> 17 & 1)
     assert locked, "no trk_lock after the fine symbols"
-    await bench.tick(40)
+    # the tracker drops every z_k within a symbol and 12 cycles of an oscillator change
+    await bench.tick(max(40, bench.period // 8 + 14))
     return coarse, bench.nco_freq()
 
 
