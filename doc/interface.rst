@@ -659,11 +659,12 @@ SFD block (unit 4)
      - 0
      - SFD symbols that may differ from the pattern in a match
    * - 1
-     - [20:16]
+     - [22:16]
      - SLIP_DELAY
-     - 8
+     - 35
      - cycles by which a slip is delayed to line up with the committed
-       symbols
+       symbols, P/16 - L/8 + 4 so that a slip counts for a symbol whose
+       correlation window it enters before the middle
    * - 2
      - [19:0]
      - RX_LAT

@@ -14,7 +14,7 @@ localparam NPL_SFD_ZERO_SHIFT_W = 4;
 localparam NPL_SFD_MAX_ERR_LSB = 44;
 localparam NPL_SFD_MAX_ERR_W = 2;
 localparam NPL_SFD_SLIP_DELAY_LSB = 48;
-localparam NPL_SFD_SLIP_DELAY_W = 5;
+localparam NPL_SFD_SLIP_DELAY_W = 7;
 
 // config word 2: receive datapath latency in ticks
 localparam NPL_SFD_RX_LAT_LSB = 64;
@@ -28,8 +28,8 @@ localparam [NPL_CFG_BITS-1:0] NPL_SFD_CFG_RESET = {
   128'd0,
   32'd0,
   32'd16384,
-  11'd0,
-  5'd8,
+  9'd0,
+  7'd35,
   2'd0,
   2'd0,
   4'd2,

@@ -148,19 +148,20 @@ module npl_sfd #(
   end
 
   // slips, delayed to line up with the correlator output
-  reg [31:0] slip_line;
-  reg [31:0] slip_dir_line;
+  localparam SLIP_LINE = 1 << NPL_SFD_SLIP_DELAY_W;
+  reg [SLIP_LINE-1:0] slip_line;
+  reg [SLIP_LINE-1:0] slip_dir_line;
   reg signed [SIGMA_W-1:0] sigma;
   wire slip_late = slip_line[cfg_slip_delay];
   wire slip_dir_late = slip_dir_line[cfg_slip_delay];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slip_line     <= 32'd0;
-      slip_dir_line <= 32'd0;
+      slip_line     <= {SLIP_LINE{1'b0}};
+      slip_dir_line <= {SLIP_LINE{1'b0}};
     end else begin
-      slip_line     <= {slip_line[30:0], trk_slip && !srst};
-      slip_dir_line <= {slip_dir_line[30:0], trk_slip_dir};
+      slip_line     <= {slip_line[SLIP_LINE-2:0], trk_slip && !srst};
+      slip_dir_line <= {slip_dir_line[SLIP_LINE-2:0], trk_slip_dir};
     end
   end
 
