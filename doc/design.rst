@@ -802,7 +802,9 @@ and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
 accumulated. With the reset values this adds up to about 24 symbols at
 P = 508. A 16-symbol preamble needs NMIN = 4, FINE_PAIRS = 0, ZK_SKIP = 0 and
 ACC_SKIP = 1, which leave about two preamble symbols to accumulate ahead of
-the SFD.
+the SFD. Even then the frame is received only when the preamble is detected
+within about five symbols of its start, and a later detection ends in
+SFD_TIMEOUT.
 
 The tracker drops every z_k that arrives within P/8 + 12 cycles of an
 oscillator change, because its window began before the change and mixes two
