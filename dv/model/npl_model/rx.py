@@ -101,6 +101,11 @@ def frequency_to_ppm(offset_hz, carrier_hz=timing.CARRIER_HZ):
 
 # first path
 
+ANCHOR_TAPS = 2
+REFERENCE_BITS = 14
+PHI_MIN, PHI_MAX = -64, 63
+
+
 @dataclass
 class FirstPath:
     tap: int
@@ -110,40 +115,73 @@ class FirstPath:
     peak_power: float
     noise: float
     threshold: float
+    edge: int = 0
 
     @property
     def ticks(self):
         return timing.TICKS_PER_CHIP * self.tap + self.fraction
 
 
+def leading_edge(h, low, high, threshold):
+    """Smallest tap t in [low, high] with |h[t]|^2 > T or |h[t] + h[t+1]|^2 > 2T, else high.
+
+    The pair test catches a path halfway between two taps, where each tap alone holds less than
+    half of its energy. Past the end of the bank h is zero.
+    """
+    h = np.asarray(h)
+    power = np.abs(h) ** 2
+    pair = np.abs(h + np.append(h[1:], 0)) ** 2
+    hits = (power[low:high + 1] > threshold) | (pair[low:high + 1] > 2 * threshold)
+    above = np.nonzero(hits)[0]
+    return low + int(above[0]) if len(above) else high
+
+
+def anchor(power, edge, span=ANCHOR_TAPS):
+    """Tap of largest power among edge..edge + span inside the bank, the lowest on a tie."""
+    last = min(edge + span, len(power) - 1)
+    return edge + int(np.argmax(power[edge:last + 1]))
+
+
 def first_path(h, noise_start, noise_log2, noise_factor, peak_fraction, window):
-    """Backward leading-edge rule on a bank of complex taps."""
+    """Leading edge under the adaptive threshold, then the strongest tap just after it."""
     power = np.abs(np.asarray(h)) ** 2
     peak = int(np.argmax(power))
     length = 1 << noise_log2
     noise_taps = [(noise_start + n) % len(power) for n in range(length)]
     noise = float(np.mean(power[noise_taps]))
     threshold = max(noise_factor * noise, peak_fraction * power[peak])
-    low = max(0, peak - window)
-    above = np.nonzero(power[low:peak + 1] > threshold)[0]
-    tap = low + int(above[0]) if len(above) else peak
+    edge = leading_edge(h, max(0, peak - window), peak, threshold)
+    tap = anchor(power, edge)
     fraction = subchip_fraction(h, tap)
-    return FirstPath(tap, fraction, peak, float(power[tap]), float(power[peak]), noise, float(threshold))
+    return FirstPath(tap, fraction, peak, float(power[tap]), float(power[peak]), noise, float(threshold), edge)
+
+
+def reference(phi):
+    """Five-tap reference r(m - phi/128), m = -2..2, scaled to unit energy."""
+    values = pulse.shape(np.arange(-2, 3) - phi / pulse.STEPS_PER_CHIP)
+    return values / np.sqrt(np.sum(values ** 2))
+
+
+def reference_table(bits=REFERENCE_BITS):
+    """Integer five-tap references, entry [m + 2][phi + 64], the largest entry at full scale."""
+    full = (1 << (bits - 1)) - 1
+    values = np.array([reference(phi) for phi in range(PHI_MIN, PHI_MAX + 1)]).T
+    return np.round(full * values / np.max(np.abs(values))).astype(int)
 
 
 def interpolation_energy(h, tap, phi):
+    """Least-squares fit of one pulse at tap + phi/128 to the five taps around tap."""
     h = np.asarray(h)
     m = np.arange(-2, 3)
     index = np.clip(tap + m, 0, len(h) - 1)
     valid = (tap + m >= 0) & (tap + m < len(h))
-    reference = pulse.shape(m - phi / pulse.STEPS_PER_CHIP)
-    return float(np.abs(np.sum(np.where(valid, h[index], 0) * reference)) ** 2)
+    return float(np.abs(np.sum(np.where(valid, h[index], 0) * reference(phi))) ** 2)
 
 
 def subchip_fraction(h, tap):
     """Exhaustive argmax of E(phi) over phi = -64..63, lowest phi on a tie."""
-    energies = [interpolation_energy(h, tap, phi) for phi in range(-64, 64)]
-    return int(np.argmax(energies)) - 64
+    energies = [interpolation_energy(h, tap, phi) for phi in range(PHI_MIN, PHI_MAX + 1)]
+    return int(np.argmax(energies)) + PHI_MIN
 
 
 def subchip_hierarchical(h, tap, steps=7):
@@ -151,7 +189,7 @@ def subchip_hierarchical(h, tap, steps=7):
     phi, step = 0, 32
     for _ in range(steps):
         candidates = [phi - step, phi, phi + step]
-        candidates = [min(63, max(-64, c)) for c in candidates]
+        candidates = [min(PHI_MAX, max(PHI_MIN, c)) for c in candidates]
         phi = max(candidates, key=lambda c: interpolation_energy(h, tap, c))
         step = max(1, step // 2)
     return phi

@@ -43,13 +43,57 @@ def test_window_clipped_at_tap_zero():
     assert rx.first_path(h, 10, 2, 1.0, 0.1, 20).tap == 0
 
 
+def test_pair_finds_path_between_taps():
+    # a path halfway between taps 20 and 21 leaves 0.435 of its power on each
+    h = taps_with_paths([(20.5, 1.0), (30.0, 3.0)], length=64)
+    result = rx.first_path(h, 48, 3, 1.0, 0.06, 20)
+    assert np.abs(h[20]) ** 2 < result.threshold and np.abs(h[21]) ** 2 < result.threshold
+    assert result.edge == 20 and result.tap in (20, 21)
+    assert abs(result.ticks - 128 * 20.5) <= 1
+
+
+def test_pair_past_bank_end_is_the_tap_alone():
+    h = np.zeros(16, dtype=complex)
+    h[15] = 2.0
+    assert rx.leading_edge(h, 10, 15, 3.0) == 15
+    assert rx.leading_edge(h, 10, 15, 4.0) == 15
+    h[14] = 1.5
+    assert rx.leading_edge(h, 10, 15, 3.0) == 14
+
+
+def test_edge_on_a_sidelobe_moves_to_the_pulse():
+    # the sidelobe 1.5 chips ahead of the pulse carries 0.039 of its power
+    h = taps_with_paths([(40.5, 1.0)], length=128)
+    result = rx.first_path(h, 80, 4, 1.0, 0.03, 16)
+    assert result.edge == 39 and result.tap in (40, 41)
+    assert abs(result.ticks - 128 * 40.5) <= 1
+
+
+def test_first_path_is_the_strongest_of_three():
+    power = np.array([0, 0, 0, 2, 5, 5, 9, 1, 0, 0], dtype=float)
+    assert rx.anchor(power, 3) == 4
+    assert rx.anchor(power, 4) == 6
+    assert rx.anchor(power, 7) == 7
+    assert rx.anchor(power, 8) == 8
+    assert rx.anchor(np.array([0, 3, 4.0]), 1) == 2
+    assert rx.anchor(np.array([0, 3, 4.0]), 2) == 2
+
+
+def test_reference_table_unit_energy():
+    table = rx.reference_table()
+    assert table.shape == (5, 128)
+    full = (1 << (rx.REFERENCE_BITS - 1)) - 1
+    assert np.max(np.abs(table)) == full and table[2][64] == full
+    energy = np.sum(table.astype(float) ** 2, axis=0)
+    assert np.all(np.abs(energy / energy[64] - 1) < 0.01)
+
+
 @pytest.mark.parametrize("delay", [40.0, 40.25, 40.5, 39.7, 40.45])
 def test_subchip_fraction_on_clean_pulse(delay):
-    # the unnormalized five-tap energy pulls phi toward the tap by up to about 5 units
-    h = taps_with_paths([(delay, 1.0)])
+    h = taps_with_paths([(delay, 1.0)]) * np.exp(0.4j)
     tap = int(np.floor(delay + 0.5))
     phi = rx.subchip_fraction(h, tap)
-    assert abs(tap + phi / 128 - delay) <= 6 / 128
+    assert abs(tap + phi / 128 - delay) <= 0.5 / 128
 
 
 def test_hierarchical_search_within_two_units():
