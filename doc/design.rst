@@ -339,7 +339,10 @@ it drops or repeats one sample whenever the drift reaches half a chip. Each
 slip is counted for the timestamp.
 
 During accumulation each symbol is classified from z_k against the CIR phase
-reference and only +1 symbols are committed to the preamble bank. The tracker
+reference and only +1 symbols are committed to the preamble bank. The first
+symbol whose energy reaches the energy of the last z_k in LOCK, shifted right
+by ZERO_SHIFT, is classified +1 and becomes the reference, and a weaker symbol
+before it is classified 0. The tracker
 fits the phase of z_k against the symbol index. At SFD detection the NCO takes
 the residual slope and the phase drift from the centre of the committed
 symbols to the extrapolation point, but not the mean phase, so the STS and
@@ -366,24 +369,50 @@ First path
 
 The first-path unit runs on the preamble bank at SFD detection and on the STS
 bank after the last STS symbol. For the taps h[t] of a bank, with power
-p[t] = I^2 + Q^2:
+p[t] = I^2 + Q^2 and h[t] = 0 past the last tap:
 
 1. The peak tap is the tap of largest power, the lowest index on a tie.
 2. The noise floor is the mean power over a window of taps set by two fp
    registers (start tap and log2 of the length).
-3. The threshold is T = max(NF x noise, PF x peak power), NF and PF being fp
-   registers.
-4. The first-path tap f is the smallest tap in [peak - W, peak], clipped at
-   tap 0, whose power exceeds T (W is an fp register).
-5. The fraction phi, in units of 1/128 chip and in [-64, 63], maximizes
-   E(phi) = \|sum over m = -2..2 of h[f+m] r(m - phi/128)\|^2, where r is the
-   constant reference pulse table.
+3. The threshold is T = max(NF x noise, PF x peak power). The preamble bank
+   uses the fp registers NF and PF, the STS bank NF_STS and PF_STS.
+4. The edge tap e is the smallest tap t in [peak - W, peak], clipped at tap 0,
+   for which p[t] > T or \|h[t] + h[t+1]\|^2 > 2T (W is an fp register). When
+   no tap qualifies, e is the peak tap.
+5. The first-path tap f is the tap of largest power among e, e + 1 and e + 2,
+   taken inside the bank, the lowest index on a tie.
+6. The fraction phi, in units of 1/128 chip and in [-64, 63], maximizes
+   E(phi) = \|sum over m = -2..2 of h[f+m] r(m - phi/128)\|^2 / S(phi), with
+   S(phi) the sum over m = -2..2 of r(m - phi/128)^2 and r the reference pulse
+   of the channel model.
+
+The pair test of step 4 finds a path that lies halfway between two taps, where
+each tap alone holds less than half of its power. An edge on the sidelobe
+1.5 chips ahead of a strong pulse, or on its rising side, is moved by step 5
+to the tap nearest the pulse, which keeps the path within the half chip that
+phi covers. Dividing by S(phi) turns E into a least-squares fit of one pulse,
+which has no pull toward the tap on a clean pulse. The first-path time within
+a bank is 128 f + phi ticks, and the first-path power is p[f].
 
 The hardware streams the bank at 8 taps a cycle, and its leading-edge pass
-must give the same f as the rule above. The fraction is found by a
-hierarchical search of 7 halving steps, which may differ from the exhaustive
-maximum by at most 2 units. The first-path time within a bank is 128 f + phi
-ticks.
+must give the same e and f as the rule above. It holds r(m - phi/128) /
+sqrt(S(phi)) as 14-bit entries, the largest at 8191, so E needs no division.
+Each energy is the sum of the squares of the I and Q correlations, each
+shifted right by 14 bits. The fraction is found by a hierarchical search
+from phi = 0 in steps of 32, 16, 8, 4, 2, 1 and 1, which keeps the best of the
+phase and the phases one step either side, clipped to [-64, 63], and takes the
+lower phase on a tie. The testbench checks this search bit for bit. On noisy
+channels it lands on the exhaustive maximum of the integer energy for about
+99 % of runs and within 3 units for the rest.
+
+The default NF of 8 keeps noise crossings in a 32-tap window to about 3 % of
+frames at 20 dB CIR peak-to-noise. At that level a path 10 dB under the
+strongest is only 10 dB above the noise and is found on about 82 % of frames,
+so the 30 cm target for such paths is missed (see the known issues). PF_STS
+is set above PF because a single 127-pulse STS symbol can have autocorrelation
+sidelobes 11 dB under its peak. A path more than 9 dB under the strongest is
+then not taken on the STS bank, and with N_sts of 1 the STS check can report
+such a frame as late.
 
 STS check
 ~~~~~~~~~
@@ -790,7 +819,7 @@ start of the PHR by at least the 16 cycles of a data symbol window. The SFD is
 detected at most 16 cycles after the RMARKER and the PHR starts (N_sts + 1) S
 cycles after it, so the run on the preamble bank must end no later than
 2 S cycles after ``sfd_fp_start`` for N_sts of 1, and every longer STS leaves
-more time. The run takes 118 cycles at 512 taps and 181 at 1016. This limit
+more time. The run takes 120 cycles at 512 taps and 183 at 1016. This limit
 holds for a leading-edge window W of at most 128 taps.
 
 Preamble length. Accumulation must start while preamble symbols remain,
@@ -802,9 +831,10 @@ and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
 accumulated. With the reset values this adds up to about 24 symbols at
 P = 508. A 16-symbol preamble needs NMIN = 4, FINE_PAIRS = 0, ZK_SKIP = 0 and
 ACC_SKIP = 1, which leave about two preamble symbols to accumulate ahead of
-the SFD. Even then the frame is received only when the preamble is detected
-within about five symbols of its start, and a later detection ends in
-SFD_TIMEOUT.
+the SFD. Because an empty SFD symbol never becomes the reference, the frame is
+still received when accumulation starts as late as the first SFD symbol, with
+the CIR then taken from the +1 symbols of the SFD. A detection later than
+about six symbols after the start of the preamble ends in SFD_TIMEOUT.
 
 The tracker drops every z_k that arrives within P/8 + 12 cycles of an
 oscillator change, because its window began before the change and mixes two

@@ -442,12 +442,24 @@ module npl_sfd #(
       (ref_q[R_W-1:RN_W+REF_STEP-1] == {(R_W - RN_W - REF_STEP + 1) {ref_q[R_W-1]}});
   wire in_accum = sfd_phase == NPL_PH_ACCUM;
   wire skipping = acc_syms < {4'd0, cfg_acc_skip};
-  wire forced = in_accum && !skipping && !have_ref;
+  // The first symbol that reaches the energy of the last z_k in LOCK becomes the reference. A weaker one
+  // before it is classified 0, so that an accumulation that starts late in the preamble or in the SFD
+  // never takes an empty SFD symbol as its reference.
+  reg [E_W-1:0] lock_energy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lock_energy <= {E_W{1'b0}};
+    else if (srst || sfd_phase == NPL_PH_IDLE || sfd_phase == NPL_PH_SEARCH) lock_energy <= {E_W{1'b0}};
+    else if (done_s4 && sfd_phase == NPL_PH_LOCK) lock_energy <= energy;
+  end
+
+  wire ref_strong = energy >= (lock_energy >> cfg_zero_shift);
+  wire forced = in_accum && !skipping && !have_ref && ref_strong;
   reg [NPL_CLASS_W-1:0] sym_class;
 
   always @(*) begin
     if (forced) sym_class = NPL_CLASS_POS;
-    else if (energy < (energy_avg >> cfg_zero_shift)) sym_class = NPL_CLASS_ZERO;
+    else if (!have_ref || energy < (energy_avg >> cfg_zero_shift)) sym_class = NPL_CLASS_ZERO;
     else if (!proj[PROJ_W]) sym_class = NPL_CLASS_POS;
     else sym_class = NPL_CLASS_NEG;
   end
