@@ -513,8 +513,105 @@ Front end block (unit 0)
 Tracker block (unit 1)
 """"""""""""""""""""""
 
-The tracker block has no fields yet. Its config words read as written and its
-status words read as zero.
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - [9:0]
+     - PEAK_TAP
+     - 64
+     - grid tap at which the code boundary is placed at lock
+   * - 0
+     - [16]
+     - FINE_D8
+     - 0
+     - fine estimator spacing D, 0 for 4 symbols and 1 for 8
+   * - 0
+     - [19:18]
+     - FINE_PAIRS
+     - 2
+     - log2 of the z_k pairs averaged by the fine estimator
+   * - 0
+     - [23:20]
+     - ZK_SKIP
+     - 2
+     - z_k dropped after an oscillator change before the fine estimate
+   * - 0
+     - [27:24]
+     - LEAD
+     - 1
+     - symbols past the last fitted z_k at which the fitted phase is
+       extrapolated
+   * - 0
+     - [28]
+     - LS_EN
+     - 1
+     - least-squares fit of phase against symbol index on
+   * - 0
+     - [29]
+     - SLIP_EN
+     - 1
+     - sample slips on
+   * - 1
+     - [23:0]
+     - FREQ_INIT
+     - 0
+     - oscillator frequency outside a frame, 2^-32 turn per sample
+   * - 2
+     - [7:0]
+     - TRIM_VALUE
+     - 128
+     - crystal-trim code loaded by TRIM_LOAD
+   * - 2
+     - [15:8]
+     - TRIM_MIN
+     - 0
+     - lowest trim code
+   * - 2
+     - [23:16]
+     - TRIM_MAX
+     - 255
+     - highest trim code
+   * - 2
+     - [24]
+     - TRIM_AUTO
+     - 0
+     - trim stepped from the ppm estimate of every frame
+   * - 3
+     - [15:0]
+     - TRIM_GAIN
+     - 0
+     - trim codes per ppm, signed, 2^-8 code per ppm
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status word
+     - Bits
+     - Content
+   * - 0
+     - [15:0]
+     - clock offset estimate (``trk_ppm``)
+   * - 0
+     - [16], [17], [18], [19], [31:24]
+     - locked, fine estimate done, realigner overflow, z_k missed, slips
+   * - 1
+     - [31:0]
+     - oscillator frequency, signed, 2^-32 turn per sample
+   * - 2
+     - [31:0]
+     - fitted phase slope
+   * - 3
+     - [8:0], [15:9], [23:16]
+     - fitted z_k, samples held in the realigner, crystal-trim code
+
+A trim change, from TRIM_LOAD or from the automatic update, waits for the end
+of the frame being received.
 
 Acquisition block (unit 2)
 """"""""""""""""""""""""""
@@ -709,12 +806,12 @@ First-path block (unit 5)
    * - 0
      - [9:0]
      - NOISE_START
-     - 0
+     - 256
      - first tap of the noise window
    * - 0
      - [14:12]
      - NOISE_LOG2
-     - 5
+     - 7
      - log2 of the noise window length in taps
    * - 0
      - [23:16]
@@ -724,13 +821,23 @@ First-path block (unit 5)
    * - 1
      - [7:0]
      - NF
-     - 96
-     - noise factor, 4 fractional bits
+     - 128
+     - noise factor of the preamble bank, 4 fractional bits
    * - 1
      - [15:8]
      - PF
      - 13
-     - peak factor, 8 fractional bits
+     - peak factor of the preamble bank, 8 fractional bits
+   * - 1
+     - [23:16]
+     - NF_STS
+     - 128
+     - noise factor of the STS bank, 4 fractional bits
+   * - 1
+     - [31:24]
+     - PF_STS
+     - 32
+     - peak factor of the STS bank, 8 fractional bits
    * - 2
      - [7:0]
      - MP_FRAC
@@ -1202,12 +1309,12 @@ vector being bit k of word w.
      - 254 bits, words 0 to 7
      - ternary chip i at bits [2 i + 1 : 2 i], i = 0 to 126, only the first K
        used
-     - zero
+     - the default m-sequence
    * - SFD
      - 32 bits, word 0
      - ternary multiplier of SFD symbol i at [2 i + 1 : 2 i], i = 0 to 15,
        entry 0 sent first
-     - zero
+     - 0x0000C1C4
    * - STS bit map
      - 896 bits, words 0 to 27
      - map[i] at [7 i + 6 : 7 i], i = 0 to 127 (entries straddle word
@@ -1216,6 +1323,12 @@ vector being bit k of word w.
 
 Ternary entries are 2'b00 for 0, 2'b01 for +1 and 2'b11 for -1. The value
 2'b10 is taken as 0.
+
+The default code is the m-sequence of x^7 + x^6 + 1. A 7-bit state starts at
+all ones, and each step outputs state[6] and shifts left with
+state[6] xor state[5] entering at bit 0. An output bit 0 gives chip +1 and a 1
+gives chip -1, chip 0 first. The default SFD pattern is 0, +1, 0, -1, +1, 0,
+0, -1 for entries 0 to 7, and entries 8 to 15 are zero.
 
 CIR readback
 ~~~~~~~~~~~~

@@ -19,9 +19,11 @@ Known issues
    * - Message tags of FINAL and REPORT, position-based counters, responder
        re-anchoring and window widening not built.
      - Part of the DS-TWR exchange.
-   * - TRIM_LOAD is not held while an exchange is in progress.
-     - The host interface issues the command at once. No exchange exists
-       yet (``rrc_sess_active`` is zero), so no range is biased today.
+   * - Crystal-trim changes are held only for the frame being received, not
+       for a whole exchange.
+     - The tracker defers TRIM_LOAD and the automatic update to the end of a
+       frame and does not see ``rrc_sess_active``. No exchange exists yet,
+       so no range is biased today.
    * - No target has been measured.
      - The receive chain and the measurement benches are not complete.
    * - Coverage, formal, mutants and place and route not run.
