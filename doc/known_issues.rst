@@ -24,7 +24,21 @@ Known issues
      - The tracker defers TRIM_LOAD and the automatic update to the end of a
        frame and does not see ``rrc_sess_active``. No exchange exists yet,
        so no range is biased today.
-   * - No target has been measured.
-     - The receive chain and the measurement benches are not complete.
+   * - Acquisition target missed (test ``acq_target``): 92.8 % detection and
+       2 % false alarms per window at -15 dB, against 99 % and 0.1 %.
+     - Measured on the acquisition bench, cause not yet found. The test
+       stays in and fails.
+   * - First-path target on a clear channel missed (test ``fp_target``,
+       ``first_path_clear_channel``): 58.5 % of frames within 10 cm at 20 dB
+       peak-to-noise, against 95 %.
+     - Measured on the first-path bench, cause not yet found. The test stays
+       in and fails.
+   * - First-path target with a weak first path missed (test ``fp_target``,
+       ``first_path_weak``): 77.5 % of frames within 30 cm with the first
+       path 10 dB under the strongest, against 90 %.
+     - At 20 dB peak-to-noise such a path is only 10 dB above the noise
+       floor. The test stays in and fails.
+   * - Clock-offset and transmit-timing targets not measured.
+     - No measurement bench exists for them yet.
    * - Coverage, formal, mutants and place and route not run.
      - The design is not yet complete at the top level.
