@@ -22,81 +22,93 @@ covers it.
      - serious
      - Transmit timestamp is the programmed time with 7 low bits cleared plus
        the antenna delay, and Ra, Rb, Da, Db use it.
-     - not yet covered
+     - ``top_review`` tx_timestamp_subchip (transmit timestamp only, the
+       ToF waits for DS-TWR)
    * - 2
      - Receive timestamp added the slips since lock. At 40 ppm a slip after the
        CIR centre added 128 ticks (60 cm) on about 65% of frames.
      - serious
      - Start from the unslipped grid boundary, add the mean slip count over
        the committed symbols and the drift term.
-     - not yet covered
+     - ``top_review`` rx_timestamp_slips_fast_tx and
+       rx_timestamp_slips_slow_tx
    * - 3
      - A running differential sum gave 90% detection at -15 dB and 40 ppm, 83%
        after a 64-symbol noise lead-in.
      - serious
      - Two-stage search, a leaky differential sum over a window of taps and
        then a coherent 32-bin DFT confirmation over a 16-symbol history.
-     - not yet covered
+     - ``acq_target`` acquisition_target (fails, see the known issues)
    * - 4
      - Search over whole symbols of P = 992 or 1016 lost the preamble at
        80 ppm relative (1.06 turns per symbol), and the half-code lag wrapped.
      - serious
      - Coherent segments of at most 508 chips, branch from quarter-code sums.
-     - not yet covered
+     - partly, ``acq`` search_k127_l8 (P = 1016 segments), not yet at 80
+       ppm relative
    * - 5
      - The last STS symbol and the PHR needed the matched filter at once, and
        one STS symbol left the STS bank empty.
      - serious
      - Silent STS gap of 8 S chips after the last STS symbol.
-     - not yet covered
+     - ``top`` one_sts_symbol, ``top_small`` one_sts_symbol_small
    * - 6
      - The responder's FINAL receive reserved one record, the RX record filled
        the FIFO and the ranging result was lost or stalled the controller.
      - serious
      - Reserve at arm time the words of every record the operation can
        produce. A SKIPPED or KEY_NOT_READY record without room is an overrun.
-     - not yet covered
+     - ``rrc`` reservation_and_overrun and random_operations,
+       ``top_review`` fifo_nearly_full_overrun and fifo_nearly_full_receive
+       (the DS-TWR round waits for the scheduler)
    * - 7
      - 16-bit CIR rails overflowed at the 17th symbol on the default build and
        the 5th on the 8-bit build, and D summed 27-bit products.
      - serious
      - Block floating point per CIR bank, saturating D with the coarse angle
        from unsaturated products.
-     - not yet covered
+     - ``cir`` block_floating_point_strong, ``top_review_wide``
+       strong_frame_cir
    * - 8
      - An AES block in flight survived an abort or soft reset and was used by
        the next frame.
      - serious
      - Tagged requests, STS port flushed on abort, zeroization and soft reset,
        stale responses dropped, counter kept consumed.
-     - not yet covered
+     - ``key`` test_abort_flushes_sts, ``sts`` test_abort_flush, ``top``
+       abort_during_sts
    * - 9
      - A hardware derivation counter in the KDF context broke key agreement
        between ends that derive different sessions, and repeated after reset.
      - serious
      - Context is session identifier and host-written epoch, a repeated pair
        is refused within one root-key load, fresh epoch required after reset.
-     - not yet covered
+     - ``model``
+       test_peers_deriving_different_sessions_agree_on_shared_one, ``key``
+       test_repeated_epoch_refused, ``top_review``
+       kdf_shared_session_sts_check and kdf_repeated_epoch_refused
    * - 10
      - A CIR copy was read by the new symbol while the old symbol's last writes
        were still going in.
      - serious
      - The taps of the last cycles of every symbol, at least the read-to-write
        latency, are held in registers.
-     - not yet covered
+     - RAM wrapper assertion a_one_access in every test, ``cir`` tests
    * - 11
      - The half split of a CIR copy collided at grid offsets other than 0 or 4
        mod 8, and every slip moved the offset.
      - serious
      - The realigner starts every symbol on lane 0 (lanes 0 and 4 when P/4 is
        odd) and keeps it across slips.
-     - not yet covered
+     - RAM wrapper assertion a_one_access, ``cir`` accumulate_with_commits
+       and stream_starts_at_any_block, ``trk`` slips_plus_40ppm and
+       slips_minus_40ppm
    * - 12
      - The 32-bit lower STS counter could wrap under one key in about 19 hours.
      - minor
      - Allocation stops at the last value, operations end as KEY_NOT_READY
        until a new derivation.
-     - not yet covered
+     - ``key`` test_counter_monotonic_and_exhausted
    * - 13
      - With D = 8 the fine estimator wrapped on about 1% of frames at -15 dB.
      - minor
@@ -107,7 +119,7 @@ covers it.
        from Python.
      - minor
      - Samples played from a testbench memory filled by the channel model.
-     - not yet covered
+     - ``acq_target`` bench, samples played from a testbench memory
    * - 15
      - The AES demand was stated as one block every S cycles.
      - minor
@@ -143,10 +155,11 @@ covers it.
      - A crystal-trim update during an exchange biased DS-TWR.
      - minor
      - Trim held while any session has an exchange in progress.
-     - not yet covered
+     - partly, ``trk`` trim_load_and_hold (held for a frame, not yet for an
+       exchange)
    * - 21
      - The release of ``rst_n`` was not synchronized.
      - serious
      - ``npl_rst_sync`` in the top, asynchronous assertion, release through
        two flip-flops, all units reset from its output.
-     - not yet covered
+     - ``top_review`` reset_release_offsets
