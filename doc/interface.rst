@@ -1099,7 +1099,8 @@ opens as early as it can (four cycles after the command).
    * - 0
      - [23:16]
      - RSV
-     - FIFO words reserved by the round controller
+     - FIFO words reserved at the arm of the operation in flight, zero when
+       idle
    * - 1
      - [15:0]
      - REFUSED

@@ -24,7 +24,8 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        neighbours, TX record with ``tx_ts``, TX_LATE, arm refused while busy
      - each RX status (OK, CRC_ERROR, PHR_ERROR, STS_FAIL, NO_FRAME,
        SFD_TIMEOUT, ABORTED, KEY_NOT_READY), each TX status, immediate and
-       delayed arms, window start in the past
+       delayed arms, window start in the past, pending key set activated by
+       the arm
    * - round controller aborts
      - ``rrc``
      - ``rrc_abort`` and ``rx_en`` low within two cycles of ABORT, ZEROIZE and
