@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Write the constant tables of the first-path unit.
 
-rtl/fp/npl_fp_pulse.v holds the reference pulse of the verification model in 10-bit two's complement. It is
+rtl/fp/npl_fp_pulse.v holds the five-tap references of the verification model in 14-bit two's complement. It is
 addressed by {m, 63 - phi} for the tap m = 0..4 around the first path and the phase phi = -64..63 (1/128 chip),
-and gives r(m - 2 - phi/128); each lookup has a constant m, so it keeps only its own 128 entries.
+and gives r(m - 2 - phi/128) scaled so that the five entries of one phase have unit energy; each lookup has a
+constant m, so it keeps only its own 128 entries.
 rtl/fp/npl_fp_db.v holds round(2^16 * 10^(-d/10)) for d = 0..31 dB.
 """
 
@@ -15,7 +16,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from npl_model import pulse  # noqa: E402
+from npl_model import rx  # noqa: E402
 
 
 def case_module(name, in_name, in_width, out_name, out_width, values, signed):
@@ -40,10 +41,10 @@ def case_module(name, in_name, in_width, out_name, out_width, values, signed):
 
 
 def main():
-    table = pulse.fixed_table()
-    by_tap = [table[128 * m + 1 + offset] for m in range(5) for offset in range(128)]
+    table = rx.reference_table()
+    by_tap = [table[m][127 - offset] for m in range(5) for offset in range(128)]
     (ROOT / "rtl/fp/npl_fp_pulse.v").write_text(
-        case_module("npl_fp_pulse", "index", 10, "value", pulse.TABLE_BITS, by_tap, True))
+        case_module("npl_fp_pulse", "index", 10, "value", rx.REFERENCE_BITS, by_tap, True))
     db = [round(65536 * 10 ** (-d / 10)) for d in range(32)]
     db[0] = 65535
     (ROOT / "rtl/fp/npl_fp_db.v").write_text(case_module("npl_fp_db", "db", 5, "scale", 16, db, False))

@@ -43,6 +43,7 @@ module npl_fp #(
   localparam ROWS = CIR_TAPS / 8;
   localparam ROW_W = NPL_TAP_W - 3;
   localparam POW_W = 2 * CW;
+  localparam PAIR_W = POW_W + 2;
   localparam BUF_ROWS = 8;
   localparam BUF_TAPS = 8 * BUF_ROWS;
   localparam BUF_W = 6;
@@ -101,6 +102,8 @@ module npl_fp #(
   wire [7:0] cfg_win = cfg[NPL_FP_WIN_LSB+:NPL_FP_WIN_W];
   wire [7:0] cfg_nf = cfg[NPL_FP_NF_LSB+:NPL_FP_NF_W];
   wire [7:0] cfg_pf = cfg[NPL_FP_PF_LSB+:NPL_FP_PF_W];
+  wire [7:0] cfg_nf_sts = cfg[NPL_FP_NF_STS_LSB+:NPL_FP_NF_STS_W];
+  wire [7:0] cfg_pf_sts = cfg[NPL_FP_PF_STS_LSB+:NPL_FP_PF_STS_W];
   wire [7:0] cfg_mp_frac = cfg[NPL_FP_MP_FRAC_LSB+:NPL_FP_MP_FRAC_W];
   wire [4:0] cfg_mp_win = cfg[NPL_FP_MP_WIN_LSB+:NPL_FP_MP_WIN_W];
   wire [4:0] cfg_nlos_db = cfg[NPL_FP_NLOS_DB_LSB+:NPL_FP_NLOS_DB_W];
@@ -133,6 +136,48 @@ module npl_fp #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pw_vld <= 1'b0;
     else pw_vld <= cir_fp_rvld && fp_busy && !srst;
+  end
+
+  // sums of neighbouring taps, one stage after the powers
+  // The pair of lane 7 needs lane 0 of the next row and is formed one row late as the carry. The carry
+  // that arrives with the first row of a pass belongs to a tap before the window and fails the window test.
+  reg [WORD_W-1:0] raw_last;
+  reg pw_d_vld;
+  reg [ROW_W-1:0] pw_d_row;
+  reg [POW_W-1:0] pw_d[0:LANES-1];
+  reg [PAIR_W-1:0] pair[0:LANES-2];
+  reg [PAIR_W-1:0] carry_pair;
+
+  function [PAIR_W-1:0] pair_power;
+    input [WORD_W-1:0] first;
+    input [WORD_W-1:0] second;
+    reg signed [CW:0] sum_i;
+    reg signed [CW:0] sum_q;
+    reg signed [PAIR_W-1:0] square_i;
+    reg signed [PAIR_W-1:0] square_q;
+    begin
+      sum_i = $signed({first[CW-1], first[0+:CW]}) + $signed({second[CW-1], second[0+:CW]});
+      sum_q = $signed({first[WORD_W-1], first[CW+:CW]}) +
+          $signed({second[WORD_W-1], second[CW+:CW]});
+      square_i = sum_i * sum_i;
+      square_q = sum_q * sum_q;
+      pair_power = square_i + square_q;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    raw_last   <= raw[(LANES-1)*WORD_W+:WORD_W];
+    pw_d_row   <= pw_row;
+    carry_pair <= pair_power(raw_last, raw[0+:WORD_W]);
+    for (lane = 0; lane < LANES; lane = lane + 1) pw_d[lane] <= pw[lane];
+    for (lane = 0; lane < LANES - 1; lane = lane + 1) begin
+      pair[lane] <= pair_power(raw[lane*WORD_W+:WORD_W], raw[(lane+1)*WORD_W+:WORD_W]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pw_d_vld <= 1'b0;
+    else pw_d_vld <= pw_vld && !srst;
   end
 
   // peak and noise of a row
@@ -183,25 +228,33 @@ module npl_fp #(
   reg [NOISE_W-1:0] noise_sum;
   reg [POW_W-1:0] noise;
   reg [POW_W-1:0] thr;
+  reg [7:0] nf_run;
+  reg [7:0] pf_run;
   reg [POW_W+7:0] thr_noise;
   reg [POW_W+7:0] thr_peak;
   reg [POW_W+7:0] thr_mp;
   reg [NPL_TAP_W-1:0] edge_lo;
+  reg [NPL_TAP_W-1:0] edge_hit_tap;
   reg [NPL_TAP_W-1:0] first_tap;
   reg found;
+  reg anchored;
 
-  // leading edge of a row
+  // leading edge of a row, a tap or the pair it starts above threshold
   reg [LANES-1:0] hit;
   reg [2:0] hit_lane;
   reg any_hit;
   reg [NPL_TAP_W:0] edge_tap;
+  wire [PAIR_W-1:0] thr_pair = {1'b0, thr, 1'b0};
+  wire [NPL_TAP_W:0] carry_tap = {1'b0, pw_d_row, 3'd0} - 1'b1;
+  wire carry_hit = carry_tap >= {1'b0, edge_lo} && carry_tap <= {1'b0, peak_tap} && carry_pair > thr_pair;
 
   always @(*) begin
     hit_lane = 3'd0;
     any_hit  = 1'b0;
     for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
-      edge_tap = {1'b0, pw_row, lane[2:0]};
-      hit[lane] = (edge_tap >= {1'b0, edge_lo}) && (edge_tap <= {1'b0, peak_tap}) && (pw[lane] > thr);
+      edge_tap = {1'b0, pw_d_row, lane[2:0]};
+      hit[lane] = (edge_tap >= {1'b0, edge_lo}) && (edge_tap <= {1'b0, peak_tap}) &&
+          (pw_d[lane] > thr || (lane < LANES - 1 && pair[lane%(LANES-1)] > thr_pair));
       if (hit[lane]) begin
         hit_lane = lane[2:0];
         any_hit  = 1'b1;
@@ -212,8 +265,6 @@ module npl_fp #(
   // window buffer: the last eight rows of the edge pass, tap t in slot t mod 64
   reg [WORD_W-1:0] buf_tap[0:BUF_TAPS-1];
   reg [POW_W-1:0] buf_pow[0:BUF_TAPS-1];
-  reg [ROW_W-1:0] row_in;
-  reg row_in_any;
   wire edge_pass = state == ST_EDGE || state == ST_EDGE_END;
 
   always @(posedge clk) begin
@@ -225,15 +276,31 @@ module npl_fp #(
     end
   end
 
+  // strongest of the edge tap and the two after it, the lower tap on a tie
+  reg [NPL_TAP_W-1:0] anchor_tap;
+  reg [POW_W-1:0] anchor_pow;
+  reg [NPL_TAP_W:0] anchor_next;
+  integer step_index;
+
+  always @(*) begin
+    anchor_tap = edge_hit_tap;
+    anchor_pow = buf_pow[edge_hit_tap[BUF_W-1:0]];
+    for (step_index = 1; step_index <= 2; step_index = step_index + 1) begin
+      anchor_next = {1'b0, edge_hit_tap} + step_index[NPL_TAP_W:0];
+      if (anchor_next < CIR_TAPS[NPL_TAP_W:0] && buf_pow[anchor_next[BUF_W-1:0]] > anchor_pow) begin
+        anchor_tap = anchor_next[NPL_TAP_W-1:0];
+        anchor_pow = buf_pow[anchor_next[BUF_W-1:0]];
+      end
+    end
+  end
+
   // control
   wire [NPL_TAP_W:0] edge_lo_n = (peak_tap > {2'd0, cfg_win}) ? peak_tap - {2'd0, cfg_win} : {NPL_TAP_W + 1{1'b0}};
   wire [NPL_TAP_W-1:0] edge_start = (edge_lo > 10'd2) ? edge_lo - 10'd2 : 10'd0;
   wire [ROW_W:0] peak_stop = {1'b0, peak_tap[NPL_TAP_W-1:3]} + {1'b0, TAIL_ROWS};
-  wire [ROW_W:0] found_stop = {1'b0, first_tap[NPL_TAP_W-1:3]} + {1'b0, TAIL_ROWS};
+  wire [ROW_W:0] found_stop = {1'b0, edge_hit_tap[NPL_TAP_W-1:3]} + {1'b0, TAIL_ROWS};
   wire [ROW_W:0] stop_row = found ? found_stop : peak_stop;
   wire last_issue = {1'b0, issue_row} >= stop_row || issue_row == ROWS[ROW_W-1:0] - 1'b1;
-  wire [NPL_TAP_W:0] near_end = {1'b0, first_tap} + 11'd2;
-  wire near_in = row_in_any && ({1'b0, row_in} >= near_end[NPL_TAP_W:3] || near_end >= CIR_TAPS[NPL_TAP_W:0]);
   wire [NOISE_W-1:0] noise_mean = noise_sum >> cfg_noise_log2;
   wire post_done;
   wire interp_done;
@@ -263,11 +330,13 @@ module npl_fp #(
       thr_noise      <= {(POW_W + 8) {1'b0}};
       thr_peak       <= {(POW_W + 8) {1'b0}};
       thr_mp         <= {(POW_W + 8) {1'b0}};
+      nf_run         <= 8'd0;
+      pf_run         <= 8'd0;
       edge_lo        <= {NPL_TAP_W{1'b0}};
+      edge_hit_tap   <= {NPL_TAP_W{1'b0}};
       first_tap      <= {NPL_TAP_W{1'b0}};
       found          <= 1'b0;
-      row_in         <= {ROW_W{1'b0}};
-      row_in_any     <= 1'b0;
+      anchored       <= 1'b0;
       interp_go      <= 1'b0;
       interp_started <= 1'b0;
       rake_go        <= 1'b0;
@@ -295,17 +364,25 @@ module npl_fp #(
       end
 
       // leading edge, first hit in address order
-      if (pw_vld && edge_pass) begin
-        row_in     <= pw_row;
-        row_in_any <= 1'b1;
-        if (any_hit && !found) begin
-          found     <= 1'b1;
-          first_tap <= {pw_row, hit_lane};
+      if (pw_d_vld && edge_pass && !found) begin
+        if (carry_hit) begin
+          found        <= 1'b1;
+          edge_hit_tap <= carry_tap[NPL_TAP_W-1:0];
+        end else if (any_hit) begin
+          found        <= 1'b1;
+          edge_hit_tap <= {pw_d_row, hit_lane};
         end
       end
 
-      // interpolation starts once the taps around the first path are in
-      if (edge_pass && found && near_in && !interp_started) begin
+      // first path at the strongest of the edge tap and the two after it
+      // The edge tap is known once the row after it is written, so every tap up to the edge tap + 4 is in.
+      if (edge_pass && found && !anchored) begin
+        first_tap <= anchor_tap;
+        anchored  <= 1'b1;
+      end
+
+      // interpolation starts once the first path is placed
+      if (edge_pass && anchored && !interp_started) begin
         interp_go      <= 1'b1;
         interp_started <= 1'b1;
       end
@@ -325,7 +402,7 @@ module npl_fp #(
             peak_tap       <= {NPL_TAP_W{1'b0}};
             noise_sum      <= {NOISE_W{1'b0}};
             found          <= 1'b0;
-            row_in_any     <= 1'b0;
+            anchored       <= 1'b0;
             interp_started <= 1'b0;
             cycles         <= 16'd0;
           end
@@ -345,13 +422,15 @@ module npl_fp #(
         ST_PEAK_END: if (drain == 3'd0) state <= ST_NOISE;
 
         ST_NOISE: begin
-          noise <= noise_mean[POW_W-1:0];
-          state <= ST_THR;
+          noise  <= noise_mean[POW_W-1:0];
+          nf_run <= (fp_cir_bank == NPL_BANK_STS) ? cfg_nf_sts : cfg_nf;
+          pf_run <= (fp_cir_bank == NPL_BANK_STS) ? cfg_pf_sts : cfg_pf;
+          state  <= ST_THR;
         end
 
         ST_THR: begin
-          thr_noise <= cfg_nf * noise;
-          thr_peak  <= cfg_pf * peak;
+          thr_noise <= nf_run * noise;
+          thr_peak  <= pf_run * peak;
           thr_mp    <= cfg_mp_frac * peak;
           edge_lo   <= edge_lo_n[NPL_TAP_W-1:0];
           state     <= ST_THR_MAX;
@@ -366,7 +445,7 @@ module npl_fp #(
           ret_row <= edge_start[NPL_TAP_W-1:3];
         end
 
-        // one pass from just before the window to five rows past the first path, which covers the
+        // one pass from just before the window to five rows past the leading edge, which covers the
         // interpolation taps and the rake span
         ST_EDGE: begin
           if (last_issue) begin
@@ -382,9 +461,9 @@ module npl_fp #(
         ST_EDGE_END: begin
           if (drain == 3'd0) begin
             if (!found) begin
-              first_tap <= peak_tap;
-              found     <= 1'b1;
-            end else begin
+              edge_hit_tap <= peak_tap;
+              found        <= 1'b1;
+            end else if (anchored) begin
               state   <= ST_POST;
               rake_go <= 1'b1;
             end
@@ -454,7 +533,7 @@ module npl_fp #(
   reg [WORD_W-1:0] finger_h[0:NPL_RAKE_N-1];
   reg [POW_W-1:0] pick_pow;
   reg [BUF_W-1:0] pick_off;
-  wire [BUF_W:0] rake_span = (cfg_rake_win > RAKE_SPAN) ? RAKE_SPAN[BUF_W:0] : {1'b0, cfg_rake_win};
+  reg [BUF_W:0] rake_span;
   integer slot;
   integer grp;
   integer member;
@@ -504,6 +583,7 @@ module npl_fp #(
       rake_busy  <= 1'b0;
       rake_phase <= 1'b0;
       rake_count <= 5'd0;
+      rake_span  <= {(BUF_W + 1) {1'b0}};
       taken      <= {BUF_TAPS{1'b0}};
     end else if (srst) begin
       rake_busy <= 1'b0;
@@ -511,6 +591,7 @@ module npl_fp #(
       rake_busy  <= 1'b1;
       rake_phase <= 1'b0;
       rake_count <= 5'd0;
+      rake_span  <= (cfg_rake_win > RAKE_SPAN) ? RAKE_SPAN[BUF_W:0] : {1'b0, cfg_rake_win};
       taken      <= {BUF_TAPS{1'b0}};
     end else if (rake_busy) begin
       rake_phase <= !rake_phase;

@@ -8,10 +8,10 @@ module npl_fp_energy #(
     output reg         [2*(CW+3):0] energy
 );
 
-  localparam R_W = 10;
+  localparam R_W = 14;
   localparam PROD_W = CW + R_W;
   localparam SUM_W = PROD_W + 3;
-  localparam RED_SHIFT = 10;
+  localparam RED_SHIFT = 14;
   localparam RED_W = SUM_W - RED_SHIFT;
 
   // reference pulse at the five taps around the first path, then the products

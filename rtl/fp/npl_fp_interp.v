@@ -11,10 +11,10 @@ module npl_fp_interp #(
     output reg  [     6:0] phi
 );
 
-  localparam R_W = 10;
+  localparam R_W = 14;
   localparam PROD_W = CW + R_W;
   localparam SUM_W = PROD_W + 3;
-  localparam RED_SHIFT = 10;
+  localparam RED_SHIFT = 14;
   localparam RED_W = SUM_W - RED_SHIFT;
   localparam E_W = 2 * RED_W + 1;
 

@@ -6,11 +6,15 @@ localparam NPL_FP_NOISE_LOG2_W = 3;
 localparam NPL_FP_WIN_LSB = 16;
 localparam NPL_FP_WIN_W = 8;
 
-// config word 1: threshold factors
+// config word 1: threshold factors, preamble bank then STS bank
 localparam NPL_FP_NF_LSB = 32;
 localparam NPL_FP_NF_W = 8;
 localparam NPL_FP_PF_LSB = 40;
 localparam NPL_FP_PF_W = 8;
+localparam NPL_FP_NF_STS_LSB = 48;
+localparam NPL_FP_NF_STS_W = 8;
+localparam NPL_FP_PF_STS_LSB = 56;
+localparam NPL_FP_PF_STS_W = 8;
 
 // config word 2: multipath and nlos indicators
 localparam NPL_FP_MP_FRAC_LSB = 64;
@@ -37,15 +41,16 @@ localparam [NPL_CFG_BITS-1:0] NPL_FP_CFG_RESET = {
   3'd0,
   5'd31,
   8'd64,
-  16'd0,
+  8'd32,
+  8'd128,
   8'd13,
-  8'd96,
+  8'd128,
   8'd0,
   8'd32,
   1'd0,
-  3'd5,
+  3'd7,
   2'd0,
-  10'd0
+  10'd256
 };
 
 // status word 0: first path of the last run

@@ -5,7 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-from npl_model import pulse
+from npl_model import pulse, rx
 from npl_model.headers import load
 
 DEFS = load(("npl_defs.vh", "npl_regs.vh", "npl_fp_regs.vh"))
@@ -15,15 +15,17 @@ CW = DEFS["NPL_CIR_W"]
 TAP_W = DEFS["NPL_TAP_W"]
 RAKE_N = DEFS["NPL_RAKE_N"]
 RAKE_W = DEFS["NPL_RAKE_W"]
-TABLE = [int(v) for v in pulse.fixed_table()]
+TABLE = rx.reference_table()
 TICKS_PER_CHIP = 128
 
 DEFAULTS = {
-    "NOISE_START": 0,
-    "NOISE_LOG2": 5,
+    "NOISE_START": 256,
+    "NOISE_LOG2": 7,
     "WIN": 32,
-    "NF": 96,
+    "NF": 128,
     "PF": 13,
+    "NF_STS": 128,
+    "PF_STS": 32,
     "MP_FRAC": 64,
     "MP_WIN": 31,
     "NLOS_DB": 6,
@@ -47,9 +49,9 @@ def signed(value, bits):
 
 
 class Reference:
-    """The decided first-path rule in the integer scaling of the registers."""
+    """The first-path rule in the integer scaling of the registers."""
 
-    def __init__(self, h_i, h_q, cfg):
+    def __init__(self, h_i, h_q, cfg, bank=0):
         self.h_i = [int(v) for v in h_i]
         self.h_q = [int(v) for v in h_q]
         self.cfg = cfg
@@ -59,10 +61,10 @@ class Reference:
         self.peak = p[self.peak_tap]
         length = 1 << cfg["NOISE_LOG2"]
         self.noise = sum(p[(cfg["NOISE_START"] + n) % CIR_TAPS] for n in range(length)) >> cfg["NOISE_LOG2"]
-        self.thr = max((cfg["NF"] * self.noise) >> 4, (cfg["PF"] * self.peak) >> 8)
-        low = max(self.peak_tap - cfg["WIN"], 0)
-        hits = [t for t in range(low, self.peak_tap + 1) if p[t] > self.thr]
-        self.tap = hits[0] if hits else self.peak_tap
+        nf, pf = (cfg["NF_STS"], cfg["PF_STS"]) if bank else (cfg["NF"], cfg["PF"])
+        self.thr = max((nf * self.noise) >> 4, (pf * self.peak) >> 8)
+        self.edge = self.leading_edge(max(self.peak_tap - cfg["WIN"], 0))
+        self.tap = rx.anchor(p, self.edge)
         self.frac = self.hierarchical()
         mp_thr = (cfg["MP_FRAC"] * self.peak) >> 8
         self.mpath = any(p[t] > mp_thr for t in range(self.tap + 2, min(self.tap + cfg["MP_WIN"], CIR_TAPS - 1) + 1))
@@ -74,15 +76,23 @@ class Reference:
         self.noise_pow = self.noise >> shift
         self.rake()
 
+    def leading_edge(self, low):
+        for t in range(low, self.peak_tap + 1):
+            i_next, q_next = (self.h_i[t + 1], self.h_q[t + 1]) if t + 1 < CIR_TAPS else (0, 0)
+            pair = (self.h_i[t] + i_next) ** 2 + (self.h_q[t] + q_next) ** 2
+            if self.p[t] > self.thr or pair > 2 * self.thr:
+                return t
+        return self.peak_tap
+
     def energy(self, phi):
         acc_i = acc_q = 0
         for m in range(-2, 3):
             t = self.tap + m
             if 0 <= t < CIR_TAPS:
-                r = TABLE[m * 128 + 320 - phi]
+                r = int(TABLE[m + 2][phi + 64])
                 acc_i += self.h_i[t] * r
                 acc_q += self.h_q[t] * r
-        return (acc_i >> 10) ** 2 + (acc_q >> 10) ** 2
+        return (acc_i >> rx.REFERENCE_BITS) ** 2 + (acc_q >> rx.REFERENCE_BITS) ** 2
 
     def hierarchical(self):
         phi = 0

@@ -1,5 +1,6 @@
 import cocotb
 import numpy as np
+from cocotb.triggers import FallingEdge
 
 from fp_bench import CIR_TAPS, FpBench, Reference, channel_cir, config
 
@@ -30,7 +31,7 @@ async def first_path_rule(dut):
     await bench.start(word)
     far = 0
     longest = 0
-    for trial in range(12):
+    for trial in range(24):
         paths = [(0.0, 1.0)] if trial % 3 == 0 else [(0.0, 10 ** (-rng.uniform(0, 12) / 20)),
                                                     (rng.uniform(2, 12), 1.0), (rng.uniform(12, 30), 0.4)]
         delay = rng.uniform(40, 80)
@@ -38,7 +39,7 @@ async def first_path_rule(dut):
         bank = trial % 2
         bench.bank[bank] = (h_i, h_q)
         result = await bench.run(bank)
-        ref = Reference(h_i, h_q, cfg)
+        ref = Reference(h_i, h_q, cfg, bank)
         compare(result, ref)
         assert result["bank"] == bank
         far += abs(ref.exhaustive() - result["frac"]) > 2
@@ -47,9 +48,64 @@ async def first_path_rule(dut):
             assert result["rake_vld"] == 1
             assert result["fingers"] == ref.fingers, f"fingers {result['fingers']} expected {ref.fingers}"
             assert result["weights"] == ref.weights, f"weights {result['weights']} expected {ref.weights}"
-    dut._log.info("run length %d cycles, %d of 12 fractions more than 2 from the exhaustive argmax", longest, far)
+    dut._log.info("run length %d cycles, %d of 24 fractions more than 2 from the exhaustive argmax", longest, far)
     assert longest + SFD_DECISION_CYCLES <= 2 * (CIR_TAPS // 8) + 16, \
         f"run of {longest} cycles does not fit one STS symbol and its gap"
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def pair_and_anchor(dut):
+    """A weak path between two taps, also across a row boundary, an edge on a sidelobe, the STS factors."""
+    word, cfg = config()
+    bench = FpBench(dut)
+    await bench.start(word)
+    rng = np.random.default_rng(5)
+
+    # each tap of the weak path alone stays under the threshold, their pair does not
+    for delay in (51.5, 55.5, 63.5):
+        h_i, h_q = channel_cir(rng, delay, [(0.0, 0.3), (4.5, 1.0)], 12000, 45)
+        bench.bank[0] = (h_i, h_q)
+        ref = Reference(h_i, h_q, cfg)
+        assert ref.edge == int(delay) and max(ref.p[ref.edge], ref.p[ref.edge + 1]) <= ref.thr, \
+            f"channel at {delay} does not need the pair test"
+        compare(await bench.run(0), ref)
+
+    # strong single paths, where the edge falls on the sidelobe ahead of the pulse
+    moved = 0
+    for delay in (40.3, 40.5, 40.7, 47.6, 47.5):
+        h_i, h_q = channel_cir(rng, delay, [(0.0, 1.0)], 15000, 50)
+        bench.bank[0] = (h_i, h_q)
+        ref = Reference(h_i, h_q, cfg)
+        moved += ref.tap != ref.edge
+        compare(await bench.run(0), ref)
+    assert moved, "no edge tap was moved to the pulse"
+
+    # a strong run leaves the buffer slots that taps past the bank end would map to
+    for delay, amplitude in ((CIR_TAPS - 64.0, 30000), (CIR_TAPS - 1.0, 5000)):
+        h_i, h_q = channel_cir(rng, delay, [(0.0, 1.0)], amplitude, 40)
+        bench.bank[0] = (h_i, h_q)
+        compare(await bench.run(0), Reference(h_i, h_q, cfg))
+
+    # a path 10 dB under the strongest counts on the preamble bank only
+    h_i, h_q = channel_cir(rng, 60.0, [(0.0, 10 ** (-10 / 20)), (6.0, 1.0)], 12000, 45)
+    bench.bank[0] = bench.bank[1] = (h_i, h_q)
+    results = [await bench.run(bank) for bank in (0, 1)]
+    refs = [Reference(h_i, h_q, cfg, bank) for bank in (0, 1)]
+    for result, ref in zip(results, refs):
+        compare(result, ref)
+    assert refs[0].tap == 60 and refs[1].tap == 66, f"first paths {refs[0].tap} and {refs[1].tap}"
+
+    # noise factors alone, where the preamble threshold lets noise through and the STS one does not
+    word, cfg = config(NF=16, PF=0, NF_STS=255, PF_STS=0)
+    await FallingEdge(dut.clk)
+    dut.cfg.value = word
+    h_i, h_q = channel_cir(rng, 60.0, [(0.0, 10 ** (-10 / 20)), (6.0, 1.0)], 12000, 30)
+    bench.bank[0] = bench.bank[1] = (h_i, h_q)
+    results = [await bench.run(bank) for bank in (0, 1)]
+    refs = [Reference(h_i, h_q, cfg, bank) for bank in (0, 1)]
+    for result, ref in zip(results, refs):
+        compare(result, ref)
+    assert refs[0].tap < 50 and refs[1].tap == 60, f"first paths {refs[0].tap} and {refs[1].tap}"
 
 
 @cocotb.test(timeout_time=50, timeout_unit="ms")
@@ -60,7 +116,7 @@ async def edge_cases(dut):
     await bench.start(word)
     rng = np.random.default_rng(3)
     cases = []
-    for delay in (0.2, 1.0, CIR_TAPS - 3.4):
+    for delay in (0.2, 1.0, CIR_TAPS - 3.4, CIR_TAPS - 1.6):
         cases.append(channel_cir(rng, delay, [(0.0, 1.0)], 9000, 25))
     cases.append((np.zeros(CIR_TAPS, dtype=int), np.zeros(CIR_TAPS, dtype=int)))
     cases.append((np.full(CIR_TAPS, 300), np.full(CIR_TAPS, -200)))

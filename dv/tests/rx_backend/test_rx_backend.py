@@ -228,7 +228,7 @@ async def frame_through_backend(dut):
     done = [e for e in bench.events if e[0] == "fp_done"]
     assert len(done) == 2 and done[1][2] == 1, "no first path on the STS bank"
     sts_model = bank_model(sts, [1] * nsts, CIR_TAPS)
-    ref_sts = Reference(*full_bank(sts_model, CIR_TAPS), bench.fp_fields)
+    ref_sts = Reference(*full_bank(sts_model, CIR_TAPS), bench.fp_fields, bank=1)
     assert (done[1][3], done[1][4]) == (ref_sts.tap, ref_sts.frac), \
         f"STS first path {done[1][3:]} expected {(ref_sts.tap, ref_sts.frac)}"
 
