@@ -410,9 +410,9 @@ frames at 20 dB CIR peak-to-noise. At that level a path 10 dB under the
 strongest is only 10 dB above the noise and is found on about 82 % of frames,
 so the 30 cm target for such paths is missed (see the known issues). PF_STS
 is set above PF because a single 127-pulse STS symbol can have autocorrelation
-sidelobes 11 dB under its peak. A path more than 9 dB under the strongest is
-then not taken on the STS bank, and with N_sts of 1 the STS check can report
-such a frame as late.
+sidelobes 11 dB under its peak. The STS bank then misses a path more than
+9 dB under the strongest, and the STS check reports the frame as late when the
+next path follows it by more than DELTA_MAX ticks.
 
 STS check
 ~~~~~~~~~
@@ -819,8 +819,10 @@ start of the PHR by at least the 16 cycles of a data symbol window. The SFD is
 detected at most 16 cycles after the RMARKER and the PHR starts (N_sts + 1) S
 cycles after it, so the run on the preamble bank must end no later than
 2 S cycles after ``sfd_fp_start`` for N_sts of 1, and every longer STS leaves
-more time. The run takes 120 cycles at 512 taps and 183 at 1016. This limit
-holds for a leading-edge window W of at most 128 taps.
+more time. The run takes 120 cycles at 512 taps and 183 at 1016 with W = 32,
+and one more cycle for every further 8 taps of W when the peak is at least W
+taps into the bank. The limit therefore holds for W up to 96 at 512 taps and
+for every W at 1016.
 
 Preamble length. Accumulation must start while preamble symbols remain,
 because the first classified symbol becomes the phase reference and the SFD
