@@ -26,9 +26,9 @@ SRST_CYCLES = 16
 FIELDS = Defs(("npl_defs.vh", "npl_regs.vh", "npl_acq_regs.vh", "npl_trk_regs.vh", "npl_sfd_regs.vh",
                "npl_fp_regs.vh"))
 
-# A 16-symbol preamble needs the short-preamble settings of the design manual, or accumulation
-# starts after the SFD has gone by. The peak factor is the model receiver's 1/4, which keeps the
-# first path off the first sidelobe of the reference pulse on these single-path channels.
+# A 16-symbol preamble needs these receive settings, or accumulation starts after the SFD has
+# gone by. The peak factor is the model receiver's 1/4, which keeps the first path off the first
+# sidelobe of the reference pulse on these single-path channels.
 SHORT_PREAMBLE = [
     (DEFS.UNIT_ACQ, FIELDS.ACQ_NMIN_LSB, FIELDS.ACQ_NMIN_W, 4),
     (DEFS.UNIT_TRK, FIELDS.TRK_FINE_PAIRS_LSB, FIELDS.TRK_FINE_PAIRS_W, 0),
