@@ -132,3 +132,85 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - fp
      - first-path tap and fraction against the backward-search rule
      - ties at the peak, window clipped at tap 0
+   * - key agreement
+     - ``top_review.kdf_shared_session_sts_pulses``
+     - a derives sessions 0 and 1 with two epochs, b only session 1, and a's
+       STS pulses under session 1 match AES-CTR from the cryptography package
+       (review 9)
+     - two AES blocks in one STS
+   * - key agreement
+     - ``top_review.kdf_shared_session_sts_check``
+     - as above, and b's RX record passes the STS check (review 9)
+     - STS delta at zero
+   * - key agreement
+     - ``top_review.kdf_identifier_at_other_index``
+     - the shared session sits at table index 1 in a and 3 in b with one
+       identifier, and both ends derive the keys of that identifier
+     - identifier other than the index
+   * - key epochs
+     - ``top_review.kdf_repeated_epoch_refused``
+     - a repeated (session, epoch) pair is refused with cause 1 and leaves the
+       key sets, the same epoch on another session is taken, ZEROIZE forgets
+       the used pairs (review 9)
+     - refusal after other derivations, no root key
+   * - key epochs
+     - ``top_review.kdf_lower_epoch_accepted``
+     - an unused epoch below a used one is taken
+     - epoch one below the last
+   * - transmit timestamp
+     - ``top_review.tx_timestamp_subchip``
+     - delayed transmits with random sub-chip bits, TX record and tx status
+       timestamp equal to the programmed time with 7 low bits cleared plus the
+       antenna delay, RMARKER on the programmed chip, frame against the model
+       (review 1)
+     - RMARKER on each of the 8 lanes, start 6 cycles either side of the
+       setup margin
+   * - receive timestamp
+     - ``top_review.rx_timestamp_slips_fast_tx``,
+       ``top_review.rx_timestamp_slips_slow_tx``
+     - model-sent frames at +40 against -40 ppm and the reverse, timestamp
+       within 10 cm of the true arrival (review 2)
+     - preambles of 16, 24, 40 and 64 symbols at four sub-chip starts
+   * - CIR overflow
+     - ``top_review_wide.strong_frame_cir``
+     - 64-symbol preamble of 64-LSB pulses at 30 dB, no saturated tap, both
+       banks read back after the frame, preamble bank against the noise-free
+       model CIR, first path and fraction by the backward search on the read
+       taps (review 7)
+     - nonzero exponent
+   * - host conflicts
+     - ``top_review.cir_read_while_accumulating``
+     - CIR reads in ACCUM and in STS end with PSLVERR and zero data within 8
+       wait cycles, the frame is still received, idle banks read normally
+     - both banks
+   * - host conflicts
+     - ``top_review.table_write_while_armed``
+     - writes to the code, SFD and STS map tables, the frame-format block and
+       the transmit buffer under an armed receive and an armed transmission
+       end with PSLVERR and change nothing, a unit config write completes
+     - receive and transmission armed
+   * - host conflicts
+     - ``top_review.arm_conflicts``
+     - an arm over an armed operation and RX_ARM beside TX_ARM are refused and
+       counted, SRST, ABORT and ZEROIZE refuse an arm in the same write, one
+       ABORTED record per operation
+     - idle ABORT
+   * - host conflicts
+     - ``top_review.soft_reset_access``
+     - during a soft reset the datapath resources end with PSLVERR and keep
+       their values while registers, tables, session table, rrc and key blocks
+       answer, arms are refused, datapath access in the first cycle after
+     - every unit block 0 to 8, both CIR windows
+   * - FIFO reservation
+     - ``top_review.fifo_nearly_full_overrun``,
+       ``top_review.fifo_nearly_full_receive``
+     - FIFO filled to 39 free words, a receive armed at exactly its need, one
+       word short is an overrun with no record, a transmission reserves 3,
+       a received frame fits after two pops, records in sequence (review 6)
+     - free equal to the need, one word short
+   * - resets
+     - ``top_review.reset_release_offsets``
+     - ``rst_n`` released 2 ps to a whole cycle before an edge, control
+       outputs low through the second edge, the block leaves reset on the
+       same edge every time, APB access in the first cycle after (review 21)
+     - release 2 and 7 ps before and after an edge
