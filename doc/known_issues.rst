@@ -28,16 +28,12 @@ Known issues
        2 % false alarms per window at -15 dB, against 99 % and 0.1 %.
      - Measured on the acquisition bench, cause not yet found. The test
        stays in and fails.
-   * - First-path target on a clear channel missed (test ``fp_target``,
-       ``first_path_clear_channel``): 58.5 % of frames within 10 cm at 20 dB
-       peak-to-noise, against 95 %.
-     - Measured on the first-path bench, cause not yet found. The test stays
-       in and fails.
    * - First-path target with a weak first path missed (test ``fp_target``,
-       ``first_path_weak``): 77.5 % of frames within 30 cm with the first
+       ``first_path_weak``): 79.0 % of frames within 30 cm with the first
        path 10 dB under the strongest, against 90 %.
-     - At 20 dB peak-to-noise such a path is only 10 dB above the noise
-       floor. The test stays in and fails.
+     - A path 10 dB above the noise is found on about 82 % of frames at the
+       threshold that the clear-channel target needs. The test stays in and
+       fails.
    * - Clock-offset and transmit-timing targets not measured.
      - No measurement bench exists for them yet.
    * - Coverage, formal, mutants and place and route not run.

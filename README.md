@@ -68,8 +68,8 @@ one. The tools that run each step and their versions are listed in
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
 | Acquisition at -15 dB per pulse | 99 % detection, under 0.1 % false alarms per window | 92.8 % detection, 2 % false alarms | `make test-acq_target` |
-| First path at 20 dB peak-to-noise | 95 % of frames within 10 cm | 58.5 % | `make test-fp_target` |
-| First path 10 dB under the strongest | 90 % of frames within 30 cm | 77.5 % | `make test-fp_target` |
+| First path at 20 dB peak-to-noise | 95 % of frames within 10 cm | 98.5 % of 200 frames | `make test-fp_target` |
+| First path 10 dB under the strongest | 90 % of frames within 30 cm | 79.0 % of 200 frames | `make test-fp_target` |
 
 The clock-offset and transmit-timing targets have not been measured yet. The
 missed targets are listed in `doc/known_issues.rst`.
