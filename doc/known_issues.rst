@@ -36,5 +36,5 @@ Known issues
        fails.
    * - Clock-offset and transmit-timing targets not measured.
      - No measurement bench exists for them yet.
-   * - Coverage, formal, mutants and place and route not run.
-     - The design is not yet complete at the top level.
+   * - Coverage and formal proofs not run.
+     - They join once every unit runs at the top level.
