@@ -20,6 +20,16 @@ sim_cocotb = PYGPI_PYTHON_BIN='$(COCOTB_PYTHON)' GPI_USERS='$(COCOTB_GPI_USERS)'
   --two-state=random:$(3) --two-state-module $(2) \
   -vpi $(COCOTB_VPI) > $(6) 2>&1
 
+# A plain run, without cocotb, for testbenches that read their stimulus from files.
+# Loading the VPI library alone slows a run of the acquisition and CIR units from about
+# 20,000 cycles a second to about 270. The command is handed to the test's own driver,
+# which runs it in each folder that it prepares.
+# $(1) top module, $(2) module whose instances start from a random state, $(3) seed,
+# $(4) parameter words, $(5) sources and file-list words
+sim_plain = poppy sim $(5) --top $(1) $(4) \
+  --timescale 1ns/1ps --threads $(SIM_THREADS) --stop-after-errors 1 \
+  --two-state=random:$(3) --two-state-module $(2)
+
 # elaboration checks: latches, loops, undriven and multiply driven nets
 # $(1) top module, $(2) sources and file-list words, $(3) log, $(4) macro models,
 # which are read as trusted and not judged
