@@ -75,7 +75,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # are), BUILD (default, small or wide), PARAMS (NAME=VALUE words for the top) and DUT
 # (the module whose instances start from a random state, TOPLEVEL by default).
 # PYTHONPATH_EXTRA adds folders to the Python path. KIND = pytest runs the tests of
-# PYTEST_PATHS with pytest instead of a simulation.
+# PYTEST_PATHS with pytest instead of a simulation. KIND = plain runs the folder's DRIVER
+# script, which writes the stimulus into files, runs the simulator command that it gets
+# in NPL_SIM (without cocotb) in as many folders as it needs, and writes the results of
+# the test PLAIN_NAME.
 # The RTL of rtl/npl_files.f and every checker in dv/checkers are always compiled.
 .PHONY: $(addprefix test-,$(TESTS)) $(addprefix run-,$(TESTS)) bench
 
@@ -101,6 +104,8 @@ PARAMS :=
 DUT :=
 PYTEST_PATHS :=
 PYTHONPATH_EXTRA :=
+DRIVER :=
+PLAIN_NAME :=
 include $(TEST_SRC)/test.mk
 DUT := $(or $(DUT),$(TOPLEVEL))
 BUILD ?= default
@@ -134,6 +139,18 @@ bench-cocotb:
 	    echo $$? > $$run/rc ); \
 	done; \
 	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $$names
+
+bench-plain:
+	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)/$(PLAIN_NAME)
+	@echo "test $(TEST) ($(BUILD), plain)"
+	@grep -qsE '^[[:space:]]*module[[:space:]]+$(DUT)\>' $(sim_files) \
+	  || { echo "$(TEST): module $(DUT) not found in the sources"; echo "0 1" > $(TEST_RUN)/counts; exit 1; }
+	@run=$(ROOT)/$(TEST_RUN)/$(PLAIN_NAME); \
+	seed=$$(printf '%s' "$(TEST)/$(PLAIN_NAME)" | cksum | cut -d' ' -f1); \
+	( cd $$run && PYTHONPATH=$(test_path) $(test_env) NPL_SEED=$$seed \
+	  NPL_SIM="$(call sim_plain,$(TOPLEVEL),$(DUT),$$seed,$(test_params),$(sim_files))" \
+	  $(PYTHON) $(ROOT)/$(TEST_SRC)/$(DRIVER) > $$run/sim.log 2>&1; echo $$? > $$run/rc ); \
+	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $(PLAIN_NAME)
 
 bench-pytest:
 	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)/pytest

@@ -1,185 +1,248 @@
+"""Acquisition target on the acquisition and CIR units. The channel model writes the samples
+of every trial into files, the plain testbench plays them, and several simulations run at
+once. The first trials are also run through the integer reference of the search, which
+must take the same decisions."""
+
 import os
-import random
+import subprocess
+import sys
+import time
+from concurrent.futures import ProcessPoolExecutor
+from pathlib import Path
+from xml.sax.saxutils import quoteattr
 
-import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
 
+import acq_search_ref
 from npl_model import channel, frame, timing
 
 CIR_TAPS = int(os.environ.get("NPL_CIR_TAPS", "1016"))
 ADC_WIDTH = int(os.environ.get("NPL_ADC_WIDTH", "6"))
+TRK_W = 10
 FULL = os.environ.get("NPL_ACQ_TARGET_FULL", "") == "1"
-SEED = int(os.environ.get("NPL_ACQ_TARGET_SEED", "0"))
+SEED = int(os.environ.get("NPL_SEED", "1"))
 
 K = 127
 LOG2L = 2
 P = K << LOG2L
 LANES = 8
-TRK_W = 10
 SNR_DB = -15.0
+AMPLITUDE = 2.0
 PPM = 40.0
 PREAMBLE_SYMBOLS = 16
 LEAD_MAX = 64
+TAIL_SYMBOLS = 4
 WINDOW_SYMBOLS = 64
 TAP_TOLERANCE = 3
 
-# search settings: two-tap window, 15 stored symbols, threshold 16 times the expected
-# noise energy of a bin
-ACQ_CFG = {"win": (0, 3, 2), "qshift": (4, 4, 10), "nmin": (8, 5, 8), "dthr": (16, 10, 256)}
-CIR_CFG = {"leak": (0, 4, 3), "seg_shift": (8, 4, 2), "prod_shift": (16, 5, 6)}
+# The search starts after one delay line of samples, so that every window of the first
+# pass is filled. This prefix is two symbols, and the first pass starts at sample P.
+PREFIX_CYCLES = CIR_TAPS // LANES - 1
+PREFIX = LANES * PREFIX_CYCLES
+FIRST_PASS = P
 
-# The suite runs reduced counts. Their pass bounds are set so that a search that meets
-# the target fails with probability under 0.1 %: at 99 % detection, 3 or more misses in
-# 20 trials has probability 0.10 %; at 1 false alarm in 1000 windows, 2 or more in 20
-# windows has probability 0.02 %. The full counts can be changed for a measurement run.
-TRIALS_PER_SIGN = int(os.environ.get("NPL_ACQ_TARGET_TRIALS", "500" if FULL else "10"))
-FA_WINDOWS = int(os.environ.get("NPL_ACQ_TARGET_WINDOWS", "3000" if FULL else "20"))
-MISS_BOUND = 3
-FA_BOUND = 2
-WATCHDOG_CYCLES = 40_000
+SETTINGS = acq_search_ref.Settings(win=2, qshift=10, nmin=8, dthr=256, leak=3, seg_shift=2, prod_shift=6)
+
+# The suite runs a reduced count. A search that meets the target fails it with
+# probability under 0.05 %: at 99 % detection, 9 or more misses in 200 trials have
+# probability 0.021 %; at one false alarm in 1,000 windows, 5 or more in 500 windows have
+# probability 0.017 %. make acq-target runs the full count against the target itself.
+TRIALS_PER_SIGN = int(os.environ.get("NPL_ACQ_TARGET_TRIALS", "500" if FULL else "100"))
+FA_WINDOWS = int(os.environ.get("NPL_ACQ_TARGET_WINDOWS", "3000" if FULL else "500"))
+MISS_BOUND = 9
+FA_BOUND = 5
+REFERENCE_TRIALS = 12
+REFERENCE_WINDOWS = 4
+PARTS = max(1, min(8, os.cpu_count() or 1))
 
 
 def pack_fields(fields):
     word = 0
-    for lsb, width, value in fields.values():
+    for lsb, width, value in fields:
         word |= (value & ((1 << width) - 1)) << lsb
     return word
 
 
-def ternary_word(chips):
-    word = 0
-    for index, chip in enumerate(chips):
-        word |= {0: 0, 1: 1, -1: 3}[int(chip)] << (2 * index)
-    return word
+def settings_words():
+    acq = pack_fields([(0, 3, SETTINGS.win), (4, 4, SETTINGS.qshift), (8, 5, SETTINGS.nmin),
+                       (16, 10, SETTINGS.dthr), (32, 28, SETTINGS.cthr)])
+    cir = pack_fields([(0, 4, SETTINGS.leak), (8, 4, SETTINGS.seg_shift), (16, 5, SETTINGS.prod_shift)])
+    frm = K | (LOG2L << 8) | (PREAMBLE_SYMBOLS << 16)
+    table = 0
+    for index, chip in enumerate(frame.default_code(K)):
+        table |= {0: 0, 1: 1, -1: 3}[int(chip)] << (2 * index)
+    return [acq, cir, frm, table]
 
 
-class TargetBench:
-    def __init__(self, dut):
-        self.dut = dut
-        self.gen = np.random.default_rng(random.getrandbits(32) + SEED)
-        self.code = np.array(frame.default_code(K))
-
-    async def start(self):
-        dut = self.dut
-        dut.cfg_acq.value = pack_fields(ACQ_CFG)
-        dut.cfg_cir.value = pack_fields(CIR_CFG)
-        dut.cfg_frm.value = K | (LOG2L << 8) | (PREAMBLE_SYMBOLS << 16)
-        dut.code_tbl.value = ternary_word(self.code)
-        dut.load.value = 0
-        dut.start.value = 0
-        dut.length.value = 0
-        # a falling edge on rst_n, whatever the random start value was
-        dut.rst_n.value = 1
-        await Timer(4, unit="ns")
-        dut.rst_n.value = 0
-        await Timer(40, unit="ns")
-        await ClockCycles(dut.clk, 4)
-        dut.rst_n.value = 1
-        await ClockCycles(dut.clk, 4)
-
-    def samples(self, chips, fraction, tx_ppm, seed):
-        config = channel.ChannelConfig(amplitude=2.0, snr_db=SNR_DB, tx_ppm=tx_ppm, rx_ppm=0.0,
-                                       carrier_phase=float(self.gen.uniform(0, 2 * np.pi)),
-                                       adc_width=ADC_WIDTH, seed=seed)
-        if not np.any(chips):
-            config.amplitude = 2.0
-            link = channel.Link(config)
-            i, q = link.sample(channel.clock_times(len(chips), 0.0))
-        else:
-            i, q, _, _ = channel.transmit(chips, config, lead_in_chips=0, tail_chips=0,
-                                          start_s=fraction * timing.CHIP_S)
-        scale = 1 << (TRK_W - ADC_WIDTH)
-        return i * scale, q * scale
-
-    async def play(self, i, q):
-        """Play the samples from the start of a search; returns the detection or None."""
-        dut = self.dut
-        cycles = len(i) // LANES
-        mask = (1 << TRK_W) - 1
-        lines = []
-        for c in range(cycles):
-            word = 0
-            for j in range(LANES):
-                word |= (int(i[8 * c + j]) & mask) << (TRK_W * j)
-                word |= (int(q[8 * c + j]) & mask) << (TRK_W * (LANES + j))
-            lines.append(f"{word:040x}")
-        with open("samples.hex", "w") as handle:
-            handle.write("\n".join(lines) + "\n")
-        dut.load.value = 1
-        await RisingEdge(dut.clk)
-        dut.load.value = 0
-        dut.length.value = cycles - 1
-        await ClockCycles(dut.clk, 8)
-        dut.start.value = 1
-        await RisingEdge(dut.clk)
-        dut.start.value = 0
-        await RisingEdge(dut.clk)
-        await First(RisingEdge(dut.done), Timer(16 * WATCHDOG_CYCLES, unit="ns"))
-        assert int(dut.done.value), "watchdog: playback did not end"
-        await ClockCycles(dut.clk, 40)
-        if int(dut.det_seen.value):
-            return int(dut.det_cycle.value), int(dut.det_tap.value), int(dut.det_bin.value)
-        return None
+def received(chips, fraction, tx_ppm, gen):
+    config = channel.ChannelConfig(amplitude=AMPLITUDE, snr_db=SNR_DB, tx_ppm=tx_ppm, rx_ppm=0.0,
+                                   carrier_phase=float(gen.uniform(0, 2 * np.pi)), adc_width=ADC_WIDTH,
+                                   seed=int(gen.integers(1 << 30)))
+    if not np.any(chips):
+        return channel.Link(config).sample(channel.clock_times(len(chips), 0.0))
+    i, q, _, _ = channel.transmit(chips, config, lead_in_chips=0, tail_chips=0, start_s=fraction * timing.CHIP_S)
+    return i, q
 
 
-async def detection_trials(bench, tx_ppm):
-    found = 0
-    wrong = 0
-    late = []
-    for _ in range(TRIALS_PER_SIGN):
-        lead_symbols = int(bench.gen.integers(0, LEAD_MAX + 1))
-        offset = int(bench.gen.integers(0, P))
-        fraction = float(bench.gen.uniform(0, 1))
-        lead = lead_symbols * P + offset
-        symbol = np.zeros(P, dtype=int)
-        symbol[:: 1 << LOG2L] = bench.code
-        chips = np.concatenate([np.zeros(lead, dtype=int), np.tile(symbol, PREAMBLE_SYMBOLS),
-                                np.zeros(4 * P, dtype=int)])
-        chips = np.concatenate([chips, np.zeros((-len(chips)) % 8, dtype=int)])
-        i, q = bench.samples(chips, fraction, tx_ppm, int(bench.gen.integers(1 << 30)))
-        result = await bench.play(i, q)
-        if result is None:
-            late.append(lead_symbols)
-            continue
-        det_cycle, det_tap, _ = result
-        drift = (8 * det_cycle - lead) * tx_ppm * 1e-6
-        expect = (lead + fraction + drift) % P
-        error = (det_tap - expect + P / 2) % P - P / 2
-        if abs(error) <= TAP_TOLERANCE:
-            found += 1
-        else:
-            wrong += 1
-    return found, wrong, late
+def detection_trial(seed, tx_ppm):
+    """Samples from the start of the prefix, and the start of the 16th full correlation."""
+    gen = np.random.default_rng(seed)
+    lead = int(gen.integers(0, LEAD_MAX + 1)) * P + int(gen.integers(0, P))
+    fraction = float(gen.uniform(0, 1))
+    symbol = np.zeros(P, dtype=int)
+    symbol[:: 1 << LOG2L] = frame.default_code(K)
+    chips = np.concatenate([np.zeros(PREFIX + lead, dtype=int), np.tile(symbol, PREAMBLE_SYMBOLS),
+                            np.zeros(TAIL_SYMBOLS * P, dtype=int)])
+    chips = np.concatenate([chips, np.zeros((-len(chips)) % LANES, dtype=int)])
+    i, q = received(chips, fraction, tx_ppm, gen)
+    # the transmitter's clock stretches the lead-in as well as the preamble
+    stretch = 1.0 / (1.0 + tx_ppm * 1e-6)
+    last = (PREFIX + lead + (PREAMBLE_SYMBOLS - 1) * P) * stretch + fraction
+    return i, q, last
 
 
-@cocotb.test()
-async def acquisition_target(dut):
-    """Detection within 16 preamble symbols at -15 dB per pulse, random sampling phase,
-    +40 and -40 ppm, up to 64 noise symbols ahead; false alarms over 64-symbol noise windows."""
-    bench = TargetBench(dut)
-    await bench.start()
+def noise_window(seed):
+    gen = np.random.default_rng(seed)
+    i, q = received(np.zeros(PREFIX + WINDOW_SYMBOLS * P, dtype=int), 0.0, 0.0, gen)
+    return i, q, None
+
+
+def build(job):
+    kind, seed, tx_ppm = job
+    return detection_trial(seed, tx_ppm) if kind == "detection" else noise_window(seed)
+
+
+def write_inputs(folder, jobs):
+    """Writes the files of one simulation and returns the trials' last correlation starts."""
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "settings.hex").write_text("".join(f"{word:064x}\n" for word in settings_words()))
+    lines = []
+    lasts = []
+    with open(folder / "samples.bin", "wb") as handle:
+        for job in jobs:
+            i, q, last = build(job)
+            cycles = len(i) // LANES
+            # one cycle is 16 bytes, Q of lane 7 first and I of lane 0 last
+            rows = np.concatenate([q[: cycles * LANES].reshape(cycles, LANES)[:, ::-1],
+                                   i[: cycles * LANES].reshape(cycles, LANES)[:, ::-1]], axis=1)
+            handle.write(rows.astype(np.int8).tobytes())
+            lines.append(f"{cycles} {PREFIX_CYCLES}\n")
+            lasts.append(last)
+    (folder / "trials.txt").write_text("".join(lines))
+    return lasts
+
+
+def read_results(folder, count):
+    results = [None] * count
+    for line in (folder / "results.txt").read_text().splitlines():
+        words = line.split()
+        found = None
+        if words[1] == "found":
+            found = {"pass": int(words[3]), "tap": int(words[4]), "bin": int(words[5])}
+        results[int(words[0])] = found
+    return results
+
+
+def run_part(folder, jobs):
+    lasts = write_inputs(folder, jobs)
+    with open(folder / "sim.log", "w") as log:
+        rc = subprocess.run(os.environ["NPL_SIM"], shell=True, cwd=folder, stdout=log,
+                            stderr=subprocess.STDOUT).returncode
+    results = read_results(folder, len(jobs)) if (folder / "results.txt").exists() else []
+    return rc, lasts, results
+
+
+def score(found, last):
+    """One detection trial: ok, late, wrong or missed."""
+    if found is None:
+        return "missed"
+    error = (found["tap"] - last % P + P / 2) % P - P / 2
+    if abs(error) > TAP_TOLERANCE:
+        return "wrong"
+    return "ok" if found["pass"] <= int(last - FIRST_PASS) // P else "late"
+
+
+def reference_decision(job):
+    i, q, _ = build(job)
+    scale = TRK_W - ADC_WIDTH
+    evaluations = acq_search_ref.search(np.asarray(i, dtype=np.int64) << scale, np.asarray(q, dtype=np.int64) << scale,
+                                        frame.default_code(K), 1 << LOG2L, FIRST_PASS, SETTINGS)
+    for index, evaluation in evaluations:
+        if evaluation.found:
+            return {"pass": index, "tap": evaluation.tap, "bin": evaluation.bin}
+    return None
+
+
+def write_junit(cases):
+    lines = ['<?xml version="1.0" encoding="UTF-8"?>', '<testsuites><testsuite name="acq_target">']
+    for name, message in cases:
+        lines.append(f"<testcase classname=\"test_acq_target\" name={quoteattr(name)}>")
+        if message:
+            lines.append(f"<failure message={quoteattr(message)}/>")
+        lines.append("</testcase>")
+    lines.append("</testsuite></testsuites>")
+    Path("results.xml").write_text("\n".join(lines) + "\n")
+
+
+def main():
+    start = time.time()
+    seeds = np.random.SeedSequence(SEED).generate_state(2 * TRIALS_PER_SIGN + FA_WINDOWS)
+    jobs = [("detection", int(seeds[n]), PPM if n % 2 == 0 else -PPM) for n in range(2 * TRIALS_PER_SIGN)]
+    jobs += [("noise", int(seeds[n]), 0.0) for n in range(2 * TRIALS_PER_SIGN, len(seeds))]
+    members = [list(range(len(jobs)))[p::PARTS] for p in range(PARTS)]
+    folders = [Path.cwd() / f"part{p}" for p in range(PARTS)]
+    reference_jobs = jobs[:REFERENCE_TRIALS] + jobs[2 * TRIALS_PER_SIGN: 2 * TRIALS_PER_SIGN + REFERENCE_WINDOWS]
+    with ProcessPoolExecutor(PARTS) as pool:
+        reference = pool.map(reference_decision, reference_jobs)
+        outcomes = list(pool.map(run_part, folders, [[jobs[n] for n in part] for part in members]))
+        reference = list(reference)
+    print(f"{len(jobs)} trials in {PARTS} simulations, {time.time() - start:.0f} s")
+
+    cases = []
+    failed = [f"{folder.name}: exit {rc}" for folder, (rc, _, results), part in zip(folders, outcomes, members)
+              if rc != 0 or len(results) != len(part)]
+    if failed:
+        write_junit([("acquisition_target", "simulation failed: " + ", ".join(failed))])
+        return 1
+    found = [None] * len(jobs)
+    lasts = [None] * len(jobs)
+    for part, (_, part_lasts, results) in zip(members, outcomes):
+        for n, last, result in zip(part, part_lasts, results):
+            lasts[n] = last
+            found[n] = result
+
     total = 0
     missed = 0
     for sign in (1, -1):
-        found, wrong, late = await detection_trials(bench, sign * PPM)
+        counts = {"ok": 0, "late": 0, "wrong": 0, "missed": 0}
+        for n in range(2 * TRIALS_PER_SIGN):
+            if jobs[n][2] == sign * PPM:
+                counts[score(found[n], lasts[n])] += 1
         total += TRIALS_PER_SIGN
-        missed += TRIALS_PER_SIGN - found
-        dut._log.info("%+.0f ppm: %d of %d detected at the code boundary, %d at another tap, %d missed",
-                      sign * PPM, found, TRIALS_PER_SIGN, wrong, len(late))
-
-    alarms = 0
-    for _ in range(FA_WINDOWS):
-        chips = np.zeros(WINDOW_SYMBOLS * P, dtype=int)
-        i, q = bench.samples(chips, 0.0, 0.0, int(bench.gen.integers(1 << 30)))
-        if await bench.play(i, q) is not None:
-            alarms += 1
+        missed += TRIALS_PER_SIGN - counts["ok"]
+        print(f"{sign * PPM:+.0f} ppm: {counts['ok']} of {TRIALS_PER_SIGN} detected at the code boundary within "
+              f"{PREAMBLE_SYMBOLS} symbols, {counts['late']} later, {counts['wrong']} at another tap, "
+              f"{counts['missed']} missed")
+    alarms = sum(1 for n in range(2 * TRIALS_PER_SIGN, len(jobs)) if found[n] is not None)
     rate = 1 - missed / total
-    dut._log.info("detection %.4f over %d trials (%d missed), false alarms %d in %d windows", rate, total,
-                  missed, alarms, FA_WINDOWS)
+    print(f"detection {rate:.4f} over {total} trials ({missed} missed), false alarms {alarms} in {FA_WINDOWS} windows")
     if FULL:
-        assert rate >= 0.99, f"detection {rate:.4f} under 0.99"
-        assert alarms * 1000 < FA_WINDOWS, f"{alarms} false alarms in {FA_WINDOWS} windows"
+        message = None if rate >= 0.99 and alarms * 1000 < FA_WINDOWS else (
+            f"detection {rate:.4f} against 0.99, {alarms} false alarms in {FA_WINDOWS} windows")
     else:
-        assert missed < MISS_BOUND, f"{missed} misses in {total} trials"
-        assert alarms < FA_BOUND, f"{alarms} false alarms in {FA_WINDOWS} windows"
+        message = None if missed < MISS_BOUND and alarms < FA_BOUND else (
+            f"{missed} misses in {total} trials (bound {MISS_BOUND}), {alarms} false alarms in {FA_WINDOWS} "
+            f"windows (bound {FA_BOUND})")
+    cases.append(("acquisition_target", message))
+
+    rtl = [found[n] for n in range(REFERENCE_TRIALS)]
+    rtl += [found[n] for n in range(2 * TRIALS_PER_SIGN, 2 * TRIALS_PER_SIGN + REFERENCE_WINDOWS)]
+    differ = [f"trial {n}: {got} against {want}" for n, (got, want) in enumerate(zip(rtl, reference)) if got != want]
+    print(f"reference: {len(reference) - len(differ)} of {len(reference)} decisions equal")
+    cases.append(("reference_decisions", "; ".join(differ) if differ else None))
+    write_junit(cases)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
