@@ -7,9 +7,9 @@ from npl_model.channel import ChannelConfig, Path
 from npl_model.headers import DEFS, Defs
 
 from .device import session_word, unit_config, unit_status
-from .records import RxRecord, field_of, tx_timestamp
-from .scenarios import (CIR_TAPS, EPOCH, ROOT_KEY, SESSION, SHORT_PREAMBLE, SRST_CYCLES, Bench, check_rx_record,
-                        set_fields)
+from .records import RxRecord, field_of, signed, tx_timestamp
+from .scenarios import (CIR_TAPS, ROOT_KEY, SESSION, SHORT_PREAMBLE, SRST_CYCLES, TS_TOLERANCE_TICKS, Bench,
+                        check_rx_record, set_fields)
 
 REGS = Defs(("npl_defs.vh", "npl_regs.vh", "npl_rec.vh", "npl_key_regs.vh", "npl_rrc_regs.vh", "npl_sfd_regs.vh",
              "npl_fp_regs.vh", "npl_cir_regs.vh", "npl_tx_regs.vh", "npl_hif_map.vh"))
@@ -247,15 +247,18 @@ async def rx_timestamp_slips(dut, ppm_a, ppm_b):
         sfd_status = await bench.b.read_status(DEFS.UNIT_SFD, 0)
         expected = bench.expected_arrival_ticks("b", times[built.rmarker], bench.link_ab)
         case = f"n_pre {n_pre}, start +{fraction:.2f} chip"
-        if record.status != DEFS.ST_OK:
-            failures.append(f"{case}: record {record}")
-        else:
+        if record.length >= REGS.RX_FIXED_WORDS:
             error = timing.ts_diff(RxRecord(record).timestamp, int(round(expected)))
-            dut._log.info("%s: timestamp error %d ticks (%.1f cm), committed %d, slip sum %d", case, error,
-                          100 * timing.ticks_to_m(error), field(sfd_status, REGS.SFD_ST_COMMITS_LSB, 8),
-                          field(sfd_status, REGS.SFD_ST_SLIPS_LSB, 8))
+            dut._log.info("%s: %s, timestamp error %d ticks (%.1f cm), slip sum %d", case, record.status_name, error,
+                          100 * timing.ticks_to_m(error), signed(field(sfd_status, REGS.SFD_ST_SLIPS_LSB, 8), 8))
+            if abs(error) > TS_TOLERANCE_TICKS:
+                failures.append(f"{case}: timestamp {error} ticks ({100 * timing.ticks_to_m(error):.1f} cm) "
+                                f"from the true arrival")
+        if record.status != DEFS.ST_OK:
+            failures.append(f"{case}: record {record.type_name}/{record.status_name}")
+        else:
             try:
-                check_rx_record(record, config, expected)
+                check_rx_record(record, config)
             except AssertionError as fault:
                 failures.append(f"{case}: {fault}")
 
