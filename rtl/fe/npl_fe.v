@@ -1,26 +1,40 @@
-module npl_fe #(
-    parameter ADC_WIDTH = 6
-) (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          srst,
-    input  wire [      NPL_CFG_BITS-1:0] cfg,
-    input  wire [       ADC_WIDTH*8-1:0] adc_i,
-    input  wire [       ADC_WIDTH*8-1:0] adc_q,
-    input  wire                          rrc_rx_on,
-    input  wire                          sfd_frame_active,
-    output reg                           fe_vld,
-    output reg  [NPL_LANES*NPL_FE_W-1:0] fe_i,
-    output reg  [NPL_LANES*NPL_FE_W-1:0] fe_q,
-    output wire [        NPL_GAIN_W-1:0] fe_gain,
-    output wire                          fe_clip_evt,
-    output wire [      NPL_STS_BITS-1:0] fe_stat
+module npl_fe (
+    clk,
+    rst_n,
+    srst,
+    cfg,
+    adc_i,
+    adc_q,
+    rrc_rx_on,
+    sfd_frame_active,
+    fe_vld,
+    fe_i,
+    fe_q,
+    fe_gain,
+    fe_clip_evt,
+    fe_stat
 );
+
+  parameter ADC_WIDTH = 6;
 
   `include "npl_defs.vh"
   `include "npl_regs.vh"
   `include "npl_fe_regs.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire srst;
+  input wire [NPL_CFG_BITS-1:0] cfg;
+  input wire [ADC_WIDTH*8-1:0] adc_i;
+  input wire [ADC_WIDTH*8-1:0] adc_q;
+  input wire rrc_rx_on;
+  input wire sfd_frame_active;
+  output reg fe_vld;
+  output reg [NPL_LANES*NPL_FE_W-1:0] fe_i;
+  output reg [NPL_LANES*NPL_FE_W-1:0] fe_q;
+  output wire [NPL_GAIN_W-1:0] fe_gain;
+  output wire fe_clip_evt;
+  output wire [NPL_STS_BITS-1:0] fe_stat;
   localparam LANES = NPL_LANES;
   localparam SCALE = NPL_FE_W - ADC_WIDTH;
   localparam DC_FRAC = 4;
@@ -165,6 +179,7 @@ module npl_fe #(
   // output, saturated to the lane width
   function [NPL_FE_W-1:0] saturate;
     input [NOTCH_W-1:0] value;
+
     begin
       if (value[NOTCH_W-1] && !(&value[NOTCH_W-2:NPL_FE_W-1])) begin
         saturate = {1'b1, {(NPL_FE_W - 1) {1'b0}}};

@@ -1,45 +1,80 @@
-module npl_trk #(
-    parameter CIR_TAPS = 1016
-) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           srst,
-    input  wire [       NPL_CFG_BITS-1:0] cfg,
-    input  wire [       NPL_CFG_BITS-1:0] cfg_frm,
-    input  wire [          NPL_CMD_W-1:0] hif_cmd,
-    input  wire                           fe_vld,
-    input  wire [ NPL_LANES*NPL_FE_W-1:0] fe_i,
-    input  wire [ NPL_LANES*NPL_FE_W-1:0] fe_q,
-    input  wire [           NPL_PH_W-1:0] sfd_phase,
-    input  wire                           acq_det,
-    input  wire [          NPL_TAP_W-1:0] acq_det_tap,
-    input  wire [          NPL_BIN_W-1:0] acq_det_bin,
-    input  wire [            NPL_D_W-1:0] acq_det_diff_i,
-    input  wire [            NPL_D_W-1:0] acq_det_diff_q,
-    input  wire [         4*NPL_MF_W-1:0] acq_det_qsum_i,
-    input  wire [         4*NPL_MF_W-1:0] acq_det_qsum_q,
-    input  wire                           sfd_zk_vld,
-    input  wire [           NPL_ZK_W-1:0] sfd_zk_i,
-    input  wire [           NPL_ZK_W-1:0] sfd_zk_q,
-    input  wire                           sfd_zk_commit,
-    input  wire                           sfd_sfd_det,
-    output wire                           trk_vld,
-    output wire [NPL_LANES*NPL_TRK_W-1:0] trk_i,
-    output wire [NPL_LANES*NPL_TRK_W-1:0] trk_q,
-    output wire [          NPL_TAP_W-1:0] trk_tap,
-    output wire                           trk_slip,
-    output wire                           trk_slip_dir,
-    output wire [                    6:0] trk_fill,
-    output wire                           trk_lock,
-    output wire                           trk_ppm_vld,
-    output wire [          NPL_PPM_W-1:0] trk_ppm,
-    output wire [         NPL_TRIM_W-1:0] trk_trim,
-    output wire [       NPL_STS_BITS-1:0] trk_stat
+module npl_trk (
+    clk,
+    rst_n,
+    srst,
+    cfg,
+    cfg_frm,
+    hif_cmd,
+    fe_vld,
+    fe_i,
+    fe_q,
+    sfd_phase,
+    acq_det,
+    acq_det_tap,
+    acq_det_bin,
+    acq_det_diff_i,
+    acq_det_diff_q,
+    acq_det_qsum_i,
+    acq_det_qsum_q,
+    sfd_zk_vld,
+    sfd_zk_i,
+    sfd_zk_q,
+    sfd_zk_commit,
+    sfd_sfd_det,
+    trk_vld,
+    trk_i,
+    trk_q,
+    trk_tap,
+    trk_slip,
+    trk_slip_dir,
+    trk_fill,
+    trk_lock,
+    trk_ppm_vld,
+    trk_ppm,
+    trk_trim,
+    trk_stat
 );
+
+  parameter CIR_TAPS = 1016;
 
   `include "npl_defs.vh"
   `include "npl_regs.vh"
   `include "npl_trk_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire srst;
+  input wire [NPL_CFG_BITS-1:0] cfg;
+  input wire [NPL_CFG_BITS-1:0] cfg_frm;
+  input wire [NPL_CMD_W-1:0] hif_cmd;
+  input wire fe_vld;
+  input wire [NPL_LANES*NPL_FE_W-1:0] fe_i;
+  input wire [NPL_LANES*NPL_FE_W-1:0] fe_q;
+  input wire [NPL_PH_W-1:0] sfd_phase;
+  input wire acq_det;
+  input wire [NPL_TAP_W-1:0] acq_det_tap;
+  input wire [NPL_BIN_W-1:0] acq_det_bin;
+  input wire [NPL_D_W-1:0] acq_det_diff_i;
+  input wire [NPL_D_W-1:0] acq_det_diff_q;
+  input wire [4*NPL_MF_W-1:0] acq_det_qsum_i;
+  input wire [4*NPL_MF_W-1:0] acq_det_qsum_q;
+  input wire sfd_zk_vld;
+  input wire [NPL_ZK_W-1:0] sfd_zk_i;
+  input wire [NPL_ZK_W-1:0] sfd_zk_q;
+  input wire sfd_zk_commit;
+  input wire sfd_sfd_det;
+  output wire trk_vld;
+  output wire [NPL_LANES*NPL_TRK_W-1:0] trk_i;
+  output wire [NPL_LANES*NPL_TRK_W-1:0] trk_q;
+  output wire [NPL_TAP_W-1:0] trk_tap;
+  output wire trk_slip;
+  output wire trk_slip_dir;
+  output wire [6:0] trk_fill;
+  output wire trk_lock;
+  output wire trk_ppm_vld;
+  output wire [NPL_PPM_W-1:0] trk_ppm;
+  output wire [NPL_TRIM_W-1:0] trk_trim;
+  output wire [NPL_STS_BITS-1:0] trk_stat;
 
   localparam FREQ_W = 24;
   localparam DRIFT_W = 42;
