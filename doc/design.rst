@@ -653,9 +653,12 @@ kind 3.
 
 The context is the session identifier and a host-written key epoch, both of
 which the two ends of a session agree on. Within one root-key load the key unit
-refuses a derivation whose (session identifier, epoch) pair has been used
-before and reports the error. The hardware keeps no record across a reset or
-zeroization, so the host must supply a fresh epoch after either.
+keeps the last accepted epoch of every session and refuses, with an error
+status, a derivation whose epoch is not greater than it. A repeated (session
+identifier, epoch) pair is therefore always refused, and so is an older epoch,
+because one register a session is all the record needs. The hardware keeps no
+record across a reset, a zeroization or a new root key, so the host must supply
+a fresh epoch after any of them.
 
 Key sets
 ~~~~~~~~
