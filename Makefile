@@ -202,6 +202,11 @@ pnr: synth-$(PNR_UNIT)
 acq-target:
 	@NPL_ACQ_TARGET_FULL=1 $(MAKE) --no-print-directory test-acq_target
 
+# clock-offset target at its full count, outside the suite
+.PHONY: ppm-target
+ppm-target:
+	@NPL_PPM_TARGET_FULL=1 $(MAKE) --no-print-directory test-ppm_target
+
 # mutants: every row of dv/mutants/mutants.tsv in a copy of its own under build/mutants
 .PHONY: mutants
 mutants:

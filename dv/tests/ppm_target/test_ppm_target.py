@@ -1,0 +1,169 @@
+import os
+import random
+
+import cocotb
+import numpy as np
+from scipy import stats
+from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
+
+from common.device import Device
+from common.records import RxRecord
+from npl_model import channel, crypto, frame, timing
+from npl_model.headers import DEFS
+
+CIR_TAPS = int(os.environ.get("NPL_CIR_TAPS", "1016"))
+ADC_WIDTH = int(os.environ.get("NPL_ADC_WIDTH", "6"))
+FULL = os.environ.get("NPL_PPM_TARGET_FULL", "") == "1"
+SEED = int(os.environ.get("NPL_PPM_TARGET_SEED", "0"))
+
+LANES = 8
+SNR_DB = -10.0
+AMPLITUDE = 4.0
+PPM_MAX = 40.0
+TARGET_PPM = 0.1
+PPM_LSB = 2.0**-8
+PREAMBLE_SYMBOLS = 64
+PAYLOAD = b"\x5a\xc3"
+LEAD_CHIPS = (256, 1024)
+TAIL_CHIPS = 2048
+ROOT_KEY = bytes.fromhex("3c4fcf098815f7aba6d2ae2816157e2b")
+SESSION = 0
+EPOCH = 0x00000101
+RX_TIMEOUT_CYCLES = 12000
+DEPTH = 16384
+
+# The suite runs a reduced count. Its bound on the rms error over n frames is
+# 0.1 x sqrt(q / n) ppm, with q the 99.9 % point of chi-square with n degrees of freedom,
+# so a receiver whose errors are normal at exactly 0.1 ppm rms fails it one time in 1000
+# (0.172 ppm for 10 frames). The full count is held to 0.1 ppm itself.
+TRIALS = int(os.environ.get("NPL_PPM_TARGET_TRIALS", "200" if FULL else "10"))
+CONFIDENCE = 0.999
+
+
+def reduced_bound(frames):
+    return TARGET_PPM * float(np.sqrt(stats.chi2.ppf(CONFIDENCE, frames) / frames))
+
+
+class PlaybackBench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.gen = np.random.default_rng(random.getrandbits(32) + SEED)
+        self.device = Device(dut, "b")
+        self.keys = crypto.kdf(ROOT_KEY, SESSION, EPOCH)
+        self.counter = 0x100
+
+    def frame_config(self):
+        return frame.FrameConfig(k=127, l_log2=2, n_pre=PREAMBLE_SYMBOLS, n_sfd=8, n_sts=1, cir_taps=CIR_TAPS,
+                                 sts_key=self.keys.sts_key, upper96=self.keys.upper96,
+                                 sts_counter=self.counter, payload=PAYLOAD)
+
+    async def start(self):
+        dut = self.dut
+        dut.load.value = 0
+        dut.start.value = 0
+        dut.length.value = 0
+        dut.rst_b_n.value = 1
+        await Timer(4, unit="ns")
+        await self.device.hardware_reset()
+        device = self.device
+        assert await device.apb.read(DEFS.REG_ID) == DEFS.ID_VALUE
+        await device.program_frame(self.frame_config())
+        await device.load_root_key(ROOT_KEY)
+        await device.derive(SESSION, EPOCH)
+        await device.apb.write(DEFS.REG_IRQ_MASK, 1 << DEFS.IRQ_RX_DONE)
+
+    def samples(self, chips, ppm):
+        """Received samples of one frame after a noise lead-in, and where the frame starts."""
+        lead = int(self.gen.integers(*LEAD_CHIPS))
+        fraction = float(self.gen.uniform(0, 1))
+        config = channel.ChannelConfig(amplitude=AMPLITUDE, snr_db=SNR_DB, tx_ppm=ppm, rx_ppm=0.0,
+                                       carrier_phase=float(self.gen.uniform(0, 2 * np.pi)),
+                                       adc_width=ADC_WIDTH, seed=int(self.gen.integers(1 << 30)))
+        tail = TAIL_CHIPS + (-(lead + len(chips) + TAIL_CHIPS)) % LANES
+        i, q, _, _ = channel.transmit(chips, config, lead_in_chips=lead, tail_chips=tail,
+                                      start_s=(lead + fraction) * timing.CHIP_S)
+        return i, q
+
+    def write_samples(self, i, q):
+        cycles = len(i) // LANES
+        assert cycles <= DEPTH, f"{cycles} cycles do not fit the sample memory"
+        mask = (1 << ADC_WIDTH) - 1
+        rail = LANES * ADC_WIDTH
+        digits = (2 * rail + 3) // 4
+        weights = np.array([1 << (ADC_WIDTH * j) for j in range(LANES)], dtype=object)
+        i_words = (np.asarray(i).reshape(cycles, LANES) & mask).astype(object) @ weights
+        q_words = (np.asarray(q).reshape(cycles, LANES) & mask).astype(object) @ weights
+        with open("samples.hex", "w") as handle:
+            for i_word, q_word in zip(i_words, q_words):
+                handle.write(f"{(q_word << rail) | i_word:0{digits}x}\n")
+        return cycles
+
+    async def receive(self, i, q):
+        """Play one frame into an armed receive and return its RX record."""
+        dut = self.dut
+        device = self.device
+        cycles = self.write_samples(i, q)
+        dut.load.value = 1
+        await RisingEdge(dut.clk_b)
+        dut.load.value = 0
+        dut.length.value = cycles - 1
+
+        await device.arm_rx(SESSION, self.counter, RX_TIMEOUT_CYCLES)
+        dut.start.value = 1
+        await RisingEdge(dut.clk_b)
+        dut.start.value = 0
+
+        # wait on the interrupt alone, so no Python runs while the samples play
+        watchdog = Timer(16 * (cycles + RX_TIMEOUT_CYCLES), unit="ns")
+        if not int(dut.irq_b.value):
+            await First(RisingEdge(dut.irq_b), watchdog)
+        assert int(dut.irq_b.value), "no RX_DONE interrupt"
+        await device.apb.write(DEFS.REG_IRQ_STATUS, 1 << DEFS.IRQ_RX_DONE)
+        record = None
+        for _ in range(8):
+            found = [r for r in await device.drain() if r.type == DEFS.RTYPE_RX]
+            if found:
+                record = found[0]
+                break
+            await ClockCycles(dut.clk_b, 16)
+        assert record is not None, "RX_DONE without an RX record"
+        if int(dut.running.value):
+            await RisingEdge(dut.done)
+        self.counter += 4
+        return record
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="sec")
+async def clock_offset_target(dut):
+    """Clock-offset error over a 64-symbol preamble at -10 dB per pulse, random offset in
+    [-40, +40] ppm between the ends and random sampling phase."""
+    bench = PlaybackBench(dut)
+    await bench.start()
+    errors = []
+    lost = []
+    for trial in range(TRIALS):
+        ppm = float(bench.gen.uniform(-PPM_MAX, PPM_MAX))
+        config = bench.frame_config()
+        i, q = bench.samples(frame.build_chips(config).chips, ppm)
+        record = await bench.receive(i, q)
+        if record.length == 0:
+            lost.append((trial, ppm, record.status_name))
+            tracker = await bench.device.read_status(DEFS.UNIT_TRK, 0)
+            receiver = await bench.device.read_status(DEFS.UNIT_SFD, 0)
+            dut._log.info("trial %d at %+.3f ppm: %s record without a ppm estimate (trk status %#010x, "
+                          "sfd status %#010x)", trial, ppm, record.status_name, tracker, receiver)
+            continue
+        estimate = RxRecord(record).ppm_raw * PPM_LSB
+        errors.append(estimate - ppm)
+        dut._log.info("trial %d: true %+.4f ppm, estimate %+.4f ppm, error %+.4f ppm, status %s", trial, ppm,
+                      estimate, estimate - ppm, record.status_name)
+
+    errors = np.array(errors)
+    rms = float(np.sqrt(np.mean(errors**2))) if len(errors) else float("nan")
+    dut._log.info("clock offset error %.4f ppm rms over %d frames (mean %+.4f, standard deviation %.4f, "
+                  "largest %.4f), %d frames without an estimate", rms, len(errors), float(np.mean(errors)),
+                  float(np.std(errors)), float(np.max(np.abs(errors))), len(lost))
+    bound = TARGET_PPM if FULL else reduced_bound(max(len(errors), 1))
+    assert not lost and rms < bound, (
+        f"clock offset error {rms:.4f} ppm rms over {len(errors)} frames against a bound of {bound:.3f} ppm, "
+        f"{len(lost)} of {TRIALS} frames without an estimate")
