@@ -163,8 +163,12 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        timestamp equal to the programmed time with 7 low bits cleared plus the
        antenna delay, RMARKER on the programmed chip, frame against the model
        (review 1)
-     - RMARKER on each of the 8 lanes, start 6 cycles either side of the
-       setup margin
+     - RMARKER on each of the 8 lanes
+   * - transmit timing
+     - ``top_review.tx_late_at_margin``
+     - a start 6 cycles beyond the setup margin after the arm is sent, 6
+       cycles short of it ends as TX_LATE with nothing sent
+     - TX_LATE at the margin
    * - receive timestamp
      - ``top_review.rx_timestamp_slips_fast_tx``,
        ``top_review.rx_timestamp_slips_slow_tx``

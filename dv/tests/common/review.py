@@ -308,7 +308,15 @@ async def tx_timestamps(dut):
         assert sent == programmed & ~(timing.TICKS_PER_CHIP - 1), (
             f"RMARKER sent at {sent:#x}, programmed {programmed:#x}")
 
-    # setup margin, with a few cycles of slack either side of the boundary
+
+async def tx_margin(dut):
+    """Delayed transmits whose start is a few cycles either side of the setup margin after the arm."""
+    bench = Bench(dut)
+    config = bench.frame_config(payload=b"tx time", counter=0x80)
+    await bench.start(config)
+    device = bench.a
+    built = frame.build_chips(config)
+    await device.load_payload(config.payload)
     margin_word = await device.apb.read(unit_config(DEFS.UNIT_TX, REGS.TX_MARGIN_LSB // 32))
     margin = field(margin_word, REGS.TX_MARGIN_LSB, REGS.TX_MARGIN_W)
     for ahead, sent_expected in ((margin + 6, True), (margin - 6, False)):

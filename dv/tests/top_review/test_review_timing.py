@@ -8,6 +8,11 @@ async def tx_timestamp_subchip(dut):
     await review.tx_timestamps(dut)
 
 
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def tx_late_at_margin(dut):
+    await review.tx_margin(dut)
+
+
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def rx_timestamp_slips_fast_tx(dut):
     await review.rx_timestamp_slips(dut, 40.0, -40.0)
