@@ -1,2 +1,2 @@
 TOPLEVEL = npl_fe
-COCOTB_TEST_MODULES = test_fe
+COCOTB_TEST_MODULES = test_fe,test_mutants
