@@ -99,7 +99,7 @@ class PlaybackBench:
         return cycles
 
     async def receive(self, i, q):
-        """Play one frame into an armed receive and return its RX record."""
+        """Play one frame into an armed receive. Returns its RX record, and the status words when it had to be aborted."""
         dut = self.dut
         device = self.device
         cycles = self.write_samples(i, q)
@@ -114,10 +114,14 @@ class PlaybackBench:
         dut.start.value = 0
 
         # wait on the interrupt alone, so no Python runs while the samples play
-        watchdog = Timer(16 * (cycles + RX_TIMEOUT_CYCLES), unit="ns")
+        hung = None
         if not int(dut.irq_b.value):
-            await First(RisingEdge(dut.irq_b), watchdog)
-        assert int(dut.irq_b.value), "no RX_DONE interrupt"
+            await First(RisingEdge(dut.irq_b), Timer(16 * (cycles + RX_TIMEOUT_CYCLES), unit="ns"))
+        if not int(dut.irq_b.value):
+            hung = [await device.read_status(unit, 0) for unit in (DEFS.UNIT_RRC, DEFS.UNIT_SFD, DEFS.UNIT_TRK)]
+            await device.command(DEFS.CMD_ABORT)
+            await First(RisingEdge(dut.irq_b), Timer(16 * 1000, unit="ns"))
+            assert int(dut.irq_b.value), "no RX_DONE interrupt after an abort"
         await device.apb.write(DEFS.REG_IRQ_STATUS, 1 << DEFS.IRQ_RX_DONE)
         record = None
         for _ in range(8):
@@ -130,7 +134,7 @@ class PlaybackBench:
         if int(dut.running.value):
             await RisingEdge(dut.done)
         self.counter += 4
-        return record
+        return record, hung
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="sec")
@@ -141,11 +145,17 @@ async def clock_offset_target(dut):
     await bench.start()
     errors = []
     lost = []
+    hung = []
     for trial in range(TRIALS):
         ppm = float(bench.gen.uniform(-PPM_MAX, PPM_MAX))
         config = bench.frame_config()
         i, q = bench.samples(frame.build_chips(config).chips, ppm)
-        record = await bench.receive(i, q)
+        record, stuck = await bench.receive(i, q)
+        if stuck is not None:
+            hung.append((trial, ppm))
+            dut._log.info("trial %d at %+.3f ppm: no record by the end of the window, aborted (rrc status "
+                          "%#010x, sfd status %#010x, trk status %#010x)", trial, ppm, *stuck)
+            continue
         if record.length == 0:
             lost.append((trial, ppm, record.status_name))
             tracker = await bench.device.read_status(DEFS.UNIT_TRK, 0)
@@ -161,9 +171,9 @@ async def clock_offset_target(dut):
     errors = np.array(errors)
     rms = float(np.sqrt(np.mean(errors**2))) if len(errors) else float("nan")
     dut._log.info("clock offset error %.4f ppm rms over %d frames (mean %+.4f, standard deviation %.4f, "
-                  "largest %.4f), %d frames without an estimate", rms, len(errors), float(np.mean(errors)),
-                  float(np.std(errors)), float(np.max(np.abs(errors))), len(lost))
+                  "largest %.4f), %d frames without an estimate, %d receives without a record", rms, len(errors),
+                  float(np.mean(errors)), float(np.std(errors)), float(np.max(np.abs(errors))), len(lost), len(hung))
     bound = TARGET_PPM if FULL else reduced_bound(max(len(errors), 1))
-    assert not lost and rms < bound, (
+    assert not lost and not hung and rms < bound, (
         f"clock offset error {rms:.4f} ppm rms over {len(errors)} frames against a bound of {bound:.3f} ppm, "
-        f"{len(lost)} of {TRIALS} frames without an estimate")
+        f"{len(lost)} of {TRIALS} frames without an estimate, {len(hung)} receives without a record")
