@@ -34,6 +34,28 @@ Known issues
      - A path 10 dB above the noise is found on about 82 % of frames at the
        threshold that the clear-channel target needs. The test stays in and
        fails.
+   * - The key unit derives with the session's table index, not the
+       identifier field of the session table (test ``top_review``,
+       ``kdf_identifier_at_other_index``).
+     - Two ends that hold one session at different table indices derive
+       different keys and fail every STS check. The test stays in and fails.
+   * - The key unit refuses an unused epoch below a used one (test
+       ``top_review``, ``kdf_lower_epoch_accepted``).
+     - The specification refuses only a used (session, epoch) pair, so either
+       the key unit or the specification changes. The test stays in and
+       fails.
+   * - A delayed transmit that starts 22 cycles after its arm with MARGIN 16
+       ends as TX_LATE (test ``top_review``, ``tx_late_at_margin``).
+     - The boundary lies about 8 cycles beyond MARGIN. Not yet traced.
+   * - Receive at +40 against -40 ppm ends in SFD_TIMEOUT, PHR_ERROR or
+       CRC_ERROR on 6 of 8 frames (test ``top_review``,
+       ``rx_timestamp_slips_fast_tx`` and ``rx_timestamp_slips_slow_tx``).
+     - The receive chain is still being brought up at the top level. Every
+       timestamp that was reported lay within 5.2 cm of the true arrival.
+   * - The acquisition checker finds STS coefficients taken while not valid
+       in a 0 ppm receive of a 20-byte payload (test ``top_review``,
+       ``fifo_nearly_full_receive``).
+     - The receive chain is still being brought up at the top level.
    * - Clock-offset and transmit-timing targets not measured.
      - No measurement bench exists for them yet.
    * - Coverage and formal proofs not run.
