@@ -1,43 +1,45 @@
 module npl_key #(
     parameter SESSIONS = 8
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                srst,
-    input  wire [       255:0] cfg,
-    input  wire [         7:0] hif_cmd,
-    input  wire                hif_key_wr,
-    input  wire [         1:0] hif_key_widx,
-    input  wire [        31:0] hif_key_wdata,
-    input  wire                rrc_abort,
-    input  wire [SESSIONS-1:0] rrc_blk_bound,
-    input  wire                sts_key_req,
-    input  wire [         2:0] sts_key_sess,
-    input  wire [        31:0] sts_key_ctr,
-    input  wire [         2:0] sts_key_tag,
-    input  wire                rrc_key_req,
-    input  wire [         2:0] rrc_key_sess,
-    input  wire [         1:0] rrc_key_kind,
-    input  wire [       127:0] rrc_key_din,
-    output wire                key_sts_gnt,
-    output wire                key_sts_vld,
-    output wire [       127:0] key_sts_blk,
-    output wire [         2:0] key_sts_tag,
-    output wire                key_sts_err,
-    output wire                key_rrc_gnt,
-    output wire                key_rrc_vld,
-    output wire [       127:0] key_rrc_dout,
-    output wire                key_rrc_err,
-    output wire [SESSIONS-1:0] key_ready,
-    output wire                key_zeroizing,
-    output wire                key_evt_done,
-    output wire                key_evt_err,
-    output wire [       127:0] key_stat
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    srst,
+    input  wire [           255:0] cfg,
+    input  wire [SESSIONS*256-1:0] hif_sess_cfg,
+    input  wire [             7:0] hif_cmd,
+    input  wire                    hif_key_wr,
+    input  wire [             1:0] hif_key_widx,
+    input  wire [            31:0] hif_key_wdata,
+    input  wire                    rrc_abort,
+    input  wire [    SESSIONS-1:0] rrc_blk_bound,
+    input  wire                    sts_key_req,
+    input  wire [             2:0] sts_key_sess,
+    input  wire [            31:0] sts_key_ctr,
+    input  wire [             2:0] sts_key_tag,
+    input  wire                    rrc_key_req,
+    input  wire [             2:0] rrc_key_sess,
+    input  wire [             1:0] rrc_key_kind,
+    input  wire [           127:0] rrc_key_din,
+    output wire                    key_sts_gnt,
+    output wire                    key_sts_vld,
+    output wire [           127:0] key_sts_blk,
+    output wire [             2:0] key_sts_tag,
+    output wire                    key_sts_err,
+    output wire                    key_rrc_gnt,
+    output wire                    key_rrc_vld,
+    output wire [           127:0] key_rrc_dout,
+    output wire                    key_rrc_err,
+    output wire [    SESSIONS-1:0] key_ready,
+    output wire                    key_zeroizing,
+    output wire                    key_evt_done,
+    output wire                    key_evt_err,
+    output wire [           127:0] key_stat
 );
 
   `include "npl_defs.vh"
   `include "npl_regs.vh"
   `include "npl_key_regs.vh"
+  `include "npl_rrc_regs.vh"
 
   localparam ZERO_CNT_W = 3;
   localparam [3:0] SESS_LIMIT = SESSIONS[3:0];
@@ -157,9 +159,12 @@ module npl_key #(
   wire                          sts_refused;
   wire                          rrc_refused;
 
-  assign cmd_key = hif_cmd[NPL_CMD_KDF];
+  assign cmd_key  = hif_cmd[NPL_CMD_KDF];
   assign cmd_zero = hif_cmd[NPL_CMD_ZEROIZE];
   assign cfg_sess = cfg[NPL_KEY_CFG_SESS_LSB+:NPL_SESS_W];
+
+  // session identifier from the session table
+  wire [NPL_SESS_ID_W-1:0] cfg_ident = hif_sess_cfg[cfg_sess*NPL_SESS_BITS+NPL_SESS_W_CTRL*32+NPL_SESS_ID_LSB+:NPL_SESS_ID_W];
   assign cfg_op = cfg[NPL_KEY_CFG_OP_LSB];
   assign cfg_epoch = cfg[NPL_KEY_CFG_EPOCH_LSB+:NPL_EPOCH_W];
   assign cfg_floor = cfg[NPL_KEY_CFG_FLOOR_LSB+:NPL_CTR_W];
@@ -234,6 +239,7 @@ module npl_key #(
       .clear      (wipe),
       .start      (kdf_start),
       .start_sess (cfg_sess),
+      .start_ident(cfg_ident),
       .start_epoch(cfg_epoch),
       .abort      (kdf_abort),
       .req        (kdf_req),

@@ -4,6 +4,7 @@ module npl_key_kdf (
     input  wire         clear,
     input  wire         start,
     input  wire [  2:0] start_sess,
+    input  wire [  7:0] start_ident,
     input  wire [ 31:0] start_epoch,
     input  wire         abort,
     output wire         req,
@@ -29,6 +30,7 @@ module npl_key_kdf (
   reg          wait_q;
   reg  [  2:0] step_q;
   reg  [  2:0] sess_q;
+  reg  [  7:0] ident_q;
   reg  [ 31:0] epoch_q;
   reg  [127:0] subkey_q;
   reg          commit_q;
@@ -37,7 +39,7 @@ module npl_key_kdf (
   wire [127:0] doubled;
 
   // fixed input block: counter, label, separator, context, output length
-  assign message = {5'd0, step_q, LABEL, 8'h00, 5'd0, sess_q, epoch_q, OUT_BITS};
+  assign message = {5'd0, step_q, LABEL, 8'h00, ident_q, epoch_q, OUT_BITS};
   assign doubled = {rsp_data[126:0], 1'b0} ^ {120'd0, rsp_data[127] ? CMAC_RB : 8'h00};
 
   assign req = busy_q && !wait_q;
@@ -55,6 +57,7 @@ module npl_key_kdf (
       wait_q   <= 1'b0;
       step_q   <= STEP_SUBKEY;
       sess_q   <= 3'd0;
+      ident_q  <= 8'd0;
       epoch_q  <= 32'd0;
       subkey_q <= 128'd0;
       commit_q <= 1'b0;
@@ -71,6 +74,7 @@ module npl_key_kdf (
         wait_q  <= 1'b0;
         step_q  <= STEP_SUBKEY;
         sess_q  <= start_sess;
+        ident_q <= start_ident;
         epoch_q <= start_epoch;
       end else if (gnt) begin
         wait_q <= 1'b1;

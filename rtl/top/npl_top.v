@@ -662,6 +662,7 @@ module npl_top #(
       .rst_n         (rst_sync_n),
       .srst          (hif_srst),
       .cfg           (hif_cfg_key),
+      .hif_sess_cfg  (hif_sess_cfg),
       .hif_cmd       (hif_cmd),
       .hif_key_wr    (hif_key_wr),
       .hif_key_widx  (hif_key_widx),

@@ -63,6 +63,9 @@ class KeyBench:
         dut.rst_n.value = 0
         dut.srst.value = 0
         dut.cfg.value = 0
+        # session identifier equal to the table index, as the reference assumes
+        sessions = len(dut.hif_sess_cfg) // 256
+        dut.hif_sess_cfg.value = sum(index << (256 * index + 24) for index in range(sessions))
         dut.hif_cmd.value = 0
         dut.hif_key_wr.value = 0
         dut.hif_key_widx.value = 0
