@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
 from common.device import Device
 from common.records import RxRecord
 from npl_model import channel, crypto, frame, timing
-from npl_model.headers import DEFS
+from npl_model.headers import DEFS, Defs
 
 CIR_TAPS = int(os.environ.get("NPL_CIR_TAPS", "1016"))
 ADC_WIDTH = int(os.environ.get("NPL_ADC_WIDTH", "6"))
@@ -30,7 +30,17 @@ ROOT_KEY = bytes.fromhex("3c4fcf098815f7aba6d2ae2816157e2b")
 SESSION = 0
 EPOCH = 0x00000101
 RX_TIMEOUT_CYCLES = 12000
+# a PHR decoded in error can announce 127 bytes, which keep the receiver in DATA this long
+LONGEST_DATA_CYCLES = 16 * (44 + 2 * (8 * 127 + 16 + 6))
 DEPTH = 16384
+
+FIELDS = Defs(("npl_defs.vh", "npl_regs.vh", "npl_sfd_regs.vh"))
+
+# At -10 dB per pulse the noise in an empty SFD symbol reaches a quarter of the mean symbol
+# energy on about one symbol in five, so two SFD symbols may differ from the pattern.
+RX_SETTINGS = [
+    (DEFS.UNIT_SFD, FIELDS.SFD_MAX_ERR_LSB, FIELDS.SFD_MAX_ERR_W, 2),
+]
 
 # The suite runs a reduced count. Its bound on the rms error over n frames is
 # 0.1 x sqrt(q / n) ppm, with q the 99.9 % point of chi-square with n degrees of freedom,
@@ -68,6 +78,11 @@ class PlaybackBench:
         device = self.device
         assert await device.apb.read(DEFS.REG_ID) == DEFS.ID_VALUE
         await device.program_frame(self.frame_config())
+        for unit, lsb, width, value in RX_SETTINGS:
+            address = DEFS.UNIT_BASE + unit * DEFS.UNIT_STRIDE + 4 * (lsb // 32)
+            mask = ((1 << width) - 1) << (lsb % 32)
+            word = await device.apb.read(address)
+            await device.apb.write(address, (word & ~mask) | (value << (lsb % 32)))
         await device.load_root_key(ROOT_KEY)
         await device.derive(SESSION, EPOCH)
         await device.apb.write(DEFS.REG_IRQ_MASK, 1 << DEFS.IRQ_RX_DONE)
@@ -116,7 +131,7 @@ class PlaybackBench:
         # wait on the interrupt alone, so no Python runs while the samples play
         hung = None
         if not int(dut.irq_b.value):
-            await First(RisingEdge(dut.irq_b), Timer(16 * (cycles + RX_TIMEOUT_CYCLES), unit="ns"))
+            await First(RisingEdge(dut.irq_b), Timer(16 * (cycles + RX_TIMEOUT_CYCLES + LONGEST_DATA_CYCLES), unit="ns"))
         if not int(dut.irq_b.value):
             hung = [await device.read_status(unit, 0) for unit in (DEFS.UNIT_RRC, DEFS.UNIT_SFD, DEFS.UNIT_TRK)]
             await device.command(DEFS.CMD_ABORT)
