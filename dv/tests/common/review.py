@@ -212,12 +212,12 @@ async def epoch_refusal(dut):
 
 
 async def lower_epoch(dut):
-    """Only a used pair is refused, so an unused epoch below a used one is taken."""
+    """An epoch not greater than the last accepted one is refused, also one never used."""
     bench = Bench(dut)
     await start_without_keys(bench, bench.frame_config())
     device = bench.a
     await expect_derived(device, 1, SHARED_ID, SHARED_EPOCH)
-    await expect_derived(device, 1, SHARED_ID, SHARED_EPOCH - 1)
+    await expect_refused(device, 1, SHARED_ID, SHARED_EPOCH - 1, REGS.KEY_ERR_EPOCH)
 
 
 # timestamps

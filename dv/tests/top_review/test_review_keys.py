@@ -25,5 +25,5 @@ async def kdf_repeated_epoch_refused(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
-async def kdf_lower_epoch_accepted(dut):
+async def kdf_lower_epoch_refused(dut):
     await review.lower_epoch(dut)
