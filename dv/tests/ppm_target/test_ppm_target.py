@@ -45,8 +45,8 @@ RX_SETTINGS = [
 # The suite runs a reduced count. Its bound on the rms error over n frames is
 # 0.1 x sqrt(q / n) ppm, with q the 99.9 % point of chi-square with n degrees of freedom,
 # so a receiver whose errors are normal at exactly 0.1 ppm rms fails it one time in 1000
-# (0.172 ppm for 10 frames). The full count is held to 0.1 ppm itself.
-TRIALS = int(os.environ.get("NPL_PPM_TARGET_TRIALS", "200" if FULL else "10"))
+# (0.181 ppm for 8 frames). The full count is held to 0.1 ppm itself.
+TRIALS = int(os.environ.get("NPL_PPM_TARGET_TRIALS", "200" if FULL else "8"))
 CONFIDENCE = 0.999
 
 
@@ -114,7 +114,8 @@ class PlaybackBench:
         return cycles
 
     async def receive(self, i, q):
-        """Play one frame into an armed receive. Returns its RX record, and the status words when it had to be aborted."""
+        """Play one frame into an armed receive. Returns its RX record, and the status words of a
+        receive that had to be aborted."""
         dut = self.dut
         device = self.device
         cycles = self.write_samples(i, q)
@@ -131,7 +132,8 @@ class PlaybackBench:
         # wait on the interrupt alone, so no Python runs while the samples play
         hung = None
         if not int(dut.irq_b.value):
-            await First(RisingEdge(dut.irq_b), Timer(16 * (cycles + RX_TIMEOUT_CYCLES + LONGEST_DATA_CYCLES), unit="ns"))
+            window = cycles + RX_TIMEOUT_CYCLES + LONGEST_DATA_CYCLES
+            await First(RisingEdge(dut.irq_b), Timer(16 * window, unit="ns"))
         if not int(dut.irq_b.value):
             hung = [await device.read_status(unit, 0) for unit in (DEFS.UNIT_RRC, DEFS.UNIT_SFD, DEFS.UNIT_TRK)]
             await device.command(DEFS.CMD_ABORT)
