@@ -3,8 +3,10 @@
 Nopal-UWB is the digital baseband and ranging controller of a UWB car-access
 anchor, written in Verilog-2005. It receives and transmits HRP-style frames at
 eight samples per 62.4 MHz cycle, timestamps them in 15.65 ps ticks, finds the
-first path, checks the STS against the preamble and runs up to eight ranging
-sessions in hardware.
+first path and checks the STS against the preamble. The round controller
+runs host-armed transmit and receive operations. Its scheduler for eight
+ranging sessions and the DS-TWR exchange are specified but not built yet
+(`doc/known_issues.rst`).
 
 ```
  adc_i/q   +----+   +-----+   +-----+   +-----+   +----+
@@ -59,17 +61,21 @@ make elab
 make test
 ```
 
-`make test` runs every testbench under `dv/tests/`, and `make test-NAME` runs
-one. The tools that run each step and their versions are listed in
+`.ci/run` installs what the flow needs and runs these three targets; the
+test command is `make test`, which runs every testbench under `dv/tests/` and
+ends with one `N passed, N failed` line. `make test-NAME` runs one testbench.
+`make synth` synthesizes the top at the slow corner and `make synth-units`
+each unit alone. The tools that run each step and their versions are listed in
 `tools/README.rst`.
 
 ## Measured results
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
-| Acquisition at -15 dB per pulse | 99 % detection, under 0.1 % false alarms per window | 92.8 % detection, 2 % false alarms | `make test-acq_target` |
+| Acquisition at -15 dB per pulse, +-40 ppm | 99 % detection within 16 symbols, under 0.1 % false alarms per 64-symbol window | 92.8 % detection, 2 % false alarms | `make test-acq_target` |
 | First path at 20 dB peak-to-noise | 95 % of frames within 10 cm | 98.5 % of 200 frames | `make test-fp_target` |
 | First path 10 dB under the strongest | 90 % of frames within 30 cm | 79.0 % of 200 frames | `make test-fp_target` |
+| Clock offset, 64-symbol preamble at -10 dB per pulse | under 0.1 ppm rms | 0.25 ppm rms over 55 frames | `make test-ppm_target` |
+| Transmit timing | RMARKER on the programmed chip | 48 of 48 delayed transmits, 6 at each chip offset | `make test-tx` |
 
-The clock-offset and transmit-timing targets have not been measured yet. The
-missed targets are listed in `doc/known_issues.rst`.
+The missed targets and the failing tests are listed in `doc/known_issues.rst`.
