@@ -31,7 +31,8 @@ covers it.
      - Start from the unslipped grid boundary, add the mean slip count over
        the committed symbols and the drift term.
      - ``top_review`` rx_timestamp_slips_fast_tx and
-       rx_timestamp_slips_slow_tx
+       rx_timestamp_slips_slow_tx (both fail, see the known issues),
+       ``sfd`` timestamp tests with slips at +40 and -40 ppm
    * - 3
      - A running differential sum gave 90% detection at -15 dB and 40 ppm, 83%
        after a 64-symbol noise lead-in.
@@ -60,7 +61,8 @@ covers it.
        produce. A SKIPPED or KEY_NOT_READY record without room is an overrun.
      - ``rrc`` reservation_and_overrun and random_operations,
        ``top_review`` fifo_nearly_full_overrun and fifo_nearly_full_receive
-       (the DS-TWR round waits for the scheduler)
+       (the second fails, see the known issues; the DS-TWR round waits for
+       the scheduler)
    * - 7
      - 16-bit CIR rails overflowed at the 17th symbol on the default build and
        the 5th on the 8-bit build, and D summed 27-bit products.
@@ -76,7 +78,8 @@ covers it.
      - Tagged requests, STS port flushed on abort, zeroization and soft reset,
        stale responses dropped, counter kept consumed.
      - ``key`` test_abort_flushes_sts, ``sts`` test_abort_flush, ``top``
-       abort_during_sts
+       abort_during_sts (fails on the frame after the abort, see the known
+       issues)
    * - 9
      - A hardware derivation counter in the KDF context broke key agreement
        between ends that derive different sessions, and repeated after reset.
@@ -86,7 +89,8 @@ covers it.
      - ``model``
        test_peers_deriving_different_sessions_agree_on_shared_one, ``key``
        test_repeated_epoch_refused, ``top_review``
-       kdf_shared_session_sts_check and kdf_repeated_epoch_refused
+       kdf_shared_session_sts_check, kdf_identifier_at_other_index,
+       kdf_repeated_epoch_refused and kdf_lower_epoch_refused
    * - 10
      - A CIR copy was read by the new symbol while the old symbol's last writes
        were still going in.
