@@ -323,11 +323,31 @@ segment loses the preamble at 80 ppm relative offset. The first stage keeps,
 for every tap, a leaky differential sum D = D - D/2^m + y_k conj(y_(k-1)),
 summed coherently over a sliding window of W taps (1 to 4). The window with
 the largest magnitude above a low threshold in each symbol is the candidate.
-The second stage evaluates a 32-point DFT over the stored segments of every
-tap of the candidate window and declares the preamble when the best bin
-exceeds a threshold scaled from the noise floor, after a minimum number of
-stored symbols. The winning window is the code boundary, and the symbol grid is
-placed so that it lands at the peak-tap register (default 64).
+
+The second stage reads the stored segments of the candidate window over the
+last 15 complete symbols at most (3 with two segments), and forms two 32-point
+DFTs across them, one of the first tap and one of the sum of the other taps.
+Their sum is the DFT of the whole window. With a two-tap window each tap alone,
+at twice its energy, also competes in every bin, because a pulse that falls on
+one tap would otherwise carry the noise of the other. After the 32 bins the two
+half bins beside the best bin are evaluated too. They recover most of the loss
+of an offset that falls between bins, but the reported bin stays the best of
+the 32. The preamble is declared, once NMIN symbols are stored, when the best
+energy E
+passes the test::
+
+    E x P x 16 > DTHR x W x 127^2 x F
+
+where P is the symbol length and F the sum of the quantized energies of every
+stored value of the symbols read (the noise floor). DTHR/16 is thus the
+threshold in units of the expected noise energy of a bin. The noise floor is
+taken over all symbols read, not the last one alone, because a floor from one
+symbol varies by about 5% and nearly doubles the false alarms at this
+threshold. The stored values are 4-bit rails after a shift of QSHIFT, which
+should leave the correlator noise at about 1.4 quantizer steps (QSHIFT 10 with
+8 LSB of converter noise a rail). The winning window is the code boundary, and
+the symbol grid is placed so that it lands at the peak-tap register
+(default 64).
 
 At lock the DFT bin gives the coarse frequency and the adjacent-period angle
 of D refines it. The phase between quarter-code partial sums selects the
@@ -807,9 +827,21 @@ Acquisition. At -15 dB per pulse a 127-pulse symbol has 6 dB of correlator SNR,
 less 1 dB for the carrier turning within a symbol at 40 ppm and up to 3.9 dB on
 one tap when a pulse falls halfway between two samples. Differential detection
 alone over 15 symbol pairs reaches 99% only near -13 dB in that sampling phase.
-Coherent confirmation over 16 symbols with 32 bins and a two-tap window keeps
-about 16 dB in the worst phase, about 3 dB above the threshold that the false
-alarm target needs.
+The confirmation sees 15 stored symbols, and a 40 ppm offset falls almost half
+way between two of the 32 bins, so the coherent energy of the preamble is about
+15 dB over the bin noise in the median and about 12 dB at the 1% point, not the
+16 dB of a 16-symbol estimate. The threshold must also cover more than one bin
+of noise. The candidate is the window with the largest differential sum, which
+is drawn from the same samples, so on noise alone the confirmed energy behaves
+like the largest over all taps and bins: about 13 times the bin noise in the
+median window of 64 symbols and 21 times at 1 window in 1,000. A DTHR of 352
+(22 times the bin noise, 13.4 dB) is therefore only about 1.5 dB under the
+median preamble energy. The split taps, the half bins and the noise floor over
+the stored symbols are what bring detection near 99% at this threshold. The
+target is measured with DTHR 352, QSHIFT 10 and PROD_SHIFT 8. The reset values
+stay at 240, 5 and 6, because with the higher DTHR and PROD_SHIFT the
+top-level frames of 16 preamble symbols at high SNR were detected too late to
+accumulate before their SFD.
 
 Clock offset. At -10 dB per pulse a least-squares fit over about 48 symbols
 gives about 0.05 ppm rms against the 0.1 ppm target. Over a 300 us reply,

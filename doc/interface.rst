@@ -644,7 +644,8 @@ Acquisition block (unit 2)
      - [25:16]
      - DTHR
      - 240
-     - second-stage threshold over the noise floor, 4 fractional bits
+     - second-stage threshold over the expected noise energy of a bin, 4
+       fractional bits
    * - 1
      - [27:0]
      - CTHR

@@ -208,6 +208,7 @@ module npl_acq #(
   wire [3:0] wr_slot;
   wire [4:0] nsym;
   wire [NPL_ACQ_NF_W-1:0] nf_sum;
+  wire [NPL_ACQ_NF_W+3:0] nf_hist;
 
   npl_acq_hist u_hist (
       .clk      (clk),
@@ -228,7 +229,8 @@ module npl_acq #(
       .rd_data  (rd_data),
       .wr_slot  (wr_slot),
       .nsym     (nsym),
-      .nf_sum   (nf_sum)
+      .nf_sum   (nf_sum),
+      .nf_hist  (nf_hist)
   );
 
   // stage two
@@ -261,7 +263,7 @@ module npl_acq #(
       .rd_data    (rd_data),
       .wr_slot    (wr_slot),
       .nsym       (nsym),
-      .nf_sum     (nf_sum),
+      .nf_hist    (nf_hist),
       .found      (found),
       .found_tap  (found_tap),
       .found_bin  (found_bin),

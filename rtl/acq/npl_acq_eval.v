@@ -19,7 +19,7 @@ module npl_acq_eval (
     rd_data,
     wr_slot,
     nsym,
-    nf_sum,
+    nf_hist,
     found,
     found_tap,
     found_bin,
@@ -52,7 +52,7 @@ module npl_acq_eval (
   input wire [NPL_ACQ_ROW_W-1:0] rd_data;
   input wire [3:0] wr_slot;
   input wire [4:0] nsym;
-  input wire [NPL_ACQ_NF_W-1:0] nf_sum;
+  input wire [NPL_ACQ_NF_W+3:0] nf_hist;
   output reg found;
   output reg [NPL_TAP_W-1:0] found_tap;
   output reg [NPL_BIN_W-1:0] found_bin;
@@ -68,7 +68,6 @@ module npl_acq_eval (
   localparam TW = 8;
   localparam PW = SW + TW + 1;
   localparam XW = PW + 4;
-  localparam [4:0] LAST_BIN = 5'd31;
 
   localparam [1:0] R_IDLE = 2'd0;
   localparam [1:0] R_SETUP = 2'd1;
@@ -85,6 +84,7 @@ module npl_acq_eval (
   reg [NPL_D_W-1:0] c_q;
   reg [3:0] c_slot;
   reg [4:0] c_avail;
+  reg [NPL_ACQ_NF_W+3:0] c_nf;
   reg [4*NPL_TAP_W-1:0] w_tap;
   reg [3:0] w_on;
   reg [5:0] row_first;
@@ -183,6 +183,7 @@ module npl_acq_eval (
       c_q <= cand_q;
       c_slot <= wr_slot;
       c_avail <= (done_sym > depth) ? depth : done_sym;
+      c_nf <= nf_hist;
       w_on <= win_mask;
       w_tap <= w_tap_next;
     end
@@ -196,12 +197,12 @@ module npl_acq_eval (
     tag_p2 <= tag_p1;
   end
 
-  // sum the window taps of each returned row
-  reg [2*NT*SW-1:0] vbuf;
-  reg [SW-1:0] add0_i;
-  reg [SW-1:0] add0_q;
-  reg [SW-1:0] add1_i;
-  reg [SW-1:0] add1_q;
+  // sum the window taps of each returned row, the lead tap apart from the others
+  reg [2*NT*SW-1:0] lead_buf;
+  reg [2*NT*SW-1:0] rest_buf;
+  reg [4*SW-1:0] add_lead;
+  reg [4*SW-1:0] add_rest;
+  reg [4*SW-1:0] x_ext;
   reg [NPL_TAP_W-1:0] tw;
   reg [4:0] idx0;
   reg [4:0] idx1;
@@ -212,21 +213,28 @@ module npl_acq_eval (
   wire tag_live = (tag_age >= depth - c_avail);
 
   always @* begin
-    add0_i = {SW{1'b0}};
-    add0_q = {SW{1'b0}};
-    add1_i = {SW{1'b0}};
-    add1_q = {SW{1'b0}};
+    add_lead = {4 * SW{1'b0}};
+    add_rest = {4 * SW{1'b0}};
     for (w = 0; w < 4; w = w + 1) begin
-      tw   = w_tap[w*NPL_TAP_W+:NPL_TAP_W];
-      idx0 = long_code ? {tw[3:2], 1'b0, tw[1:0]} : tw[4:0];
-      idx1 = {tw[3:2], 1'b1, tw[1:0]};
-      x0   = rd_data[idx0*VW+:VW];
-      x1   = rd_data[idx1*VW+:VW];
+      tw    = w_tap[w*NPL_TAP_W+:NPL_TAP_W];
+      idx0  = long_code ? {tw[3:2], 1'b0, tw[1:0]} : tw[4:0];
+      idx1  = {tw[3:2], 1'b1, tw[1:0]};
+      x0    = rd_data[idx0*VW+:VW];
+      x1    = rd_data[idx1*VW+:VW];
+      x_ext = {
+        {{2{x1[VW-1]}}, x1[VW-1:QW]},
+        {{2{x1[QW-1]}}, x1[QW-1:0]},
+        {{2{x0[VW-1]}}, x0[VW-1:QW]},
+        {{2{x0[QW-1]}}, x0[QW-1:0]}
+      };
       if (w_on[w] && row_sel(tw, long_code) == tag_row) begin
-        add0_i = add0_i + {{2{x0[QW-1]}}, x0[QW-1:0]};
-        add0_q = add0_q + {{2{x0[VW-1]}}, x0[VW-1:QW]};
-        add1_i = add1_i + {{2{x1[QW-1]}}, x1[QW-1:0]};
-        add1_q = add1_q + {{2{x1[VW-1]}}, x1[VW-1:QW]};
+        if (w == 0) add_lead = x_ext;
+        else begin
+          add_rest[0*SW+:SW] = add_rest[0*SW+:SW] + x_ext[0*SW+:SW];
+          add_rest[1*SW+:SW] = add_rest[1*SW+:SW] + x_ext[1*SW+:SW];
+          add_rest[2*SW+:SW] = add_rest[2*SW+:SW] + x_ext[2*SW+:SW];
+          add_rest[3*SW+:SW] = add_rest[3*SW+:SW] + x_ext[3*SW+:SW];
+        end
       end
     end
   end
@@ -236,110 +244,128 @@ module npl_acq_eval (
 
   always @(posedge clk) begin
     if (rstate == R_SETUP) begin
-      vbuf <= {2 * NT * SW{1'b0}};
+      lead_buf <= {2 * NT * SW{1'b0}};
+      rest_buf <= {2 * NT * SW{1'b0}};
     end else if (rd_vld && tag_live) begin
-      vbuf[(2*n0)*SW+:SW]   <= vbuf[(2*n0)*SW+:SW] + add0_i;
-      vbuf[(2*n0+1)*SW+:SW] <= vbuf[(2*n0+1)*SW+:SW] + add0_q;
+      lead_buf[(2*n0)*SW+:SW] <= lead_buf[(2*n0)*SW+:SW] + add_lead[0*SW+:SW];
+      lead_buf[(2*n0+1)*SW+:SW] <= lead_buf[(2*n0+1)*SW+:SW] + add_lead[1*SW+:SW];
+      rest_buf[(2*n0)*SW+:SW] <= rest_buf[(2*n0)*SW+:SW] + add_rest[0*SW+:SW];
+      rest_buf[(2*n0+1)*SW+:SW] <= rest_buf[(2*n0+1)*SW+:SW] + add_rest[1*SW+:SW];
       if (long_code) begin
-        vbuf[(2*n1)*SW+:SW]   <= vbuf[(2*n1)*SW+:SW] + add1_i;
-        vbuf[(2*n1+1)*SW+:SW] <= vbuf[(2*n1+1)*SW+:SW] + add1_q;
+        lead_buf[(2*n1)*SW+:SW] <= lead_buf[(2*n1)*SW+:SW] + add_lead[2*SW+:SW];
+        lead_buf[(2*n1+1)*SW+:SW] <= lead_buf[(2*n1+1)*SW+:SW] + add_lead[3*SW+:SW];
+        rest_buf[(2*n1)*SW+:SW] <= rest_buf[(2*n1)*SW+:SW] + add_rest[2*SW+:SW];
+        rest_buf[(2*n1+1)*SW+:SW] <= rest_buf[(2*n1+1)*SW+:SW] + add_rest[3*SW+:SW];
       end
     end
   end
 
-  // 32-bin dft, one bin a cycle
+  // 32-bin dft, one bin a cycle, then the half bins on either side of the best one
   function [TW-1:0] cos_tab;
-    input [3:0] k;
+    input [4:0] k;
     begin
       case (k)
-        4'd0: cos_tab = 8'd127;
-        4'd1: cos_tab = 8'd125;
-        4'd2: cos_tab = 8'd117;
-        4'd3: cos_tab = 8'd106;
-        4'd4: cos_tab = 8'd90;
-        4'd5: cos_tab = 8'd71;
-        4'd6: cos_tab = 8'd49;
-        4'd7: cos_tab = 8'd25;
+        5'd0: cos_tab = 8'd127;
+        5'd1: cos_tab = 8'd126;
+        5'd2: cos_tab = 8'd125;
+        5'd3: cos_tab = 8'd122;
+        5'd4: cos_tab = 8'd117;
+        5'd5: cos_tab = 8'd112;
+        5'd6: cos_tab = 8'd106;
+        5'd7: cos_tab = 8'd98;
+        5'd8: cos_tab = 8'd90;
+        5'd9: cos_tab = 8'd81;
+        5'd10: cos_tab = 8'd71;
+        5'd11: cos_tab = 8'd60;
+        5'd12: cos_tab = 8'd49;
+        5'd13: cos_tab = 8'd37;
+        5'd14: cos_tab = 8'd25;
+        5'd15: cos_tab = 8'd12;
         default: cos_tab = 8'd0;
       endcase
     end
   endfunction
 
   function [TW-1:0] cosine;
-    input [4:0] k;
+    input [5:0] k;
     begin
-      case (k[4:3])
-        2'd0: cosine = cos_tab({1'b0, k[2:0]});
-        2'd1: cosine = -cos_tab(4'd8 -{1'b0, k[2:0]});
-        2'd2: cosine = -cos_tab({1'b0, k[2:0]});
-        default: cosine = cos_tab(4'd8 - {1'b0, k[2:0]});
+      case (k[5:4])
+        2'd0: cosine = cos_tab({1'b0, k[3:0]});
+        2'd1: cosine = -cos_tab(5'd16 - {1'b0, k[3:0]});
+        2'd2: cosine = -cos_tab({1'b0, k[3:0]});
+        default: cosine = cos_tab(5'd16 - {1'b0, k[3:0]});
       endcase
     end
   endfunction
 
-  reg                     dft_run;
-  reg  [             4:0] bin;
-  reg  [     2*NT*SW-1:0] dft_v;
-  reg  [             4:0] dft_avail;
+  // The half bins wait for the best of the 32 bins to leave the pipeline.
+  localparam [5:0] MAIN_STEPS = 6'd32;
+  localparam [5:0] HALF_STEP = 6'd40;
+  localparam [5:0] JUDGE_STEP = 6'd49;
+  localparam [5:0] LAST_STEP = 6'd50;
+
+  reg  [             5:0] step;
+  reg  [     2*NT*SW-1:0] dft_lead;
+  reg  [     2*NT*SW-1:0] dft_rest;
   reg  [   NPL_TAP_W-1:0] dft_tap;
   reg  [     NPL_D_W-1:0] dft_i;
   reg  [     NPL_D_W-1:0] dft_q;
-  reg  [NPL_ACQ_NF_W-1:0] dft_nf;
+  reg  [NPL_ACQ_NF_W+3:0] dft_nf;
+  reg                     dft_pair;
+  reg  [             4:0] best_bin;
 
   wire                    dft_load = (rstate == R_HAND) && !dft_busy;
-  reg  [             7:0] tail;
+  wire                    issue_main = dft_busy && (step < MAIN_STEPS);
+  wire                    issue_half = dft_busy && (step[5:1] == HALF_STEP[5:1]);
+  wire [             5:0] freq = issue_half ? {best_bin, 1'b0} + (step[0] ? 6'd1 : 6'd63) : {step[4:0], 1'b0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dft_busy <= 1'b0;
-      dft_run <= 1'b0;
-      bin <= 5'd0;
-      tail <= 8'd0;
+      step <= 6'd0;
     end else if (srst || !enable) begin
       dft_busy <= 1'b0;
-      dft_run <= 1'b0;
-      bin <= 5'd0;
-      tail <= 8'd0;
+      step <= 6'd0;
     end else if (dft_load) begin
       dft_busy <= 1'b1;
-      dft_run <= 1'b1;
-      bin <= 5'd0;
-      tail <= 8'd0;
-    end else if (dft_run) begin
-      bin <= bin + 1'b1;
-      if (bin == LAST_BIN) dft_run <= 1'b0;
+      step <= 6'd0;
     end else if (dft_busy) begin
-      tail <= tail + 1'b1;
-      if (tail == 8'd11) dft_busy <= 1'b0;
+      step <= step + 1'b1;
+      if (step == LAST_STEP) dft_busy <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (dft_load) begin
-      dft_v <= vbuf;
-      dft_avail <= long_code ? {c_avail[3:0], 1'b0} : c_avail;
+      dft_lead <= lead_buf;
+      dft_rest <= rest_buf;
       dft_tap <= c_tap;
       dft_i <= c_i;
       dft_q <= c_q;
-      dft_nf <= nf_sum;
+      dft_nf <= c_nf;
+      dft_pair <= (w_on == 4'b0011);
     end
   end
 
-  // products
-  reg  [NT*2*PW-1:0] prod_d1;
-  wire [NT*2*PW-1:0] prod;
+  // products of the lead tap and of the rest
+  reg  [NT*4*PW-1:0] prod_d1;
+  wire [NT*4*PW-1:0] prod;
 
   genvar gn;
   generate
     for (gn = 0; gn < NT; gn = gn + 1) begin : g_prod
-      localparam [4:0] IDX = gn;
-      wire [4:0] kk = bin * IDX;
+      localparam [5:0] IDX = gn;
+      wire [5:0] kk = freq * IDX;
       wire signed [TW-1:0] cv = cosine(kk);
-      wire signed [TW-1:0] sv = cosine(kk - 5'd8);
-      wire signed [SW-1:0] vr = dft_v[(2*gn)*SW+:SW];
-      wire signed [SW-1:0] vi = dft_v[(2*gn+1)*SW+:SW];
-      assign prod[(2*gn)*PW+:PW]   = vr * cv + vi * sv;
-      assign prod[(2*gn+1)*PW+:PW] = vi * cv - vr * sv;
+      wire signed [TW-1:0] sv = cosine(kk - 6'd16);
+      wire signed [SW-1:0] lr = dft_lead[(2*gn)*SW+:SW];
+      wire signed [SW-1:0] li = dft_lead[(2*gn+1)*SW+:SW];
+      wire signed [SW-1:0] rr = dft_rest[(2*gn)*SW+:SW];
+      wire signed [SW-1:0] ri = dft_rest[(2*gn+1)*SW+:SW];
+      assign prod[(4*gn)*PW+:PW]   = lr * cv + li * sv;
+      assign prod[(4*gn+1)*PW+:PW] = li * cv - lr * sv;
+      assign prod[(4*gn+2)*PW+:PW] = rr * cv + ri * sv;
+      assign prod[(4*gn+3)*PW+:PW] = ri * cv - rr * sv;
     end
   endgenerate
 
@@ -347,108 +373,144 @@ module npl_acq_eval (
     prod_d1 <= prod;
   end
 
-  // adder tree, two levels a stage
-  reg [4*2*(PW+2)-1:0] part;
-  reg [4*2*(PW+2)-1:0] part_d2;
-  reg [2*XW-1:0] x_d3;
-  reg [XW-1:0] tot_r;
-  reg [XW-1:0] tot_i;
+  // adder trees, two levels a stage
+  reg [4*4*(PW+2)-1:0] part;
+  reg [4*4*(PW+2)-1:0] part_d2;
+  reg [4*XW-1:0] tot;
+  reg [4*XW-1:0] x_d3;
   integer g;
   integer n;
+  integer c;
 
   always @* begin
     for (g = 0; g < 4; g = g + 1) begin
-      part[(2*g)*(PW+2)+:PW+2]   = {(PW + 2) {1'b0}};
-      part[(2*g+1)*(PW+2)+:PW+2] = {(PW + 2) {1'b0}};
-      for (n = 0; n < 4; n = n + 1) begin
-        part[(2*g)*(PW+2)+:PW+2] = part[(2*g)*(PW+2)+:PW+2] +
-            {{2{prod_d1[(2*(4*g+n))*PW+PW-1]}}, prod_d1[(2*(4*g+n))*PW+:PW]};
-        part[(2*g+1)*(PW+2)+:PW+2] = part[(2*g+1)*(PW+2)+:PW+2] +
-            {{2{prod_d1[(2*(4*g+n)+1)*PW+PW-1]}}, prod_d1[(2*(4*g+n)+1)*PW+:PW]};
+      for (c = 0; c < 4; c = c + 1) begin
+        part[(4*g+c)*(PW+2)+:PW+2] = {(PW + 2) {1'b0}};
+        for (n = 0; n < 4; n = n + 1) begin
+          part[(4*g+c)*(PW+2)+:PW+2] = part[(4*g+c)*(PW+2)+:PW+2] +
+              {{2{prod_d1[(4*(4*g+n)+c)*PW+PW-1]}}, prod_d1[(4*(4*g+n)+c)*PW+:PW]};
+        end
       end
     end
-    tot_r = {XW{1'b0}};
-    tot_i = {XW{1'b0}};
-    for (g = 0; g < 4; g = g + 1) begin
-      tot_r = tot_r + {{2{part_d2[(2*g)*(PW+2)+PW+1]}}, part_d2[(2*g)*(PW+2)+:PW+2]};
-      tot_i = tot_i + {{2{part_d2[(2*g+1)*(PW+2)+PW+1]}}, part_d2[(2*g+1)*(PW+2)+:PW+2]};
+    for (c = 0; c < 4; c = c + 1) begin
+      tot[c*XW+:XW] = {XW{1'b0}};
+      for (g = 0; g < 4; g = g + 1) begin
+        tot[c*XW+:XW] = tot[c*XW+:XW] + {{2{part_d2[(4*g+c)*(PW+2)+PW+1]}}, part_d2[(4*g+c)*(PW+2)+:PW+2]};
+      end
     end
   end
 
   always @(posedge clk) begin
     part_d2 <= part;
-    x_d3 <= {tot_i, tot_r};
+    x_d3 <= tot;
   end
 
-  // energy and best bin
-  reg [2*XW-1:0] sq_r_d4;
-  reg [2*XW-1:0] sq_i_d4;
-  reg [NPL_ACQ_EN_W-1:0] en_d5;
-  wire signed [XW-1:0] xr = x_d3[XW-1:0];
-  wire signed [XW-1:0] xi = x_d3[2*XW-1:XW];
-
-  wire [2*XW:0] en_sum = {1'b0, sq_r_d4} + {1'b0, sq_i_d4};
+  // lead, rest and the whole window
+  localparam YW = XW + 1;
+  reg [6*YW-1:0] y_d4;
+  wire signed [YW-1:0] lead_r = {x_d3[0*XW+XW-1], x_d3[0*XW+:XW]};
+  wire signed [YW-1:0] lead_i = {x_d3[1*XW+XW-1], x_d3[1*XW+:XW]};
+  wire signed [YW-1:0] rest_r = {x_d3[2*XW+XW-1], x_d3[2*XW+:XW]};
+  wire signed [YW-1:0] rest_i = {x_d3[3*XW+XW-1], x_d3[3*XW+:XW]};
 
   always @(posedge clk) begin
-    sq_r_d4 <= xr * xr;
-    sq_i_d4 <= xi * xi;
-    en_d5   <= en_sum[NPL_ACQ_EN_W-1:0];
+    y_d4 <= {rest_i + lead_i, rest_r + lead_r, rest_i, rest_r, lead_i, lead_r};
   end
 
-  reg [5:0] vpipe;
-  reg [5*5-1:0] bpipe;
+  // energies
+  reg [6*2*YW-1:0] sq;
+  reg [6*2*YW-1:0] sq_d5;
+  reg [3*(2*YW+1)-1:0] en_sum;
+  reg [NPL_ACQ_EN_W-2:0] en_lead;
+  reg [NPL_ACQ_EN_W-2:0] en_rest;
+  reg [NPL_ACQ_EN_W-1:0] en_pair;
+  reg signed [YW-1:0] y;
+
+  always @* begin
+    for (c = 0; c < 6; c = c + 1) begin
+      y = y_d4[c*YW+:YW];
+      sq[c*2*YW+:2*YW] = y * y;
+    end
+    for (c = 0; c < 3; c = c + 1) begin
+      en_sum[c*(2*YW+1)+:2*YW+1] = {1'b0, sq_d5[(2*c)*2*YW+:2*YW]} + {1'b0, sq_d5[(2*c+1)*2*YW+:2*YW]};
+    end
+  end
+
+  always @(posedge clk) begin
+    sq_d5   <= sq;
+    en_lead <= en_sum[0*(2*YW+1)+:NPL_ACQ_EN_W-1];
+    en_rest <= en_sum[1*(2*YW+1)+:NPL_ACQ_EN_W-1];
+    en_pair <= en_sum[2*(2*YW+1)+:NPL_ACQ_EN_W];
+  end
+
+  // With a two-tap window each tap alone, at twice its energy, competes with the pair.
+  wire [NPL_ACQ_EN_W-1:0] en_lead2 = {en_lead, 1'b0};
+  wire [NPL_ACQ_EN_W-1:0] en_rest2 = {en_rest, 1'b0};
+  wire [NPL_ACQ_EN_W-1:0] en_side = (en_lead2 > en_rest2) ? en_lead2 : en_rest2;
+  reg [NPL_ACQ_EN_W-1:0] en_d7;
+
+  always @(posedge clk) begin
+    en_d7 <= (dft_pair && en_side > en_pair) ? en_side : en_pair;
+  end
+
+  // best bin of the 32, best energy of all steps
+  reg [6:0] vpipe;
+  reg [6:0] hpipe;
+  reg [7*5-1:0] bpipe;
   reg [NPL_ACQ_EN_W-1:0] best_en;
-  reg [4:0] best_bin;
+  wire [4:0] en_bin = bpipe[6*5+:5];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vpipe <= 6'd0;
+      vpipe <= 7'd0;
     end else if (srst || !enable) begin
-      vpipe <= 6'd0;
+      vpipe <= 7'd0;
     end else begin
-      vpipe <= {vpipe[4:0], dft_run};
+      vpipe <= {vpipe[5:0], issue_main || issue_half};
     end
   end
 
   always @(posedge clk) begin
-    bpipe <= {bpipe[19:0], bin};
+    hpipe <= {hpipe[5:0], issue_half};
+    bpipe <= {bpipe[0+:6*5], freq[5:1]};
     if (dft_load) begin
       best_en  <= {NPL_ACQ_EN_W{1'b0}};
       best_bin <= 5'd0;
-    end else if (vpipe[4] && (bpipe[24:20] == 5'd0 || en_d5 > best_en)) begin
-      best_en  <= en_d5;
-      best_bin <= bpipe[24:20];
+    end else if (vpipe[6] && !hpipe[6] && (en_bin == 5'd0 || en_d7 > best_en)) begin
+      best_en  <= en_d7;
+      best_bin <= en_bin;
+    end else if (vpipe[6] && hpipe[6] && en_d7 > best_en) begin
+      best_en <= en_d7;
     end
   end
 
-  // threshold: best * count * 16 > dthr * n * win * 127^2 * nf
-  reg [NPL_ACQ_NF_W+NPL_ACQ_DTHR_W-1:0] rhs1;
-  reg [NPL_ACQ_NF_W+NPL_ACQ_DTHR_W+6-1:0] rhs2;
-  reg [NPL_ACQ_NF_W+NPL_ACQ_DTHR_W+6+14-1:0] rhs3;
+  // threshold: best * P * 16 > dthr * win * 127^2 * nf, nf summed over the symbols read
+  localparam FW = NPL_ACQ_NF_W + 4;
+  reg [FW+NPL_ACQ_DTHR_W-1:0] rhs1;
+  reg [FW+NPL_ACQ_DTHR_W+3-1:0] rhs2;
+  reg [FW+NPL_ACQ_DTHR_W+3+14-1:0] rhs3;
   localparam LW = NPL_ACQ_EN_W + NPL_TAP_W + 2 + 4;
   reg [NPL_ACQ_EN_W+6-1:0] lhs_lo;
   reg [NPL_ACQ_EN_W+6-1:0] lhs_hi;
   wire [NPL_ACQ_EN_W+NPL_TAP_W+2-1:0] lhs_prod = {lhs_hi, 6'd0} + {6'd0, lhs_lo};
-  wire [5:0] win_taps = w_on[3] ? 6'd4 : w_on[2] ? 6'd3 : w_on[1] ? 6'd2 : 6'd1;
-  wire [5:0] nwin = {1'b0, dft_avail} * win_taps;
+  wire [2:0] win_taps = w_on[3] ? 3'd4 : w_on[2] ? 3'd3 : w_on[1] ? 3'd2 : 3'd1;
   localparam [13:0] TWIDDLE_GAIN = 14'd16129;
 
   // static settings, registered to keep them off the multiplier paths
   always @(posedge clk) begin
-    count  <= long_code ? {period, 1'b0} : {1'b0, period};
+    count  <= {1'b0, period};
     dthr_r <= dthr;
   end
 
   always @(posedge clk) begin
     rhs1   <= dft_nf * dthr_r;
-    rhs2   <= rhs1 * nwin;
+    rhs2   <= rhs1 * win_taps;
     rhs3   <= rhs2 * TWIDDLE_GAIN;
     lhs_lo <= best_en * count[5:0];
     lhs_hi <= best_en * count[11:6];
   end
 
-  wire last_bin = vpipe[5] && !vpipe[4];
-  reg  judge;
+  reg judge;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,9 +522,9 @@ module npl_acq_eval (
       found <= 1'b0;
       eval_done <= 1'b0;
     end else begin
-      judge <= last_bin;
+      judge <= dft_busy && (step == JUDGE_STEP);
       eval_done <= judge;
-      found <= judge && ({lhs_prod, 4'd0} > {{(LW - NPL_ACQ_NF_W - NPL_ACQ_DTHR_W - 20) {1'b0}}, rhs3});
+      found <= judge && ({lhs_prod, 4'd0} > {{(LW - FW - NPL_ACQ_DTHR_W - 17) {1'b0}}, rhs3});
     end
   end
 

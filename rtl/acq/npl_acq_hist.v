@@ -17,7 +17,8 @@ module npl_acq_hist (
     rd_data,
     wr_slot,
     nsym,
-    nf_sum
+    nf_sum,
+    nf_hist
 );
 
   `include "npl_defs.vh"
@@ -42,6 +43,7 @@ module npl_acq_hist (
   output reg [3:0] wr_slot;
   output reg [4:0] nsym;
   output reg [NPL_ACQ_NF_W-1:0] nf_sum;
+  output reg [NPL_ACQ_NF_W+3:0] nf_hist;
 
   localparam QW = NPL_ACQ_Q_W;
   localparam VW = 2 * QW;
@@ -144,7 +146,9 @@ module npl_acq_hist (
     end
   end
 
-  reg [NPL_ACQ_NF_W-1:0] nf_acc;
+  localparam NW = NPL_ACQ_NF_W;
+  reg  [NW-1:0] nf_acc;
+  wire [NW-1:0] nf_new = nf_acc + {{(NW - CW) {1'b0}}, en_old};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,12 +162,36 @@ module npl_acq_hist (
     end else if (vld_h1) begin
       if (edge_h1) begin
         nf_acc <= {{(NPL_ACQ_NF_W - CW) {1'b0}}, en_new};
-        nf_sum <= nf_acc + {{(NPL_ACQ_NF_W - CW) {1'b0}}, en_old};
+        nf_sum <= nf_new;
         if (nsym != 5'd31) nsym <= nsym + 1'b1;
       end else begin
         nf_acc <= nf_acc + {{(NPL_ACQ_NF_W - CW) {1'b0}}, en_old};
       end
     end
+  end
+
+  // The noise floor of a test is taken over the symbols that its DFT reads: the last
+  // 15 complete symbols, or 3 with two segments, newest first.
+  reg  [15*NW-1:0] nf_line;
+  reg  [      4:0] nf_count;
+  wire [   NW-1:0] nf_leave = long_code ? nf_line[2*NW+:NW] : nf_line[14*NW+:NW];
+  wire             nf_full = (nf_count >= (long_code ? 5'd3 : 5'd15));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nf_count <= 5'd0;
+      nf_hist  <= {(NW + 4) {1'b0}};
+    end else if (srst || !enable) begin
+      nf_count <= 5'd0;
+      nf_hist  <= {(NW + 4) {1'b0}};
+    end else if (vld_h1 && edge_h1 && nsym != 5'd0) begin
+      if (nf_count != 5'd31) nf_count <= nf_count + 1'b1;
+      nf_hist <= nf_hist + {4'd0, nf_new} - (nf_full ? {4'd0, nf_leave} : {(NW + 4) {1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vld_h1 && edge_h1 && nsym != 5'd0) nf_line <= {nf_line[0+:14*NW], nf_new};
   end
 
   // Rows hold 32 taps of one symbol, or 16 taps of both segments for long

@@ -10,19 +10,43 @@ D_W = 24
 Q_MAX = 7
 BINS = 32
 TWIDDLE_GAIN = 127 * 127
-COS_TABLE = [127, 125, 117, 106, 90, 71, 49, 25, 0]
+COS_TABLE = [127, 126, 125, 122, 117, 112, 106, 98, 90, 81, 71, 60, 49, 37, 25, 12, 0]
 
 
 def cosine(k):
-    k %= 32
-    quadrant, r = divmod(k, 8)
+    """127 cos(2 pi k / 64), rounded."""
+    k %= 64
+    quadrant, r = divmod(k, 16)
     if quadrant == 0:
         return COS_TABLE[r]
     if quadrant == 1:
-        return -COS_TABLE[8 - r]
+        return -COS_TABLE[16 - r]
     if quadrant == 2:
         return -COS_TABLE[r]
-    return COS_TABLE[8 - r]
+    return COS_TABLE[16 - r]
+
+
+def dft(values, freq):
+    """One bin at freq 64ths of a turn per stored value."""
+    xr = 0
+    xi = 0
+    for n, value in enumerate(values):
+        c = cosine(freq * n)
+        s = cosine(freq * n - 16)
+        vr, vi = int(value.real), int(value.imag)
+        xr += vr * c + vi * s
+        xi += vi * c - vr * s
+    return xr, xi
+
+
+def bin_energy(lead, rest, freq, pair):
+    """Energy of the window; with a two-tap window each tap alone, doubled, may win."""
+    lr, li = dft(lead, freq)
+    rr, ri = dft(rest, freq)
+    energy = (lr + rr) ** 2 + (li + ri) ** 2
+    if pair:
+        energy = max(energy, 2 * (lr * lr + li * li), 2 * (rr * rr + ri * ri))
+    return energy
 
 
 def saturate(value, width=D_W):
@@ -153,32 +177,30 @@ def evaluate(cand, hist, win, nmin, dthr):
     depth = 3 if hist.long_code else 15
     avail = min(done, depth)
     taps = [(cand.tap + w) % hist.period for w in range(win)]
-    v = []
+    lead = []
+    rest = []
+    segs = 2 if hist.long_code else 1
     for sym in range(cand.edge - avail + 1, cand.edge + 1):
         values = hist.symbols[sym]
-        segs = 2 if hist.long_code else 1
         for s in range(segs):
-            v.append(sum(values[t][s] for t in taps))
+            lead.append(values[taps[0]][s])
+            rest.append(sum((values[t][s] for t in taps[1:]), complex(0, 0)))
     # oldest valid sample first, positions of missing symbols are zero
-    missing = (depth - avail) * (2 if hist.long_code else 1)
-    v = [complex(0, 0)] * missing + v
+    missing = [complex(0, 0)] * ((depth - avail) * segs)
+    lead = missing + lead
+    rest = missing + rest
+    pair = win == 2
     best_bin, best_energy = 0, -1
     for b in range(BINS):
-        xr = 0
-        xi = 0
-        for n, value in enumerate(v):
-            c = cosine(b * n)
-            s = cosine(b * n - 8)
-            vr, vi = int(value.real), int(value.imag)
-            xr += vr * c + vi * s
-            xi += vi * c - vr * s
-        energy = xr * xr + xi * xi
+        energy = bin_energy(lead, rest, 2 * b, pair)
         if energy > best_energy:
             best_bin, best_energy = b, energy
-    n_eff = avail * (2 if hist.long_code else 1)
-    count = hist.period * (2 if hist.long_code else 1)
-    nf = hist.energy[cand.edge]
-    found = best_energy * count * 16 > dthr * n_eff * win * TWIDDLE_GAIN * nf
+    # half bins either side of the best bin raise the energy but keep the bin
+    for freq in (2 * best_bin - 1, 2 * best_bin + 1):
+        best_energy = max(best_energy, bin_energy(lead, rest, freq, pair))
+    # the noise floor is the mean energy of a stored value over the symbols read
+    nf = sum(hist.energy[cand.edge - avail + 1: cand.edge + 1])
+    found = best_energy * hist.period * 16 > dthr * win * TWIDDLE_GAIN * nf
     return Evaluation(cand.tap, best_bin, best_energy, found, cand.d_i, cand.d_q)
 
 

@@ -1,5 +1,5 @@
 """Integer reference of the preamble search of the acquisition and CIR units together,
-from converter samples to the first detection. It follows the search sections of the
+from tracker samples to the first detection. It follows the search sections of the
 reference manual and shares the second stage with the acquisition bench's reference."""
 
 from dataclasses import dataclass
@@ -16,9 +16,9 @@ MID_W = 24
 @dataclass
 class Settings:
     win: int = 2
-    qshift: int = 10
+    qshift: int = 5
     nmin: int = 8
-    dthr: int = 256
+    dthr: int = 240
     cthr: int = 0
     leak: int = 3
     seg_shift: int = 2

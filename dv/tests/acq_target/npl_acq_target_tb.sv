@@ -137,6 +137,7 @@ module npl_acq_target_tb #(
   integer samples_fd;
   integer trials_fd;
   integer results_fd;
+  integer evaluations_fd;
   integer trial;
   integer cycles;
   integer prefix;
@@ -153,6 +154,13 @@ module npl_acq_target_tb #(
   integer det_cycle;
   integer det_tap;
   integer det_bin;
+
+  // every second-stage decision, with the terms of its threshold test
+  always @(posedge clk) begin
+    if (u_acq.u_eval.judge)
+      $fdisplay(evaluations_fd, "%0d %0d %0d %0d %0d", trial, dft_pass, u_acq.u_eval.dft_tap,
+                u_acq.u_eval.best_en, u_acq.u_eval.dft_nf);
+  end
 
   function automatic [TRK_W-1:0] widen(input [BYTE_W-1:0] value);
     logic signed [BYTE_W-1:0] s;
@@ -179,6 +187,7 @@ module npl_acq_target_tb #(
     samples_fd = $fopen("samples.bin", "rb");
     trials_fd = $fopen("trials.txt", "r");
     results_fd = $fopen("results.txt", "w");
+    evaluations_fd = $fopen("evaluations.txt", "w");
     if (samples_fd == 0 || trials_fd == 0 || results_fd == 0) $fatal(1, "missing input files");
     trk_vld = 1'b0;
     trk_i = '0;
@@ -230,6 +239,7 @@ module npl_acq_target_tb #(
       trial = trial + 1;
     end
     $fclose(results_fd);
+    $fclose(evaluations_fd);
     $finish;
   end
 

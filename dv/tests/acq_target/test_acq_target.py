@@ -13,6 +13,7 @@ from xml.sax.saxutils import quoteattr
 
 import numpy as np
 
+import acq_ref
 import acq_search_ref
 from npl_model import channel, frame, timing
 
@@ -41,14 +42,15 @@ PREFIX_CYCLES = CIR_TAPS // LANES - 1
 PREFIX = LANES * PREFIX_CYCLES
 FIRST_PASS = P
 
-SETTINGS = acq_search_ref.Settings(win=2, qshift=10, nmin=8, dthr=256, leak=3, seg_shift=2, prod_shift=6)
+# QSHIFT, DTHR and PROD_SHIFT differ from their reset values (5, 240 and 6)
+SETTINGS = acq_search_ref.Settings(win=2, qshift=10, nmin=8, dthr=352, leak=3, seg_shift=2, prod_shift=8)
 
 # The suite runs a reduced count. A search that meets the target fails it with
 # probability under 0.05 %: at 99 % detection, 9 or more misses in 200 trials have
 # probability 0.021 %; at one false alarm in 1,000 windows, 5 or more in 500 windows have
 # probability 0.017 %. make acq-target runs the full count against the target itself.
-TRIALS_PER_SIGN = int(os.environ.get("NPL_ACQ_TARGET_TRIALS", "500" if FULL else "100"))
-FA_WINDOWS = int(os.environ.get("NPL_ACQ_TARGET_WINDOWS", "3000" if FULL else "500"))
+TRIALS_PER_SIGN = int(os.environ.get("NPL_ACQ_TARGET_TRIALS", "2000" if FULL else "100"))
+FA_WINDOWS = int(os.environ.get("NPL_ACQ_TARGET_WINDOWS", "10000" if FULL else "500"))
 MISS_BOUND = 9
 FA_BOUND = 5
 REFERENCE_TRIALS = 12
@@ -132,6 +134,16 @@ def write_inputs(folder, jobs):
     return lasts
 
 
+def read_statistics(folder, count):
+    """Largest second-stage energy of each trial, over the expected noise energy of a bin."""
+    largest = [0.0] * count
+    for line in (folder / "evaluations.txt").read_text().splitlines():
+        trial, _, _, energy, floor = (int(word) for word in line.split())
+        noise = SETTINGS.win * acq_ref.TWIDDLE_GAIN * floor / P
+        largest[trial] = max(largest[trial], energy / noise if noise else float("inf"))
+    return largest
+
+
 def read_results(folder, count):
     results = [None] * count
     for line in (folder / "results.txt").read_text().splitlines():
@@ -149,7 +161,8 @@ def run_part(folder, jobs):
         rc = subprocess.run(os.environ["NPL_SIM"], shell=True, cwd=folder, stdout=log,
                             stderr=subprocess.STDOUT).returncode
     results = read_results(folder, len(jobs)) if (folder / "results.txt").exists() else []
-    return rc, lasts, results
+    statistics = read_statistics(folder, len(jobs)) if results else []
+    return rc, lasts, results, statistics
 
 
 def score(found, last):
@@ -199,17 +212,19 @@ def main():
     print(f"{len(jobs)} trials in {PARTS} simulations, {time.time() - start:.0f} s")
 
     cases = []
-    failed = [f"{folder.name}: exit {rc}" for folder, (rc, _, results), part in zip(folders, outcomes, members)
+    failed = [f"{folder.name}: exit {rc}" for folder, (rc, _, results, _), part in zip(folders, outcomes, members)
               if rc != 0 or len(results) != len(part)]
     if failed:
         write_junit([("acquisition_target", "simulation failed: " + ", ".join(failed))])
         return 1
     found = [None] * len(jobs)
     lasts = [None] * len(jobs)
-    for part, (_, part_lasts, results) in zip(members, outcomes):
-        for n, last, result in zip(part, part_lasts, results):
+    largest = [0.0] * len(jobs)
+    for part, (_, part_lasts, results, statistics) in zip(members, outcomes):
+        for n, last, result, statistic in zip(part, part_lasts, results, statistics):
             lasts[n] = last
             found[n] = result
+            largest[n] = statistic
 
     total = 0
     missed = 0
@@ -224,6 +239,9 @@ def main():
               f"{PREAMBLE_SYMBOLS} symbols, {counts['late']} later, {counts['wrong']} at another tap, "
               f"{counts['missed']} missed")
     alarms = sum(1 for n in range(2 * TRIALS_PER_SIGN, len(jobs)) if found[n] is not None)
+    noise = np.percentile(largest[2 * TRIALS_PER_SIGN:], [50, 99])
+    print(f"largest second-stage energy of a noise window over the bin noise: median {noise[0]:.1f}, "
+          f"99th percentile {noise[1]:.1f}, threshold {SETTINGS.dthr / 16:.1f}")
     rate = 1 - missed / total
     print(f"detection {rate:.4f} over {total} trials ({missed} missed), false alarms {alarms} in {FA_WINDOWS} windows")
     if FULL:
