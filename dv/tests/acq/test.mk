@@ -1,2 +1,2 @@
 TOPLEVEL = npl_acq
-COCOTB_TEST_MODULES = test_acq_mf,test_acq_search
+COCOTB_TEST_MODULES = test_acq_mf,test_acq_search,test_mutants
