@@ -20,6 +20,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 UNITS = "fe trk acq cir sfd fp sts pay tx rrc key hif".split()
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+PROOFS = ROOT / "dv/mutants/eqy"
 WORK = ROOT / "build/mutants"
 COPIED = ["rtl", "dv", "scripts", "tools", "lint", "Makefile"]
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
@@ -395,13 +396,13 @@ def draw(args):
     return 0
 
 
-def make_copy(folder):
+def make_copy(folder, origin=ROOT):
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
     ignore = shutil.ignore_patterns("__pycache__", ".pytest_cache", "sim_build")
     for name in COPIED:
-        source = ROOT / name
+        source = origin / name
         if source.is_dir():
             shutil.copytree(source, folder / name, ignore=ignore)
         elif source.exists():
@@ -445,6 +446,45 @@ def run_test(folder, test, timeout):
     return ("failed" if results else "no build"), elapsed
 
 
+def harness(folder, config):
+    """Wrap the module named by harness_<module>.v so that the proof starts in hardware reset."""
+    match = re.search(r"harness_(\w+)\.v", config)
+    if not match:
+        return
+    module = match.group(1)
+    gold = config.split("[gold]")[1].split("[")[0]
+    reads = [line for line in gold.splitlines() if line.startswith("read_verilog") and "harness_" not in line]
+    script = "; ".join(reads + [f"hierarchy -top {module}", f"portlist {module}"])
+    listing = subprocess.run(["yosys", "-p", script], cwd=folder, capture_output=True, text=True, check=True).stdout
+    ports = re.findall(r"^(input|output) (\[\d+:\d+\]) (\w+)$", listing, re.M)
+    declared = ",\n".join(f"    {direction} wire {width} {name}" for direction, width, name in ports)
+    connected = ",\n".join(f"      .{name}({name})" for _, _, name in ports)
+    (folder / match.group(0)).write_text(
+        f"module harness_{module} (\n{declared}\n);\n\n  {module} dut (\n{connected}\n  );\n\n"
+        f"  always @* if ($initstate) assume (!rst_n);\n\nendmodule\n")
+
+
+def prove(folder, base, row, timeout):
+    """Return 'equivalent' when eqy proves the mutated copy equal to the unchanged one."""
+    work = folder / "eqy"
+    work.mkdir()
+    shutil.copytree(base / "rtl", work / "gold")
+    shutil.copytree(folder / "rtl", work / "gate")
+    config = (PROOFS / f"{row['id']}.eqy").read_text()
+    (work / f"{row['id']}.eqy").write_text(config)
+    harness(work, config)
+    log = open(folder / "eqy.log", "w")
+    process = subprocess.Popen(["eqy", "-f", "-j", "2", f"{row['id']}.eqy"], cwd=work, stdout=log,
+                               stderr=subprocess.STDOUT, start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
+    try:
+        process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return "timeout"
+    return "equivalent" if process.returncode == 0 else "not proved"
+
+
 def run(args):
     rows = read_table(Path(args.table))
     if args.only:
@@ -452,19 +492,22 @@ def run(args):
     WORK.mkdir(parents=True, exist_ok=True)
     base = WORK / "base"
     make_copy(base)
-    tests = sorted({row["test"] for row in rows})
+    tests = sorted({row["test"] for row in rows if row["test"] != "eqy"})
     outcome, timing = {}, {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for test, (state, elapsed) in zip(tests, pool.map(lambda t: run_test(base, t, args.timeout), tests)):
             outcome[test], timing[test] = state, elapsed
 
         def one(row):
-            if outcome[row["test"]] != "passed":
+            if row["test"] != "eqy" and outcome[row["test"]] != "passed":
                 return "waiting"
+            # every row starts from the unchanged copy, so that edits made meanwhile in the tree are not mixed in
             folder = WORK / row["id"]
-            make_copy(folder)
+            make_copy(folder, base)
             if not apply(folder, row):
                 return "line gone"
+            if row["test"] == "eqy":
+                return prove(folder, base, row, args.timeout)
             limit = min(args.timeout, max(120, 5 * timing[row["test"]]))
             state = run_test(folder, row["test"], limit)[0]
             if state == "passed":
@@ -476,8 +519,9 @@ def run(args):
     for row, state in zip(rows, states):
         print(f"{row['id']:4} {row['unit']:4} {row['class']:8} {row['test']:10} {state}")
     waived = sum(1 for row in read_table(Path(args.table)) if row["waiver"])
-    passed = sum(state in ("killed", "waived") for state in states)
-    failed = sum(state not in ("killed", "waived", "waiting") for state in states)
+    good = ("killed", "waived", "equivalent")
+    passed = sum(state in good for state in states)
+    failed = sum(state not in good + ("waiting",) for state in states)
     if waived > WAIVER_LIMIT:
         print(f"{waived} waivers, at most {WAIVER_LIMIT} allowed")
         failed += 1

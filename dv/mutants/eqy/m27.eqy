@@ -1,0 +1,13 @@
+[gold]
+read_verilog -sv -I gold/include gold/trk/npl_trk_est.v gold/trk/npl_trk_atan.v gold/trk/npl_trk_tan.v gold/trk/npl_trk_recip.v
+prep -top npl_trk_est
+memory_map
+
+[gate]
+read_verilog -sv -I gate/include gate/trk/npl_trk_est.v gate/trk/npl_trk_atan.v gate/trk/npl_trk_tan.v gate/trk/npl_trk_recip.v
+prep -top npl_trk_est
+memory_map
+
+[strategy sat]
+use sat
+depth 5
