@@ -333,8 +333,7 @@ one tap would otherwise carry the noise of the other. After the 32 bins the two
 half bins beside the best bin are evaluated too. They recover most of the loss
 of an offset that falls between bins, but the reported bin stays the best of
 the 32. The preamble is declared, once NMIN symbols are stored, when the best
-energy E
-passes the test::
+energy E passes the test::
 
     E x P x 16 > DTHR x W x 127^2 x F
 

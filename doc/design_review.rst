@@ -39,7 +39,8 @@ covers it.
      - serious
      - Two-stage search, a leaky differential sum over a window of taps and
        then a coherent 32-bin DFT confirmation over a 16-symbol history.
-     - ``acq_target`` acquisition_target (fails, see the known issues)
+     - ``acq_target`` acquisition_target (the reduced count passes, the full
+       count is at its limit, see the known issues)
    * - 4
      - Search over whole symbols of P = 992 or 1016 lost the preamble at
        80 ppm relative (1.06 turns per symbol), and the half-code lag wrapped.
@@ -123,7 +124,8 @@ covers it.
        from Python.
      - minor
      - Samples played from a testbench memory filled by the channel model.
-     - ``acq_target`` bench, samples played from a testbench memory
+     - ``acq_target`` bench, samples played from files by a plain testbench
+       in eight simulations at once
    * - 15
      - The AES demand was stated as one block every S cycles.
      - minor

@@ -44,13 +44,14 @@ Targets missed
 
    * - Issue
      - Reason
-   * - Acquisition (``make test-acq_target``): 92.8 % detection within 16
-       symbols and 2 % false alarms per 64-symbol noise window at -15 dB per
-       pulse, against 99 % and under 0.1 %.
-     - The largest noise statistic of the confirmation is well above the
-       model its threshold assumes (median 11.6 times the bin noise against a
-       threshold of 16). A second attempt at the cause was under way when this
-       list was written.
+   * - Acquisition (``make acq-target``, 4,000 trials and 10,000 windows):
+       99.2 % detection within 16 symbols at -15 dB per pulse and 10 false
+       alarms in 10,000 noise windows of 64 symbols (0.10 %), against 99 % and
+       under 0.1 %. The reduced count of ``make test`` passes.
+     - The confirmation leaves about 1.5 dB over the threshold that the
+       false-alarm target needs, so both figures sit at their limits. Two runs
+       with other seeds (8,000 trials, 30,000 windows), from which DTHR was
+       chosen, gave 99.1 % and 0.03 %.
    * - First path 10 dB under the strongest (``make test-fp_target``,
        ``first_path_weak``): 79.0 % of 200 frames within 30 cm (81.1 % of
        2,000), against 90 %. Best figure after two attempts.
