@@ -301,8 +301,8 @@ module npl_acq_eval (
   // The half bins wait for the best of the 32 bins to leave the pipeline.
   localparam [5:0] MAIN_STEPS = 6'd32;
   localparam [5:0] HALF_STEP = 6'd40;
-  localparam [5:0] JUDGE_STEP = 6'd49;
-  localparam [5:0] LAST_STEP = 6'd50;
+  localparam [5:0] JUDGE_STEP = 6'd50;
+  localparam [5:0] LAST_STEP = 6'd51;
 
   reg  [             5:0] step;
   reg  [     2*NT*SW-1:0] dft_lead;
@@ -335,6 +335,26 @@ module npl_acq_eval (
     end
   end
 
+  // bin of each step, registered ahead of the products
+  reg       issue_s;
+  reg       half_s;
+  reg [5:0] freq_s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_s <= 1'b0;
+    end else if (srst || !enable) begin
+      issue_s <= 1'b0;
+    end else begin
+      issue_s <= issue_main || issue_half;
+    end
+  end
+
+  always @(posedge clk) begin
+    half_s <= issue_half;
+    freq_s <= freq;
+  end
+
   always @(posedge clk) begin
     if (dft_load) begin
       dft_lead <= lead_buf;
@@ -355,7 +375,7 @@ module npl_acq_eval (
   generate
     for (gn = 0; gn < NT; gn = gn + 1) begin : g_prod
       localparam [5:0] IDX = gn;
-      wire [5:0] kk = freq * IDX;
+      wire [5:0] kk = freq_s * IDX;
       wire signed [TW-1:0] cv = cosine(kk);
       wire signed [TW-1:0] sv = cosine(kk - 6'd16);
       wire signed [SW-1:0] lr = dft_lead[(2*gn)*SW+:SW];
@@ -466,13 +486,13 @@ module npl_acq_eval (
     end else if (srst || !enable) begin
       vpipe <= 7'd0;
     end else begin
-      vpipe <= {vpipe[5:0], issue_main || issue_half};
+      vpipe <= {vpipe[5:0], issue_s};
     end
   end
 
   always @(posedge clk) begin
-    hpipe <= {hpipe[5:0], issue_half};
-    bpipe <= {bpipe[0+:6*5], freq[5:1]};
+    hpipe <= {hpipe[5:0], half_s};
+    bpipe <= {bpipe[0+:6*5], freq_s[5:1]};
     if (dft_load) begin
       best_en  <= {NPL_ACQ_EN_W{1'b0}};
       best_bin <= 5'd0;
