@@ -33,7 +33,14 @@ Features not built
    * - Coverage, formal proofs, layout of the units with SRAM macros and of the
        top, equivalence of routed netlists and gate-level simulation.
      - Not run. ``make pnr`` has laid out the sfd, trk and fp units alone.
-       Lint does not read the files of ``dv/checkers``.
+       Lint does not read the files of ``dv/checkers``. The testbenches run on
+       the simulator only, not yet on Verilator, so no coverage is counted.
+   * - ``make mutants`` is not part of CI yet.
+     - On the committed table, 23 rows are killed by their unit's tests and 3
+       are proved equivalent (m17, m26, m27). The line of m05 (fp) is gone
+       since the first-path rework, so the row must leave the table. m11 (fe),
+       m23 (hif) and m31 (rrc) survive and still need a test, so the run
+       fails.
 
 Targets missed
 --------------
