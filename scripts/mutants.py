@@ -446,24 +446,6 @@ def run_test(folder, test, timeout):
     return ("failed" if results else "no build"), elapsed
 
 
-def harness(folder, config):
-    """Wrap the module named by harness_<module>.v so that the proof starts in hardware reset."""
-    match = re.search(r"harness_(\w+)\.v", config)
-    if not match:
-        return
-    module = match.group(1)
-    gold = config.split("[gold]")[1].split("[")[0]
-    reads = [line for line in gold.splitlines() if line.startswith("read_verilog") and "harness_" not in line]
-    script = "; ".join(reads + [f"hierarchy -top {module}", f"portlist {module}"])
-    listing = subprocess.run(["yosys", "-p", script], cwd=folder, capture_output=True, text=True, check=True).stdout
-    ports = re.findall(r"^(input|output) (\[\d+:\d+\]) (\w+)$", listing, re.M)
-    declared = ",\n".join(f"    {direction} wire {width} {name}" for direction, width, name in ports)
-    connected = ",\n".join(f"      .{name}({name})" for _, _, name in ports)
-    (folder / match.group(0)).write_text(
-        f"module harness_{module} (\n{declared}\n);\n\n  {module} dut (\n{connected}\n  );\n\n"
-        f"  always @* if ($initstate) assume (!rst_n);\n\nendmodule\n")
-
-
 def prove(folder, base, row, timeout):
     """Return 'equivalent' when eqy proves the mutated copy equal to the unchanged one."""
     work = folder / "eqy"
@@ -472,7 +454,6 @@ def prove(folder, base, row, timeout):
     shutil.copytree(folder / "rtl", work / "gate")
     config = (PROOFS / f"{row['id']}.eqy").read_text()
     (work / f"{row['id']}.eqy").write_text(config)
-    harness(work, config)
     log = open(folder / "eqy.log", "w")
     process = subprocess.Popen(["eqy", "-f", "-j", "2", f"{row['id']}.eqy"], cwd=work, stdout=log,
                                stderr=subprocess.STDOUT, start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
