@@ -36,11 +36,12 @@ Features not built
        Lint does not read the files of ``dv/checkers``. The testbenches run on
        the simulator only, not yet on Verilator, so no coverage is counted.
    * - ``make mutants`` is not part of CI yet.
-     - On the committed table, 23 rows are killed by their unit's tests and 3
-       are proved equivalent (m17, m26, m27). The line of m05 (fp) is gone
-       since the first-path rework, so the row must leave the table. m11 (fe),
-       m23 (hif) and m31 (rrc) survive and still need a test, so the run
-       fails.
+     - Of the 30 rows of ``dv/mutants/mutants.tsv``, 24 are killed by the
+       unit tests, 3 are proved equivalent (m17, m26, m27) and 2 are waived
+       with their reasons (m23, m31). m11 (fe) survives. It makes the
+       frequency-loop step of the tone canceller truncate instead of round, and
+       the specification does not yet say which, so no test can tell them
+       apart and the run fails (29 passed, 1 failed, 5 minutes on 8 cores).
 
 Targets missed
 --------------
