@@ -1397,6 +1397,21 @@ a header word followed by LEN words.
    * - 9
      - PHR_ERROR
      - RX
+   * - 10
+     - TX_UNDERRUN
+     - TX
+   * - 11
+     - CFG_ERR
+     - TX, ERR
+   * - 12
+     - AUTH_FAIL
+     - RX, RANGE
+   * - 13
+     - SLOT_MISSED
+     - RX, TX
+   * - 14
+     - RETRY_LIMIT
+     - RANGE
 
 RX record
 ~~~~~~~~~

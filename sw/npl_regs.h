@@ -95,6 +95,11 @@
 #define NPL_ST_KEY_NOT_READY 7u
 #define NPL_ST_SKIPPED 8u
 #define NPL_ST_PHR_ERROR 9u
+#define NPL_ST_TX_UNDERRUN 10u
+#define NPL_ST_CFG_ERR 11u
+#define NPL_ST_AUTH_FAIL 12u
+#define NPL_ST_SLOT_MISSED 13u
+#define NPL_ST_RETRY_LIMIT 14u
 #define NPL_CFG_WORDS 8u
 #define NPL_CFG_BITS 256u
 #define NPL_STS_WORDS 4u

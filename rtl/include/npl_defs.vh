@@ -111,6 +111,11 @@ localparam [3:0] NPL_ST_TX_LATE = 4'd6;
 localparam [3:0] NPL_ST_KEY_NOT_READY = 4'd7;
 localparam [3:0] NPL_ST_SKIPPED = 4'd8;
 localparam [3:0] NPL_ST_PHR_ERROR = 4'd9;
+localparam [3:0] NPL_ST_TX_UNDERRUN = 4'd10;
+localparam [3:0] NPL_ST_CFG_ERR = 4'd11;
+localparam [3:0] NPL_ST_AUTH_FAIL = 4'd12;
+localparam [3:0] NPL_ST_SLOT_MISSED = 4'd13;
+localparam [3:0] NPL_ST_RETRY_LIMIT = 4'd14;
 
 // per-unit register blocks
 localparam NPL_CFG_WORDS = 8;
