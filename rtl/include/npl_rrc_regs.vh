@@ -70,3 +70,18 @@ localparam NPL_CTR_BLK_LSB = 16;
 localparam NPL_CTR_ROUND_LSB = 11;
 localparam NPL_CTR_SLOT_LSB = 7;
 localparam NPL_CTR_AES_LSB = 0;
+
+// operation kinds between the round controller and its sequencer
+localparam [1:0] NPL_OPK_TX = 2'd0;
+localparam [1:0] NPL_OPK_RX = 2'd1;
+localparam [1:0] NPL_OPK_REC = 2'd2;
+
+// ranging messages
+localparam NPL_MSG_WORDS = 5;
+localparam [7:0] NPL_MSG_POLL = 8'd1;
+localparam [7:0] NPL_MSG_RESP = 8'd2;
+localparam [7:0] NPL_MSG_FINAL = 8'd3;
+localparam [7:0] NPL_MSG_REPORT = 8'd4;
+localparam [6:0] NPL_MSG_LEN_SHORT = 7'd4;
+localparam [6:0] NPL_MSG_LEN_FINAL = 7'd20;
+localparam [6:0] NPL_MSG_LEN_REPORT = 7'd16;
