@@ -1474,7 +1474,7 @@ Other records
    * - TX, status OK
      - 2
      - transmit timestamp [31:0], then [7:0] timestamp [39:32]
-   * - TX, TX_LATE, ABORTED, KEY_NOT_READY
+   * - TX, any other status
      - 0
      - none
    * - RANGE
@@ -1534,7 +1534,8 @@ reset is in progress.
        later, unless a preamble has been detected, in which case the frame
        runs to its end
    * - end
-     - TX record OK with the transmit timestamp, or TX_LATE
+     - TX record with the status given by the transmitter, and the transmit
+       timestamp only with OK
      - RX record from the receive result, or NO_FRAME when the window
        closes with no detection
 
@@ -1574,6 +1575,31 @@ receive results are taken from their strobes while the operation runs
 (``sfd_ts_vld``, ``trk_ppm_vld``, ``fp_done`` for the preamble bank,
 ``sts_chk_done``, ``pay_rx_phr_vld``, ``pay_rx_done``) and must all come
 before ``sfd_rx_end``.
+
+The transmitter ends every arm that it accepts with one pulse, ``tx_done``
+after the last chip of a frame that has started, or ``tx_late`` for an arm
+that sends nothing. ``tx_status`` holds the status of the TX record in
+that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - End
+     - ``tx_status``
+     - Cause
+   * - ``tx_done``
+     - OK
+     - the frame was sent in full
+   * - ``tx_done``
+     - TX_UNDERRUN
+     - the STS unit had no pulse or the payload codec no bit when one was
+       due, and the frame ended with that chip
+   * - ``tx_late``
+     - TX_LATE
+     - the frame start was nearer than the setup margin (MARGIN)
+   * - ``tx_late``
+     - CFG_ERR
+     - the frame-format block or the programmed time is outside its range
 
 Aborts
 ~~~~~~

@@ -45,6 +45,7 @@ module npl_rrc #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                    tx_done,
     input  wire                    tx_late,
+    input  wire [             3:0] tx_status,
     input  wire [            39:0] tx_ts,
     input  wire [    SESSIONS-1:0] key_ready,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -375,11 +376,11 @@ module npl_rrc #(
         ST_TX: begin
           if (tx_done) begin
             tx_ts_q <= tx_ts;
-            rec_status <= NPL_ST_OK;
-            rec_len <= TX_OK_LEN;
+            rec_status <= tx_status;
+            rec_len <= (tx_status == NPL_ST_OK) ? TX_OK_LEN : 8'd0;
             state <= ST_RECORD;
           end else if (tx_late) begin
-            rec_status <= NPL_ST_TX_LATE;
+            rec_status <= tx_status;
             rec_len <= 8'd0;
             state <= ST_RECORD;
           end

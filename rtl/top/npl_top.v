@@ -189,6 +189,7 @@ module npl_top #(
   wire                                       tx_done;
   wire                                       tx_late;
   wire [NPL_TS_W-1:0]                        tx_ts;
+  wire [NPL_STAT_W-1:0]                      tx_status;
   wire [NPL_STS_BITS-1:0]                    tx_stat;
 
   // round controller
@@ -573,6 +574,7 @@ module npl_top #(
       .tx_done          (tx_done),
       .tx_late          (tx_late),
       .tx_ts            (tx_ts),
+      .tx_status        (tx_status),
       .tx_stat          (tx_stat)
   );
 
@@ -618,6 +620,7 @@ module npl_top #(
       .tx_busy            (tx_busy),
       .tx_done            (tx_done),
       .tx_late            (tx_late),
+      .tx_status          (tx_status),
       .tx_ts              (tx_ts),
       .key_ready          (key_ready),
       .key_rrc_gnt        (key_rrc_gnt),

@@ -25,6 +25,7 @@ module npl_tx (
     tx_done,
     tx_late,
     tx_ts,
+    tx_status,
     tx_stat
 );
 
@@ -77,6 +78,7 @@ module npl_tx (
   output wire tx_done;
   output reg tx_late;
   output reg [NPL_TS_W-1:0] tx_ts;
+  output wire [NPL_STAT_W-1:0] tx_status;
   output wire [NPL_STS_BITS-1:0] tx_stat;
 
   reg [1:0] state_q;
@@ -252,6 +254,10 @@ module npl_tx (
   end
 
   assign tx_busy = (state_q != ST_IDLE);
+
+  // record status, read with tx_done or tx_late
+  assign tx_status = late_q ? NPL_ST_TX_LATE :
+      (st_sts_underrun_q || st_pay_underrun_q) ? NPL_ST_TX_UNDERRUN : NPL_ST_OK;
 
   assign tx_stat = {
     {(32 - NPL_CYC_W) {1'b0}},

@@ -209,7 +209,7 @@ class RrcBench:
             "fp_peak_tap", "fp_fp_pow", "fp_peak_pow", "fp_noise", "fp_mpath", "fp_nlos",
             "sts_chk_done", "sts_fail", "sts_fp_delta", "pay_rx_phr_vld", "pay_rx_phr",
             "pay_rx_phr_ok", "pay_rx_done", "pay_rx_crc_ok", "pay_rx_len", "pay_rx_rdata",
-            "fe_clip_evt", "tx_busy", "tx_done", "tx_late", "tx_ts", "key_rrc_gnt",
+            "fe_clip_evt", "tx_busy", "tx_done", "tx_late", "tx_status", "tx_ts", "key_rrc_gnt",
             "key_rrc_vld", "key_rrc_dout", "key_rrc_err",
         ]:
             getattr(dut, name).value = 0
@@ -424,8 +424,10 @@ class RrcBench:
             if outcome == "done":
                 done = 1
                 dut.tx_ts.value = ts
+                dut.tx_status.value = OK
             else:
                 late = 1
+                dut.tx_status.value = TX_LATE
             self.tx_job = None
         dut.tx_done.value = done
         dut.tx_late.value = late

@@ -39,6 +39,7 @@ module npl_tx_tb #(
     output wire                 tx_done,
     output wire                 tx_late,
     output wire [39:0]          tx_ts,
+    output wire [3:0]           tx_status,
     output wire [127:0]         tx_stat,
     output wire [127:0]         sts_stat
 );
@@ -88,6 +89,7 @@ module npl_tx_tb #(
       .tx_done          (tx_done),
       .tx_late          (tx_late),
       .tx_ts            (tx_ts),
+      .tx_status        (tx_status),
       .tx_stat          (tx_stat)
   );
 

@@ -5,6 +5,8 @@ from cocotb.triggers import FallingEdge
 
 from txbench import TxBench
 
+ST_OK, ST_TX_LATE, ST_TX_UNDERRUN, ST_CFG_ERR = 0, 6, 10, 11
+
 SPACINGS = ((127, 2), (127, 3), (31, 4), (31, 5))
 
 
@@ -124,6 +126,38 @@ async def test_tx_late(dut):
         else:
             assert not tb.late_cycles or tb.late_cycles[-1] < arm_cycle, f"slack {slack}: TX_LATE"
             assert len(tb.chips) > seen
+
+
+@cocotb.test()
+async def test_underrun_status(dut):
+    """A payload or STS underrun ends the frame with tx_done and TX_UNDERRUN, a full frame with OK."""
+    tb = TxBench(dut)
+    await tb.start()
+    tb.set_frame(31, 4, 1, 8, 1)
+    for case in ("full", "payload", "sts"):
+        coded = random_bits(4)
+        chips, rmarker_index = tb.expected_frame(0, coded)
+        tb.pay_bits.clear()
+        tb.pay_bits.extend(coded)
+        tb.pay_ready = case != "payload"
+        tb.gnt_probability = 0.0 if case == "sts" else 1.0
+        rmarker_chip = (tb.now_cycle() + len(chips) // 8 + 60) * 8
+        ends = len(tb.end_status)
+        await tb.arm(rmarker_chip * 128, 0)
+        await tb.wait_idle()
+        await tb.cycles(4)
+        expected = ST_OK if case == "full" else ST_TX_UNDERRUN
+        assert tb.end_status[ends:] == [("done", expected)], f"{case}: ends {tb.end_status[ends:]}"
+        bit = {"full": None, "payload": 4, "sts": 3}[case]
+        if bit is not None:
+            assert int(dut.tx_stat.value) >> bit & 1, f"{case}: underrun flag"
+        last_cycle = tb.done_cycles[-1] - 1
+        if case == "payload":
+            assert last_cycle < (rmarker_chip - rmarker_index + len(chips)) // 8, "frame not cut short"
+        if case == "sts":
+            assert last_cycle < rmarker_chip // 8 + 8, "frame not ended at the STS"
+    tb.pay_ready = True
+    tb.gnt_probability = 1.0
 
 
 @cocotb.test()

@@ -33,6 +33,7 @@ class TxBench:
         self.active_cycles = []
         self.done_cycles = []
         self.late_cycles = []
+        self.end_status = []
         self.cycle = 0
         self.pay_pops = 0
 
@@ -106,8 +107,10 @@ class TxBench:
                     self.chips[systime // 128 + lane] = tx_ref.CODE_CHIP[value]
             if int(dut.tx_done.value):
                 self.done_cycles.append(systime // TICKS_PER_CYCLE)
+                self.end_status.append(("done", int(dut.tx_status.value)))
             if int(dut.tx_late.value):
                 self.late_cycles.append(systime // TICKS_PER_CYCLE)
+                self.end_status.append(("late", int(dut.tx_status.value)))
 
             # payload codec
             if pay_pop:
