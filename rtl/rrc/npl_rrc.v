@@ -45,6 +45,7 @@ module npl_rrc #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                    tx_done,
     input  wire                    tx_late,
+    input  wire [             3:0] tx_status,
     input  wire [            39:0] tx_ts,
     input  wire [    SESSIONS-1:0] key_ready,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -229,6 +230,7 @@ module npl_rrc #(
       .fe_clip_evt       (fe_clip_evt),
       .tx_done           (tx_done),
       .tx_late           (tx_late),
+      .tx_status         (tx_status),
       .tx_ts             (tx_ts),
       .key_ready         (key_ready),
       .rng_done          (1'b0),

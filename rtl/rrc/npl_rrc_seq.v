@@ -49,6 +49,7 @@ module npl_rrc_seq #(
     input  wire                fe_clip_evt,
     input  wire                tx_done,
     input  wire                tx_late,
+    input  wire [         3:0] tx_status,
     input  wire [        39:0] tx_ts,
     input  wire [SESSIONS-1:0] key_ready,
     input  wire                rng_done,
@@ -378,16 +379,16 @@ module npl_rrc_seq #(
         ST_TX: begin
           if (tx_done) begin
             tx_ts_q <= tx_ts;
-            rec_status <= NPL_ST_OK;
-            rec_len <= TX_OK_LEN;
+            rec_status <= tx_status;
+            rec_len <= (tx_status == NPL_ST_OK) ? TX_OK_LEN : 8'd0;
             seq_end <= 1'b1;
-            seq_end_status <= NPL_ST_OK;
+            seq_end_status <= tx_status;
             state <= ST_RECORD;
           end else if (tx_late) begin
-            rec_status <= NPL_ST_TX_LATE;
+            rec_status <= tx_status;
             rec_len <= 8'd0;
             seq_end <= 1'b1;
-            seq_end_status <= NPL_ST_TX_LATE;
+            seq_end_status <= tx_status;
             state <= ST_RECORD;
           end
         end
