@@ -505,20 +505,36 @@ Ranging
 Sessions, blocks, rounds and slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each session has a role (initiator or responder), a block start time and
-length, a number of rounds per block, slots of fixed length, a reply delay, a
-retry limit and enables for hopping and contention. The scheduler keeps the
-next event time of every session and serves the earliest. One radio operation
-is armed at a time. An operation is armed only if its frame or receive window
-lies inside its slot and the FIFO words of every record it can produce have
-been reserved.
+Each session has a role (initiator or responder), a block start time, index
+and length, a number of rounds per block, a number of slots per round, a slot
+length, a reply offset, a retry limit, a window margin, a drift shift and
+enables for hopping, contention and REPORT. The host writes them into the
+session table and issues SESS_START. The scheduler copies the words of every
+enabled session at SESS_START and reads none of them later, so a write to a
+running session takes effect at the next SESS_START.
 
-In hopping mode the round used in block b + 1 is drawn from an AES output under
-the session's hopping key and reduced to the number of rounds by
-multiply-high. In the contention phase each responder draws its slot in the
-same way under the contention key, and the initiator arms one receive per
-contention slot. The AES input blocks of the draws are numbered by position,
-not by how many draws were made:
+All schedule times are system times in ticks, taken modulo 2^40, and every
+comparison of two times uses the sign of their difference modulo 2^40. The
+block that starts at BLK_START has the index BLK_INDEX, which the two ends of
+a session agree on. Block b starts at
+B(b) = BLK_START + (b - BLK_INDEX) x BLK_LEN x 1024, round r of the block at
+B(b) + r x SLOTS x SLOT_LEN x 1024, and slot k of the round SLOT_LEN x 1024
+ticks after slot k - 1. The scheduler steps these times by addition, and keeps
+b as a 32-bit count. BLK_START must lie ahead of the SESS_START command by less
+than 2^39 ticks, and BLK_LEN x 1024 must be less than 2^38 ticks, so that every
+distance that is compared stays below 2^39.
+
+A session uses one round of every block. Without hopping it is round 0. With
+hopping, the block at BLK_START uses round 0 and the round of block b + 1 is
+drawn during block b. A failed attempt is retried in the following round of
+the same block, up to RETRY retries and while a round is left.
+
+In hopping mode the round is drawn from an AES output under the session's
+hopping key and reduced to the number of rounds by multiply-high. In the
+contention phase each responder draws its slot in the same way under the
+contention key, and the initiator arms one receive per contention slot. The
+AES input blocks of the draws are numbered by position, not by how many draws
+were made:
 
 .. list-table::
    :header-rows: 1
@@ -532,20 +548,185 @@ not by how many draws were made:
    * - contention
      - 0x02, 3 zero bytes, responder identifier (32 bits), block index b
        (32 bits), round index (16 bits), contention draw number in the round
-       (16 bits), all big-endian
+       (16 bits, 0), all big-endian
      - slot = (Y[127:96] x contention slots) >> 32
 
 Y[127:96] is the first four bytes of the AES output, read big-endian. The
-responder identifier is a session-table field written by the host, and it
-keeps two responders of one contention phase from drawing the same slot
+responder identifier RESP_ID is a session-table field written by the host, and
+it keeps two responders of one contention phase from drawing the same slot
 sequence.
 
-The responder re-anchors its block start to the receive timestamp of every
-POLL that passes the STS check. For its next receive it widens the window,
-within its slot, by the worst drift since that POLL, computed as the elapsed
-time shifted right by the session's drift shift (13 gives 122 ppm, which
-covers two ends at 40 ppm with margin). A retry takes place in the next round,
-up to the retry limit.
+Slot plan
+~~~~~~~~~
+
+Within the round the messages take fixed slots. C is CSLOTS when CONT is set
+and 0 otherwise, and C' is the larger of C and 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Message
+     - Initiator
+     - Responder
+   * - 0
+     - POLL
+     - transmit
+     - receive
+   * - 1 to C'
+     - RESP
+     - one receive in each slot until a RESP is accepted
+     - transmit in slot 1 without contention, in slot 1 + c with contention
+   * - C' + 1
+     - FINAL
+     - transmit
+     - receive
+   * - C' + 2
+     - REPORT, when REPORT is set
+     - receive
+     - transmit
+
+The RMARKER of every frame lies REPLY ticks after the start of its slot, so a
+reply follows its request by a whole number of slots. The lead of a frame is
+the time from its first preamble chip to its RMARKER, (N_pre + N_sfd) x P
+chips, and its tail is the time from the RMARKER to the end of its last data
+symbol. At SESS_START the scheduler computes both from the frame-format block
+and refuses the session, with one ERR record of status CFG_ERR and no further
+records, unless all of these hold:
+
+* ROUNDS is at least 1 and SLOTS is at least C' + 2 (C' + 3 with REPORT);
+* BLK_LEN is at least ROUNDS x SLOTS x SLOT_LEN, and the distance limits above
+  hold;
+* REPLY is at least the lead plus the arm lead plus WIN_MARGIN;
+* REPLY plus WIN_MARGIN plus the tail of the longest message (FINAL) fits in
+  the slot.
+
+Every transmitted frame therefore lies inside its slot by construction.
+
+A message is accepted only if its frame ends with status OK, its header names
+the session identifier, the expected message type, the block index [7:0] and
+the round index, and, for FINAL and REPORT, its tag checks. A responder
+accepts FINAL only if the responder identifier in it is its own RESP_ID.
+
+Receive windows and re-anchoring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A receive window is placed around the expected frame. With E the expected
+RMARKER time, the window opens at E - lead - M - W and closes at E + M + W. M
+is the session's window margin WIN_MARGIN and W the drift allowance, the time
+from the last anchor to the nominal opening shifted right by DRIFT (0 turns the
+widening off), at most one round. The window of RESP, FINAL and REPORT is
+clipped to its slot, and it closes no later than the slot end less the tail
+of its message, so a frame that is still received when the window closes ends
+inside the slot. The responder's POLL window is not clipped at its opening,
+because the session has no operation in the slot before it.
+
+The initiator anchors on its own POLL of the round. The responder anchors on
+SESS_START until its first accepted POLL, and then on every accepted POLL: it
+sets the start of the POLL's slot to RX(POLL) - REPLY and derives its block
+start and every later slot from there. A POLL that fails the STS check is not
+accepted, so it moves no schedule.
+
+Operations
+~~~~~~~~~~
+
+The scheduler hands each operation to the radio sequencer 64 cycles (the arm
+lead) before its frame starts or its window opens. The compare tree
+(``npl_rrc_pick``) chooses, among the sessions whose next operation has
+reached its arm time, the one with the earliest arm time, and the lower
+session index on a tie. When the chosen operation finds the sequencer busy, it
+waits. It is armed when the sequencer becomes free if its frame start is still
+at least the transmit setup margin ahead or its window has not closed, and a
+window armed late opens at once. Otherwise it is not armed and ends in a
+record of its own type: SKIPPED in a SKIP record when the sequencer was held by
+another session or by a host operation, and SLOT_MISSED in an RX or TX record
+when it was held by the same session. Either ends the attempt.
+
+Before an operation is armed the round controller reserves the FIFO words of
+every record that it can produce: 39 for a receive and 3 for a transmission,
+and 8 more for a RANGE record when the operation belongs to an exchange. A
+SKIP, SLOT_MISSED or RANGE record of an operation that was not armed is
+written only if its words are free, and is otherwise counted as an overrun.
+
+The STS counter of every frame follows from its position (Counters). A key set
+derived by the host for ranging names the block from which it is used
+(ACT_BLOCK, key config word 3), agreed with the other end. The scheduler
+signals the block boundary of every block with ``rrc_blk_bound`` and the block
+index, at the arm time of the block's first operation, and the key unit makes
+the pending set active at the first boundary whose block index is at least
+ACT_BLOCK. A derivation that is still running at that boundary leaves the
+session without keys for that block, so its operations end as KEY_NOT_READY
+rather than use the old set.
+
+Exchange outcome
+~~~~~~~~~~~~~~~~
+
+An exchange is in progress (``rrc_sess_active``) from the arm of POLL at the
+initiator, and from the acceptance of POLL at the responder, until the end of
+its attempt. The responder computes the time of flight once FINAL is accepted
+and writes a RANGE record. The initiator writes a RANGE record when REPORT is
+accepted, or after its FINAL transmission when REPORT is not set. Neither end
+retries after FINAL has been sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failure of an attempt
+     - Outcome
+   * - STS_FAIL on a frame of the exchange
+     - RANGE record with STS_FAIL at once, no retry in that block
+   * - tag mismatch on FINAL or REPORT
+     - RANGE record with AUTH_FAIL at once, no retry in that block
+   * - FINAL receive fails at the responder when REPORT is not set, or
+       REPORT receive fails at the initiator
+     - RANGE record with the status of that receive at once (at the
+       initiator with its Ra and Da), no retry
+   * - any other failure before FINAL (no frame, CRC or PHR error, late,
+       skipped, missed slot, header mismatch, key not ready, collision, soft
+       reset)
+     - retry in the next round; after the last allowed attempt a RANGE record
+       with RETRY_LIMIT
+   * - ABORT, ZEROIZE
+     - the armed operation ends with ABORTED, and no RANGE record follows
+
+A responder that has written its RANGE record does not listen again in that
+block. Two responders that choose the same contention slot normally make the
+initiator's receive fail, and both retry in the next round with a new draw.
+
+Round controller structure
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``npl_rrc``
+     - command decode, FIFO reservation and record writer shared by host and
+       scheduled operations, session abort
+   * - ``npl_rrc_seq``
+     - radio sequencer: one operation at a time, key check, transmit and
+       receive windows, frame results
+   * - ``npl_rrc_sched``
+     - per-session schedule state, slot plan, windows, anchoring, retries,
+       counters from position, draw requests
+   * - ``npl_rrc_pick``
+     - registered compare tree over the sessions' arm times
+   * - ``npl_rrc_xchg``
+     - per-session exchange state: timestamps and intervals, message bytes for
+       the payload encoder, parsing of received messages, tag requests,
+       RANGE records
+   * - ``npl_rrc_tof``
+     - shift-and-add products and the non-restoring divider
+   * - ``npl_rrc_aes``
+     - the round controller's AES client: draws and AES-CMAC tags
+
+The scheduler passes each operation to the sequencer as its session, kind
+(transmit or receive), message type, RMARKER time or window, STS counter and
+reservation. The sequencer returns the operation's status, its timestamp and
+the quality flags of a received frame. The payload encoder takes the bytes of
+a scheduled message from ``npl_rrc_xchg`` and those of a host-armed
+transmission from the transmit buffer.
 
 DS-TWR exchange
 ~~~~~~~~~~~~~~~
@@ -613,11 +794,12 @@ little-endian and are sent in byte order, byte 0 first.
      - none
      - 4
    * - RESP
-     - none
-     - 4
+     - responder identifier RESP_ID (bytes 4 to 7)
+     - 8
    * - FINAL
-     - Ra (bytes 4 to 7), Da (bytes 8 to 11), tag (bytes 12 to 19)
-     - 20
+     - Ra (bytes 4 to 7), Da (bytes 8 to 11), the RESP_ID of the RESP that
+       Ra was measured on (bytes 12 to 15), tag (bytes 16 to 23)
+     - 24
    * - REPORT
      - ToF (bytes 4 to 7, signed, 1/16 tick), tag (bytes 8 to 15)
      - 16
@@ -627,7 +809,9 @@ authenticates the timing of a frame, not its PHR and payload. An attacker who
 overpowers FINAL after a genuine preamble and STS could otherwise shorten Ra or
 lengthen Da and so the range. The tag is the 8 most significant bytes of
 AES-CMAC(K_msg, C || m), where C is the frame's first STS counter (32 bits,
-big-endian) and m is the payload bytes before the tag. A receiver computes no
+big-endian) and m is the payload bytes after the header and before the tag.
+C || m is one block for FINAL (16 bytes) and 8 bytes for REPORT. The header is
+not in m because C and the session's key already fix its fields. A receiver computes no
 time of flight from a FINAL, and an initiator accepts no ToF from a REPORT,
 before the tag has been checked. A tag mismatch ends the exchange like an STS
 failure.
@@ -684,9 +868,10 @@ Key sets
 
 Each session has an active and a pending key set. A derivation writes the
 pending set. The pending set becomes the active set at the session's next
-block boundary (``rrc_blk_bound``), so no block mixes keys, and an AES block in
-progress keeps the keys it started with. An operation armed by the host counts
-as a block boundary of its session. Keys never leave the key unit, and
+block boundary (``rrc_blk_bound``) whose block index is at least the set's
+ACT_BLOCK, so no block mixes keys, and an AES block in progress keeps the keys
+it started with. An operation armed by the host counts as a block boundary of
+its session at any ACT_BLOCK. Keys never leave the key unit, and
 a client names a key by session and kind.
 
 Counters
@@ -702,7 +887,7 @@ of them skips an operation:
    * - Bits
      - Field
    * - [31:16]
-     - block number since the block in which the key set became active
+     - block index b less the key set's ACT_BLOCK
    * - [15:11]
      - round index within the block
    * - [10:7]
@@ -722,6 +907,11 @@ request whose counter is not above it with an error, which the STS unit
 reports as a key error. The host can raise the floor with a KDF command (OP 1),
 and the floor returns to zero when a new key set becomes active. A session
 whose floor reaches 2^32 - 1 is exhausted and loses ``key_ready``.
+
+The floor also covers a restart. A SESS_START whose blocks go back to block
+indices already used under the active set (a BLK_START or BLK_INDEX written
+again) gets every STS request refused until a new key set is active, so its
+operations end as KEY_NOT_READY and no counter is used twice.
 
 AES engine
 ~~~~~~~~~~

@@ -1064,6 +1064,16 @@ Round controller block (unit 9)
      - STS_CTR
      - 0
      - lower STS counter of the operation's first AES block
+   * - 7
+     - [2:0]
+     - ABORT_SESS
+     - 0
+     - session stopped by ABORT when ABORT_ONE is set
+   * - 7
+     - [8]
+     - ABORT_ONE
+     - 0
+     - ABORT stops only session ABORT_SESS
 
 The RX_TIME comparison is made on the difference RX_TIME - system time taken
 modulo 2^40. A difference of 2^39 or more counts as past, and the window then
@@ -1151,6 +1161,11 @@ Key block (unit 10)
      - FLOOR
      - 0
      - counter floor for OP 1
+   * - 3
+     - [31:0]
+     - ACT_BLOCK
+     - 0
+     - block index from which a derived set is used by scheduled operations
 
 .. list-table::
    :header-rows: 1
@@ -1273,15 +1288,19 @@ scheduler of the round controller.
    * - 5
      - [31:0]
      - REPLY
-     - reply delay in ticks
+     - RMARKER offset within a slot, ticks
    * - 6
      - [31:0]
      - RESP_ID
-     - responder identifier for contention draws
+     - responder identifier, in contention draws and in RESP and FINAL
    * - 7
-     - [31:0]
-     - none
-     - reserved, reads as written
+     - [15:0]
+     - WIN_MARGIN
+     - receive window margin M, cycles
+   * - 7
+     - [31:16]
+     - BLK_INDEX
+     - index of the block that starts at BLK_START
 
 All words reset to zero.
 
@@ -1478,14 +1497,23 @@ Other records
      - 0
      - none
    * - RANGE
-     - 5
-     - ToF (signed, 1/16 tick), Ra, Rb, Da, Db (ticks)
+     - 7
+     - ToF (signed, 1/16 tick), Ra, Rb, Da, Db (ticks), exchange word, peer
+       RESP_ID
    * - SKIP
      - 1
      - [15:0] block number, [20:16] round, [27:24] slot
    * - ERR
      - 1
      - same layout as SKIP
+
+The exchange word of a RANGE record holds [15:0] the block index b [15:0],
+[20:16] the round, [24] NLOS, [25] MPATH and [26] CLIP (each the OR over the
+frames that this end received in the exchange), [27] the role (1 responder)
+and [31:28] the attempt, 0 for the first. The initiator's Rb and Db are zero,
+and its ToF is the one that REPORT carried, or zero without REPORT. The peer
+RESP_ID is the responder identifier of the accepted RESP at the initiator and
+the session's own RESP_ID at the responder.
 
 Reservation
 ~~~~~~~~~~~
@@ -1612,6 +1640,14 @@ and has not yet started its record ends with one record of its own type and
 status ABORTED. An operation whose record has already started has ended, so the
 record completes and no ABORTED record follows.
 
+ABORT with ABORT_ONE clear ends the armed operation with ABORTED and stops
+every session. With ABORT_ONE set it stops only session ABORT_SESS, and ends
+the armed operation with ABORTED only if it belongs to that session. A stopped
+session writes no further record until the next SESS_START, except the record
+of an operation that was armed when it stopped. ZEROIZE stops every session. A
+soft reset ends the armed operation with ABORTED and leaves the sessions
+running, so the attempt fails and is retried.
+
 Resets
 ------
 
@@ -1716,3 +1752,17 @@ Where requests meet
      - held, issued in the first cycle with no exchange in progress
    * - receive window end against a preamble detection in the same cycle
      - the window end wins, NO_FRAME
+   * - host arm in the cycle in which a scheduled operation is armed
+     - the scheduled operation is armed, the host arm is refused
+   * - scheduled operation due while a host operation is armed
+     - it waits, and ends as SKIPPED if it can no longer be armed in time
+   * - two sessions due in one cycle
+     - the earlier arm time wins, then the lower session index. The other
+       waits and ends as SKIPPED if it can no longer be armed in time
+   * - ABORT or ZEROIZE in the cycle in which a scheduled operation is armed
+     - the arm takes effect first, and the abort then ends that operation
+       with ABORTED, which writes its one record
+   * - ABORT in the cycle in which a record completes
+     - the record that has started is the only record of its operation
+   * - session table write to a running session with no exchange in progress
+     - accepted, used from the next SESS_START
