@@ -581,7 +581,9 @@ unsigned number of ticks (up to 67 ms). The responder computes
 
 as a signed number with 4 fractional bits (units of 1/16 tick), rounded toward
 zero. The products are formed by shift and add and the quotient by a
-non-restoring divider, one bit a cycle, once per exchange.
+non-restoring divider, one bit a cycle, once per exchange. The computation
+(``npl_rrc_tof``) has a fixed latency of 53 cycles from start to done, which
+``make test-rrc_tof`` checks on every run.
 
 Messages
 ~~~~~~~~
@@ -631,6 +633,100 @@ big-endian) and m is the payload bytes before the tag. A receiver computes no
 time of flight from a FINAL, and an initiator accepts no ToF from a REPORT,
 before the tag has been checked. A tag mismatch ends the exchange like an STS
 failure.
+
+Round controller arithmetic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three self-contained units of the round controller hold its arithmetic and
+its AES traffic. ``npl_rrc`` instantiates them.
+
+Time of flight
+^^^^^^^^^^^^^^
+
+``npl_rrc_tof`` computes
+
+   ToF = trunc(16 (Ra Rb - Da Db) / (Ra + Rb + Da + Db))
+
+from four 32-bit unsigned intervals and gives it as a 32-bit signed number in
+units of 1/16 tick. A result outside the 32-bit signed range is saturated to
+0x7FFFFFFF or 0x80000000, and a zero denominator gives 0. The intervals are
+captured in the cycle of ``tof_start``, so they can change afterwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``tof_start``
+     - in
+     - 1
+     - one-cycle start, ignored while ``tof_busy`` is high
+   * - ``tof_ra``, ``tof_rb``, ``tof_da``, ``tof_db``
+     - in
+     - 32
+     - Ra, Rb, Da and Db in ticks, unsigned
+   * - ``tof_abort``
+     - in
+     - 1
+     - returns the unit to idle in the next cycle, with no done. It takes
+       priority over a start in the same cycle
+   * - ``tof_busy``
+     - out
+     - 1
+     - high from the cycle after the start to the cycle before done
+   * - ``tof_done``
+     - out
+     - 1
+     - one cycle, 53 cycles after the start
+   * - ``tof_value``
+     - out
+     - 32
+     - the ToF, valid with ``tof_done`` and held until the next done
+
+The computation runs in fixed phases, each cycle with at most one adder of 38
+bits or less on any path:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles after start
+     - Phase
+     - Work
+   * - 1
+     - setup
+     - 3 Ra and 3 Da (34 bits), Ra + Rb and Da + Db (33 bits)
+   * - 2 to 17
+     - multiply
+     - both products at two bits a cycle (radix 4, the digit selects 0, a,
+       2a or 3a into a 34-bit accumulator). The denominator (34 bits) is
+       added in the same cycles
+   * - 18, 19
+     - subtract
+     - Ra Rb - Da Db and Da Db - Ra Rb in two 33-bit halves. The sign of the
+       first selects the 64-bit magnitude
+   * - 20
+     - range check
+     - the magnitude shifted left by 4 is a 68-bit dividend. Its upper 37 bits
+       are compared with the denominator, and a result at or above it means a
+       quotient of 2^31 or more, which saturates
+   * - 21 to 51
+     - divide
+     - 31 quotient bits, one a cycle, by a non-restoring divider with a 36-bit
+       signed partial remainder. The check of cycle 20 is the first step of
+       the division
+   * - 52
+     - output
+     - sign applied, saturation or zero selected, result registered
+
+Because the range check leaves fewer than 2^31 for the quotient magnitude,
+the negated quotient never overflows, and a true quotient of exactly -2^31
+saturates to the value it already has. Synthesis of the unit alone at the
+slow corner (``make synth-rrc_tof UNITS=rrc_tof``) gives 4,142 cells and meets
+16.03 ns with 0.53 ns to spare by the layout estimate and 0.04 ns by the
+static estimate. The longest path is the upper half of the subtraction and
+the magnitude select.
 
 Keys and counters
 -----------------

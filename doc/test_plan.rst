@@ -43,6 +43,15 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - random arms, results and aborts against a reference sequencer in
        Python
      - every state pair of the sequencer visited
+   * - time of flight
+     - ``rrc_tof``
+     - ToF against Python integers for uniform and random-width intervals,
+       DS-TWR exchanges to 100 m with reply times of 0.2 to 5 ms and both ends
+       within 40 ppm (range error under 5 cm), done exactly 53 cycles after
+       the start
+     - zero denominator, all inputs at 2^32 - 1, negative results, quotients
+       2^31 - 1 and 2^31 of both signs, start in the done cycle, abort at
+       every cycle of a run
    * - DS-TWR
      - top level
      - ToF against the model, reply times with sub-chip fractions (review 1)
