@@ -728,6 +728,56 @@ slow corner (``make synth-rrc_tof UNITS=rrc_tof``) gives 4,142 cells and meets
 static estimate. The longest path is the upper half of the subtraction and
 the magnitude select.
 
+Scheduler choice
+^^^^^^^^^^^^^^^^
+
+``npl_rrc_pick`` finds the earliest valid session among SESSIONS (1 to 8)
+next-event times. Session a is earlier than session b when
+(t_a - t_b) mod 2^40 has bit 39 set, and of two equal times the lower index
+wins. The unit is a tree of three registered levels. Level 1 compares the
+pairs (0, 1), (2, 3), (4, 5) and (6, 7), and levels 2 and 3 compare the
+winners of the level before in the same way. At each node the right entry
+wins only when it is valid and strictly earlier than the left one, or when
+the left one is not valid. Sessions at and above SESSIONS enter as invalid
+leaves, so the latency is 3 cycles for every build. A new set of inputs is
+taken in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``sess_valid``
+     - in
+     - SESSIONS
+     - bit s is high when session s has a pending event
+   * - ``sess_time``
+     - in
+     - 40 SESSIONS
+     - event time of session s in bits ``[40*s +: 40]``, in ticks
+   * - ``pick_any``
+     - out
+     - 1
+     - some session of the inputs of 3 cycles before was valid
+   * - ``pick_index``
+     - out
+     - 3
+     - the earliest of them, meaningful with ``pick_any``
+   * - ``pick_time``
+     - out
+     - 40
+     - its event time, meaningful with ``pick_any``
+
+The order is transitive only while all valid times lie within 2^39 - 1 ticks
+of each other. Within that span the tree gives the earliest session, and the
+lowest index among equal earliest times. Outside it the result is the one of
+the tree as described, which the scheduler must not rely on. Each node takes
+one 40-bit subtraction and a 44-bit select per cycle. Synthesis of the unit
+alone with 8 sessions (``make synth-rrc_pick UNITS=rrc_pick``) gives 1,699
+cells and 3.9 ns to spare at 16.03 ns by the layout estimate.
+
 Keys and counters
 -----------------
 

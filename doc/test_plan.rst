@@ -52,6 +52,13 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - zero denominator, all inputs at 2^32 - 1, negative results, quotients
        2^31 - 1 and 2^31 of both signs, start in the done cycle, abort at
        every cycle of a run
+   * - scheduler choice
+     - ``rrc_pick``, ``rrc_pick_1``
+     - a new input set in every cycle, pick 3 cycles later against the tree
+       rule in Python and, for times within 2^39 - 1 ticks, against the
+       earliest-session rule, on 8 and on 1 session
+     - no session valid, times across the 2^40 wrap, ties, differences of
+       2^39 - 1, 2^39 and 2^39 + 1, reset in a stream
    * - DS-TWR
      - top level
      - ToF against the model, reply times with sub-chip fractions (review 1)

@@ -1,0 +1,2 @@
+TOPLEVEL = npl_rrc_pick
+COCOTB_TEST_MODULES = test_rrc_pick
