@@ -762,7 +762,9 @@ unsigned number of ticks (up to 67 ms). The responder computes
 
 as a signed number with 4 fractional bits (units of 1/16 tick), rounded toward
 zero. The products are formed by shift and add and the quotient by a
-non-restoring divider, one bit a cycle, once per exchange.
+non-restoring divider, one bit a cycle, once per exchange. The computation
+(``npl_rrc_tof``) has a fixed latency of 53 cycles from start to done, which
+``make test-rrc_tof`` checks on every run.
 
 Messages
 ~~~~~~~~
@@ -815,6 +817,150 @@ not in m because C and the session's key already fix its fields. A receiver comp
 time of flight from a FINAL, and an initiator accepts no ToF from a REPORT,
 before the tag has been checked. A tag mismatch ends the exchange like an STS
 failure.
+
+Round controller arithmetic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three self-contained units of the round controller hold its arithmetic and
+its AES traffic. ``npl_rrc`` instantiates them.
+
+Time of flight
+^^^^^^^^^^^^^^
+
+``npl_rrc_tof`` computes
+
+   ToF = trunc(16 (Ra Rb - Da Db) / (Ra + Rb + Da + Db))
+
+from four 32-bit unsigned intervals and gives it as a 32-bit signed number in
+units of 1/16 tick. A result outside the 32-bit signed range is saturated to
+0x7FFFFFFF or 0x80000000, and a zero denominator gives 0. The intervals are
+captured in the cycle of ``tof_start``, so they can change afterwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``tof_start``
+     - in
+     - 1
+     - one-cycle start, ignored while ``tof_busy`` is high
+   * - ``tof_ra``, ``tof_rb``, ``tof_da``, ``tof_db``
+     - in
+     - 32
+     - Ra, Rb, Da and Db in ticks, unsigned
+   * - ``tof_abort``
+     - in
+     - 1
+     - returns the unit to idle in the next cycle, with no done. It takes
+       priority over a start in the same cycle
+   * - ``tof_busy``
+     - out
+     - 1
+     - high from the cycle after the start to the cycle before done
+   * - ``tof_done``
+     - out
+     - 1
+     - one cycle, 53 cycles after the start
+   * - ``tof_value``
+     - out
+     - 32
+     - the ToF, valid with ``tof_done`` and held until the next done
+
+The computation runs in fixed phases, each cycle with at most one adder of 38
+bits or less on any path:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles after start
+     - Phase
+     - Work
+   * - 1
+     - setup
+     - 3 Ra and 3 Da (34 bits), Ra + Rb and Da + Db (33 bits)
+   * - 2 to 17
+     - multiply
+     - both products at two bits a cycle (radix 4, the digit selects 0, a,
+       2a or 3a into a 34-bit accumulator). The denominator (34 bits) is
+       added in the same cycles
+   * - 18, 19
+     - subtract
+     - Ra Rb - Da Db and Da Db - Ra Rb in two 33-bit halves. The sign of the
+       first selects the 64-bit magnitude
+   * - 20
+     - range check
+     - the magnitude shifted left by 4 is a 68-bit dividend. Its upper 37 bits
+       are compared with the denominator, and a result at or above it means a
+       quotient of 2^31 or more, which saturates
+   * - 21 to 51
+     - divide
+     - 31 quotient bits, one a cycle, by a non-restoring divider with a 36-bit
+       signed partial remainder. The check of cycle 20 is the first step of
+       the division
+   * - 52
+     - output
+     - sign applied, saturation or zero selected, result registered
+
+Because the range check leaves fewer than 2^31 for the quotient magnitude,
+the negated quotient never overflows, and a true quotient of exactly -2^31
+saturates to the value it already has. Synthesis of the unit alone at the
+slow corner (``make synth-rrc_tof UNITS=rrc_tof``) gives 4,142 cells and meets
+16.03 ns with 0.53 ns to spare by the layout estimate and 0.04 ns by the
+static estimate. The longest path is the upper half of the subtraction and
+the magnitude select.
+
+Scheduler choice
+^^^^^^^^^^^^^^^^
+
+``npl_rrc_pick`` finds the earliest valid session among SESSIONS (1 to 8)
+next-event times. Session a is earlier than session b when
+(t_a - t_b) mod 2^40 has bit 39 set, and of two equal times the lower index
+wins. The unit is a tree of three registered levels. Level 1 compares the
+pairs (0, 1), (2, 3), (4, 5) and (6, 7), and levels 2 and 3 compare the
+winners of the level before in the same way. At each node the right entry
+wins only when it is valid and strictly earlier than the left one, or when
+the left one is not valid. Sessions at and above SESSIONS enter as invalid
+leaves, so the latency is 3 cycles for every build. A new set of inputs is
+taken in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``sess_valid``
+     - in
+     - SESSIONS
+     - bit s is high when session s has a pending event
+   * - ``sess_time``
+     - in
+     - 40 SESSIONS
+     - event time of session s in bits ``[40*s +: 40]``, in ticks
+   * - ``pick_any``
+     - out
+     - 1
+     - some session of the inputs of 3 cycles before was valid
+   * - ``pick_index``
+     - out
+     - 3
+     - the earliest of them, meaningful with ``pick_any``
+   * - ``pick_time``
+     - out
+     - 40
+     - its event time, meaningful with ``pick_any``
+
+The order is transitive only while all valid times lie within 2^39 - 1 ticks
+of each other. Within that span the tree gives the earliest session, and the
+lowest index among equal earliest times. Outside it the result is the one of
+the tree as described, which the scheduler must not rely on. Each node takes
+one 40-bit subtraction and a 44-bit select per cycle. Synthesis of the unit
+alone with 8 sessions (``make synth-rrc_pick UNITS=rrc_pick``) gives 1,699
+cells and 3.9 ns to spare at 16.03 ns by the layout estimate.
 
 Keys and counters
 -----------------
