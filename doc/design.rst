@@ -778,6 +778,111 @@ one 40-bit subtraction and a 44-bit select per cycle. Synthesis of the unit
 alone with 8 sessions (``make synth-rrc_pick UNITS=rrc_pick``) gives 1,699
 cells and 3.9 ns to spare at 16.03 ns by the layout estimate.
 
+AES client
+^^^^^^^^^^
+
+``npl_rrc_aes`` carries the round controller's two kinds of AES work to the
+key unit's round-controller port, one request at a time. A draw encrypts a
+128-bit input block under the session's hopping or contention key and returns
+(Y[127:96] x n) >> 32 for n of 1 to 31, so the result lies in [0, n). A tag
+returns the 8 most significant bytes of AES-CMAC(K_msg, M) for a message M of
+0 to 16 bytes under the session's message key (key kind 3). M is placed
+left-aligned in ``aes_block`` (byte 0 in bits [127:120]), and the bytes past
+its length are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``aes_start``
+     - in
+     - 1
+     - one-cycle request, ignored while ``aes_busy`` is high
+   * - ``aes_op``
+     - in
+     - 1
+     - 0 draw, 1 tag
+   * - ``aes_sess``
+     - in
+     - 3
+     - session index
+   * - ``aes_kind``
+     - in
+     - 2
+     - key of a draw, NPL_KIND_HOP or NPL_KIND_CONT
+   * - ``aes_count``
+     - in
+     - 5
+     - n of a draw (rounds or contention slots)
+   * - ``aes_block``
+     - in
+     - 128
+     - input block of a draw, or the message of a tag
+   * - ``aes_len``
+     - in
+     - 5
+     - message length of a tag in bytes
+   * - ``aes_flush``
+     - in
+     - 1
+     - drops the request in flight and any key response owed to it
+   * - ``key_ready``
+     - in
+     - SESSIONS
+     - the key unit's ready bits
+   * - ``aes_busy``
+     - out
+     - 1
+     - high from the cycle after the start to the cycle before done
+   * - ``aes_done``
+     - out
+     - 1
+     - one cycle at the end of every request that was not flushed
+   * - ``aes_error``
+     - out
+     - 1
+     - with ``aes_done``, the request gave no result
+   * - ``aes_draw``
+     - out
+     - 5
+     - result of the last draw, held until the next one
+   * - ``aes_tag``
+     - out
+     - 64
+     - result of the last tag, held until the next one
+   * - ``rrc_key_*``, ``key_rrc_*``
+     - out, in
+     - as ``npl_key``
+     - the key unit's round-controller port
+
+A tag takes two AES blocks. The first is L = AES(K_msg, 0). K1 and K2 are
+obtained from L by doubling in GF(2^128) with the constant 0x87, and the
+second block is M xor K1 for a 16-byte message, or M padded with 0x80 and
+zero bytes xor K2 for a shorter one. The draw multiplies the 32-bit word by n
+one bit of n a cycle, most significant first, in a 37-bit sum.
+
+A request is answered at once with ``aes_error`` and no key request when the
+session is not below SESSIONS, its ``key_ready`` bit is low, a draw names a
+kind other than hopping or contention, or a tag is longer than 16 bytes. A
+response with the key unit's error (a refused request, or a zeroization with
+the request in flight) ends the request with ``aes_error``. With an idle
+engine a draw takes 19 cycles from start to done and a tag 27
+(``make test-rrc_aes``). STS requests take the engine first and lengthen both. Synthesis of the unit
+alone (``make synth-rrc_aes UNITS=rrc_aes``) gives 2,203 cells and 3.98 ns to
+spare at 16.03 ns by the layout estimate.
+
+The key port answers every granted request exactly once and grants one
+round-controller request at a time, but its responses carry no tag. A flush
+therefore leaves the unit idle at once and, when a response is still owed,
+marks it stale. A new request can start, but its key request is held until
+the stale response has arrived and been dropped, so a late response is never
+taken by the next request. A flush takes priority over a start in the same
+cycle, and the round controller asserts it on an abort, a zeroization and a
+soft reset.
+
 Keys and counters
 -----------------
 

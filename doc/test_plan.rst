@@ -59,6 +59,16 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        earliest-session rule, on 8 and on 1 session
      - no session valid, times across the 2^40 wrap, ties, differences of
        2^39 - 1, 2^39 and 2^39 + 1, reset in a stream
+   * - AES client
+     - ``rrc_aes``
+     - with the key unit, root key loaded and session keys derived by the
+       KDF command, draws under both kinds and tags of 1 to 16 bytes against
+       the cryptography package and the KDF in Python, with and without
+       competing STS requests, a start in each done cycle
+     - flush at each of 40 cycles of a draw and a tag with the next request
+       right after it, flush with a key response owed, session without
+       keys, pending keys not yet active, draw under the STS key, 17-byte
+       tag, zeroization with a request in flight, with and without a flush
    * - DS-TWR
      - top level
      - ToF against the model, reply times with sub-chip fractions (review 1)

@@ -11,6 +11,7 @@ rtl/key/npl_key_kdf.v
 rtl/key/npl_key.v
 rtl/rrc/npl_rrc_tof.v
 rtl/rrc/npl_rrc_pick.v
+rtl/rrc/npl_rrc_aes.v
 rtl/rrc/npl_rrc.v
 rtl/acq/npl_acq_mf_lane.v
 rtl/acq/npl_acq_mf.v

@@ -1,0 +1,3 @@
+TOPLEVEL = npl_rrc_aes_tb
+SOURCES = dv/tests/rrc_aes/npl_rrc_aes_tb.v
+COCOTB_TEST_MODULES = test_rrc_aes
