@@ -679,7 +679,7 @@ captured in the cycle of ``tof_start``, so they can change afterwards.
    * - ``tof_done``
      - out
      - 1
-     - one cycle, 53 cycles after the start
+     - one cycle at the end of a run that was not aborted
    * - ``tof_value``
      - out
      - 32

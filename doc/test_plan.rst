@@ -60,7 +60,7 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - no session valid, times across the 2^40 wrap, ties, differences of
        2^39 - 1, 2^39 and 2^39 + 1, reset in a stream
    * - AES client
-     - ``rrc_aes``
+     - ``rrc_aes``, ``rrc_aes_small``
      - with the key unit, root key loaded and session keys derived by the
        KDF command, draws under both kinds and tags of 1 to 16 bytes against
        the cryptography package and the KDF in Python, with and without

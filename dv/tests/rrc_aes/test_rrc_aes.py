@@ -41,6 +41,7 @@ class AesBench:
 
     async def start(self):
         dut = self.dut
+        assert len(dut.key_ready) == SESSIONS, "build and test disagree on SESSIONS"
         cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
         dut.rst_n.value = 0
         dut.cfg.value = 0

@@ -21,6 +21,7 @@ class PickBench:
 
     async def start(self):
         dut = self.dut
+        assert len(dut.sess_valid) == SESSIONS, "build and test disagree on SESSIONS"
         cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
         dut.rst_n.value = 0
         dut.sess_valid.value = 0
