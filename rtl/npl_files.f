@@ -13,6 +13,8 @@ rtl/rrc/npl_rrc_tof.v
 rtl/rrc/npl_rrc_pick.v
 rtl/rrc/npl_rrc_aes.v
 rtl/rrc/npl_rrc_seq.v
+rtl/rrc/npl_rrc_sched.v
+rtl/rrc/npl_rrc_xchg.v
 rtl/rrc/npl_rrc.v
 rtl/acq/npl_acq_mf_lane.v
 rtl/acq/npl_acq_mf.v

@@ -12,11 +12,21 @@ module npl_rrc_chk (
     input logic        rrc_rec_push,
     input logic [31:0] rrc_rec_data,
     input logic        rrc_overrun,
-    input logic        rrc_busy
+    input logic        rrc_busy,
+    input logic        arm_go,
+    input logic        sch_go,
+    input logic        seq_busy,
+    input logic        seq_wait,
+    input logic        rng_done,
+    input logic        act_vld
 );
 
   localparam logic [7:0] RX_RESERVE = 8'd39;
+  localparam logic [7:0] TX_RESERVE = 8'd3;
+  localparam logic [7:0] RANGE_RESERVE = 8'd8;
   localparam logic [3:0] TYPE_RX = 4'd1;
+  localparam logic [3:0] TYPE_TX = 4'd2;
+  localparam logic [3:0] TYPE_RANGE = 4'd3;
 
   // operation bookkeeping
   logic       op_open;
@@ -24,6 +34,8 @@ module npl_rrc_chk (
   logic [7:0] op_pushed;
   logic [3:0] op_records;
   logic       op_rx;
+  logic       op_tx;
+  logic       op_range;
   logic [7:0] words_left;
   logic       header_now;
 
@@ -36,6 +48,8 @@ module npl_rrc_chk (
       op_pushed <= 8'd0;
       op_records <= 4'd0;
       op_rx <= 1'b0;
+      op_tx <= 1'b0;
+      op_range <= 1'b0;
       words_left <= 8'd0;
     end else begin
       if (rrc_fifo_rel) begin
@@ -46,13 +60,20 @@ module npl_rrc_chk (
         op_words <= rrc_fifo_rsv_words;
         op_pushed <= 8'd0;
         op_records <= 4'd0;
-        op_rx <= (rrc_fifo_rsv_words == RX_RESERVE);
+        op_rx <= (rrc_fifo_rsv_words == RX_RESERVE) ||
+            (rrc_fifo_rsv_words == RX_RESERVE + RANGE_RESERVE);
+        op_tx <= (rrc_fifo_rsv_words == TX_RESERVE) ||
+            (rrc_fifo_rsv_words == TX_RESERVE + RANGE_RESERVE);
+        op_range <= 1'b0;
       end
       if (rrc_rec_push) begin
         op_pushed  <= op_pushed + 8'd1;
         words_left <= header_now ? rrc_rec_data[7:0] : words_left - 8'd1;
         if (header_now) begin
           op_records <= op_records + 4'd1;
+          if (rrc_rec_data[31:28] == TYPE_RANGE) begin
+            op_range <= 1'b1;
+          end
         end
       end
     end
@@ -114,19 +135,38 @@ module npl_rrc_chk (
       !rrc_rec_push)
   else $error("%m: reservation released inside a record");
 
-  // exactly one record per operation
+  // exactly one record per operation, and at most one RANGE record after it
   a_one_record :
-  assert property (@(posedge clk) disable iff (!rst_n) rrc_fifo_rel |-> op_records == 4'd1)
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_fifo_rel |->
+      op_records == 4'd1 || (op_records == 4'd2 && op_range))
   else $error("%m: operation ended with %0d records", op_records);
 
   a_second_header :
-  assert property (@(posedge clk) disable iff (!rst_n) header_now |-> op_records == 4'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) header_now |->
+      op_records == 4'd0 || (op_records == 4'd1 && rrc_rec_data[31:28] == TYPE_RANGE && !op_range))
   else $error("%m: second record in one operation");
 
   a_record_type :
-  assert property (@(posedge clk) disable iff (!rst_n) header_now |->
-      (rrc_rec_data[31:28] == TYPE_RX) == op_rx)
+  assert property (@(posedge clk) disable iff (!rst_n) header_now && op_records == 4'd0 &&
+      (op_rx || op_tx) |-> (rrc_rec_data[31:28] == (op_rx ? TYPE_RX : TYPE_TX)))
   else $error("%m: record type %0d does not match the operation", rrc_rec_data[31:28]);
+
+  // hand-over of scheduled operations and the RANGE decision
+  a_sched_go_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_go |-> !seq_busy && !arm_go)
+  else $error("%m: scheduled operation handed over while the sequencer is taken");
+
+  a_range_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) rng_done |-> seq_wait)
+  else $error("%m: RANGE decision outside the wait for it");
+
+  a_range_with_action :
+  assert property (@(posedge clk) disable iff (!rst_n) rng_done |-> act_vld)
+  else $error("%m: RANGE decision without a scheduler action");
+
+  a_wait_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_wait |-> seq_busy)
+  else $error("%m: sequencer waits for a RANGE decision while idle");
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -150,5 +190,11 @@ bind npl_rrc npl_rrc_chk u_rrc_chk (
     .rrc_rec_push      (rrc_rec_push),
     .rrc_rec_data      (rrc_rec_data),
     .rrc_overrun       (rrc_overrun),
-    .rrc_busy          (rrc_busy)
+    .rrc_busy          (rrc_busy),
+    .arm_go            (arm_go),
+    .sch_go            (sch_go),
+    .seq_busy          (seq_busy),
+    .seq_wait          (seq_wait),
+    .rng_done          (rng_done),
+    .act_vld           (act_vld)
 );

@@ -8,6 +8,9 @@ localparam NPL_KEY_OP_FLOOR = 1'b1;
 localparam NPL_KEY_CFG_EPOCH_LSB = 32;
 localparam NPL_KEY_CFG_FLOOR_LSB = 64;
 
+// config word 3: block index from which a derived set is used
+localparam NPL_KEY_CFG_ACT_BLOCK_LSB = 96;
+
 localparam [NPL_CFG_BITS-1:0] NPL_KEY_CFG_RESET = {NPL_CFG_BITS{1'b0}};
 
 // key kind beyond the three of the round controller

@@ -55,7 +55,9 @@ localparam NPL_RANGE_W_RA = 1;
 localparam NPL_RANGE_W_RB = 2;
 localparam NPL_RANGE_W_DA = 3;
 localparam NPL_RANGE_W_DB = 4;
-localparam NPL_RANGE_WORDS = 5;
+localparam NPL_RANGE_W_XCHG = 5;
+localparam NPL_RANGE_W_PEER = 6;
+localparam NPL_RANGE_WORDS = 7;
 
 // skipped and error records
 localparam NPL_SKIP_W_INFO = 0;

@@ -77,11 +77,38 @@ localparam [1:0] NPL_OPK_RX = 2'd1;
 localparam [1:0] NPL_OPK_REC = 2'd2;
 
 // ranging messages
-localparam NPL_MSG_WORDS = 5;
+localparam NPL_MSG_WORDS = 6;
 localparam [7:0] NPL_MSG_POLL = 8'd1;
 localparam [7:0] NPL_MSG_RESP = 8'd2;
 localparam [7:0] NPL_MSG_FINAL = 8'd3;
 localparam [7:0] NPL_MSG_REPORT = 8'd4;
-localparam [6:0] NPL_MSG_LEN_SHORT = 7'd4;
-localparam [6:0] NPL_MSG_LEN_FINAL = 7'd20;
+localparam [6:0] NPL_MSG_LEN_POLL = 7'd4;
+localparam [6:0] NPL_MSG_LEN_RESP = 7'd8;
+localparam [6:0] NPL_MSG_LEN_FINAL = 7'd24;
 localparam [6:0] NPL_MSG_LEN_REPORT = 7'd16;
+
+// session table word 7 fields
+localparam NPL_SESS_W_WIN = 7;
+localparam NPL_SESS_MARGIN_LSB = 0;
+localparam NPL_SESS_MARGIN_W = 16;
+localparam NPL_SESS_BLK_INDEX_LSB = 16;
+localparam NPL_SESS_BLK_INDEX_W = 16;
+
+// config word 7: session abort
+localparam NPL_RRC_W_ABORT = 7;
+localparam NPL_RRC_ABORT_SESS_LSB = 0;
+localparam NPL_RRC_ABORT_ONE = 8;
+
+// exchange word of a RANGE record
+localparam NPL_RANGE_X_ROUND_LSB = 16;
+localparam NPL_RANGE_X_NLOS = 24;
+localparam NPL_RANGE_X_MPATH = 25;
+localparam NPL_RANGE_X_CLIP = 26;
+localparam NPL_RANGE_X_ROLE = 27;
+localparam NPL_RANGE_X_ATTEMPT_LSB = 28;
+
+// schedule
+localparam NPL_RRC_ARM_LEAD = 64;
+localparam [7:0] NPL_RRC_RANGE_RESERVE = 8'd8;
+localparam [7:0] NPL_RRC_SKIP_RESERVE = 8'd2;
+localparam [7:0] NPL_RRC_MISS_RESERVE = 8'd1;

@@ -12,6 +12,8 @@ module npl_key #(
     input  wire [            31:0] hif_key_wdata,
     input  wire                    rrc_abort,
     input  wire [    SESSIONS-1:0] rrc_blk_bound,
+    input  wire [            31:0] rrc_blk_index,
+    input  wire                    rrc_blk_host,
     input  wire                    sts_key_req,
     input  wire [             2:0] sts_key_sess,
     input  wire [            31:0] sts_key_ctr,
@@ -30,6 +32,7 @@ module npl_key #(
     output wire [           127:0] key_rrc_dout,
     output wire                    key_rrc_err,
     output wire [    SESSIONS-1:0] key_ready,
+    output wire [ SESSIONS*32-1:0] key_act_block,
     output wire                    key_zeroizing,
     output wire                    key_evt_done,
     output wire                    key_evt_err,
@@ -75,6 +78,10 @@ module npl_key #(
   wire [          SESSIONS-1:0] pend_valid;
   wire [          SESSIONS-1:0] act_valid;
   wire [          SESSIONS-1:0] exhausted;
+
+  // activation at block boundaries
+  wire [SESSIONS-1:0] bound_on;
+  wire [SESSIONS-1:0] bound_drop;
 
   // kdf
   wire                          kdf_start;
@@ -208,7 +215,8 @@ module npl_key #(
       .pend_index  (kdf_out_index),
       .pend_data   (kdf_out_data),
       .pend_commit (kdf_commit),
-      .blk_bound   (rrc_blk_bound),
+      .blk_bound   (bound_on),
+      .act_drop    (bound_drop),
       .rd_sess     (s1_sess_q),
       .rd_kind     (s1_is_sts ? NPL_KIND_STS : s1_kind_q),
       .rd_key      (rd_key),
@@ -229,6 +237,33 @@ module npl_key #(
       .act_valid   (act_valid),
       .exhausted   (exhausted)
   );
+
+  // activation blocks of the pending and active sets
+  reg  [31:0] pend_block_q[0:SESSIONS-1];
+  reg  [31:0] act_block_q[0:SESSIONS-1];
+  wire [31:0] cfg_act_block = cfg[NPL_KEY_CFG_ACT_BLOCK_LSB+:32];
+
+  genvar g;
+  generate
+    for (g = 0; g < SESSIONS; g = g + 1) begin : g_block
+      wire behind = $signed(rrc_blk_index - pend_block_q[g]) < 0;
+      wire reached = rrc_blk_host | ~behind;
+      assign bound_on[g] = rrc_blk_bound[g] & reached;
+      assign bound_drop[g] = rrc_blk_bound[g] & ~rrc_blk_host & ~behind & kdf_busy &
+          (kdf_sess == g);
+      assign key_act_block[g*32+:32] = act_block_q[g];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pend_block_q[g] <= 32'd0;
+          act_block_q[g]  <= 32'd0;
+        end else begin
+          if (kdf_start && (cfg_sess == g)) pend_block_q[g] <= cfg_act_block;
+          if (bound_on[g] && pend_valid[g]) act_block_q[g] <= pend_block_q[g];
+        end
+      end
+    end
+  endgenerate
 
   // derivation sequencer
   assign kdf_abort = kdf_busy && root_wr;

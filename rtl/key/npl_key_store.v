@@ -20,6 +20,7 @@ module npl_key_store #(
     input  wire [       127:0] pend_data,
     input  wire                pend_commit,
     input  wire [SESSIONS-1:0] blk_bound,
+    input  wire [SESSIONS-1:0] act_drop,
     input  wire [         2:0] rd_sess,
     input  wire [         1:0] rd_kind,
     output wire [       127:0] rd_key,
@@ -182,6 +183,9 @@ module npl_key_store #(
           act_valid_q[s] <= 1'b1;
           pend_valid_q[s] <= 1'b0;
         end
+      end
+      for (s = 0; s < SESSIONS; s = s + 1) begin
+        if (act_drop[s]) act_valid_q[s] <= 1'b0;
       end
       if (pend_begin) pend_valid_q[pend_slot] <= 1'b0;
       if (pend_commit) pend_valid_q[pend_slot] <= 1'b1;

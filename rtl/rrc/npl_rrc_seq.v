@@ -4,6 +4,7 @@ module npl_rrc_seq #(
     input  wire                clk,
     input  wire                rst_n,
     input  wire                abort,
+    input  wire                abort_drop,
     input  wire                op_go,
     input  wire [         1:0] op_kind,
     input  wire                op_sched,
@@ -15,6 +16,9 @@ module npl_rrc_seq #(
     input  wire [        39:0] op_rx_time,
     input  wire [        31:0] op_timeout,
     input  wire [        31:0] op_ctr,
+    input  wire                op_bound,
+    input  wire [        31:0] op_blk,
+    input  wire [        31:0] key_block,
     input  wire [         3:0] op_status,
     input  wire [         3:0] op_rtype,
     input  wire [        31:0] op_info,
@@ -55,7 +59,7 @@ module npl_rrc_seq #(
     input  wire                rng_done,
     input  wire                rng_push,
     input  wire [         3:0] rng_status,
-    input  wire [       191:0] rng_words,
+    input  wire [       223:0] rng_words,
     output reg                 rrc_rx_on,
     output reg                 rrc_tx_arm,
     output reg                 rrc_tx_immediate,
@@ -67,6 +71,8 @@ module npl_rrc_seq #(
     output reg  [         2:0] rrc_sts_sess,
     output reg  [        31:0] rrc_sts_ctr,
     output wire [SESSIONS-1:0] rrc_blk_bound,
+    output reg  [        31:0] rrc_blk_index,
+    output reg                 rrc_blk_host,
     output reg                 rrc_rec_push,
     output reg  [        31:0] rrc_rec_data,
     output reg                 rrc_fifo_rel,
@@ -139,6 +145,7 @@ module npl_rrc_seq #(
   reg [31:0] info_q;
   reg [7:0] used_q;
   reg drop_range_q;
+  reg [31:0] op_blk_q;
 
   // frame results
   reg [NPL_TS_W-1:0] res_ts;
@@ -170,7 +177,7 @@ module npl_rrc_seq #(
   reg [7:0] rec_len;
   reg [7:0] rec_index;
   reg [NPL_REC_SEQ_W-1:0] rec_seq;
-  reg [191:0] rng_words_q;
+  reg [223:0] rng_words_q;
   reg release_q;
   reg release_rx_q;
   reg release_tx_q;
@@ -183,6 +190,7 @@ module npl_rrc_seq #(
   wire [SESSIONS-1:0] arm_bound = SESSION_ONE << op_sess;
   wire op_is_rx = (op_kind == NPL_OPK_RX);
   wire op_is_rec = (op_kind == NPL_OPK_REC);
+  wire [31:0] blk_rel = op_blk_q - key_block;
 
   // window start compare, one cycle ahead
   wire [NPL_TS_W-1:0] open_diff = rx_open_time - sfd_systime;
@@ -240,6 +248,8 @@ module npl_rrc_seq #(
   wire [31:0] word_sts = {res_sts_delta, res_noise};
   wire [31:0] word_phr = {9'd0, end_payload_len, res_phr};
   wire [2:0] range_index = rec_index[2:0] - 3'd1;
+  wire radio_record = (rec_type == NPL_RTYPE_RX) | (rec_type == NPL_RTYPE_TX);
+  wire range_wait = sched_op & (radio_record | (rec_type == NPL_RTYPE_SKIP));
 
   reg [31:0] word_next;
   always @(*) begin
@@ -263,7 +273,6 @@ module npl_rrc_seq #(
   end
 
   wire record_last = (rec_index == rec_len);
-  wire radio_record = (rec_type == NPL_RTYPE_RX) | (rec_type == NPL_RTYPE_TX);
 
   // sequencer
   always @(posedge clk or negedge rst_n) begin
@@ -301,7 +310,10 @@ module npl_rrc_seq #(
       info_q <= 32'd0;
       used_q <= 8'd0;
       drop_range_q <= 1'b0;
-      rng_words_q <= 192'd0;
+      op_blk_q <= 32'd0;
+      rrc_blk_index <= 32'd0;
+      rrc_blk_host <= 1'b0;
+      rng_words_q <= 224'd0;
       seq_end <= 1'b0;
       seq_end_status <= {NPL_STAT_W{1'b0}};
       seq_wait <= 1'b0;
@@ -347,7 +359,10 @@ module npl_rrc_seq #(
               seq_end_status <= op_status;
               state <= ST_RECORD;
             end else begin
-              blk_bound_q <= arm_bound;
+              blk_bound_q <= op_bound ? arm_bound : {SESSIONS{1'b0}};
+            op_blk_q <= op_blk;
+            rrc_blk_index <= op_blk;
+            rrc_blk_host <= ~op_sched;
               key_wait_q <= 1'b1;
               state <= ST_KEY;
             end
@@ -358,7 +373,7 @@ module npl_rrc_seq #(
         ST_KEY: begin
           key_wait_q <= 1'b0;
           if (!key_wait_q) begin
-            if (!op_key_ok) begin
+            if (!op_key_ok | (sched_op & (blk_rel[31:16] != 16'd0))) begin
               rec_status <= NPL_ST_KEY_NOT_READY;
               rec_len <= 8'd0;
               seq_end <= 1'b1;
@@ -366,6 +381,9 @@ module npl_rrc_seq #(
               state <= ST_RECORD;
             end else begin
               rrc_sts_arm <= 1'b1;
+              if (sched_op) begin
+                rrc_sts_ctr <= {blk_rel[15:0], rrc_sts_ctr[15:0]};
+              end
               if (rx_op) begin
                 state <= ST_RX_WAIT;
               end else begin
@@ -432,7 +450,7 @@ module npl_rrc_seq #(
           rec_index <= rec_index + 8'd1;
           used_q <= used_q + 8'd1;
           if (record_last) begin
-            if (sched_op & radio_record | sched_op & rec_op & (rec_type != NPL_RTYPE_RANGE)) begin
+            if (range_wait) begin
               seq_wait <= 1'b1;
               state <= ST_RANGE;
             end else begin
@@ -465,8 +483,10 @@ module npl_rrc_seq #(
       endcase
 
       // abort overrides the step above
-      if (abort) begin
+      if (abort_drop) begin
         drop_range_q <= 1'b1;
+      end
+      if (abort) begin
         rrc_rx_on   <= 1'b0;
         rrc_tx_arm  <= 1'b0;
         rrc_rx_arm  <= 1'b0;
@@ -615,8 +635,8 @@ module npl_rrc_seq #(
         rrc_pay_raddr <= rrc_pay_raddr + 5'd1;
       end
 
-      release_q <= ((state == ST_RECORD) & record_last & ~(sched_op & (radio_record | rec_op &
-          (rec_type != NPL_RTYPE_RANGE)))) | ((state == ST_RANGE) & (drop_range_q | rng_done & ~rng_push));
+      release_q <= ((state == ST_RECORD) & record_last & ~range_wait) |
+          ((state == ST_RANGE) & (drop_range_q | rng_done & ~rng_push));
       release_rx_q <= rx_op & ~rec_op;
       release_tx_q <= ~rx_op & ~rec_op;
       // each pushed word used one reserved word, the rest goes back

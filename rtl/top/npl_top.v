@@ -205,6 +205,11 @@ module npl_top #(
   wire [NPL_SESS_W-1:0]                      rrc_sts_sess;
   wire [NPL_CTR_W-1:0]                       rrc_sts_ctr;
   wire [SESSIONS-1:0]                        rrc_blk_bound;
+  wire [31:0]                                rrc_blk_index;
+  wire                                       rrc_blk_host;
+  wire                                       rrc_msg_sel;
+  wire [6:0]                                 rrc_msg_len;
+  wire [31:0]                                rrc_msg_rdata;
   wire                                       rrc_key_req;
   wire [NPL_SESS_W-1:0]                      rrc_key_sess;
   wire [NPL_KIND_W-1:0]                      rrc_key_kind;
@@ -234,6 +239,7 @@ module npl_top #(
   wire [NPL_AES_W-1:0]                       key_rrc_dout;
   wire                                       key_rrc_err;
   wire [SESSIONS-1:0]                        key_ready;
+  wire [SESSIONS*32-1:0]                     key_act_block;
   wire                                       key_zeroizing;
   wire                                       key_evt_done;
   wire                                       key_evt_err;
@@ -273,6 +279,7 @@ module npl_top #(
       .cfg            (hif_cfg_trk),
       .cfg_frm        (hif_cfg_frm),
       .hif_cmd        (hif_cmd),
+      .rrc_trim_hold  (|rrc_sess_active),
       .fe_vld         (fe_vld),
       .fe_i           (fe_i),
       .fe_q           (fe_q),
@@ -519,6 +526,9 @@ module npl_top #(
       .tx_pay_start    (tx_pay_start),
       .tx_pay_rd       (tx_pay_rd),
       .hif_txbuf_rdata (hif_txbuf_rdata),
+      .rrc_msg_sel     (rrc_msg_sel),
+      .rrc_msg_len     (rrc_msg_len),
+      .rrc_msg_rdata   (rrc_msg_rdata),
       .sfd_phase       (sfd_phase),
       .sfd_data_sym    (sfd_data_sym),
       .acq_mf_vld      (acq_mf_vld),
@@ -579,12 +589,15 @@ module npl_top #(
   );
 
   npl_rrc #(
-      .SESSIONS(SESSIONS)
+      .SESSIONS(SESSIONS),
+      .CIR_TAPS(CIR_TAPS)
   ) u_rrc (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .srst               (hif_srst),
       .cfg                (hif_cfg_rrc),
+      .hif_cfg_frm        (hif_cfg_frm),
+      .hif_cfg_tx         (hif_cfg_tx),
       .hif_sess_cfg       (hif_sess_cfg),
       .hif_cmd            (hif_cmd),
       .hif_fifo_free      (hif_fifo_free),
@@ -623,10 +636,12 @@ module npl_top #(
       .tx_status          (tx_status),
       .tx_ts              (tx_ts),
       .key_ready          (key_ready),
+      .key_act_block      (key_act_block),
       .key_rrc_gnt        (key_rrc_gnt),
       .key_rrc_vld        (key_rrc_vld),
       .key_rrc_dout       (key_rrc_dout),
       .key_rrc_err        (key_rrc_err),
+      .pay_txbuf_addr     (pay_txbuf_addr),
       .rrc_rx_on          (rrc_rx_on),
       .rrc_tx_arm         (rrc_tx_arm),
       .rrc_tx_immediate   (rrc_tx_immediate),
@@ -639,6 +654,8 @@ module npl_top #(
       .rrc_sts_sess       (rrc_sts_sess),
       .rrc_sts_ctr        (rrc_sts_ctr),
       .rrc_blk_bound      (rrc_blk_bound),
+      .rrc_blk_index      (rrc_blk_index),
+      .rrc_blk_host       (rrc_blk_host),
       .rrc_key_req        (rrc_key_req),
       .rrc_key_sess       (rrc_key_sess),
       .rrc_key_kind       (rrc_key_kind),
@@ -652,6 +669,9 @@ module npl_top #(
       .rrc_overrun        (rrc_overrun),
       .rrc_busy           (rrc_busy),
       .rrc_sess_active    (rrc_sess_active),
+      .rrc_msg_sel        (rrc_msg_sel),
+      .rrc_msg_len        (rrc_msg_len),
+      .rrc_msg_rdata      (rrc_msg_rdata),
       .rrc_pay_raddr      (rrc_pay_raddr),
       .rrc_evt_tx_done    (rrc_evt_tx_done),
       .rrc_evt_rx_done    (rrc_evt_rx_done),
@@ -672,6 +692,8 @@ module npl_top #(
       .hif_key_wdata (hif_key_wdata),
       .rrc_abort     (rrc_abort),
       .rrc_blk_bound (rrc_blk_bound),
+      .rrc_blk_index (rrc_blk_index),
+      .rrc_blk_host  (rrc_blk_host),
       .sts_key_req   (sts_key_req),
       .sts_key_sess  (sts_key_sess),
       .sts_key_ctr   (sts_key_ctr),
@@ -690,6 +712,7 @@ module npl_top #(
       .key_rrc_dout  (key_rrc_dout),
       .key_rrc_err   (key_rrc_err),
       .key_ready     (key_ready),
+      .key_act_block (key_act_block),
       .key_zeroizing (key_zeroizing),
       .key_evt_done  (key_evt_done),
       .key_evt_err   (key_evt_err),

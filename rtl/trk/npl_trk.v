@@ -5,6 +5,7 @@ module npl_trk (
     cfg,
     cfg_frm,
     hif_cmd,
+    rrc_trim_hold,
     fe_vld,
     fe_i,
     fe_q,
@@ -47,6 +48,7 @@ module npl_trk (
   input wire [NPL_CFG_BITS-1:0] cfg;
   input wire [NPL_CFG_BITS-1:0] cfg_frm;
   input wire [NPL_CMD_W-1:0] hif_cmd;
+  input wire rrc_trim_hold;
   input wire fe_vld;
   input wire [NPL_LANES*NPL_FE_W-1:0] fe_i;
   input wire [NPL_LANES*NPL_FE_W-1:0] fe_q;
@@ -247,6 +249,7 @@ module npl_trk (
       .rst_n       (rst_n),
       .srst        (srst),
       .load_cmd    (hif_cmd[NPL_CMD_TRIM_LOAD]),
+      .hold        (rrc_trim_hold),
       .auto_en     (trim_auto),
       .frame_active(frame_active),
       .trim_value  (trim_value),

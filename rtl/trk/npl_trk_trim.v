@@ -3,6 +3,7 @@ module npl_trk_trim (
     input  wire        rst_n,
     input  wire        srst,
     input  wire        load_cmd,
+    input  wire        hold,
     input  wire        auto_en,
     input  wire        frame_active,
     input  wire [ 7:0] trim_value,
@@ -25,7 +26,7 @@ module npl_trk_trim (
   wire [7:0] target_raw = load_pending ? trim_value : (stepped < 0) ? 8'd0 : (stepped > 11'sd255) ? 8'd255 : stepped[7:0];
   wire [7:0] target = (target_raw < trim_min) ? trim_min : (target_raw > trim_max) ? trim_max : target_raw;
 
-  // a change waits for the end of the frame being received
+  // a change waits for the end of the frame being received and of every exchange
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_pending <= 1'b0;
@@ -44,7 +45,7 @@ module npl_trk_trim (
         step_pending <= 1'b1;
         step_value   <= delta;
       end
-      if (!frame_active && !load_cmd && !(delta_vld && auto_en) && (load_pending || step_pending)) begin
+      if (!frame_active && !hold && !load_cmd && !(delta_vld && auto_en) && (load_pending || step_pending)) begin
         trim         <= target;
         load_pending <= 1'b0;
         step_pending <= 1'b0;

@@ -72,6 +72,8 @@ class KeyBench:
         dut.hif_key_wdata.value = 0
         dut.rrc_abort.value = 0
         dut.rrc_blk_bound.value = 0
+        dut.rrc_blk_index.value = 0
+        dut.rrc_blk_host.value = 1
         dut.sts_key_req.value = 0
         dut.sts_key_sess.value = 0
         dut.sts_key_ctr.value = 0

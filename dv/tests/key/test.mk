@@ -1,2 +1,2 @@
 TOPLEVEL = npl_key
-COCOTB_TEST_MODULES = test_key,test_mutants
+COCOTB_TEST_MODULES = test_key,test_mutants,test_key_block

@@ -4,6 +4,7 @@ import os
 import random
 
 import cocotb
+from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
@@ -163,6 +164,11 @@ class RrcBench:
         self.tx_plan = []
         self.tx_job = None
         self.payload_words = [0] * 32
+        self.msg_keys = {}
+        self.hop_keys = {}
+        self.cont_keys = {}
+        self.key_job = None
+        self.tx_messages = []
 
         # observations
         self.records = []
@@ -210,7 +216,8 @@ class RrcBench:
             "sts_chk_done", "sts_fail", "sts_fp_delta", "pay_rx_phr_vld", "pay_rx_phr",
             "pay_rx_phr_ok", "pay_rx_done", "pay_rx_crc_ok", "pay_rx_len", "pay_rx_rdata",
             "fe_clip_evt", "tx_busy", "tx_done", "tx_late", "tx_status", "tx_ts", "key_rrc_gnt",
-            "key_rrc_vld", "key_rrc_dout", "key_rrc_err",
+            "key_rrc_vld", "key_rrc_dout", "key_rrc_err", "hif_cfg_frm", "hif_cfg_tx",
+            "key_act_block", "pay_txbuf_addr",
         ]:
             getattr(dut, name).value = 0
         dut.key_ready.value = self.key_ready
@@ -319,12 +326,28 @@ class RrcBench:
             self.rx_armed_at = c
             self.phase = PH_SEARCH
 
+        # the key unit's round-controller port, answered from the message keys of the test
+        if self.key_job is None and int(dut.rrc_key_req.value):
+            sess = int(dut.rrc_key_sess.value)
+            kind = int(dut.rrc_key_kind.value)
+            block = int(dut.rrc_key_din.value).to_bytes(16, "big")
+            keys = {1: self.hop_keys, 2: self.cont_keys, 3: self.msg_keys}.get(kind, {})
+            self.key_job = (c + 12, keys.get(sess), block)
+            self.key_grant = True
+
         # transmitter
         if int(dut.rrc_abort.value):
             self.tx_job = None
+        if int(dut.rrc_tx_arm.value) and int(dut.rrc_msg_sel.value):
+            length = int(dut.rrc_msg_len.value)
+            words = int(dut.u_xchg.msg_words.value)
+            data = words.to_bytes(24, "little")[:length]
+            self.tx_messages.append((c, data))
         if int(dut.rrc_tx_arm.value):
             self.tx_arms.append((c, int(dut.rrc_tx_immediate.value), int(dut.rrc_tx_time.value)))
-            outcome, delay, ts = self.tx_plan.pop(0) if self.tx_plan else ("done", 20, 0)
+            # a transmission without a plan is stamped at its programmed RMARKER chip
+            stamp = int(dut.rrc_tx_time.value) & ~0x7F
+            outcome, delay, ts = self.tx_plan.pop(0) if self.tx_plan else ("done", 20, stamp)
             self.tx_job = (c + delay, outcome, ts)
 
     def push(self, cycle, word):
@@ -432,6 +455,24 @@ class RrcBench:
         dut.tx_done.value = done
         dut.tx_late.value = late
         dut.tx_busy.value = int(self.tx_job is not None)
+        self.drive_key()
+
+    def drive_key(self):
+        dut = self.dut
+        dut.key_rrc_gnt.value = int(getattr(self, "key_grant", False))
+        self.key_grant = False
+        dut.key_rrc_vld.value = 0
+        dut.key_rrc_err.value = 0
+        if self.key_job is not None and self.key_job[0] == self.cycle:
+            _, key, block = self.key_job
+            if key is None:
+                dut.key_rrc_err.value = 1
+            else:
+                encryptor = Cipher(algorithms.AES(key), modes.ECB()).encryptor()
+                out = encryptor.update(block) + encryptor.finalize()
+                dut.key_rrc_dout.value = int.from_bytes(out, "big")
+                dut.key_rrc_vld.value = 1
+            self.key_job = None
 
     def drive_fp(self, bank, tap, frac, peak, fp_pow, peak_pow, noise, mpath, nlos):
         dut = self.dut

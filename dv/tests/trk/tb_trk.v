@@ -50,6 +50,7 @@ module tb_trk #(
       .cfg           (cfg),
       .cfg_frm       (cfg_frm),
       .hif_cmd       (hif_cmd),
+      .rrc_trim_hold (1'b0),
       .fe_vld        (fe_vld),
       .fe_i          (fe_i),
       .fe_q          (fe_q),

@@ -1,0 +1,731 @@
+module npl_rrc_sched #(
+    parameter SESSIONS = 8,
+    parameter CIR_TAPS = 1016
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire [            39:0] systime,
+    input  wire                    start,
+    input  wire [SESSIONS-1:0]     stop,
+    input  wire                    hold,
+    input  wire [SESSIONS*256-1:0] sess_cfg,
+    // the frame-format block is read in part
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [           255:0] frm_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [             9:0] tx_margin,
+    input  wire [            10:0] fifo_free,
+    input  wire                    seq_busy,
+    input  wire [             2:0] seq_sess,
+    input  wire                    seq_sched,
+    input  wire                    act_vld,
+    input  wire [             1:0] act_kind,
+    input  wire                    anchor_vld,
+    input  wire [            39:0] anchor_ts,
+    input  wire                    draw_done,
+    input  wire                    draw_err,
+    input  wire [             4:0] draw_value,
+    input  wire                    pick_vld,
+    input  wire [             2:0] pick_index,
+    input  wire [            39:0] pick_time,
+    output wire [SESSIONS-1:0]     plan_vld,
+    output wire [SESSIONS*40-1:0]  plan_arm,
+    output reg                     op_go,
+    output reg  [             1:0] op_kind,
+    output reg  [             2:0] op_sess,
+    output reg  [             7:0] op_reserve,
+    output reg  [            39:0] op_tx_time,
+    output reg  [            39:0] op_rx_time,
+    output reg  [            31:0] op_timeout,
+    output reg  [            31:0] op_ctr,
+    output reg                     op_bound,
+    output reg  [            31:0] op_blk,
+    output reg  [             3:0] op_status,
+    output reg  [             3:0] op_rtype,
+    output reg  [            31:0] op_info,
+    output reg  [             7:0] op_msg,
+    output reg                     op_role,
+    output reg                     op_report,
+    output reg                     op_retry_ok,
+    output reg  [             3:0] op_attempt,
+    output reg  [             4:0] op_round,
+    output reg  [            39:0] op_final_time,
+    output reg  [             7:0] op_ident,
+    output reg  [            31:0] op_resp_id,
+    output reg                     overrun,
+    output reg                     draw_req,
+    output reg  [             2:0] draw_sess,
+    output reg  [           127:0] draw_block,
+    output reg  [             4:0] draw_count,
+    output reg  [             1:0] draw_kind,
+    output reg  [             3:0] op_slot,
+    output reg  [             3:0] op_cprime
+);
+
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_rec.vh"
+  `include "npl_rrc_regs.vh"
+
+  // per-session state is kept for all eight session indices
+  localparam ALL = 8;
+  localparam [ALL-1:0] NONE = {ALL{1'b0}};
+
+  wire [ALL*256-1:0] cfg_all = {{((ALL - SESSIONS) * 256) {1'b0}}, sess_cfg};
+  wire [ALL-1:0] stop_all = {{(ALL - SESSIONS) {1'b0}}, stop};
+
+  localparam TS_W = NPL_TS_W;
+  localparam [TS_W-1:0] ARM_LEAD_TICKS = NPL_RRC_ARM_LEAD * NPL_TICK_CYCLE;
+  localparam integer STS_PULSES_N = CIR_TAPS / 8;
+  localparam [7:0] STS_PULSES = STS_PULSES_N[7:0];
+  localparam [7:0] RX_RESERVE = NPL_RX_MAX_WORDS + 1 + NPL_RRC_RANGE_RESERVE;
+  localparam [7:0] TX_RESERVE = NPL_TX_WORDS + 1 + NPL_RRC_RANGE_RESERVE;
+  localparam [7:0] SKIP_RESERVE = NPL_RRC_SKIP_RESERVE + NPL_RRC_RANGE_RESERVE;
+  localparam [7:0] MISS_RESERVE = NPL_RRC_MISS_RESERVE + NPL_RRC_RANGE_RESERVE;
+  localparam [7:0] ERR_RESERVE = NPL_RRC_SKIP_RESERVE;
+
+  // actions from the exchange
+  localparam [1:0] ACT_NEXT = 2'd0;
+  localparam [1:0] ACT_RETRY = 2'd1;
+  localparam [1:0] ACT_BLOCK = 2'd2;
+  localparam [1:0] ACT_MISS = 2'd3;
+
+  // planner steps
+  localparam PL_W = 4;
+  localparam [PL_W-1:0] PL_IDLE = 4'd0;
+  localparam [PL_W-1:0] PL_CHECK = 4'd1;
+  localparam [PL_W-1:0] PL_ROUND = 4'd2;
+  localparam [PL_W-1:0] PL_SLOT = 4'd3;
+  localparam [PL_W-1:0] PL_TIMES = 4'd4;
+  localparam [PL_W-1:0] PL_WIDEN = 4'd5;
+  localparam [PL_W-1:0] PL_WINDOW = 4'd6;
+  localparam [PL_W-1:0] PL_CLIP = 4'd7;
+  localparam [PL_W-1:0] PL_DONE = 4'd8;
+  localparam [PL_W-1:0] PL_START = 4'd9;
+  localparam [PL_W-1:0] PL_LIMITS = 4'd10;
+  localparam [PL_W-1:0] PL_DRAW = 4'd11;
+  localparam [PL_W-1:0] PL_HOP = 4'd12;
+
+  localparam [7:0] DRAW_HOP = 8'h01;
+  localparam [7:0] DRAW_CONT = 8'h02;
+
+  // frame lengths in cycles
+  wire [6:0] frm_k = frm_cfg[NPL_FRM_K_LSB+:NPL_FRM_K_W];
+  wire [2:0] frm_llog2 = frm_cfg[NPL_FRM_LLOG2_LSB+:NPL_FRM_LLOG2_W];
+  wire [7:0] frm_npre = frm_cfg[NPL_FRM_NPRE_LSB+:NPL_FRM_NPRE_W];
+  wire [4:0] frm_nsfd = frm_cfg[NPL_FRM_NSFD_LSB+:NPL_FRM_NSFD_W];
+  wire [6:0] frm_nsts = frm_cfg[NPL_FRM_NSTS_LSB+:NPL_FRM_NSTS_W];
+
+  reg [15:0] lead_symbols;
+  reg [TS_W-1:0] lead_ticks;
+  reg [TS_W-1:0] sts_ticks;
+  wire [15:0] sym_chips = {9'd0, frm_k} << frm_llog2;
+  wire [31:0] lead_chips = {16'd0, lead_symbols} * {16'd0, sym_chips};
+  wire [15:0] sts_cycles = ({9'd0, frm_nsts} + 16'd1) * {8'd0, STS_PULSES};
+
+  // data symbols of a message after its sts gap, 16 cycles each
+  function [TS_W-1:0] tail_ticks;
+    input [6:0] length;
+    begin
+      tail_ticks = {{(TS_W - 12) {1'b0}}, (12'd44 + {4'd0, length, 1'b0} * 12'd8 + 12'd44)} << 14;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_symbols <= 16'd0;
+      lead_ticks <= {TS_W{1'b0}};
+      sts_ticks <= {TS_W{1'b0}};
+    end else begin
+      lead_symbols <= {8'd0, frm_npre} + {11'd0, frm_nsfd};
+      lead_ticks <= {1'b0, lead_chips, 7'd0};
+      sts_ticks <= {14'd0, sts_cycles, 10'd0};
+    end
+  end
+
+  // session words, copied at SESS_START
+  reg [ALL-1:0] run_q;
+  reg [ALL-1:0] role_q;
+  reg [ALL-1:0] report_q;
+  reg [ALL-1:0] hop_q;
+  reg [ALL-1:0] cont_q;
+  reg [3:0] cslots_q[0:ALL-1];
+  reg [3:0] retry_q[0:ALL-1];
+  reg [4:0] drift_q[0:ALL-1];
+  reg [7:0] ident_q[0:ALL-1];
+  reg [4:0] rounds_q[0:ALL-1];
+  reg [3:0] slots_q[0:ALL-1];
+  reg [TS_W-1:0] blk_len_q[0:ALL-1];
+  reg [TS_W-1:0] slot_len_q[0:ALL-1];
+  reg [31:0] reply_q[0:ALL-1];
+  reg [31:0] resp_id_q[0:ALL-1];
+  reg [TS_W-1:0] margin_q[0:ALL-1];
+
+  // schedule state
+  reg [31:0] blk_q[0:ALL-1];
+  reg [4:0] round_q[0:ALL-1];
+  reg [3:0] slot_q[0:ALL-1];
+  reg [3:0] attempt_q[0:ALL-1];
+  reg [TS_W-1:0] blk_time_q[0:ALL-1];
+  reg [TS_W-1:0] round_time_q[0:ALL-1];
+  reg [TS_W-1:0] anchor_q[0:ALL-1];
+  reg [ALL-1:0] bound_q;
+
+  // planned operation
+  reg [ALL-1:0] plan_q;
+  reg [TS_W-1:0] arm_q[0:ALL-1];
+  reg [TS_W-1:0] time_q[0:ALL-1];
+  reg [TS_W-1:0] close_q[0:ALL-1];
+  reg [TS_W-1:0] final_q[0:ALL-1];
+  reg [ALL-1:0] rx_q;
+  reg [ALL-1:0] err_q;
+  reg [7:0] msg_q[0:ALL-1];
+
+  // planner
+  reg [PL_W-1:0] pl_state;
+  reg [2:0] pl_sess;
+  reg [1:0] pl_kind;
+  reg [ALL-1:0] need_q;
+  reg [1:0] need_kind_q[0:ALL-1];
+  reg [ALL-1:0] start_q;
+  reg stale_q;
+  reg [TS_W-1:0] start_time_q;
+  reg [3:0] pl_count;
+  reg [TS_W-1:0] pl_slot_time;
+  reg [TS_W-1:0] pl_expect;
+  reg [TS_W-1:0] pl_widen;
+  reg [TS_W-1:0] pl_open;
+  reg [TS_W-1:0] pl_close;
+  reg [TS_W-1:0] pl_acc;
+  reg pl_bad;
+  reg [4:0] pl_hop_count;
+
+  // slot plan of the planned session
+  wire pl_role = role_q[pl_sess];
+  wire pl_report = report_q[pl_sess];
+  wire [3:0] pl_cslots = cont_q[pl_sess] ? cslots_q[pl_sess] : 4'd0;
+  wire [3:0] pl_cprime = (pl_cslots == 4'd0) ? 4'd1 : pl_cslots;
+  wire [3:0] pl_final_slot = pl_cprime + 4'd1;
+  wire [3:0] pl_last_slot = pl_report ? pl_cprime + 4'd2 : pl_final_slot;
+  wire [3:0] pl_slot = slot_q[pl_sess];
+  reg [7:0] pl_msg;
+  always @(*) begin
+    if (pl_slot == 4'd0) pl_msg = NPL_MSG_POLL;
+    else if (pl_slot <= pl_cprime) pl_msg = NPL_MSG_RESP;
+    else if (pl_slot == pl_final_slot) pl_msg = NPL_MSG_FINAL;
+    else pl_msg = NPL_MSG_REPORT;
+  end
+  wire pl_rx = pl_role ? ((pl_msg == NPL_MSG_POLL) | (pl_msg == NPL_MSG_FINAL)) :
+      ((pl_msg == NPL_MSG_RESP) | (pl_msg == NPL_MSG_REPORT));
+  wire [6:0] pl_len = (pl_msg == NPL_MSG_POLL) ? NPL_MSG_LEN_POLL :
+      (pl_msg == NPL_MSG_RESP) ? NPL_MSG_LEN_RESP :
+      (pl_msg == NPL_MSG_FINAL) ? NPL_MSG_LEN_FINAL : NPL_MSG_LEN_REPORT;
+  wire [TS_W-1:0] pl_reply = {8'd0, reply_q[pl_sess]};
+  wire [TS_W-1:0] pl_slot_len = slot_len_q[pl_sess];
+  wire [TS_W-1:0] pl_round_len = pl_slot_len * {36'd0, slots_q[pl_sess]};
+  wire [TS_W-1:0] pl_slot_end = pl_slot_time + pl_slot_len;
+  wire [TS_W-1:0] pl_tail = sts_ticks + tail_ticks(pl_len);
+  wire [TS_W-1:0] pl_final_tail = sts_ticks + tail_ticks(NPL_MSG_LEN_FINAL);
+  wire [TS_W-1:0] pl_elapsed = pl_expect - anchor_q[pl_sess];
+  wire [4:0] pl_drift = drift_q[pl_sess];
+  wire pl_more_rounds = ({1'b0, round_q[pl_sess]} + 6'd1) < {1'b0, rounds_q[pl_sess]};
+
+  // session table fields of the session being started
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [255:0] st_words = cfg_all[pl_sess*256+:256];
+  wire [31:0] st_ctrl = st_words[32*NPL_SESS_W_CTRL+:32];
+  wire [31:0] st_hi = st_words[32*NPL_SESS_W_BLK_START_HI+:32];
+  wire [31:0] st_win = st_words[32*NPL_SESS_W_WIN+:32];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [4:0] st_rounds = st_hi[NPL_SESS_ROUNDS_LSB+:NPL_SESS_ROUNDS_W];
+  wire [3:0] st_slots = st_hi[NPL_SESS_SLOTS_LSB+:NPL_SESS_SLOTS_W];
+  wire [31:0] st_blk_len = st_words[32*NPL_SESS_W_BLK_LEN+:32];
+  wire [23:0] st_slot_len = st_words[32*NPL_SESS_W_SLOT_LEN+:24];
+  wire [TS_W-1:0] st_blk_start = {st_hi[7:0], st_words[32*NPL_SESS_W_BLK_START_LO+:32]};
+  wire [TS_W-1:0] st_ahead = st_blk_start - start_time_q;
+  wire [3:0] st_cslots = st_ctrl[NPL_SESS_CONT] ? st_hi[NPL_SESS_CSLOTS_LSB+:NPL_SESS_CSLOTS_W] :
+      4'd0;
+  wire [4:0] st_cprime = (st_cslots == 4'd0) ? 5'd1 : {1'b0, st_cslots};
+  wire [4:0] st_need_slots = st_cprime + (st_ctrl[NPL_SESS_REPORT] ? 5'd3 : 5'd2);
+  wire [TS_W-1:0] st_reply = {8'd0, st_words[32*NPL_SESS_W_REPLY+:32]};
+  wire [TS_W-1:0] st_margin = {14'd0, st_win[NPL_SESS_MARGIN_LSB+:NPL_SESS_MARGIN_W], 10'd0};
+  wire [TS_W-1:0] st_slot_ticks = {6'd0, st_slot_len, 10'd0};
+  wire [TS_W-1:0] st_blk_ticks = {st_blk_len[29:0], 10'd0};
+  wire [TS_W-1:0] st_round_ticks = st_slot_ticks * {36'd0, st_slots};
+  wire [TS_W-1:0] st_used_ticks = st_round_ticks * {35'd0, st_rounds};
+  wire st_bad = (st_rounds == 5'd0) | ({1'b0, st_slots} < st_need_slots) | (st_blk_len[31:28] != 4'd0) |
+      (st_blk_ticks < st_used_ticks) | st_ahead[TS_W-1] | (st_ahead == {TS_W{1'b0}}) |
+      (st_reply < lead_ticks + ARM_LEAD_TICKS + st_margin) |
+      (st_reply + st_margin + pl_final_tail > st_slot_ticks);
+
+  // next planner job, lowest session first
+  reg [2:0] need_first;
+  integer n;
+  always @(*) begin
+    need_first = 3'd0;
+    for (n = ALL - 1; n >= 0; n = n - 1) begin
+      if (need_q[n]) need_first = n[2:0];
+    end
+  end
+
+  // dispatch
+  reg seq_sched_last;
+  reg [2:0] seq_sess_last;
+  wire [TS_W-1:0] now = systime;
+  wire [TS_W-1:0] due_diff = now - pick_time;
+  wire pick_fresh = pick_vld & plan_q[pick_index] & (arm_q[pick_index] == pick_time) &
+      ~need_q[pick_index] & ~((pl_state != PL_IDLE) & (pl_sess == pick_index));
+  wire pick_due = pick_fresh & ~due_diff[TS_W-1];
+  wire [TS_W-1:0] tx_start = time_q[pick_index] - lead_ticks;
+  wire [TS_W-1:0] tx_ahead = tx_start - now;
+  wire [TS_W-1:0] rx_left = close_q[pick_index] - now;
+  wire [TS_W-1:0] margin_ticks = {20'd0, tx_margin, 10'd0};
+  wire in_time = rx_q[pick_index] ? (~rx_left[TS_W-1] & (rx_left != {TS_W{1'b0}})) :
+      (~tx_ahead[TS_W-1] & (tx_ahead >= margin_ticks));
+  wire held_by_self = seq_sched_last & (seq_sess_last == pick_index);
+  wire [7:0] go_need = err_q[pick_index] ? ERR_RESERVE : ~in_time ? (held_by_self ? MISS_RESERVE :
+      SKIP_RESERVE) : rx_q[pick_index] ? RX_RESERVE : TX_RESERVE;
+  wire go_try = pick_due & ~seq_busy & ~hold & ~op_go;
+  wire go_room = fifo_free >= {3'd0, go_need};
+  wire [2:0] gs = pick_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_sched_last <= 1'b0;
+      seq_sess_last <= 3'd0;
+    end else if (seq_busy) begin
+      seq_sched_last <= seq_sched;
+      seq_sess_last <= seq_sess;
+    end
+  end
+
+  assign plan_vld = plan_q[SESSIONS-1:0] & run_q[SESSIONS-1:0];
+
+  genvar g;
+  generate
+    for (g = 0; g < SESSIONS; g = g + 1) begin : g_arm
+      assign plan_arm[g*TS_W+:TS_W] = arm_q[g];
+    end
+  endgenerate
+
+  integer s;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= {ALL{1'b0}};
+      role_q <= {ALL{1'b0}};
+      report_q <= {ALL{1'b0}};
+      hop_q <= {ALL{1'b0}};
+      cont_q <= {ALL{1'b0}};
+      plan_q <= {ALL{1'b0}};
+      rx_q <= {ALL{1'b0}};
+      err_q <= {ALL{1'b0}};
+      bound_q <= {ALL{1'b0}};
+      need_q <= {ALL{1'b0}};
+      start_q <= {ALL{1'b0}};
+      stale_q <= 1'b0;
+      start_time_q <= {TS_W{1'b0}};
+      for (s = 0; s < ALL; s = s + 1) begin
+        retry_q[s] <= 4'd0;
+        cslots_q[s] <= 4'd0;
+        drift_q[s] <= 5'd0;
+        ident_q[s] <= 8'd0;
+        rounds_q[s] <= 5'd0;
+        slots_q[s] <= 4'd0;
+        blk_len_q[s] <= {TS_W{1'b0}};
+        slot_len_q[s] <= {TS_W{1'b0}};
+        reply_q[s] <= 32'd0;
+        resp_id_q[s] <= 32'd0;
+        margin_q[s] <= {TS_W{1'b0}};
+        blk_q[s] <= 32'd0;
+        round_q[s] <= 5'd0;
+        slot_q[s] <= 4'd0;
+        attempt_q[s] <= 4'd0;
+        blk_time_q[s] <= {TS_W{1'b0}};
+        round_time_q[s] <= {TS_W{1'b0}};
+        anchor_q[s] <= {TS_W{1'b0}};
+        arm_q[s] <= {TS_W{1'b0}};
+        time_q[s] <= {TS_W{1'b0}};
+        close_q[s] <= {TS_W{1'b0}};
+        final_q[s] <= {TS_W{1'b0}};
+        msg_q[s] <= 8'd0;
+        need_kind_q[s] <= 2'd0;
+      end
+      pl_state <= PL_IDLE;
+      pl_sess <= 3'd0;
+      pl_kind <= 2'd0;
+      pl_count <= 4'd0;
+      pl_slot_time <= {TS_W{1'b0}};
+      pl_expect <= {TS_W{1'b0}};
+      pl_widen <= {TS_W{1'b0}};
+      pl_open <= {TS_W{1'b0}};
+      pl_close <= {TS_W{1'b0}};
+      pl_acc <= {TS_W{1'b0}};
+      pl_bad <= 1'b0;
+      pl_hop_count <= 5'd0;
+      draw_req <= 1'b0;
+      draw_sess <= 3'd0;
+      draw_block <= 128'd0;
+      draw_count <= 5'd0;
+      draw_kind <= NPL_KIND_HOP;
+      op_slot <= 4'd0;
+      op_cprime <= 4'd1;
+      op_go <= 1'b0;
+      op_kind <= NPL_OPK_TX;
+      op_sess <= 3'd0;
+      op_reserve <= 8'd0;
+      op_tx_time <= {TS_W{1'b0}};
+      op_rx_time <= {TS_W{1'b0}};
+      op_timeout <= 32'd0;
+      op_ctr <= 32'd0;
+      op_bound <= 1'b0;
+      op_blk <= 32'd0;
+      op_status <= NPL_ST_OK;
+      op_rtype <= NPL_RTYPE_RX;
+      op_info <= 32'd0;
+      op_msg <= 8'd0;
+      op_role <= 1'b0;
+      op_report <= 1'b0;
+      op_retry_ok <= 1'b0;
+      op_attempt <= 4'd0;
+      op_round <= 5'd0;
+      op_final_time <= {TS_W{1'b0}};
+      op_ident <= 8'd0;
+      op_resp_id <= 32'd0;
+      overrun <= 1'b0;
+    end else begin
+      op_go <= 1'b0;
+      overrun <= 1'b0;
+
+      // hand the earliest due operation to the sequencer
+      if (go_try) begin
+        plan_q[gs] <= 1'b0;
+        if (!go_room) begin
+          overrun <= 1'b1;
+          if (!err_q[gs]) begin
+            need_q[gs] <= 1'b1;
+            need_kind_q[gs] <= (retry_ok(gs) ? ACT_RETRY : ACT_BLOCK);
+          end else begin
+            run_q[gs] <= 1'b0;
+          end
+        end else begin
+          op_go <= 1'b1;
+          op_sess <= gs;
+          op_reserve <= go_need;
+          op_kind <= (err_q[gs] | ~in_time) ? NPL_OPK_REC : rx_q[gs] ? NPL_OPK_RX : NPL_OPK_TX;
+          op_rtype <= err_q[gs] ? NPL_RTYPE_ERR : held_by_self ? (rx_q[gs] ? NPL_RTYPE_RX :
+              NPL_RTYPE_TX) : NPL_RTYPE_SKIP;
+          op_status <= err_q[gs] ? NPL_ST_CFG_ERR : held_by_self ? NPL_ST_SLOT_MISSED :
+              NPL_ST_SKIPPED;
+          op_info <= {4'd0, slot_q[gs], 3'd0, round_q[gs], blk_q[gs][15:0]};
+          op_tx_time <= time_q[gs];
+          op_rx_time <= time_q[gs];
+          op_timeout <= {8'd0, close_window(close_q[gs], time_q[gs], now)};
+          op_ctr <= {16'd0, round_q[gs], slot_q[gs], 7'd0};
+          op_blk <= blk_q[gs];
+          op_bound <= ~bound_q[gs] & ~err_q[gs] & in_time;
+          op_msg <= msg_q[gs];
+          op_role <= role_q[gs];
+          op_report <= report_q[gs];
+          op_retry_ok <= retry_ok(gs);
+          op_attempt <= attempt_q[gs];
+          op_round <= round_q[gs];
+          op_final_time <= final_q[gs];
+          op_ident <= ident_q[gs];
+          op_slot <= slot_q[gs];
+          op_cprime <= cprime_of(gs);
+          op_resp_id <= resp_id_q[gs];
+          if (~err_q[gs] & in_time) begin
+            bound_q[gs] <= 1'b1;
+          end
+          if (err_q[gs]) begin
+            run_q[gs] <= 1'b0;
+          end
+        end
+      end
+
+      // outcome of the operation in the sequencer
+      if (act_vld & stale_q) begin
+        stale_q <= 1'b0;
+      end else if (act_vld) begin
+        need_q[op_sess] <= 1'b1;
+        need_kind_q[op_sess] <= act_kind;
+      end
+      if (anchor_vld & ~stale_q) begin
+        round_time_q[op_sess] <= anchor_ts - {8'd0, reply_q[op_sess]};
+        blk_time_q[op_sess] <= blk_time_q[op_sess] + (anchor_ts - {8'd0, reply_q[op_sess]}) -
+            round_time_q[op_sess];
+        anchor_q[op_sess] <= anchor_ts;
+      end
+
+      // planner
+      case (pl_state)
+        PL_IDLE: begin
+          if (start_q != {ALL{1'b0}}) begin
+            pl_sess <= start_first(start_q);
+            start_q[start_first(start_q)] <= 1'b0;
+            pl_state <= PL_START;
+          end else if (need_q != {ALL{1'b0}}) begin
+            pl_sess <= need_first;
+            pl_kind <= need_kind_q[need_first];
+            need_q[need_first] <= 1'b0;
+            pl_state <= PL_CHECK;
+          end
+        end
+
+        // copy the session's words and check them
+        PL_START: begin
+          run_q[pl_sess] <= 1'b1;
+          role_q[pl_sess] <= st_ctrl[NPL_SESS_ROLE];
+          report_q[pl_sess] <= st_ctrl[NPL_SESS_REPORT];
+          hop_q[pl_sess] <= st_ctrl[NPL_SESS_HOP];
+          cont_q[pl_sess] <= st_ctrl[NPL_SESS_CONT];
+          cslots_q[pl_sess] <= st_cslots;
+          retry_q[pl_sess] <= st_ctrl[NPL_SESS_RETRY_LSB+:NPL_SESS_RETRY_W];
+          drift_q[pl_sess] <= st_ctrl[NPL_SESS_DRIFT_LSB+:NPL_SESS_DRIFT_W];
+          ident_q[pl_sess] <= st_ctrl[NPL_SESS_ID_LSB+:NPL_SESS_ID_W];
+          rounds_q[pl_sess] <= st_rounds;
+          slots_q[pl_sess] <= st_slots;
+          blk_len_q[pl_sess] <= st_blk_ticks;
+          slot_len_q[pl_sess] <= st_slot_ticks;
+          reply_q[pl_sess] <= st_reply[31:0];
+          resp_id_q[pl_sess] <= st_words[32*NPL_SESS_W_RESP_ID+:32];
+          margin_q[pl_sess] <= st_margin;
+          blk_q[pl_sess] <= {16'd0, st_win[NPL_SESS_BLK_INDEX_LSB+:NPL_SESS_BLK_INDEX_W]};
+          round_q[pl_sess] <= 5'd0;
+          slot_q[pl_sess] <= 4'd0;
+          attempt_q[pl_sess] <= 4'd0;
+          blk_time_q[pl_sess] <= st_blk_start;
+          round_time_q[pl_sess] <= st_blk_start;
+          anchor_q[pl_sess] <= systime;
+          bound_q[pl_sess] <= 1'b0;
+          pl_bad <= st_bad;
+          pl_state <= PL_LIMITS;
+        end
+
+        PL_LIMITS: begin
+          if (pl_bad) begin
+            err_q[pl_sess] <= 1'b1;
+            arm_q[pl_sess] <= systime;
+            plan_q[pl_sess] <= 1'b1;
+            pl_state <= PL_IDLE;
+          end else begin
+            err_q[pl_sess] <= 1'b0;
+            pl_count <= 4'd0;
+            pl_slot_time <= round_time_q[pl_sess];
+            pl_state <= PL_SLOT;
+          end
+        end
+
+        // step the position by the outcome of the last operation
+        PL_CHECK: begin
+          if (!run_q[pl_sess]) begin
+            pl_state <= PL_IDLE;
+          end else if ((pl_kind == ACT_MISS) && (slot_q[pl_sess] < pl_cprime)) begin
+            slot_q[pl_sess] <= slot_q[pl_sess] + 4'd1;
+            pl_state <= PL_ROUND;
+          end else if ((pl_kind == ACT_NEXT) && (slot_q[pl_sess] == 4'd0) && pl_role &&
+                       (pl_cslots != 4'd0)) begin
+            draw_req <= 1'b1;
+            draw_kind <= NPL_KIND_CONT;
+            draw_sess <= pl_sess;
+            draw_block <= {DRAW_CONT, 24'd0, resp_id_q[pl_sess], blk_q[pl_sess], 11'd0,
+                           round_q[pl_sess], 16'd0};
+            draw_count <= {1'b0, pl_cslots};
+            pl_state <= PL_DRAW;
+          end else if ((pl_kind == ACT_NEXT) && (slot_q[pl_sess] != pl_last_slot)) begin
+            slot_q[pl_sess] <= (slot_q[pl_sess] == 4'd0) ? 4'd1 :
+                (slot_q[pl_sess] <= pl_cprime) ? pl_final_slot : slot_q[pl_sess] + 4'd1;
+            pl_state <= PL_ROUND;
+          end else if ((pl_kind == ACT_RETRY) && pl_more_rounds) begin
+            round_q[pl_sess] <= round_q[pl_sess] + 5'd1;
+            slot_q[pl_sess] <= 4'd0;
+            attempt_q[pl_sess] <= attempt_q[pl_sess] + 4'd1;
+            round_time_q[pl_sess] <= round_time_q[pl_sess] + pl_round_len;
+            pl_state <= PL_ROUND;
+          end else begin
+            blk_q[pl_sess] <= blk_q[pl_sess] + 32'd1;
+            round_q[pl_sess] <= 5'd0;
+            slot_q[pl_sess] <= 4'd0;
+            attempt_q[pl_sess] <= 4'd0;
+            bound_q[pl_sess] <= 1'b0;
+            blk_time_q[pl_sess] <= blk_time_q[pl_sess] + blk_len_q[pl_sess];
+            round_time_q[pl_sess] <= blk_time_q[pl_sess] + blk_len_q[pl_sess];
+            if (hop_q[pl_sess]) begin
+              draw_req <= 1'b1;
+              draw_kind <= NPL_KIND_HOP;
+              draw_sess <= pl_sess;
+              draw_block <= {DRAW_HOP, 88'd0, blk_q[pl_sess] + 32'd1};
+              draw_count <= rounds_q[pl_sess];
+              pl_state <= PL_DRAW;
+            end else begin
+              pl_state <= PL_ROUND;
+            end
+          end
+        end
+
+        // round of the next block drawn under the hopping key of this one
+        PL_DRAW: begin
+          if (draw_done && (draw_kind == NPL_KIND_CONT)) begin
+            draw_req <= 1'b0;
+            slot_q[pl_sess] <= draw_err ? 4'd1 : draw_value[3:0] + 4'd1;
+            pl_state <= PL_ROUND;
+          end else if (draw_done) begin
+            draw_req <= 1'b0;
+            round_q[pl_sess] <= draw_err ? 5'd0 : draw_value;
+            pl_hop_count <= 5'd0;
+            pl_state <= PL_HOP;
+          end
+        end
+
+        PL_HOP: begin
+          if (pl_hop_count == round_q[pl_sess]) begin
+            pl_state <= PL_ROUND;
+          end else begin
+            pl_hop_count <= pl_hop_count + 5'd1;
+            round_time_q[pl_sess] <= round_time_q[pl_sess] + pl_round_len;
+          end
+        end
+
+        PL_ROUND: begin
+          pl_count <= 4'd0;
+          pl_slot_time <= round_time_q[pl_sess];
+          pl_state <= PL_SLOT;
+        end
+
+        // slot start by repeated addition
+        PL_SLOT: begin
+          if (pl_count == pl_slot) begin
+            pl_expect <= pl_slot_time + pl_reply;
+            pl_state <= PL_TIMES;
+          end else begin
+            pl_count <= pl_count + 4'd1;
+            pl_slot_time <= pl_slot_time + pl_slot_len;
+          end
+        end
+
+        PL_TIMES: begin
+          if ((pl_slot == 4'd0) && !pl_role) begin
+            anchor_q[pl_sess] <= pl_expect;
+          end
+          pl_widen <= (pl_drift == 5'd0) ? {TS_W{1'b0}} : (pl_elapsed >> pl_drift);
+          pl_acc <= pl_expect + pl_slot_len * {36'd0, pl_final_slot - pl_slot};
+          pl_state <= PL_WIDEN;
+        end
+
+        PL_WIDEN: begin
+          if (pl_widen > pl_round_len) begin
+            pl_widen <= pl_round_len;
+          end
+          pl_state <= PL_WINDOW;
+        end
+
+        PL_WINDOW: begin
+          pl_open <= pl_expect - lead_ticks - margin_q[pl_sess] - pl_widen;
+          pl_close <= pl_expect + margin_q[pl_sess] + pl_widen;
+          pl_state <= PL_CLIP;
+        end
+
+        PL_CLIP: begin
+          if (pl_rx && (pl_slot != 4'd0)) begin
+            if (earlier_than(pl_open, pl_slot_time)) pl_open <= pl_slot_time;
+            if (earlier_than(pl_slot_end - pl_tail, pl_close)) pl_close <= pl_slot_end - pl_tail;
+          end
+          pl_state <= PL_DONE;
+        end
+
+        PL_DONE: begin
+          time_q[pl_sess] <= pl_rx ? pl_open : pl_expect;
+          close_q[pl_sess] <= pl_close;
+          final_q[pl_sess] <= pl_acc;
+          arm_q[pl_sess] <= (pl_rx ? pl_open : pl_expect - lead_ticks) - ARM_LEAD_TICKS;
+          rx_q[pl_sess] <= pl_rx;
+          msg_q[pl_sess] <= pl_msg;
+          plan_q[pl_sess] <= run_q[pl_sess];
+          pl_state <= PL_IDLE;
+        end
+
+        default: pl_state <= PL_IDLE;
+      endcase
+
+      if (start) begin
+        start_q <= enabled_sessions(cfg_all);
+        stale_q <= seq_busy & seq_sched | op_go;
+        start_time_q <= systime;
+        need_q <= {ALL{1'b0}};
+        plan_q <= {ALL{1'b0}};
+        run_q <= {ALL{1'b0}};
+        pl_state <= PL_IDLE;
+        draw_req <= 1'b0;
+      end
+      if (stop_all != NONE) begin
+        run_q <= run_q & ~stop_all;
+        plan_q <= plan_q & ~stop_all;
+        need_q <= need_q & ~stop_all;
+        start_q <= start_q & ~stop_all;
+      end
+    end
+  end
+
+  // retry allowed after a failed attempt
+  function retry_ok;
+    input [2:0] index;
+    begin
+      retry_ok = (attempt_q[index] < retry_q[index]) &&
+          (({1'b0, round_q[index]} + 6'd1) < {1'b0, rounds_q[index]});
+    end
+  endfunction
+
+  function [3:0] cprime_of;
+    input [2:0] index;
+    begin
+      cprime_of = (cont_q[index] && (cslots_q[index] != 4'd0)) ? cslots_q[index] : 4'd1;
+    end
+  endfunction
+
+  // a before b on the 40-bit circle
+  function earlier_than;
+    input [TS_W-1:0] a;
+    input [TS_W-1:0] b;
+    reg [TS_W-1:0] d;
+    begin
+      d = a - b;
+      earlier_than = d[TS_W-1];
+    end
+  endfunction
+
+  // cycles from the later of the window start and now to the window end
+  function [23:0] close_window;
+    input [TS_W-1:0] close;
+    input [TS_W-1:0] open;
+    input [TS_W-1:0] at;
+    reg [TS_W-1:0] from;
+    reg [TS_W-1:0] d;
+    begin
+      from = earlier_than(open, at) ? at : open;
+      d = close - from;
+      close_window = d[TS_W-1] ? 24'd1 : d[33:10];
+    end
+  endfunction
+
+  function [ALL-1:0] enabled_sessions;
+    input [ALL*256-1:0] words;
+    integer e;
+    begin
+      for (e = 0; e < ALL; e = e + 1) begin
+        enabled_sessions[e] = words[e*256+NPL_SESS_ENABLE];
+      end
+    end
+  endfunction
+
+  function [2:0] start_first;
+    input [ALL-1:0] pending;
+    integer f;
+    begin
+      start_first = 3'd0;
+      for (f = ALL - 1; f >= 0; f = f - 1) begin
+        if (pending[f]) start_first = f[2:0];
+      end
+    end
+  endfunction
+
+endmodule
