@@ -260,8 +260,22 @@ Streams between units
    * - rrc
      - tx, sfd, sts, key
      - ``rrc_tx_*``, ``rrc_rx_*``, ``rrc_abort``, ``rrc_sts_*``,
-       ``rrc_blk_bound``
-     - radio operations, aborts, STS counters and block boundaries
+       ``rrc_blk_bound``, ``rrc_blk_index``, ``rrc_blk_host``
+     - radio operations, aborts, STS counters and block boundaries with the
+       block index (``rrc_blk_host`` for a host-armed operation)
+   * - key
+     - rrc
+     - ``key_ready``, ``key_act_block``, ``key_rrc_*``
+     - keys ready, ACT_BLOCK of each active set, AES results
+   * - rrc
+     - pay
+     - ``rrc_msg_sel``, ``rrc_msg_len``, ``rrc_msg_rdata``, with
+       ``pay_txbuf_addr``
+     - bytes of a scheduled message
+   * - rrc
+     - trk, hif
+     - ``rrc_sess_active``
+     - sessions with an exchange in progress, which hold the crystal trim
    * - rrc
      - hif
      - ``rrc_fifo_*``, ``rrc_rec_push``, ``rrc_rec_data``, ``rrc_overrun``
@@ -556,6 +570,17 @@ responder identifier RESP_ID is a session-table field written by the host, and
 it keeps two responders of one contention phase from drawing the same slot
 sequence.
 
+The hopping draw for block b + 1 is made when the session leaves block b, that
+is after its RANGE record or the last failed attempt of block b, under the
+hopping key that is active then. A draw that the key unit refuses (no keys)
+gives round 0, and the operations of that block then end as KEY_NOT_READY.
+The responder draws its contention slot c when it accepts the POLL of the
+round, under the contention key active then, and a refused draw gives c = 0.
+At the initiator a RESP receive that is not accepted moves on to the next
+contention slot without ending the attempt, and the attempt fails only when
+the receive of slot C' is not accepted either. A RESP with STS_FAIL ends the
+exchange at once.
+
 Slot plan
 ~~~~~~~~~
 
@@ -590,9 +615,10 @@ The RMARKER of every frame lies REPLY ticks after the start of its slot, so a
 reply follows its request by a whole number of slots. The lead of a frame is
 the time from its first preamble chip to its RMARKER, (N_pre + N_sfd) x P
 chips, and its tail is the time from the RMARKER to the end of its last data
-symbol. At SESS_START the scheduler computes both from the frame-format block
+symbol, (N_sts + 1) S + 16 (44 + 2 (8 n + 22)) cycles for a message of n
+bytes. At SESS_START the scheduler computes both from the frame-format block
 and refuses the session, with one ERR record of status CFG_ERR and no further
-records, unless all of these hold:
+records, unless all of these hold at the system time of the command:
 
 * ROUNDS is at least 1 and SLOTS is at least C' + 2 (C' + 3 with REPORT);
 * BLK_LEN is at least ROUNDS x SLOTS x SLOT_LEN, and the distance limits above
@@ -644,9 +670,12 @@ when it was held by the same session. Either ends the attempt.
 
 Before an operation is armed the round controller reserves the FIFO words of
 every record that it can produce: 39 for a receive and 3 for a transmission,
-and 8 more for a RANGE record when the operation belongs to an exchange. A
-SKIP, SLOT_MISSED or RANGE record of an operation that was not armed is
-written only if its words are free, and is otherwise counted as an overrun.
+and 8 more for a RANGE record, because every scheduled operation can end its
+exchange. A SKIP, SLOT_MISSED or RANGE record of an operation that was not
+armed is written only if its words are free (2 for SKIP and 1 for SLOT_MISSED,
+each with the 8 for RANGE), and is otherwise counted as an overrun. An
+operation whose words are not free is not armed and writes no record. It
+counts as an overrun (OVERRUN and the NO_ROOM count) and its attempt fails.
 
 The STS counter of every frame follows from its position (Counters). A key set
 derived by the host for ranging names the block from which it is used
@@ -689,8 +718,11 @@ retries after FINAL has been sent.
    * - ABORT, ZEROIZE
      - the armed operation ends with ABORTED, and no RANGE record follows
 
-A responder that has written its RANGE record does not listen again in that
-block. Two responders that choose the same contention slot normally make the
+A frame that ends with status OK but is not accepted (header or RESP_ID) counts
+as NO_FRAME in this table. At the responder a POLL is not part of an exchange
+until it is accepted, so a POLL with STS_FAIL is an ordinary failure before
+FINAL. A responder that has written its RANGE record does not listen again in
+that block. Two responders that choose the same contention slot normally make the
 initiator's receive fail, and both retry in the next round with a new draw.
 
 Round controller structure
@@ -702,11 +734,13 @@ Round controller structure
    * - Module
      - Contents
    * - ``npl_rrc``
-     - command decode, FIFO reservation and record writer shared by host and
-       scheduled operations, session abort
+     - command decode, FIFO reservation, choice between host and scheduled
+       operations, session abort, status words
    * - ``npl_rrc_seq``
-     - radio sequencer: one operation at a time, key check, transmit and
-       receive windows, frame results
+     - radio sequencer: one operation at a time, key check, STS counter from
+       the block index and the active set's ACT_BLOCK, transmit and receive
+       windows, frame results, record writer shared by host and scheduled
+       operations
    * - ``npl_rrc_sched``
      - per-session schedule state, slot plan, windows, anchoring, retries,
        counters from position, draw requests
@@ -722,11 +756,18 @@ Round controller structure
      - the round controller's AES client: draws and AES-CMAC tags
 
 The scheduler passes each operation to the sequencer as its session, kind
-(transmit or receive), message type, RMARKER time or window, STS counter and
-reservation. The sequencer returns the operation's status, its timestamp and
-the quality flags of a received frame. The payload encoder takes the bytes of
-a scheduled message from ``npl_rrc_xchg`` and those of a host-armed
-transmission from the transmit buffer.
+(transmit, receive or record only), message type, RMARKER time or window,
+block index, round and slot, and reservation. The sequencer returns the
+operation's status, its timestamp, the quality flags and the first six payload
+words of a received frame. After the RX or TX record of a scheduled operation
+the sequencer keeps the reservation until ``npl_rrc_xchg`` has decided whether
+a RANGE record follows, and writes it from the same reservation, so that an
+operation and its records are one reservation. The decision comes at once for
+most operations. It waits for the tag of FINAL or REPORT and for the time of
+flight, a few hundred cycles at most. The payload encoder takes the bytes of a
+scheduled message from ``npl_rrc_xchg`` (``rrc_msg_sel``, ``rrc_msg_len``,
+``rrc_msg_rdata``) and those of a host-armed transmission from the transmit
+buffer.
 
 DS-TWR exchange
 ~~~~~~~~~~~~~~~
@@ -1191,8 +1232,9 @@ Crystal trim
 The crystal-trim code changes only between exchanges, because a change in the
 middle of a DS-TWR exchange scales one end's reply time and biases the
 result. A TRIM_LOAD command that arrives while any session has an exchange in
-progress (``rrc_sess_active`` not zero) is held by the host interface and
-issued in the first cycle in which no exchange is in progress.
+progress (``rrc_sess_active`` not zero) is held in the tracker's trim unit
+(``rrc_trim_hold``) and takes effect in the first cycle in which no exchange
+is in progress. The tracker's own trim update is held in the same way.
 
 Errors and resets
 -----------------

@@ -1090,7 +1090,8 @@ opens as early as it can (four cycles after the command).
      - [2:0]
      - STATE
      - sequencer state: 0 idle, 1 transmit, 2 receive wait, 3 receive
-       window, 4 frame, 5 record, 6 key check
+       window, 4 frame, 5 record, 6 key check, 7 waiting for the exchange
+       to decide on a RANGE record
    * - 0
      - [4]
      - BUSY
@@ -1529,6 +1530,14 @@ receive record of 38 words). An arm that finds fewer free
 words than it needs is not armed, writes no record, increments OVERRUN and the
 NO_ROOM count, sets STATUS.OVERRUN and IRQ OVERRUN.
 
+A scheduled operation reserves 8 more words for a RANGE record, and a record
+of an operation that could not be armed in time reserves 2 (SKIP) or 1
+(SLOT_MISSED) words and the same 8. The reservation is held after the RX, TX,
+SKIP or SLOT_MISSED record until the round controller has decided whether a
+RANGE record follows. The release follows the last record of the operation,
+and ``rrc_fifo_rel_words`` is then the reservation less every word pushed for
+the operation.
+
 Radio operations
 ----------------
 
@@ -1752,8 +1761,12 @@ Where requests meet
      - held, issued in the first cycle with no exchange in progress
    * - receive window end against a preamble detection in the same cycle
      - the window end wins, NO_FRAME
-   * - host arm in the cycle in which a scheduled operation is armed
+   * - host arm in the cycle in which a scheduled operation is armed (handed
+       to the sequencer)
      - the scheduled operation is armed, the host arm is refused
+   * - host arm in the cycle before, in which the scheduler would choose its
+       operation
+     - the host arm is taken, and the scheduled operation waits as below
    * - scheduled operation due while a host operation is armed
      - it waits, and ends as SKIPPED if it can no longer be armed in time
    * - two sessions due in one cycle

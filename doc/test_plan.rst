@@ -43,6 +43,25 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - random arms, results and aborts against a reference sequencer in
        Python
      - every state pair of the sequencer visited
+   * - scheduled operations
+     - ``rrc``, ``rrc_small``
+     - one session against the modelled radio, FIFO and key port: POLL
+       RMARKER times and arm lead, STS counters from block, round and slot,
+       RESP windows, reservations of 11 and 47 words, retry in the next round
+       and RANGE with RETRY_LIMIT, CFG_ERR of a session with too few slots;
+       POLL, RESP, FINAL and REPORT bytes and tags against the cryptography
+       package, ToF of the responder against Python integers, AUTH_FAIL of a
+       FINAL with an altered tag, RESP after re-anchoring on the POLL, round
+       of the next block drawn under the hopping key
+     - initiator and responder, REPORT on and off, round limit before the
+       retry limit
+   * - key activation block
+     - ``key``
+     - a pending set becomes active at the first scheduled boundary whose
+       block index reaches ACT_BLOCK and at any host-armed boundary, and a
+       boundary that meets the running derivation leaves the session without
+       keys for that block
+     - block index one below ACT_BLOCK, equal, derivation still running
    * - time of flight
      - ``rrc_tof``
      - ToF against Python integers for uniform and random-width intervals,
