@@ -450,7 +450,7 @@ module npl_rrc_seq #(
           rec_index <= rec_index + 8'd1;
           used_q <= used_q + 8'd1;
           if (record_last) begin
-            if (range_wait) begin
+            if (range_wait & ~drop_range_q) begin
               seq_wait <= 1'b1;
               state <= ST_RANGE;
             end else begin
@@ -635,7 +635,7 @@ module npl_rrc_seq #(
         rrc_pay_raddr <= rrc_pay_raddr + 5'd1;
       end
 
-      release_q <= ((state == ST_RECORD) & record_last & ~range_wait) |
+      release_q <= ((state == ST_RECORD) & record_last & (~range_wait | drop_range_q)) |
           ((state == ST_RANGE) & (drop_range_q | rng_done & ~rng_push));
       release_rx_q <= rx_op & ~rec_op;
       release_tx_q <= ~rx_op & ~rec_op;

@@ -564,6 +564,9 @@ module npl_rrc_xchg #(
       if (flush) begin
         tof_start <= 1'b0;
         tag_req <= 1'b0;
+        rng_done <= 1'b0;
+        act_vld <= 1'b0;
+        anchor_vld <= 1'b0;
         state <= X_IDLE;
       end
       if (stop_all != {ALL{1'b0}}) begin
