@@ -383,6 +383,29 @@ lanes 0 to 3 of the next one. The matched filter takes exactly
 N_sts coefficient sets, one at lag 0 of each STS symbol. Windows that start in
 the gap keep the last set, and their outputs are not used.
 
+Tone canceller
+~~~~~~~~~~~~~~
+
+The front end's canceller subtracts one complex tone from the converter
+samples. Its oscillator starts at NOTCH_FREQ when the canceller is switched on.
+The amplitude a is found by LMS: the residual is correlated with the oscillator
+over a block of 2^NOTCH_BLOCK cycles, and the block sum, shifted right by
+NOTCH_BLOCK + NOTCH_MU, is added to a.
+
+The frequency loop reads the turn of the amplitude between two updates,
+Im(a_k conj(a_(k-1))). The turn is normalized so that the larger of its
+magnitude and that of Re(a_k conj(a_(k-1))) has its leading one at bit 14,
+which gives the 16-bit error e. The loop steps only when that leading one
+stood at bit NOTCH_MIN or above before normalization. The step added to the
+frequency word is e / 2^NOTCH_KF rounded to the nearest integer, with halves
+rounded up::
+
+    step = floor((e + 2^(NOTCH_KF - 1)) / 2^NOTCH_KF)
+
+and e itself when NOTCH_KF is 0. Truncation would bias every step by half an
+LSB toward lower frequency. NOTCH_KF takes the values 0 to 17. Larger values
+are reserved, because their rounding offset does not fit the error's width.
+
 First path
 ~~~~~~~~~~
 

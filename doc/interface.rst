@@ -438,7 +438,8 @@ Front end block (unit 0)
      - [24:20]
      - NOTCH_KF
      - 7
-     - right shift of the frequency-loop step
+     - right shift of the frequency-loop step, rounded to nearest with halves
+       up, 0 to 17
    * - 0
      - [31:26]
      - NOTCH_MIN

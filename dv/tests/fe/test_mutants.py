@@ -87,3 +87,55 @@ async def frequency_step_independent_of_amplitude(dut):
         assert len(words) >= 3, f"NOTCH_MU {mu}: fewer than three frequency steps"
     for small, large in zip(steps[15], steps[9]):
         assert abs(small - large) <= 0.1 * abs(large) + 10, f"steps {steps[15]} at NOTCH_MU 15, {steps[9]} at 9"
+
+
+def rounded_step(error, shift):
+    """Frequency step of the specification: error / 2^shift, to the nearest integer, halves up."""
+    if shift == 0:
+        return error
+    return (error + (1 << (shift - 1))) >> shift
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+@cocotb.test()
+async def frequency_step_rounds_half_up(dut):
+    """Every step of the frequency word is the loop error shifted by NOTCH_KF and rounded, halves up."""
+    bench = FeBench(dut)
+    notch = dut.u_notch
+    start_word = TONE_WORD
+    cycles = 1200
+    half_cases = 0
+    updates = 0
+
+    await bench.start(dc_en=0, notch_en=1, notch_block=BLOCK_LOG2, notch_mu=1, notch_min=0, notch_freq=start_word)
+
+    # the error is read inside the canceller, the step at the status port
+    for shift, offset in ((4, 300), (5, -400), (7, 900)):
+        bench.configure(notch_kf=shift)
+        await restart(bench)
+        n = np.arange(cycles * LANES).reshape(cycles, LANES)
+        phasor = TONE_AMPLITUDE * np.exp(2j * np.pi * ((start_word + offset) / (1 << 20) * n + 0.3))
+        trace = []
+
+        def watch(cycle):
+            trace.append((int(notch.freq_load.value), signed(int(notch.error.value), 16), bench.status(3) & 0xFFFFF))
+
+        await bench.run(quantize(phasor.real), quantize(phasor.imag), on_cycle=watch)
+        steps = []
+        for (load, error, word), (_, _, next_word) in zip(trace, trace[1:]):
+            if not load:
+                continue
+            step = signed((next_word - word) & 0xFFFFF, 20)
+            steps.append((error, step))
+            half_cases += shift > 0 and (error & ((1 << shift) - 1)) >= 1 << (shift - 1)
+            assert step == rounded_step(error, shift), f"NOTCH_KF {shift}: error {error} stepped {step}"
+        updates += len(steps)
+        dut._log.info("NOTCH_KF %d: %d updates, first (error, step) %s", shift, len(steps), steps[:6])
+        assert len(steps) >= 10, f"NOTCH_KF {shift}: {len(steps)} frequency updates"
+
+    # halves and above are the cases where rounding and truncation differ
+    dut._log.info("%d updates, %d with a remainder of half a step or more", updates, half_cases)
+    assert half_cases >= 5, f"{half_cases} updates with a remainder of half a step or more"
