@@ -11,6 +11,12 @@ TOP := $(if $(UNIT),$(UNIT),npl_top)
 TEST_ROOT := build/test
 TESTS := $(sort $(patsubst dv/tests/%/test.mk,%,$(wildcard dv/tests/*/test.mk)))
 
+# the same testbenches on Verilator, which counts line and branch coverage
+VTEST_ROOT := build/vtest
+VBUILD_ROOT := build/vbuild
+PYTEST_TESTS := $(sort $(patsubst dv/tests/%/test.mk,%,$(shell grep -lE '^[[:space:]]*KIND[[:space:]]*=[[:space:]]*pytest' dv/tests/*/test.mk)))
+VTESTS := $(filter-out $(PYTEST_TESTS),$(TESTS))
+
 include tools/flow.mk
 
 comma := ,
@@ -41,7 +47,7 @@ param_words = $(foreach p,$(2),$(if $(filter $(firstword $(subst =, ,$(p))),$(ca
 # design arguments of build $(1) for the top in use
 design_args = $(if $(UNIT),-f rtl/npl_files.f $(call param_words,$(TOP),$(call build_values,$(1)),$(rtl_files)),-f rtl/npl_$(1).f)
 
-# lint: verilator and slang on every build
+# lint: verilator and slang on every build, the checkers bound in on a second pass of each
 VERILATOR_FLAGS := --lint-only -Wall --error-limit 100 lint/waivers.vlt
 SLANG_FLAGS := -q -Werror --error-limit 100 -f lint/slang_waivers.f
 
@@ -54,7 +60,9 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint $(TOP) ($*)"
 	@verilator $(VERILATOR_FLAGS) $(call design_args,$*) --top-module $(TOP) > build/lint/verilator_$*.log 2>&1 \
 	  || { cat build/lint/verilator_$*.log; exit 1; }
-	@slang $(SLANG_FLAGS) $(call design_args,$*) --top $(TOP) > build/lint/slang_$*.log 2>&1 \
+	@verilator $(VERILATOR_FLAGS) lint/checker_waivers.vlt $(call design_args,$*) $(checker_files) \
+	  --top-module $(TOP) > build/lint/checkers_$*.log 2>&1 || { cat build/lint/checkers_$*.log; exit 1; }
+	@slang $(SLANG_FLAGS) $(call design_args,$*) $(checker_files) --top $(TOP) > build/lint/slang_$*.log 2>&1 \
 	  || { cat build/lint/slang_$*.log; exit 1; }
 
 # elab: synthesis front end on every build, with RAMs mapped to the PDK macros
@@ -81,6 +89,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # the test PLAIN_NAME.
 # The RTL of rtl/npl_files.f and every checker in dv/checkers are always compiled.
 .PHONY: $(addprefix test-,$(TESTS)) $(addprefix run-,$(TESTS)) bench
+.PHONY: test-verilator coverage $(addprefix vtest-,$(VTESTS)) $(addprefix vrun-,$(VTESTS))
 
 test:
 	@rm -f $(addsuffix /counts,$(addprefix $(TEST_ROOT)/,$(TESTS)))
@@ -95,9 +104,29 @@ $(addprefix test-,$(TESTS)): test-%:
 $(addprefix run-,$(TESTS)): run-%:
 	@$(MAKE) --no-print-directory bench TEST=$*
 
+# Verilator: one build per top, parameter set and source list, shared by the folders
+# that agree on them, and one run of it per cocotb test
+test-verilator:
+	@rm -f $(addsuffix /counts,$(addprefix $(VTEST_ROOT)/,$(VTESTS)))
+	@$(MAKE) --no-print-directory -k $(addprefix vrun-,$(VTESTS)) || true
+	@$(PYTHON) scripts/cocotb_tests.py total $(addprefix $(VTEST_ROOT)/,$(VTESTS))
+
+$(addprefix vtest-,$(VTESTS)): vtest-%:
+	@rm -f $(VTEST_ROOT)/$*/counts
+	@$(MAKE) --no-print-directory vrun-$* || true
+	@$(PYTHON) scripts/cocotb_tests.py total $(VTEST_ROOT)/$*
+
+$(addprefix vrun-,$(VTESTS)): vrun-%:
+	@$(MAKE) --no-print-directory bench TEST=$* ON_VERILATOR=1
+
+# coverage: line and branch coverage of the RTL per unit, from the Verilator runs
+coverage:
+	@$(MAKE) --no-print-directory test-verilator || true
+	@$(PYTHON) scripts/coverage_report.py --out build/coverage $(addprefix $(VTEST_ROOT)/,$(VTESTS))
+
 ifdef TEST
 TEST_SRC := dv/tests/$(TEST)
-TEST_RUN := $(TEST_ROOT)/$(TEST)
+TEST_RUN := $(if $(ON_VERILATOR),$(VTEST_ROOT),$(TEST_ROOT))/$(TEST)
 KIND := cocotb
 SOURCES :=
 PARAMS :=
@@ -118,27 +147,35 @@ test_params := $(call param_words,$(TOPLEVEL),$(test_values),$(rtl_files) $(SOUR
 test_env := $(foreach p,$(test_values),NPL_$(p)) NPL_BUILD=$(BUILD)
 test_path := $(subst $(space),:,$(strip $(ROOT)/$(TEST_SRC) $(ROOT)/dv/tests $(ROOT)/dv/model $(addprefix $(ROOT)/,$(PYTHONPATH_EXTRA))))
 
-bench: bench-$(KIND)
+bench: bench-$(KIND)$(if $(ON_VERILATOR),-verilator)
 
-# Every cocotb test runs in a simulation of its own, from its own random start state.
+# Every cocotb test runs in a simulation of its own, from its own random start state,
+# as a job of its own, so that the tests of one folder share the cores of a parallel
+# make with every other folder.
+cocotb_names = $(PYTHON) scripts/cocotb_tests.py list $(test_path) $(subst $(comma), ,$(COCOTB_TEST_MODULES))
+cocotb_env = COCOTB_TEST_MODULES='$(COCOTB_TEST_MODULES)' COCOTB_TOPLEVEL=$(TOPLEVEL) \
+  COCOTB_TEST_FILTER="^$$(echo $* | sed 's/\./\\./')\b" \
+  COCOTB_RANDOM_SEED=$$seed COCOTB_RESULTS_FILE=$$run/results.xml \
+  PYTHONPATH=$(test_path) $(test_env)
+
 bench-cocotb:
 	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)
 	@echo "test $(TEST) ($(BUILD))"
 	@grep -qsE '^[[:space:]]*module[[:space:]]+$(DUT)\>' $(sim_files) \
 	  || { echo "$(TEST): module $(DUT) not found in the sources"; echo "0 1" > $(TEST_RUN)/counts; exit 1; }
-	@names=$$($(PYTHON) scripts/cocotb_tests.py list $(test_path) $(subst $(comma), ,$(COCOTB_TEST_MODULES))); \
-	for name in $$names; do \
-	  run=$(ROOT)/$(TEST_RUN)/$$name; mkdir -p $$run; \
-	  seed=$$(printf '%s' "$(TEST)/$$name" | cksum | cut -d' ' -f1); \
-	  ( cd $$run && \
-	    COCOTB_TEST_MODULES='$(COCOTB_TEST_MODULES)' COCOTB_TOPLEVEL=$(TOPLEVEL) \
-	    COCOTB_TEST_FILTER="^$$(echo $$name | sed 's/\./\\./')\b" \
-	    COCOTB_RANDOM_SEED=$$seed COCOTB_RESULTS_FILE=$$run/results.xml \
-	    PYTHONPATH=$(test_path) $(test_env) \
-	    $(call sim_cocotb,$(TOPLEVEL),$(DUT),$$seed,$(test_params),$(sim_files),$$run/sim.log); \
-	    echo $$? > $$run/rc ); \
-	done; \
+	@names=$$($(cocotb_names)); \
+	$(MAKE) --no-print-directory -k TEST=$(TEST) \
+	  $$(for name in $$names; do printf 'one.%s ' $$name; done); \
 	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $$names
+
+ifndef ON_VERILATOR
+one.%:
+	@run=$(ROOT)/$(TEST_RUN)/$*; mkdir -p $$run; \
+	seed=$$(printf '%s' "$(TEST)/$*" | cksum | cut -d' ' -f1); \
+	( cd $$run && $(cocotb_env) \
+	  $(call sim_cocotb,$(TOPLEVEL),$(DUT),$$seed,$(test_params),$(sim_files),$$run/sim.log); \
+	  echo $$? > $$run/rc )
+endif
 
 bench-plain:
 	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)/$(PLAIN_NAME)
@@ -151,6 +188,70 @@ bench-plain:
 	  NPL_SIM="$(call sim_plain,$(TOPLEVEL),$(DUT),$$seed,$(test_params),$(sim_files))" \
 	  $(PYTHON) $(ROOT)/$(TEST_SRC)/$(DRIVER) > $$run/sim.log 2>&1; echo $$? > $$run/rc ); \
 	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $(PLAIN_NAME)
+
+ifdef ON_VERILATOR
+# Verilator builds: every assertion on, coverage of lines and branches, and a random
+# start state set by the seed of each run
+vl_kind := $(if $(filter plain,$(KIND)),plain,cocotb)
+vl_key := $(TOPLEVEL)-$(vl_kind)-$(shell printf '%s' '$(BUILD) $(test_params) $(SOURCES)' | cksum | cut -d' ' -f1)
+vl_dir := $(ROOT)/$(VBUILD_ROOT)/$(vl_key)
+vl_inputs := $(filter-out -% +%,$(sim_files)) $(wildcard $(ROOT)/rtl/include/*.vh) $(ROOT)/Makefile
+vl_cocotb_lib := $(shell cocotb-config --lib-dir)
+vl_common := --top-module $(TOPLEVEL) --timing --assert --coverage-line \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --timescale 1ns/1ps --prefix Vtop -o Vtop $(test_params) $(sim_files)
+vl_cocotb := -cc --exe --vpi --public-flat-rw \
+  -LDFLAGS "-Wl,-rpath,$(vl_cocotb_lib) -L$(vl_cocotb_lib) -lcocotbvpi_verilator" \
+  $(vl_common) $(shell cocotb-config --share)/lib/verilator/verilator.cpp
+vl_plain := --binary $(vl_common)
+vl_run = +verilator+rand+reset+2 +verilator+seed+$$(( $(1) % 2147483647 + 1 ))
+
+.PHONY: vl-build
+vl-build: $(vl_dir)/Vtop
+
+$(vl_dir)/Vtop: $(vl_inputs)
+	@rm -rf $(vl_dir) && mkdir -p $(vl_dir)
+	@echo "verilate $(TOPLEVEL) ($(BUILD), $(vl_kind)) into $(VBUILD_ROOT)/$(vl_key)"
+	@verilator -Mdir $(vl_dir) $(vl_$(vl_kind)) > $(vl_dir)/verilate.log 2>&1 \
+	  && $(MAKE) -s -C $(vl_dir) -f Vtop.mk > $(vl_dir)/compile.log 2>&1 \
+	  || { tail -n 30 $(vl_dir)/verilate.log $(vl_dir)/compile.log; rm -f $@; exit 1; }
+
+# folders that share a build wait for each other here
+vl_build = mkdir -p $(ROOT)/$(VBUILD_ROOT) && flock $(vl_dir).lock \
+  $(MAKE) --no-print-directory TEST=$(TEST) ON_VERILATOR=1 vl-build
+
+bench-cocotb-verilator:
+	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)
+	@echo "test $(TEST) ($(BUILD), verilator)"
+	@grep -qsE '^[[:space:]]*module[[:space:]]+$(DUT)\>' $(sim_files) \
+	  || { echo "$(TEST): module $(DUT) not found in the sources"; echo "0 1" > $(TEST_RUN)/counts; exit 1; }
+	@$(vl_build) || { echo "$(TEST): Verilator build failed"; echo "0 1" > $(TEST_RUN)/counts; exit 1; }
+	@names=$$($(cocotb_names)); \
+	$(MAKE) --no-print-directory -k TEST=$(TEST) ON_VERILATOR=1 \
+	  $$(for name in $$names; do printf 'one.%s ' $$name; done); \
+	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $$names
+
+one.%:
+	@run=$(ROOT)/$(TEST_RUN)/$*; mkdir -p $$run; \
+	seed=$$(printf '%s' "$(TEST)/$*" | cksum | cut -d' ' -f1); \
+	( cd $$run && $(cocotb_env) \
+	  PYGPI_PYTHON_BIN='$(COCOTB_PYTHON)' GPI_USERS='$(COCOTB_GPI_USERS)' \
+	  $(vl_dir)/Vtop $(call vl_run,$$seed) > $$run/sim.log 2>&1; \
+	  echo $$? > $$run/rc )
+
+bench-plain-verilator:
+	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)/$(PLAIN_NAME)
+	@echo "test $(TEST) ($(BUILD), plain, verilator)"
+	@grep -qsE '^[[:space:]]*module[[:space:]]+$(DUT)\>' $(sim_files) \
+	  || { echo "$(TEST): module $(DUT) not found in the sources"; echo "0 1" > $(TEST_RUN)/counts; exit 1; }
+	@$(vl_build) || { echo "$(TEST): Verilator build failed"; echo "0 1" > $(TEST_RUN)/counts; exit 1; }
+	@run=$(ROOT)/$(TEST_RUN)/$(PLAIN_NAME); \
+	seed=$$(printf '%s' "$(TEST)/$(PLAIN_NAME)" | cksum | cut -d' ' -f1); \
+	( cd $$run && PYTHONPATH=$(test_path) $(test_env) NPL_SEED=$$seed \
+	  NPL_SIM="$(vl_dir)/Vtop $(call vl_run,$$seed)" \
+	  $(PYTHON) $(ROOT)/$(TEST_SRC)/$(DRIVER) > $$run/sim.log 2>&1; echo $$? > $$run/rc ); \
+	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $(PLAIN_NAME)
+endif
 
 bench-pytest:
 	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)/pytest
@@ -207,10 +308,12 @@ acq-target:
 ppm-target:
 	@NPL_PPM_TARGET_FULL=1 $(MAKE) --no-print-directory test-ppm_target
 
-# mutants: every row of dv/mutants/mutants.tsv in a copy of its own under build/mutants
+# mutants: every row of dv/mutants/mutants.tsv in a copy of its own under build/mutants,
+# less the rows of the units in MUTANTS_SKIP (comma-separated)
+MUTANTS_SKIP ?=
 .PHONY: mutants
 mutants:
-	@$(PYTHON) scripts/mutants.py run -j $(shell nproc)
+	@$(PYTHON) scripts/mutants.py run -j $(shell nproc) $(if $(MUTANTS_SKIP),--skip-units $(MUTANTS_SKIP))
 
 # register header
 regs:

@@ -1,0 +1,147 @@
+#!/usr/bin/env python3
+"""Merge the Verilator coverage of the testbench runs and report it per RTL unit.
+
+  coverage_report.py --out FOLDER RUN_FOLDER...
+
+Every coverage.dat below the run folders is merged into FOLDER/merged.dat, the sources
+are annotated into FOLDER/annotated, and the table of lines and branches per folder of
+rtl/ is printed and written to FOLDER/summary.txt. Exclusions come from
+scripts/coverage_exclusions.txt, each with its reason.
+"""
+
+import argparse
+import fnmatch
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+EXCLUSIONS = Path(__file__).resolve().parent / "coverage_exclusions.txt"
+POINT = re.compile(r"^C '(?P<key>.*)' (?P<count>\d+)$")
+
+
+def read_exclusions():
+    rules = []
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = line.split(None, 2)
+        if len(parts) < 3 or parts[1] not in ("all", "lines", "branches"):
+            raise SystemExit(f"{EXCLUSIONS.name}:{number}: expected PATTERN all|lines|branches REASON")
+        rules.append((parts[0], parts[1]))
+    return rules
+
+
+def excluded(rules, path, line, kind):
+    for pattern, what in rules:
+        file_pattern, _, lines = pattern.partition(":")
+        if not fnmatch.fnmatch(path, file_pattern) or what not in ("all", kind):
+            continue
+        if not lines:
+            return True
+        first, _, last = lines.partition("-")
+        if int(first) <= line <= int(last or first):
+            return True
+    return False
+
+
+def line_set(text):
+    lines = set()
+    for part in filter(None, text.split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def relative(path):
+    try:
+        return str(Path(path).resolve().relative_to(ROOT))
+    except ValueError:
+        return path
+
+
+def read_points(merged):
+    """Points of the merged file, summed over instances: (file, line, column, kind) -> (count, lines)."""
+    points = {}
+    for raw in merged.read_text(encoding="latin-1").splitlines():
+        if not raw.startswith("C "):
+            continue
+        match = POINT.match(raw)
+        if not match:
+            raise SystemExit(f"{merged}: unparsed line {raw[:80]!r}")
+        fields = dict(part.split("\x02", 1) for part in match["key"].split("\x01") if "\x02" in part)
+        key = (relative(fields["f"]), int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
+        count, lines = points.get(key, (0, set()))
+        points[key] = (count + int(match["count"]), lines | line_set(fields.get("S", "")))
+    return points
+
+
+def unit_of(path):
+    parts = Path(path).parts
+    return parts[1] if len(parts) > 2 and parts[0] == "rtl" else None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("runs", nargs="+")
+    args = parser.parse_args()
+
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    data = sorted(str(path) for run in args.runs for path in Path(run).rglob("coverage.dat"))
+    if not data:
+        print("coverage: no coverage.dat in the run folders")
+        return 1
+    merged = out / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged)] + data, check=True, stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"), str(merged)], check=True,
+                   stdout=subprocess.DEVNULL)
+
+    rules = read_exclusions()
+    points = read_points(merged)
+    lines = defaultdict(dict)
+    branches = defaultdict(lambda: [0, 0])
+    dropped = defaultdict(lambda: [0, 0])
+    for (path, line, _, kind), (count, covered_lines) in points.items():
+        unit = unit_of(path)
+        for number in covered_lines:
+            if unit is None or excluded(rules, path, number, "lines"):
+                dropped[path][0] += 1
+                continue
+            lines[unit][(path, number)] = lines[unit].get((path, number), False) or count > 0
+        if kind != "block":
+            if unit is None or excluded(rules, path, line, "branches"):
+                dropped[path][1] += 1
+                continue
+            branches[unit][0] += count > 0
+            branches[unit][1] += 1
+
+    rows = [f"{'unit':8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}"]
+    totals = [0, 0, 0, 0]
+    for unit in sorted(set(lines) | set(branches)):
+        hit = sum(lines[unit].values())
+        total = len(lines[unit])
+        branch_hit, branch_total = branches[unit]
+        totals = [a + b for a, b in zip(totals, (hit, total, branch_hit, branch_total))]
+        rows.append(f"{unit:8} {hit:>7} / {total:<5} {100 * hit / max(total, 1):6.1f} "
+                    f"{branch_hit:>7} / {branch_total:<5} {100 * branch_hit / max(branch_total, 1):6.1f}")
+    rows.append(f"{'all':8} {totals[0]:>7} / {totals[1]:<5} {100 * totals[0] / max(totals[1], 1):6.1f} "
+                f"{totals[2]:>7} / {totals[3]:<5} {100 * totals[2] / max(totals[3], 1):6.1f}")
+    rows.append("")
+    rows.append(f"{len(data)} runs merged; excluded (points of lines, branches):")
+    for path in sorted(dropped):
+        rows.append(f"  {path}: {dropped[path][0]}, {dropped[path][1]}")
+    text = "\n".join(rows) + "\n"
+    (out / "summary.txt").write_text(text)
+    print(text, end="")
+
+    uncovered = sorted(key for unit in lines for key, hit in lines[unit].items() if not hit)
+    (out / "uncovered_lines.txt").write_text("".join(f"{path}:{number}\n" for path, number in uncovered))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
