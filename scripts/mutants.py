@@ -2,7 +2,7 @@
 """Draw one-line RTL mutants into the table, or run the table.
 
   mutants.py draw [--seed TEXT] [--control N] [--datapath N] [--table FILE]
-  mutants.py run [-j N] [--only ID,...] [--timeout S] [--table FILE]
+  mutants.py run [-j N] [--only ID,...] [--skip-units UNIT,...] [--timeout S] [--table FILE]
 """
 
 import argparse
@@ -470,6 +470,10 @@ def run(args):
     rows = read_table(Path(args.table))
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
+    skipped = [row["id"] for row in rows if row["unit"] in args.skip_units.split(",")]
+    rows = [row for row in rows if row["id"] not in skipped]
+    if skipped:
+        print(f"rows of {args.skip_units} left out: {' '.join(skipped)}")
     WORK.mkdir(parents=True, exist_ok=True)
     base = WORK / "base"
     make_copy(base)
@@ -524,6 +528,7 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--only", default="")
+    run_parser.add_argument("--skip-units", default="")
     run_parser.add_argument("--timeout", type=float, default=900)
     run_parser.add_argument("--table", default=str(TABLE))
     args = parser.parse_args()
