@@ -96,6 +96,11 @@ test:
 	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS)) || true
 	@$(PYTHON) scripts/cocotb_tests.py total $(addprefix $(TEST_ROOT)/,$(TESTS))
 
+# slowest runs of the last make test
+.PHONY: test-times
+test-times:
+	@$(PYTHON) scripts/cocotb_tests.py times $(addprefix $(TEST_ROOT)/,$(TESTS))
+
 $(addprefix test-,$(TESTS)): test-%:
 	@rm -f $(TEST_ROOT)/$*/counts
 	@$(MAKE) --no-print-directory run-$* || true
@@ -168,13 +173,14 @@ bench-cocotb:
 	  $$(for name in $$names; do printf 'one.%s ' $$name; done); \
 	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $$names
 
+# each run keeps its start and end time
 ifndef ON_VERILATOR
 one.%:
 	@run=$(ROOT)/$(TEST_RUN)/$*; mkdir -p $$run; \
 	seed=$$(printf '%s' "$(TEST)/$*" | cksum | cut -d' ' -f1); \
-	( cd $$run && $(cocotb_env) \
+	( start=$$(date +%s.%N); cd $$run && $(cocotb_env) \
 	  $(call sim_cocotb,$(TOPLEVEL),$(DUT),$$seed,$(test_params),$(sim_files),$$run/sim.log); \
-	  echo $$? > $$run/rc )
+	  echo $$? > $$run/rc; echo "$$start $$(date +%s.%N)" > $$run/wall )
 endif
 
 bench-plain:
@@ -184,9 +190,10 @@ bench-plain:
 	  || { echo "$(TEST): module $(DUT) not found in the sources"; echo "0 1" > $(TEST_RUN)/counts; exit 1; }
 	@run=$(ROOT)/$(TEST_RUN)/$(PLAIN_NAME); \
 	seed=$$(printf '%s' "$(TEST)/$(PLAIN_NAME)" | cksum | cut -d' ' -f1); \
-	( cd $$run && PYTHONPATH=$(test_path) $(test_env) NPL_SEED=$$seed \
+	( start=$$(date +%s.%N); cd $$run && PYTHONPATH=$(test_path) $(test_env) NPL_SEED=$$seed \
 	  NPL_SIM="$(call sim_plain,$(TOPLEVEL),$(DUT),$$seed,$(test_params),$(sim_files))" \
-	  $(PYTHON) $(ROOT)/$(TEST_SRC)/$(DRIVER) > $$run/sim.log 2>&1; echo $$? > $$run/rc ); \
+	  $(PYTHON) $(ROOT)/$(TEST_SRC)/$(DRIVER) > $$run/sim.log 2>&1; echo $$? > $$run/rc; \
+	  echo "$$start $$(date +%s.%N)" > $$run/wall ); \
 	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $(PLAIN_NAME)
 
 ifdef ON_VERILATOR
@@ -229,15 +236,15 @@ bench-cocotb-verilator:
 	@names=$$($(cocotb_names)); \
 	$(MAKE) --no-print-directory -k TEST=$(TEST) ON_VERILATOR=1 \
 	  $$(for name in $$names; do printf 'one.%s ' $$name; done); \
-	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $$names
+	NPL_SIMULATOR=verilator $(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $$names
 
 one.%:
 	@run=$(ROOT)/$(TEST_RUN)/$*; mkdir -p $$run; \
 	seed=$$(printf '%s' "$(TEST)/$*" | cksum | cut -d' ' -f1); \
-	( cd $$run && $(cocotb_env) \
+	( start=$$(date +%s.%N); cd $$run && $(cocotb_env) \
 	  PYGPI_PYTHON_BIN='$(COCOTB_PYTHON)' GPI_USERS='$(COCOTB_GPI_USERS)' \
 	  $(vl_dir)/Vtop $(call vl_run,$$seed) > $$run/sim.log 2>&1; \
-	  echo $$? > $$run/rc )
+	  echo $$? > $$run/rc; echo "$$start $$(date +%s.%N)" > $$run/wall )
 
 bench-plain-verilator:
 	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)/$(PLAIN_NAME)
@@ -247,10 +254,11 @@ bench-plain-verilator:
 	@$(vl_build) || { echo "$(TEST): Verilator build failed"; echo "0 1" > $(TEST_RUN)/counts; exit 1; }
 	@run=$(ROOT)/$(TEST_RUN)/$(PLAIN_NAME); \
 	seed=$$(printf '%s' "$(TEST)/$(PLAIN_NAME)" | cksum | cut -d' ' -f1); \
-	( cd $$run && PYTHONPATH=$(test_path) $(test_env) NPL_SEED=$$seed \
+	( start=$$(date +%s.%N); cd $$run && PYTHONPATH=$(test_path) $(test_env) NPL_SEED=$$seed \
 	  NPL_SIM="$(vl_dir)/Vtop $(call vl_run,$$seed)" \
-	  $(PYTHON) $(ROOT)/$(TEST_SRC)/$(DRIVER) > $$run/sim.log 2>&1; echo $$? > $$run/rc ); \
-	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $(PLAIN_NAME)
+	  $(PYTHON) $(ROOT)/$(TEST_SRC)/$(DRIVER) > $$run/sim.log 2>&1; echo $$? > $$run/rc; \
+	  echo "$$start $$(date +%s.%N)" > $$run/wall ); \
+	NPL_SIMULATOR=verilator $(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $(PLAIN_NAME)
 endif
 
 bench-pytest:

@@ -5,12 +5,16 @@
                                              PATH being folders joined by ':'
   cocotb_tests.py count RUN_FOLDER NAME...   sum one testbench, write RUN_FOLDER/counts
   cocotb_tests.py total RUN_FOLDER...        print 'N passed, N failed' over testbenches
+  cocotb_tests.py times RUN_FOLDER...        print the slowest runs, the sum of all runs
+                                             and the span from first start to last end
 
 A failure of a test listed in dv/tests/known_failures.txt (folder/module.test and its
-reason) is printed as a known failure and not counted as failed.
+reason) is printed as a known failure and not counted as failed. A line whose name starts
+with 'verilator:' holds only for the runs on Verilator, which set NPL_SIMULATOR.
 """
 
 import ast
+import os
 import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -101,6 +105,10 @@ def count_run(run_folder, name):
 def count(run_folder, names):
     passed = failed = known_failed = 0
     known = known_failures()
+    simulator = os.environ.get("NPL_SIMULATOR", "")
+    if simulator:
+        known.update({test_id[len(simulator) + 1:]: reason for test_id, reason in known.items()
+                      if test_id.startswith(simulator + ":")})
     if not names:
         failed = 1
         print(f"{run_folder}: no tests found")
@@ -142,6 +150,23 @@ def total(run_folders):
     return 0 if failed == 0 and passed > 0 else 1
 
 
+def times(run_folders, shown=15):
+    runs = []
+    for folder in run_folders:
+        for wall in sorted(Path(folder).glob("*/wall")):
+            start, end = (float(word) for word in wall.read_text().split())
+            runs.append((end - start, start, end, f"{Path(folder).name}/{wall.parent.name}"))
+    if not runs:
+        print("no timed runs")
+        return 1
+    for seconds, _, _, name in sorted(runs, reverse=True)[:shown]:
+        print(f"{seconds:8.0f} s  {name}")
+    total = sum(run[0] for run in runs)
+    span = max(run[2] for run in runs) - min(run[1] for run in runs)
+    print(f"{len(runs)} runs, {total:.0f} s in all, {span:.0f} s from first start to last end")
+    return 0
+
+
 def main(argv):
     if len(argv) < 3:
         print(__doc__, file=sys.stderr)
@@ -154,6 +179,8 @@ def main(argv):
         return count(first, rest)
     if command == "total":
         return total([first] + rest)
+    if command == "times":
+        return times([first] + rest)
     print(__doc__, file=sys.stderr)
     return 2
 
