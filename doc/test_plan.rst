@@ -52,7 +52,11 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        POLL, RESP, FINAL and REPORT bytes and tags against the cryptography
        package, ToF of the responder against Python integers, AUTH_FAIL of a
        FINAL with an altered tag, RESP after re-anchoring on the POLL, round
-       of the next block drawn under the hopping key
+       of the next block drawn under the hopping key, RESP in the drawn
+       contention slot and one receive per contention slot at the initiator,
+       ABORT of one session during its receive (ABORTED, no RANGE, session
+       stopped), soft reset on the last attempt (ABORTED, then RANGE with
+       RETRY_LIMIT), POLL window widened by the time since the anchor
      - initiator and responder, REPORT on and off, round limit before the
        retry limit
    * - key activation block

@@ -445,3 +445,68 @@ async def responder_contention_draw(dut):
     c = (aes_first_word(cont_key, draw_in) * 3) >> 32
     expect = (session.slot_start(block, rnd, 1 + c) + session.reply) & TS_MASK
     assert bench.tx_arms[0][2] == expect, f"RESP not in contention slot {c}"
+
+
+CMD_SRST, CMD_ABORT = 0, 1
+ABORTED = 5
+W_ABORT = 7
+
+
+@cocotb.test()
+async def abort_one_session(dut):
+    """ABORT of one session ends its armed receive with ABORTED, no RANGE, and stops it."""
+    bench = RrcBench(dut, watchdog=400000)
+    await bench.start()
+    session = Session(bench.now, retry=1, rounds=2)
+    configure(bench, session)
+    bench.command(CMD_SESS_START)
+    await run_until(bench, lambda: len(bench.rx_arms) == 1, 2 * session.blk_len)
+    await bench.cycles(10)
+    bench.cfg[W_ABORT] = 0 | 1 << 8
+    bench.command(CMD_ABORT)
+    await bench.cycles(2 * session.slot_len)
+    types = [(r.rtype, r.status) for r in bench.records]
+    assert types == [(TYPE_TX, OK), (TYPE_RX, ABORTED)], types
+    assert bench.reserved == 0, "reservation not released"
+
+
+@cocotb.test()
+async def soft_reset_fails_the_attempt(dut):
+    """A soft reset ends the armed receive with ABORTED, and the last attempt ends in RANGE."""
+    bench = RrcBench(dut, watchdog=400000)
+    await bench.start()
+    session = Session(bench.now, retry=0, rounds=1)
+    configure(bench, session)
+    bench.command(CMD_SESS_START)
+    await run_until(bench, lambda: len(bench.rx_arms) == 1, 2 * session.blk_len)
+    await bench.cycles(10)
+    bench.srst = 1
+    await bench.cycles(16)
+    bench.srst = 0
+    await run_until(bench, lambda: len(bench.records) >= 3, session.blk_len)
+    types = [(r.rtype, r.status) for r in bench.records]
+    assert types[:3] == [(TYPE_TX, OK), (TYPE_RX, ABORTED), (TYPE_RANGE, RETRY_LIMIT)], types
+
+
+@cocotb.test()
+async def responder_window_widening(dut):
+    """The POLL window opens earlier by the time since the anchor shifted right by DRIFT."""
+    bench = RrcBench(dut, watchdog=400000)
+    await bench.start()
+    session = Session(bench.now, role=1, retry=0, rounds=1)
+    drift = 6
+    words = session.words()
+    words[0] |= drift << 16
+    table = [0] * (8 * bench.sessions)
+    table[0:8] = words
+    configure(bench, session)
+    dut.hif_sess_cfg.value = sum(w << (32 * i) for i, w in enumerate(table))
+    start = bench.now
+    bench.command(CMD_SESS_START)
+    await run_until(bench, lambda: len(bench.rx_arms) == 1, 2 * session.blk_len)
+    e_poll = (session.slot_start(session.blk_index, 0, 0) + session.reply) & TS_MASK
+    widen = ((e_poll - start) & TS_MASK) >> drift
+    expect = e_poll - LEAD_TICKS - session.margin * TICKS_PER_CYCLE - widen
+    late = ((bench.time_at(bench.rx_arms[0]) - expect + (1 << 39)) & TS_MASK) - (1 << 39)
+    assert -2 * TICKS_PER_CYCLE <= late <= 5 * TICKS_PER_CYCLE, f"POLL window opened {late} ticks late"
+    assert widen > 8 * TICKS_PER_CYCLE, "widening too small to be seen"
