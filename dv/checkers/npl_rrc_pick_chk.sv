@@ -40,7 +40,7 @@ module npl_rrc_pick_chk #(
   a_index_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       (warm == 2'(LATENCY)) && pick_any |->
-      (pick_index < SESSIONS) && valid_past[LATENCY-1][pick_index])
+      ({29'd0, pick_index} < SESSIONS) && valid_past[LATENCY-1][pick_index])
   else $error("%m: session %0d picked but not valid", pick_index);
 
   a_time :

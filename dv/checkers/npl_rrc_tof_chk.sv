@@ -40,7 +40,7 @@ module npl_rrc_tof_chk (
   else $error("%m: done without a run in flight");
 
   a_done_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) open |-> (done == (age == LATENCY)))
+  assert property (@(posedge clk) disable iff (!rst_n) open |-> (done == (age == 8'(LATENCY))))
   else $error("%m: done after %0d cycles", age);
 
   a_done_single :
