@@ -15,6 +15,9 @@ module npl_rrc_pick_chk #(
   logic [   SESSIONS-1:0] valid_past[LATENCY];
   logic [SESSIONS*40-1:0] time_past [LATENCY];
   logic [            1:0] warm;
+  logic [            7:0] valid_oldest;
+
+  assign valid_oldest = 8'(valid_past[LATENCY-1]);
 
   // inputs of the last three cycles, and cycles since reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -40,7 +43,7 @@ module npl_rrc_pick_chk #(
   a_index_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       (warm == 2'(LATENCY)) && pick_any |->
-      ({29'd0, pick_index} < SESSIONS) && valid_past[LATENCY-1][pick_index])
+      ({29'd0, pick_index} < SESSIONS) && valid_oldest[pick_index])
   else $error("%m: session %0d picked but not valid", pick_index);
 
   a_time :
