@@ -11,7 +11,8 @@ module npl_top_chk (
     input wire [31:0] pwdata,
     input wire [31:0] prdata,
     input wire        pready,
-    input wire        pslverr
+    input wire        pslverr,
+    input wire        rrc_fifo_rsv
 );
 
 `include "npl_defs.vh"
@@ -19,12 +20,12 @@ module npl_top_chk (
 `include "npl_rec.vh"
 
   wire apb_done = psel && penable && pready;
-  wire rx_arm_cmd = apb_done && pwrite && !pslverr && (paddr[15:2] == NPL_REG_CTRL[15:2])
-      && pwdata[NPL_CMD_RX_ARM];
   wire fifo_pop = apb_done && !pwrite && !pslverr && (paddr[15:2] == NPL_REG_FIFO_DATA[15:2]);
 
   // record framing of the words the host pops
   logic [NPL_REC_LEN_W-1:0] words_left;
+  // every host arm and every scheduled operation takes one reservation and can end
+  // in at most one RX record
   logic [31:0] rx_arms;
   logic [31:0] rx_records;
 
@@ -34,7 +35,7 @@ module npl_top_chk (
       rx_arms <= '0;
       rx_records <= '0;
     end else begin
-      if (rx_arm_cmd) rx_arms <= rx_arms + 1'b1;
+      if (rrc_fifo_rsv) rx_arms <= rx_arms + 1'b1;
       if (fifo_pop) begin
         if (words_left == 0) begin
           words_left <= prdata[NPL_REC_LEN_LSB+:NPL_REC_LEN_W];
@@ -87,5 +88,6 @@ bind npl_top npl_top_chk u_npl_top_chk (
     .pwdata   (pwdata),
     .prdata   (prdata),
     .pready   (pready),
-    .pslverr  (pslverr)
+    .pslverr  (pslverr),
+    .rrc_fifo_rsv(rrc_fifo_rsv)
 );

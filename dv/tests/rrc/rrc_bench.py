@@ -6,7 +6,7 @@ import random
 import cocotb
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
 
 # commands
 CMD_SRST, CMD_ABORT, CMD_ZEROIZE, CMD_TX_ARM, CMD_RX_ARM = 0, 1, 2, 3, 4
@@ -193,9 +193,12 @@ class RrcBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        # reset is applied before the first clock edge, so that no checker samples the
+        # random start state
         dut.rst_n.value = 0
         self.drive_idle()
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
         await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
