@@ -16,6 +16,16 @@ module npl_rrc_pick_chk #(
   logic [SESSIONS*40-1:0] time_past [LATENCY];
   logic [            1:0] warm;
 
+  // The state drawn at random can break a property at an edge before the testbench
+  // drives the reset, so the checks start at the first edge seen in reset.
+  logic                   armed;
+
+  initial begin
+    armed = 1'b0;
+    do @(posedge clk); while (rst_n !== 1'b0);
+    armed = 1'b1;
+  end
+
   // inputs of the last three cycles, and cycles since reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -33,28 +43,28 @@ module npl_rrc_pick_chk #(
   end
 
   a_any :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       (warm == 2'(LATENCY)) |-> (pick_any == |valid_past[LATENCY-1]))
   else $error("%m: any-valid does not match the inputs of %0d cycles before", LATENCY);
 
   a_index_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       (warm == 2'(LATENCY)) && pick_any |->
-      (pick_index < SESSIONS) && valid_past[LATENCY-1][pick_index])
+      (int'(pick_index) < SESSIONS) && valid_past[LATENCY-1][int'(pick_index)])
   else $error("%m: session %0d picked but not valid", pick_index);
 
   a_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       (warm == 2'(LATENCY)) && pick_any |->
       (pick_time == time_past[LATENCY-1][pick_index*40+:40]))
   else $error("%m: time of session %0d does not match its input", pick_index);
 
   a_reset_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) (warm != 2'(LATENCY)) |-> !pick_any)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (warm != 2'(LATENCY)) |-> !pick_any)
   else $error("%m: pick from before the reset");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pick_any))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !$isunknown(pick_any))
   else $error("%m: any-valid unknown");
 
 endmodule

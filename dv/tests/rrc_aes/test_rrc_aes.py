@@ -3,7 +3,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 import aes_ref
 
@@ -42,7 +42,8 @@ class AesBench:
     async def start(self):
         dut = self.dut
         assert len(dut.key_ready) == SESSIONS, "build and test disagree on SESSIONS"
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        # reset is low before the first clock edge, so that no checker samples the
+        # random start state
         dut.rst_n.value = 0
         dut.cfg.value = 0
         dut.hif_sess_cfg.value = sum(ident << (256 * s + 24) for s, ident in enumerate(self.idents))
@@ -62,6 +63,8 @@ class AesBench:
         dut.aes_block.value = 0
         dut.aes_len.value = 0
         dut.aes_flush.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1

@@ -3,7 +3,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 import pick_ref
 from pick_ref import HALF, TS_MASK
@@ -22,10 +22,13 @@ class PickBench:
     async def start(self):
         dut = self.dut
         assert len(dut.sess_valid) == SESSIONS, "build and test disagree on SESSIONS"
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        # reset is low before the first clock edge, so that no checker samples the
+        # random start state
         dut.rst_n.value = 0
         dut.sess_valid.value = 0
         dut.sess_time.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1

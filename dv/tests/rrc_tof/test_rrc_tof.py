@@ -2,7 +2,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 import tof_ref
 
@@ -21,12 +21,15 @@ class TofBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        # reset is low before the first clock edge, so that no checker samples the
+        # random start state
         dut.rst_n.value = 0
         dut.tof_start.value = 0
         dut.tof_abort.value = 0
         for name in ("ra", "rb", "da", "db"):
             getattr(dut, "tof_" + name).value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
