@@ -12,13 +12,16 @@ module npl_rrc_pick_chk #(
 
   localparam int LATENCY = 3;
 
-  logic [   SESSIONS-1:0] valid_past[LATENCY];
-  logic [SESSIONS*40-1:0] time_past [LATENCY];
+  logic [   SESSIONS-1:0] valid_past   [LATENCY];
+  logic [SESSIONS*40-1:0] time_past    [LATENCY];
   logic [            1:0] warm;
+  logic [            7:0] valid_oldest;
+
+  assign valid_oldest = 8'(valid_past[LATENCY-1]);
 
   // The state drawn at random can break a property at an edge before the testbench
   // drives the reset, so the checks start at the first edge seen in reset.
-  logic                   armed;
+  logic armed;
 
   initial begin
     armed = 1'b0;
@@ -50,7 +53,7 @@ module npl_rrc_pick_chk #(
   a_index_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       (warm == 2'(LATENCY)) && pick_any |->
-      (int'(pick_index) < SESSIONS) && valid_past[LATENCY-1][int'(pick_index)])
+      ({29'd0, pick_index} < SESSIONS) && valid_oldest[pick_index])
   else $error("%m: session %0d picked but not valid", pick_index);
 
   a_time :
