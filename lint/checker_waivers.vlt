@@ -12,15 +12,20 @@ lint_off -rule DECLFILENAME -file "*dv/checkers/npl_hif_chk.sv" -match "*'npl_hi
 // simulation time
 lint_off -rule TICKCOUNT -file "*dv/checkers/npl_pay_chk.sv"
 
-// tags and counts compared with integer loop indices and constants, widened as meant
+// tags, counts and indices compared with integer loop indices and constants, widened
+// as meant
 lint_off -rule WIDTHEXPAND -file "*dv/checkers/npl_key_chk.sv" -match "*'t'*"
 lint_off -rule WIDTHEXPAND -file "*dv/checkers/npl_key_chk.sv" -match "*_tag' generates 3 bits*"
 lint_off -rule WIDTHEXPAND -file "*dv/checkers/npl_acq_chk.sv" -match "*'since_edge'*"
 lint_off -rule WIDTHEXPAND -file "*dv/checkers/npl_acq_chk.sv" -match "*'sts_symbols'*"
+lint_off -rule WIDTHEXPAND -file "*dv/checkers/npl_rrc_tof_chk.sv" -match "*'age'*"
+lint_off -rule WIDTHEXPAND -file "*dv/checkers/npl_rrc_pick_chk.sv" -match "*'pick_index'*"
 
 // Checkers sample the reset in their properties, which the linter reports as a
 // synchronous use of the asynchronous reset. The pass without checkers keeps this rule.
 lint_off -rule SYNCASYNCNET
 
-// in the small build the per-session arrays have one entry, still indexed by the 3-bit tag
+// in the small build the per-session arrays have one entry, still indexed by the 3-bit
+// tag or session index
 lint_off -rule WIDTHTRUNC -file "*dv/checkers/npl_key_chk.sv" -match "*requires 1 bit index, not 3 bits*"
+lint_off -rule WIDTHTRUNC -file "*dv/checkers/npl_rrc_pick_chk.sv" -match "*requires 1 bit index, not 3 bits*"
