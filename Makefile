@@ -198,15 +198,18 @@ bench-plain:
 
 ifdef ON_VERILATOR
 # Verilator builds: every assertion on, coverage of lines and branches, and a random
-# start state set by the seed of each run
+# start state set by the seed of each run. The top's inputs are cleared at time 0, as
+# the simulator starts them, because a testbench may start its clock before it drives
+# the reset.
 vl_kind := $(if $(filter plain,$(KIND)),plain,cocotb)
 vl_key := $(TOPLEVEL)-$(vl_kind)-$(shell printf '%s' '$(BUILD) $(test_params) $(SOURCES)' | cksum | cut -d' ' -f1)
 vl_dir := $(ROOT)/$(VBUILD_ROOT)/$(vl_key)
-vl_inputs := $(filter-out -% +%,$(sim_files)) $(wildcard $(ROOT)/rtl/include/*.vh) $(ROOT)/Makefile
+vl_inputs := $(filter-out -% +%,$(sim_files)) $(wildcard $(ROOT)/rtl/include/*.vh) $(ROOT)/Makefile \
+  $(ROOT)/scripts/vl_zero_inputs.py
 vl_cocotb_lib := $(shell cocotb-config --lib-dir)
 vl_common := --top-module $(TOPLEVEL) --timing --assert --coverage-line \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --timescale 1ns/1ps --prefix Vtop -o Vtop $(test_params) $(sim_files)
+  --timescale 1ns/1ps --prefix Vtop -o Vtop $(test_params) $(sim_files) $(vl_dir)/npl_vl_zero_inputs.sv
 vl_cocotb := -cc --exe --vpi --public-flat-rw \
   -LDFLAGS "-Wl,-rpath,$(vl_cocotb_lib) -L$(vl_cocotb_lib) -lcocotbvpi_verilator" \
   $(vl_common) $(shell cocotb-config --share)/lib/verilator/verilator.cpp
@@ -219,6 +222,7 @@ vl-build: $(vl_dir)/Vtop
 $(vl_dir)/Vtop: $(vl_inputs)
 	@rm -rf $(vl_dir) && mkdir -p $(vl_dir)
 	@echo "verilate $(TOPLEVEL) ($(BUILD), $(vl_kind)) into $(VBUILD_ROOT)/$(vl_key)"
+	@$(PYTHON) scripts/vl_zero_inputs.py $(TOPLEVEL) $(vl_dir)/npl_vl_zero_inputs.sv $(filter-out -% +%,$(sim_files))
 	@verilator -Mdir $(vl_dir) $(vl_$(vl_kind)) > $(vl_dir)/verilate.log 2>&1 \
 	  && $(MAKE) -s -C $(vl_dir) -f Vtop.mk > $(vl_dir)/compile.log 2>&1 \
 	  || { tail -n 30 $(vl_dir)/verilate.log $(vl_dir)/compile.log; rm -f $@; exit 1; }
