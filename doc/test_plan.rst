@@ -263,3 +263,55 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        outputs low through the second edge, the block leaves reset on the
        same edge every time, APB access in the first cycle after (review 21)
      - release 2 and 7 ps before and after an edge
+
+Simulators and coverage
+-----------------------
+
+``make test`` runs every testbench on the simulator, and ``make test-verilator``
+runs the same testbenches on Verilator 5.052 through cocotb's Verilator support,
+into ``build/vtest``. ``make vtest-NAME`` runs one folder there. Each cocotb test
+is a simulation and a make job of its own, so ``make -j 8`` spreads the tests of
+one folder over the cores as well.
+
+A Verilator model is built once for every top, build and source list, in
+``build/vbuild``, and folders that share one wait for it. The build has
+``--assert``, so the concurrent properties of the bound checkers are checked,
+``--timing`` for the delays of the testbench wrappers, and line coverage. Every
+run starts from random state, with ``+verilator+rand+reset+2`` and a seed taken
+from the same checksum of folder and test name as the simulator's seed.
+Verilator draws the top's inputs as well, which the simulator starts at zero, so
+the build binds a module into the top that clears them at time 0, before the
+test's first writes. The plain testbench of ``acq_target`` gets a ``--binary``
+build as the simulator command of its driver. The folders ``model`` and
+``regs_h`` hold pytest tests without a simulation and are not run there.
+
+Verilator does not check the property operators ``or``, ``within`` and
+``[->N]``. A failure that occurs only on Verilator is listed in
+``dv/tests/known_failures.txt`` with the prefix ``verilator:``.
+
+``make coverage`` runs ``make test-verilator``, merges the coverage of every run
+with verilator_coverage and writes, into ``build/coverage``, the table of line
+and branch coverage per folder of ``rtl/`` (``summary.txt``), the uncovered lines
+(``uncovered_lines.txt``) and the annotated sources. A line counts when a
+statement block holds it, and a branch is each arm of an ``if``, each ``case``
+item and each side of a ``?:``. The instances of one module are added up.
+Exclusions are listed in ``scripts/coverage_exclusions.txt``, each with its
+reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - ``dv/`` (testbench wrappers, checkers, memory models)
+     - verification code, not design RTL
+   * - generated constant tables (``npl_fe_sincos.v``, ``npl_fp_db.v``,
+       ``npl_fp_pulse.v``, ``npl_sfd_recip.v``, ``npl_trk_recip.v``,
+       ``npl_trk_sincos.v``, ``npl_trk_tan.v``)
+     - each case item is one table entry, not a control line or branch
+
+The statistical targets run at reduced counts in ``make test`` and at their full
+counts in ``make acq-target`` and ``make ppm-target``, outside CI. ``make
+test-times`` lists the slowest runs of the last ``make test`` with the sum of all
+runs, from the start and end time that each run keeps. CI runs ``make mutants`` as
+a step of its own after the tests, without the round controller's rows for now.
