@@ -56,10 +56,15 @@ def line_set(text):
 
 
 def relative(path):
+    """Path from the repository root, also for runs made in a copy of the tree."""
     try:
-        return str(Path(path).resolve().relative_to(ROOT))
+        inside = str(Path(path).resolve().relative_to(ROOT))
+        if inside.startswith(("rtl/", "dv/")):
+            return inside
     except ValueError:
-        return path
+        pass
+    match = re.match(r"^(?:.*?/)?((?:rtl|dv)/.*)$", path)
+    return match.group(1) if match else path
 
 
 def read_points(merged):
