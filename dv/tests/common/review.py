@@ -689,7 +689,9 @@ async def pop_words(device, count):
 async def fifo_overrun(dut, receive):
     """A host that leaves the FIFO nearly full; each receive needs RX_NEED words reserved."""
     bench = Bench(dut)
-    config = bench.frame_config(payload=bytes(range(20)), counter=0x600)
+    # The aborted transmission below still consumes counter 0x610 at the key unit, whose counter
+    # floor then refuses any lower STS counter of the session, so the receive takes a later one.
+    config = bench.frame_config(payload=bytes(range(20)), counter=0x620)
     await bench.start(config)
     device = bench.b
     refused, _ = await refused_counts(device)
