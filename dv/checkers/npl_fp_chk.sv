@@ -2,6 +2,7 @@ module npl_fp_chk (
     input logic       clk,
     input logic       rst_n,
     input logic       srst,
+    input logic       rrc_abort,
     input logic       sfd_fp_start,
     input logic       fp_cir_rd,
     input logic       fp_busy,
@@ -11,21 +12,26 @@ module npl_fp_chk (
 
   // one run at a time
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || srst) sfd_fp_start |-> !fp_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || srst || rrc_abort) sfd_fp_start |-> !fp_busy)
   else $error("%m: run requested while one is in progress");
 
   a_reads_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n || srst) fp_cir_rd |-> fp_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || srst || rrc_abort) fp_cir_rd |-> fp_busy)
   else $error("%m: CIR read outside a run");
 
   a_done_ends_run :
-  assert property (@(posedge clk) disable iff (!rst_n || srst) fp_done |-> !fp_busy ##1 !fp_done)
+  assert property (@(posedge clk) disable iff (!rst_n || srst || rrc_abort) fp_done |-> !fp_busy ##1 !fp_done)
   else $error("%m: done while busy or longer than a cycle");
 
   // a run ends within its stated length
   a_run_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || srst) sfd_fp_start |-> ##[1:400] fp_done)
+  assert property (@(posedge clk) disable iff (!rst_n || srst || rrc_abort) sfd_fp_start |-> ##[1:400] fp_done)
   else $error("%m: run did not finish");
+
+  // an abort or soft reset ends the run in the next cycle, with no read and no result after it
+  a_stop_ends_run :
+  assert property (@(posedge clk) disable iff (!rst_n) (srst || rrc_abort) |=> !fp_busy && !fp_cir_rd && !fp_done)
+  else $error("%m: run continued after an abort or soft reset");
 
   a_fingers :
   assert property (@(posedge clk) disable iff (!rst_n) fp_rake_n <= 5'd16)
@@ -41,6 +47,7 @@ bind npl_fp npl_fp_chk u_npl_fp_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .srst        (srst),
+    .rrc_abort   (rrc_abort),
     .sfd_fp_start(sfd_fp_start),
     .fp_cir_rd   (fp_cir_rd),
     .fp_busy     (fp_busy),

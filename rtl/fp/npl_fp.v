@@ -4,6 +4,7 @@ module npl_fp #(
     clk,
     rst_n,
     srst,
+    rrc_abort,
     cfg,
     sfd_fp_start,
     sfd_fp_bank,
@@ -66,6 +67,7 @@ module npl_fp #(
   input wire clk;
   input wire rst_n;
   input wire srst;
+  input wire rrc_abort;
   input wire [NPL_CFG_BITS-1:0] cfg;
   input wire sfd_fp_start;
   input wire sfd_fp_bank;
@@ -110,6 +112,9 @@ module npl_fp #(
   wire [4:0] cfg_rake_n = cfg[NPL_FP_RAKE_N_LSB+:NPL_FP_RAKE_N_W];
   wire [5:0] cfg_rake_win = cfg[NPL_FP_RAKE_WIN_LSB+:NPL_FP_RAKE_WIN_W];
 
+  // An abort ends a run as the soft reset does and wins over a start in the same cycle.
+  wire stop = srst || rrc_abort;
+
   reg [3:0] state;
   reg [ROW_W-1:0] issue_row;
   reg [ROW_W-1:0] issue_last;
@@ -133,9 +138,30 @@ module npl_fp #(
     end
   end
 
+  // Reads issued before an abort still return, because the CIR unit stops only on a soft reset, and a run
+  // started in the next cycle must not take them. They are counted and dropped.
+  reg [2:0] reads_out;
+  reg [2:0] reads_drop;
+  wire [2:0] reads_next = reads_out + {2'd0, fp_cir_rd} - {2'd0, cir_fp_rvld};
+  wire read_back = cir_fp_rvld && reads_drop == 3'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_out  <= 3'd0;
+      reads_drop <= 3'd0;
+    end else if (srst) begin
+      reads_out  <= 3'd0;
+      reads_drop <= 3'd0;
+    end else begin
+      reads_out <= reads_next;
+      if (rrc_abort) reads_drop <= reads_next;
+      else if (cir_fp_rvld && reads_drop != 3'd0) reads_drop <= reads_drop - 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pw_vld <= 1'b0;
-    else pw_vld <= cir_fp_rvld && fp_busy && !srst;
+    else pw_vld <= read_back && fp_busy && !stop;
   end
 
   // sums of neighbouring taps, one stage after the powers
@@ -177,7 +203,7 @@ module npl_fp #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pw_d_vld <= 1'b0;
-    else pw_d_vld <= pw_vld && !srst;
+    else pw_d_vld <= pw_vld && !stop;
   end
 
   // peak and noise of a row
@@ -238,6 +264,11 @@ module npl_fp #(
   reg [NPL_TAP_W-1:0] first_tap;
   reg found;
   reg anchored;
+
+  // preamble first-path tap of the current frame, where the STS run measures its bank
+  reg keep_vld;
+  reg [NPL_TAP_W-1:0] keep_tap;
+  reg at_keep;
 
   // leading edge of a row, a tap or the pair it starts above threshold
   reg [LANES-1:0] hit;
@@ -337,20 +368,24 @@ module npl_fp #(
       first_tap      <= {NPL_TAP_W{1'b0}};
       found          <= 1'b0;
       anchored       <= 1'b0;
+      keep_vld       <= 1'b0;
+      keep_tap       <= {NPL_TAP_W{1'b0}};
+      at_keep        <= 1'b0;
       interp_go      <= 1'b0;
       interp_started <= 1'b0;
       rake_go        <= 1'b0;
       cycles         <= 16'd0;
-    end else if (srst) begin
+    end else if (stop) begin
       state     <= ST_IDLE;
       fp_busy   <= 1'b0;
       fp_cir_rd <= 1'b0;
+      keep_vld  <= 1'b0;
       interp_go <= 1'b0;
       rake_go   <= 1'b0;
     end else begin
       interp_go <= 1'b0;
       rake_go   <= 1'b0;
-      if (cir_fp_rvld && fp_busy) ret_row <= ret_row + 1'b1;
+      if (read_back && fp_busy) ret_row <= ret_row + 1'b1;
       if (fp_busy) cycles <= cycles + 1'b1;
       if (drain != 3'd0) drain <= drain - 1'b1;
 
@@ -376,7 +411,7 @@ module npl_fp #(
 
       // first path at the strongest of the edge tap and the two after it
       // The edge tap is known once the row after it is written, so every tap up to the edge tap + 4 is in.
-      if (edge_pass && found && !anchored) begin
+      if (edge_pass && found && !anchored && !at_keep) begin
         first_tap <= anchor_tap;
         anchored  <= 1'b1;
       end
@@ -403,6 +438,8 @@ module npl_fp #(
             noise_sum      <= {NOISE_W{1'b0}};
             found          <= 1'b0;
             anchored       <= 1'b0;
+            at_keep        <= sfd_fp_bank == NPL_BANK_STS && keep_vld;
+            if (sfd_fp_bank == NPL_BANK_PRE) keep_vld <= 1'b0;
             interp_started <= 1'b0;
             cycles         <= 16'd0;
           end
@@ -432,7 +469,11 @@ module npl_fp #(
           thr_noise <= nf_run * noise;
           thr_peak  <= pf_run * peak;
           thr_mp    <= cfg_mp_frac * peak;
-          edge_lo   <= edge_lo_n[NPL_TAP_W-1:0];
+          edge_lo   <= at_keep ? keep_tap : edge_lo_n[NPL_TAP_W-1:0];
+          if (at_keep) begin
+            found        <= 1'b1;
+            edge_hit_tap <= keep_tap;
+          end
           state     <= ST_THR_MAX;
         end
 
@@ -463,6 +504,9 @@ module npl_fp #(
             if (!found) begin
               edge_hit_tap <= peak_tap;
               found        <= 1'b1;
+            end else if (at_keep && !anchored) begin
+              first_tap <= edge_hit_tap;
+              anchored  <= 1'b1;
             end else if (anchored) begin
               state   <= ST_POST;
               rake_go <= 1'b1;
@@ -473,8 +517,10 @@ module npl_fp #(
         ST_POST: if (post_done) state <= ST_DONE;
 
         ST_DONE: begin
-          state   <= ST_IDLE;
-          fp_busy <= 1'b0;
+          state    <= ST_IDLE;
+          fp_busy  <= 1'b0;
+          keep_vld <= fp_cir_bank == NPL_BANK_PRE;
+          keep_tap <= first_tap;
         end
 
         default: state <= ST_IDLE;
@@ -506,7 +552,7 @@ module npl_fp #(
   ) u_interp (
       .clk  (clk),
       .rst_n(rst_n),
-      .srst (srst),
+      .srst (stop),
       .go   (interp_go),
       .h_i  (near_i),
       .h_q  (near_q),
@@ -516,7 +562,7 @@ module npl_fp #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) interp_busy <= 1'b0;
-    else if (srst || interp_done) interp_busy <= 1'b0;
+    else if (stop || interp_done) interp_busy <= 1'b0;
     else if (interp_go) interp_busy <= 1'b1;
   end
 
@@ -585,7 +631,7 @@ module npl_fp #(
       rake_count <= 5'd0;
       rake_span  <= {(BUF_W + 1) {1'b0}};
       taken      <= {BUF_TAPS{1'b0}};
-    end else if (srst) begin
+    end else if (stop) begin
       rake_busy <= 1'b0;
     end else if (rake_go) begin
       rake_busy  <= 1'b1;
@@ -695,7 +741,7 @@ module npl_fp #(
       fp_rake_wi  <= {NPL_RAKE_N * NPL_RAKE_W{1'b0}};
       fp_rake_wq  <= {NPL_RAKE_N * NPL_RAKE_W{1'b0}};
       runs        <= 16'd0;
-    end else if (srst) begin
+    end else if (stop) begin
       fp_done     <= 1'b0;
       fp_rake_vld <= 1'b0;
     end else begin

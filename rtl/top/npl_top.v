@@ -437,6 +437,7 @@ module npl_top #(
       .clk          (clk),
       .rst_n        (rst_sync_n),
       .srst         (hif_srst),
+      .rrc_abort    (rrc_abort),
       .cfg          (hif_cfg_fp),
       .sfd_fp_start (sfd_fp_start),
       .sfd_fp_bank  (sfd_fp_bank),

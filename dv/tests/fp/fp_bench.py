@@ -9,6 +9,9 @@ from npl_model import pulse, rx
 from npl_model.headers import load
 
 DEFS = load(("npl_defs.vh", "npl_regs.vh", "npl_fp_regs.vh"))
+# reset values of the STS-unit registers DELTA_MAX and R
+STS_DELTA_MAX = 256
+STS_RATIO_LOG2 = 2
 CIR_TAPS = int(os.environ.get("NPL_CIR_TAPS", "1016"))
 ROWS = CIR_TAPS // 8
 CW = DEFS["NPL_CIR_W"]
@@ -51,7 +54,7 @@ def signed(value, bits):
 class Reference:
     """The first-path rule in the integer scaling of the registers."""
 
-    def __init__(self, h_i, h_q, cfg, bank=0):
+    def __init__(self, h_i, h_q, cfg, bank=0, keep_tap=None):
         self.h_i = [int(v) for v in h_i]
         self.h_q = [int(v) for v in h_q]
         self.cfg = cfg
@@ -63,8 +66,12 @@ class Reference:
         self.noise = sum(p[(cfg["NOISE_START"] + n) % CIR_TAPS] for n in range(length)) >> cfg["NOISE_LOG2"]
         nf, pf = (cfg["NF_STS"], cfg["PF_STS"]) if bank else (cfg["NF"], cfg["PF"])
         self.thr = max((nf * self.noise) >> 4, (pf * self.peak) >> 8)
-        self.edge = self.leading_edge(max(self.peak_tap - cfg["WIN"], 0))
-        self.tap = rx.anchor(p, self.edge)
+        if bank and keep_tap is not None:
+            # an STS run after the preamble run of its frame measures its bank at the preamble first path
+            self.edge = self.tap = keep_tap
+        else:
+            self.edge = self.leading_edge(max(self.peak_tap - cfg["WIN"], 0))
+            self.tap = rx.anchor(p, self.edge)
         self.frac = self.hierarchical()
         mp_thr = (cfg["MP_FRAC"] * self.peak) >> 8
         self.mpath = any(p[t] > mp_thr for t in range(self.tap + 2, min(self.tap + cfg["MP_WIN"], CIR_TAPS - 1) + 1))
@@ -133,6 +140,10 @@ class FpBench:
         cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
         dut.rst_n.value = 0
         dut.srst.value = 0
+        dut.rrc_abort.value = 0
+        if hasattr(dut, "delta_max"):
+            dut.delta_max.value = STS_DELTA_MAX
+            dut.ratio_log2.value = STS_RATIO_LOG2
         dut.cfg.value = cfg_word
         dut.sfd_fp_start.value = 0
         dut.sfd_fp_bank.value = 0
@@ -171,6 +182,12 @@ class FpBench:
             else:
                 dut.cir_fp_rvld.value = 1
                 dut.cir_fp_rdata.value = self.row_word(*out)
+
+    async def abort(self):
+        """One-cycle abort, which also drops the preamble first path kept for the STS run."""
+        self.dut.rrc_abort.value = 1
+        await FallingEdge(self.dut.clk)
+        self.dut.rrc_abort.value = 0
 
     async def run(self, bank=0):
         dut = self.dut

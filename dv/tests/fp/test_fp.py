@@ -31,15 +31,18 @@ async def first_path_rule(dut):
     await bench.start(word)
     far = 0
     longest = 0
+    keep = None
     for trial in range(24):
         paths = [(0.0, 1.0)] if trial % 3 == 0 else [(0.0, 10 ** (-rng.uniform(0, 12) / 20)),
                                                     (rng.uniform(2, 12), 1.0), (rng.uniform(12, 30), 0.4)]
         delay = rng.uniform(40, 80)
         h_i, h_q = channel_cir(rng, delay, paths, rng.uniform(2000, 20000), rng.uniform(12, 30))
-        bank = trial % 2
+        # STS runs right after a preamble run measure at its first path, the others search their own bank
+        bank = (0, 1, 1, 0)[trial % 4]
         bench.bank[bank] = (h_i, h_q)
         result = await bench.run(bank)
-        ref = Reference(h_i, h_q, cfg, bank)
+        ref = Reference(h_i, h_q, cfg, bank, keep_tap=keep)
+        keep = ref.tap if bank == 0 else None
         compare(result, ref)
         assert result["bank"] == bank
         far += abs(ref.exhaustive() - result["frac"]) > 2
@@ -86,14 +89,20 @@ async def pair_and_anchor(dut):
         bench.bank[0] = (h_i, h_q)
         compare(await bench.run(0), Reference(h_i, h_q, cfg))
 
-    # a path 10 dB under the strongest counts on the preamble bank only
+    # a path 10 dB under the strongest is under PF_STS, so the STS bank alone misses it, and after the
+    # preamble run of its frame the STS run measures at the preamble first path instead
     h_i, h_q = channel_cir(rng, 60.0, [(0.0, 10 ** (-10 / 20)), (6.0, 1.0)], 12000, 45)
     bench.bank[0] = bench.bank[1] = (h_i, h_q)
+    alone = Reference(h_i, h_q, cfg, 1)
+    await bench.abort()
+    compare(await bench.run(1), alone)
     results = [await bench.run(bank) for bank in (0, 1)]
-    refs = [Reference(h_i, h_q, cfg, bank) for bank in (0, 1)]
+    refs = [Reference(h_i, h_q, cfg, 0)]
+    refs.append(Reference(h_i, h_q, cfg, 1, keep_tap=refs[0].tap))
     for result, ref in zip(results, refs):
         compare(result, ref)
-    assert refs[0].tap == 60 and refs[1].tap == 66, f"first paths {refs[0].tap} and {refs[1].tap}"
+    assert alone.tap == 66 and refs[0].tap == 60 and refs[1].tap == 60, \
+        f"first paths {alone.tap}, {refs[0].tap} and {refs[1].tap}"
 
     # noise factors alone, where the preamble threshold lets noise through and the STS one does not
     word, cfg = config(NF=16, PF=0, NF_STS=255, PF_STS=0)
@@ -101,11 +110,13 @@ async def pair_and_anchor(dut):
     dut.cfg.value = word
     h_i, h_q = channel_cir(rng, 60.0, [(0.0, 10 ** (-10 / 20)), (6.0, 1.0)], 12000, 30)
     bench.bank[0] = bench.bank[1] = (h_i, h_q)
-    results = [await bench.run(bank) for bank in (0, 1)]
-    refs = [Reference(h_i, h_q, cfg, bank) for bank in (0, 1)]
+    await bench.abort()
+    results = [await bench.run(bank) for bank in (1, 0, 1)]
+    refs = [Reference(h_i, h_q, cfg, 1), Reference(h_i, h_q, cfg, 0)]
+    refs.append(Reference(h_i, h_q, cfg, 1, keep_tap=refs[1].tap))
     for result, ref in zip(results, refs):
         compare(result, ref)
-    assert refs[0].tap < 50 and refs[1].tap == 60, f"first paths {refs[0].tap} and {refs[1].tap}"
+    assert refs[1].tap < 50 and refs[0].tap == 60, f"first paths {refs[1].tap} and {refs[0].tap}"
 
 
 @cocotb.test(timeout_time=50, timeout_unit="ms")
@@ -149,3 +160,61 @@ async def soft_reset_mid_run(dut):
     await cocotb.triggers.FallingEdge(dut.clk)
     result = await bench.run(0)
     compare(result, Reference(h_i, h_q, cfg))
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def abort_mid_run(dut):
+    """An abort stops a run at once, a run started in the next cycle completes on the next frame's bank."""
+    word, cfg = config()
+    bench = FpBench(dut)
+    await bench.start(word)
+    rng = np.random.default_rng(9)
+    old_i, old_q = channel_cir(rng, 70.6, [(0.0, 1.0), (4.0, 0.8)], 9000, 20)
+    new_i, new_q = channel_cir(rng, 52.2, [(0.0, 0.4), (6.5, 1.0)], 6000, 24)
+    for stop_after in (3, 40, 100):
+        bench.bank[0] = (old_i, old_q)
+        dut.sfd_fp_start.value = 1
+        await FallingEdge(dut.clk)
+        dut.sfd_fp_start.value = 0
+        for _ in range(stop_after):
+            await FallingEdge(dut.clk)
+            assert int(dut.fp_busy.value) == 1, f"run ended before the abort after {stop_after} cycles"
+        dut.rrc_abort.value = 1
+        await FallingEdge(dut.clk)
+        dut.rrc_abort.value = 0
+        assert int(dut.fp_busy.value) == 0, "still busy in the cycle after the abort"
+        assert int(dut.fp_cir_rd.value) == 0, "CIR read in the cycle after the abort"
+        assert int(dut.fp_rake_vld.value) == 0, "rake fingers of the aborted frame still offered"
+
+        # the next search has already written the bank when the next frame's run starts
+        bench.bank[0] = (new_i, new_q)
+        result = await bench.run(0)
+        compare(result, Reference(new_i, new_q, cfg))
+        assert result["rake_vld"] == 1
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def abort_reads_stop(dut):
+    """No CIR read and no result follow an abort, also one in the cycle of the start."""
+    word, cfg = config()
+    bench = FpBench(dut)
+    await bench.start(word)
+    rng = np.random.default_rng(10)
+    bench.bank[0] = channel_cir(rng, 64.0, [(0.0, 1.0)], 8000, 20)
+    for wait in (60, 0):
+        dut.sfd_fp_start.value = 1
+        if wait:
+            await FallingEdge(dut.clk)
+            dut.sfd_fp_start.value = 0
+            await cocotb.triggers.ClockCycles(dut.clk, wait)
+            await FallingEdge(dut.clk)
+        # with no wait the abort meets the start in the same cycle and wins
+        dut.rrc_abort.value = 1
+        await FallingEdge(dut.clk)
+        dut.rrc_abort.value = 0
+        dut.sfd_fp_start.value = 0
+        for cycle in range(300):
+            assert int(dut.fp_busy.value) == 0, f"busy {cycle + 1} cycles after the abort"
+            assert int(dut.fp_cir_rd.value) == 0, f"CIR read {cycle + 1} cycles after the abort"
+            assert int(dut.fp_done.value) == 0, f"result {cycle + 1} cycles after the abort"
+            await FallingEdge(dut.clk)
