@@ -102,6 +102,7 @@ module npl_fp #(
   wire [NPL_TAP_W-1:0] cfg_noise_start = cfg[NPL_FP_NOISE_START_LSB+:NPL_FP_NOISE_START_W];
   wire [2:0] cfg_noise_log2 = cfg[NPL_FP_NOISE_LOG2_LSB+:NPL_FP_NOISE_LOG2_W];
   wire [7:0] cfg_win = cfg[NPL_FP_WIN_LSB+:NPL_FP_WIN_W];
+  wire [7:0] cfg_present = cfg[NPL_FP_PRESENT_LSB+:NPL_FP_PRESENT_W];
   wire [7:0] cfg_nf = cfg[NPL_FP_NF_LSB+:NPL_FP_NF_W];
   wire [7:0] cfg_pf = cfg[NPL_FP_PF_LSB+:NPL_FP_PF_W];
   wire [7:0] cfg_nf_sts = cfg[NPL_FP_NF_STS_LSB+:NPL_FP_NF_STS_W];
@@ -269,6 +270,7 @@ module npl_fp #(
   reg keep_vld;
   reg [NPL_TAP_W-1:0] keep_tap;
   reg at_keep;
+  reg [POW_W+7:0] present_level;
 
   // leading edge of a row, a tap or the pair it starts above threshold
   reg [LANES-1:0] hit;
@@ -325,6 +327,15 @@ module npl_fp #(
     end
   end
 
+  // STS power at the kept tap, the tap or the pair it starts
+  wire [NPL_TAP_W:0] keep_next = {1'b0, edge_hit_tap} + 1'b1;
+  wire [WORD_W-1:0] keep_second = (keep_next < CIR_TAPS[NPL_TAP_W:0]) ? buf_tap[keep_next[BUF_W-1:0]] :
+                                                                       {WORD_W{1'b0}};
+  wire [PAIR_W-1:0] keep_pair = pair_power(buf_tap[edge_hit_tap[BUF_W-1:0]], keep_second);
+  wire [POW_W+3:0] present_tap = present_level[POW_W+7:4];
+  wire keep_present = {4'd0, buf_pow[edge_hit_tap[BUF_W-1:0]]} > present_tap ||
+                      {3'd0, keep_pair} > {present_tap, 1'b0};
+
   // control
   wire [NPL_TAP_W:0] edge_lo_n = (peak_tap > {2'd0, cfg_win}) ? peak_tap - {2'd0, cfg_win} : {NPL_TAP_W + 1{1'b0}};
   wire [NPL_TAP_W-1:0] edge_start = (edge_lo > 10'd2) ? edge_lo - 10'd2 : 10'd0;
@@ -371,6 +382,7 @@ module npl_fp #(
       keep_vld       <= 1'b0;
       keep_tap       <= {NPL_TAP_W{1'b0}};
       at_keep        <= 1'b0;
+      present_level  <= {(POW_W + 8) {1'b0}};
       interp_go      <= 1'b0;
       interp_started <= 1'b0;
       rake_go        <= 1'b0;
@@ -467,6 +479,7 @@ module npl_fp #(
 
         ST_THR: begin
           thr_noise <= nf_run * noise;
+          present_level <= cfg_present * noise;
           thr_peak  <= pf_run * peak;
           thr_mp    <= cfg_mp_frac * peak;
           edge_lo   <= at_keep ? keep_tap : edge_lo_n[NPL_TAP_W-1:0];
@@ -505,8 +518,15 @@ module npl_fp #(
               edge_hit_tap <= peak_tap;
               found        <= 1'b1;
             end else if (at_keep && !anchored) begin
-              first_tap <= edge_hit_tap;
-              anchored  <= 1'b1;
+              // a path that the STS bank does not hold at the kept tap sends the run back to its own search
+              if (keep_present) begin
+                first_tap <= edge_hit_tap;
+                anchored  <= 1'b1;
+              end else begin
+                at_keep <= 1'b0;
+                found   <= 1'b0;
+                state   <= ST_THR;
+              end
             end else if (anchored) begin
               state   <= ST_POST;
               rake_go <= 1'b1;
@@ -701,7 +721,7 @@ module npl_fp #(
   // upper bits are zero by the scaling, slots and rows by construction
   wire unused_bits = &{1'b0, first_scaled[POW_W-1:NPL_POW_W], peak_scaled[POW_W-1:NPL_POW_W],
                        noise_scaled[POW_W-1:NPL_POW_W], edge_lo_n[NPL_TAP_W], edge_start[2:0],
-                       noise_mean[NOISE_W-1:POW_W]};
+                       noise_mean[NOISE_W-1:POW_W], present_level[3:0]};
   wire [15:0] nlos_scale;
   npl_fp_db u_db (
       .db   (cfg_nlos_db),

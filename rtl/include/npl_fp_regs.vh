@@ -1,10 +1,12 @@
-// config word 0: noise window and leading-edge window
+// config word 0: noise window, leading-edge window and STS presence factor
 localparam NPL_FP_NOISE_START_LSB = 0;
 localparam NPL_FP_NOISE_START_W = 10;
 localparam NPL_FP_NOISE_LOG2_LSB = 12;
 localparam NPL_FP_NOISE_LOG2_W = 3;
 localparam NPL_FP_WIN_LSB = 16;
 localparam NPL_FP_WIN_W = 8;
+localparam NPL_FP_PRESENT_LSB = 24;
+localparam NPL_FP_PRESENT_W = 8;
 
 // config word 1: threshold factors, preamble bank then STS bank
 localparam NPL_FP_NF_LSB = 32;
@@ -45,7 +47,7 @@ localparam [NPL_CFG_BITS-1:0] NPL_FP_CFG_RESET = {
   8'd128,
   8'd13,
   8'd128,
-  8'd0,
+  8'd64,
   8'd32,
   1'd0,
   3'd7,

@@ -25,6 +25,7 @@ DEFAULTS = {
     "NOISE_START": 256,
     "NOISE_LOG2": 7,
     "WIN": 32,
+    "PRESENT": 64,
     "NF": 128,
     "PF": 13,
     "NF_STS": 128,
@@ -66,7 +67,7 @@ class Reference:
         self.noise = sum(p[(cfg["NOISE_START"] + n) % CIR_TAPS] for n in range(length)) >> cfg["NOISE_LOG2"]
         nf, pf = (cfg["NF_STS"], cfg["PF_STS"]) if bank else (cfg["NF"], cfg["PF"])
         self.thr = max((nf * self.noise) >> 4, (pf * self.peak) >> 8)
-        if bank and keep_tap is not None:
+        if bank and keep_tap is not None and self.present(keep_tap):
             # an STS run after the preamble run of its frame measures its bank at the preamble first path
             self.edge = self.tap = keep_tap
         else:
@@ -82,6 +83,12 @@ class Reference:
         self.fp_pow = p[self.tap] >> shift
         self.noise_pow = self.noise >> shift
         self.rake()
+
+    def present(self, tap):
+        level = (self.cfg["PRESENT"] * self.noise) >> 4
+        i_next, q_next = (self.h_i[tap + 1], self.h_q[tap + 1]) if tap + 1 < CIR_TAPS else (0, 0)
+        pair = (self.h_i[tap] + i_next) ** 2 + (self.h_q[tap] + q_next) ** 2
+        return self.p[tap] > level or pair > 2 * level
 
     def leading_edge(self, low):
         for t in range(low, self.peak_tap + 1):
