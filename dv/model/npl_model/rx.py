@@ -156,6 +156,32 @@ def first_path(h, noise_start, noise_log2, noise_factor, peak_fraction, window):
     return FirstPath(tap, fraction, peak, float(power[tap]), float(power[peak]), noise, float(threshold), edge)
 
 
+def joint_first_path(h_pre, h_sts, pre, sts, noise_factor, peak_fraction, window):
+    """First path of the two banks together, each power over its own noise floor.
+
+    pre and sts are the single-bank results. The search runs over the window before the preamble
+    peak on the summed normalized powers, and the fraction is fitted on the preamble taps, because
+    the banks differ in carrier phase. An STS bank with under half the preamble's peak-to-noise
+    ratio would only add noise, so the preamble result stands then.
+    """
+    if 2 * sts.peak_power / sts.noise < pre.peak_power / pre.noise:
+        return pre
+    h_pre, h_sts = np.asarray(h_pre), np.asarray(h_sts)
+    power = np.abs(h_pre) ** 2 / pre.noise + np.abs(h_sts) ** 2 / sts.noise
+    pair = (np.abs(h_pre + np.append(h_pre[1:], 0)) ** 2 / pre.noise +
+            np.abs(h_sts + np.append(h_sts[1:], 0)) ** 2 / sts.noise)
+    peak = pre.peak_tap
+    threshold = max(2 * noise_factor, peak_fraction * (pre.peak_power / pre.noise + sts.peak_power / sts.noise))
+    low = max(0, peak - window)
+    hits = (power[low:peak + 1] > threshold) | (pair[low:peak + 1] > 2 * threshold)
+    above = np.nonzero(hits)[0]
+    edge = low + int(above[0]) if len(above) else peak
+    tap = anchor(power, edge)
+    fraction = subchip_fraction(h_pre, tap)
+    return FirstPath(tap, fraction, peak, float(np.abs(h_pre[tap]) ** 2), pre.peak_power, pre.noise,
+                     float(threshold), edge)
+
+
 def reference(phi):
     """Five-tap reference r(m - phi/128), m = -2..2, scaled to unit energy."""
     values = pulse.shape(np.arange(-2, 3) - phi / pulse.STEPS_PER_CHIP)
@@ -249,6 +275,7 @@ def resample(x, ratio, count=None):
 @dataclass
 class RxSettings:
     noise_factor: float = 8.0
+    noise_factor_joint: float = 6.0
     peak_fraction: float = 0.25
     window: int = 48
     noise_start: int = 256
@@ -336,6 +363,8 @@ def receive(samples, config, settings=None):
     h_sts *= rotation * config.k / (s_count * config.n_sts)
     fp_sts = first_path(h_sts, settings.noise_start % symbol_len, settings.noise_log2,
                         settings.noise_factor, settings.peak_fraction, settings.window)
+    fp_joint = joint_first_path(h_pre, h_sts, fp_pre, fp_sts, settings.noise_factor_joint,
+                                settings.peak_fraction, settings.window)
     sts_fail = sts_check(fp_sts.ticks, fp_pre.ticks, settings.delta_max, fp_sts.fp_power, fp_sts.peak_power,
                          fp_pre.fp_power, fp_pre.peak_power, settings.ratio_log2)
 
@@ -356,8 +385,11 @@ def receive(samples, config, settings=None):
 
     return {
         "arrival_rx_chips": float(arrival_rx),
+        "arrival_joint_rx_chips": float((arrival_tx + (fp_joint.ticks - fp_pre.ticks) / pulse.STEPS_PER_CHIP) * ratio
+                                        - lead),
         "fp_pre": fp_pre,
         "fp_sts": fp_sts,
+        "fp_joint": fp_joint,
         "sts_fail": sts_fail,
         "sts_delta_ticks": fp_sts.ticks - fp_pre.ticks,
         "offset_hz": float(offset_hz),

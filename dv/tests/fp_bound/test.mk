@@ -1,0 +1,2 @@
+KIND = pytest
+PYTEST_PATHS = dv/tests/fp_bound/test_fp_bound.py
