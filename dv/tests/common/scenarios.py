@@ -289,18 +289,18 @@ async def abort_in_sts(dut):
     check_rx_record(await bench.b.wait_record(DEFS.RTYPE_RX), config2)
 
 
-async def sts_early_copy(dut, forged):
-    bench = Bench(dut)
+async def sts_early_copy(dut, forged, ppm_tx=0.0, ppm_rx=0.0):
+    bench = Bench(dut, ppm_tx, ppm_rx)
     config = bench.frame_config(payload=b"genuine", counter=0x50)
     await bench.start(config)
     await bench.b.arm_rx(SESSION, config.sts_counter, 20000)
     genuine = frame.build_chips(config).chips
     start = bench.now_s() + 200 * timing.CYCLE_S
-    times = bench.inject("b", genuine, start, 0.0)
+    times = bench.inject("b", genuine, start, ppm_tx)
     if forged:
         wrong = crypto.SessionKeys(bytes(16), bytes(16), bytes(16), bench.keys.upper96)
         copy = frame.build_chips(bench.frame_config(payload=b"genuine", counter=0x50, key=wrong)).chips
-        bench.inject("b", copy, start - 10e-9, 0.0)
+        bench.inject("b", copy, start - 10e-9, ppm_tx)
     record = await bench.b.wait_record(DEFS.RTYPE_RX)
     rx = RxRecord(record)
     dut._log.info("record %s, sts delta %d ticks", record, rx.sts_delta if record.length else 0)
