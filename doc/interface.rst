@@ -438,7 +438,8 @@ Front end block (unit 0)
      - [24:20]
      - NOTCH_KF
      - 7
-     - right shift of the frequency-loop step
+     - right shift of the frequency-loop step, rounded to nearest with halves
+       up, 0 to 17
    * - 0
      - [31:26]
      - NOTCH_MIN
@@ -1064,6 +1065,16 @@ Round controller block (unit 9)
      - STS_CTR
      - 0
      - lower STS counter of the operation's first AES block
+   * - 7
+     - [2:0]
+     - ABORT_SESS
+     - 0
+     - session stopped by ABORT when ABORT_ONE is set
+   * - 7
+     - [8]
+     - ABORT_ONE
+     - 0
+     - ABORT stops only session ABORT_SESS
 
 The RX_TIME comparison is made on the difference RX_TIME - system time taken
 modulo 2^40. A difference of 2^39 or more counts as past, and the window then
@@ -1151,6 +1162,11 @@ Key block (unit 10)
      - FLOOR
      - 0
      - counter floor for OP 1
+   * - 3
+     - [31:0]
+     - ACT_BLOCK
+     - 0
+     - block index from which a derived set is used by scheduled operations
 
 .. list-table::
    :header-rows: 1
@@ -1273,15 +1289,19 @@ scheduler of the round controller.
    * - 5
      - [31:0]
      - REPLY
-     - reply delay in ticks
+     - RMARKER offset within a slot, ticks
    * - 6
      - [31:0]
      - RESP_ID
-     - responder identifier for contention draws
+     - responder identifier, in contention draws and in RESP and FINAL
    * - 7
-     - [31:0]
-     - none
-     - reserved, reads as written
+     - [15:0]
+     - WIN_MARGIN
+     - receive window margin M, cycles
+   * - 7
+     - [31:16]
+     - BLK_INDEX
+     - index of the block that starts at BLK_START
 
 All words reset to zero.
 
@@ -1474,18 +1494,27 @@ Other records
    * - TX, status OK
      - 2
      - transmit timestamp [31:0], then [7:0] timestamp [39:32]
-   * - TX, TX_LATE, ABORTED, KEY_NOT_READY
+   * - TX, any other status
      - 0
      - none
    * - RANGE
-     - 5
-     - ToF (signed, 1/16 tick), Ra, Rb, Da, Db (ticks)
+     - 7
+     - ToF (signed, 1/16 tick), Ra, Rb, Da, Db (ticks), exchange word, peer
+       RESP_ID
    * - SKIP
      - 1
      - [15:0] block number, [20:16] round, [27:24] slot
    * - ERR
      - 1
      - same layout as SKIP
+
+The exchange word of a RANGE record holds [15:0] the block index b [15:0],
+[20:16] the round, [24] NLOS, [25] MPATH and [26] CLIP (each the OR over the
+frames that this end received in the exchange), [27] the role (1 responder)
+and [31:28] the attempt, 0 for the first. The initiator's Rb and Db are zero,
+and its ToF is the one that REPORT carried, or zero without REPORT. The peer
+RESP_ID is the responder identifier of the accepted RESP at the initiator and
+the session's own RESP_ID at the responder.
 
 Reservation
 ~~~~~~~~~~~
@@ -1534,7 +1563,8 @@ reset is in progress.
        later, unless a preamble has been detected, in which case the frame
        runs to its end
    * - end
-     - TX record OK with the transmit timestamp, or TX_LATE
+     - TX record with the status given by the transmitter, and the transmit
+       timestamp only with OK
      - RX record from the receive result, or NO_FRAME when the window
        closes with no detection
 
@@ -1575,6 +1605,31 @@ receive results are taken from their strobes while the operation runs
 ``sts_chk_done``, ``pay_rx_phr_vld``, ``pay_rx_done``) and must all come
 before ``sfd_rx_end``.
 
+The transmitter ends every arm that it accepts with one pulse, ``tx_done``
+after the last chip of a frame that has started, or ``tx_late`` for an arm
+that sends nothing. ``tx_status`` holds the status of the TX record in
+that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - End
+     - ``tx_status``
+     - Cause
+   * - ``tx_done``
+     - OK
+     - the frame was sent in full
+   * - ``tx_done``
+     - TX_UNDERRUN
+     - the STS unit had no pulse or the payload codec no bit when one was
+       due, and the frame ended with that chip
+   * - ``tx_late``
+     - TX_LATE
+     - the frame start was nearer than the setup margin (MARGIN)
+   * - ``tx_late``
+     - CFG_ERR
+     - the frame-format block or the programmed time is outside its range
+
 Aborts
 ~~~~~~
 
@@ -1585,6 +1640,14 @@ the command, and ``rx_en`` is low from that cycle on. ``tx_active`` is low and
 and has not yet started its record ends with one record of its own type and
 status ABORTED. An operation whose record has already started has ended, so the
 record completes and no ABORTED record follows.
+
+ABORT with ABORT_ONE clear ends the armed operation with ABORTED and stops
+every session. With ABORT_ONE set it stops only session ABORT_SESS, and ends
+the armed operation with ABORTED only if it belongs to that session. A stopped
+session writes no further record until the next SESS_START, except the record
+of an operation that was armed when it stopped. ZEROIZE stops every session. A
+soft reset ends the armed operation with ABORTED and leaves the sessions
+running, so the attempt fails and is retried.
 
 Resets
 ------
@@ -1690,3 +1753,17 @@ Where requests meet
      - held, issued in the first cycle with no exchange in progress
    * - receive window end against a preamble detection in the same cycle
      - the window end wins, NO_FRAME
+   * - host arm in the cycle in which a scheduled operation is armed
+     - the scheduled operation is armed, the host arm is refused
+   * - scheduled operation due while a host operation is armed
+     - it waits, and ends as SKIPPED if it can no longer be armed in time
+   * - two sessions due in one cycle
+     - the earlier arm time wins, then the lower session index. The other
+       waits and ends as SKIPPED if it can no longer be armed in time
+   * - ABORT or ZEROIZE in the cycle in which a scheduled operation is armed
+     - the arm takes effect first, and the abort then ends that operation
+       with ABORTED, which writes its one record
+   * - ABORT in the cycle in which a record completes
+     - the record that has started is the only record of its operation
+   * - session table write to a running session with no exchange in progress
+     - accepted, used from the next SESS_START
