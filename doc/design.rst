@@ -411,7 +411,8 @@ First path
 
 The first-path unit runs on the preamble bank at SFD detection and on the STS
 bank after the last STS symbol. For the taps h[t] of a bank, with power
-p[t] = I^2 + Q^2 and h[t] = 0 past the last tap:
+p[t] = I^2 + Q^2 and h[t] = 0 past the last tap, the preamble run applies this
+rule:
 
 1. The peak tap is the tap of largest power, the lowest index on a tie.
 2. The noise floor is the mean power over a window of taps set by two fp
@@ -436,6 +437,16 @@ phi covers. Dividing by S(phi) turns E into a least-squares fit of one pulse,
 which has no pull toward the tap on a clean pulse. The first-path time within
 a bank is 128 f + phi ticks, and the first-path power is p[f].
 
+The preamble run keeps its first-path tap f. The STS run of the same frame
+first asks whether the STS bank holds a path at f, that is whether p[f] or
+\|h[f] + h[f+1]\|^2 / 2 exceeds PRESENT x noise (PRESENT is an fp register).
+If it does, the run takes f as its first-path tap, skipping steps 4 and 5, and
+reports the STS bank there (power, fraction by step 6, peak and noise floor),
+so the STS check compares the two banks on the path that the timestamp uses.
+If it does not, or when no tap is kept, the run applies the whole rule to the
+STS bank. The tap is kept until the STS run ends, and an abort or a soft reset
+drops it.
+
 The hardware streams the bank at 8 taps a cycle, and its leading-edge pass
 must give the same e and f as the rule above. It holds r(m - phi/128) /
 sqrt(S(phi)) as 14-bit entries, the largest at 8191, so E needs no division.
@@ -445,16 +456,119 @@ from phi = 0 in steps of 32, 16, 8, 4, 2, 1 and 1, which keeps the best of the
 phase and the phases one step either side, clipped to [-64, 63], and takes the
 lower phase on a tie. The testbench checks this search bit for bit. On noisy
 channels it lands on the exhaustive maximum of the integer energy for about
-99 % of runs and within 3 units for the rest.
+99 % of runs and within 3 units for the rest. An STS run at a kept tap reads
+the rows from two taps before it to five rows after it, and one that finds no
+path there makes a second pass with the rule.
+
+``rrc_abort`` stops a run as the soft reset does. The unit is idle in the next
+cycle, issues no further CIR read, drops the reads still in flight and gives
+no result, and ``fp_rake_vld`` falls. An abort in the cycle of ``sfd_fp_start``
+wins, and a run can start in the cycle after the abort.
+
+Reach of the statistic
+^^^^^^^^^^^^^^^^^^^^^^
 
 The default NF of 8 keeps noise crossings in a 32-tap window to about 3 % of
 frames at 20 dB CIR peak-to-noise. At that level a path 10 dB under the
-strongest is only 10 dB above the noise and is found on about 82 % of frames,
-so the 30 cm target for such paths is missed (see the known issues). PF_STS
-is set above PF because a single 127-pulse STS symbol can have autocorrelation
-sidelobes 11 dB under its peak. The STS bank then misses a path more than
-9 dB under the strongest, and the STS check reports the frame as late when the
-next path follows it by more than DELTA_MAX ticks.
+strongest is only 10 dB above the noise of its tap. The model bound below
+(``make test-fp_bound``, 1,000 frames a row, W = 32, PF = 13/256) gives the
+fraction of frames within 10 cm on a clear channel, within 30 cm with the
+first path 10 dB under the strongest, and, for an attacker who adds
+preamble-only energy 7.5 times the noise floor on every tap ahead of the
+path with alternate signs, the fraction of frames whose first path moves more
+than 30 cm early without STS_FAIL. Joint rows add the powers of both banks,
+each over its own noise floor, and fall back to the preamble bank when the STS
+bank has under half its peak-to-noise ratio. The attack column counts a frame as
+caught when the STS check of the design (R = 2) fails it at the reported tap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Statistic
+     - Factor
+     - Banks
+     - Clear
+     - Weak path
+     - Attack
+   * - single tap and pair (rule above)
+     - NF 8
+     - both 20 dB, search on the preamble
+     - 98.1 %
+     - 78.9 %
+     - 5.1 %
+   * - single tap and pair
+     - NF 7
+     - both 20 dB, search on the preamble
+     - 95.1 %
+     - 82.7 %
+     - 6.1 %
+   * - pulse-matched
+     - 8
+     - both 20 dB, search on the preamble
+     - 97.3 %
+     - 81.6 %
+     - 5.5 %
+   * - pulse-matched
+     - 9
+     - both 20 dB, search on the preamble
+     - 98.7 %
+     - 77.8 %
+     - 4.8 %
+   * - joint
+     - 6
+     - both 20 dB
+     - 99.5 %
+     - 93.5 %
+     - 10.2 %
+   * - joint
+     - 8
+     - both 20 dB
+     - 100.0 %
+     - 85.8 %
+     - 8.7 %
+   * - joint
+     - 12
+     - both 20 dB
+     - 100.0 %
+     - 53.0 %
+     - 1.3 %
+   * - joint
+     - 16
+     - both 20 dB
+     - 100.0 %
+     - 25.2 %
+     - 0.0 %
+   * - joint
+     - 6
+     - preamble 20 dB, STS 17 dB
+     - 92.8 %
+     - 83.6 %
+     - 27.5 %
+   * - joint
+     - 6
+     - preamble 20 dB, STS 14 dB
+     - 87.5 %
+     - 80.2 %
+     - 46.4 %
+
+The pulse-matched statistic (a five-tap fit at 8 phases in place of steps 3
+and 4) gains under 1 dB, because the reference pulse is close to a Nyquist
+pulse: a path on a tap holds 99 % of its energy in that tap, and one halfway
+holds 87 % in the pair. A noise floor over 512 taps in place of 128 changed
+neither figure by more than 0.3 points. With one bank at 20 dB, no threshold
+that keeps the clear-channel target finds the weak path on 90 % of frames.
+Adding the STS bank reaches the target when it has the preamble bank's
+peak-to-noise ratio, but preamble-only energy, which anyone can send because
+the code is public, then crosses the joint threshold with the help of the STS
+noise. A joint factor that holds that attack near 1 % of frames (12 or more)
+leaves the weak path at 53 % or less, so the joint search is not built, and
+the 30 cm target for such paths is missed (see the known issues). Note that
+the same attack moves the preamble first path alone without STS_FAIL on about
+5 % of frames.
+
+PF_STS is set above PF because a single 127-pulse STS symbol can have
+autocorrelation sidelobes 11 dB under its peak. NF_STS and PF_STS apply only
+when the STS run searches its own bank.
 
 STS check
 ~~~~~~~~~
@@ -463,6 +577,63 @@ A frame fails the STS check (STS_FAIL) when the STS first-path time minus the
 preamble first-path time exceeds DELTA_MAX ticks, or when
 fp_pow_sts / peak_pow_sts < (fp_pow_pre / peak_pow_pre) x 2^-R. The ratio test
 is computed by cross-multiplication. DELTA_MAX and R are STS-unit registers.
+The SFD unit starts the STS run only after the preamble run of the frame, and
+an STS result without a preamble result gives no check (the STS unit marks it
+as STS alone).
+
+When the STS bank holds a path at the preamble first-path tap, the STS run
+reports that tap, the two first-path times differ only by their fractions,
+and the ratio test decides whether the STS path has at least 2^-R of the
+preamble path's share of its peak. A copy that arrives early with a wrong STS
+puts its path into the preamble bank only. The STS bank holds noise and the
+cross-correlation of the two sequences there, so the presence test sends the
+STS run to its own search, which finds the genuine path after the copy, and
+the time test fails the frame. A genuine path passes in both banks, also when
+it is 10 dB under the strongest, unless noise in the STS bank hides it. The
+rates below were measured on the RTL of the first-path unit and the check
+(``make test-fp_target``, ``sts_check_rates``, 100 frames a row, both banks at
+20 dB, one STS symbol of 127 pulses, DELTA_MAX 256, R = 2).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - STS_FAIL
+     - Preamble first path on the copy
+     - Moved early without STS_FAIL
+   * - genuine, one path
+     - 3 %
+     - not applicable
+     - not applicable
+   * - genuine, first path 10 dB under the strongest
+     - 15 %
+     - not applicable
+     - not applicable
+   * - copy 10 ns early with a wrong STS, 0 dB
+     - 100 %
+     - 97 %
+     - 0 %
+   * - copy at -6 dB
+     - 96 %
+     - 99 %
+     - 4 %
+   * - copy at -10 dB
+     - 79 %
+     - 81 %
+     - 4 %
+   * - copy at -14 dB
+     - 30 %
+     - 24 %
+     - 1 %
+
+A copy passes only when noise in the STS bank at its tap exceeds PRESENT
+times the floor, which happens on about e^-4 (2 %) of frames at the default of
+4.0, and the ratio test passes it too. The ratio test relates both banks to
+their own peaks, so it does not depend on the STS bank having the preamble
+bank's peak-to-noise ratio, and it fails a copy whose share of the preamble
+peak is more than 2^R times the share of that noise in the STS peak. Weaker
+copies are the ones that pass (the -6 to -14 dB rows). A lower PRESENT lowers
+the genuine failures and raises the copies that pass.
 
 Data
 ~~~~
@@ -472,6 +643,63 @@ the first path and after it, weighted by the conjugate taps, into 4-bit soft
 bits, one every 16 cycles. The Viterbi decoder (64 states, one trellis step per
 cycle) feeds the CRC check. A PHR that fails its check ends the frame with
 PHR_ERROR.
+
+A data symbol holds 16 pulses, so a coded bit has 12 dB more energy than a
+pulse, and at -10 dB per pulse it has 2 dB. The energy bound below is the
+frame error rate of antipodal coded bits of that energy in white noise,
+decoded by the model, on 400 frames. ``make test-data_fer`` plays
+the same samples into the RTL and into the floating-point receiver of the
+model, over the SNR points and frame counts that its environment sets
+(``NPL_DATA_FER_SNR``, ``NPL_DATA_FER_FRAMES``, ``NPL_DATA_FER_PPM``), with
+the clock offset drawn from +/-40 ppm and a 64-symbol preamble. Frames lost
+before the data are counted apart. With 6 frames at each of -10, -4 and
++2 dB it gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR per pulse
+     - Frames
+     - RTL errors
+     - Model errors
+     - Energy bound
+   * - -10 dB
+     - 6
+     - 6
+     - 1
+     - 0 of 400
+   * - -4 dB
+     - 6
+     - 6
+     - 0
+     - 0 of 400
+   * - +2 dB
+     - 6
+     - 6
+     - 0
+     - 0 of 400
+
+Both receivers fall short of the energy bound, for different reasons.
+
+The model derotates with its frequency estimate and resamples the data onto
+the transmitter's chip grid. Its residual frequency error turns the phase
+over the payload, and the demodulator has no phase tracking, so the last
+symbols of a frame lose much of their energy at -10 dB per pulse.
+
+The RTL keeps its rake fingers and weights from the preamble CIR for the whole
+frame, while the realigner slips one sample whenever the drift since lock
+reaches half a chip. The sampling phase therefore moves by up to one chip
+against the CIR from which the weights were taken, and a probe of the rake
+sums on a +10 dB frame showed them halved after the first slip in the data.
+This costs energy but does not explain the table, because the RTL also loses
+frames at +2 dB and at 0 ppm, where no slip falls in the data. In such frames
+the rake sums keep their full size while their signs stop following the coded
+bits partway through the frame, which points to a data symbol gained or lost
+between the SFD unit's symbol marks, the lane join of the payload unit and the
+rake, rather than to noise. The frames probed this way started their data on
+lane 4. This has not been traced to its cycle yet. The soft bit is the rake
+sum shifted right by SHIFT (16), which floors instead of rounding and leaves
+the signal near one quantizer step at these amplitudes.
 
 Transmit path
 -------------

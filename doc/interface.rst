@@ -820,6 +820,12 @@ First-path block (unit 5)
      - WIN
      - 32
      - leading-edge window W in taps before the peak
+   * - 0
+     - [31:24]
+     - PRESENT
+     - 64
+     - STS presence factor at the kept preamble first-path tap, 4 fractional
+       bits
    * - 1
      - [7:0]
      - NF
@@ -834,12 +840,13 @@ First-path block (unit 5)
      - [23:16]
      - NF_STS
      - 128
-     - noise factor of the STS bank, 4 fractional bits
+     - noise factor of the STS bank, 4 fractional bits, used when the STS run
+       searches its own bank
    * - 1
      - [31:24]
      - PF_STS
      - 32
-     - peak factor of the STS bank, 8 fractional bits
+     - peak factor of the STS bank, 8 fractional bits, used as NF_STS
    * - 2
      - [7:0]
      - MP_FRAC

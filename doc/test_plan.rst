@@ -156,8 +156,38 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - timeout at the last symbol
    * - first path
      - fp
-     - first-path tap and fraction against the backward-search rule
+     - first-path tap and fraction against the backward-search rule, STS runs
+       at the kept preamble tap and with their own search, presence fallback
      - ties at the peak, window clipped at tap 0
+   * - first-path abort
+     - ``fp.abort_mid_run``, ``fp.abort_reads_stop``
+     - an abort 3, 40 and 100 cycles into a run, a new start in the next
+       cycle reads the next frame's bank and matches the rule, no CIR read,
+       busy or result after an abort, also one in the cycle of the start
+     - reads in flight at the abort
+   * - first-path bound
+     - ``fp_bound``
+     - the model's clear, weak-path and preamble-energy attack rates for the
+       single-bank, pulse-matched and joint statistics
+     - joint factor at the attack bound
+   * - STS check rates
+     - ``fp_target.sts_check_rates``
+     - STS_FAIL of genuine frames on a clear channel (at most 5 %) and with
+       the first path 10 dB under the strongest (at most 15 %), and a copy
+       10 ns early with a wrong STS at 0 dB failing on every frame, weaker
+       copies reported, 100 frames each
+     - copy at 0, -6, -10 and -14 dB
+   * - early copy at clock offset
+     - ``top_review.sts_copy_early_wrong_fast_tx``,
+       ``top_review.sts_copy_early_wrong_slow_tx``
+     - the 10 ns early copy with a wrong STS at +40 against -40 ppm and the
+       reverse raises STS_FAIL
+     - both signs
+   * - data frame errors
+     - ``data_fer``
+     - RTL and model frame error rates on the same samples agree within a
+       Fisher test at 1 %, energy bound reported
+     - -10 and -4 dB per pulse, +/-40 ppm
    * - key agreement
      - ``top_review.kdf_shared_session_sts_pulses``
      - a derives sessions 0 and 1 with two epochs, b only session 1, and a's
