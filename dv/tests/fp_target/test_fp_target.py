@@ -130,9 +130,9 @@ async def sts_rates(dut):
             moved[case] += early
             passed_early[case] += early and not fail
     for case in cases:
-        dut._log.info("%s: STS_FAIL on %.1f%% of %d frames, preamble first path within 30 cm of the earliest path on %.1f%%, "
-                      "moved early without STS_FAIL on %.1f%%", case, 100 * fails[case] / STS_FRAMES, STS_FRAMES,
-                      100 * moved[case] / STS_FRAMES, 100 * passed_early[case] / STS_FRAMES)
+        dut._log.info("%s: STS_FAIL on %.1f%% of %d frames, preamble first path within 30 cm of the earliest path "
+                      "on %.1f%%, moved early without STS_FAIL on %.1f%%", case, 100 * fails[case] / STS_FRAMES,
+                      STS_FRAMES, 100 * moved[case] / STS_FRAMES, 100 * passed_early[case] / STS_FRAMES)
     return fails
 
 
