@@ -144,8 +144,9 @@ class FpBench:
 
     async def start(self, cfg_word):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        # reset is driven before the first clock edge, so no checker samples a random start state
         dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
         dut.srst.value = 0
         dut.rrc_abort.value = 0
         if hasattr(dut, "delta_max"):
