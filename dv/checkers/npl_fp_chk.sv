@@ -11,7 +11,9 @@ module npl_fp_chk (
 );
 
   // Registers hold no defined value before the first reset, which a random start state shows at time 0.
-  logic reset_seen = 1'b0;
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
 
   always @(negedge rst_n) reset_seen <= 1'b1;
 
