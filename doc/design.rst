@@ -886,7 +886,8 @@ Round controller arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Three self-contained units of the round controller hold its arithmetic and
-its AES traffic. ``npl_rrc`` instantiates them.
+its AES traffic. ``npl_rrc`` instantiates the compare tree and the AES client,
+and ``npl_rrc_xchg`` the time-of-flight unit.
 
 Time of flight
 ^^^^^^^^^^^^^^
