@@ -9,6 +9,9 @@ from npl_model import pulse, rx
 from npl_model.headers import load
 
 DEFS = load(("npl_defs.vh", "npl_regs.vh", "npl_fp_regs.vh"))
+# reset values of the STS-unit registers DELTA_MAX and R
+STS_DELTA_MAX = 256
+STS_RATIO_LOG2 = 2
 CIR_TAPS = int(os.environ.get("NPL_CIR_TAPS", "1016"))
 ROWS = CIR_TAPS // 8
 CW = DEFS["NPL_CIR_W"]
@@ -22,6 +25,7 @@ DEFAULTS = {
     "NOISE_START": 256,
     "NOISE_LOG2": 7,
     "WIN": 32,
+    "PRESENT": 64,
     "NF": 128,
     "PF": 13,
     "NF_STS": 128,
@@ -51,7 +55,7 @@ def signed(value, bits):
 class Reference:
     """The first-path rule in the integer scaling of the registers."""
 
-    def __init__(self, h_i, h_q, cfg, bank=0):
+    def __init__(self, h_i, h_q, cfg, bank=0, keep_tap=None):
         self.h_i = [int(v) for v in h_i]
         self.h_q = [int(v) for v in h_q]
         self.cfg = cfg
@@ -63,8 +67,12 @@ class Reference:
         self.noise = sum(p[(cfg["NOISE_START"] + n) % CIR_TAPS] for n in range(length)) >> cfg["NOISE_LOG2"]
         nf, pf = (cfg["NF_STS"], cfg["PF_STS"]) if bank else (cfg["NF"], cfg["PF"])
         self.thr = max((nf * self.noise) >> 4, (pf * self.peak) >> 8)
-        self.edge = self.leading_edge(max(self.peak_tap - cfg["WIN"], 0))
-        self.tap = rx.anchor(p, self.edge)
+        if bank and keep_tap is not None and self.present(keep_tap):
+            # an STS run after the preamble run of its frame measures its bank at the preamble first path
+            self.edge = self.tap = keep_tap
+        else:
+            self.edge = self.leading_edge(max(self.peak_tap - cfg["WIN"], 0))
+            self.tap = rx.anchor(p, self.edge)
         self.frac = self.hierarchical()
         mp_thr = (cfg["MP_FRAC"] * self.peak) >> 8
         self.mpath = any(p[t] > mp_thr for t in range(self.tap + 2, min(self.tap + cfg["MP_WIN"], CIR_TAPS - 1) + 1))
@@ -75,6 +83,12 @@ class Reference:
         self.fp_pow = p[self.tap] >> shift
         self.noise_pow = self.noise >> shift
         self.rake()
+
+    def present(self, tap):
+        level = (self.cfg["PRESENT"] * self.noise) >> 4
+        i_next, q_next = (self.h_i[tap + 1], self.h_q[tap + 1]) if tap + 1 < CIR_TAPS else (0, 0)
+        pair = (self.h_i[tap] + i_next) ** 2 + (self.h_q[tap] + q_next) ** 2
+        return self.p[tap] > level or pair > 2 * level
 
     def leading_edge(self, low):
         for t in range(low, self.peak_tap + 1):
@@ -130,9 +144,14 @@ class FpBench:
 
     async def start(self, cfg_word):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        # reset is driven before the first clock edge, so no checker samples a random start state
         dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
         dut.srst.value = 0
+        dut.rrc_abort.value = 0
+        if hasattr(dut, "delta_max"):
+            dut.delta_max.value = STS_DELTA_MAX
+            dut.ratio_log2.value = STS_RATIO_LOG2
         dut.cfg.value = cfg_word
         dut.sfd_fp_start.value = 0
         dut.sfd_fp_bank.value = 0
@@ -171,6 +190,12 @@ class FpBench:
             else:
                 dut.cir_fp_rvld.value = 1
                 dut.cir_fp_rdata.value = self.row_word(*out)
+
+    async def abort(self):
+        """One-cycle abort, which also drops the preamble first path kept for the STS run."""
+        self.dut.rrc_abort.value = 1
+        await FallingEdge(self.dut.clk)
+        self.dut.rrc_abort.value = 0
 
     async def run(self, bank=0):
         dut = self.dut
