@@ -463,6 +463,27 @@ its RMARKER time follows from the frame lengths. A transmission whose start
 cycle is nearer than the setup margin when it is armed is not sent and ends as
 TX_LATE. The STS unit prefetches two AES blocks before the STS begins.
 
+STS requests
+~~~~~~~~~~~~
+
+Every STS request carries the tag {client, sequence bit}. The key unit grants
+no STS request in a flush cycle (abort, zeroization, soft reset) and answers
+none of the STS requests that it holds at a flush. Every other granted request
+is answered exactly once, in grant order, with the tag it was granted with.
+
+The STS unit counts, for each value of the sequence bit, the requests granted
+and not yet answered. A grant counts against the bit in its own tag and an
+answer against the bit in its tag, and the counts saturate at zero. A flush
+clears both counts and flips the sequence bit. A frame that ends without a
+flush (an arm while busy or a key error) flips the bit if a request went out
+under it, the grant in the arm cycle included. The requests of the old frame
+are still owed, so if the count of the new bit is not zero (left by the frame
+before), the new frame sends no request until it is. An answer is taken only
+when its tag carries the current bit, the new frame is not waiting and one of
+its own requests is outstanding. Every other answer is dropped and sets the
+stale flag. The protection thus depends on the tags alone and holds whatever
+the key unit's response time under KDF and round-controller load.
+
 Timestamps
 ----------
 
@@ -731,7 +752,8 @@ priority: the STS unit first, then the round controller, then the KDF. Every
 request carries a tag (client and a frame sequence bit). An abort, a
 zeroization or a soft reset flushes the STS client port, and a response whose
 tag no longer matches is dropped, so a block computed for an aborted frame is
-never used by the next. The counter of a dropped block stays consumed.
+never used by the next (see STS requests). The counter of a dropped block
+stays consumed.
 
 Zeroization
 ~~~~~~~~~~~

@@ -1675,6 +1675,10 @@ Where requests meet
      - one ABORTED record for the operation in flight
    * - arm while an operation is armed, or during a soft reset
      - refused, REFUSED count, no record
+   * - flush (abort, zeroization, soft reset) against an STS request or answer
+       in the same cycle
+     - The key unit grants no STS request in that cycle and answers none of
+       those it holds. The STS unit ignores an answer in that cycle.
    * - TX_ARM and RX_ARM in the same cycle
      - the transmission is armed and the receive is refused
    * - arm with fewer free FIFO words than its records need

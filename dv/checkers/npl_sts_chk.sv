@@ -2,6 +2,8 @@ module npl_sts_chk (
     input logic         clk,
     input logic         rst_n,
     input logic         flush,
+    input logic         port_flush,
+    input logic         arm,
     input logic         sts_key_req,
     input logic [  2:0] sts_key_sess,
     input logic [ 31:0] sts_key_ctr,
@@ -22,6 +24,43 @@ module npl_sts_chk (
 
   logic [2:0] granted_tag;
   logic granted_since_flush;
+  logic [7:0] frame;
+  logic [7:0] owed_frame[2][4];
+  logic [2:0] owed_count[2];
+  logic answer;
+  logic answer_seq;
+  logic answer_current;
+
+  // frame of every request still owed an answer, per sequence bit, in grant order
+  assign answer = key_sts_vld || key_sts_err;
+  assign answer_seq = key_sts_tag[0];
+  assign answer_current = owed_count[answer_seq] != 0 && owed_frame[answer_seq][0] == frame;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame <= '0;
+      owed_count <= '{default: '0};
+      owed_frame <= '{default: '0};
+    end else if (port_flush) begin
+      frame <= frame + 8'd1;
+      owed_count <= '{default: '0};
+    end else begin
+      if (flush || arm) frame <= frame + 8'd1;
+      for (int b = 0; b < 2; b++) begin
+        logic [2:0] count;
+        count = owed_count[b];
+        if (answer && answer_seq == b && count != 0) begin
+          for (int i = 0; i < 3; i++) owed_frame[b][i] <= owed_frame[b][i+1];
+          count = count - 3'd1;
+        end
+        if (sts_key_req && key_sts_gnt && sts_key_tag[0] == b) begin
+          owed_frame[b][count[1:0]] <= frame;
+          count = count + 3'd1;
+        end
+        owed_count[b] <= count;
+      end
+    end
+  end
 
   // tag of the last accepted request, forgotten at every flush
   always_ff @(posedge clk or negedge rst_n) begin
@@ -46,6 +85,18 @@ module npl_sts_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       block_write |-> granted_since_flush && key_sts_tag == granted_tag && !key_sts_err)
   else $error("%m: block taken from a response of another frame");
+
+  a_block_of_this_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) block_write |-> answer_current)
+  else $error("%m: block taken from an answer owed to an earlier frame");
+
+  a_no_grant_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) !(port_flush && sts_key_req && key_sts_gnt))
+  else $error("%m: STS request granted in a flush cycle");
+
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_count[0] <= 3'd2 && owed_count[1] <= 3'd2)
+  else $error("%m: more than two answers owed under one tag");
 
   a_two_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) pending <= 3'd2)
@@ -79,6 +130,8 @@ bind npl_sts npl_sts_chk u_sts_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .flush        (u_gen.stop || u_gen.error_end),
+    .port_flush   (u_gen.flush),
+    .arm          (u_gen.arm),
     .sts_key_req  (sts_key_req),
     .sts_key_sess (sts_key_sess),
     .sts_key_ctr  (sts_key_ctr),

@@ -88,7 +88,7 @@ module npl_sts (
   output wire [NPL_STS_BITS-1:0] sts_stat;
 
   wire flush = srst || rrc_abort || hif_cmd[NPL_CMD_ZEROIZE];
-  wire arm = rrc_sts_arm && !srst;
+  wire arm = rrc_sts_arm && !flush;
 
   wire busy;
   wire dir_tx;

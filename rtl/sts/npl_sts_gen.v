@@ -44,12 +44,6 @@ module npl_sts_gen (
   localparam FIFO_COUNT_W = 3;
   localparam TOTAL_W = NPL_FRM_NSTS_W + PULSE_W;
 
-  // hold requests off this long after a flush that left a block in flight, so that the
-  // stale block (the engine answers within two blocks) arrives before a second flush can
-  // bring its sequence bit back
-  localparam HOLD_CYCLES = 64;
-  localparam HOLD_W = 7;
-
   localparam STS_PULSE_LAST = STS_PULSES - 1;
   localparam [PULSE_W-1:0] PULSE_LAST = STS_PULSE_LAST[PULSE_W-1:0];
   localparam [TOTAL_W-1:0] PULSES = STS_PULSES[TOTAL_W-1:0];
@@ -87,8 +81,11 @@ module npl_sts_gen (
   output reg stale;
 
   reg seq_used_q;
-  reg [HOLD_W-1:0] hold_q;
   reg [1:0] inflight_q;
+  reg [1:0] owed0_q;
+  reg [1:0] owed1_q;
+  reg wait_q;
+  reg flush_q;
   reg [BLOCKS_W-1:0] blocks_left_q;
   reg [NPL_FRM_NSTS_W-1:0] n_sts_q;
   reg [NPL_AES_W-1:0] block0_q;
@@ -118,15 +115,24 @@ module npl_sts_gen (
   wire [NPL_TAG_W-1:0] tag_now = {NPL_CLIENT_STS, seq};
   wire granted = sts_key_req && key_sts_gnt;
   wire answer = key_sts_vld || key_sts_err;
-  wire response = answer && (key_sts_tag == tag_now) && (inflight_q != 2'd0);
+  wire response = answer && (key_sts_tag == tag_now) && !wait_q && (inflight_q != 2'd0);
   wire response_ok = response && key_sts_vld && !key_sts_err;
   wire response_err = response && key_sts_err;
   wire [2:0] pending = {2'b0, block_vld_q[0]} + {2'b0, block_vld_q[1]} + {1'b0, inflight_q} +
       {2'b0, sts_key_req};
-  wire request_now = busy && !sts_key_req && (hold_q == 0) && (blocks_left_q != 0) &&
-      (pending < 3'd2);
-  wire outstanding = sts_key_req || (inflight_q != 2'd0);
+  wire request_now = busy && !sts_key_req && !wait_q && (blocks_left_q != 0) && (pending < 3'd2);
   wire error_end = response_err;
+
+  // a held flush flips the bit once
+  wire flip = (flush && !flush_q) || (!flush && (stop || error_end) && (seq_used_q || granted));
+
+  // answers owed under each sequence bit; a flush empties the key unit's STS port
+  wire [1:0] owed0_next = flush ? 2'd0 : owed0_q + {1'b0, granted && !seq} -
+      {1'b0, answer && !key_sts_tag[0] && (owed0_q != 2'd0)};
+  wire [1:0] owed1_next = flush ? 2'd0 : owed1_q + {1'b0, granted && seq} -
+      {1'b0, answer && key_sts_tag[0] && (owed1_q != 2'd0)};
+  wire owed_new = seq ? (owed0_next != 2'd0) : (owed1_next != 2'd0);
+  wire owed_now = seq ? (owed1_next != 2'd0) : (owed0_next != 2'd0);
 
   assign sts_key_tag = tag_now;
 
@@ -155,8 +161,7 @@ module npl_sts_gen (
   wire push = step && dir_tx;
   wire [FIFO_COUNT_W-1:0] fifo_count_next = fifo_base + {2'b0, push} + {2'b0, push && second};
 
-  assign sts_tx_rdy = (fifo_count_q != 0);
-  assign sts_tx_pol = fifo_q[0];
+  assign sts_tx_rdy = (fifo_count_q != 0);  assign sts_tx_pol = fifo_q[0];
 
   wire take = acq_coef_take && sts_coef_vld;
   wire tx_finished = dir_tx && gen_done_q && (fifo_count_next == 0);
@@ -178,8 +183,11 @@ module npl_sts_gen (
     if (!rst_n) begin
       seq <= 1'b0;
       seq_used_q <= 1'b0;
-      hold_q <= {HOLD_W{1'b0}};
       inflight_q <= 2'd0;
+      owed0_q <= 2'd0;
+      owed1_q <= 2'd0;
+      wait_q <= 1'b0;
+      flush_q <= 1'b0;
       sts_key_req <= 1'b0;
       sts_key_sess <= {NPL_SESS_W{1'b0}};
       sts_key_ctr <= {NPL_CTR_W{1'b0}};
@@ -187,23 +195,26 @@ module npl_sts_gen (
       key_error <= 1'b0;
       stale <= 1'b0;
     end else begin
+      flush_q <= flush;
       key_error <= response_err;
       stale <= answer && !response;
 
-      // flip only a sequence bit that went out with a request, so a held soft reset
-      // or repeated aborts do not bring an old tag back
+      owed0_q <= owed0_next;
+      owed1_q <= owed1_next;
+
+      // send nothing under a new sequence bit until every answer still owed under it is back
       if (granted) seq_used_q <= 1'b1;
+      if (flip) begin
+        seq <= ~seq;
+        seq_used_q <= 1'b0;
+        wait_q <= owed_new;
+      end else if (!owed_now) begin
+        wait_q <= 1'b0;
+      end
       if (stop || error_end) begin
-        if (seq_used_q || granted) begin
-          seq <= ~seq;
-          seq_used_q <= 1'b0;
-        end
         sts_key_req <= 1'b0;
         inflight_q <= 2'd0;
         blocks_left_q <= {BLOCKS_W{1'b0}};
-        if (outstanding || hold_q != 0) hold_q <= HOLD_CYCLES[HOLD_W-1:0];
-      end else if (hold_q != 0) begin
-        hold_q <= hold_q - 1'b1;
       end
 
       if (!stop && !error_end) begin

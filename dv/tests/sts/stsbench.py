@@ -83,9 +83,14 @@ class StsBench:
             elif due:
                 self.responses.remove(due[0])
                 self.answer(*due[0][1:])
-            gnt = random.random() < self.gnt_probability
-            dut.key_sts_gnt.value = int(gnt)
             dut.tx_sts_rd.value = 0
+            await Timer(1, unit="ns")
+            # like the key unit, a flush drops every request held and grants none in its cycle
+            flush = int(dut.srst.value) or int(dut.rrc_abort.value) or (int(dut.hif_cmd.value) >> CMD_ZEROIZE & 1)
+            if flush:
+                self.responses.clear()
+            gnt = not flush and random.random() < self.gnt_probability
+            dut.key_sts_gnt.value = int(gnt)
             await Timer(1, unit="ns")
             if self.pop_enable and int(dut.sts_tx_rdy.value) and random.random() < self.pop_probability:
                 dut.tx_sts_rd.value = 1

@@ -178,7 +178,7 @@ async def test_consistency_check(dut):
 
 @cocotb.test()
 async def test_abort_flush(dut):
-    """A response for the aborted frame's tag is dropped; the next frame is intact."""
+    """An abort drops the requests in flight; the next frame asks at once and drops an old-tag answer."""
     tb = StsBench(dut)
     await tb.start()
     tb.set_cfg(n_sts=2)
@@ -197,16 +197,54 @@ async def test_abort_flush(dut):
     requests = len(tb.requests)
     new_counter = old_counter + 10
     await tb.arm(new_counter, transmit=True)
-    # the old responses arrive while the new frame waits; they must be dropped
-    await tb.cycles(50)
-    assert tb.status(ST_STALE), "stale response not seen"
-    assert len(tb.requests) == requests, "request sent during the hold after a flush"
-    # a response with the old tag while the new frame has requests outstanding
-    await tb.cycles(40)
-    assert len(tb.requests) > requests
+    await tb.cycles(4)
+    assert len(tb.requests) > requests, "no request right after a flush"
+    # an answer with the old tag while the new frame has requests outstanding
     tb.extra.append((new_counter + 99, old_tag))
+    await tb.cycles(2)
+    assert tb.status(ST_STALE), "old-tag answer not flagged as stale"
     popped = await transmit_pending(tb, new_counter)
     assert popped == tb.expected_bits(new_counter), "stale block used by the new frame"
+
+
+@cocotb.test()
+async def test_restart_tags(dut):
+    """Two re-arms bring a tag back while its answers are owed: the third frame waits for them by tag."""
+    tb = StsBench(dut)
+    await tb.start()
+    tb.set_cfg(n_sts=2)
+    tb.gnt_probability = 1.0
+    latency = random.randint(200, 400)
+    tb.latency = (latency, latency)
+    counters = [random.getrandbits(30)]
+    counters += [counters[0] + 10, counters[0] + 20]
+    tags = []
+    for index, counter in enumerate(counters):
+        requests = len(tb.requests)
+        await tb.arm(counter, transmit=True)
+        if index < 2:
+            for _ in range(50):
+                if len(tb.requests) >= requests + 2:
+                    break
+                await FallingEdge(dut.clk)
+            assert len(tb.requests) == requests + 2, f"frame {index}: {len(tb.requests) - requests} requests"
+        tags.append(int(dut.sts_key_tag.value))
+    assert tags[0] == tags[2] != tags[1], f"tags {tags}"
+
+    # nothing goes out under the first frame's tag until its two answers are back
+    requests = len(tb.requests)
+    first_answer = tb.requests[requests - 4][0] + latency
+    while tb.cycle < first_answer + 1:
+        assert len(tb.requests) == requests, f"request {first_answer - tb.cycle} cycles before the old answers"
+        await FallingEdge(dut.clk)
+    for _ in range(20):
+        if len(tb.requests) > requests:
+            break
+        await FallingEdge(dut.clk)
+    assert len(tb.requests) > requests, "no request after the old answers came back"
+    assert tb.status(ST_STALE), "old answers not flagged as stale"
+    popped = await transmit_pending(tb, counters[2], limit=40000)
+    assert popped == tb.expected_bits(counters[2]), "block of an earlier frame used"
 
 
 async def transmit_pending(tb, counter, limit=20000):
