@@ -250,9 +250,14 @@ Streams between units
      - coefficients of the next STS symbol
    * - sts, pay
      - tx
-     - ``sts_tx_rdy``, ``sts_tx_pol``, ``pay_tx_rdy``, ``pay_tx_bit``,
-       ``pay_tx_last``
-     - STS pulse polarities and coded bits for the frame being sent
+     - ``sts_tx_rdy``, ``sts_tx_pol``, ``sts_tx_primed``, ``sts_tx_key_err``,
+       ``pay_tx_rdy``, ``pay_tx_bit``, ``pay_tx_last``
+     - STS pulse polarities, prefetch and key error state, coded bits for the
+       frame being sent
+   * - tx
+     - rrc
+     - ``tx_done``, ``tx_late``, ``tx_status``, ``tx_ts``
+     - end of a transmit arm, its record status and the transmit timestamp
    * - sts, rrc
      - key
      - ``sts_key_*``, ``rrc_key_*``
@@ -454,14 +459,43 @@ Transmit path
 -------------
 
 The round controller arms a transmission with the session, the STS counter and
-the RMARKER time, or as an immediate transmission. The transmitter ignores the
-7 sub-chip bits of the programmed time, computes the start cycle and chip
-offset from the frame-format block and shifts the whole chip stream by that
-offset, so the RMARKER is sent on the programmed chip. An immediate
-transmission starts at the first cycle boundary after the setup margin and
-its RMARKER time follows from the frame lengths. A transmission whose start
-cycle is nearer than the setup margin when it is armed is not sent and ends as
-TX_LATE. The STS unit prefetches two AES blocks before the STS begins.
+the RMARKER time, or as an immediate transmission, and arms the STS unit in the
+same cycle. The transmitter ignores the 7 sub-chip bits of the programmed time,
+computes the start cycle and chip offset from the frame-format block and shifts
+the whole chip stream by that offset, so the RMARKER is sent on the programmed
+chip. The STS unit prefetches two AES blocks (or every block of a shorter STS)
+while the transmitter waits for the start.
+
+The arm is decided in the five cycles after the arm cycle, from the arm cycle
+and the cycle of the frame's first chip only. The rules and their limits are
+given with the transmitter block in the interface specification. In short, an
+arm whose first chip is due less than MARGIN cycles after it, or whose
+programmed time lies up to 2^20 cycles in the past, ends as TX_LATE, and a
+frame-format block outside the generator's limits or a programmed time 2^29 or
+more cycles ahead ends as CFG_ERR. Nothing is sent in either case. An
+immediate transmission has its first chip MARGIN cycles after the arm. MARGIN
+values below 10 act as 10, the cycles that the decision and the generator
+pipeline take.
+
+The chip generator starts three cycles before the first chip. In that cycle the
+STS unit must hold its prefetched blocks. If it does not, a delayed
+transmission ends as TX_LATE, or as KEY_NOT_READY when the STS unit has seen a
+key error, and nothing is sent. An immediate transmission waits instead, one
+cycle at a time, and its RMARKER time moves with it. A prefetch takes two block
+times, and four after a frame that ended without a flush while it still had
+requests at the key unit. The reset value of MARGIN (48 cycles) covers two
+block times of an idle key unit. The host sets MARGIN or the lead of a delayed
+transmission to cover the key unit's load.
+
+A frame that has started always ends with ``tx_done``. If the STS unit has no
+pulse when an STS chip is due, or the payload codec no bit at a data symbol, the
+frame ends at that chip with TX_UNDERRUN, or with KEY_NOT_READY if the STS unit
+stopped on a key error. The transmitter gives the record status with
+``tx_done`` and ``tx_late``, and the TX record carries the timestamp only with
+OK. An abort, a zeroization or a soft reset cancels the transmitter in the same
+cycle, with priority over an arm in that cycle, and it then raises neither
+``tx_done`` nor ``tx_late``, because the round controller writes the ABORTED
+record itself.
 
 STS requests
 ~~~~~~~~~~~~
@@ -795,8 +829,13 @@ Errors and resets
      - STS_FAIL flag in the record, no time of flight from the exchange
    * - host abort, zeroization, soft reset
      - radio stopped within two cycles, ABORTED record
-   * - transmit too late
+   * - transmit too late, or STS blocks missing at the start
      - not sent, TX_LATE record
+   * - frame-format block out of range, or transmit time 2^29 or more cycles
+       ahead
+     - not sent, CFG_ERR record
+   * - STS pulse or coded bit missing on air
+     - frame ends at that chip, TX_UNDERRUN record
    * - FIFO lacks the words of every record an operation can produce
      - not armed, overrun count and sticky status, no record
    * - session conflict

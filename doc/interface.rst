@@ -994,8 +994,8 @@ Transmitter block (unit 8)
    * - 1
      - [9:0]
      - MARGIN
-     - 16
-     - setup margin in cycles (at least 4)
+     - 48
+     - setup margin in cycles, values below 10 act as 10
 
 .. list-table::
    :header-rows: 1
@@ -1007,15 +1007,56 @@ Transmitter block (unit 8)
      - [0], [1], [2], [3]
      - busy, sending, TX_LATE, STS pulses late
    * - 0
-     - [4], [5], [6], [10:8]
-     - payload bits late, armed while busy, aborted, chip offset of the
-       RMARKER within its cycle
+     - [4], [5], [6], [7], [10:8]
+     - payload bits late, armed while busy, aborted, CFG_ERR, chip offset of
+       the RMARKER within its cycle
    * - 1, 2
      - [31:0], [7:0]
      - transmit timestamp
    * - 3
      - [29:0]
      - start cycle of the last frame
+
+The flags of status word 0 are sticky and cleared by the next arm.
+
+The transmitter decides an arm from two cycles of the system time (bits
+[39:10]): C_arm, the cycle in which ``rrc_tx_arm`` is high, and C_first, the
+cycle in which ``tx_chip`` carries the first chip of the frame (the first cycle
+with ``tx_active`` high). For a delayed transmission let C_rm and o be the
+cycle and chip (TX_TIME bits [39:10] and [9:7]) of the RMARKER, and P =
+(NPRE + NSFD) K L the chips before it. The first chip is chip 8 C_rm + o - P,
+and C_first is that chip divided by 8, rounded down. E = (C_rm - C_arm) mod
+2^30 is how far ahead the programmed time lies. The first row that applies
+decides, and an arm that ends with ``tx_late`` sends nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - End
+   * - LLOG2 outside 2 to 5, K L/4 outside 1 to 254, NSFD above 16, or
+       NPRE + NSFD zero
+     - ``tx_late``, CFG_ERR
+   * - delayed, E from 2^29 to 2^30 - 2^20 - 1
+     - ``tx_late``, CFG_ERR
+   * - delayed, E of 2^30 - 2^20 or more (the time is past)
+     - ``tx_late``, TX_LATE
+   * - delayed, C_first - C_arm below MARGIN, taken as a signed number
+       (E less the cycles from C_first to C_rm)
+     - ``tx_late``, TX_LATE
+   * - delayed, otherwise
+     - the frame is sent with its RMARKER on chip 8 C_rm + o
+   * - immediate
+     - the frame is sent with o = 0 and C_first = C_arm + MARGIN
+
+These rows are decided within six cycles of C_arm. The chip generator starts three
+cycles before the first output cycle, which is C_first or, when the frame
+starts on lane 4 of the generator and o is 4 to 7, C_first - 1. In that cycle
+the STS unit must hold the blocks that start its STS (``sts_tx_primed``), unless
+NSTS is zero. If it has seen a key error (``sts_tx_key_err``) the arm ends with
+``tx_late`` and KEY_NOT_READY. If it is not primed, a delayed arm ends with
+``tx_late`` and TX_LATE, and an immediate one moves its start, C_first and its
+RMARKER time one cycle later and checks again.
 
 Round controller block (unit 9)
 """""""""""""""""""""""""""""""
@@ -1594,12 +1635,12 @@ that cycle.
      - TX_UNDERRUN
      - the STS unit had no pulse or the payload codec no bit when one was
        due, and the frame ended with that chip
+   * - ``tx_done``
+     - KEY_NOT_READY
+     - as TX_UNDERRUN, after the STS unit stopped on a key error
    * - ``tx_late``
-     - TX_LATE
-     - the frame start was nearer than the setup margin (MARGIN)
-   * - ``tx_late``
-     - CFG_ERR
-     - the frame-format block or the programmed time is outside its range
+     - TX_LATE, CFG_ERR, KEY_NOT_READY
+     - the arm checks of the transmitter block
 
 Aborts
 ~~~~~~
@@ -1675,6 +1716,13 @@ Where requests meet
      - one ABORTED record for the operation in flight
    * - arm while an operation is armed, or during a soft reset
      - refused, REFUSED count, no record
+   * - ``rrc_abort`` or soft reset in the cycle of ``rrc_tx_arm`` and
+       ``rrc_sts_arm``
+     - The abort wins. Neither unit is armed, and the transmitter raises
+       neither ``tx_done`` nor ``tx_late``.
+   * - ``rrc_tx_arm`` while the transmitter is busy
+     - Cannot come from the round controller, which arms one operation at a
+       time. The transmitter ignores it and sets its armed-while-busy flag.
    * - flush (abort, zeroization, soft reset) against an STS request or answer
        in the same cycle
      - The key unit grants no STS request in that cycle and answers none of

@@ -49,6 +49,10 @@ module npl_tx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) tx_pay_rd |-> pay_tx_rdy)
   else $error("%m: coded bit read while none is ready");
 
+  a_arm_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_tx_arm |-> !tx_busy)
+  else $error("%m: transmitter armed while busy");
+
   a_done_or_late :
   assert property (@(posedge clk) disable iff (!rst_n) !(tx_done && tx_late))
   else $error("%m: tx_done and tx_late together");
@@ -64,7 +68,6 @@ module npl_tx_chk (
 
   c_late : cover property (@(posedge clk) disable iff (!rst_n) tx_late);
   c_abort_on_air : cover property (@(posedge clk) disable iff (!rst_n) rrc_abort && tx_active);
-  c_arm_busy : cover property (@(posedge clk) disable iff (!rst_n) rrc_tx_arm && tx_busy);
   c_calc : cover property (@(posedge clk) disable iff (!rst_n) calc_done);
 
 endmodule

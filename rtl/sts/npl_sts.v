@@ -27,6 +27,8 @@ module npl_sts (
     fp_peak_pow,
     sts_tx_rdy,
     sts_tx_pol,
+    sts_tx_primed,
+    sts_tx_key_err,
     sts_coef_vld,
     sts_coef,
     sts_key_req,
@@ -76,6 +78,8 @@ module npl_sts (
   input wire [NPL_POW_W-1:0] fp_peak_pow;
   output wire sts_tx_rdy;
   output wire sts_tx_pol;
+  output wire sts_tx_primed;
+  output wire sts_tx_key_err;
   output wire sts_coef_vld;
   output wire [NPL_STS_PULSES_MAX-1:0] sts_coef;
   output wire sts_key_req;
@@ -144,6 +148,8 @@ module npl_sts (
     end
   end
 
+  assign sts_tx_key_err = st_key_err_q;
+
   assign sts_stat = {
     32'd0,
     sts_key_ctr,
@@ -185,6 +191,7 @@ module npl_sts (
       .key_sts_err  (key_sts_err),
       .sts_tx_rdy   (sts_tx_rdy),
       .sts_tx_pol   (sts_tx_pol),
+      .sts_tx_primed(sts_tx_primed),
       .sts_coef_vld (sts_coef_vld),
       .sts_coef     (sts_coef),
       .sts_key_req  (sts_key_req),

@@ -18,6 +18,7 @@ module npl_sts_gen (
     key_sts_err,
     sts_tx_rdy,
     sts_tx_pol,
+    sts_tx_primed,
     sts_coef_vld,
     sts_coef,
     sts_key_req,
@@ -67,6 +68,7 @@ module npl_sts_gen (
   input wire key_sts_err;
   output wire sts_tx_rdy;
   output wire sts_tx_pol;
+  output wire sts_tx_primed;
   output reg sts_coef_vld;
   output reg [NPL_STS_PULSES_MAX-1:0] sts_coef;
   output reg sts_key_req;
@@ -161,7 +163,12 @@ module npl_sts_gen (
   wire push = step && dir_tx;
   wire [FIFO_COUNT_W-1:0] fifo_count_next = fifo_base + {2'b0, push} + {2'b0, push && second};
 
-  assign sts_tx_rdy = (fifo_count_q != 0);  assign sts_tx_pol = fifo_q[0];
+  assign sts_tx_rdy = (fifo_count_q != 0);
+
+  // every block of the frame held, or the two that start it
+  assign sts_tx_primed = busy && dir_tx && !sts_key_req && (inflight_q == 2'd0) &&
+      ((blocks_left_q == 0) || (block_vld_q == 2'b11));
+  assign sts_tx_pol = fifo_q[0];
 
   wire take = acq_coef_take && sts_coef_vld;
   wire tx_finished = dir_tx && gen_done_q && (fifo_count_next == 0);

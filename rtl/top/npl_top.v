@@ -156,6 +156,8 @@ module npl_top #(
   // sts unit
   wire                                       sts_tx_rdy;
   wire                                       sts_tx_pol;
+  wire                                       sts_tx_primed;
+  wire                                       sts_tx_key_err;
   wire                                       sts_coef_vld;
   wire [NPL_STS_PULSES_MAX-1:0]              sts_coef;
   wire                                       sts_key_req;
@@ -498,6 +500,8 @@ module npl_top #(
       .fp_peak_pow   (fp_peak_pow),
       .sts_tx_rdy    (sts_tx_rdy),
       .sts_tx_pol    (sts_tx_pol),
+      .sts_tx_primed (sts_tx_primed),
+      .sts_tx_key_err(sts_tx_key_err),
       .sts_coef_vld  (sts_coef_vld),
       .sts_coef      (sts_coef),
       .sts_key_req   (sts_key_req),
@@ -562,6 +566,8 @@ module npl_top #(
       .rrc_abort        (rrc_abort),
       .sts_tx_rdy       (sts_tx_rdy),
       .sts_tx_pol       (sts_tx_pol),
+      .sts_tx_primed    (sts_tx_primed),
+      .sts_tx_key_err   (sts_tx_key_err),
       .pay_tx_rdy       (pay_tx_rdy),
       .pay_tx_bit       (pay_tx_bit),
       .pay_tx_last      (pay_tx_last),

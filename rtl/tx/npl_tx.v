@@ -13,6 +13,8 @@ module npl_tx (
     rrc_abort,
     sts_tx_rdy,
     sts_tx_pol,
+    sts_tx_primed,
+    sts_tx_key_err,
     pay_tx_rdy,
     pay_tx_bit,
     pay_tx_last,
@@ -37,6 +39,15 @@ module npl_tx (
 
   // cycles from the generator start to the first output cycle
   localparam [NPL_CYC_W-1:0] TX_LATENCY = 3;
+  localparam [NPL_TS_W-1:0] CYCLE_TICKS = NPL_TICK_CYCLE;
+
+  // programmed times from HORIZON to PAST cycles ahead are refused, later ones read as past
+  localparam [NPL_CYC_W-1:0] HORIZON = 1 << (NPL_CYC_W - 1);
+  localparam [NPL_CYC_W-1:0] PAST = (1 << NPL_CYC_W) - (1 << 20);
+
+  localparam LLOG2_MIN = 2;
+  localparam LLOG2_MAX = 5;
+  localparam SLOTS_MAX = 254;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_CALC = 2'd1;
@@ -66,6 +77,8 @@ module npl_tx (
   input wire rrc_abort;
   input wire sts_tx_rdy;
   input wire sts_tx_pol;
+  input wire sts_tx_primed;
+  input wire sts_tx_key_err;
   input wire pay_tx_rdy;
   input wire pay_tx_bit;
   input wire pay_tx_last;
@@ -85,6 +98,13 @@ module npl_tx (
   reg [2:0] calc_step_q;
   reg immediate_q;
   reg [NPL_CYC_W-1:0] rmarker_cycle_q;
+  reg [NPL_CYC_W-1:0] arm_cycle_q;
+  reg [NPL_CYC_W-1:0] ahead_q;
+  reg [GEN_CYCLES_W-1:0] lead_q;
+  reg cfg_err_q;
+  reg far_q;
+  reg past_q;
+  reg [NPL_STAT_W-1:0] late_status_q;
   reg [NPL_LANE_W-1:0] offset_q;
   reg [NPL_TX_ANT_DELAY_W-1:0] ant_delay_q;
   reg [NPL_TX_MARGIN_W-1:0] margin_q;
@@ -105,6 +125,8 @@ module npl_tx (
   reg st_pay_underrun_q;
   reg st_arm_busy_q;
   reg st_aborted_q;
+  reg st_cfg_err_q;
+  reg st_key_err_q;
 
   wire clear = srst || rrc_abort;
   wire [NPL_CYC_W-1:0] now_cycle = sfd_systime[NPL_TS_W-1:NPL_TS_W-NPL_CYC_W];
@@ -112,16 +134,29 @@ module npl_tx (
 
   wire [NPL_FRM_NPRE_W-1:0] cfg_n_pre = cfg_frm[NPL_FRM_NPRE_LSB+:NPL_FRM_NPRE_W];
   wire [NPL_FRM_NSFD_W-1:0] cfg_n_sfd = cfg_frm[NPL_FRM_NSFD_LSB+:NPL_FRM_NSFD_W];
-  wire [1:0] cfg_log2_spacing = cfg_frm[NPL_FRM_LLOG2_LSB+:2];
+  wire [NPL_FRM_LLOG2_W-1:0] cfg_llog2 = cfg_frm[NPL_FRM_LLOG2_LSB+:NPL_FRM_LLOG2_W];
+  wire [1:0] cfg_log2_spacing = cfg_llog2[1:0];
+  wire [NPL_FRM_K_W-1:0] cfg_k = cfg_frm[NPL_FRM_K_LSB+:NPL_FRM_K_W];
   wire [NPL_TX_MARGIN_W-1:0] cfg_margin = cfg[NPL_TX_MARGIN_LSB+:NPL_TX_MARGIN_W];
   wire [NPL_TX_MARGIN_W-1:0] margin_eff =
       (cfg_margin < NPL_TX_MARGIN_MIN) ? NPL_TX_MARGIN_MIN : cfg_margin;
 
+  // frame-format limits of the chip generator
+  wire [NPL_FRM_K_W+2:0] cfg_slots = {3'd0, cfg_k} << (cfg_log2_spacing - 2'd2);
+  wire cfg_bad = (cfg_llog2 < LLOG2_MIN) || (cfg_llog2 > LLOG2_MAX) || (cfg_k == 0) ||
+      (cfg_slots > SLOTS_MAX) || (cfg_n_sfd > NPL_SFD_MAX) || (cfg_n_pre == 0 && cfg_n_sfd == 0);
+
   wire [SLOTS_W-1:0] prefix_slots = {3'd0, product_q} << code_shift_q;
   wire [NPL_CYC_W-1:0] gen_cycles_wide = {{(NPL_CYC_W - GEN_CYCLES_W) {1'b0}}, gen_cycles_q};
+  wire [NPL_CYC_W-1:0] lead_wide = {{(NPL_CYC_W - GEN_CYCLES_W) {1'b0}}, lead_q};
+  wire [NPL_CYC_W-1:0] margin_wide = {{(NPL_CYC_W - NPL_TX_MARGIN_W) {1'b0}}, margin_q};
+  wire [NPL_CYC_W-1:0] first_cycle_imm = arm_cycle_q + margin_wide;
   wire [NPL_CYC_W-1:0] start_lead = now_cycle - start_cycle_q;
-  wire [NPL_CYC_W-1:0] start_ahead = start_cycle_q - now_cycle;
-  wire gen_start = (state_q == ST_WAIT) && (start_lead == 0);
+  wire start_due = (state_q == ST_WAIT) && (start_lead == 0);
+  wire sts_needed = (n_sts_q != 0);
+  wire sts_key_fail = sts_needed && sts_tx_key_err;
+  wire sts_unready = sts_needed && !sts_tx_primed;
+  wire gen_start = start_due && !sts_key_fail && !sts_unready;
   wire gen_done = tx_done;
 
   wire sts_underrun;
@@ -137,6 +172,13 @@ module npl_tx (
       calc_step_q <= 3'd0;
       immediate_q <= 1'b0;
       rmarker_cycle_q <= {NPL_CYC_W{1'b0}};
+      arm_cycle_q <= {NPL_CYC_W{1'b0}};
+      ahead_q <= {NPL_CYC_W{1'b0}};
+      lead_q <= {GEN_CYCLES_W{1'b0}};
+      cfg_err_q <= 1'b0;
+      far_q <= 1'b0;
+      past_q <= 1'b0;
+      late_status_q <= NPL_ST_OK;
       offset_q <= {NPL_LANE_W{1'b0}};
       ant_delay_q <= {NPL_TX_ANT_DELAY_W{1'b0}};
       margin_q <= {NPL_TX_MARGIN_W{1'b0}};
@@ -169,6 +211,8 @@ module npl_tx (
               calc_step_q <= 3'd0;
               immediate_q <= rrc_tx_immediate;
               rmarker_cycle_q <= rrc_tx_time[NPL_TS_W-1:NPL_TS_W-NPL_CYC_W];
+              arm_cycle_q <= now_cycle;
+              cfg_err_q <= cfg_bad;
               offset_q <= rrc_tx_immediate ? {NPL_LANE_W{1'b0}} :
                   rrc_tx_time[NPL_TICK_CHIP_LOG2+:NPL_LANE_W];
               ant_delay_q <= cfg[NPL_TX_ANT_DELAY_LSB+:NPL_TX_ANT_DELAY_W];
@@ -190,23 +234,28 @@ module npl_tx (
                 prefix_last_q <= n_prefix_q - 1'b1;
               end
               3'd1: begin
-                lead_half_q  <= prefix_slots[0];
+                lead_half_q <= prefix_slots[0];
                 gen_cycles_q <= (prefix_slots + 1'b1) >> 1;
+                ahead_q <= rmarker_cycle_q - arm_cycle_q;
               end
               3'd2: begin
-                if (immediate_q)
-                  start_cycle_q <= now_cycle + {{(NPL_CYC_W - NPL_TX_MARGIN_W) {1'b0}}, margin_q};
+                // a first slot on lane 4 moves to the next cycle at offsets 4 to 7
+                lead_q <= gen_cycles_q - {{(GEN_CYCLES_W - 1) {1'b0}}, lead_half_q & offset_q[2]};
+                far_q <= (ahead_q >= HORIZON) && (ahead_q < PAST);
+                past_q <= (ahead_q >= PAST);
+                if (immediate_q) start_cycle_q <= first_cycle_imm - TX_LATENCY;
                 else start_cycle_q <= rmarker_cycle_q - gen_cycles_wide - TX_LATENCY;
               end
               3'd3: begin
                 rmarker_cycle_q <= start_cycle_q + gen_cycles_wide + TX_LATENCY;
-                late_q <= !immediate_q &&
-                    (start_ahead[NPL_CYC_W-1] || start_ahead < {{(NPL_CYC_W-NPL_TX_MARGIN_W){1'b0}}, margin_q});
+                late_q <= !immediate_q && (past_q || (ahead_q < lead_wide + margin_wide));
+                if (!immediate_q && far_q) cfg_err_q <= 1'b1;
               end
               default: begin
-                if (late_q) begin
+                if (cfg_err_q || late_q) begin
                   state_q <= ST_IDLE;
                   tx_late <= 1'b1;
+                  late_status_q <= cfg_err_q ? NPL_ST_CFG_ERR : NPL_ST_TX_LATE;
                 end else begin
                   state_q <= ST_WAIT;
                   tx_pay_start <= 1'b1;
@@ -217,8 +266,22 @@ module npl_tx (
             endcase
           end
 
+          // the STS unit must hold its first blocks when the generator starts
           ST_WAIT: begin
-            if (gen_start) state_q <= ST_RUN;
+            if (gen_start) begin
+              state_q <= ST_RUN;
+            end else if (start_due && sts_key_fail) begin
+              state_q <= ST_IDLE;
+              tx_late <= 1'b1;
+              late_status_q <= NPL_ST_KEY_NOT_READY;
+            end else if (start_due && !immediate_q) begin
+              state_q <= ST_IDLE;
+              tx_late <= 1'b1;
+              late_status_q <= NPL_ST_TX_LATE;
+            end else if (start_due) begin
+              start_cycle_q <= start_cycle_q + 1'b1;
+              tx_ts <= tx_ts + CYCLE_TICKS;
+            end
           end
 
           default: begin
@@ -237,6 +300,8 @@ module npl_tx (
       st_pay_underrun_q <= 1'b0;
       st_arm_busy_q <= 1'b0;
       st_aborted_q <= 1'b0;
+      st_cfg_err_q <= 1'b0;
+      st_key_err_q <= 1'b0;
     end else begin
       if (arm_accept && !clear) begin
         st_late_q <= 1'b0;
@@ -244,8 +309,12 @@ module npl_tx (
         st_pay_underrun_q <= 1'b0;
         st_arm_busy_q <= 1'b0;
         st_aborted_q <= 1'b0;
+        st_cfg_err_q <= 1'b0;
+        st_key_err_q <= 1'b0;
       end
-      if (tx_late) st_late_q <= 1'b1;
+      if (tx_late && late_status_q == NPL_ST_CFG_ERR) st_cfg_err_q <= 1'b1;
+      if (tx_late && late_status_q == NPL_ST_TX_LATE) st_late_q <= 1'b1;
+      if (state_q == ST_RUN && sts_key_fail) st_key_err_q <= 1'b1;
       if (sts_underrun) st_sts_underrun_q <= 1'b1;
       if (pay_underrun) st_pay_underrun_q <= 1'b1;
       if (rrc_tx_arm && state_q != ST_IDLE) st_arm_busy_q <= 1'b1;
@@ -256,7 +325,8 @@ module npl_tx (
   assign tx_busy = (state_q != ST_IDLE);
 
   // record status, read with tx_done or tx_late
-  assign tx_status = late_q ? NPL_ST_TX_LATE :
+  assign tx_status = tx_late ? late_status_q :
+      st_key_err_q ? NPL_ST_KEY_NOT_READY :
       (st_sts_underrun_q || st_pay_underrun_q) ? NPL_ST_TX_UNDERRUN : NPL_ST_OK;
 
   assign tx_stat = {
@@ -266,7 +336,7 @@ module npl_tx (
     tx_ts,
     {(32 - NPL_TX_ST_OFFSET_LSB - NPL_TX_ST_OFFSET_W) {1'b0}},
     offset_q,
-    1'b0,
+    st_cfg_err_q,
     st_aborted_q,
     st_arm_busy_q,
     st_pay_underrun_q,

@@ -49,6 +49,8 @@ module npl_sts_key_tb #(
   wire [127:0] key_rrc_dout;
   wire         key_zeroizing;
   wire         sts_coef_vld;
+  wire         sts_tx_primed;
+  wire         sts_tx_key_err;
   wire [126:0] sts_coef;
   wire         sts_chk_done;
   wire         sts_fail;
@@ -85,6 +87,8 @@ module npl_sts_key_tb #(
       .fp_peak_pow  (16'd0),
       .sts_tx_rdy   (sts_tx_rdy),
       .sts_tx_pol   (sts_tx_pol),
+      .sts_tx_primed (sts_tx_primed),
+      .sts_tx_key_err(sts_tx_key_err),
       .sts_coef_vld (sts_coef_vld),
       .sts_coef     (sts_coef),
       .sts_key_req  (sts_key_req),

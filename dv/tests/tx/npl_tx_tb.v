@@ -48,6 +48,8 @@ module npl_tx_tb #(
 
   wire         sts_tx_rdy;
   wire         sts_tx_pol;
+  wire         sts_tx_primed;
+  wire         sts_tx_key_err;
   wire         tx_sts_rd;
   wire         sts_coef_vld;
   wire [126:0] sts_coef;
@@ -77,6 +79,8 @@ module npl_tx_tb #(
       .rrc_abort        (rrc_abort),
       .sts_tx_rdy       (sts_tx_rdy),
       .sts_tx_pol       (sts_tx_pol),
+      .sts_tx_primed    (sts_tx_primed),
+      .sts_tx_key_err   (sts_tx_key_err),
       .pay_tx_rdy       (pay_tx_rdy),
       .pay_tx_bit       (pay_tx_bit),
       .pay_tx_last      (pay_tx_last),
@@ -124,6 +128,8 @@ module npl_tx_tb #(
       .fp_peak_pow   (16'd0),
       .sts_tx_rdy    (sts_tx_rdy),
       .sts_tx_pol    (sts_tx_pol),
+      .sts_tx_primed (sts_tx_primed),
+      .sts_tx_key_err(sts_tx_key_err),
       .sts_coef_vld  (sts_coef_vld),
       .sts_coef      (sts_coef),
       .sts_key_req   (sts_key_req),

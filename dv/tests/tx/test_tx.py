@@ -5,7 +5,10 @@ from cocotb.triggers import FallingEdge
 
 from txbench import TxBench
 
-ST_OK, ST_TX_LATE, ST_TX_UNDERRUN, ST_CFG_ERR = 0, 6, 10, 11
+ST_OK, ST_TX_LATE, ST_KEY_NOT_READY, ST_TX_UNDERRUN, ST_CFG_ERR = 0, 6, 7, 10, 11
+MARGIN_MIN = 10
+# two blocks from the modelled key unit, with a grant every cycle, before the generator starts
+PREFETCH_CYCLES = 40
 
 SPACINGS = ((127, 2), (127, 3), (31, 4), (31, 5))
 
@@ -77,11 +80,11 @@ async def test_rmarker_timing(dut):
 
 @cocotb.test()
 async def test_immediate(dut):
-    """Immediate transmits: tx_ts is the RMARKER time that results."""
+    """Immediate transmits: first chip MARGIN cycles after the arm, or once the STS blocks are in."""
     tb = TxBench(dut)
     await tb.start()
-    tb.set_tx_cfg(ant_delay=random.getrandbits(16), margin=random.randint(4, 40))
-    for _ in range(3):
+    for margin in (random.randint(PREFETCH_CYCLES, 80), random.randint(MARGIN_MIN, 20), MARGIN_MIN):
+        tb.set_tx_cfg(ant_delay=random.getrandbits(16), margin=margin)
         k, log2_spacing = random.choice(SPACINGS)
         tb.set_frame(k, log2_spacing, random.randint(1, 2), 8, random.randint(1, 2))
         coded = random_bits(3)
@@ -89,11 +92,16 @@ async def test_immediate(dut):
         chips, rmarker_index = tb.expected_frame(counter, coded)
         tb.pay_bits.extend(coded)
         first_active = len(tb.active_cycles)
+        ends = len(tb.end_status)
         arm_cycle = await tb.arm(counter=counter, immediate=True)
         await tb.wait_idle()
         await tb.cycles(4)
-        # first output cycle: three cycles of set-up, the margin, then three of pipeline
-        assert tb.active_cycles[first_active] == arm_cycle + tb.margin + 6
+        assert tb.end_status[ends:] == [("done", ST_OK)], f"margin {margin}: ends {tb.end_status[ends:]}"
+        first = tb.active_cycles[first_active]
+        if margin >= PREFETCH_CYCLES:
+            assert first == arm_cycle + margin, f"margin {margin}: first chip {first - arm_cycle} cycles after the arm"
+        else:
+            assert first >= arm_cycle + margin
         ts = int(dut.tx_ts.value) - tb.ant_delay
         assert ts % 1024 == 0, "immediate RMARKER not on chip 0 of a cycle"
         tb.check_frame(ts // 128 - rmarker_index, chips)
@@ -101,31 +109,131 @@ async def test_immediate(dut):
 
 @cocotb.test()
 async def test_tx_late(dut):
-    """A start cycle inside the setup margin gives TX_LATE and no chips."""
+    """TX_LATE exactly when the first chip is due less than MARGIN cycles after the arm cycle."""
     tb = TxBench(dut)
     await tb.start()
-    margin = random.randint(8, 60)
+    margin = random.randint(PREFETCH_CYCLES, 80)
     tb.set_tx_cfg(margin=margin)
-    tb.set_frame(31, 4, 1, 8, 1)
-    chips, rmarker_index = tb.expected_frame(0, [1])
-    prefix_cycles = (rmarker_index + 7) // 8
-    for slack, late in ((margin, False), (margin - 1, True), (-5, True), (-100000, True)):
+    # an odd number of 4-chip slots before the RMARKER (K 31 or 127, L 4, nine symbols) starts
+    # the frame on lane 4 of the generator, so offsets 4 to 7 carry its first chip into the next cycle
+    cases = [(k, log2_spacing, n_pre, slack, lane) for k, log2_spacing, n_pre in ((31, 4, 2), (31, 2, 1), (127, 2, 1))
+             for slack in (0, -1) for lane in (0, 3, 4, 7)]
+    cases += [(127, 3, 2, slack, random.randrange(8)) for slack in (1, -5)]
+    for k, log2_spacing, n_pre, slack, lane in cases:
+        tb.set_frame(k, log2_spacing, n_pre, 8, 1)
+        chips, rmarker_index = tb.expected_frame(0, [1])
         tb.pay_bits.clear()
         tb.pay_bits.extend([1])
         arm_cycle = tb.now_cycle()
-        # start cycle = RMARKER cycle - prefix cycles - 3, checked four cycles after the arm
-        rmarker_cycle = arm_cycle + 4 + slack + prefix_cycles + 3
+        first_cycle = arm_cycle + margin + slack
+        rmarker_chip = first_cycle * 8 + lane + rmarker_index
+        late = slack < 0
         seen = len(tb.chips)
-        await tb.arm(rmarker_cycle * 1024 + random.randrange(1024))
+        ends = len(tb.end_status)
+        active_before = len(tb.active_cycles)
+        await tb.arm(rmarker_chip * 128 + random.randrange(128))
         await tb.wait_idle()
         await tb.cycles(4)
+        label = f"k {k}, L {1 << log2_spacing}, offset {rmarker_chip % 8}, first chip {slack} after the margin"
         if late:
-            assert tb.late_cycles and tb.late_cycles[-1] >= arm_cycle, f"slack {slack}: no TX_LATE"
-            assert len(tb.chips) == seen, "chips sent for a late transmit"
+            assert tb.end_status[ends:] == [("late", ST_TX_LATE)], f"{label}: ends {tb.end_status[ends:]}"
+            assert len(tb.chips) == seen, f"{label}: chips sent for a late transmit"
             assert int(dut.tx_stat.value) >> 2 & 1
         else:
-            assert not tb.late_cycles or tb.late_cycles[-1] < arm_cycle, f"slack {slack}: TX_LATE"
-            assert len(tb.chips) > seen
+            assert tb.end_status[ends:] == [("done", ST_OK)], f"{label}: ends {tb.end_status[ends:]}"
+            assert tb.active_cycles[active_before] == first_cycle, f"{label}: first active cycle"
+            tb.check_frame(rmarker_chip - rmarker_index, chips)
+
+
+@cocotb.test()
+async def test_margin_floor(dut):
+    """MARGIN below the floor acts as the floor, for delayed and immediate transmits."""
+    tb = TxBench(dut)
+    await tb.start()
+    tb.set_tx_cfg(margin=random.randint(0, MARGIN_MIN - 1))
+    # no STS, so that the prefetch does not bound the start
+    tb.set_frame(31, 4, 1, 8, 0)
+    chips, rmarker_index = tb.expected_frame(0, [1])
+    for slack in (0, -1):
+        tb.pay_bits.clear()
+        tb.pay_bits.extend([1])
+        arm_cycle = tb.now_cycle()
+        rmarker_chip = (arm_cycle + MARGIN_MIN + slack) * 8 + rmarker_index
+        ends = len(tb.end_status)
+        await tb.arm(rmarker_chip * 128)
+        await tb.wait_idle()
+        await tb.cycles(4)
+        expected = ("late", ST_TX_LATE) if slack < 0 else ("done", ST_OK)
+        assert tb.end_status[ends:] == [expected], f"slack {slack}: ends {tb.end_status[ends:]}"
+    tb.pay_bits.clear()
+    tb.pay_bits.extend([1])
+    active_before = len(tb.active_cycles)
+    arm_cycle = await tb.arm(immediate=True)
+    await tb.wait_idle()
+    assert tb.active_cycles[active_before] == arm_cycle + MARGIN_MIN
+
+
+@cocotb.test()
+async def test_cfg_error(dut):
+    """A frame-format block out of range or a time 2^29 or more cycles ahead ends as CFG_ERR."""
+    tb = TxBench(dut)
+    await tb.start()
+    margin = random.randint(MARGIN_MIN, 40)
+    tb.set_tx_cfg(margin=margin)
+    good = (31, 4, 1, 8, 1)
+    cases = [("LLOG2 0", (31, 0, 1, 8, 1)), ("LLOG2 1", (31, 1, 1, 8, 1)),
+             ("LLOG2 6", (31, 6, 1, 8, 1)), ("LLOG2 7", (31, 7, 1, 8, 1)),
+             ("K L/4 256", (64, 4, 1, 8, 1)), ("K L/4 508", (127, 4, 1, 8, 1)),
+             ("K L/4 1016", (127, 5, 1, 8, 1)), ("K 0", (0, 2, 1, 8, 1)),
+             ("NSFD 17", (31, 4, 1, 17, 1)), ("NSFD 31", (31, 4, 1, 31, 1)),
+             ("no preamble or SFD", (31, 4, 0, 0, 1))]
+    for immediate in (False, True):
+        for name, fields in cases:
+            k, log2_spacing, n_pre, n_sfd, n_sts = fields
+            tb.set_frame(k, log2_spacing, n_pre, n_sfd, n_sts, code=[1] * 127, sfd=[1] * 16)
+            tb.pay_bits.clear()
+            tb.pay_bits.extend([1])
+            seen = len(tb.chips)
+            ends = len(tb.end_status)
+            ahead = random.randint(margin + 2000, 1 << 20)
+            await tb.arm((tb.now_cycle() + ahead) * 1024, immediate=immediate)
+            await tb.wait_idle(limit=20)
+            await tb.cycles(4)
+            label = f"{name}, {'immediate' if immediate else 'delayed'}"
+            assert tb.end_status[ends:] == [("late", ST_CFG_ERR)], f"{label}: ends {tb.end_status[ends:]}"
+            assert len(tb.chips) == seen, f"{label}: chips sent"
+            assert int(dut.tx_stat.value) >> 7 & 1, f"{label}: status bit"
+
+    # the largest legal formats still go out
+    for fields in ((127, 3, 1, 16, 1), (31, 5, 1, 16, 1)):
+        tb.set_frame(*fields)
+        tb.pay_bits.clear()
+        await delayed_frame(tb)
+
+    # programmed time against the 2^29-cycle horizon, counted from the arm cycle
+    tb.set_frame(*good)
+    chips, rmarker_index = tb.expected_frame(0, [1])
+    # from 2^29 to 2^30 - 2^20 cycles ahead is refused, beyond that the time is past
+    cases = ((1 << 29, ST_CFG_ERR), ((1 << 30) - (1 << 20) - 1, ST_CFG_ERR), ((1 << 30) - (1 << 20), ST_TX_LATE),
+             ((1 << 30) - 1, ST_TX_LATE), ((1 << 30) - 100000, ST_TX_LATE), ((1 << 29) - 1, None))
+    for ahead, expected in cases:
+        tb.pay_bits.clear()
+        tb.pay_bits.extend([1])
+        ends = len(tb.end_status)
+        arm_cycle = tb.now_cycle()
+        rmarker_cycle = (arm_cycle + ahead) % (1 << 30)
+        await tb.arm(rmarker_cycle * 1024 + random.randrange(1024))
+        if expected is None:
+            # accepted: waiting for its start, then stopped by an abort
+            await tb.cycles(20)
+            assert int(dut.tx_busy.value) and not tb.end_status[ends:], f"{ahead} ahead: {tb.end_status[ends:]}"
+            await tb.pulse("rrc_abort")
+            await tb.cycles(2)
+            assert not int(dut.tx_busy.value)
+        else:
+            await tb.wait_idle(limit=20)
+            await tb.cycles(4)
+            assert tb.end_status[ends:] == [("late", expected)], f"{ahead} ahead: ends {tb.end_status[ends:]}"
 
 
 @cocotb.test()
@@ -133,17 +241,24 @@ async def test_underrun_status(dut):
     """A payload or STS underrun ends the frame with tx_done and TX_UNDERRUN, a full frame with OK."""
     tb = TxBench(dut)
     await tb.start()
-    tb.set_frame(31, 4, 1, 8, 1)
+    tb.set_tx_cfg(margin=PREFETCH_CYCLES)
+    # three STS symbols need three blocks, so the third is missing once grants stop
+    tb.set_frame(31, 4, 1, 8, 3)
     for case in ("full", "payload", "sts"):
         coded = random_bits(4)
         chips, rmarker_index = tb.expected_frame(0, coded)
         tb.pay_bits.clear()
         tb.pay_bits.extend(coded)
         tb.pay_ready = case != "payload"
-        tb.gnt_probability = 0.0 if case == "sts" else 1.0
+        tb.gnt_probability = 1.0
         rmarker_chip = (tb.now_cycle() + len(chips) // 8 + 60) * 8
         ends = len(tb.end_status)
+        requests = len(tb.requests)
         await tb.arm(rmarker_chip * 128, 0)
+        if case == "sts":
+            while len(tb.requests) < requests + 2:
+                await FallingEdge(dut.clk)
+            tb.gnt_probability = 0.0
         await tb.wait_idle()
         await tb.cycles(4)
         expected = ST_OK if case == "full" else ST_TX_UNDERRUN
@@ -155,9 +270,68 @@ async def test_underrun_status(dut):
         if case == "payload":
             assert last_cycle < (rmarker_chip - rmarker_index + len(chips)) // 8, "frame not cut short"
         if case == "sts":
-            assert last_cycle < rmarker_chip // 8 + 8, "frame not ended at the STS"
+            assert rmarker_chip // 8 + 250 < last_cycle < rmarker_chip // 8 + 270, "frame not ended at block 3"
     tb.pay_ready = True
     tb.gnt_probability = 1.0
+
+
+@cocotb.test()
+async def test_sts_not_ready(dut):
+    """STS blocks missing when the generator starts: TX_LATE, or KEY_NOT_READY after a key error."""
+    tb = TxBench(dut)
+    await tb.start()
+    tb.set_tx_cfg(margin=MARGIN_MIN)
+    tb.set_frame(31, 4, 1, 8, 2)
+    cases = (("slow", ST_TX_LATE, "late"), ("key error", ST_KEY_NOT_READY, "late"),
+             ("key error on air", ST_KEY_NOT_READY, "done"))
+    counter = 100
+    for case, status, end in cases:
+        tb.gnt_probability = 0.0 if case == "slow" else 1.0
+        # the first block fails before the start, the third on air
+        tb.error_counters = {"slow": set(), "key error": {counter}, "key error on air": {counter + 2}}[case]
+        tb.set_frame(31, 4, 1, 8, 3 if end == "done" else 2)
+        tb.pay_bits.clear()
+        tb.pay_bits.extend([1, 0])
+        chips, rmarker_index = tb.expected_frame(counter, [1, 0])
+        lead = 60 if end == "late" else len(chips) // 8 + 60
+        first_cycle = tb.now_cycle() + lead
+        rmarker_chip = first_cycle * 8 + rmarker_index
+        seen = len(tb.chips)
+        ends = len(tb.end_status)
+        await tb.arm(rmarker_chip * 128, counter)
+        await tb.wait_idle()
+        await tb.cycles(4)
+        assert tb.end_status[ends:] == [(end, status)], f"{case}: ends {tb.end_status[ends:]}"
+        if end == "late":
+            assert len(tb.chips) == seen, f"{case}: chips sent"
+            assert tb.late_cycles[-1] <= first_cycle, f"{case}: late after the first chip was due"
+        counter += 10
+    tb.gnt_probability = 1.0
+    tb.error_counters = set()
+
+
+@cocotb.test()
+async def test_abort_in_arm_cycle(dut):
+    """Abort or soft reset in the arm cycle wins: nothing sent, neither tx_done nor tx_late."""
+    tb = TxBench(dut)
+    await tb.start()
+    tb.set_frame(31, 4, 1, 8, 1)
+    for flush in ("rrc_abort", "srst", "rrc_abort"):
+        for immediate in (True, False):
+            chips, rmarker_index = tb.expected_frame(0, [1])
+            tb.pay_bits.clear()
+            tb.pay_bits.extend([1])
+            seen = len(tb.chips)
+            ends = len(tb.end_status)
+            getattr(dut, flush).value = 1
+            await tb.arm((tb.now_cycle() + 200) * 1024 + rmarker_index * 128, 0, immediate=immediate)
+            getattr(dut, flush).value = 0
+            assert not int(dut.tx_busy.value), f"{flush}: arm taken"
+            await tb.cycles(400)
+            assert len(tb.chips) == seen and not tb.end_status[ends:], f"{flush}: {tb.end_status[ends:]}"
+            assert not int(dut.sts_stat.value) & 1, f"{flush}: STS unit armed"
+    tb.pay_bits.clear()
+    await delayed_frame(tb)
 
 
 @cocotb.test()
@@ -199,7 +373,7 @@ async def test_abort_mid_frame(dut):
 
 @cocotb.test()
 async def test_soft_reset_and_busy_arm(dut):
-    """Soft reset stops a frame; an arm while busy is refused and flagged."""
+    """Soft reset stops a frame in its wait and on air, and the next frame is intact."""
     tb = TxBench(dut)
     await tb.start()
     tb.set_frame(31, 5, 1, 8, 1)
@@ -209,9 +383,19 @@ async def test_soft_reset_and_busy_arm(dut):
     rmarker_chip = (tb.now_cycle() + len(chips) // 8 + 100) * 8
     await tb.arm(rmarker_chip * 128, 0)
     await tb.cycles(150)
-    await tb.arm(rmarker_chip * 128 + 4096, 5)
-    assert int(dut.tx_stat.value) >> 5 & 1, "arm while busy not flagged"
-    await tb.cycles(100)
+    assert int(dut.tx_busy.value) and not int(dut.tx_active.value)
+    dut.srst.value = 1
+    await tb.cycles(4)
+    dut.srst.value = 0
+    await FallingEdge(dut.clk)
+    assert not int(dut.tx_active.value) and not int(dut.tx_busy.value)
+    tb.pay_bits.clear()
+    tb.pay_bits.extend(coded)
+    rmarker_chip = (tb.now_cycle() + len(chips) // 8 + 100) * 8
+    await tb.arm(rmarker_chip * 128, 0)
+    while tb.now_cycle() < rmarker_chip // 8 + 20:
+        await FallingEdge(dut.clk)
+    assert int(dut.tx_active.value)
     dut.srst.value = 1
     await tb.cycles(4)
     dut.srst.value = 0

@@ -25,6 +25,7 @@ class TxBench:
         self.bit_map = list(range(128))
         self.key_latency = 14
         self.gnt_probability = 1.0
+        self.error_counters = set()
         self.pay_bits = collections.deque()
         self.pay_ready = True
         self.requests = []
@@ -81,7 +82,7 @@ class TxBench:
         words |= n_sts << 32
         words |= 5041 << 64
         self.dut.cfg_frm.value = words
-        self.dut.code_tbl.value = tx_ref.pack_table(list(self.code) + [0] * (127 - k), 2)
+        self.dut.code_tbl.value = tx_ref.pack_table(list(self.code)[:k] + [0] * (127 - k), 2)
         self.dut.sfd_tbl.value = tx_ref.pack_table(self.sfd, 2)
 
     def now_cycle(self):
@@ -121,18 +122,26 @@ class TxBench:
             dut.pay_tx_bit.value = self.pay_bits[0] if self.pay_bits else 0
             dut.pay_tx_last.value = int(len(self.pay_bits) == 1)
 
-            # key unit: grant, then answer after a fixed latency
+            # key unit: grant, then answer after a fixed latency; a flush drops what it holds
             dut.key_sts_vld.value = 0
+            dut.key_sts_err.value = 0
             if self.responses and self.responses[0][0] <= self.cycle:
                 _, ctr, tag = self.responses.popleft()
-                block = tx_ref.aes_block(self.key, self.upper96, ctr)
-                dut.key_sts_vld.value = 1
-                dut.key_sts_blk.value = int.from_bytes(block, "big")
                 dut.key_sts_tag.value = tag
-                dut.key_sts_err.value = 0
-            gnt = random.random() < self.gnt_probability
-            dut.key_sts_gnt.value = int(gnt)
+                if ctr in self.error_counters:
+                    dut.key_sts_err.value = 1
+                else:
+                    block = tx_ref.aes_block(self.key, self.upper96, ctr)
+                    dut.key_sts_vld.value = 1
+                    dut.key_sts_blk.value = int.from_bytes(block, "big")
+            dut.key_sts_gnt.value = 0
 
+            await Timer(1, unit="ns")
+            flush = int(dut.srst.value) or int(dut.rrc_abort.value)
+            if flush:
+                self.responses.clear()
+            gnt = not flush and random.random() < self.gnt_probability
+            dut.key_sts_gnt.value = int(gnt)
             await Timer(1, unit="ns")
             pay_pop = bool(int(dut.tx_pay_rd.value))
             if gnt and int(dut.sts_key_req.value):
