@@ -477,14 +477,18 @@ immediate transmission has its first chip MARGIN cycles after the arm. MARGIN
 values below 10 act as 10, the cycles that the decision and the generator
 pipeline take.
 
-The chip generator starts three cycles before the first chip. In that cycle the
-STS unit must hold its prefetched blocks. If it does not, a delayed
+The chip generator starts three cycles before its first output cycle. In that
+cycle the STS unit must hold its prefetched blocks. If it does not, a delayed
 transmission ends as TX_LATE, or as KEY_NOT_READY when the STS unit has seen a
 key error, and nothing is sent. An immediate transmission waits instead, one
 cycle at a time, and its RMARKER time moves with it. A prefetch takes two block
 times, and four after a frame that ended without a flush while it still had
-requests at the key unit. The reset value of MARGIN (48 cycles) covers two
-block times of an idle key unit. The host sets MARGIN or the lead of a delayed
+requests at the key unit. Under KDF and round-controller load a block took 12
+to 21 cycles from grant to answer (``make test-sts_key``,
+test_flush_under_load). The reset value of MARGIN (48 cycles) covers two block
+times of an idle key unit, and a delayed transmission whose first chip is
+exactly MARGIN cycles after the arm is sent (``make test-top_review``,
+tx_late_boundary_exact). The host sets MARGIN or the lead of a delayed
 transmission to cover the key unit's load.
 
 A frame that has started always ends with ``tx_done``. If the STS unit has no

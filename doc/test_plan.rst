@@ -169,6 +169,33 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - a start 6 cycles beyond the setup margin after the arm is sent, 6
        cycles short of it ends as TX_LATE with nothing sent
      - TX_LATE at the margin
+   * - transmit timing
+     - ``top_review.tx_late_boundary_exact``
+     - first chip exactly MARGIN cycles after the arm cycle is sent, one cycle
+       less ends as TX_LATE, an immediate transmit starts MARGIN cycles after
+       the arm
+     - both sides of the margin
+   * - transmit arm checks
+     - ``tx``
+     - TX_LATE at MARGIN and MARGIN - 1 on every start lane, the MARGIN floor,
+       each frame-format limit and the 2^29 horizon end as CFG_ERR, the 2^20
+       past window as TX_LATE, STS blocks missing at the start, key error
+       before the start and on air, abort and soft reset in the arm cycle
+     - first chip carried into the next cycle, immediate start moved by the
+       STS prefetch
+   * - transmit record status
+     - ``tx``, ``top_review.tx_record_status``
+     - STS underrun and payload underrun end with TX_UNDERRUN, CFG_ERR and a
+       past time reach the TX record with LEN 0, a key error on air gives
+       KEY_NOT_READY
+     - each TX status
+   * - AES tags
+     - ``sts``, ``sts_key``
+     - two re-arms that bring a sequence bit back while its answers are owed
+       under a slow key unit, aborts, soft resets and re-arms with the real
+       key unit under KDF and round-controller load, an abort in the cycle of
+       an STS request and of an answer, every frame's pulses against AES-CTR
+     - stale answer dropped, new frame waiting for owed answers
    * - receive timestamp
      - ``top_review.rx_timestamp_slips_fast_tx``,
        ``top_review.rx_timestamp_slips_slow_tx``

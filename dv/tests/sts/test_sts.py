@@ -303,3 +303,40 @@ async def test_key_error_and_resets(dut):
         counter += 10
         popped = await transmit(tb, counter)
         assert popped == tb.expected_bits(counter), f"frame after {flush} differs"
+
+
+@cocotb.test()
+async def test_grant_in_arm_cycle(dut):
+    """A re-arm in the cycle of a grant: the grant counts for the old frame, whose tag then waits."""
+    tb = StsBench(dut)
+    await tb.start()
+    tb.set_cfg(n_sts=2)
+    tb.gnt_probability = 1.0
+    latency = random.randint(150, 250)
+    tb.latency = (latency, latency)
+    counters = [random.getrandbits(30)]
+    counters += [counters[0] + 10, counters[0] + 20]
+    tags = []
+    for index, counter in enumerate(counters):
+        if index:
+            # arm while the second prefetch request of the frame before is being granted
+            for _ in range(100):
+                await FallingEdge(dut.clk)
+                if int(dut.sts_key_req.value) and int(dut.sts_key_ctr.value) == counters[index - 1] + 1:
+                    break
+            else:
+                raise AssertionError(f"frame {index - 1}: no second request")
+        await tb.arm(counter, transmit=True)
+        tags.append(int(dut.sts_key_tag.value))
+    granted = [r[2] for r in tb.requests]
+    assert granted.count(tags[0]) == 2 and granted.count(tags[1]) == 2, f"grants {granted}, frame tags {tags}"
+    assert tags[0] == tags[2] != tags[1], f"tags {tags}"
+
+    # the third frame asks only after both answers owed under its tag are back
+    requests = len(tb.requests)
+    last_old = max(r[0] for r in tb.requests if r[2] == tags[0]) + latency
+    while tb.cycle <= last_old:
+        assert len(tb.requests) == requests, f"request {last_old - tb.cycle} cycles before the owed answers"
+        await FallingEdge(dut.clk)
+    popped = await transmit_pending(tb, counters[2], limit=40000)
+    assert popped == tb.expected_bits(counters[2]), "block of an earlier frame used"
