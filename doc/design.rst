@@ -472,10 +472,11 @@ given with the transmitter block in the interface specification. In short, an
 arm whose first chip is due less than MARGIN cycles after it, or whose
 programmed time lies up to 2^20 cycles in the past, ends as TX_LATE, and a
 frame-format block outside the generator's limits or a programmed time 2^29 or
-more cycles ahead ends as CFG_ERR. Nothing is sent in either case. An
-immediate transmission has its first chip MARGIN cycles after the arm. MARGIN
-values below 10 act as 10, the cycles that the decision and the generator
-pipeline take.
+more cycles ahead ends as CFG_ERR. Nothing is sent in either case. MARGIN
+applies to delayed transmissions, and values below 10 act as 10, the cycles
+that the decision and the generator pipeline take. An immediate transmission
+has its first chip 10 cycles after the arm, or later when it waits for the STS
+prefetch.
 
 The chip generator starts three cycles before its first output cycle. In that
 cycle the STS unit must hold its prefetched blocks. If it does not, a delayed

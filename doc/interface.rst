@@ -995,7 +995,8 @@ Transmitter block (unit 8)
      - [9:0]
      - MARGIN
      - 48
-     - setup margin in cycles, values below 10 act as 10
+     - setup margin of a delayed transmission in cycles, values below 10
+       act as 10
 
 .. list-table::
    :header-rows: 1
@@ -1047,7 +1048,8 @@ decides, and an arm that ends with ``tx_late`` sends nothing.
    * - delayed, otherwise
      - the frame is sent with its RMARKER on chip 8 C_rm + o
    * - immediate
-     - the frame is sent with o = 0 and C_first = C_arm + MARGIN
+     - the frame is sent with o = 0 and C_first = C_arm + 10, or later (see
+       below)
 
 These rows are decided within six cycles of C_arm. The chip generator starts three
 cycles before the first output cycle, which is C_first or, when the frame

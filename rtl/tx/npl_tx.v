@@ -40,6 +40,7 @@ module npl_tx (
   // cycles from the generator start to the first output cycle
   localparam [NPL_CYC_W-1:0] TX_LATENCY = 3;
   localparam [NPL_TS_W-1:0] CYCLE_TICKS = NPL_TICK_CYCLE;
+  localparam [NPL_CYC_W-1:0] MARGIN_FLOOR = NPL_TX_MARGIN_MIN;
 
   // programmed times from HORIZON to PAST cycles ahead are refused, later ones read as past
   localparam [NPL_CYC_W-1:0] HORIZON = 1 << (NPL_CYC_W - 1);
@@ -150,7 +151,8 @@ module npl_tx (
   wire [NPL_CYC_W-1:0] gen_cycles_wide = {{(NPL_CYC_W - GEN_CYCLES_W) {1'b0}}, gen_cycles_q};
   wire [NPL_CYC_W-1:0] lead_wide = {{(NPL_CYC_W - GEN_CYCLES_W) {1'b0}}, lead_q};
   wire [NPL_CYC_W-1:0] margin_wide = {{(NPL_CYC_W - NPL_TX_MARGIN_W) {1'b0}}, margin_q};
-  wire [NPL_CYC_W-1:0] first_cycle_imm = arm_cycle_q + margin_wide;
+  // an immediate frame takes the earliest start, and the STS prefetch may move it later
+  wire [NPL_CYC_W-1:0] first_cycle_imm = arm_cycle_q + MARGIN_FLOOR;
   wire [NPL_CYC_W-1:0] start_lead = now_cycle - start_cycle_q;
   wire start_due = (state_q == ST_WAIT) && (start_lead == 0);
   wire sts_needed = (n_sts_q != 0);

@@ -6,6 +6,9 @@ from cocotb.triggers import FallingEdge
 import sts_ref
 from stsbench import CMD_ZEROIZE, PH_STS, ST_BUSY, ST_COEF_LATE, ST_KEY_ERR, ST_STALE, StsBench
 
+# pulses beyond two blocks, so that an STS needs a third
+THREE_BLOCKS = 256
+
 
 async def transmit(tb, counter, limit=20000, release=None):
     """Arm for transmit and pop every pulse; returns the popped polarity bits."""
@@ -212,7 +215,7 @@ async def test_restart_tags(dut):
     """Two re-arms bring a tag back while its answers are owed: the third frame waits for them by tag."""
     tb = StsBench(dut)
     await tb.start()
-    tb.set_cfg(n_sts=2)
+    tb.set_cfg(n_sts=THREE_BLOCKS // tb.sts_pulses + 1)
     tb.gnt_probability = 1.0
     latency = random.randint(200, 400)
     tb.latency = (latency, latency)
@@ -310,7 +313,7 @@ async def test_grant_in_arm_cycle(dut):
     """A re-arm in the cycle of a grant: the grant counts for the old frame, whose tag then waits."""
     tb = StsBench(dut)
     await tb.start()
-    tb.set_cfg(n_sts=2)
+    tb.set_cfg(n_sts=THREE_BLOCKS // tb.sts_pulses + 1)
     tb.gnt_probability = 1.0
     latency = random.randint(150, 250)
     tb.latency = (latency, latency)

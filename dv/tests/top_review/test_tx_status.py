@@ -41,7 +41,7 @@ async def delayed_arm(device, programmed, counter, command_cycle):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def tx_late_boundary_exact(dut):
-    """TX_LATE exactly when the first chip is due less than MARGIN cycles after the arm cycle."""
+    """TX_LATE exactly when the first chip is due less than MARGIN cycles after the arm cycle, immediate without it."""
     bench = Bench(dut)
     config = bench.frame_config(payload=b"boundary", counter=0x100)
     await bench.start(config)
@@ -51,12 +51,12 @@ async def tx_late_boundary_exact(dut):
     await a.load_payload(config.payload)
     margin = field(await a.apb.read(unit_config(DEFS.UNIT_TX, 1)), REGS.TX_MARGIN_LSB, REGS.TX_MARGIN_W)
 
-    # immediate: first chip exactly MARGIN cycles after the arm
+    # immediate: first chip once the STS blocks are in, at least 10 cycles after the arm
     await a.arm_tx(SESSION, config.sts_counter)
     record = await a.wait_record(DEFS.RTYPE_TX)
     assert record.status == DEFS.ST_OK, f"immediate: {record}"
-    first = first_chip_cycles(bench)[-1]
-    assert first - watch.cycles[-1] == margin, f"immediate: first chip {first - watch.cycles[-1]} cycles after the arm"
+    immediate_lead = first_chip_cycles(bench)[-1] - watch.cycles[-1]
+    assert 10 <= immediate_lead < margin, f"immediate: first chip {immediate_lead} cycles after the arm"
 
     # calibrate the arm cycle against the command, then both sides of the boundary
     counter = 0x110
@@ -84,7 +84,8 @@ async def tx_late_boundary_exact(dut):
             assert record.status == DEFS.ST_OK, f"first chip {slack} after the arm, margin {margin}: {record}"
             assert first_chip_cycles(bench)[-1] == first_cycle, "first chip not in the programmed cycle"
         results[slack] = record.status
-    dut._log.info("margin %d, outcome by first chip after the arm: %s", margin, results)
+    dut._log.info("margin %d, immediate first chip %d cycles after the arm, outcome by first chip after the arm: %s",
+                  margin, immediate_lead, results)
     assert results.get(margin) == DEFS.ST_OK and results.get(margin - 1) == DEFS.ST_TX_LATE, results
 
 

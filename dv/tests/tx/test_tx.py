@@ -9,6 +9,8 @@ ST_OK, ST_TX_LATE, ST_KEY_NOT_READY, ST_TX_UNDERRUN, ST_CFG_ERR = 0, 6, 7, 10, 1
 MARGIN_MIN = 10
 # two blocks from the modelled key unit, with a grant every cycle, before the generator starts
 PREFETCH_CYCLES = 40
+# pulses beyond two blocks, so that an STS needs a third
+THREE_BLOCKS = 256
 
 SPACINGS = ((127, 2), (127, 3), (31, 4), (31, 5))
 
@@ -80,28 +82,34 @@ async def test_rmarker_timing(dut):
 
 @cocotb.test()
 async def test_immediate(dut):
-    """Immediate transmits: first chip MARGIN cycles after the arm, or once the STS blocks are in."""
+    """Immediate transmits: first chip 10 cycles after the arm, or once the STS blocks are in; MARGIN plays no part."""
     tb = TxBench(dut)
     await tb.start()
-    for margin in (random.randint(PREFETCH_CYCLES, 80), random.randint(MARGIN_MIN, 20), MARGIN_MIN):
+    for margin, n_sts in ((random.randint(MARGIN_MIN, 80), 0), (random.randint(0, 80), random.randint(1, 2)),
+                          (random.randint(0, 80), 0), (MARGIN_MIN, 1)):
         tb.set_tx_cfg(ant_delay=random.getrandbits(16), margin=margin)
         k, log2_spacing = random.choice(SPACINGS)
-        tb.set_frame(k, log2_spacing, random.randint(1, 2), 8, random.randint(1, 2))
+        tb.set_frame(k, log2_spacing, random.randint(1, 2), 8, n_sts)
         coded = random_bits(3)
         counter = random.getrandbits(31)
         chips, rmarker_index = tb.expected_frame(counter, coded)
         tb.pay_bits.extend(coded)
         first_active = len(tb.active_cycles)
         ends = len(tb.end_status)
+        requests = len(tb.requests)
         arm_cycle = await tb.arm(counter=counter, immediate=True)
         await tb.wait_idle()
         await tb.cycles(4)
-        assert tb.end_status[ends:] == [("done", ST_OK)], f"margin {margin}: ends {tb.end_status[ends:]}"
+        label = f"margin {margin}, {n_sts} STS symbols"
+        assert tb.end_status[ends:] == [("done", ST_OK)], f"{label}: ends {tb.end_status[ends:]}"
         first = tb.active_cycles[first_active]
-        if margin >= PREFETCH_CYCLES:
-            assert first == arm_cycle + margin, f"margin {margin}: first chip {first - arm_cycle} cycles after the arm"
+        if n_sts == 0:
+            assert first == arm_cycle + MARGIN_MIN, f"{label}: first chip {first - arm_cycle} cycles after the arm"
         else:
-            assert first >= arm_cycle + margin
+            # the last prefetch answer comes key_latency cycles after its grant, three cycles of generator follow
+            assert first > arm_cycle + MARGIN_MIN, f"{label}: started before the STS blocks were in"
+            assert first <= arm_cycle + 2 * tb.key_latency + 10, f"{label}: first chip {first - arm_cycle} cycles after the arm"
+        assert len(tb.requests) > requests or n_sts == 0
         ts = int(dut.tx_ts.value) - tb.ant_delay
         assert ts % 1024 == 0, "immediate RMARKER not on chip 0 of a cycle"
         tb.check_frame(ts // 128 - rmarker_index, chips)
@@ -147,7 +155,7 @@ async def test_tx_late(dut):
 
 @cocotb.test()
 async def test_margin_floor(dut):
-    """MARGIN below the floor acts as the floor, for delayed and immediate transmits."""
+    """MARGIN below the floor acts as the floor."""
     tb = TxBench(dut)
     await tb.start()
     tb.set_tx_cfg(margin=random.randint(0, MARGIN_MIN - 1))
@@ -165,12 +173,6 @@ async def test_margin_floor(dut):
         await tb.cycles(4)
         expected = ("late", ST_TX_LATE) if slack < 0 else ("done", ST_OK)
         assert tb.end_status[ends:] == [expected], f"slack {slack}: ends {tb.end_status[ends:]}"
-    tb.pay_bits.clear()
-    tb.pay_bits.extend([1])
-    active_before = len(tb.active_cycles)
-    arm_cycle = await tb.arm(immediate=True)
-    await tb.wait_idle()
-    assert tb.active_cycles[active_before] == arm_cycle + MARGIN_MIN
 
 
 @cocotb.test()
@@ -242,8 +244,8 @@ async def test_underrun_status(dut):
     tb = TxBench(dut)
     await tb.start()
     tb.set_tx_cfg(margin=PREFETCH_CYCLES)
-    # three STS symbols need three blocks, so the third is missing once grants stop
-    tb.set_frame(31, 4, 1, 8, 3)
+    # enough STS symbols for three blocks, so the third is missing once grants stop
+    tb.set_frame(31, 4, 1, 8, THREE_BLOCKS // tb.sts_pulses + 1)
     for case in ("full", "payload", "sts"):
         coded = random_bits(4)
         chips, rmarker_index = tb.expected_frame(0, coded)
@@ -289,7 +291,7 @@ async def test_sts_not_ready(dut):
         tb.gnt_probability = 0.0 if case == "slow" else 1.0
         # the first block fails before the start, the third on air
         tb.error_counters = {"slow": set(), "key error": {counter}, "key error on air": {counter + 2}}[case]
-        tb.set_frame(31, 4, 1, 8, 3 if end == "done" else 2)
+        tb.set_frame(31, 4, 1, 8, THREE_BLOCKS // tb.sts_pulses + 1 if end == "done" else 2)
         tb.pay_bits.clear()
         tb.pay_bits.extend([1, 0])
         chips, rmarker_index = tb.expected_frame(counter, [1, 0])
