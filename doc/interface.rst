@@ -1681,12 +1681,54 @@ low). In the first cycle after either reset ends every port accepts a transfer
 normally.
 
 The soft reset lasts 16 cycles from the CTRL write, and IRQ SRST_DONE is set
-in its last cycle. While it is in progress the global registers, the tables,
+in its last cycle. A CTRL write with SRST during a soft reset starts the 16
+cycles again. While it is in progress the global registers, the tables,
 the session table, the root key, the round controller and key blocks and the
 FIFO answer APB accesses normally. Accesses to the datapath resources end with
 PSLVERR: the CIR windows, the transmit buffer and the config and status words
 of units 0 to 8. TX_ARM and RX_ARM are refused, and no unit of the radio
 datapath accepts a request.
+
+The soft reset alone acts on the ports as follows. Its first cycle is the
+cycle after the access phase of the CTRL write, the first with STATUS.SRST
+set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - During the soft reset
+     - After it
+   * - ``adc_i``, ``adc_q``
+     - ignored, the receive datapath holds no sample
+     - sampled again once a receive window opens
+   * - ``rx_en``
+     - low from the second cycle, the receive window is closed
+     - low until the next receive window
+   * - ``rx_gain``
+     - GAIN_INIT of the front end from the second cycle
+     - GAIN_INIT until the AGC runs again
+   * - ``tx_chip``, ``tx_active``
+     - zero and low from the second cycle, the frame is cut
+     - idle until the next transmission
+   * - ``xtal_trim``
+     - kept, a pending trim change is dropped
+     - kept
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``,
+       ``prdata``, ``pready``, ``pslverr``
+     - Every transfer is answered without wait states except a CIR read,
+       which ends at once with PSLVERR. A transfer to a datapath resource ends
+       with PSLVERR, read data zero and no effect. Other transfers act
+       normally, and FIFO_DATA reads pop the FIFO in order.
+     - normal from the first cycle after the last soft-reset cycle
+   * - ``irq``
+     - IRQ_STATUS kept, SRST_DONE set in the last cycle, and the event of the
+       ABORTED record of the operation in flight set when that record ends
+     - normal
+
+The time base, the FIFO with its reservations, every register and table and
+the keys are kept, so the FIFO_LEVEL seen after a soft reset is the level
+before it plus the ABORTED record of the operation in flight.
 
 Where requests meet
 -------------------

@@ -196,6 +196,14 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        key unit under KDF and round-controller load, an abort in the cycle of
        an STS request and of an answer, every frame's pulses against AES-CTR
      - stale answer dropped, new frame waiting for owed answers
+   * - resets
+     - ``top_review.soft_reset_alone_mid_traffic``,
+       ``top_review.hardware_reset_alone_mid_traffic``
+     - each reset alone during a receive stream and a transmission, with
+       register, datapath, FIFO_DATA and CIR transfers in the soft reset, a
+       transfer in flight at ``rst_n``, ports checked in every reset cycle and
+       a transfer in the first cycle after each reset
+     - receiver and transmitter reset, FIFO read during the soft reset
    * - receive timestamp
      - ``top_review.rx_timestamp_slips_fast_tx``,
        ``top_review.rx_timestamp_slips_slow_tx``
