@@ -265,8 +265,22 @@ Streams between units
    * - rrc
      - tx, sfd, sts, key
      - ``rrc_tx_*``, ``rrc_rx_*``, ``rrc_abort``, ``rrc_sts_*``,
-       ``rrc_blk_bound``
-     - radio operations, aborts, STS counters and block boundaries
+       ``rrc_blk_bound``, ``rrc_blk_index``, ``rrc_blk_host``
+     - radio operations, aborts, STS counters and block boundaries with the
+       block index (``rrc_blk_host`` for a host-armed operation)
+   * - key
+     - rrc
+     - ``key_ready``, ``key_act_block``, ``key_rrc_*``
+     - keys ready, ACT_BLOCK of each active set, AES results
+   * - rrc
+     - pay
+     - ``rrc_msg_sel``, ``rrc_msg_len``, ``rrc_msg_rdata``, with
+       ``pay_txbuf_addr``
+     - bytes of a scheduled message
+   * - rrc
+     - trk, hif
+     - ``rrc_sess_active``
+     - sessions with an exchange in progress, which hold the crystal trim
    * - rrc
      - hif
      - ``rrc_fifo_*``, ``rrc_rec_push``, ``rrc_rec_data``, ``rrc_overrun``
@@ -387,6 +401,29 @@ is odd. The SFD unit marks the data-mode cycle that carries lag 0
 lanes 0 to 3 of the next one. The matched filter takes exactly
 N_sts coefficient sets, one at lag 0 of each STS symbol. Windows that start in
 the gap keep the last set, and their outputs are not used.
+
+Tone canceller
+~~~~~~~~~~~~~~
+
+The front end's canceller subtracts one complex tone from the converter
+samples. Its oscillator starts at NOTCH_FREQ when the canceller is switched on.
+The amplitude a is found by LMS: the residual is correlated with the oscillator
+over a block of 2^NOTCH_BLOCK cycles, and the block sum, shifted right by
+NOTCH_BLOCK + NOTCH_MU, is added to a.
+
+The frequency loop reads the turn of the amplitude between two updates,
+Im(a_k conj(a_(k-1))). The turn is normalized so that the larger of its
+magnitude and that of Re(a_k conj(a_(k-1))) has its leading one at bit 14,
+which gives the 16-bit error e. The loop steps only when that leading one
+stood at bit NOTCH_MIN or above before normalization. The step added to the
+frequency word is e / 2^NOTCH_KF rounded to the nearest integer, with halves
+rounded up::
+
+    step = floor((e + 2^(NOTCH_KF - 1)) / 2^NOTCH_KF)
+
+and e itself when NOTCH_KF is 0. Truncation would bias every step by half an
+LSB toward lower frequency. NOTCH_KF takes the values 0 to 17. Larger values
+are reserved, because their rounding offset does not fit the error's width.
 
 First path
 ~~~~~~~~~~
@@ -565,20 +602,36 @@ Ranging
 Sessions, blocks, rounds and slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each session has a role (initiator or responder), a block start time and
-length, a number of rounds per block, slots of fixed length, a reply delay, a
-retry limit and enables for hopping and contention. The scheduler keeps the
-next event time of every session and serves the earliest. One radio operation
-is armed at a time. An operation is armed only if its frame or receive window
-lies inside its slot and the FIFO words of every record it can produce have
-been reserved.
+Each session has a role (initiator or responder), a block start time, index
+and length, a number of rounds per block, a number of slots per round, a slot
+length, a reply offset, a retry limit, a window margin, a drift shift and
+enables for hopping, contention and REPORT. The host writes them into the
+session table and issues SESS_START. The scheduler copies the words of every
+enabled session at SESS_START and reads none of them later, so a write to a
+running session takes effect at the next SESS_START.
 
-In hopping mode the round used in block b + 1 is drawn from an AES output under
-the session's hopping key and reduced to the number of rounds by
-multiply-high. In the contention phase each responder draws its slot in the
-same way under the contention key, and the initiator arms one receive per
-contention slot. The AES input blocks of the draws are numbered by position,
-not by how many draws were made:
+All schedule times are system times in ticks, taken modulo 2^40, and every
+comparison of two times uses the sign of their difference modulo 2^40. The
+block that starts at BLK_START has the index BLK_INDEX, which the two ends of
+a session agree on. Block b starts at
+B(b) = BLK_START + (b - BLK_INDEX) x BLK_LEN x 1024, round r of the block at
+B(b) + r x SLOTS x SLOT_LEN x 1024, and slot k of the round SLOT_LEN x 1024
+ticks after slot k - 1. The scheduler steps these times by addition, and keeps
+b as a 32-bit count. BLK_START must lie ahead of the SESS_START command by less
+than 2^39 ticks, and BLK_LEN x 1024 must be less than 2^38 ticks, so that every
+distance that is compared stays below 2^39.
+
+A session uses one round of every block. Without hopping it is round 0. With
+hopping, the block at BLK_START uses round 0 and the round of block b + 1 is
+drawn during block b. A failed attempt is retried in the following round of
+the same block, up to RETRY retries and while a round is left.
+
+In hopping mode the round is drawn from an AES output under the session's
+hopping key and reduced to the number of rounds by multiply-high. In the
+contention phase each responder draws its slot in the same way under the
+contention key, and the initiator arms one receive per contention slot. The
+AES input blocks of the draws are numbered by position, not by how many draws
+were made:
 
 .. list-table::
    :header-rows: 1
@@ -592,20 +645,212 @@ not by how many draws were made:
    * - contention
      - 0x02, 3 zero bytes, responder identifier (32 bits), block index b
        (32 bits), round index (16 bits), contention draw number in the round
-       (16 bits), all big-endian
+       (16 bits, 0), all big-endian
      - slot = (Y[127:96] x contention slots) >> 32
 
 Y[127:96] is the first four bytes of the AES output, read big-endian. The
-responder identifier is a session-table field written by the host, and it
-keeps two responders of one contention phase from drawing the same slot
+responder identifier RESP_ID is a session-table field written by the host, and
+it keeps two responders of one contention phase from drawing the same slot
 sequence.
 
-The responder re-anchors its block start to the receive timestamp of every
-POLL that passes the STS check. For its next receive it widens the window,
-within its slot, by the worst drift since that POLL, computed as the elapsed
-time shifted right by the session's drift shift (13 gives 122 ppm, which
-covers two ends at 40 ppm with margin). A retry takes place in the next round,
-up to the retry limit.
+The hopping draw for block b + 1 is made when the session leaves block b, that
+is after its RANGE record or the last failed attempt of block b, under the
+hopping key that is active then. A draw that the key unit refuses (no keys)
+gives round 0, and the operations of that block then end as KEY_NOT_READY.
+The responder draws its contention slot c when it accepts the POLL of the
+round, under the contention key active then, and a refused draw gives c = 0.
+At the initiator a RESP receive that is not accepted moves on to the next
+contention slot without ending the attempt, and the attempt fails only when
+the receive of slot C' is not accepted either. A RESP with STS_FAIL ends the
+exchange at once.
+
+Slot plan
+~~~~~~~~~
+
+Within the round the messages take fixed slots. C is CSLOTS when CONT is set
+and 0 otherwise, and C' is the larger of C and 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Message
+     - Initiator
+     - Responder
+   * - 0
+     - POLL
+     - transmit
+     - receive
+   * - 1 to C'
+     - RESP
+     - one receive in each slot until a RESP is accepted
+     - transmit in slot 1 without contention, in slot 1 + c with contention
+   * - C' + 1
+     - FINAL
+     - transmit
+     - receive
+   * - C' + 2
+     - REPORT, when REPORT is set
+     - receive
+     - transmit
+
+The RMARKER of every frame lies REPLY ticks after the start of its slot, so a
+reply follows its request by a whole number of slots. The lead of a frame is
+the time from its first preamble chip to its RMARKER, (N_pre + N_sfd) x P
+chips, and its tail is the time from the RMARKER to the end of its last data
+symbol, (N_sts + 1) S + 16 (44 + 2 (8 n + 22)) cycles for a message of n
+bytes. At SESS_START the scheduler computes both from the frame-format block
+and refuses the session, with one ERR record of status CFG_ERR and no further
+records, unless all of these hold at the system time of the command:
+
+* ROUNDS is at least 1 and SLOTS is at least C' + 2 (C' + 3 with REPORT);
+* BLK_LEN is at least ROUNDS x SLOTS x SLOT_LEN, and the distance limits above
+  hold;
+* REPLY is at least the lead plus the arm lead plus WIN_MARGIN;
+* REPLY plus WIN_MARGIN plus the tail of the longest message (FINAL) fits in
+  the slot.
+
+Every transmitted frame therefore lies inside its slot by construction.
+
+A message is accepted only if its frame ends with status OK, its header names
+the session identifier, the expected message type, the block index [7:0] and
+the round index, and, for FINAL and REPORT, its tag checks. A responder
+accepts FINAL only if the responder identifier in it is its own RESP_ID.
+
+Receive windows and re-anchoring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A receive window is placed around the expected frame. With E the expected
+RMARKER time, the window opens at E - lead - M - W and closes at E + M + W. M
+is the session's window margin WIN_MARGIN and W the drift allowance, the time
+from the last anchor to the nominal opening shifted right by DRIFT (0 turns the
+widening off), at most one round. The window of RESP, FINAL and REPORT is
+clipped to its slot, and it closes no later than the slot end less the tail
+of its message, so a frame that is still received when the window closes ends
+inside the slot. The responder's POLL window is not clipped at its opening,
+because the session has no operation in the slot before it.
+
+The initiator anchors on its own POLL of the round. The responder anchors on
+SESS_START until its first accepted POLL, and then on every accepted POLL: it
+sets the start of the POLL's slot to RX(POLL) - REPLY and derives its block
+start and every later slot from there. A POLL that fails the STS check is not
+accepted, so it moves no schedule.
+
+Operations
+~~~~~~~~~~
+
+The scheduler hands each operation to the radio sequencer 64 cycles (the arm
+lead) before its frame starts or its window opens. The compare tree
+(``npl_rrc_pick``) chooses, among the sessions whose next operation has
+reached its arm time, the one with the earliest arm time, and the lower
+session index on a tie. When the chosen operation finds the sequencer busy, it
+waits. It is armed when the sequencer becomes free if its frame start is still
+at least the transmit setup margin ahead or its window has not closed, and a
+window armed late opens at once. Otherwise it is not armed and ends in a
+record of its own type: SKIPPED in a SKIP record when the sequencer was held by
+another session or by a host operation, and SLOT_MISSED in an RX or TX record
+when it was held by the same session. Either ends the attempt.
+
+Before an operation is armed the round controller reserves the FIFO words of
+every record that it can produce: 39 for a receive and 3 for a transmission,
+and 8 more for a RANGE record, because every scheduled operation can end its
+exchange. A SKIP, SLOT_MISSED or RANGE record of an operation that was not
+armed is written only if its words are free (2 for SKIP and 1 for SLOT_MISSED,
+each with the 8 for RANGE), and is otherwise counted as an overrun. An
+operation whose words are not free is not armed and writes no record. It
+counts as an overrun (OVERRUN and the NO_ROOM count) and its attempt fails.
+
+The STS counter of every frame follows from its position (Counters). A key set
+derived by the host for ranging names the block from which it is used
+(ACT_BLOCK, key config word 3), agreed with the other end. The scheduler
+signals the block boundary of every block with ``rrc_blk_bound`` and the block
+index, at the arm time of the block's first operation, and the key unit makes
+the pending set active at the first boundary whose block index is at least
+ACT_BLOCK. A derivation that is still running at that boundary leaves the
+session without keys for that block, so its operations end as KEY_NOT_READY
+rather than use the old set.
+
+Exchange outcome
+~~~~~~~~~~~~~~~~
+
+An exchange is in progress (``rrc_sess_active``) from the arm of POLL at the
+initiator, and from the acceptance of POLL at the responder, until the end of
+its attempt. The responder computes the time of flight once FINAL is accepted
+and writes a RANGE record. The initiator writes a RANGE record when REPORT is
+accepted, or after its FINAL transmission when REPORT is not set. Neither end
+retries after FINAL has been sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failure of an attempt
+     - Outcome
+   * - STS_FAIL on a frame of the exchange
+     - RANGE record with STS_FAIL at once, no retry in that block
+   * - tag mismatch on FINAL or REPORT
+     - RANGE record with AUTH_FAIL at once, no retry in that block
+   * - FINAL receive fails at the responder when REPORT is not set, or
+       REPORT receive fails at the initiator
+     - RANGE record with the status of that receive at once (at the
+       initiator with its Ra and Da), no retry
+   * - any other failure before FINAL (no frame, CRC or PHR error, late,
+       skipped, missed slot, header mismatch, key not ready, collision, soft
+       reset)
+     - retry in the next round; after the last allowed attempt a RANGE record
+       with RETRY_LIMIT
+   * - ABORT, ZEROIZE
+     - the armed operation ends with ABORTED, and no RANGE record follows
+
+A frame that ends with status OK but is not accepted (header or RESP_ID) counts
+as NO_FRAME in this table. At the responder a POLL is not part of an exchange
+until it is accepted, so a POLL with STS_FAIL is an ordinary failure before
+FINAL. A responder that has written its RANGE record does not listen again in
+that block. Two responders that choose the same contention slot normally make the
+initiator's receive fail, and both retry in the next round with a new draw.
+
+Round controller structure
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``npl_rrc``
+     - command decode, FIFO reservation, choice between host and scheduled
+       operations, session abort, status words
+   * - ``npl_rrc_seq``
+     - radio sequencer: one operation at a time, key check, STS counter from
+       the block index and the active set's ACT_BLOCK, transmit and receive
+       windows, frame results, record writer shared by host and scheduled
+       operations
+   * - ``npl_rrc_sched``
+     - per-session schedule state, slot plan, windows, anchoring, retries,
+       counters from position, draw requests
+   * - ``npl_rrc_pick``
+     - registered compare tree over the sessions' arm times
+   * - ``npl_rrc_xchg``
+     - per-session exchange state: timestamps and intervals, message bytes for
+       the payload encoder, parsing of received messages, tag requests,
+       RANGE records
+   * - ``npl_rrc_tof``
+     - shift-and-add products and the non-restoring divider
+   * - ``npl_rrc_aes``
+     - the round controller's AES client: draws and AES-CMAC tags
+
+The scheduler passes each operation to the sequencer as its session, kind
+(transmit, receive or record only), message type, RMARKER time or window,
+block index, round and slot, and reservation. The sequencer returns the
+operation's status, its timestamp, the quality flags and the first six payload
+words of a received frame. After the RX or TX record of a scheduled operation
+the sequencer keeps the reservation until ``npl_rrc_xchg`` has decided whether
+a RANGE record follows, and writes it from the same reservation, so that an
+operation and its records are one reservation. The decision comes at once for
+most operations. It waits for the tag of FINAL or REPORT and for the time of
+flight, a few hundred cycles at most. The payload encoder takes the bytes of a
+scheduled message from ``npl_rrc_xchg`` (``rrc_msg_sel``, ``rrc_msg_len``,
+``rrc_msg_rdata``) and those of a host-armed transmission from the transmit
+buffer.
 
 DS-TWR exchange
 ~~~~~~~~~~~~~~~
@@ -641,7 +886,9 @@ unsigned number of ticks (up to 67 ms). The responder computes
 
 as a signed number with 4 fractional bits (units of 1/16 tick), rounded toward
 zero. The products are formed by shift and add and the quotient by a
-non-restoring divider, one bit a cycle, once per exchange.
+non-restoring divider, one bit a cycle, once per exchange. The computation
+(``npl_rrc_tof``) has a fixed latency of 53 cycles from start to done, which
+``make test-rrc_tof`` checks on every run.
 
 Messages
 ~~~~~~~~
@@ -673,11 +920,12 @@ little-endian and are sent in byte order, byte 0 first.
      - none
      - 4
    * - RESP
-     - none
-     - 4
+     - responder identifier RESP_ID (bytes 4 to 7)
+     - 8
    * - FINAL
-     - Ra (bytes 4 to 7), Da (bytes 8 to 11), tag (bytes 12 to 19)
-     - 20
+     - Ra (bytes 4 to 7), Da (bytes 8 to 11), the RESP_ID of the RESP that
+       Ra was measured on (bytes 12 to 15), tag (bytes 16 to 23)
+     - 24
    * - REPORT
      - ToF (bytes 4 to 7, signed, 1/16 tick), tag (bytes 8 to 15)
      - 16
@@ -687,10 +935,261 @@ authenticates the timing of a frame, not its PHR and payload. An attacker who
 overpowers FINAL after a genuine preamble and STS could otherwise shorten Ra or
 lengthen Da and so the range. The tag is the 8 most significant bytes of
 AES-CMAC(K_msg, C || m), where C is the frame's first STS counter (32 bits,
-big-endian) and m is the payload bytes before the tag. A receiver computes no
+big-endian) and m is the payload bytes after the header and before the tag.
+C || m is one block for FINAL (16 bytes) and 8 bytes for REPORT. The header is
+not in m because C and the session's key already fix its fields. A receiver computes no
 time of flight from a FINAL, and an initiator accepts no ToF from a REPORT,
 before the tag has been checked. A tag mismatch ends the exchange like an STS
 failure.
+
+Round controller arithmetic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three self-contained units of the round controller hold its arithmetic and
+its AES traffic. ``npl_rrc`` instantiates them.
+
+Time of flight
+^^^^^^^^^^^^^^
+
+``npl_rrc_tof`` computes
+
+   ToF = trunc(16 (Ra Rb - Da Db) / (Ra + Rb + Da + Db))
+
+from four 32-bit unsigned intervals and gives it as a 32-bit signed number in
+units of 1/16 tick. A result outside the 32-bit signed range is saturated to
+0x7FFFFFFF or 0x80000000, and a zero denominator gives 0. The intervals are
+captured in the cycle of ``tof_start``, so they can change afterwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``tof_start``
+     - in
+     - 1
+     - one-cycle start, ignored while ``tof_busy`` is high
+   * - ``tof_ra``, ``tof_rb``, ``tof_da``, ``tof_db``
+     - in
+     - 32
+     - Ra, Rb, Da and Db in ticks, unsigned
+   * - ``tof_abort``
+     - in
+     - 1
+     - returns the unit to idle in the next cycle, with no done. It takes
+       priority over a start in the same cycle
+   * - ``tof_busy``
+     - out
+     - 1
+     - high from the cycle after the start to the cycle before done
+   * - ``tof_done``
+     - out
+     - 1
+     - one cycle at the end of a run that was not aborted
+   * - ``tof_value``
+     - out
+     - 32
+     - the ToF, valid with ``tof_done`` and held until the next done
+
+The computation runs in fixed phases, each cycle with at most one adder of 38
+bits or less on any path:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles after start
+     - Phase
+     - Work
+   * - 1
+     - setup
+     - 3 Ra and 3 Da (34 bits), Ra + Rb and Da + Db (33 bits)
+   * - 2 to 17
+     - multiply
+     - both products at two bits a cycle (radix 4, the digit selects 0, a,
+       2a or 3a into a 34-bit accumulator). The denominator (34 bits) is
+       added in the same cycles
+   * - 18, 19
+     - subtract
+     - Ra Rb - Da Db and Da Db - Ra Rb in two 33-bit halves. The sign of the
+       first selects the 64-bit magnitude
+   * - 20
+     - range check
+     - the magnitude shifted left by 4 is a 68-bit dividend. Its upper 37 bits
+       are compared with the denominator, and a result at or above it means a
+       quotient of 2^31 or more, which saturates
+   * - 21 to 51
+     - divide
+     - 31 quotient bits, one a cycle, by a non-restoring divider with a 36-bit
+       signed partial remainder. The check of cycle 20 is the first step of
+       the division
+   * - 52
+     - output
+     - sign applied, saturation or zero selected, result registered
+
+Because the range check leaves fewer than 2^31 for the quotient magnitude,
+the negated quotient never overflows, and a true quotient of exactly -2^31
+saturates to the value it already has. Synthesis of the unit alone at the
+slow corner (``make synth-rrc_tof UNITS=rrc_tof``) gives 4,142 cells and meets
+16.03 ns with 0.53 ns to spare by the layout estimate and 0.04 ns by the
+static estimate. The longest path is the upper half of the subtraction and
+the magnitude select.
+
+Scheduler choice
+^^^^^^^^^^^^^^^^
+
+``npl_rrc_pick`` finds the earliest valid session among SESSIONS (1 to 8)
+next-event times. Session a is earlier than session b when
+(t_a - t_b) mod 2^40 has bit 39 set, and of two equal times the lower index
+wins. The unit is a tree of three registered levels. Level 1 compares the
+pairs (0, 1), (2, 3), (4, 5) and (6, 7), and levels 2 and 3 compare the
+winners of the level before in the same way. At each node the right entry
+wins only when it is valid and strictly earlier than the left one, or when
+the left one is not valid. Sessions at and above SESSIONS enter as invalid
+leaves, so the latency is 3 cycles for every build. A new set of inputs is
+taken in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``sess_valid``
+     - in
+     - SESSIONS
+     - bit s is high when session s has a pending event
+   * - ``sess_time``
+     - in
+     - 40 SESSIONS
+     - event time of session s in bits ``[40*s +: 40]``, in ticks
+   * - ``pick_any``
+     - out
+     - 1
+     - some session of the inputs of 3 cycles before was valid
+   * - ``pick_index``
+     - out
+     - 3
+     - the earliest of them, meaningful with ``pick_any``
+   * - ``pick_time``
+     - out
+     - 40
+     - its event time, meaningful with ``pick_any``
+
+The order is transitive only while all valid times lie within 2^39 - 1 ticks
+of each other. Within that span the tree gives the earliest session, and the
+lowest index among equal earliest times. Outside it the result is the one of
+the tree as described, which the scheduler must not rely on. Each node takes
+one 40-bit subtraction and a 44-bit select per cycle. Synthesis of the unit
+alone with 8 sessions (``make synth-rrc_pick UNITS=rrc_pick``) gives 1,699
+cells and 3.9 ns to spare at 16.03 ns by the layout estimate.
+
+AES client
+^^^^^^^^^^
+
+``npl_rrc_aes`` carries the round controller's two kinds of AES work to the
+key unit's round-controller port, one request at a time. A draw encrypts a
+128-bit input block under the session's hopping or contention key and returns
+(Y[127:96] x n) >> 32 for n of 1 to 31, so the result lies in [0, n). A tag
+returns the 8 most significant bytes of AES-CMAC(K_msg, M) for a message M of
+0 to 16 bytes under the session's message key (key kind 3). M is placed
+left-aligned in ``aes_block`` (byte 0 in bits [127:120]), and the bytes past
+its length are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``aes_start``
+     - in
+     - 1
+     - one-cycle request, ignored while ``aes_busy`` is high
+   * - ``aes_op``
+     - in
+     - 1
+     - 0 draw, 1 tag
+   * - ``aes_sess``
+     - in
+     - 3
+     - session index
+   * - ``aes_kind``
+     - in
+     - 2
+     - key of a draw, NPL_KIND_HOP or NPL_KIND_CONT
+   * - ``aes_count``
+     - in
+     - 5
+     - n of a draw (rounds or contention slots)
+   * - ``aes_block``
+     - in
+     - 128
+     - input block of a draw, or the message of a tag
+   * - ``aes_len``
+     - in
+     - 5
+     - message length of a tag in bytes
+   * - ``aes_flush``
+     - in
+     - 1
+     - drops the request in flight and any key response owed to it
+   * - ``key_ready``
+     - in
+     - SESSIONS
+     - the key unit's ready bits
+   * - ``aes_busy``
+     - out
+     - 1
+     - high from the cycle after the start to the cycle before done
+   * - ``aes_done``
+     - out
+     - 1
+     - one cycle at the end of every request that was not flushed
+   * - ``aes_error``
+     - out
+     - 1
+     - with ``aes_done``, the request gave no result
+   * - ``aes_draw``
+     - out
+     - 5
+     - result of the last draw, held until the next one
+   * - ``aes_tag``
+     - out
+     - 64
+     - result of the last tag, held until the next one
+   * - ``rrc_key_*``, ``key_rrc_*``
+     - out, in
+     - as ``npl_key``
+     - the key unit's round-controller port
+
+A tag takes two AES blocks. The first is L = AES(K_msg, 0). K1 and K2 are
+obtained from L by doubling in GF(2^128) with the constant 0x87, and the
+second block is M xor K1 for a 16-byte message, or M padded with 0x80 and
+zero bytes xor K2 for a shorter one. The draw multiplies the 32-bit word by n
+one bit of n a cycle, most significant first, in a 37-bit sum.
+
+A request is answered at once with ``aes_error`` and no key request when the
+session is not below SESSIONS, its ``key_ready`` bit is low, a draw names a
+kind other than hopping or contention, or a tag is longer than 16 bytes. A
+response with the key unit's error (a refused request, or a zeroization with
+the request in flight) ends the request with ``aes_error``. With an idle
+engine a draw takes 19 cycles from start to done and a tag 27
+(``make test-rrc_aes``). STS requests take the engine first and lengthen both. Synthesis of the unit
+alone (``make synth-rrc_aes UNITS=rrc_aes``) gives 2,203 cells and 3.98 ns to
+spare at 16.03 ns by the layout estimate.
+
+The key port answers every granted request exactly once and grants one
+round-controller request at a time, but its responses carry no tag. A flush
+therefore leaves the unit idle at once and, when a response is still owed,
+marks it stale. A new request can start, but its key request is held until
+the stale response has arrived and been dropped, so a late response is never
+taken by the next request. A flush takes priority over a start in the same
+cycle, and the round controller asserts it on an abort, a zeroization and a
+soft reset.
 
 Keys and counters
 -----------------
@@ -744,9 +1243,10 @@ Key sets
 
 Each session has an active and a pending key set. A derivation writes the
 pending set. The pending set becomes the active set at the session's next
-block boundary (``rrc_blk_bound``), so no block mixes keys, and an AES block in
-progress keeps the keys it started with. An operation armed by the host counts
-as a block boundary of its session. Keys never leave the key unit, and
+block boundary (``rrc_blk_bound``) whose block index is at least the set's
+ACT_BLOCK, so no block mixes keys, and an AES block in progress keeps the keys
+it started with. An operation armed by the host counts as a block boundary of
+its session at any ACT_BLOCK. Keys never leave the key unit, and
 a client names a key by session and kind.
 
 Counters
@@ -762,7 +1262,7 @@ of them skips an operation:
    * - Bits
      - Field
    * - [31:16]
-     - block number since the block in which the key set became active
+     - block index b less the key set's ACT_BLOCK
    * - [15:11]
      - round index within the block
    * - [10:7]
@@ -782,6 +1282,11 @@ request whose counter is not above it with an error, which the STS unit
 reports as a key error. The host can raise the floor with a KDF command (OP 1),
 and the floor returns to zero when a new key set becomes active. A session
 whose floor reaches 2^32 - 1 is exhausted and loses ``key_ready``.
+
+The floor also covers a restart. A SESS_START whose blocks go back to block
+indices already used under the active set (a BLK_START or BLK_INDEX written
+again) gets every STS request refused until a new key set is active, so its
+operations end as KEY_NOT_READY and no counter is used twice.
 
 AES engine
 ~~~~~~~~~~
@@ -811,8 +1316,9 @@ Crystal trim
 The crystal-trim code changes only between exchanges, because a change in the
 middle of a DS-TWR exchange scales one end's reply time and biases the
 result. A TRIM_LOAD command that arrives while any session has an exchange in
-progress (``rrc_sess_active`` not zero) is held by the host interface and
-issued in the first cycle in which no exchange is in progress.
+progress (``rrc_sess_active`` not zero) is held in the tracker's trim unit
+(``rrc_trim_hold``) and takes effect in the first cycle in which no exchange
+is in progress. The tracker's own trim update is held in the same way.
 
 Errors and resets
 -----------------

@@ -43,6 +43,51 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - random arms, results and aborts against a reference sequencer in
        Python
      - every state pair of the sequencer visited
+   * - scheduled operations
+     - ``rrc``, ``rrc_small``
+     - one session against the modelled radio, FIFO and key port: POLL
+       RMARKER times and arm lead, STS counters from block, round and slot,
+       RESP windows, reservations of 11 and 47 words, retry in the next round
+       and RANGE with RETRY_LIMIT, CFG_ERR of a session with too few slots;
+       POLL, RESP, FINAL and REPORT bytes and tags against the cryptography
+       package, ToF of the responder against Python integers, AUTH_FAIL of a
+       FINAL with an altered tag, RESP after re-anchoring on the POLL, round
+       of the next block drawn under the hopping key
+     - initiator and responder, REPORT on and off, round limit before the
+       retry limit
+   * - key activation block
+     - ``key``
+     - a pending set becomes active at the first scheduled boundary whose
+       block index reaches ACT_BLOCK and at any host-armed boundary, and a
+       boundary that meets the running derivation leaves the session without
+       keys for that block
+     - block index one below ACT_BLOCK, equal, derivation still running
+   * - time of flight
+     - ``rrc_tof``
+     - ToF against Python integers for uniform and random-width intervals,
+       DS-TWR exchanges to 100 m with reply times of 0.2 to 5 ms and both ends
+       within 40 ppm (range error under 5 cm), done exactly 53 cycles after
+       the start
+     - zero denominator, all inputs at 2^32 - 1, negative results, quotients
+       2^31 - 1 and 2^31 of both signs, start in the done cycle, abort at
+       every cycle of a run
+   * - scheduler choice
+     - ``rrc_pick``, ``rrc_pick_1``
+     - a new input set in every cycle, pick 3 cycles later against the tree
+       rule in Python and, for times within 2^39 - 1 ticks, against the
+       earliest-session rule, on 8 and on 1 session
+     - no session valid, times across the 2^40 wrap, ties, differences of
+       2^39 - 1, 2^39 and 2^39 + 1, reset in a stream
+   * - AES client
+     - ``rrc_aes``, ``rrc_aes_small``
+     - with the key unit, root key loaded and session keys derived by the
+       KDF command, draws under both kinds and tags of 1 to 16 bytes against
+       the cryptography package and the KDF in Python, with and without
+       competing STS requests, a start in each done cycle
+     - flush at each of 40 cycles of a draw and a tag with the next request
+       right after it, flush with a key response owed, session without
+       keys, pending keys not yet active, draw under the STS key, 17-byte
+       tag, zeroization with a request in flight, with and without a flush
    * - DS-TWR
      - top level
      - ToF against the model, reply times with sub-chip fractions (review 1)
