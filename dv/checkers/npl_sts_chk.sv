@@ -49,11 +49,11 @@ module npl_sts_chk (
       for (int b = 0; b < 2; b++) begin
         logic [2:0] count;
         count = owed_count[b];
-        if (answer && answer_seq == b && count != 0) begin
+        if (answer && answer_seq == 1'(b) && count != 0) begin
           for (int i = 0; i < 3; i++) owed_frame[b][i] <= owed_frame[b][i+1];
           count = count - 3'd1;
         end
-        if (sts_key_req && key_sts_gnt && sts_key_tag[0] == b) begin
+        if (sts_key_req && key_sts_gnt && sts_key_tag[0] == 1'(b)) begin
           owed_frame[b][count[1:0]] <= frame;
           count = count + 3'd1;
         end
