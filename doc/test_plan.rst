@@ -217,8 +217,8 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - transmit timing
      - ``top_review.tx_late_boundary_exact``
      - first chip exactly MARGIN cycles after the arm cycle is sent, one cycle
-       less ends as TX_LATE, an immediate transmit starts MARGIN cycles after
-       the arm
+       less ends as TX_LATE, an immediate transmit starts at least 10 cycles
+       after the arm, once the STS blocks are in
      - both sides of the margin
    * - transmit arm checks
      - ``tx``
