@@ -52,7 +52,17 @@ module npl_trk_est (
   localparam Y_W = 24;
   localparam SY_W = 34;
   localparam SXY_W = 42;
+  localparam X_W = 8;
+  localparam SX_W = 16;
+  localparam SXX_W = 24;
+  localparam NUM_W = 56;
+  localparam DEN_W = 34;
+  localparam QUO_W = 22;
+  localparam REM_W = NUM_W + 5;
   localparam [15:0] PPM_SCALE = 16'd15625;
+  // 88 ppm as oscillator frequency times RATIO, the ppm scale being 15625 / 2^42
+  localparam signed [PROD_W-1:0] DRIFT_LIMIT = 68'sd24769797951;
+  localparam signed [ANG_W+5:0] SEGMENT_TURN = 22'sd65536;
 
   localparam [1:0] MODE_NONE = 2'd0;
   localparam [1:0] MODE_FINE = 2'd1;
@@ -67,12 +77,19 @@ module npl_trk_est (
   localparam [4:0] ST_ZK_SUM = 5'd6;
   localparam [4:0] ST_WAIT = 5'd7;
   localparam [4:0] ST_FINE_SET = 5'd8;
-  localparam [4:0] ST_LS_T = 5'd9;
-  localparam [4:0] ST_LS_N = 5'd10;
-  localparam [4:0] ST_LS_NM = 5'd11;
-  localparam [4:0] ST_LS_NP = 5'd12;
+  localparam [4:0] ST_LS_DEN = 5'd9;
+  localparam [4:0] ST_LS_SXY = 5'd10;
+  localparam [4:0] ST_LS_NUM = 5'd12;
   localparam [4:0] ST_LS_FREQ = 5'd13;
+  localparam [4:0] ST_LS_DIV = 5'd14;
   localparam [4:0] ST_LS_PHASE = 5'd15;
+  localparam [4:0] ST_LS_SLOPE = 5'd16;
+  localparam [4:0] ST_COARSE_RANGE = 5'd3;
+  localparam [4:0] ST_ZK_SQ = 5'd21;
+  localparam [4:0] ST_LS_SXX = 5'd22;
+  localparam [4:0] ST_LS_CENTRE = 5'd23;
+  localparam [4:0] ST_LS_OFFSET = 5'd24;
+  localparam [4:0] ST_COARSE_CHECK = 5'd25;
   localparam [4:0] ST_RATE = 5'd17;
   localparam [4:0] ST_PPM = 5'd18;
   localparam [4:0] ST_PPM_SET = 5'd19;
@@ -188,8 +205,21 @@ module npl_trk_est (
                                                           : phase_y + {{(Y_W - ANG_W) {unwrap_step[ANG_W-1]}}, unwrap_step};
   reg signed [SY_W-1:0] sum_y;
   reg signed [SXY_W-1:0] sum_xy;
-  reg [8:0] symbol_next;
+  reg [SX_W-1:0] sum_x;
+  reg [SXX_W-1:0] sum_xx;
+  reg [X_W-1:0] symbol_index;
+  reg [X_W-1:0] zk_hold_index;
+  reg [X_W-1:0] zk_index;
+  reg [X_W-1:0] sfd_index;
   reg zk_was_commit;
+  reg [PROD_W-1:0] fit_part;
+  reg [DEN_W-1:0] fit_den;
+  reg [REM_W-1:0] div_rem;
+  reg [QUO_W-1:0] div_quo;
+  reg [4:0] div_step;
+  reg div_neg;
+  reg signed [ANG_W+5:0] coarse_angle;
+  reg coarse_checked;
   reg signed [MUL_A_W-1:0] slope;
   reg signed [23:0] freq_step;
   reg from_fit;
@@ -210,10 +240,23 @@ module npl_trk_est (
   wire [5:0] fine_shift = {1'b0, recip_shift} + {3'd0, spread_log2} + (fine_d8 ? 6'd3 : 6'd2);
   wire [5:0] freq_shift = {1'b0, recip_shift} + {3'd0, spread_log2};
   wire signed [PROD_W-1:0] product = mul_p >>> mul_shift;
-  wire signed [SXY_W+1:0] centred = {sum_xy[SXY_W-1], sum_xy, 1'b0} - mul_p[SXY_W+1:0];
-  wire signed [MUL_A_W-1:0] centred_wide = {{(MUL_A_W - SXY_W - 2) {centred[SXY_W+1]}}, centred};
-  wire signed [     10:0] extrap_index = {1'b0, symbol_next, 1'b0} + {6'd0, lead, 1'b0} - {2'b00, fit_count} + 11'sd1;
   wire ppm_over = (product > 68'sd32767) || (product < -68'sd32768);
+
+  // least-squares slope N Sxy - Sx Sy over N Sxx - Sx^2, by long division of the magnitudes
+  wire signed [PROD_W-1:0] fit_num = $signed(fit_part) - mul_p;
+  wire [PROD_W-1:0] fit_num_mag = fit_num[PROD_W-1] ? -fit_num : fit_num;
+  wire fit_num_over = |fit_num_mag[PROD_W-1:NUM_W-1];
+  wire [REM_W-1:0] div_trial_den = {{(REM_W - DEN_W) {1'b0}}, fit_den} << div_step;
+  wire div_take = div_rem >= div_trial_den;
+  wire [QUO_W-1:0] div_half = {1'b0, div_quo[QUO_W-1:1]} + {{(QUO_W - 1) {1'b0}}, div_quo[0]};
+  wire signed [MUL_A_W-1:0] fit_slope_mag = {{(MUL_A_W - QUO_W) {1'b0}}, div_half};
+  wire signed [MUL_A_W-1:0] fit_slope_value = div_neg ? -fit_slope_mag : fit_slope_mag;
+  wire [X_W+3:0] extrap_index = {4'd0, sfd_index} + {{X_W{1'b0}}, lead};
+  wire [X_W-1:0] symbol_index_next = (symbol_index == {X_W{1'b1}}) ? symbol_index : symbol_index + 1'b1;
+
+  // a coarse branch beyond 88 ppm is taken one segment turn nearer zero
+  wire signed [ANG_W+5:0] coarse_turned = mul_p[PROD_W-1] ? coarse_angle + SEGMENT_TURN : coarse_angle - SEGMENT_TURN;
+  wire coarse_out_of_range = (mul_p > DRIFT_LIMIT) || (mul_p < -DRIFT_LIMIT);
 
   // A z_k whose window began before an oscillator change mixes two frequencies. Every z_k that arrives
   // within one symbol and the correlator and peak-window latency of a change is dropped, whatever the
@@ -234,9 +277,7 @@ module npl_trk_est (
 
   always @(*) begin
     case (state)
-      ST_LS_T: recip_count = fit_count;
-      ST_LS_N: recip_count = fit_count - 9'd1;
-      ST_LS_NM: recip_count = fit_count + 9'd1;
+      ST_LS_CENTRE: recip_count = fit_count;
       default: recip_count = {2'b00, code_len};
     endcase
   end
@@ -272,7 +313,20 @@ module npl_trk_est (
       phase_y        <= {Y_W{1'b0}};
       sum_y          <= {SY_W{1'b0}};
       sum_xy         <= {SXY_W{1'b0}};
-      symbol_next    <= 9'd0;
+      sum_x          <= {SX_W{1'b0}};
+      sum_xx         <= {SXX_W{1'b0}};
+      symbol_index   <= {X_W{1'b0}};
+      zk_hold_index  <= {X_W{1'b0}};
+      zk_index       <= {X_W{1'b0}};
+      sfd_index      <= {X_W{1'b0}};
+      fit_part       <= {PROD_W{1'b0}};
+      fit_den        <= {DEN_W{1'b0}};
+      div_rem        <= {REM_W{1'b0}};
+      div_quo        <= {QUO_W{1'b0}};
+      div_step       <= 5'd0;
+      div_neg        <= 1'b0;
+      coarse_angle   <= {(ANG_W + 6) {1'b0}};
+      coarse_checked <= 1'b0;
       zk_was_commit  <= 1'b0;
       slope          <= {MUL_A_W{1'b0}};
       freq_step      <= 24'd0;
@@ -337,6 +391,10 @@ module npl_trk_est (
         det_qsum_i  <= acq_det_qsum_i;
         det_qsum_q  <= acq_det_qsum_q;
       end
+      // every symbol since lock has an index, the ones dropped or skipped too
+      if (zk_vld && mode == MODE_ACCUM) begin
+        symbol_index <= symbol_index_next;
+      end
       if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM) && settle_left == 8'd0) begin
         if (zk_pending) begin
           zk_missed <= 1'b1;
@@ -345,9 +403,11 @@ module npl_trk_est (
         zk_hold_i      <= zk_i;
         zk_hold_q      <= zk_q;
         zk_hold_commit <= zk_commit;
+        zk_hold_index  <= symbol_index;
       end
       if (sfd_det && mode == MODE_ACCUM) begin
         sfd_pending <= 1'b1;
+        sfd_index   <= symbol_index;
       end
 
       case (state)
@@ -363,15 +423,16 @@ module npl_trk_est (
             sfd_pending <= 1'b0;
             mode        <= MODE_DONE;
             if (ls_en && fit_count >= 9'd3) begin
-              mul_a     <= {{(MUL_A_W - SY_W) {sum_y[SY_W-1]}}, sum_y};
-              mul_b     <= $signed({9'd0, fit_count}) - 18'sd1;
+              mul_a     <= {{(MUL_A_W - SXX_W) {1'b0}}, sum_xx};
+              mul_b     <= {9'd0, fit_count};
               mul_shift <= 6'd0;
-              resume    <= ST_LS_T;
+              resume    <= ST_LS_SXX;
               state     <= ST_WAIT;
             end
           end else if (zk_pending) begin
             zk_pending    <= 1'b0;
             zk_was_commit <= zk_hold_commit;
+            zk_index      <= zk_hold_index;
             atan_start    <= 1'b1;
             atan_re       <= {{2{zk_hold_i[21]}}, zk_hold_i};
             atan_im       <= {{2{zk_hold_q[21]}}, zk_hold_q};
@@ -401,16 +462,42 @@ module npl_trk_est (
 
         ST_DIFF: begin
           if (atan_done) begin
-            mul_a <= {{(MUL_A_W - ANG_W - 22) {segment_angle[ANG_W+5]}}, segment_angle, 16'd0};
-            mul_b <= recip_b;
-            mul_shift <= coarse_shift;
-            resume <= ST_COARSE_SET;
-            state <= ST_WAIT;
+            coarse_angle   <= segment_angle;
+            coarse_checked <= 1'b0;
+            mul_a          <= {{(MUL_A_W - ANG_W - 22) {segment_angle[ANG_W+5]}}, segment_angle, 16'd0};
+            mul_b          <= recip_b;
+            mul_shift      <= coarse_shift;
+            resume         <= ST_COARSE_CHECK;
+            state          <= ST_WAIT;
+          end
+        end
+
+        // range check of the branch: the frequency times RATIO against the ppm limit
+        ST_COARSE_CHECK: begin
+          freq_step <= product[23:0];
+          mul_a     <= {{(MUL_A_W - 24) {product[23]}}, product[23:0]};
+          mul_b     <= {2'b00, ratio};
+          mul_shift <= 6'd0;
+          resume    <= ST_COARSE_RANGE;
+          state     <= ST_WAIT;
+        end
+
+        ST_COARSE_RANGE: begin
+          if (coarse_out_of_range && !coarse_checked) begin
+            coarse_angle   <= coarse_turned;
+            coarse_checked <= 1'b1;
+            mul_a          <= {{(MUL_A_W - ANG_W - 22) {coarse_turned[ANG_W+5]}}, coarse_turned, 16'd0};
+            mul_b          <= recip_b;
+            mul_shift      <= coarse_shift;
+            resume         <= ST_COARSE_CHECK;
+            state          <= ST_WAIT;
+          end else begin
+            state <= ST_COARSE_SET;
           end
         end
 
         ST_COARSE_SET: begin
-          freq_est   <= product[23:0];
+          freq_est   <= freq_step;
           freq_load  <= 1'b1;
           lock_req   <= 1'b1;
           mode       <= MODE_FINE;
@@ -446,25 +533,31 @@ module npl_trk_est (
                 end
               end
             end else if (mode == MODE_ACCUM) begin
-              if (zk_was_commit) begin
+              if (zk_was_commit && fit_count != 9'h1FF) begin
                 last_angle <= atan_angle;
                 phase_y    <= phase_next;
                 sum_y      <= sum_y + {{(SY_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
+                sum_x      <= sum_x + {{(SX_W - X_W) {1'b0}}, zk_index};
                 mul_a      <= {{(MUL_A_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
-                mul_b      <= {9'd0, fit_count};
+                mul_b      <= {{(MUL_B_W - X_W) {1'b0}}, zk_index};
                 mul_shift  <= 6'd0;
                 resume     <= ST_ZK_SUM;
                 state      <= ST_WAIT;
-              end
-              if (zk_was_commit || fit_count != 9'd0) begin
-                symbol_next <= symbol_next + 9'd1;
               end
             end
           end
         end
 
         ST_ZK_SUM: begin
-          sum_xy    <= sum_xy + mul_p[SXY_W-1:0];
+          sum_xy <= sum_xy + mul_p[SXY_W-1:0];
+          mul_a  <= {{(MUL_A_W - X_W) {1'b0}}, zk_index};
+          mul_b  <= {{(MUL_B_W - X_W) {1'b0}}, zk_index};
+          resume <= ST_ZK_SQ;
+          state  <= ST_WAIT;
+        end
+
+        ST_ZK_SQ: begin
+          sum_xx    <= sum_xx + mul_p[SXX_W-1:0];
           fit_count <= fit_count + 9'd1;
           state     <= ST_IDLE;
         end
@@ -476,60 +569,100 @@ module npl_trk_est (
           fine_done   <= 1'b1;
           mode        <= MODE_ACCUM;
           skip_left   <= zk_skip;
-          fit_count   <= 9'd0;
-          symbol_next <= 9'd0;
-          sum_y       <= {SY_W{1'b0}};
-          sum_xy      <= {SXY_W{1'b0}};
-          from_fit    <= 1'b0;
+          fit_count    <= 9'd0;
+          symbol_index <= {X_W{1'b0}};
+          sum_y        <= {SY_W{1'b0}};
+          sum_xy       <= {SXY_W{1'b0}};
+          sum_x        <= {SX_W{1'b0}};
+          sum_xx       <= {SXX_W{1'b0}};
+          from_fit     <= 1'b0;
           state       <= ST_RATE;
         end
 
-        // slope = 6 (2 Sxy - (N-1) Sy) / (N (N-1) (N+1)), turns per symbol times 2^20
-        ST_LS_T: begin
-          mul_a     <= (centred_wide <<< 6) + (centred_wide <<< 5);
-          mul_b     <= recip_b;
-          mul_shift <= {1'b0, recip_shift};
-          resume    <= ST_LS_N;
-          state     <= ST_WAIT;
+        // slope in 2^-20 turn per symbol, with the symbol index since lock as abscissa
+        ST_LS_SXX: begin
+          fit_part <= mul_p;
+          mul_a    <= {{(MUL_A_W - SX_W) {1'b0}}, sum_x};
+          mul_b    <= {{(MUL_B_W - SX_W) {1'b0}}, sum_x};
+          resume   <= ST_LS_DEN;
+          state    <= ST_WAIT;
         end
 
-        ST_LS_N: begin
-          mul_a     <= product[MUL_A_W-1:0];
-          mul_b     <= recip_b;
-          mul_shift <= {1'b0, recip_shift};
-          resume    <= ST_LS_NM;
-          state     <= ST_WAIT;
+        ST_LS_DEN: begin
+          fit_den <= fit_part[DEN_W-1:0] - mul_p[DEN_W-1:0];
+          mul_a   <= {{(MUL_A_W - SXY_W) {sum_xy[SXY_W-1]}}, sum_xy};
+          mul_b   <= {9'd0, fit_count};
+          resume  <= ST_LS_SXY;
+          state   <= ST_WAIT;
         end
 
-        ST_LS_NM: begin
-          mul_a     <= product[MUL_A_W-1:0];
-          mul_b     <= recip_b;
-          mul_shift <= {1'b0, recip_shift};
-          resume    <= ST_LS_NP;
-          state     <= ST_WAIT;
+        ST_LS_SXY: begin
+          fit_part <= mul_p;
+          mul_a    <= {{(MUL_A_W - SY_W) {sum_y[SY_W-1]}}, sum_y};
+          mul_b    <= {{(MUL_B_W - SX_W) {1'b0}}, sum_x};
+          resume   <= ST_LS_NUM;
+          state    <= ST_WAIT;
         end
 
-        ST_LS_NP: begin
-          slope     <= product[MUL_A_W-1:0];
-          fit_slope <= product[31:0];
-          mul_a     <= product[MUL_A_W-1:0] <<< 12;
+        // the quotient is taken in 2^-21 turn and rounded
+        ST_LS_NUM: begin
+          div_neg  <= fit_num[PROD_W-1];
+          div_rem  <= fit_num_over ? {REM_W{1'b1}} : {fit_num_mag[REM_W-6:0], 5'd0};
+          div_quo  <= {QUO_W{1'b0}};
+          div_step <= QUO_W - 1;
+          state    <= ST_LS_DIV;
+        end
+
+        ST_LS_DIV: begin
+          div_quo <= {div_quo[QUO_W-2:0], div_take};
+          if (div_take) begin
+            div_rem <= div_rem - div_trial_den;
+          end
+          if (div_step == 5'd0) begin
+            state <= ST_LS_SLOPE;
+          end else begin
+            div_step <= div_step - 5'd1;
+          end
+        end
+
+        ST_LS_SLOPE: begin
+          slope     <= fit_slope_value;
+          fit_slope <= fit_slope_value[31:0];
+          mul_a     <= fit_slope_value <<< 12;
           mul_b     <= recip_b;
           mul_shift <= freq_shift;
           resume    <= ST_LS_FREQ;
           state     <= ST_WAIT;
         end
 
-        // The phase step is the drift from the centre of the fit only, so the STS and data
-        // keep the phase of the preamble CIR that the rake weights come from.
         ST_LS_FREQ: begin
           freq_step <= product[23:0];
+          mul_a     <= {{(MUL_A_W - X_W - 4) {1'b0}}, extrap_index};
+          mul_b     <= {9'd0, fit_count};
+          mul_shift <= 6'd0;
+          resume    <= ST_LS_CENTRE;
+          state     <= ST_WAIT;
+        end
+
+        // distance from the centre of the fit to the extrapolation point, 2^-4 symbol
+        ST_LS_CENTRE: begin
+          mul_a     <= mul_p[MUL_A_W-1:0] - {{(MUL_A_W - SX_W) {1'b0}}, sum_x};
+          mul_b     <= recip_b;
+          mul_shift <= {1'b0, recip_shift} - 6'd4;
+          resume    <= ST_LS_OFFSET;
+          state     <= ST_WAIT;
+        end
+
+        ST_LS_OFFSET: begin
           mul_a     <= slope;
-          mul_b     <= {{(MUL_B_W - 11) {extrap_index[10]}}, extrap_index};
-          mul_shift <= 6'd1;
+          mul_b     <= product[MUL_B_W-1:0];
+          mul_shift <= 6'd4;
           resume    <= ST_LS_PHASE;
           state     <= ST_WAIT;
         end
 
+        // The phase step is the drift from the centre of the fit only, so the STS and data
+        // keep the phase of the preamble CIR that the rake weights come from.
         ST_LS_PHASE: begin
           freq_est   <= freq_est + freq_step;
           freq_load  <= 1'b1;

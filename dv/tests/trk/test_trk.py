@@ -70,15 +70,17 @@ async def pulse(bench, signal, cycles=1):
     signal.value = 0
 
 
-async def detect(bench, freq, tap, gen):
-    """Present a detection whose quarter sums, bin and adjacent-period product carry the carrier offset."""
+async def detect(bench, freq, tap, gen, quarter_freq=None):
+    """Present a detection whose quarter sums, bin and adjacent-period product carry the carrier offset.
+    The quarter sums may carry another offset, which moves the branch of the coarse estimate."""
     dut = bench.dut
     period = bench.period
     start = gen.random()
+    quarter_freq = freq if quarter_freq is None else quarter_freq
     qsum_i = 0
     qsum_q = 0
     for quarter in range(4):
-        value = 20000 * np.exp(2j * np.pi * (start + freq * period / 4 * quarter)) + gen.normal(0, 300, 2) @ [1, 1j]
+        value = 20000 * np.exp(2j * np.pi * (start + quarter_freq * period / 4 * quarter)) + gen.normal(0, 300, 2) @ [1, 1j]
         qsum_i |= (int(round(value.real)) & 0x3FFFF) << (18 * quarter)
         qsum_q |= (int(round(value.imag)) & 0x3FFFF) << (18 * quarter)
     turn = freq * period
@@ -238,6 +240,98 @@ async def fit_and_ppm(dut):
     assert abs((after - fine) - expected_step) < 3
     assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(after)
     assert bench.status(3) & 0xFF == count
+
+
+@cocotb.test()
+async def fit_with_skipped_symbols(dut):
+    """Least-squares slope and phase step over committed symbols with gaps, against numpy with the
+    symbol index since lock as abscissa."""
+    bench = TrkBench(dut)
+    await bench.start()
+    gen = rng()
+    freq_true = carrier_for_ppm(-17.0)
+    stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
+    cocotb.start_soon(stream.run())
+    await lock(bench, freq_true, 40, gen)
+
+    dut.sfd_phase.value = PH_ACCUM
+    slope = -0.0033
+    intercept = 0.41
+    indices = []
+    measured = []
+    index = 0
+    for _ in range(bench.config["zk_skip"]):
+        await send_zk(bench, 0.0, commit=1)
+        index += 1
+    for symbol in range(48):
+        phase = intercept + slope * index + gen.normal(0, 0.01)
+        commit = int(symbol < 3 or gen.random() > 0.3)
+        if commit:
+            value = 1.5e6 * np.exp(2j * np.pi * phase)
+            measured.append(np.angle(np.round(value.real) + 1j * np.round(value.imag)) / (2 * np.pi))
+            indices.append(index)
+        await send_zk(bench, phase, commit=commit)
+        index += 1
+    sfd_index = index
+    dut.sfd_sfd_det.value = 1
+    await bench.tick()
+    dut.sfd_sfd_det.value = 0
+    step = None
+    for _ in range(300):
+        if dut.u_trk.u_est.phase_add.value:
+            step = signed(dut.u_trk.u_est.phase_step.value.to_unsigned(), 32) / 2**32
+            break
+        await bench.tick()
+    assert step is not None, "no phase step after the fit"
+    assert await wait_for(bench, dut.trk_ppm_vld, 300), "no ppm after the fit"
+
+    unwrapped = np.unwrap(np.array(measured) * 2 * np.pi) / (2 * np.pi)
+    fit_slope, _ = np.polyfit(np.array(indices), unwrapped, 1)
+    got_slope = bench.fit_slope() / 2**20
+    dut._log.info("%d of 48 symbols committed, slope %.6e turn/symbol, numpy %.6e", len(indices), got_slope,
+                  fit_slope)
+    assert abs(got_slope - fit_slope) < 2e-6 + 1e-4 * abs(fit_slope)
+    lead = bench.config["lead"]
+    expected_step = fit_slope * (sfd_index + lead - np.mean(indices))
+    dut._log.info("phase step %.6f turn, expected %.6f", step, expected_step)
+    assert abs(step - expected_step) < 1e-4
+    assert bench.status(3) & 0x1FF == len(indices)
+
+
+async def coarse_branch_run(dut, ppm, quarter_turns, expected_turns):
+    bench = TrkBench(dut)
+    await bench.start()
+    gen = rng()
+    freq_true = carrier_for_ppm(ppm)
+    quarter_freq = freq_true + quarter_turns / bench.period
+    dut.sfd_phase.value = PH_SEARCH
+    await bench.tick(20)
+    await detect(bench, freq_true, 100, gen, quarter_freq=quarter_freq)
+    dut.sfd_phase.value = PH_LOCK
+    await bench.tick(400)
+    coarse = bench.nco_freq() / 2**32
+    expected = freq_true + expected_turns / bench.period
+    dut._log.info("true %+.1f ppm, quarter sums one branch %+d, coarse %.4e turn/sample, expected %.4e", ppm,
+                  quarter_turns, coarse, expected)
+    assert abs(coarse - expected) < 0.05 / bench.period, "coarse frequency on the wrong branch"
+
+
+@cocotb.test()
+async def coarse_branch_range_check(dut):
+    """A coarse branch one symbol rate off, beyond 88 ppm, is taken back one turn."""
+    await coarse_branch_run(dut, 25.0, 1, 0)
+
+
+@cocotb.test()
+async def coarse_branch_range_check_negative(dut):
+    """The same below zero."""
+    await coarse_branch_run(dut, -31.0, -1, 0)
+
+
+@cocotb.test()
+async def coarse_branch_at_80ppm_kept(dut):
+    """A branch at 80 ppm lies inside the range and is kept."""
+    await coarse_branch_run(dut, 80.0, 0, 0)
 
 
 async def slip_run(dut, ppm):
