@@ -5,6 +5,7 @@ import cocotb
 import numpy as np
 from scipy import stats
 from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from common.device import Device
 from common.records import RxRecord
@@ -15,6 +16,7 @@ CIR_TAPS = int(os.environ.get("NPL_CIR_TAPS", "1016"))
 ADC_WIDTH = int(os.environ.get("NPL_ADC_WIDTH", "6"))
 FULL = os.environ.get("NPL_PPM_TARGET_FULL", "") == "1"
 SEED = int(os.environ.get("NPL_PPM_TARGET_SEED", "0"))
+TRACE = os.environ.get("NPL_PPM_TARGET_TRACE", "") == "1"
 
 LANES = 8
 SNR_DB = -10.0
@@ -90,6 +92,7 @@ class PlaybackBench:
     def samples(self, chips, ppm):
         """Received samples of one frame after a noise lead-in, and where the frame starts."""
         lead = int(self.gen.integers(*LEAD_CHIPS))
+        self.lead = lead
         fraction = float(self.gen.uniform(0, 1))
         config = channel.ChannelConfig(amplitude=AMPLITUDE, snr_db=SNR_DB, tx_ppm=ppm, rx_ppm=0.0,
                                        carrier_phase=float(self.gen.uniform(0, 2 * np.pi)),
@@ -128,6 +131,7 @@ class PlaybackBench:
         dut.start.value = 1
         await RisingEdge(dut.clk_b)
         dut.start.value = 0
+        self.start_ns = get_sim_time("ns")
 
         # wait on the interrupt alone, so no Python runs while the samples play
         hung = None
@@ -154,12 +158,27 @@ class PlaybackBench:
         return record, hung
 
 
+async def trace(bench, name, signal):
+    """Log each rising edge of an internal strobe, in preamble symbols from the start of the frame."""
+    while True:
+        await RisingEdge(signal)
+        cycles = (get_sim_time("ns") - bench.start_ns) / 16.0 - bench.lead / LANES
+        bench.dut._log.info("  %s at symbol %.1f", name, cycles / (127 * 4 / LANES))
+
+
 @cocotb.test(timeout_time=4000, timeout_unit="sec")
 async def clock_offset_target(dut):
     """Clock-offset error over a 64-symbol preamble at -10 dB per pulse, random offset in
     [-40, +40] ppm between the ends and random sampling phase."""
     bench = PlaybackBench(dut)
     await bench.start()
+    if TRACE:
+        top = dut.u_b
+        for name, signal in (("detection", top.acq_det), ("coarse", top.u_trk.u_est.lock_req),
+                             ("lock", top.trk_lock), ("sfd", top.sfd_sfd_det),
+                             ("timeout", top.u_sfd.timed_out), ("evaluation", top.u_acq.u_eval.eval_done),
+                             ("found", top.u_acq.u_eval.found)):
+            cocotb.start_soon(trace(bench, name, signal))
     errors = []
     lost = []
     hung = []
@@ -182,8 +201,10 @@ async def clock_offset_target(dut):
             continue
         estimate = RxRecord(record).ppm_raw * PPM_LSB
         errors.append(estimate - ppm)
-        dut._log.info("trial %d: true %+.4f ppm, estimate %+.4f ppm, error %+.4f ppm, status %s", trial, ppm,
-                      estimate, estimate - ppm, record.status_name)
+        classes = await bench.device.read_status(DEFS.UNIT_SFD, 3)
+        dut._log.info("trial %d: true %+.4f ppm, estimate %+.4f ppm, error %+.4f ppm, status %s, symbols "
+                      "classified %d +1, %d -1, %d 0", trial, ppm, estimate, estimate - ppm, record.status_name,
+                      classes & 0xFF, (classes >> 8) & 0xFF, (classes >> 16) & 0xFF)
 
     errors = np.array(errors)
     rms = float(np.sqrt(np.mean(errors**2))) if len(errors) else float("nan")
