@@ -351,6 +351,12 @@ the symbol grid is placed so that it lands at the peak-tap register
 At lock the DFT bin gives the coarse frequency and the adjacent-period angle
 of D refines it. The phase between quarter-code partial sums selects the
 branch, because at 80 ppm both the bin and the adjacent-period angle can wrap.
+The branch is then range checked. When the coarse frequency lies beyond
+88 ppm, the segment angle is moved one turn toward zero and the frequency is
+computed again, once. A wrong branch lies one segment turn (about 152 ppm for
+P = 508) from the true offset, so the check catches every wrong branch of a
+frame whose true offset is under 64 ppm. Between 64 and 80 ppm it cannot tell
+the two branches apart and keeps the quarter-sum decision.
 The fine estimate is the angle of z_k conj(z_(k-D)) over symbols D apart (D is
 4 or 8). At lock the realigner shifts the sample stream so that every symbol
 starts on lane 0, or on lanes 0 and 4 in turn when P/4 is odd, and from then on
@@ -362,9 +368,18 @@ reference and only +1 symbols are committed to the preamble bank. The first
 symbol whose energy reaches the energy of the last z_k in LOCK, shifted right
 by ZERO_SHIFT, is classified +1 and becomes the reference, and a weaker symbol
 before it is classified 0. The tracker
-fits the phase of z_k against the symbol index. At SFD detection the NCO takes
-the residual slope and the phase drift from the centre of the committed
-symbols to the extrapolation point, but not the mean phase, so the STS and
+fits the phase of z_k against the symbol index since lock. Every symbol after
+lock has an index, the ones skipped, dropped after an oscillator change or
+classified 0 included, so a symbol left out of the fit leaves the later
+abscissas in place. With x the index and y the unwrapped phase, the slope is
+
+   (N Sxy - Sx Sy) / (N Sxx - Sx^2)
+
+and its quotient is formed by a long division, one bit a cycle, once per frame
+at SFD detection. At SFD detection the NCO takes
+the residual slope and the phase drift from the centre of the fit (Sx / N) to
+the extrapolation point (the index of the last SFD symbol plus LEAD), but not
+the mean phase, so the STS and
 data keep the phase of the preamble CIR from which the rake weights are taken.
 
 The SFD unit switches the matched filter to STS mode as soon as the SFD is
