@@ -60,6 +60,8 @@ module npl_trk_est (
   localparam QUO_W = 22;
   localparam REM_W = NUM_W + 5;
   localparam [15:0] PPM_SCALE = 16'd15625;
+  // samples from the centre of a correlation window to its z_k, less half a symbol
+  localparam [9:0] ZK_LATENCY = 10'd160;
   // 88 ppm as oscillator frequency times RATIO, the ppm scale being 15625 / 2^42
   localparam signed [PROD_W-1:0] DRIFT_LIMIT = 68'sd24769797951;
   localparam signed [ANG_W+5:0] SEGMENT_TURN = 22'sd65536;
@@ -90,6 +92,8 @@ module npl_trk_est (
   localparam [4:0] ST_LS_CENTRE = 5'd23;
   localparam [4:0] ST_LS_OFFSET = 5'd24;
   localparam [4:0] ST_COARSE_CHECK = 5'd25;
+  localparam [4:0] ST_FEED = 5'd26;
+  localparam [4:0] ST_FIT_ADD = 5'd27;
   localparam [4:0] ST_RATE = 5'd17;
   localparam [4:0] ST_PPM = 5'd18;
   localparam [4:0] ST_PPM_SET = 5'd19;
@@ -199,9 +203,10 @@ module npl_trk_est (
   wire signed [ANG_W+3:0] fine_sum_next = fine_sum + {{4{fine_step[ANG_W-1]}}, fine_step};
   wire signed [ANG_W+3:0] fine_mean = fine_sum_next >>> fine_pairs_log2;
   reg [ANG_W-1:0] last_angle;
+  reg [ANG_W-1:0] fit_angle;
   reg signed [Y_W-1:0] phase_y;
-  wire signed [ANG_W-1:0] unwrap_step = $signed(atan_angle - last_angle);
-  wire signed [Y_W-1:0] phase_next = (fit_count == 9'd0) ? {{(Y_W - ANG_W) {atan_angle[ANG_W-1]}}, atan_angle}
+  wire signed [ANG_W-1:0] unwrap_step = $signed(fit_angle - last_angle);
+  wire signed [Y_W-1:0] phase_next = (fit_count == 9'd0) ? {{(Y_W - ANG_W) {fit_angle[ANG_W-1]}}, fit_angle}
                                                           : phase_y + {{(Y_W - ANG_W) {unwrap_step[ANG_W-1]}}, unwrap_step};
   reg signed [SY_W-1:0] sum_y;
   reg signed [SXY_W-1:0] sum_xy;
@@ -220,6 +225,15 @@ module npl_trk_est (
   reg div_neg;
   reg signed [ANG_W+5:0] coarse_angle;
   reg coarse_checked;
+  reg [X_W-1:0] fit_x;
+  reg [X_W-1:0] fine_last_index;
+  reg [3:0] fine_count;
+  reg [3:0] feed_left;
+  reg [2:0] feed_pos;
+  reg [23:0] fine_df;
+  reg [7:0] zk_age;
+  reg [13:0] ring_span;
+  reg [13:0] feed_time;
   reg signed [MUL_A_W-1:0] slope;
   reg signed [23:0] freq_step;
   reg from_fit;
@@ -253,6 +267,7 @@ module npl_trk_est (
   wire signed [MUL_A_W-1:0] fit_slope_value = div_neg ? -fit_slope_mag : fit_slope_mag;
   wire [X_W+3:0] extrap_index = {4'd0, sfd_index} + {{X_W{1'b0}}, lead};
   wire [X_W-1:0] symbol_index_next = (symbol_index == {X_W{1'b1}}) ? symbol_index : symbol_index + 1'b1;
+  wire [9:0] symbol_samples = {3'd0, code_len} << spread_log2;
 
   // a coarse branch beyond 88 ppm is taken one segment turn nearer zero
   wire signed [ANG_W+5:0] coarse_turned = mul_p[PROD_W-1] ? coarse_angle + SEGMENT_TURN : coarse_angle - SEGMENT_TURN;
@@ -272,6 +287,16 @@ module npl_trk_est (
       settle_left <= {1'b0, symbol_chips[9:3]} + {7'd0, |symbol_chips[2:0]} + ZK_SETTLE;
     end else if (settle_left != 8'd0) begin
       settle_left <= settle_left - 8'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zk_age <= 8'd0;
+    end else if (zk_vld) begin
+      zk_age <= 8'd0;
+    end else if (zk_age != 8'hFF) begin
+      zk_age <= zk_age + 8'd1;
     end
   end
 
@@ -327,6 +352,15 @@ module npl_trk_est (
       div_neg        <= 1'b0;
       coarse_angle   <= {(ANG_W + 6) {1'b0}};
       coarse_checked <= 1'b0;
+      fit_angle      <= {ANG_W{1'b0}};
+      fit_x          <= {X_W{1'b0}};
+      fine_last_index <= {X_W{1'b0}};
+      fine_count     <= 4'd0;
+      feed_left      <= 4'd0;
+      feed_pos       <= 3'd0;
+      fine_df        <= 24'd0;
+      ring_span      <= 14'd0;
+      feed_time      <= 14'd0;
       zk_was_commit  <= 1'b0;
       slope          <= {MUL_A_W{1'b0}};
       freq_step      <= 24'd0;
@@ -359,6 +393,7 @@ module npl_trk_est (
       det_pending <= 1'b0;
       zk_pending  <= 1'b0;
       sfd_pending <= 1'b0;
+      feed_left   <= 4'd0;
       // the oscillator itself clears on a soft reset, and takes the start frequency in the next idle cycle
       freq_load   <= !srst && (freq_est != freq_init);
       freq_est    <= srst ? 24'd0 : freq_init;
@@ -392,7 +427,7 @@ module npl_trk_est (
         det_qsum_q  <= acq_det_qsum_q;
       end
       // every symbol since lock has an index, the ones dropped or skipped too
-      if (zk_vld && mode == MODE_ACCUM) begin
+      if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM)) begin
         symbol_index <= symbol_index_next;
       end
       if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM) && settle_left == 8'd0) begin
@@ -419,6 +454,12 @@ module npl_trk_est (
             atan_re     <= {{(ATAN_IN_W - QSUM_W) {det_qsum_i[QSUM_W-1]}}, det_qsum_i[QSUM_W-1:0]};
             atan_im     <= {{(ATAN_IN_W - QSUM_W) {det_qsum_q[QSUM_W-1]}}, det_qsum_q[QSUM_W-1:0]};
             state       <= ST_QSUM;
+          end else if (feed_left != 4'd0) begin
+            mul_a     <= {{(MUL_A_W - 24) {fine_df[23]}}, fine_df};
+            mul_b     <= {4'd0, feed_time};
+            mul_shift <= 6'd16;
+            resume    <= ST_FEED;
+            state     <= ST_WAIT;
           end else if (sfd_pending) begin
             sfd_pending <= 1'b0;
             mode        <= MODE_DONE;
@@ -505,6 +546,9 @@ module npl_trk_est (
           ring_count <= 4'd0;
           pairs      <= 4'd0;
           fine_sum   <= {(ANG_W + 4) {1'b0}};
+          fine_count <= 4'd0;
+          ring_span  <= 14'd0;
+          symbol_index <= {X_W{1'b0}};
           from_fit   <= 1'b0;
           state      <= ST_RATE;
         end
@@ -519,6 +563,11 @@ module npl_trk_est (
                 ring[k] <= ring[k-1];
               end
               ring[0] <= atan_angle;
+              fine_last_index <= zk_index;
+              if (fine_count != 4'd8) begin
+                fine_count <= fine_count + 4'd1;
+                ring_span  <= (fine_count == 4'd0) ? 14'd0 : ring_span + {4'd0, symbol_samples};
+              end
               if (ring_count < fine_d) begin
                 ring_count <= ring_count + 4'd1;
               end else begin
@@ -533,25 +582,45 @@ module npl_trk_est (
                 end
               end
             end else if (mode == MODE_ACCUM) begin
-              if (zk_was_commit && fit_count != 9'h1FF) begin
-                last_angle <= atan_angle;
-                phase_y    <= phase_next;
-                sum_y      <= sum_y + {{(SY_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
-                sum_x      <= sum_x + {{(SX_W - X_W) {1'b0}}, zk_index};
-                mul_a      <= {{(MUL_A_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
-                mul_b      <= {{(MUL_B_W - X_W) {1'b0}}, zk_index};
-                mul_shift  <= 6'd0;
-                resume     <= ST_ZK_SUM;
-                state      <= ST_WAIT;
+              if (zk_was_commit) begin
+                fit_angle <= atan_angle;
+                fit_x     <= zk_index;
+                state     <= ST_FIT_ADD;
               end
             end
           end
         end
 
+        // fine-stage angles enter the fit oldest first, ahead of the committed symbols
+        ST_FEED: begin
+          fit_angle <= ring[feed_pos] + product[ANG_W-1:0];
+          fit_x     <= fine_last_index - {{(X_W - 3) {1'b0}}, feed_pos};
+          feed_left <= feed_left - 4'd1;
+          feed_pos  <= feed_pos - 3'd1;
+          feed_time <= feed_time - {4'd0, symbol_samples};
+          state     <= ST_FIT_ADD;
+        end
+
+        ST_FIT_ADD: begin
+          if (fit_count != 9'd256) begin
+            last_angle <= fit_angle;
+            phase_y    <= phase_next;
+            sum_y      <= sum_y + {{(SY_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
+            sum_x      <= sum_x + {{(SX_W - X_W) {1'b0}}, fit_x};
+            mul_a      <= {{(MUL_A_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
+            mul_b      <= {{(MUL_B_W - X_W) {1'b0}}, fit_x};
+            mul_shift  <= 6'd0;
+            resume     <= ST_ZK_SUM;
+            state      <= ST_WAIT;
+          end else begin
+            state <= ST_IDLE;
+          end
+        end
+
         ST_ZK_SUM: begin
           sum_xy <= sum_xy + mul_p[SXY_W-1:0];
-          mul_a  <= {{(MUL_A_W - X_W) {1'b0}}, zk_index};
-          mul_b  <= {{(MUL_B_W - X_W) {1'b0}}, zk_index};
+          mul_a  <= {{(MUL_A_W - X_W) {1'b0}}, fit_x};
+          mul_b  <= {{(MUL_B_W - X_W) {1'b0}}, fit_x};
           resume <= ST_ZK_SQ;
           state  <= ST_WAIT;
         end
@@ -569,8 +638,11 @@ module npl_trk_est (
           fine_done   <= 1'b1;
           mode        <= MODE_ACCUM;
           skip_left   <= zk_skip;
+          fine_df      <= product[23:0];
+          feed_left    <= fine_count;
+          feed_pos     <= fine_count[2:0] - 3'd1;
+          feed_time    <= ring_span + {3'd0, zk_age, 3'd0} + 14'd8 + {5'd0, symbol_samples[9:1]} + {4'd0, ZK_LATENCY};
           fit_count    <= 9'd0;
-          symbol_index <= {X_W{1'b0}};
           sum_y        <= {SY_W{1'b0}};
           sum_xy       <= {SXY_W{1'b0}};
           sum_x        <= {SX_W{1'b0}};

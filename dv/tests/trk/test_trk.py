@@ -20,6 +20,8 @@ from trk_bench import (
 )
 
 RATIO_REAL = RATIO / 65536.0
+# samples from the centre of a correlation window to the z_k that it gives, beyond half a symbol
+ZK_LATENCY = 160
 
 
 def rng():
@@ -105,6 +107,25 @@ async def send_zk(bench, phase_turns, commit=0, amplitude=1.5e6, gap=64):
     await bench.tick(gap - 1)
 
 
+def window_time(bench):
+    """Sample time of the window centre of a z_k sent now."""
+    return LANES * bench.cycle - bench.period / 2 - ZK_LATENCY
+
+
+def carrier_phase(bench, freq_true, phase0, time):
+    """Phase in turns of a carrier at freq_true after the oscillator, at a sample time."""
+    cycle = max(0, int(time // LANES))
+    return phase0 + freq_true * time - bench.nco_phase[min(cycle, len(bench.nco_phase) - 1)]
+
+
+async def send_carrier_zk(bench, freq_true, phase0, gen, noise, commit=0):
+    """A z_k built from the carrier model, recorded with its window time and noise."""
+    time = window_time(bench)
+    error = gen.normal(0, noise)
+    bench.sent.append({"time": time, "noise": error, "commit": commit})
+    await send_zk(bench, carrier_phase(bench, freq_true, phase0, time) + error, commit=commit)
+
+
 async def wait_for(bench, signal, limit):
     for _ in range(limit):
         if signal.value:
@@ -122,12 +143,12 @@ async def lock(bench, freq_true, tap, gen, fine_d=4, fine_pairs=4):
     dut.sfd_phase.value = PH_LOCK
     await bench.tick(400)
     coarse = bench.nco_freq()
-    residual = freq_true - coarse / 2**32
-    phase = gen.random()
+    bench.phase0 = gen.random()
+    bench.sent = []
     skip = bench.config["zk_skip"]
     locked = False
     for symbol in range(skip + fine_d + fine_pairs + 2):
-        await send_zk(bench, phase + residual * bench.period * symbol + gen.normal(0, 0.0005))
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.0005)
         if bench.status(0) >> 17 & 1:
             locked = True
         if symbol >= skip + fine_d + fine_pairs - 1 and locked:
@@ -196,13 +217,14 @@ async def nco_derotation(dut):
         assert second == (first + 8) % bench.period, "grid does not run freely"
 
 
-@cocotb.test()
-async def fit_and_ppm(dut):
-    """Coarse and fine lock, then the least-squares slope, ppm and oscillator update against numpy."""
+async def fit_run(dut, ppm, commit_share, count):
+    """Lock, then accumulation z_k from the carrier model with a share of them committed, and the SFD.
+    The fit takes the fine-stage angles, moved onto the line of the fine frequency, and the committed
+    symbols, each at its symbol index since the coarse step."""
     bench = TrkBench(dut)
     await bench.start()
     gen = rng()
-    freq_true = carrier_for_ppm(23.0) + 2.5e-6
+    freq_true = carrier_for_ppm(ppm) + 2.5e-6
     stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
     cocotb.start_soon(stream.run())
     coarse, fine = await lock(bench, freq_true, 100, gen)
@@ -211,68 +233,16 @@ async def fit_and_ppm(dut):
     assert abs(coarse - freq_true * 2**32) < 4 * 0.01 / (2 * np.pi) / bench.period * 2**32, "coarse frequency"
     assert abs(fine - freq_true * 2**32) < 4000, "fine frequency"
     assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(fine)
+    skip = bench.config["zk_skip"]
+    fed = list(range(len(bench.sent)))[skip:][-8:]
 
-    # committed symbols with a residual slope
     dut.sfd_phase.value = PH_ACCUM
-    slope = 0.0021
-    intercept = 0.12
-    count = 40
-    for _ in range(bench.config["zk_skip"]):
-        await send_zk(bench, 0.0, commit=1)
-    measured = []
+    for _ in range(skip):
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1)
     for symbol in range(count):
-        phase = intercept + slope * symbol + gen.normal(0, 0.01)
-        value = 1.5e6 * np.exp(2j * np.pi * phase)
-        measured.append(np.angle(np.round(value.real) + 1j * np.round(value.imag)) / (2 * np.pi))
-        await send_zk(bench, phase, commit=1)
-    await pulse(bench, dut.sfd_sfd_det)
-    assert await wait_for(bench, dut.trk_ppm_vld, 300), "no ppm after the fit"
-    await bench.tick(5)
-
-    unwrapped = np.unwrap(np.array(measured) * 2 * np.pi) / (2 * np.pi)
-    fit_slope, fit_intercept = np.polyfit(np.arange(count), unwrapped, 1)
-    got_slope = bench.fit_slope() / 2**20
-    dut._log.info("slope %.6e turn/symbol, numpy %.6e, intercept %.4f", got_slope, fit_slope, fit_intercept)
-    assert abs(got_slope - fit_slope) < 2e-6 + 1e-4 * abs(fit_slope)
-    after = bench.nco_freq()
-    expected_step = fit_slope / bench.period * 2**32
-    dut._log.info("oscillator step %d, expected %.1f", after - fine, expected_step)
-    assert abs((after - fine) - expected_step) < 3
-    assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(after)
-    assert bench.status(3) & 0xFF == count
-
-
-@cocotb.test()
-async def fit_with_skipped_symbols(dut):
-    """Least-squares slope and phase step over committed symbols with gaps, against numpy with the
-    symbol index since lock as abscissa."""
-    bench = TrkBench(dut)
-    await bench.start()
-    gen = rng()
-    freq_true = carrier_for_ppm(-17.0)
-    stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
-    cocotb.start_soon(stream.run())
-    await lock(bench, freq_true, 40, gen)
-
-    dut.sfd_phase.value = PH_ACCUM
-    slope = -0.0033
-    intercept = 0.41
-    indices = []
-    measured = []
-    index = 0
-    for _ in range(bench.config["zk_skip"]):
-        await send_zk(bench, 0.0, commit=1)
-        index += 1
-    for symbol in range(48):
-        phase = intercept + slope * index + gen.normal(0, 0.01)
-        commit = int(symbol < 3 or gen.random() > 0.3)
-        if commit:
-            value = 1.5e6 * np.exp(2j * np.pi * phase)
-            measured.append(np.angle(np.round(value.real) + 1j * np.round(value.imag)) / (2 * np.pi))
-            indices.append(index)
-        await send_zk(bench, phase, commit=commit)
-        index += 1
-    sfd_index = index
+        commit = int(symbol < 3 or gen.random() < commit_share)
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=commit)
+    sfd_index = len(bench.sent)
     dut.sfd_sfd_det.value = 1
     await bench.tick()
     dut.sfd_sfd_det.value = 0
@@ -284,18 +254,40 @@ async def fit_with_skipped_symbols(dut):
         await bench.tick()
     assert step is not None, "no phase step after the fit"
     assert await wait_for(bench, dut.trk_ppm_vld, 300), "no ppm after the fit"
+    await bench.tick(5)
 
-    unwrapped = np.unwrap(np.array(measured) * 2 * np.pi) / (2 * np.pi)
-    fit_slope, _ = np.polyfit(np.array(indices), unwrapped, 1)
+    # the fitted phases lie on the line of the fine frequency, with their own noise
+    fitted = fed + [n for n in range(len(fed) and fed[-1] + 1 + skip, len(bench.sent)) if bench.sent[n]["commit"]]
+    indices = np.array(fitted)
+    phases = np.array([(freq_true - fine / 2**32) * bench.sent[n]["time"] + bench.sent[n]["noise"] for n in fitted])
+    fit_slope, _ = np.polyfit(indices, phases, 1)
     got_slope = bench.fit_slope() / 2**20
-    dut._log.info("%d of 48 symbols committed, slope %.6e turn/symbol, numpy %.6e", len(indices), got_slope,
-                  fit_slope)
-    assert abs(got_slope - fit_slope) < 2e-6 + 1e-4 * abs(fit_slope)
-    lead = bench.config["lead"]
-    expected_step = fit_slope * (sfd_index + lead - np.mean(indices))
+    dut._log.info("%d symbols fitted, slope %.6e turn/symbol, numpy %.6e", len(fitted), got_slope, fit_slope)
+    assert abs(got_slope - fit_slope) < 1e-5, "fitted slope"
+    expected_step = got_slope * (sfd_index + bench.config["lead"] - np.mean(indices))
     dut._log.info("phase step %.6f turn, expected %.6f", step, expected_step)
-    assert abs(step - expected_step) < 1e-4
-    assert bench.status(3) & 0x1FF == len(indices)
+    assert abs(step - expected_step) < 1e-4, "phase step"
+    after = bench.nco_freq()
+    expected_step = got_slope / bench.period * 2**32
+    dut._log.info("oscillator step %d, expected %.1f, error against the carrier %.1f", after - fine, expected_step,
+                  after - freq_true * 2**32)
+    assert abs((after - fine) - expected_step) < 3
+    assert abs(after - freq_true * 2**32) < 300, "oscillator off the carrier after the fit"
+    assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(after)
+    assert bench.status(3) & 0x1FF == len(fitted)
+
+
+@cocotb.test()
+async def fit_and_ppm(dut):
+    """Coarse and fine lock, then the least-squares slope, the phase step, ppm and the oscillator update
+    against numpy and against the carrier."""
+    await fit_run(dut, 23.0, 1.0, 40)
+
+
+@cocotb.test()
+async def fit_with_skipped_symbols(dut):
+    """The same with about a third of the accumulation symbols not committed."""
+    await fit_run(dut, -17.0, 0.7, 48)
 
 
 async def coarse_branch_run(dut, ppm, quarter_turns, expected_turns):

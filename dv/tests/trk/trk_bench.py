@@ -84,6 +84,8 @@ class TrkBench:
         self.cycle = 0
         self.config = dict(DEFAULTS)
         self.period = K_DEFAULT << LLOG2_DEFAULT
+        self.nco_phase = [0.0]
+        self.sent = []
 
     async def start(self, **overrides):
         dut = self.dut
@@ -126,6 +128,8 @@ class TrkBench:
             await FallingEdge(self.dut.clk)
             self.cycle += 1
             assert self.cycle < WATCHDOG_CYCLES, "cycle watchdog"
+            # oscillator phase in turns at the start of every cycle, for z_k built from a carrier model
+            self.nco_phase.append(self.nco_phase[-1] + LANES * self.nco_freq() / 2**32)
 
     def status(self, word):
         return (self.dut.trk_stat.value.to_unsigned() >> (32 * word)) & 0xFFFFFFFF
