@@ -26,6 +26,7 @@ module npl_acq #(
     acq_seg_i,
     acq_seg_q,
     acq_det,
+    acq_det_strong,
     acq_det_tap,
     acq_det_bin,
     acq_det_diff_i,
@@ -65,6 +66,7 @@ module npl_acq #(
   output wire [2*NPL_LANES*NPL_MF_W-1:0] acq_seg_i;
   output wire [2*NPL_LANES*NPL_MF_W-1:0] acq_seg_q;
   output reg acq_det;
+  output reg acq_det_strong;
   output reg [NPL_TAP_W-1:0] acq_det_tap;
   output reg [NPL_BIN_W-1:0] acq_det_bin;
   output reg [NPL_D_W-1:0] acq_det_diff_i;
@@ -235,6 +237,7 @@ module npl_acq #(
 
   // stage two
   wire found;
+  wire found_strong;
   wire [NPL_TAP_W-1:0] found_tap;
   wire [NPL_BIN_W-1:0] found_bin;
   wire [NPL_D_W-1:0] found_i;
@@ -265,6 +268,7 @@ module npl_acq #(
       .nsym       (nsym),
       .nf_hist    (nf_hist),
       .found      (found),
+      .found_strong(found_strong),
       .found_tap  (found_tap),
       .found_bin  (found_bin),
       .found_i    (found_i),
@@ -276,6 +280,7 @@ module npl_acq #(
   // The quarter sums are taken on the next pass of the winning window, so
   // acq_det follows the decision by up to one symbol.
   reg                     cap_arm;
+  reg                     cap_strong;
   reg     [NPL_TAP_W-1:0] cap_tap;
   reg     [NPL_BIN_W-1:0] cap_bin;
   reg     [  NPL_D_W-1:0] cap_i;
@@ -395,6 +400,7 @@ module npl_acq #(
 
   always @(posedge clk) begin
     if (found && !cap_arm) begin
+      cap_strong <= found_strong;
       cap_tap <= found_tap;
       cap_bin <= found_bin;
       cap_i   <= found_i;
@@ -405,6 +411,7 @@ module npl_acq #(
       acc_q <= acc_next_q;
     end
     if (q2_vld && (q2_first || cap_started) && q2_last) begin
+      acq_det_strong <= cap_strong;
       acq_det_tap <= cap_tap;
       acq_det_bin <= cap_bin;
       acq_det_diff_i <= cap_i;

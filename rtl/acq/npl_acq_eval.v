@@ -21,6 +21,7 @@ module npl_acq_eval (
     nsym,
     nf_hist,
     found,
+    found_strong,
     found_tap,
     found_bin,
     found_i,
@@ -54,6 +55,7 @@ module npl_acq_eval (
   input wire [4:0] nsym;
   input wire [NPL_ACQ_NF_W+3:0] nf_hist;
   output reg found;
+  output reg found_strong;
   output reg [NPL_TAP_W-1:0] found_tap;
   output reg [NPL_BIN_W-1:0] found_bin;
   output reg [NPL_D_W-1:0] found_i;
@@ -68,6 +70,9 @@ module npl_acq_eval (
   localparam TW = 8;
   localparam PW = SW + TW + 1;
   localparam XW = PW + 4;
+
+  // before NMIN stored symbols a candidate is tested from this many on, at 16 times the threshold
+  localparam [4:0] STRONG_MIN = 5'd2;
 
   localparam [1:0] R_IDLE = 2'd0;
   localparam [1:0] R_SETUP = 2'd1;
@@ -93,7 +98,9 @@ module npl_acq_eval (
   wire [3:0] win_mask = (win == 3'd1) ? 4'b0001 : (win == 3'd2) ? 4'b0011 : (win == 3'd3) ? 4'b0111 : 4'b1111;
   wire [4:0] depth = long_code ? 5'd3 : 5'd15;
   wire [4:0] done_sym = (nsym == 0) ? 5'd0 : nsym - 1'b1;
-  wire start_ok = cand_vld && enable && (rstate == R_IDLE) && (done_sym >= nmin) && (done_sym != 0);
+  wire start_ok = cand_vld && enable && (rstate == R_IDLE) && ((done_sym >= nmin) || (done_sym >= STRONG_MIN)) &&
+                  (done_sym != 0);
+  reg c_normal;
 
   function [5:0] row_sel;
     input [NPL_TAP_W-1:0] tap;
@@ -183,6 +190,7 @@ module npl_acq_eval (
       c_q <= cand_q;
       c_slot <= wr_slot;
       c_avail <= (done_sym > depth) ? depth : done_sym;
+      c_normal <= done_sym >= nmin;
       c_nf <= nf_hist;
       w_on <= win_mask;
       w_tap <= w_tap_next;
@@ -531,20 +539,25 @@ module npl_acq_eval (
   end
 
   reg judge;
+  wire pass_normal = {lhs_prod, 4'd0} > {{(LW - FW - NPL_ACQ_DTHR_W - 17) {1'b0}}, rhs3};
+  wire pass_strong = {4'd0, lhs_prod} > {{(LW - FW - NPL_ACQ_DTHR_W - 17) {1'b0}}, rhs3};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       judge <= 1'b0;
       found <= 1'b0;
+      found_strong <= 1'b0;
       eval_done <= 1'b0;
     end else if (srst || !enable) begin
       judge <= 1'b0;
       found <= 1'b0;
+      found_strong <= 1'b0;
       eval_done <= 1'b0;
     end else begin
       judge <= dft_busy && (step == JUDGE_STEP);
       eval_done <= judge;
-      found <= judge && ({lhs_prod, 4'd0} > {{(LW - FW - NPL_ACQ_DTHR_W - 17) {1'b0}}, rhs3});
+      found <= judge && (c_normal ? pass_normal : pass_strong);
+      found_strong <= judge && !c_normal && pass_strong;
     end
   end
 

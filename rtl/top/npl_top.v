@@ -87,6 +87,7 @@ module npl_top #(
   wire [2*NPL_LANES*NPL_MF_W-1:0]            acq_seg_i;
   wire [2*NPL_LANES*NPL_MF_W-1:0]            acq_seg_q;
   wire                                       acq_det;
+  wire                                       acq_det_strong;
   wire [NPL_TAP_W-1:0]                       acq_det_tap;
   wire [NPL_BIN_W-1:0]                       acq_det_bin;
   wire [NPL_D_W-1:0]                         acq_det_diff_i;
@@ -277,6 +278,7 @@ module npl_top #(
       .fe_q           (fe_q),
       .sfd_phase      (sfd_phase),
       .acq_det        (acq_det),
+      .acq_det_strong (acq_det_strong),
       .acq_det_tap    (acq_det_tap),
       .acq_det_bin    (acq_det_bin),
       .acq_det_diff_i (acq_det_diff_i),
@@ -330,6 +332,7 @@ module npl_top #(
       .acq_seg_i      (acq_seg_i),
       .acq_seg_q      (acq_seg_q),
       .acq_det        (acq_det),
+      .acq_det_strong (acq_det_strong),
       .acq_det_tap    (acq_det_tap),
       .acq_det_bin    (acq_det_bin),
       .acq_det_diff_i (acq_det_diff_i),

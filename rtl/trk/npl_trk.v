@@ -10,6 +10,7 @@ module npl_trk (
     fe_q,
     sfd_phase,
     acq_det,
+    acq_det_strong,
     acq_det_tap,
     acq_det_bin,
     acq_det_diff_i,
@@ -52,6 +53,7 @@ module npl_trk (
   input wire [NPL_LANES*NPL_FE_W-1:0] fe_q;
   input wire [NPL_PH_W-1:0] sfd_phase;
   input wire acq_det;
+  input wire acq_det_strong;
   input wire [NPL_TAP_W-1:0] acq_det_tap;
   input wire [NPL_BIN_W-1:0] acq_det_bin;
   input wire [NPL_D_W-1:0] acq_det_diff_i;
@@ -149,6 +151,7 @@ module npl_trk (
       .freq_init      (freq_init),
       .trim_gain      (trim_gain),
       .acq_det        (acq_det),
+      .acq_det_strong (acq_det_strong),
       .acq_det_bin    (acq_det_bin),
       .acq_det_diff_i (acq_det_diff_i),
       .acq_det_diff_q (acq_det_diff_q),
@@ -226,7 +229,7 @@ module npl_trk (
       .lock_req    (lock_req),
       .det_tap     (acq_det_tap),
       .peak_tap    (peak_tap),
-      .release_lock(idle),
+      .release_lock(!frame_active),
       .drift_rate  (slip_en ? drift_rate : {DRIFT_W{1'b0}}),
       .locked      (locked),
       .out_vld     (trk_vld),

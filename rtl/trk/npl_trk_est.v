@@ -16,6 +16,7 @@ module npl_trk_est (
     input  wire [23:0] freq_init,
     input  wire [15:0] trim_gain,
     input  wire        acq_det,
+    input  wire        acq_det_strong,
     input  wire [ 4:0] acq_det_bin,
     input  wire [23:0] acq_det_diff_i,
     input  wire [23:0] acq_det_diff_q,
@@ -198,7 +199,8 @@ module npl_trk_est (
   reg [3:0] pairs;
   reg signed [ANG_W+3:0] fine_sum;
   wire [3:0] fine_d = fine_d8 ? 4'd8 : 4'd4;
-  wire [3:0] fine_m = 4'd1 << fine_pairs_log2;
+  reg det_strong;
+  wire [3:0] fine_m = det_strong ? 4'd1 : 4'd1 << fine_pairs_log2;
   wire signed [ANG_W-1:0] fine_step = $signed(atan_angle - ring[fine_d-1]);
   wire signed [ANG_W+3:0] fine_sum_next = fine_sum + {{4{fine_step[ANG_W-1]}}, fine_step};
   wire signed [ANG_W+3:0] fine_mean = fine_sum_next >>> fine_pairs_log2;
@@ -319,6 +321,7 @@ module npl_trk_est (
       atan_re    <= {ATAN_IN_W{1'b0}};
       atan_im    <= {ATAN_IN_W{1'b0}};
       det_bin    <= 5'd0;
+      det_strong <= 1'b0;
       det_diff_i <= 24'd0;
       det_diff_q <= 24'd0;
       det_qsum_i <= 72'd0;
@@ -386,7 +389,8 @@ module npl_trk_est (
       zk_missed      <= 1'b0;
       fit_count      <= 9'd0;
       fit_slope      <= 32'd0;
-    end else if (srst || idle) begin
+    end else if (srst || idle || (searching && mode != MODE_NONE)) begin
+      // a receive that lost its lock searches again from the start frequency
       state       <= ST_IDLE;
       mode        <= MODE_NONE;
       atan_start  <= 1'b0;
@@ -421,6 +425,7 @@ module npl_trk_est (
       if (acq_det && searching && mode == MODE_NONE) begin
         det_pending <= 1'b1;
         det_bin     <= acq_det_bin;
+        det_strong  <= acq_det_strong;
         det_diff_i  <= acq_det_diff_i;
         det_diff_q  <= acq_det_diff_q;
         det_qsum_i  <= acq_det_qsum_i;
@@ -542,7 +547,7 @@ module npl_trk_est (
           freq_load  <= 1'b1;
           lock_req   <= 1'b1;
           mode       <= MODE_FINE;
-          skip_left  <= zk_skip;
+          skip_left  <= det_strong ? 4'd0 : zk_skip;
           ring_count <= 4'd0;
           pairs      <= 4'd0;
           fine_sum   <= {(ANG_W + 4) {1'b0}};

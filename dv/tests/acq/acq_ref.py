@@ -10,6 +10,7 @@ D_W = 24
 Q_MAX = 7
 BINS = 32
 TWIDDLE_GAIN = 127 * 127
+STRONG_MIN = 2
 COS_TABLE = [127, 126, 125, 122, 117, 112, 106, 98, 90, 81, 71, 60, 49, 37, 25, 12, 0]
 
 
@@ -167,12 +168,14 @@ class Evaluation:
     found: bool
     d_i: int
     d_q: int
+    strong: bool = False
 
 
 def evaluate(cand, hist, win, nmin, dthr):
     """Stage two for the candidate closed at edge number cand.edge (counted from 0)."""
     done = cand.edge  # complete symbols 1 .. edge, symbol 0 is partial
-    if done < max(nmin, 1):
+    # before NMIN stored symbols, a candidate is declared from STRONG_MIN on at 16 times the threshold
+    if done < max(min(nmin, STRONG_MIN), 1):
         return None
     depth = 3 if hist.long_code else 15
     avail = min(done, depth)
@@ -200,8 +203,13 @@ def evaluate(cand, hist, win, nmin, dthr):
         best_energy = max(best_energy, bin_energy(lead, rest, freq, pair))
     # the noise floor is the mean energy of a stored value over the symbols read
     nf = sum(hist.energy[cand.edge - avail + 1: cand.edge + 1])
-    found = best_energy * hist.period * 16 > dthr * win * TWIDDLE_GAIN * nf
-    return Evaluation(cand.tap, best_bin, best_energy, found, cand.d_i, cand.d_q)
+    if done >= nmin:
+        strong = False
+        found = best_energy * hist.period * 16 > dthr * win * TWIDDLE_GAIN * nf
+    else:
+        strong = best_energy * hist.period > dthr * win * TWIDDLE_GAIN * nf
+        found = strong
+    return Evaluation(cand.tap, best_bin, best_energy, found, cand.d_i, cand.d_q, strong)
 
 
 def search(d_cycles, seg_cycles, period, long_code, win=2, cthr=0, shift=5, nmin=8, dthr=240):

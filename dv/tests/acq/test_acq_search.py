@@ -234,3 +234,10 @@ async def search_k127_l8(dut):
 async def search_noise_only(dut):
     """Noise alone: every evaluation matches the reference and none detects."""
     await search_case(dut, 127, 2, SHORT_CFG, 14, 0, 0.0, False)
+
+
+@cocotb.test()
+async def strong_detection_before_nmin(dut):
+    """A preamble far over the threshold, with the noise under one quantizer step, is declared before NMIN
+    stored symbols by the strong test."""
+    await search_case(dut, 127, 2, dict(SHORT_CFG, nmin=12, qshift=13), 10, 400, 120e3, True)

@@ -97,7 +97,7 @@ class TrkBench:
         dut.fe_i.value = random.getrandbits(80)
         dut.fe_q.value = random.getrandbits(80)
         dut.sfd_phase.value = PH_IDLE
-        for name in ("acq_det", "sfd_zk_vld", "sfd_zk_commit", "sfd_sfd_det", "atan_start"):
+        for name in ("acq_det", "acq_det_strong", "sfd_zk_vld", "sfd_zk_commit", "sfd_sfd_det", "atan_start"):
             getattr(dut, name).value = 0
         for name, width in (
             ("acq_det_tap", 10),
