@@ -633,7 +633,7 @@ Acquisition block (unit 2)
    * - 0
      - [7:4]
      - QSHIFT
-     - 5
+     - 10
      - right shift of a segment value before it is quantized into the history
    * - 0
      - [12:8]
@@ -643,7 +643,7 @@ Acquisition block (unit 2)
    * - 0
      - [25:16]
      - DTHR
-     - 240
+     - 352
      - second-stage threshold over the expected noise energy of a bin, 4
        fractional bits
    * - 1
@@ -695,7 +695,7 @@ CIR block (unit 3)
    * - 0
      - [20:16]
      - PROD_SHIFT
-     - 6
+     - 8
      - right shift of the differential product before it is added to D
 
 .. list-table::
@@ -738,7 +738,7 @@ SFD block (unit 4)
    * - 0
      - [27:24]
      - ACC_SKIP
-     - 2
+     - 1
      - symbols after lock that are classified but not accumulated
    * - 1
      - [7:0]
