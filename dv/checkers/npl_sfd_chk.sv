@@ -38,7 +38,7 @@ module npl_sfd_chk (
       ($past(sfd_phase) == IDLE && sfd_phase == SEARCH) ||
       ($past(sfd_phase) == SEARCH && sfd_phase == LOCK) ||
       ($past(sfd_phase) == LOCK && sfd_phase == ACCUM) ||
-      ($past(sfd_phase) == ACCUM && sfd_phase == STS) ||
+      ($past(sfd_phase) == ACCUM && (sfd_phase == STS || sfd_phase == SEARCH)) ||
       ($past(sfd_phase) == STS && (sfd_phase == GAP || sfd_phase == DATA)) ||
       ($past(sfd_phase) == GAP && sfd_phase == DATA))
   else $error("%m: phase %0d after %0d", sfd_phase, $past(sfd_phase));

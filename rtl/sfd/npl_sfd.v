@@ -68,6 +68,8 @@ module npl_sfd #(
   localparam R_W = NPL_ZK_W + 8;
   localparam FP_STS_DELAY = 10;
   localparam [11:0] DATA_SYM_MAX = 12'd2200;
+  localparam [3:0] LOSS_LAST = 4'd15;
+  localparam LOSS_W = E_W + 5;
 
   input wire clk;
   input wire rst_n;
@@ -171,6 +173,7 @@ module npl_sfd #(
   reg [NPL_STAT_W-1:0] status_n;
   reg matched;
   reg timed_out;
+  reg lost;
   reg last_sts_end;
   reg gap_start;
   reg fp_sts_due;
@@ -191,7 +194,7 @@ module npl_sfd #(
           phase_n  = NPL_PH_IDLE;
           end_n    = 1'b1;
           status_n = NPL_ST_SFD_TIMEOUT;
-        end
+        end else if (lost) phase_n = NPL_PH_SEARCH;
       end
       NPL_PH_STS: begin
         if (last_sts_end) phase_n = NPL_PH_DATA;
@@ -289,13 +292,24 @@ module npl_sfd #(
   reg [NPL_TAP_W:0] lane_tap;
   reg [NPL_TAP_W:0] win_end;
 
+  // noise window of the same width half a symbol from the peak window
+  reg [LANES-1:0] in_noise;
+  reg [LANES-1:0] noise_last;
+  reg [NPL_TAP_W:0] noise_start;
+  reg [NPL_TAP_W:0] noise_end;
+
   always @(*) begin
     win_end = {1'b0, cfg_peak_tap} + {8'd0, cfg_zk_win};
+    noise_start = {1'b0, cfg_peak_tap} + {1'b0, sym_len[NPL_TAP_W:1]};
+    if (noise_start >= sym_len) noise_start = noise_start - sym_len;
+    noise_end = noise_start + {8'd0, cfg_zk_win};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_tap = tap_ext + lane[NPL_TAP_W:0];
       if (lane_tap >= sym_len) lane_tap = lane_tap - sym_len;
       in_win[lane] = vld_s1 && (mode_s1 == NPL_MF_PRE) && (lane_tap >= {1'b0, cfg_peak_tap}) && (lane_tap < win_end);
       win_last[lane] = in_win[lane] && (lane_tap + 1'b1 == win_end);
+      in_noise[lane] = vld_s1 && (mode_s1 == NPL_MF_PRE) && (lane_tap >= noise_start) && (lane_tap < noise_end);
+      noise_last[lane] = in_noise[lane] && (lane_tap + 1'b1 == noise_end);
     end
   end
 
@@ -314,14 +328,50 @@ module npl_sfd #(
     end
   endfunction
 
+  reg noise_any_s2;
+  reg noise_last_s2;
+  reg signed [NPL_ZK_W-1:0] noise_i_s2;
+  reg signed [NPL_ZK_W-1:0] noise_q_s2;
+  reg signed [NPL_ZK_W-1:0] noise_i_sum;
+  reg signed [NPL_ZK_W-1:0] noise_q_sum;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      any_s2  <= 1'b0;
-      last_s2 <= 1'b0;
+      any_s2        <= 1'b0;
+      last_s2       <= 1'b0;
+      noise_any_s2  <= 1'b0;
+      noise_last_s2 <= 1'b0;
     end else begin
-      any_s2  <= |in_win;
-      last_s2 <= |win_last;
+      any_s2        <= |in_win;
+      last_s2       <= |win_last;
+      noise_any_s2  <= |in_noise;
+      noise_last_s2 <= |noise_last;
     end
+  end
+
+  function signed [NPL_ZK_W-1:0] lane_wide;
+    input [LANES*NPL_MF_W-1:0] bus;
+    input [LANES-1:0] mask;
+    input integer index;
+    reg [NPL_MF_W-1:0] value;
+    begin
+      value = mask[index] ? bus[index*NPL_MF_W+:NPL_MF_W] : {NPL_MF_W{1'b0}};
+      lane_wide = {{(NPL_ZK_W - NPL_MF_W) {value[NPL_MF_W-1]}}, value};
+    end
+  endfunction
+
+  always @(*) begin
+    noise_i_sum = {NPL_ZK_W{1'b0}};
+    noise_q_sum = {NPL_ZK_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      noise_i_sum = noise_i_sum + lane_wide(mf_i_s1, in_noise, lane);
+      noise_q_sum = noise_q_sum + lane_wide(mf_q_s1, in_noise, lane);
+    end
+  end
+
+  always @(posedge clk) begin
+    noise_i_s2 <= noise_i_sum;
+    noise_q_s2 <= noise_q_sum;
   end
 
   always @(posedge clk) begin
@@ -388,6 +438,30 @@ module npl_sfd #(
     end
   end
 
+  reg signed [NPL_ZK_W-1:0] noise_i;
+  reg signed [NPL_ZK_W-1:0] noise_q;
+  reg noise_open;
+  reg noise_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_i    <= {NPL_ZK_W{1'b0}};
+      noise_q    <= {NPL_ZK_W{1'b0}};
+      noise_open <= 1'b0;
+      noise_done <= 1'b0;
+    end else if (srst) begin
+      noise_open <= 1'b0;
+      noise_done <= 1'b0;
+    end else begin
+      noise_done <= noise_any_s2 && noise_last_s2;
+      if (noise_any_s2) begin
+        noise_i    <= (noise_open ? noise_i : {NPL_ZK_W{1'b0}}) + noise_i_s2;
+        noise_q    <= (noise_open ? noise_q : {NPL_ZK_W{1'b0}}) + noise_q_s2;
+        noise_open <= !noise_last_s2;
+      end
+    end
+  end
+
   // classification against the phase reference
   reg signed [R_W-1:0] ref_i;
   reg signed [R_W-1:0] ref_q;
@@ -396,8 +470,9 @@ module npl_sfd #(
   reg [E_W-1:0] energy_avg;
   reg have_ref;
 
-  wire signed [ZS_W-1:0] zs_i = z_i[NPL_ZK_W-1:NPL_ZK_W-ZS_W];
-  wire signed [ZS_W-1:0] zs_q = z_q[NPL_ZK_W-1:NPL_ZK_W-ZS_W];
+  // the squares are shared with the noise window, which never closes in the cycle of a peak window
+  wire signed [ZS_W-1:0] zs_i = noise_done ? noise_i[NPL_ZK_W-1:NPL_ZK_W-ZS_W] : z_i[NPL_ZK_W-1:NPL_ZK_W-ZS_W];
+  wire signed [ZS_W-1:0] zs_q = noise_done ? noise_q[NPL_ZK_W-1:NPL_ZK_W-ZS_W] : z_q[NPL_ZK_W-1:NPL_ZK_W-ZS_W];
 
   reg signed [2*ZS_W-1:0] sq_i_s4;
   reg signed [2*ZS_W-1:0] sq_q_s4;
@@ -407,9 +482,16 @@ module npl_sfd #(
   reg signed [NPL_ZK_W-1:0] z_i_s4;
   reg signed [NPL_ZK_W-1:0] z_q_s4;
 
+  reg noise_s4;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) done_s4 <= 1'b0;
-    else done_s4 <= z_done && !srst;
+    if (!rst_n) begin
+      done_s4  <= 1'b0;
+      noise_s4 <= 1'b0;
+    end else begin
+      done_s4  <= z_done && !srst;
+      noise_s4 <= noise_done && !srst;
+    end
   end
 
   always @(posedge clk) begin
@@ -441,6 +523,41 @@ module npl_sfd #(
   wire ref_fits_mid = (ref_i[R_W-1:RN_W+REF_STEP-1] == {(R_W - RN_W - REF_STEP + 1) {ref_i[R_W-1]}}) &&
       (ref_q[R_W-1:RN_W+REF_STEP-1] == {(R_W - RN_W - REF_STEP + 1) {ref_q[R_W-1]}});
   wire in_accum = sfd_phase == NPL_PH_ACCUM;
+
+  // loss of signal: the peak-window energy over a block of symbols against twice the noise-window energy
+  reg [LOSS_W-1:0] loss_peak;
+  reg [LOSS_W-1:0] loss_noise;
+  reg [3:0] loss_count;
+  wire [LOSS_W-1:0] loss_peak_n = loss_peak + {{(LOSS_W - E_W) {1'b0}}, energy};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_peak  <= {LOSS_W{1'b0}};
+      loss_noise <= {LOSS_W{1'b0}};
+      loss_count <= 4'd0;
+      lost       <= 1'b0;
+    end else if (srst || !in_accum) begin
+      loss_peak  <= {LOSS_W{1'b0}};
+      loss_noise <= {LOSS_W{1'b0}};
+      loss_count <= 4'd0;
+      lost       <= 1'b0;
+    end else begin
+      lost <= 1'b0;
+      if (noise_s4) begin
+        loss_noise <= loss_noise + {{(LOSS_W - E_W) {1'b0}}, energy};
+      end
+      if (done_s4) begin
+        loss_count <= loss_count + 4'd1;
+        if (loss_count == LOSS_LAST) begin
+          lost       <= loss_peak_n <= {loss_noise[LOSS_W-2:0], 1'b0};
+          loss_peak  <= {LOSS_W{1'b0}};
+          loss_noise <= {LOSS_W{1'b0}};
+        end else begin
+          loss_peak <= loss_peak_n;
+        end
+      end
+    end
+  end
   wire skipping = acc_syms < {4'd0, cfg_acc_skip};
   // The first symbol that reaches the energy of the last z_k in LOCK becomes the reference. A weaker one
   // before it is classified 0, so that an accumulation that starts late in the preamble or in the SFD

@@ -197,3 +197,29 @@ async def abort_and_soft_reset(dut):
 async def lane_zero_grid_and_phr_error(dut):
     """496-tap symbols that all start on lane 0, and a receive that ends on a header error."""
     await frame(dut, 10, sym_len=496, phr_error=True, data=2)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def loss_of_signal(dut):
+    """A lock whose symbol energy falls to the noise floor goes back to SEARCH without an end of receive,
+    and the next lock receives its frame."""
+    bench = SfdBench(dut)
+    await bench.start()
+    await lock(bench)
+    skip = bench.fields["ACC_SKIP"]
+    # the loss is judged over blocks of 16 symbols, so it comes within 32 symbols of the end of the signal
+    await bench.play_symbols([1] * (skip + 6) + [0] * 2 + [1] * 2 + [0] * (20 - skip))
+    assert int(dut.sfd_phase.value) == PH["ACCUM"], "loss declared inside a block that holds the preamble"
+    await bench.play_symbols([0] * 6)
+    assert int(dut.sfd_phase.value) == PH["SEARCH"], f"phase {int(dut.sfd_phase.value)} after the signal ended"
+    assert not [e for e in bench.events if e[1] in ("sfd_rx_end", "sfd_sfd_det")], f"events {bench.events}"
+
+    await bench.pulse("acq_det")
+    assert int(dut.sfd_phase.value) == PH["LOCK"]
+    await FallingEdge(dut.clk)
+    assert int(dut.sfd_phase.value) == PH["ACCUM"]
+    bench.commits = []
+    classes = [1] * (skip + 8) + list(DEFAULT_SFD)
+    await bench.play_symbols(classes)
+    assert int(dut.sfd_phase.value) == PH["STS"], "no SFD match after the second lock"
+    assert bench.commits == expected_commits(classes, skip, len(DEFAULT_SFD))
