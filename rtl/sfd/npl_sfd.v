@@ -69,6 +69,7 @@ module npl_sfd #(
   localparam FP_STS_DELAY = 10;
   localparam [11:0] DATA_SYM_MAX = 12'd2200;
   localparam [3:0] LOSS_LAST = 4'd15;
+  localparam REF_LEAK = 3;
   localparam LOSS_W = E_W + 5;
 
   input wire clk;
@@ -469,6 +470,8 @@ module npl_sfd #(
   reg signed [RN_W-1:0] rn_q;
   reg [E_W-1:0] energy_avg;
   reg have_ref;
+  wire signed [R_W-1:0] ref_i_leak = ref_i - (ref_i >>> REF_LEAK);
+  wire signed [R_W-1:0] ref_q_leak = ref_q - (ref_q >>> REF_LEAK);
 
   // the squares are shared with the noise window, which never closes in the cycle of a peak window
   wire signed [ZS_W-1:0] zs_i = noise_done ? noise_i[NPL_ZK_W-1:NPL_ZK_W-ZS_W] : z_i[NPL_ZK_W-1:NPL_ZK_W-ZS_W];
@@ -747,12 +750,14 @@ module npl_sfd #(
         end
       end
 
+      // The reference leaks by 1/8 a committed symbol, so it follows the phase drift of a residual offset
+      // that the fine estimate left, which a plain sum over 50 symbols lags by a quarter turn at 1.4 ppm.
       if (commit_now) begin
         have_ref <= 1'b1;
-        ref_i <= (have_ref ? ref_i : $signed(
+        ref_i <= (have_ref ? ref_i_leak : $signed(
             {R_W{1'b0}}
         )) + {{(R_W - NPL_ZK_W) {z_i_s4[NPL_ZK_W-1]}}, z_i_s4};
-        ref_q <= (have_ref ? ref_q : $signed(
+        ref_q <= (have_ref ? ref_q_leak : $signed(
             {R_W{1'b0}}
         )) + {{(R_W - NPL_ZK_W) {z_q_s4[NPL_ZK_W-1]}}, z_q_s4};
         energy_avg <= have_ref ? energy_avg + energy_step[E_W-1:0] : energy;
