@@ -57,15 +57,19 @@ def reduced_bound(frames):
 
 
 class PlaybackBench:
-    def __init__(self, dut):
+    def __init__(self, dut, preamble=PREAMBLE_SYMBOLS, settings=RX_SETTINGS, snr_db=SNR_DB, amplitude=AMPLITUDE):
         self.dut = dut
         self.gen = np.random.default_rng(random.getrandbits(32) + SEED)
         self.device = Device(dut, "b")
         self.keys = crypto.kdf(ROOT_KEY, SESSION, EPOCH)
         self.counter = 0x100
+        self.preamble = preamble
+        self.settings = settings
+        self.snr_db = snr_db
+        self.amplitude = amplitude
 
     def frame_config(self):
-        return frame.FrameConfig(k=127, l_log2=2, n_pre=PREAMBLE_SYMBOLS, n_sfd=8, n_sts=1, cir_taps=CIR_TAPS,
+        return frame.FrameConfig(k=127, l_log2=2, n_pre=self.preamble, n_sfd=8, n_sts=1, cir_taps=CIR_TAPS,
                                  sts_key=self.keys.sts_key, upper96=self.keys.upper96,
                                  sts_counter=self.counter, payload=PAYLOAD)
 
@@ -80,7 +84,7 @@ class PlaybackBench:
         device = self.device
         assert await device.apb.read(DEFS.REG_ID) == DEFS.ID_VALUE
         await device.program_frame(self.frame_config())
-        for unit, lsb, width, value in RX_SETTINGS:
+        for unit, lsb, width, value in self.settings:
             address = DEFS.UNIT_BASE + unit * DEFS.UNIT_STRIDE + 4 * (lsb // 32)
             mask = ((1 << width) - 1) << (lsb % 32)
             word = await device.apb.read(address)
@@ -89,12 +93,12 @@ class PlaybackBench:
         await device.derive(SESSION, EPOCH)
         await device.apb.write(DEFS.REG_IRQ_MASK, 1 << DEFS.IRQ_RX_DONE)
 
-    def samples(self, chips, ppm):
+    def samples(self, chips, ppm, rx_ppm=0.0):
         """Received samples of one frame after a noise lead-in, and where the frame starts."""
         lead = int(self.gen.integers(*LEAD_CHIPS))
         self.lead = lead
         fraction = float(self.gen.uniform(0, 1))
-        config = channel.ChannelConfig(amplitude=AMPLITUDE, snr_db=SNR_DB, tx_ppm=ppm, rx_ppm=0.0,
+        config = channel.ChannelConfig(amplitude=self.amplitude, snr_db=self.snr_db, tx_ppm=ppm, rx_ppm=rx_ppm,
                                        carrier_phase=float(self.gen.uniform(0, 2 * np.pi)),
                                        adc_width=ADC_WIDTH, seed=int(self.gen.integers(1 << 30)))
         tail = TAIL_CHIPS + (-(lead + len(chips) + TAIL_CHIPS)) % LANES
@@ -215,3 +219,40 @@ async def clock_offset_target(dut):
     assert not lost and not hung and rms < bound, (
         f"clock offset error {rms:.4f} ppm rms over {len(errors)} frames against a bound of {bound:.3f} ppm, "
         f"{len(lost)} of {TRIALS} frames without an estimate, {len(hung)} receives without a record")
+
+
+# Short preambles at the SNR of the top-level tests, with the reset settings. At least 99 % of
+# such frames must reach their SFD and report a timestamp. The reduced count allows one loss in
+# 24 frames, which a receiver that loses exactly 1 % of them exceeds with probability 2.4 %.
+SHORT_FRAMES = int(os.environ.get("NPL_SHORT_FRAMES", "200" if FULL else "24"))
+SHORT_SNR_DB = 20.0
+SHORT_AMPLITUDE = 6.0
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="sec")
+async def short_preamble_frames(dut):
+    """16-symbol preambles at 20 dB per pulse with the reset settings, one end at up to +40 ppm and
+    the other at up to -40 ppm: the share of frames that report a timestamp."""
+    bench = PlaybackBench(dut, preamble=16, settings=[], snr_db=SHORT_SNR_DB, amplitude=SHORT_AMPLITUDE)
+    await bench.start()
+    if TRACE:
+        top = dut.u_b
+        for name, signal in (("detection", top.acq_det), ("coarse", top.u_trk.u_est.lock_req),
+                             ("lock", top.trk_lock), ("sfd", top.sfd_sfd_det), ("timeout", top.u_sfd.timed_out)):
+            cocotb.start_soon(trace(bench, name, signal))
+    lost = []
+    for trial in range(SHORT_FRAMES):
+        tx_ppm = float(bench.gen.uniform(-PPM_MAX, PPM_MAX))
+        rx_ppm = float(bench.gen.uniform(-PPM_MAX, PPM_MAX))
+        if trial % 4 < 2:
+            tx_ppm, rx_ppm = (PPM_MAX, -PPM_MAX) if trial % 2 == 0 else (-PPM_MAX, PPM_MAX)
+        config = bench.frame_config()
+        i, q = bench.samples(frame.build_chips(config).chips, tx_ppm, rx_ppm)
+        record, stuck = await bench.receive(i, q)
+        status = "no record" if stuck is not None else record.status_name
+        if stuck is not None or record.length == 0:
+            lost.append((trial, tx_ppm, rx_ppm, status))
+        dut._log.info("frame %d at %+.1f against %+.1f ppm: %s", trial, tx_ppm, rx_ppm, status)
+    dut._log.info("%d of %d frames without a timestamp", len(lost), SHORT_FRAMES)
+    allowed = SHORT_FRAMES // 100 if FULL else 1
+    assert len(lost) <= allowed, f"{len(lost)} of {SHORT_FRAMES} frames without a timestamp: {lost}"
