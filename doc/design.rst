@@ -213,10 +213,10 @@ Streams between units
      - stored search statistics read back for the next segment
    * - acq
      - trk, sfd
-     - ``acq_det``, ``acq_det_tap``, ``acq_det_bin``, ``acq_det_diff_*``,
-       ``acq_det_qsum_*``
-     - detection, code boundary, DFT bin, differential and quarter-code sums
-       for the coarse frequency
+     - ``acq_det``, ``acq_det_strong``, ``acq_det_tap``, ``acq_det_bin``,
+       ``acq_det_diff_*``, ``acq_det_qsum_*``
+     - detection, strong detection (trk only), code boundary, DFT bin,
+       differential and quarter-code sums for the coarse frequency
    * - trk
      - sfd
      - ``trk_lock``, ``trk_slip``, ``trk_slip_dir``, ``trk_fill``,
@@ -303,7 +303,7 @@ driven by the SFD unit on ``sfd_phase``.
    * - ACCUM
      - preamble code
      - preamble bank accumulates symbols classified +1
-     - SFD matched, or SFD timeout
+     - SFD matched, SFD timeout, or loss of signal (back to SEARCH)
    * - STS
      - STS coefficients (L = 8, S taps, reloaded every symbol)
      - STS bank accumulates the STS symbols
@@ -348,6 +348,16 @@ should leave the correlator noise at about 1.4 quantizer steps (QSHIFT 10 with
 the symbol grid is placed so that it lands at the peak-tap register
 (default 64).
 
+Before NMIN symbols are stored, a candidate is tested from the second stored
+symbol on against 16 times the threshold (12 dB over it). Such a strong
+detection lets a frame at high SNR lock inside a 16-symbol preamble, and it is
+passed to the tracker on ``acq_det_strong``. Because the stored values are
+4-bit rails, the test normalizes itself at high SNR: when the noise quantizes
+to zero the floor F holds the preamble's own energy, and E x P x 16 / (W x
+127^2 x F) grows by about P x 8 a stored symbol, so a strong detection needs 2
+to 3 symbols at any SNR where the noise lies under one quantizer step. Once
+NMIN symbols are stored, only the normal test applies.
+
 At lock the DFT bin gives the coarse frequency and the adjacent-period angle
 of D refines it. The phase between quarter-code partial sums selects the
 branch, because at 80 ppm both the bin and the adjacent-period angle can wrap.
@@ -358,7 +368,42 @@ P = 508) from the true offset, so the check catches every wrong branch of a
 frame whose true offset is under 64 ppm. Between 64 and 80 ppm it cannot tell
 the two branches apart and keeps the quarter-sum decision.
 The fine estimate is the angle of z_k conj(z_(k-D)) over symbols D apart (D is
-4 or 8). At lock the realigner shifts the sample stream so that every symbol
+4 or 8). After a strong detection the fine stage skips no symbol and takes a single
+pair over D. The symbols formed partly at the old frequency are dropped in
+either case, because every z_k within P/8 + 12 cycles of an oscillator change
+is dropped.
+
+.. list-table:: Coarse branch
+   :header-rows: 1
+
+   * - Frame format
+     - Segment (samples)
+     - One segment turn
+     - Limit
+   * - P = 508 (K = 127, L = 4)
+     - 508
+     - 152 ppm
+     - 88 ppm
+   * - P = 1016 (K = 127, L = 8)
+     - 508 (half code)
+     - 152 ppm
+     - 88 ppm
+   * - P = 496 (K = 31, L = 16)
+     - 496
+     - 156 ppm
+     - 88 ppm
+   * - P = 124 (K = 31, L = 4)
+     - 124
+     - 624 ppm
+     - 88 ppm
+
+The range check cannot catch a wrong branch that lands inside the limit. With
+one segment turn of 152 ppm this happens for true offsets between 64 and
+88 ppm in magnitude, which includes the 80 ppm of one end at +40 ppm and the
+other at -40 ppm, and there the branch rests on the quarter sums of a single
+pass alone.
+
+At lock the realigner shifts the sample stream so that every symbol
 starts on lane 0, or on lanes 0 and 4 in turn when P/4 is odd, and from then on
 it drops or repeats one sample whenever the drift reaches half a chip. Each
 slip is counted for the timestamp.
@@ -368,10 +413,18 @@ reference and only +1 symbols are committed to the preamble bank. The first
 symbol whose energy reaches the energy of the last z_k in LOCK, shifted right
 by ZERO_SHIFT, is classified +1 and becomes the reference, and a weaker symbol
 before it is classified 0. The tracker
-fits the phase of z_k against the symbol index since lock. Every symbol after
-lock has an index, the ones skipped, dropped after an oscillator change or
-classified 0 included, so a symbol left out of the fit leaves the later
-abscissas in place. With x the index and y the unwrapped phase, the slope is
+fits the phase of z_k against the symbol index since the coarse lock. Every
+symbol after it has an index, the ones skipped, dropped after an oscillator
+change or classified 0 included, so a symbol left out of the fit leaves the
+later abscissas in place. The fit takes the fine-stage angles as well as the
+committed symbols. When the fine frequency step df is applied, each of the up
+to 8 fine-stage angles in the ring is moved onto the line of the new frequency
+by adding df times the samples from the centre of its correlation window to
+the step: its symbol distance times P, plus 8 times the cycles from the last
+fine z_k to the step, plus P/2 and 160 samples of latency from the window to
+the z_k. The angles enter the sums oldest first, ahead of the committed
+symbols. An error of 100 samples in that latency moves the slope by under
+0.01 ppm at 2 ppm of fine correction. With x the index and y the unwrapped phase, the slope is
 
    (N Sxy - Sx Sy) / (N Sxx - Sx^2)
 
@@ -381,6 +434,22 @@ the residual slope and the phase drift from the centre of the fit (Sx / N) to
 the extrapolation point (the index of the last SFD symbol plus LEAD), but not
 the mean phase, so the STS and
 data keep the phase of the preamble CIR from which the rake weights are taken.
+
+Loss of signal. In ACCUM the SFD unit sums, over blocks of 16 symbols, the
+energy of the peak window and that of a noise window of the same width half a
+symbol away. When the peak sum of a block is at most twice the noise sum, the
+receive returns to SEARCH, the tracker goes back to the start frequency and
+the acquisition starts afresh, while the receive window of the round
+controller still bounds the receive. On noise alone the two sums of a block
+are alike, and the peak sum exceeds twice the noise sum in about 3 % of blocks
+(an F ratio with 32 and 32 degrees of freedom), so a lost signal is found 16
+to 32 symbols after it ends. A preamble at -15 dB per pulse puts about 3 noise
+units into the peak window against 1 in the noise window, a block of
+preamble is at least 4 times the noise, and a block half filled with empty SFD
+symbols about 2.5 times. An SFD pattern of the table must therefore hold at
+least one non-empty symbol in every 4 for frames near -15 dB, a rule that every
+pattern of the default table meets. A false lock on the data symbols of
+another frame, whose energy is spread over all taps, ends within 32 symbols.
 
 The SFD unit switches the matched filter to STS mode as soon as the SFD is
 matched. The accumulator then takes the most recent grid symbol boundary as
@@ -852,14 +921,19 @@ median window of 64 symbols and 21 times at 1 window in 1,000. A DTHR of 352
 (22 times the bin noise, 13.4 dB) is therefore only about 1.5 dB under the
 median preamble energy. The split taps, the half bins and the noise floor over
 the stored symbols are what bring detection near 99% at this threshold. The
-target is measured with DTHR 352, QSHIFT 10 and PROD_SHIFT 8. The reset values
-stay at 240, 5 and 6, because with the higher DTHR and PROD_SHIFT the
-top-level frames of 16 preamble symbols at high SNR were detected too late to
-accumulate before their SFD.
+target is measured with the reset values DTHR 352, QSHIFT 10 and PROD_SHIFT 8.
+The strong test before NMIN lets top-level frames of 16 preamble symbols at
+high SNR lock in time with these values.
 
-Clock offset. At -10 dB per pulse a least-squares fit over about 48 symbols
-gives about 0.05 ppm rms against the 0.1 ppm target. Over a 300 us reply,
-0.1 ppm is 30 ps.
+Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
+SNR, so one z_k has a phase error of about 0.2 rad rms. A fit over N
+consecutive symbols then has a slope error of
+sqrt(12 x 0.04 / (N (N^2 - 1))) rad a symbol, 0.05 ppm at N = 48 and 0.08 ppm
+at N = 35 for P = 508, against the 0.1 ppm target. Over a 300 us
+reply, 0.1 ppm is 30 ps. The fit counts the fine stage, so with detection 8 to
+10 symbols into a 64-symbol preamble it takes about 50 symbols. A length-31
+code has at most 31 pulses a symbol, 6 dB less, which doubles the slope error,
+so the 0.1 ppm figure holds for the length-127 codes of the default format.
 
 First-path latency. The payload unit takes the rake fingers of the preamble
 run whenever they come, also in the DATA phase, and it needs them when it
@@ -879,10 +953,13 @@ match needs N_sfd classified symbols. The preamble is detected one to two
 symbols after NMIN stored symbols, the coarse frequency and the realignment
 take about 150 cycles, and the fine estimate then needs one symbol to settle
 and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
-accumulated. With the reset values this adds up to about 24 symbols at
-P = 508. A 16-symbol preamble needs NMIN = 4, FINE_PAIRS = 0, ZK_SKIP = 0 and
-ACC_SKIP = 1, which leave about two preamble symbols to accumulate ahead of
-the SFD. Because an empty SFD symbol never becomes the reference, the frame is
+accumulated. With the reset values and a detection that is not strong this
+adds up to about 22 symbols at P = 508. At high SNR the strong test declares
+the preamble after 2 to 3 stored symbols and the fine stage then takes one
+pair with no skip, so a 16-symbol preamble locks about 14 symbols in with the
+reset values (``make test-ppm_target``, ``short_preamble_frames``), and
+ACC_SKIP = 1 lets accumulation start at the end of the preamble. Because an
+empty SFD symbol never becomes the reference, the frame is
 still received when accumulation starts as late as the first SFD symbol, with
 the CIR then taken from the +1 symbols of the SFD. A detection later than
 about six symbols after the start of the preamble ends in SFD_TIMEOUT.
