@@ -426,8 +426,13 @@ During accumulation each symbol is classified from z_k against the CIR phase
 reference and only +1 symbols are committed to the preamble bank. The first
 symbol whose energy reaches the energy of the last z_k in LOCK, shifted right
 by ZERO_SHIFT, is classified +1 and becomes the reference, and a weaker symbol
-before it is classified 0. The tracker
-fits the phase of z_k against the symbol index since the coarse lock. Every
+before it is classified 0. The reference then takes every committed z_k and
+leaks by 1/8 a symbol, so it follows the phase drift of the residual offset
+that the fine estimate leaves. A plain sum lags that drift by half the symbols
+committed, and at -10 dB per pulse a fine error of 1.4 ppm turned the SFD
+symbols a quarter turn against it.
+
+The tracker fits the phase of z_k against the symbol index since the coarse lock. Every
 symbol after it has an index, the ones skipped, dropped after an oscillator
 change or classified 0 included, so a symbol left out of the fit leaves the
 later abscissas in place. The fit takes the fine-stage angles as well as the

@@ -140,6 +140,36 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - trk
      - wrap rate at -15 dB (review 13)
      - D = 4 and D = 8
+   * - clock-offset fit
+     - ``trk.fit_and_ppm``, ``trk.fit_with_skipped_symbols``
+     - z_k built from a carrier through the oscillator: slope against NumPy
+       over the fine-stage angles and the committed symbols at their symbol
+       index since the coarse step, phase step, final frequency against the
+       carrier
+     - a third of the accumulation symbols not committed
+   * - coarse branch
+     - ``trk.coarse_branch_range_check``, ``_negative``,
+       ``coarse_branch_at_80ppm_kept``
+     - quarter sums one segment turn off are moved back, an 80 ppm branch is
+       kept
+     - both signs
+   * - strong detection
+     - ``acq.strong_detection_before_nmin``
+     - a preamble far over the threshold is declared before NMIN, every
+       evaluation against the integer reference
+     - noise under one quantizer step
+   * - loss of signal
+     - ``sfd.loss_of_signal``
+     - no loss inside a block that holds the preamble, SEARCH within 32
+       symbols of the end of the signal, no end of receive, the next lock
+       matches its SFD
+     - empty symbols inside the preamble
+   * - short preambles
+     - ``ppm_target.short_preamble_frames``
+     - 16-symbol preambles at 20 dB with the reset settings and up to +40
+       against -40 ppm report a timestamp (24 frames, 200 with
+       ``make ppm-target``)
+     - +40 against -40 ppm and the reverse
    * - STS gap
      - top level
      - one STS symbol at both CIR_TAPS ends decodes the PHR and passes the STS
