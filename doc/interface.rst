@@ -634,7 +634,7 @@ Acquisition block (unit 2)
    * - 0
      - [7:4]
      - QSHIFT
-     - 10
+     - 5
      - right shift of a segment value before it is quantized into the history
    * - 0
      - [12:8]
@@ -644,7 +644,7 @@ Acquisition block (unit 2)
    * - 0
      - [25:16]
      - DTHR
-     - 352
+     - 240
      - second-stage threshold over the expected noise energy of a bin, 4
        fractional bits
    * - 1
@@ -696,7 +696,7 @@ CIR block (unit 3)
    * - 0
      - [20:16]
      - PROD_SHIFT
-     - 8
+     - 6
      - right shift of the differential product before it is added to D
 
 .. list-table::
@@ -739,7 +739,7 @@ SFD block (unit 4)
    * - 0
      - [27:24]
      - ACC_SKIP
-     - 1
+     - 2
      - symbols after lock that are classified but not accumulated
    * - 1
      - [7:0]

@@ -35,7 +35,7 @@ localparam [NPL_CFG_BITS-1:0] NPL_SFD_CFG_RESET = {
   4'd2,
   8'd128,
   4'd0,
-  4'd1,
+  4'd2,
   5'd0,
   3'd2,
   6'd0,

@@ -42,7 +42,7 @@ PREFIX_CYCLES = CIR_TAPS // LANES - 1
 PREFIX = LANES * PREFIX_CYCLES
 FIRST_PASS = P
 
-# the reset settings
+# QSHIFT, DTHR and PROD_SHIFT differ from their reset values (5, 240 and 6)
 SETTINGS = acq_search_ref.Settings(win=2, qshift=10, nmin=8, dthr=352, leak=3, seg_shift=2, prod_shift=8)
 
 # The suite runs a reduced count. A search that meets the target fails it with
