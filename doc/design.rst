@@ -1432,9 +1432,10 @@ median window of 64 symbols and 21 times at 1 window in 1,000. A DTHR of 352
 (22 times the bin noise, 13.4 dB) is therefore only about 1.5 dB under the
 median preamble energy. The split taps, the half bins and the noise floor over
 the stored symbols are what bring detection near 99% at this threshold. The
-target is measured with the reset values DTHR 352, QSHIFT 10 and PROD_SHIFT 8.
-The strong test before NMIN lets top-level frames of 16 preamble symbols at
-high SNR lock in time with these values.
+target is measured with DTHR 352, QSHIFT 10 and PROD_SHIFT 8. The reset values
+stay at 240, 5 and 6, because with the measured values at reset the top-level
+frames with an early copy (``sts_copy_early_wrong``, ``sts_clean_frame``) were
+lost, even with the strong test before NMIN.
 
 Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
 SNR, so one z_k has a phase error of about 0.2 rad rms. A fit over N
@@ -1442,7 +1443,9 @@ consecutive symbols then has a slope error of
 sqrt(12 x 0.04 / (N (N^2 - 1))) rad a symbol, 0.05 ppm at N = 48 and 0.08 ppm
 at N = 35 for P = 508, against the 0.1 ppm target. Over a 300 us
 reply, 0.1 ppm is 30 ps. The fit counts the fine stage, so with detection 8 to
-10 symbols into a 64-symbol preamble it takes about 50 symbols. A length-31
+10 symbols into a 64-symbol preamble (DTHR 352, QSHIFT 10, PROD_SHIFT 8) it
+takes about 50 symbols. With the reset values detection comes 12 to 31
+symbols in at -10 dB per pulse, and the fit is shorter. A length-31
 code has at most 31 pulses a symbol, 6 dB less, which doubles the slope error,
 so the 0.1 ppm figure holds for the length-127 codes of the default format.
 
@@ -1467,9 +1470,9 @@ and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
 accumulated. With the reset values and a detection that is not strong this
 adds up to about 22 symbols at P = 508. At high SNR the strong test declares
 the preamble after 2 to 3 stored symbols and the fine stage then takes one
-pair with no skip, so a 16-symbol preamble locks about 14 symbols in with the
-reset values (``make test-ppm_target``, ``short_preamble_frames``), and
-ACC_SKIP = 1 lets accumulation start at the end of the preamble. Because an
+pair with no skip, so a 16-symbol preamble locked about 14 symbols in on the
+clock-offset bench with DTHR 352, QSHIFT 10, PROD_SHIFT 8 and ACC_SKIP = 1
+(``make test-ppm_target``, ``short_preamble_frames``). Because an
 empty SFD symbol never becomes the reference, the frame is
 still received when accumulation starts as late as the first SFD symbol, with
 the CIR then taken from the +1 symbols of the SFD. A detection later than
