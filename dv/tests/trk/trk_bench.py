@@ -84,6 +84,8 @@ class TrkBench:
         self.cycle = 0
         self.config = dict(DEFAULTS)
         self.period = K_DEFAULT << LLOG2_DEFAULT
+        self.nco_phase = [0.0]
+        self.sent = []
 
     async def start(self, **overrides):
         dut = self.dut
@@ -95,7 +97,7 @@ class TrkBench:
         dut.fe_i.value = random.getrandbits(80)
         dut.fe_q.value = random.getrandbits(80)
         dut.sfd_phase.value = PH_IDLE
-        for name in ("acq_det", "sfd_zk_vld", "sfd_zk_commit", "sfd_sfd_det", "atan_start"):
+        for name in ("acq_det", "acq_det_strong", "sfd_zk_vld", "sfd_zk_commit", "sfd_sfd_det", "atan_start"):
             getattr(dut, name).value = 0
         for name, width in (
             ("acq_det_tap", 10),
@@ -126,6 +128,8 @@ class TrkBench:
             await FallingEdge(self.dut.clk)
             self.cycle += 1
             assert self.cycle < WATCHDOG_CYCLES, "cycle watchdog"
+            # oscillator phase in turns at the start of every cycle, for z_k built from a carrier model
+            self.nco_phase.append(self.nco_phase[-1] + LANES * self.nco_freq() / 2**32)
 
     def status(self, word):
         return (self.dut.trk_stat.value.to_unsigned() >> (32 * word)) & 0xFFFFFFFF
