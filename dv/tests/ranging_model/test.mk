@@ -1,0 +1,3 @@
+KIND = pytest
+PYTEST_PATHS = dv/tests/ranging_model
+PYTHONPATH_EXTRA = dv/model

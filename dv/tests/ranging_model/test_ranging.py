@@ -1,0 +1,315 @@
+from dataclasses import replace
+
+import pytest
+from cryptography.hazmat.primitives import cmac
+from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
+
+from npl_model import crypto, ranging
+from npl_model.frame import FrameConfig
+
+ROOT = bytes.fromhex("3c4fcf098815f7aba6d2ae2816157e2b")
+
+
+def aes(key, block):
+    encryptor = Cipher(algorithms.AES(key), modes.ECB()).encryptor()
+    return encryptor.update(block) + encryptor.finalize()
+
+
+def cmac_of(key, data):
+    mac = cmac.CMAC(algorithms.AES(key))
+    mac.update(data)
+    return mac.finalize()
+
+
+def short_frame():
+    return FrameConfig(k=127, l_log2=2, n_pre=16, n_sfd=8, n_sts=1, cir_taps=1016)
+
+
+# time of flight
+
+def test_tof_exact_quotient():
+    assert ranging.tof_sixteenths(1000, 1000, 500, 500) == 4000
+
+
+def test_tof_hundred_ticks_from_unequal_replies():
+    # T = 100, Db = 50000, Da = 60000, so Ra = 50200 and Rb = 60200
+    assert ranging.tof_sixteenths(50200, 60200, 60000, 50000) == 1600
+
+
+def test_tof_rounds_toward_zero_both_signs():
+    # -13 x 16 / 19 = -10.95
+    assert ranging.tof_sixteenths(3, 5, 4, 7) == -10
+    # 2 x 16 / 3 = 10.67
+    assert ranging.tof_sixteenths(1, 2, 0, 0) == 10
+
+
+def test_tof_largest_intervals_stay_exact():
+    full = (1 << 32) - 1
+    value = ranging.tof_sixteenths(full, full, full - 1, full - 1)
+    numerator = 16 * (full * full - (full - 1) ** 2)
+    assert value == numerator // (4 * full - 2)
+
+
+def test_interval_wraps_modulo_2_40_and_keeps_32_bits():
+    assert ranging.interval(5, (1 << 40) - 3) == 8
+    assert ranging.interval(0x12_0000_0010, 0x11_0000_0000) == 0x10
+
+
+def test_intervals_from_six_timestamps():
+    ra, rb, da, db = ranging.intervals(1000, 50_000, 90_000, 41_200, 101_200, 150_200)
+    assert (ra, rb, da, db) == (40_200, 60_200, 60_000, 40_000)
+
+
+def test_tof_weights_of_a_symmetric_exchange():
+    weights = ranging.tof_weights(50200, 50200, 50000, 50000)
+    assert weights["resp_rx"] == pytest.approx(0.5, abs=1e-3)
+    assert weights["poll_rx"] == pytest.approx(0.25, abs=1e-3)
+    assert weights["final_rx"] == pytest.approx(0.25, abs=1e-3)
+
+
+# counters and draws
+
+def test_counter_fields():
+    assert ranging.sts_counter(2, 3, 4) == 0x21A00
+    assert ranging.sts_counter(0, 31, 15, 127) == 0xFFFF
+    with pytest.raises(ValueError):
+        ranging.sts_counter(1 << 16, 0, 0)
+
+
+def test_hop_input_layout():
+    assert ranging.hop_input(0x01020304).hex() == "01" + "00" * 11 + "01020304"
+
+
+def test_contention_input_layout():
+    block = ranging.contention_input(0xA1B2C3D4, 7, 2, 1)
+    assert block.hex() == "02000000" + "a1b2c3d4" + "00000007" + "0002" + "0001"
+
+
+def test_multiply_high():
+    assert ranging.multiply_high(bytes.fromhex("80000000"), 5) == 2
+    assert ranging.multiply_high(bytes.fromhex("ffffffff"), 31) == 30
+    assert ranging.multiply_high(bytes.fromhex("00000000"), 31) == 0
+
+
+def test_hop_round_against_the_cipher():
+    keys = crypto.kdf(ROOT, 3, 0x101)
+    for block in range(1, 20):
+        y = aes(keys.hop_key, bytes([1]) + bytes(11) + block.to_bytes(4, "big"))
+        assert ranging.hop_round(keys.hop_key, block, 7) == (int.from_bytes(y[:4], "big") * 7) >> 32
+
+
+def test_contention_slot_against_the_cipher():
+    keys = crypto.kdf(ROOT, 3, 0x101)
+    y = aes(keys.cont_key, bytes([2, 0, 0, 0]) + (55).to_bytes(4, "big") + (9).to_bytes(4, "big")
+            + (1).to_bytes(2, "big") + (0).to_bytes(2, "big"))
+    assert ranging.contention_slot(keys.cont_key, 55, 9, 1, 4) == (int.from_bytes(y[:4], "big") * 4) >> 32
+
+
+def test_draws_differ_between_responder_identifiers():
+    keys = crypto.kdf(ROOT, 3, 0x101)
+    first = [ranging.contention_slot(keys.cont_key, 1, b, 0, 8) for b in range(32)]
+    second = [ranging.contention_slot(keys.cont_key, 2, b, 0, 8) for b in range(32)]
+    assert first != second
+
+
+# messages and tags
+
+def test_message_key_is_kdf_output_5():
+    message = bytes([5]) + b"NPL-KDF" + bytes([0, 3]) + (0x101).to_bytes(4, "big") + (512).to_bytes(2, "big")
+    assert crypto.kdf(ROOT, 3, 0x101).msg_key == cmac_of(ROOT, message)
+
+
+def test_poll_and_resp_bytes():
+    assert ranging.poll_bytes(0x42, 0x1234, 5) == bytes([1, 0x42, 0x34, 5])
+    assert ranging.resp_bytes(0x42, 0x1234, 5) == bytes([2, 0x42, 0x34, 5])
+
+
+def test_final_bytes_and_tag():
+    key = crypto.kdf(ROOT, 3, 0x101).msg_key
+    data = ranging.final_bytes(key, 0x00021A00, 3, 2, 3, 0x11223344, 0x55667788)
+    body = bytes([3, 3, 2, 3, 0x44, 0x33, 0x22, 0x11, 0x88, 0x77, 0x66, 0x55])
+    assert len(data) == 20 and data[:12] == body
+    assert data[12:] == cmac_of(key, bytes.fromhex("00021a00") + body)[:8]
+    parsed = ranging.parse_message(data, key, 0x00021A00)
+    assert (parsed.ra, parsed.da, parsed.tag_ok) == (0x11223344, 0x55667788, True)
+    assert ranging.accepts(parsed, ranging.FINAL, 3, 2, 3)
+
+
+def test_final_with_changed_ra_fails_its_tag():
+    key = crypto.kdf(ROOT, 3, 0x101).msg_key
+    data = bytearray(ranging.final_bytes(key, 0x100, 3, 0, 0, 40_000, 50_000))
+    data[4] ^= 0x01
+    parsed = ranging.parse_message(bytes(data), key, 0x100)
+    assert parsed.tag_ok is False
+    assert not ranging.accepts(parsed, ranging.FINAL, 3, 0, 0)
+
+
+def test_tag_binds_the_counter():
+    key = crypto.kdf(ROOT, 3, 0x101).msg_key
+    data = ranging.final_bytes(key, 0x100, 3, 0, 0, 1, 2)
+    assert ranging.parse_message(data, key, 0x180).tag_ok is False
+
+
+def test_report_carries_signed_tof():
+    key = crypto.kdf(ROOT, 3, 0x101).msg_key
+    data = ranging.report_bytes(key, 0x300, 3, 1, 0, -37)
+    assert len(data) == 16 and data[4:8] == (2**32 - 37).to_bytes(4, "little")
+    assert data[8:] == cmac_of(key, (0x300).to_bytes(4, "big") + data[:8])[:8]
+    assert ranging.parse_message(data, key, 0x300).tof == -37
+
+
+def test_header_mismatch_is_not_accepted():
+    parsed = ranging.parse_message(ranging.poll_bytes(3, 0x105, 2))
+    assert ranging.accepts(parsed, ranging.POLL, 3, 0x205, 2)
+    assert not ranging.accepts(parsed, ranging.POLL, 3, 0x106, 2)
+    assert not ranging.accepts(parsed, ranging.POLL, 4, 0x105, 2)
+    assert not ranging.accepts(parsed, ranging.RESP, 3, 0x105, 2)
+
+
+# schedule and slot plan
+
+def test_schedule_times():
+    session = ranging.Session(blk_start=(1 << 40) - 1024, blk_len=100_000, slot_len=9000, slots=4, rounds=3,
+                              reply=2_000_000)
+    assert ranging.block_start(session, 1) == 100_000 * 1024 - 1024
+    assert ranging.round_start(session, 0, 2) == (2 * 4 * 9000 * 1024 - 1024)
+    assert ranging.slot_start(session, 1, 1, 3) == (100_000 + 4 * 9000 + 3 * 9000) * 1024 - 1024
+    assert ranging.rmarker_time(session, 0, 0, 0) == 2_000_000 - 1024
+
+
+def test_slot_plan_without_and_with_contention():
+    plain = ranging.Session(report=True)
+    assert [ranging.message_slot(plain, m) for m in (1, 3, 4)] == [0, 2, 3]
+    assert ranging.message_slot(plain, ranging.RESP, 5) == 1
+    contention = ranging.Session(cont=True, cslots=4, report=True)
+    assert ranging.message_slot(contention, ranging.RESP, 2) == 3
+    assert ranging.message_slot(contention, ranging.FINAL) == 5
+    assert ranging.message_slot(contention, ranging.REPORT) == 6
+    assert ranging.slots_needed(contention) == 7
+
+
+def test_frame_lead_and_tail():
+    config = short_frame()
+    assert ranging.lead_chips(config) == 24 * 508
+    assert ranging.tail_chips(config, 20) == 2 * 1016 + (44 + 2 * (160 + 22)) * 128
+    assert ranging.tail_chips(config, 4) == 2 * 1016 + (44 + 2 * (32 + 22)) * 128
+
+
+def test_config_checks():
+    config = short_frame()
+    reply, slot = ranging.minimum_slot(config, 16)
+    good = ranging.Session(rounds=2, slots=3, slot_len=slot, blk_len=6 * slot, reply=reply)
+    assert not ranging.config_error(good, config)
+    assert ranging.config_error(replace(good, rounds=0), config)
+    assert ranging.config_error(replace(good, slots=2), config)
+    assert ranging.config_error(replace(good, report=True), config)
+    assert ranging.config_error(replace(good, blk_len=6 * slot - 1), config)
+    assert ranging.config_error(replace(good, reply=ranging.lead_ticks(config) + 64 * 1024 - 1), config)
+    tail = ranging.tail_ticks(config, 20)
+    assert not ranging.config_error(replace(good, slot_len=-(-(reply + tail) // 1024)), config)
+    assert ranging.config_error(replace(good, slot_len=(reply + tail) // 1024 - 1), config)
+
+
+def test_session_table_words():
+    session = ranging.Session(index=2, ident=0x5A, role=1, hop=True, cont=True, report=True, retry=3, drift=13,
+                              blk_start=0x12_3456_7890, rounds=5, slots=7, cslots=3, blk_len=400_000,
+                              slot_len=9000, reply=1_700_000, resp_id=0xDEADBEEF, win_margin=24)
+    words = session.table_words()
+    assert words[0] == 0x5A0D031F
+    assert words[1] == 0x34567890 and words[2] == 0x03070512
+    assert words[3:] == [400_000, 9000, 1_700_000, 0xDEADBEEF, 24]
+
+
+# exchange sequences
+
+def kinds(records):
+    return [(r.type, r.status, ranging.MESSAGE_NAMES.get(r.message, "")) for r in records]
+
+
+def keys_for(session):
+    return ranging.KeyEpochs([(0, crypto.kdf(ROOT, session.ident, 0x101))])
+
+
+def test_nominal_exchange_records():
+    session = ranging.Session(rounds=1, slots=3)
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1)
+    assert kinds(initiator) == [(2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"), (3, 0, "")]
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 0, "FINAL"), (3, 0, "")]
+    assert [r.counter for r in initiator[:3]] == [0x000, 0x080, 0x100]
+
+
+def test_exchange_with_report():
+    session = ranging.Session(rounds=1, slots=4, report=True)
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 2)
+    assert kinds(initiator)[:5] == [(2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"), (1, 0, "REPORT"), (3, 0, "")]
+    assert kinds(responder)[:5] == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 0, "FINAL"), (3, 0, ""), (2, 0, "REPORT")]
+    assert initiator[5].counter == 1 << 16
+
+
+def test_retry_after_a_lost_poll():
+    session = ranging.Session(rounds=2, slots=3, retry=1)
+    air = {(0, 0): ranging.Air(poll_lost=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(initiator) == [(2, 0, "POLL"), (1, 1, "RESP"), (2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"),
+                                (3, 0, "")]
+    assert kinds(responder) == [(1, 1, "POLL"), (1, 0, "POLL"), (2, 0, "RESP"), (1, 0, "FINAL"), (3, 0, "")]
+    assert initiator[2].counter == 1 << 11
+    assert initiator[-1].attempt == 1
+
+
+def test_retry_limit():
+    session = ranging.Session(rounds=3, slots=3, retry=1)
+    air = {(0, 0): ranging.Air(resp_lost=True), (0, 1): ranging.Air(resp_lost=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(initiator) == [(2, 0, "POLL"), (1, 1, "RESP"), (2, 0, "POLL"), (1, 1, "RESP"), (3, 14, "")]
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"),
+                                (1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (3, 14, "")]
+
+
+def test_lost_final_without_report_leaves_the_initiator_done():
+    session = ranging.Session(rounds=2, slots=3, retry=1)
+    air = {(0, 0): ranging.Air(final_lost=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(initiator) == [(2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"), (3, 0, "")]
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (1, 1, "POLL"), (3, 14, "")]
+
+
+def test_contention_receives_until_the_resp_slot():
+    session = ranging.Session(rounds=1, slots=6, cont=True, cslots=4, resp_id=77)
+    keys = keys_for(session)
+    c = ranging.contention_slot(keys.keys(0).cont_key, 77, 0, 0, 4)
+    initiator, responder = ranging.exchange_records(session, keys, 0, 1)
+    receives = [r for r in initiator if r.message == ranging.RESP]
+    assert [r.status for r in receives] == [1] * c + [0]
+    assert receives[-1].slot == 1 + c
+    assert responder[1].slot == 1 + c and responder[2].slot == 5
+
+
+def test_hopping_rounds_follow_the_draw():
+    session = ranging.Session(rounds=8, slots=3, hop=True)
+    keys = keys_for(session)
+    rounds = ranging.block_rounds(session, keys, 0, 6)
+    assert rounds[0] == 0
+    for block in range(1, 6):
+        assert rounds[block] == ranging.hop_round(keys.keys(block - 1).hop_key, block, 8)
+    initiator, _ = ranging.exchange_records(session, keys, 0, 6)
+    assert [r.round_index for r in initiator if r.message == ranging.POLL] == [rounds[b] for b in range(6)]
+
+
+def test_key_change_restarts_the_block_field():
+    session = ranging.Session(rounds=1, slots=3)
+    old = crypto.kdf(ROOT, 0, 0x101)
+    new = crypto.kdf(ROOT, 0, 0x102)
+    keys = ranging.KeyEpochs([(0, old), (2, new)])
+    initiator, _ = ranging.exchange_records(session, keys, 0, 3)
+    polls = [r.counter for r in initiator if r.message == ranging.POLL]
+    assert polls == [0, 1 << 16, 0]
+    assert keys.keys(1) is old and keys.keys(2) is new
+
+
+def test_range_words():
+    info = ranging.range_info(0x1234, 5, ranging.RESPONDER, 2, nlos=True, clip=True)
+    assert info == 0x2D051234
+    assert ranging.range_words(-16, 1, 2, 3, 4, info) == [0xFFFFFFF0, 1, 2, 3, 4, 0x2D051234]
+    assert ranging.record_header(3, 0, 2, 0x81, 6) == 0x30028106
+
