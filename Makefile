@@ -218,3 +218,17 @@ regs:
 
 clean:
 	rm -rf build
+
+# ranging scenarios over many blocks, outside the suite
+.PHONY: ranging-long
+ranging-long:
+	@NPL_RANGING_LONG=1 $(MAKE) --no-print-directory test-top_ranging
+
+# formal: bounded proofs of the round controller with the result FIFO at two sessions
+.PHONY: formal
+formal:
+	@rm -rf build/formal && mkdir -p build/formal
+	@echo "formal npl_rrc (SESSIONS 2)"
+	@cd formal && TMPDIR=/tmp sby -d ../build/formal/npl_rrc -f npl_rrc.sby prove > ../build/formal/npl_rrc.log 2>&1 \
+	  || { tail -n 20 ../build/formal/npl_rrc.log; exit 1; }
+	@grep -E 'summary|DONE' build/formal/npl_rrc.log

@@ -174,3 +174,49 @@ bind npl_key npl_key_chk #(
     .key_zeroizing(key_zeroizing),
     .key_ready    (key_ready)
 );
+
+// no counter value repeats under one key: every served counter of a session is kept
+// until a new key set becomes active or the keys are wiped
+module npl_key_ctr_chk #(
+    parameter SESSIONS = 8
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                ctr_wr,
+    input logic [         2:0] ctr_sess,
+    input logic [        31:0] ctr_value,
+    input logic [SESSIONS-1:0] activate,
+    input logic                wipe
+);
+
+  bit   used       [SESSIONS][int unsigned];
+  logic repeat_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || wipe) begin
+      for (int s = 0; s < SESSIONS; s++) used[s].delete();
+    end else begin
+      for (int s = 0; s < SESSIONS; s++) if (activate[s]) used[s].delete();
+      if (ctr_wr && !activate[ctr_sess]) used[ctr_sess][ctr_value] = 1'b1;
+    end
+  end
+
+  always_comb repeat_seen = ctr_wr && (int'(ctr_sess) < SESSIONS) && used[ctr_sess].exists(ctr_value);
+
+  a_ctr_never_repeats :
+  assert property (@(posedge clk) disable iff (!rst_n || wipe) !repeat_seen)
+  else $error("%m: session %0d counter %h served twice under one key", ctr_sess, ctr_value);
+
+endmodule
+
+bind npl_key npl_key_ctr_chk #(
+    .SESSIONS(SESSIONS)
+) u_key_ctr_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctr_wr   (ctr_wr),
+    .ctr_sess (s1_sess_q),
+    .ctr_value(s1_ctr_q),
+    .activate (u_store.activate),
+    .wipe     (wipe)
+);

@@ -89,3 +89,108 @@ bind npl_top npl_top_chk u_npl_top_chk (
     .pready   (pready),
     .pslverr  (pslverr)
 );
+
+// every chip of a scheduled initiator frame lies inside the slot whose start is its
+// RMARKER less REPLY, and no two such frames of a session share a slot
+module npl_top_rng_chk #(
+    parameter SESSIONS = 8
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [             7:0] hif_cmd,
+    input logic [SESSIONS*256-1:0] hif_sess_cfg,
+    input logic [            39:0] sfd_systime,
+    input logic                    rrc_tx_arm,
+    input logic [            39:0] rrc_tx_time,
+    input logic                    rrc_sts_arm,
+    input logic [             2:0] rrc_sts_sess,
+    input logic                    tx_active
+);
+
+  localparam int CMD_TX_ARM = 3;
+  localparam int CMD_SESS_START = 7;
+  localparam int HOST_ARM_CYCLES = 3;
+
+  logic [SESSIONS*256-1:0] sess_copy;
+  logic [HOST_ARM_CYCLES:0] host_recent;
+  logic [2:0] sts_sess_q;
+  logic       frame_checked;
+  logic       frame_pending;
+  logic [39:0] slot_lo;
+  logic [39:0] slot_len;
+  logic [39:0] last_lo [SESSIONS];
+  logic [SESSIONS-1:0] last_valid;
+  logic       same_slot;
+
+  function automatic logic [31:0] sess_word(input logic [SESSIONS*256-1:0] table_bits, input int s,
+                                            input int w);
+    return table_bits[s*256+w*32+:32];
+  endfunction
+
+  wire [2:0] arm_sess = rrc_sts_arm ? rrc_sts_sess : sts_sess_q;
+  wire scheduled_initiator = rrc_tx_arm && (host_recent == '0) && (int'(arm_sess) < SESSIONS)
+      && sess_word(sess_copy, int'(arm_sess), 0)[0] && !sess_word(sess_copy, int'(arm_sess), 0)[1];
+  wire [39:0] arm_lo = rrc_tx_time - 40'(sess_word(sess_copy, int'(arm_sess), 5));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sess_copy <= '0;
+      host_recent <= '0;
+      sts_sess_q <= '0;
+      frame_pending <= 1'b0;
+      frame_checked <= 1'b0;
+      slot_lo <= '0;
+      slot_len <= '0;
+      last_valid <= '0;
+      same_slot <= 1'b0;
+    end else begin
+      if (hif_cmd[CMD_SESS_START]) begin
+        sess_copy <= hif_sess_cfg;
+        last_valid <= '0;
+      end
+      host_recent <= {host_recent[HOST_ARM_CYCLES-1:0], hif_cmd[CMD_TX_ARM]};
+      if (rrc_sts_arm) sts_sess_q <= rrc_sts_sess;
+      same_slot <= 1'b0;
+      if (scheduled_initiator) begin
+        frame_pending <= 1'b1;
+        slot_lo <= arm_lo;
+        slot_len <= 40'(sess_word(sess_copy, int'(arm_sess), 4)[23:0]) << 10;
+        same_slot <= last_valid[arm_sess] && (last_lo[arm_sess] == arm_lo);
+        last_lo[arm_sess] <= arm_lo;
+        last_valid[arm_sess] <= 1'b1;
+      end else if (rrc_tx_arm) begin
+        frame_pending <= 1'b0;
+      end
+      if (tx_active) frame_checked <= frame_pending;
+      else if (frame_checked) begin
+        frame_checked <= 1'b0;
+        frame_pending <= 1'b0;
+      end
+    end
+  end
+
+  a_top_tx_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_active && frame_pending |-> (sfd_systime - slot_lo) < slot_len)
+  else $error("%m: chip sent at %h outside the slot from %h", sfd_systime, slot_lo);
+
+  a_top_tx_own_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !same_slot)
+  else $error("%m: two frames of one session in the slot from %h", slot_lo);
+
+endmodule
+
+bind npl_top npl_top_rng_chk #(
+    .SESSIONS(SESSIONS)
+) u_npl_top_rng_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .hif_cmd     (hif_cmd),
+    .hif_sess_cfg(hif_sess_cfg),
+    .sfd_systime (sfd_systime),
+    .rrc_tx_arm  (rrc_tx_arm),
+    .rrc_tx_time (rrc_tx_time),
+    .rrc_sts_arm (rrc_sts_arm),
+    .rrc_sts_sess(rrc_sts_sess),
+    .tx_active   (tx_active)
+);

@@ -335,6 +335,9 @@ def range_words(tof, ra, rb, da, db, info):
     return [tof & U32, ra & U32, rb & U32, da & U32, db & U32, info & U32]
 
 
+RANGE_INFO_FIXED = 0xF81FFFFF
+
+
 def skip_info(block, round_index, slot):
     return (block & 0xFFFF) | (round_index & 0x1F) << 16 | (slot & 0xF) << 24
 
@@ -410,9 +413,11 @@ def block_rounds(session, keys, first_block, blocks):
 
 @dataclass
 class Air:
-    """Frames of one round that never arrive, and a RESP that collides with a second responder."""
+    """Frames of one round that never arrive, a POLL receive that the responder could not arm,
+    and a RESP that collides with a second responder."""
 
     poll_lost: bool = False
+    poll_skipped: bool = False
     resp_lost: bool = False
     final_lost: bool = False
     report_lost: bool = False
@@ -458,7 +463,11 @@ def exchange_records(session, keys, first_block, blocks, air=None):
                 add(INITIATOR, TX, OK, block, round_index, 0, POLL, attempt=attempts[INITIATOR])
             poll_heard = False
             if active[RESPONDER]:
-                if poll_sent and not on_air.poll_lost:
+                if on_air.poll_skipped:
+                    ends[RESPONDER].append(Expected(SKIP, SKIPPED, s, block, round_index, 0,
+                                                    attempt=attempts[RESPONDER]))
+                    failed[RESPONDER] = True
+                elif poll_sent and not on_air.poll_lost:
                     poll_heard = True
                     add(RESPONDER, RX, OK, block, round_index, 0, POLL, poll_bytes(ident, block, round_index),
                         attempts[RESPONDER])

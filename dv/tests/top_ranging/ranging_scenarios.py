@@ -1,0 +1,373 @@
+import random
+
+import numpy as np
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from common import scenarios
+from common.device import RRC, unit_config
+from common.records import RxRecord, tx_timestamp
+from npl_model import crypto, frame, ranging, timing
+from npl_model.headers import DEFS, Defs
+from ranging_bench import (EPOCH, ExchangeCheck, RangingBench, derive, derive_running, key_epochs, plain_session)
+
+TRK = Defs(("npl_defs.vh", "npl_trk_regs.vh"))
+
+
+def cycles_of(session, blocks=1, extra_slots=0):
+    return blocks * session.blk_len + extra_slots * session.slot_len
+
+
+async def exchange(dut, ppm_a=0.0, ppm_b=0.0, report=False, blocks=1, seed=None, **options):
+    """One session, initiator on a and responder on b, every record checked against the model."""
+    bench = RangingBench(dut, ppm_a, ppm_b, seed=seed)
+    session = plain_session(bench.frame, report=report, **options)
+    bench.max_cycles = cycles_of(session, blocks) + 6000
+    await bench.bring_up({session.index: session.ident})
+    responder = session.peer()
+    await bench.start_sessions([session], [responder])
+    check = ExchangeCheck(bench, session, key_epochs(session), "a", blocks=blocks)
+    await bench.run(check.complete)
+    await ClockCycles(bench.a.clock, 512)
+    await bench.run(lambda b: True)
+    check.check_values()
+    return bench, check
+
+
+async def eight_sessions(dut, blocks=2):
+    """Eight sessions on each instance, initiators on both sides, the host popping slowly."""
+    bench = RangingBench(dut)
+    sessions = []
+    for index in range(8):
+        session = plain_session(bench.frame, index=index, ident=0x40 + index, report=index % 3 == 0)
+        sessions.append(session)
+    round_ticks = max(s.slots * s.slot_ticks for s in sessions)
+    block_cycles = 8 * round_ticks // ranging.TICKS_PER_CYCLE
+    for index, session in enumerate(sessions):
+        session.blk_len = block_cycles
+        session.blk_start = index * round_ticks
+    side_a, side_b = [], []
+    for index, session in enumerate(sessions):
+        if index % 2:
+            session.role = ranging.RESPONDER
+            side_a.append(session)
+            side_b.append(session.peer())
+        else:
+            side_a.append(session)
+            side_b.append(session.peer())
+    bench.max_cycles = blocks * block_cycles + 12000
+    identifiers = {s.index: s.ident for s in sessions}
+    await bench.bring_up(identifiers)
+    await bench.start_sessions(side_a, side_b, lead_cycles=1500)
+    checks = []
+    for a_entry, b_entry in zip(side_a, side_b):
+        initiator = a_entry if a_entry.role == ranging.INITIATOR else b_entry
+        init_side = "a" if initiator is a_entry else "b"
+        checks.append(ExchangeCheck(bench, initiator, key_epochs(initiator), init_side, blocks=blocks))
+    await bench.run(lambda b: all(c.complete(b) for c in checks), poll_cycles=2048, words_per_poll=24,
+                    pop_gap_cycles=40)
+    await ClockCycles(bench.a.clock, 512)
+    await bench.run(lambda b: True)
+    for check in checks:
+        check.check_values()
+    overrun = await bench.a.apb.read(DEFS.REG_OVERRUN), await bench.b.apb.read(DEFS.REG_OVERRUN)
+    assert overrun == (0, 0), f"operations not armed for lack of FIFO room: {overrun}"
+
+
+def hopping_identifier(rounds, blocks, wanted=2):
+    """An identifier whose draws use at least `wanted` different rounds over the blocks."""
+    for ident in range(0x30, 0x130):
+        keys = crypto.kdf(scenarios.ROOT_KEY, ident & 0xFF, EPOCH)
+        draws = {ranging.hop_round(keys.hop_key, b, rounds) for b in range(1, blocks)}
+        if len(draws | {0}) >= wanted and max(draws) > 0:
+            return ident & 0xFF
+    raise AssertionError("no identifier gives varied draws")
+
+
+async def hopping(dut, blocks=3, rounds=2):
+    bench = RangingBench(dut)
+    ident = hopping_identifier(rounds, blocks)
+    session = plain_session(bench.frame, ident=ident, rounds=rounds, hop=True)
+    bench.max_cycles = cycles_of(session, blocks) + 6000
+    await bench.bring_up({0: ident})
+    await bench.start_sessions([session], [session.peer()])
+    keys = key_epochs(session)
+    check = ExchangeCheck(bench, session, keys, "a", blocks=blocks)
+    await bench.run(check.complete)
+    drawn = ranging.block_rounds(session, keys, 0, blocks)
+    assert any(drawn.values()), f"draws {drawn} never leave round 0"
+    check.check_values()
+
+
+def contention_identifiers(keys, cslots, block=0):
+    """Responder identifiers that collide in round 0 and separate in round 1, the instance's first."""
+    for mine in range(1, 400):
+        for other in range(mine + 1, mine + 40):
+            first = [ranging.contention_slot(keys.cont_key, rid, block, 0, cslots) for rid in (mine, other)]
+            second = [ranging.contention_slot(keys.cont_key, rid, block, 1, cslots) for rid in (mine, other)]
+            if first[0] == first[1] and second[0] < second[1]:
+                return mine, other, first[0], second
+    raise AssertionError("no pair of responder identifiers fits")
+
+
+async def two_responders(dut, cslots=2):
+    """Instance b and the model's own responder draw one contention slot, collide, and retry apart."""
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame, rounds=2, retry=1, cont=True, cslots=cslots)
+    keys = key_epochs(session)
+    mine, other, collided, separate = contention_identifiers(keys.keys(0), cslots)
+    session.resp_id = mine
+    bench.max_cycles = cycles_of(session) + 6000
+    await bench.bring_up({0: session.ident})
+    await bench.start_sessions([session], [session.peer()])
+    air = {(0, 0): ranging.Air(resp_collided=True)}
+    check = ExchangeCheck(bench, session, keys, "a", air=air)
+
+    injected = set()
+
+    async def second_responder(bench):
+        # answers each POLL that a sends, in its own drawn slot, as if it stood where b stands
+        for sent in bench.sent["a"]:
+            if sent.index in injected:
+                continue
+            injected.add(sent.index)
+            poll_tx = sent.rmarker_systime
+            for round_index in range(session.rounds):
+                if timing.tx_timestamp(ranging.rmarker_time(session, 0, round_index, 0)) == poll_tx:
+                    break
+            else:
+                continue
+            slot = 1 + ranging.contention_slot(keys.keys(0).cont_key, other, 0, round_index, cslots)
+            counter = keys.counter(0, round_index, slot)
+            config = bench.frame_config(payload=ranging.resp_bytes(session.ident, 0, round_index), counter=counter,
+                                        key=keys.keys(0))
+            chips = frame.build_chips(config)
+            # a collision that destroys both: the second RESP lags by half its own length
+            lag_s = 0.5 * len(chips.chips) * timing.CHIP_S if round_index == 0 else 0.0
+            rmarker_s = (sent.rmarker_s + bench.channel_delay_s + slot * session.slot_len * bench.radio.a.period_s
+                         + lag_s)
+            bench.inject("a", chips.chips, rmarker_s - chips.rmarker * timing.CHIP_S, 0.0)
+
+    await bench.run(check.complete, hook=second_responder)
+    check.check_values()
+    resp_slots = [r.slot for r in check.expected["b"] if r.message == ranging.RESP]
+    assert resp_slots == [1 + collided, 1 + separate[0]], f"responder slots {resp_slots}"
+
+
+async def key_change(dut):
+    """New keys derived in block 0 at both ends, used from block 1 with the block field restarted."""
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame, gap_slots=2)
+    blocks = 2
+    bench.max_cycles = cycles_of(session, blocks) + 8000
+    await bench.bring_up({0: session.ident})
+    await bench.start_sessions([session], [session.peer()])
+    new_epoch = EPOCH + 1
+    keys = key_epochs(session, changes=[(1, new_epoch)])
+    check = ExchangeCheck(bench, session, keys, "a", blocks=blocks)
+    derived = {}
+
+    async def rekey(bench):
+        if derived or not any(r.type == DEFS.RTYPE_RANGE for r in bench.session_records("b", 0)):
+            return
+        for side in "ab":
+            derived[side] = await derive_running(bench.device(side), 0, new_epoch)
+
+    await bench.run(check.complete, hook=rekey)
+    assert derived, "the derivation never ran"
+    boundary = ranging.block_start(session, 1)
+    for side, when in derived.items():
+        assert timing.ts_diff(boundary, when) > session.slot_ticks, f"{side}: derivation ended in the last slot"
+    check.check_values()
+
+
+async def skipped_round(dut):
+    """b's host holds the radio over the POLL of round 0; round 1 still passes the STS check."""
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame, rounds=2, retry=1)
+    bench.max_cycles = cycles_of(session) + 6000
+    await bench.bring_up({0: session.ident}, {0: session.ident, 1: 0x77})
+    await bench.start_sessions([session], [session.peer()])
+    air = {(0, 0): ranging.Air(poll_skipped=True)}
+    check = ExchangeCheck(bench, session, key_epochs(session), "a", air=air)
+
+    # b transmits a host frame of its own session 1 whose RMARKER lands on the POLL's
+    poll_rmarker = ranging.rmarker_time(session, 0, 0, 0)
+    arm_at = (poll_rmarker - ranging.lead_ticks(bench.frame) - (session.win_margin + 300) * 1024) & timing.TS_MASK
+    while timing.ts_diff(arm_at, bench.b.systime) > 0:
+        await ClockCycles(bench.b.clock, 16)
+    await bench.b.load_payload(b"")
+    await bench.b.arm_tx(1, 0x10, poll_rmarker)
+    await bench.run(check.complete)
+    host_tx = [r for r in bench.session_records("b", 1) if r.type == DEFS.RTYPE_TX]
+    assert len(host_tx) == 1 and host_tx[0].status == DEFS.ST_OK, f"host transmission records {host_tx}"
+    check.check_values()
+
+
+async def tampered_final(dut):
+    """The model plays the initiator; its FINAL carries a changed Ra under the old tag and a fresh CRC."""
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame)
+    bench.max_cycles = cycles_of(session) + 6000
+    await bench.bring_up({0: session.ident})
+    responder = session.peer()
+    await bench.start_sessions([], [responder])
+    keys = key_epochs(session)
+    block_keys = keys.keys(0)
+    period_b = bench.radio.b.period_s
+
+    def at_b(systime):
+        now_ticks = bench.b.systime
+        return bench.now_s() + timing.ts_diff(systime, now_ticks) / ranging.TICKS_PER_CYCLE * period_b
+
+    # POLL on b's own schedule, so that b's first window holds it
+    poll_rmarker_s = at_b(ranging.rmarker_time(session, 0, 0, 0)) - bench.channel_delay_s
+    poll = frame.build_chips(bench.frame_config(payload=ranging.poll_bytes(session.ident, 0, 0),
+                                                counter=keys.counter(0, 0, 0), key=block_keys))
+    bench.inject("b", poll.chips, poll_rmarker_s - poll.rmarker * timing.CHIP_S, 0.0)
+
+    # b answers; the virtual initiator times its FINAL from that RESP
+    await bench.run(lambda b: len(b.sent["b"]) >= 1)
+    resp = bench.sent["b"][0]
+    resp_rx_s = resp.rmarker_s + bench.channel_delay_s
+    final_slot = ranging.message_slot(session, ranging.FINAL)
+    final_s = poll_rmarker_s + final_slot * session.slot_ticks * timing.TICK_S
+    ra = round((resp_rx_s - poll_rmarker_s) / timing.TICK_S)
+    da = round((final_s - resp_rx_s) / timing.TICK_S)
+    counter = keys.counter(0, 0, final_slot)
+    genuine = ranging.final_bytes(block_keys.msg_key, counter, session.ident, 0, 0, ra, da)
+    forged = bytearray(genuine)
+    forged[4:8] = ((ra - 3000) & ranging.U32).to_bytes(4, "little")
+    final = frame.build_chips(bench.frame_config(payload=bytes(forged), counter=counter, key=block_keys))
+    bench.inject("b", final.chips, final_s - final.rmarker * timing.CHIP_S, 0.0)
+
+    await bench.run(lambda b: any(r.type == DEFS.RTYPE_RANGE for r in b.session_records("b", 0)))
+    records = bench.session_records("b", 0)
+    kinds = [(r.type, r.status) for r in records]
+    assert kinds[:2] == [(DEFS.RTYPE_RX, DEFS.ST_OK), (DEFS.RTYPE_TX, DEFS.ST_OK)], f"records {kinds}"
+    final_record = records[2]
+    assert final_record.type == DEFS.RTYPE_RX, f"third record {final_record}"
+    if final_record.length:
+        assert RxRecord(final_record).payload == bytes(forged), "FINAL payload is not the forged one"
+    ranges = [r for r in records if r.type == DEFS.RTYPE_RANGE]
+    assert len(ranges) == 1 and ranges[0].status == DEFS.ST_AUTH_FAIL, f"RANGE records {[str(r) for r in ranges]}"
+    poll_rx = RxRecord(records[0]).timestamp
+    resp_tx = tx_timestamp(records[1])
+    final_rx = RxRecord(final_record).timestamp if final_record.length else None
+    if final_rx is not None:
+        rb, db = ranging.interval(final_rx, resp_tx), ranging.interval(resp_tx, poll_rx)
+        forged_tof = ranging.tof_sixteenths(ra - 3000, rb, da, db)
+        genuine_tof = ranging.tof_sixteenths(ra, rb, da, db)
+        assert ranges[0].words[0] not in (forged_tof & ranging.U32, genuine_tof & ranging.U32), (
+            f"RANGE AUTH_FAIL carries a time of flight {ranges[0].words[0]:#x}")
+
+
+async def responder_drift(dut, blocks=5, margin_cycles=8):
+    """+40 against -40 ppm over blocks whose drift passes the window margin; re-anchoring keeps b on a."""
+    bench = RangingBench(dut, 40.0, -40.0)
+    session = plain_session(bench.frame, margin_cycles=margin_cycles)
+    drift_cycles = 80e-6 * session.blk_len
+    assert blocks * drift_cycles > margin_cycles, "drift too small to need re-anchoring"
+    bench.max_cycles = cycles_of(session, blocks) + 6000
+    await bench.bring_up({0: session.ident})
+    await bench.start_sessions([session], [session.peer()])
+    check = ExchangeCheck(bench, session, key_epochs(session), "a", blocks=blocks)
+    await bench.run(check.complete)
+    check.check_values()
+
+
+async def trim_hold(dut):
+    """TRIM_LOAD at a while its exchange is in progress takes effect only after the exchange."""
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame)
+    bench.max_cycles = cycles_of(session) + 6000
+    await bench.bring_up({0: session.ident})
+    await bench.start_sessions([session], [session.peer()])
+    check = ExchangeCheck(bench, session, key_epochs(session), "a")
+    issued = []
+
+    async def load_trim(bench):
+        if issued or not bench.sent["a"]:
+            return
+        word = TRK.TRK_TRIM_VALUE_LSB // 32
+        shift = TRK.TRK_TRIM_VALUE_LSB % 32
+        auto = 1 << (TRK.TRK_TRIM_AUTO % 32)
+        old = await bench.a.apb.read(unit_config(DEFS.UNIT_TRK, word))
+        code = ((old >> shift) & 0xFF) ^ 0x5A
+        await bench.a.write_unit(DEFS.UNIT_TRK, word, (old & ~(0xFF << shift) & ~auto) | code << shift)
+        await bench.a.command(DEFS.CMD_TRIM_LOAD)
+        issued.append((bench.a.systime, code))
+
+    await bench.run(check.complete, hook=load_trim)
+    await ClockCycles(bench.a.clock, 64)
+    check.check_values()
+    when, code = issued[0]
+    changes = [(t, c) for t, c in bench.trim["a"] if timing.ts_diff(t, when) >= 0]
+    assert changes and changes[-1][1] == code, f"trim code never became {code:#x}: {bench.trim['a']}"
+    final_tx = check.stamp("a", 0, 0, ranging.FINAL)
+    assert timing.ts_diff(changes[0][0], final_tx) > 0, (
+        f"trim changed at {changes[0][0]:#x}, before the exchange ended (FINAL at {final_tx:#x})")
+
+
+async def host_abort(dut):
+    """ABORT at a while its RESP window is open: one ABORTED record, no RANGE, the session stops."""
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame)
+    bench.max_cycles = cycles_of(session) + 6000
+    await bench.bring_up({0: session.ident})
+    await bench.start_sessions([session], [session.peer()])
+    aborted = []
+
+    async def abort_in_window(bench):
+        if aborted:
+            return
+        if int(bench.dut.tx_active_b.value) and int(bench.dut.rx_en_a.value):
+            await bench.a.command(DEFS.CMD_ABORT)
+            aborted.append(bench.a.systime)
+
+    def b_done(bench):
+        return any(r.type == DEFS.RTYPE_RANGE for r in bench.session_records("b", 0))
+
+    await bench.run(b_done, poll_cycles=64, hook=abort_in_window)
+    await ClockCycles(bench.a.clock, 2 * session.slot_len)
+    await bench.run(lambda b: True)
+    assert aborted, "a's receive window was never open while b answered"
+    a_kinds = [(r.type, r.status) for r in bench.session_records("a", 0)]
+    assert a_kinds == [(DEFS.RTYPE_TX, DEFS.ST_OK), (DEFS.RTYPE_RX, DEFS.ST_ABORTED)], f"a records {a_kinds}"
+    b_kinds = [(r.type, r.status) for r in bench.session_records("b", 0)]
+    assert b_kinds == [(DEFS.RTYPE_RX, DEFS.ST_OK), (DEFS.RTYPE_TX, DEFS.ST_OK), (DEFS.RTYPE_RX, DEFS.ST_NO_FRAME),
+                       (DEFS.RTYPE_RANGE, DEFS.ST_RETRY_LIMIT)], f"b records {b_kinds}"
+    assert not int(bench.dut.tx_active_a.value)
+
+
+async def retry_limit(dut, retry=1):
+    """No responder: every round fails until the limit, then RANGE with RETRY_LIMIT."""
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame, rounds=retry + 1, retry=retry)
+    bench.max_cycles = cycles_of(session) + 6000
+    await bench.bring_up({0: session.ident})
+    await bench.start_sessions([session], [])
+    air = {(0, r): ranging.Air(poll_lost=True) for r in range(retry + 1)}
+    check = ExchangeCheck(bench, session, key_epochs(session), "a", air=air)
+    expected = check.expected["a"]
+    await bench.run(lambda b: len(b.session_records("a", 0)) >= len(expected))
+    await ClockCycles(bench.a.clock, 256)
+    await bench.run(lambda b: True)
+    seen = bench.session_records("a", 0)
+    assert [(r.type, r.status) for r in seen] == [(e.type, e.status) for e in expected], (
+        f"records {[str(r) for r in seen]}")
+    for record, want in zip(seen, expected):
+        if record.type == DEFS.RTYPE_TX:
+            assert tx_timestamp(record) == timing.tx_timestamp(ranging.rmarker_time(session, 0, want.round_index, 0))
+    info = ranging.range_info(0, retry, ranging.INITIATOR, retry) & ranging.RANGE_INFO_FIXED
+    assert seen[-1].words[5] & ranging.RANGE_INFO_FIXED == info, f"RANGE word 5 {seen[-1].words[5]:#x}, model {info:#x}"
+
+
+async def random_configuration(dut, seed):
+    """One session with report, retry and hopping drawn from a fixed seed."""
+    rng = random.Random(seed)
+    report = rng.random() < 0.5
+    hop = rng.random() < 0.5
+    rounds = rng.randint(1, 3) if hop else 1
+    blocks = 2
+    await exchange(dut, report=report, blocks=blocks, seed=seed, rounds=rounds, hop=hop, retry=rng.randint(0, 2),
+                   ident=rng.randrange(256), margin_cycles=rng.choice([16, 32, 64]))

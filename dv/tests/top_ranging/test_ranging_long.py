@@ -1,0 +1,82 @@
+import cocotb
+
+import ranging_scenarios as scenarios
+
+# simulated-time limits, a little over the cycle watchdog of each run
+ROUND_MS = 1.5
+BLOCK_MS = 4.0
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def full_round_report_0ppm(dut):
+    await scenarios.exchange(dut, 0.0, 0.0, report=True)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def full_round_40ppm(dut):
+    await scenarios.exchange(dut, 40.0, -40.0, report=True)
+
+
+@cocotb.test(timeout_time=8 * BLOCK_MS, timeout_unit="ms")
+async def eight_sessions_slow_host(dut):
+    await scenarios.eight_sessions(dut, blocks=2)
+
+
+@cocotb.test(timeout_time=3 * BLOCK_MS, timeout_unit="ms")
+async def hopping_rounds(dut):
+    await scenarios.hopping(dut, blocks=3, rounds=2)
+
+
+@cocotb.test(timeout_time=2 * BLOCK_MS, timeout_unit="ms")
+async def two_responders_one_slot(dut):
+    await scenarios.two_responders(dut, cslots=2)
+
+
+@cocotb.test(timeout_time=2 * BLOCK_MS, timeout_unit="ms")
+async def key_change_between_blocks(dut):
+    await scenarios.key_change(dut)
+
+
+@cocotb.test(timeout_time=2 * BLOCK_MS, timeout_unit="ms")
+async def skipped_round_then_sts_pass(dut):
+    await scenarios.skipped_round(dut)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def final_ra_changed_rejected(dut):
+    await scenarios.tampered_final(dut)
+
+
+@cocotb.test(timeout_time=5 * BLOCK_MS, timeout_unit="ms")
+async def responder_drift_reanchor(dut):
+    await scenarios.responder_drift(dut, blocks=5, margin_cycles=8)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def trim_held_during_exchange(dut):
+    await scenarios.trim_hold(dut)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def host_abort_during_exchange(dut):
+    await scenarios.host_abort(dut)
+
+
+@cocotb.test(timeout_time=2 * BLOCK_MS, timeout_unit="ms")
+async def retry_limit_reached(dut):
+    await scenarios.retry_limit(dut, retry=1)
+
+
+@cocotb.test(timeout_time=3 * BLOCK_MS, timeout_unit="ms")
+async def random_configuration_seed1(dut):
+    await scenarios.random_configuration(dut, 1)
+
+
+@cocotb.test(timeout_time=3 * BLOCK_MS, timeout_unit="ms")
+async def random_configuration_seed2(dut):
+    await scenarios.random_configuration(dut, 2)
+
+
+@cocotb.test(timeout_time=3 * BLOCK_MS, timeout_unit="ms")
+async def random_configuration_seed3(dut):
+    await scenarios.random_configuration(dut, 3)

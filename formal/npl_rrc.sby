@@ -1,0 +1,22 @@
+[tasks]
+prove
+
+[options]
+mode bmc
+depth 48
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top npl_rrc_formal -I include npl_rrc.v npl_hif_fifo.v npl_ram_sp.v npl_ram_sp_tiles.v npl_ram_sp_macro.v npl_rrc_formal.sv
+prep -top npl_rrc_formal
+
+[files]
+../rtl/rrc/npl_rrc.v
+../rtl/hif/npl_hif_fifo.v
+../rtl/common/npl_ram_sp.v
+../rtl/common/npl_ram_sp_tiles.v
+../rtl/common/npl_ram_sp_macro.v
+include/ ../rtl/include/
+npl_rrc_formal.sv

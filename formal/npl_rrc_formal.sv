@@ -1,0 +1,301 @@
+// round controller and result FIFO with an abstract radio and host
+module npl_rrc_formal (
+    input logic         clk,
+    input logic [  7:0] host_cmd,
+    input logic         host_pop,
+    input logic [255:0] cfg,
+    input logic [511:0] sess_cfg,
+    input logic [ 39:0] systime_init,
+    input logic [  2:0] sfd_phase,
+    input logic         sfd_rx_end,
+    input logic [  3:0] sfd_rx_status,
+    input logic         sfd_ts_vld,
+    input logic [ 39:0] sfd_ts,
+    input logic         trk_ppm_vld,
+    input logic [ 15:0] trk_ppm,
+    input logic         fp_done,
+    input logic         fp_bank,
+    input logic [  9:0] fp_tap,
+    input logic [  6:0] fp_frac,
+    input logic [  9:0] fp_peak_tap,
+    input logic [ 15:0] fp_fp_pow,
+    input logic [ 15:0] fp_peak_pow,
+    input logic [ 15:0] fp_noise,
+    input logic         fp_mpath,
+    input logic         fp_nlos,
+    input logic         sts_chk_done,
+    input logic         sts_fail,
+    input logic [ 15:0] sts_fp_delta,
+    input logic         pay_rx_phr_vld,
+    input logic [ 15:0] pay_rx_phr,
+    input logic         pay_rx_phr_ok,
+    input logic         pay_rx_done,
+    input logic         pay_rx_crc_ok,
+    input logic [  6:0] pay_rx_len,
+    input logic [ 31:0] pay_rx_rdata,
+    input logic         fe_clip_evt,
+    input logic         tx_done,
+    input logic         tx_late,
+    input logic [ 39:0] tx_ts,
+    input logic [  1:0] key_ready,
+    input logic         key_rrc_gnt,
+    input logic         key_rrc_vld,
+    input logic [127:0] key_rrc_dout,
+    input logic         key_rrc_err
+);
+
+  localparam int SESSIONS = 2;
+  localparam logic [2:0] PH_SEARCH = 3'd1;
+  localparam logic [3:0] TYPE_RX = 4'd1;
+  localparam logic [7:0] RX_RESERVE = 8'd39;
+  localparam int CMD_SRST = 0;
+  localparam int SRST_CYCLES = 16;
+
+  // reset for the first cycle only
+  logic rst_n = 1'b0;
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // soft reset, 16 cycles from the command
+  logic [4:0] srst_left;
+  logic srst;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) srst_left <= '0;
+    else if (host_cmd[CMD_SRST]) srst_left <= 5'(SRST_CYCLES);
+    else if (srst_left != 0) srst_left <= srst_left - 1'b1;
+  end
+  assign srst = srst_left != 0;
+
+  // system time advances by one cycle of ticks
+  logic [39:0] systime;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) systime <= {systime_init[39:10], 10'd0};
+    else systime <= systime + 40'd1024;
+  end
+
+  wire        rrc_rx_on;
+  wire        rrc_tx_arm;
+  wire        rrc_tx_immediate;
+  wire [39:0] rrc_tx_time;
+  wire        rrc_rx_arm;
+  wire        rrc_rx_stop;
+  wire        rrc_abort;
+  wire        rrc_sts_arm;
+  wire        rrc_sts_tx;
+  wire [ 2:0] rrc_sts_sess;
+  wire [31:0] rrc_sts_ctr;
+  wire [ 1:0] rrc_blk_bound;
+  wire        rrc_key_req;
+  wire [ 2:0] rrc_key_sess;
+  wire [ 1:0] rrc_key_kind;
+  wire [127:0] rrc_key_din;
+  wire        rrc_fifo_rsv;
+  wire [ 7:0] rrc_fifo_rsv_words;
+  wire        rrc_fifo_rel;
+  wire [ 7:0] rrc_fifo_rel_words;
+  wire        rrc_rec_push;
+  wire [31:0] rrc_rec_data;
+  wire        rrc_overrun;
+  wire        rrc_busy;
+  wire [ 1:0] rrc_sess_active;
+  wire [ 4:0] rrc_pay_raddr;
+  wire        rrc_evt_tx_done;
+  wire        rrc_evt_rx_done;
+  wire [127:0] rrc_stat;
+
+  wire        fifo_head_ok;
+  wire [31:0] fifo_head_data;
+  wire [ 9:0] fifo_used;
+  wire [ 9:0] fifo_free;
+  wire        fifo_empty;
+  wire        fifo_record_done;
+  wire        fifo_pop = host_pop && !fifo_empty;
+
+  // abstract radio: a receive runs from its arm to its end, a transmission to done or late
+  logic rx_live;
+  logic tx_live;
+  logic key_open;
+
+  npl_rrc #(
+      .SESSIONS(SESSIONS)
+  ) u_rrc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .srst              (srst),
+      .cfg               (cfg),
+      .hif_sess_cfg      (sess_cfg),
+      .hif_cmd           (host_cmd),
+      .hif_fifo_free     ({1'b0, fifo_free}),
+      .sfd_systime       (systime),
+      .sfd_phase         (sfd_phase),
+      .sfd_rx_end        (sfd_rx_end),
+      .sfd_rx_status     (sfd_rx_status),
+      .sfd_ts_vld        (sfd_ts_vld),
+      .sfd_ts            (sfd_ts),
+      .trk_ppm_vld       (trk_ppm_vld),
+      .trk_ppm           (trk_ppm),
+      .fp_done           (fp_done),
+      .fp_bank           (fp_bank),
+      .fp_tap            (fp_tap),
+      .fp_frac           (fp_frac),
+      .fp_peak_tap       (fp_peak_tap),
+      .fp_fp_pow         (fp_fp_pow),
+      .fp_peak_pow       (fp_peak_pow),
+      .fp_noise          (fp_noise),
+      .fp_mpath          (fp_mpath),
+      .fp_nlos           (fp_nlos),
+      .sts_chk_done      (sts_chk_done),
+      .sts_fail          (sts_fail),
+      .sts_fp_delta      (sts_fp_delta),
+      .pay_rx_phr_vld    (pay_rx_phr_vld),
+      .pay_rx_phr        (pay_rx_phr),
+      .pay_rx_phr_ok     (pay_rx_phr_ok),
+      .pay_rx_done       (pay_rx_done),
+      .pay_rx_crc_ok     (pay_rx_crc_ok),
+      .pay_rx_len        (pay_rx_len),
+      .pay_rx_rdata      (pay_rx_rdata),
+      .fe_clip_evt       (fe_clip_evt),
+      .tx_busy           (tx_live),
+      .tx_done           (tx_done),
+      .tx_late           (tx_late),
+      .tx_ts             (tx_ts),
+      .key_ready         (key_ready),
+      .key_rrc_gnt       (key_rrc_gnt),
+      .key_rrc_vld       (key_rrc_vld),
+      .key_rrc_dout      (key_rrc_dout),
+      .key_rrc_err       (key_rrc_err),
+      .rrc_rx_on         (rrc_rx_on),
+      .rrc_tx_arm        (rrc_tx_arm),
+      .rrc_tx_immediate  (rrc_tx_immediate),
+      .rrc_tx_time       (rrc_tx_time),
+      .rrc_rx_arm        (rrc_rx_arm),
+      .rrc_rx_stop       (rrc_rx_stop),
+      .rrc_abort         (rrc_abort),
+      .rrc_sts_arm       (rrc_sts_arm),
+      .rrc_sts_tx        (rrc_sts_tx),
+      .rrc_sts_sess      (rrc_sts_sess),
+      .rrc_sts_ctr       (rrc_sts_ctr),
+      .rrc_blk_bound     (rrc_blk_bound),
+      .rrc_key_req       (rrc_key_req),
+      .rrc_key_sess      (rrc_key_sess),
+      .rrc_key_kind      (rrc_key_kind),
+      .rrc_key_din       (rrc_key_din),
+      .rrc_fifo_rsv      (rrc_fifo_rsv),
+      .rrc_fifo_rsv_words(rrc_fifo_rsv_words),
+      .rrc_fifo_rel      (rrc_fifo_rel),
+      .rrc_fifo_rel_words(rrc_fifo_rel_words),
+      .rrc_rec_push      (rrc_rec_push),
+      .rrc_rec_data      (rrc_rec_data),
+      .rrc_overrun       (rrc_overrun),
+      .rrc_busy          (rrc_busy),
+      .rrc_sess_active   (rrc_sess_active),
+      .rrc_pay_raddr     (rrc_pay_raddr),
+      .rrc_evt_tx_done   (rrc_evt_tx_done),
+      .rrc_evt_rx_done   (rrc_evt_rx_done),
+      .rrc_stat          (rrc_stat)
+  );
+
+  npl_hif_fifo u_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (rrc_rec_push),
+      .push_data  (rrc_rec_data),
+      .rsv        (rrc_fifo_rsv),
+      .rsv_words  (rrc_fifo_rsv_words),
+      .rel        (rrc_fifo_rel),
+      .rel_words  (rrc_fifo_rel_words),
+      .head_req   (fifo_pop),
+      .pop        (fifo_pop),
+      .head_ok    (fifo_head_ok),
+      .head_data  (fifo_head_data),
+      .used       (fifo_used),
+      .free       (fifo_free),
+      .empty      (fifo_empty),
+      .record_done(fifo_record_done)
+  );
+
+  logic [511:0] sess_cfg_q;
+  logic sess_seen;
+  always_ff @(posedge clk) begin
+    sess_cfg_q <= sess_cfg;
+    sess_seen <= rst_n;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_live  <= 1'b0;
+      tx_live  <= 1'b0;
+      key_open <= 1'b0;
+    end else begin
+      if (rrc_rx_arm) rx_live <= 1'b1;
+      else if (sfd_rx_end || rrc_abort || srst || (rrc_rx_stop && sfd_phase <= PH_SEARCH)) rx_live <= 1'b0;
+      if (rrc_tx_arm) tx_live <= 1'b1;
+      else if (tx_done || tx_late || rrc_abort || srst) tx_live <= 1'b0;
+      if (key_rrc_gnt) key_open <= 1'b1;
+      else if (key_rrc_vld || key_rrc_err) key_open <= 1'b0;
+    end
+  end
+
+  // radio and key unit as the interface manual states them
+  always_comb begin
+    if (rst_n) begin
+      if (!rx_live) begin
+        assume (sfd_phase == 3'd0);
+        assume (!sfd_rx_end && !sfd_ts_vld && !trk_ppm_vld && !fp_done && !sts_chk_done);
+        assume (!pay_rx_phr_vld && !pay_rx_done);
+      end
+      if (sfd_rx_end) assume (sfd_phase > PH_SEARCH);
+      assume (!(tx_done && tx_late));
+      if (tx_done || tx_late) assume (tx_live && !rrc_tx_arm);
+      if (key_rrc_gnt) assume (rrc_key_req && !key_open);
+      if (key_rrc_vld || key_rrc_err) assume (key_open && !(key_rrc_vld && key_rrc_err));
+      // session table writes are refused while a session runs
+      if (sess_seen && rrc_sess_active != '0) assume (sess_cfg == sess_cfg_q);
+    end
+  end
+
+  // properties: every armed receive ends in exactly one RX record
+  logic       op_open;
+  logic       op_rx;
+  logic [3:0] op_rx_records;
+  logic [7:0] words_left;
+  wire        header_now = rrc_rec_push && words_left == 8'd0;
+  wire        rx_header = header_now && rrc_rec_data[31:28] == TYPE_RX;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_open <= 1'b0;
+      op_rx <= 1'b0;
+      op_rx_records <= '0;
+      words_left <= '0;
+    end else begin
+      if (rrc_fifo_rel) op_open <= 1'b0;
+      if (rrc_fifo_rsv) begin
+        op_open <= 1'b1;
+        op_rx <= rrc_fifo_rsv_words >= RX_RESERVE;
+        op_rx_records <= '0;
+      end else if (rx_header && op_rx_records != 4'hF) begin
+        op_rx_records <= op_rx_records + 1'b1;
+      end
+      if (rrc_rec_push) words_left <= header_now ? rrc_rec_data[7:0] : words_left - 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (rrc_fifo_rel) assert (op_open && op_rx_records == (op_rx ? 4'd1 : 4'd0));
+      if (rx_header) assert (op_open && op_rx && op_rx_records == 4'd0 && !rrc_fifo_rsv);
+      if (rrc_rx_arm || rrc_rx_on) assert (op_open && op_rx);
+      if (rrc_fifo_rsv) assert (!op_open || rrc_fifo_rel);
+    end
+  end
+
+  // properties: no two transmissions overlap, and the receiver is off during one
+  always_comb begin
+    if (rst_n) begin
+      if (rrc_tx_arm) assert (!tx_live && !rrc_rx_on && !rrc_rx_arm);
+      if (tx_live) assert (!rrc_rx_on && !rrc_rx_arm);
+      if (rrc_tx_arm) assert (op_open && !op_rx);
+    end
+  end
+
+endmodule
