@@ -11,7 +11,8 @@ COUNTER_BLOCKS = 1 << 16
 
 POLL, RESP, FINAL, REPORT = 1, 2, 3, 4
 MESSAGE_NAMES = {POLL: "POLL", RESP: "RESP", FINAL: "FINAL", REPORT: "REPORT"}
-MESSAGE_BYTES = {POLL: 4, RESP: 4, FINAL: 20, REPORT: 16}
+MESSAGE_BYTES = {POLL: 4, RESP: 8, FINAL: 24, REPORT: 16}
+HEADER_BYTES = 4
 TAG_BYTES = 8
 
 INITIATOR, RESPONDER = 0, 1
@@ -23,8 +24,10 @@ SKIPPED, PHR_ERROR, TX_UNDERRUN, CFG_ERR, AUTH_FAIL, SLOT_MISSED, RETRY_LIMIT = 
 
 RX_RESERVE = 39
 TX_RESERVE = 3
-RANGE_WORDS = 6
+RANGE_WORDS = 7
 RANGE_RESERVE = RANGE_WORDS + 1
+TIME_LIMIT = 1 << 39
+BLOCK_LIMIT = 1 << 38
 RX_FIXED_WORDS = 6
 
 HOP_DRAW = 0x01
@@ -52,6 +55,7 @@ class Session:
     reply: int = 0
     resp_id: int = 0
     win_margin: int = 16
+    blk_index: int = 0
     enable: bool = True
 
     def table_words(self):
@@ -61,7 +65,7 @@ class Session:
         start_hi = ((self.blk_start >> 32) & 0xFF | (self.rounds & 0x1F) << 8 | (self.slots & 0xF) << 16
                     | (self.cslots & 0xF) << 24)
         return [ctrl, self.blk_start & U32, start_hi, self.blk_len & U32, self.slot_len & 0xFFFFFF,
-                self.reply & U32, self.resp_id & U32, self.win_margin & 0xFFFF]
+                self.reply & U32, self.resp_id & U32, (self.win_margin & 0xFFFF) | (self.blk_index & 0xFFFF) << 16]
 
     def peer(self, **changes):
         """The other end of the session: same schedule, the opposite role."""
@@ -106,7 +110,7 @@ def slots_needed(session):
 # schedule times, ticks modulo 2^40
 
 def block_start(session, block):
-    return (session.blk_start + block * session.block_ticks) & TS_MASK
+    return (session.blk_start + (block - session.blk_index) * session.block_ticks) & TS_MASK
 
 
 def round_start(session, block, round_index):
@@ -142,15 +146,22 @@ def tail_ticks(frame_config, payload_bytes):
     return tail_chips(frame_config, payload_bytes) * timing.TICKS_PER_CHIP
 
 
-def config_error(session, frame_config):
-    """The SESS_START checks of the slot plan; True when the session is refused with CFG_ERR."""
+def config_error(session, frame_config, ahead_ticks=None):
+    """The SESS_START checks of the slot plan; True when the session is refused with CFG_ERR.
+
+    ahead_ticks is BLK_START less the system time of the command, modulo 2^40."""
+    margin = session.win_margin * TICKS_PER_CYCLE
     if session.rounds < 1 or session.slots < slots_needed(session):
         return True
     if session.blk_len < session.rounds * session.slots * session.slot_len:
         return True
-    if session.reply < lead_ticks(frame_config) + ARM_LEAD_CYCLES * TICKS_PER_CYCLE:
+    if session.block_ticks >= BLOCK_LIMIT:
         return True
-    return session.reply + tail_ticks(frame_config, MESSAGE_BYTES[FINAL]) > session.slot_ticks
+    if ahead_ticks is not None and (ahead_ticks & TS_MASK) >= TIME_LIMIT:
+        return True
+    if session.reply < lead_ticks(frame_config) + ARM_LEAD_CYCLES * TICKS_PER_CYCLE + margin:
+        return True
+    return session.reply + margin + tail_ticks(frame_config, MESSAGE_BYTES[FINAL]) > session.slot_ticks
 
 
 def minimum_slot(frame_config, margin_cycles, drift_cycles=0, slack_cycles=64):
@@ -160,6 +171,29 @@ def minimum_slot(frame_config, margin_cycles, drift_cycles=0, slack_cycles=64):
     tail = -(-tail_ticks(frame_config, MESSAGE_BYTES[FINAL]) // TICKS_PER_CYCLE)
     slot_cycles = reply_cycles + tail + margin_cycles + drift_cycles + slack_cycles
     return reply_cycles * TICKS_PER_CYCLE, slot_cycles
+
+
+def receive_window(session, frame_config, message, expected, slot_begin, anchor):
+    """Opening and closing time of a receive window, ticks.
+
+    expected is the RMARKER time E, slot_begin the start of the message's slot and
+    anchor the last anchor time. The POLL window is not clipped at its opening."""
+    lead = lead_ticks(frame_config)
+    margin = session.win_margin * TICKS_PER_CYCLE
+    nominal = (expected - lead - margin) & TS_MASK
+    widening = 0
+    if session.drift:
+        elapsed = (nominal - anchor) & TS_MASK
+        widening = 0 if elapsed >= TIME_LIMIT else min(elapsed >> session.drift, session.round_ticks)
+    opening = (nominal - widening) & TS_MASK
+    closing = (expected + margin + widening) & TS_MASK
+    if message != POLL:
+        if timing.ts_diff(opening, slot_begin) < 0:
+            opening = slot_begin
+        last = (slot_begin + session.slot_ticks - tail_ticks(frame_config, MESSAGE_BYTES[message])) & TS_MASK
+        if timing.ts_diff(closing, last) > 0:
+            closing = last
+    return opening, closing
 
 
 # draws
@@ -202,27 +236,31 @@ def header(message, ident, block, round_index):
     return bytes([message, ident & 0xFF, block & 0xFF, round_index & 0xFF])
 
 
-def message_tag(msg_key, counter, body):
-    """8 most significant bytes of AES-CMAC(K_msg, C || m), C big-endian."""
-    return crypto.cmac_aes(msg_key, (counter & U32).to_bytes(4, "big") + bytes(body))[:TAG_BYTES]
+def message_tag(msg_key, counter, fields):
+    """8 most significant bytes of AES-CMAC(K_msg, C || m), C big-endian, m the bytes after the header."""
+    return crypto.cmac_aes(msg_key, (counter & U32).to_bytes(4, "big") + bytes(fields))[:TAG_BYTES]
+
+
+def word_bytes(value):
+    return (value & U32).to_bytes(4, "little")
 
 
 def poll_bytes(ident, block, round_index):
     return header(POLL, ident, block, round_index)
 
 
-def resp_bytes(ident, block, round_index):
-    return header(RESP, ident, block, round_index)
+def resp_bytes(ident, block, round_index, resp_id):
+    return header(RESP, ident, block, round_index) + word_bytes(resp_id)
 
 
-def final_bytes(msg_key, counter, ident, block, round_index, ra, da):
-    body = header(FINAL, ident, block, round_index) + (ra & U32).to_bytes(4, "little") + (da & U32).to_bytes(4, "little")
-    return body + message_tag(msg_key, counter, body)
+def final_bytes(msg_key, counter, ident, block, round_index, ra, da, resp_id):
+    fields = word_bytes(ra) + word_bytes(da) + word_bytes(resp_id)
+    return header(FINAL, ident, block, round_index) + fields + message_tag(msg_key, counter, fields)
 
 
 def report_bytes(msg_key, counter, ident, block, round_index, tof):
-    body = header(REPORT, ident, block, round_index) + (tof & U32).to_bytes(4, "little")
-    return body + message_tag(msg_key, counter, body)
+    fields = word_bytes(tof)
+    return header(REPORT, ident, block, round_index) + fields + message_tag(msg_key, counter, fields)
 
 
 @dataclass
@@ -233,6 +271,7 @@ class Message:
     round_index: int
     ra: int = None
     da: int = None
+    resp_id: int = None
     tof: int = None
     tag_ok: bool = None
 
@@ -245,22 +284,29 @@ def parse_message(data, msg_key=None, counter=None):
     expected_length = MESSAGE_BYTES.get(message.kind)
     if expected_length is None or len(data) != expected_length:
         return None
+    if message.kind == RESP:
+        message.resp_id = int.from_bytes(data[4:8], "little")
     if message.kind == FINAL:
         message.ra = int.from_bytes(data[4:8], "little")
         message.da = int.from_bytes(data[8:12], "little")
+        message.resp_id = int.from_bytes(data[12:16], "little")
     if message.kind == REPORT:
         message.tof = signed32(int.from_bytes(data[4:8], "little"))
     if message.kind in (FINAL, REPORT) and msg_key is not None:
-        body = data[:-TAG_BYTES]
-        message.tag_ok = data[-TAG_BYTES:] == message_tag(msg_key, counter, body)
+        fields = data[HEADER_BYTES:-TAG_BYTES]
+        message.tag_ok = data[-TAG_BYTES:] == message_tag(msg_key, counter, fields)
     return message
 
 
-def accepts(message, kind, ident, block, round_index):
-    """Header and tag acceptance of the slot plan (the frame status is checked apart)."""
-    return (message is not None and message.kind == kind and message.ident == ident & 0xFF
-            and message.block == block & 0xFF and message.round_index == round_index & 0xFF
-            and (kind not in (FINAL, REPORT) or message.tag_ok))
+def accepts(message, kind, ident, block, round_index, own_resp_id=None):
+    """Header, tag and responder acceptance of the slot plan (the frame status is checked apart)."""
+    if message is None or message.kind != kind or message.ident != ident & 0xFF:
+        return False
+    if message.block != block & 0xFF or message.round_index != round_index & 0xFF:
+        return False
+    if kind in (FINAL, REPORT) and not message.tag_ok:
+        return False
+    return not (kind == FINAL and own_resp_id is not None and message.resp_id != own_resp_id & U32)
 
 
 # time of flight
@@ -331,8 +377,8 @@ def range_info(block, round_index, role, attempt, nlos=False, mpath=False, clip=
             | (role & 1) << 27 | (attempt & 0xF) << 28)
 
 
-def range_words(tof, ra, rb, da, db, info):
-    return [tof & U32, ra & U32, rb & U32, da & U32, db & U32, info & U32]
+def range_words(tof, ra, rb, da, db, info, peer_id):
+    return [tof & U32, ra & U32, rb & U32, da & U32, db & U32, info & U32, peer_id & U32]
 
 
 RANGE_INFO_FIXED = 0xF81FFFFF
@@ -427,10 +473,12 @@ class Air:
 def exchange_records(session, keys, first_block, blocks, air=None):
     """Records of both ends of one session, in the order each end writes them.
 
-    session is the initiator's entry (the responder's differs only in its role), keys the
-    key sets of the session, air maps (block, round) to an Air. A lost frame gives NO_FRAME
-    at its receiver, and a collided RESP an RX record whose status is any failure (None).
-    Returns (initiator records, responder records)."""
+    session is the initiator's entry (the responder's differs only in its role and shares
+    its RESP_ID), keys the key sets of the session, air maps (block, round) to an Air. A
+    lost frame gives NO_FRAME at its receiver, and a collided RESP an RX record whose
+    status is any failure (None). Neither end retries once FINAL has been sent: a failed
+    REPORT receive, or a failed FINAL receive without REPORT, ends the attempt with a RANGE
+    record of that receive's status. Returns (initiator records, responder records)."""
     air = air or {}
     rounds = block_rounds(session, keys, first_block, blocks)
     ends = {INITIATOR: [], RESPONDER: []}
@@ -485,7 +533,7 @@ def exchange_records(session, keys, first_block, blocks, air=None):
                         add(INITIATOR, RX, None, block, round_index, slot, RESP, attempt=attempts[INITIATOR])
                     elif poll_heard and slot == resp_slot and not on_air.resp_lost:
                         add(INITIATOR, RX, OK, block, round_index, slot, RESP,
-                            resp_bytes(ident, block, round_index), attempts[INITIATOR])
+                            resp_bytes(ident, block, round_index, session.resp_id), attempts[INITIATOR])
                         resp_accepted = True
                         break
                     else:
@@ -508,21 +556,24 @@ def exchange_records(session, keys, first_block, blocks, air=None):
                 else:
                     add(RESPONDER, RX, NO_FRAME, block, round_index, final_slot, FINAL,
                         attempt=attempts[RESPONDER])
-                    failed[RESPONDER] = True
+                    if session.report:
+                        failed[RESPONDER] = True
+                    else:
+                        add(RESPONDER, RANGE, NO_FRAME, block, round_index, None, attempt=attempts[RESPONDER])
+                        active[RESPONDER] = False
 
             # REPORT, or the initiator's result after FINAL
             if resp_accepted:
                 if not session.report:
                     add(INITIATOR, RANGE, OK, block, round_index, None, attempt=attempts[INITIATOR])
-                    active[INITIATOR] = False
                 elif final_heard and not on_air.report_lost:
                     add(INITIATOR, RX, OK, block, round_index, report_slot, REPORT, attempt=attempts[INITIATOR])
                     add(INITIATOR, RANGE, OK, block, round_index, None, attempt=attempts[INITIATOR])
-                    active[INITIATOR] = False
                 else:
                     add(INITIATOR, RX, NO_FRAME, block, round_index, report_slot, REPORT,
                         attempt=attempts[INITIATOR])
-                    failed[INITIATOR] = True
+                    add(INITIATOR, RANGE, NO_FRAME, block, round_index, None, attempt=attempts[INITIATOR])
+                active[INITIATOR] = False
 
             # retries in the following round while one is left
             for role in (INITIATOR, RESPONDER):

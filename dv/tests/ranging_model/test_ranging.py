@@ -121,23 +121,26 @@ def test_message_key_is_kdf_output_5():
 
 def test_poll_and_resp_bytes():
     assert ranging.poll_bytes(0x42, 0x1234, 5) == bytes([1, 0x42, 0x34, 5])
-    assert ranging.resp_bytes(0x42, 0x1234, 5) == bytes([2, 0x42, 0x34, 5])
+    assert ranging.resp_bytes(0x42, 0x1234, 5, 0x01020304) == bytes([2, 0x42, 0x34, 5, 4, 3, 2, 1])
+    assert ranging.parse_message(ranging.resp_bytes(1, 2, 3, 0xCAFE)).resp_id == 0xCAFE
 
 
 def test_final_bytes_and_tag():
     key = crypto.kdf(ROOT, 3, 0x101).msg_key
-    data = ranging.final_bytes(key, 0x00021A00, 3, 2, 3, 0x11223344, 0x55667788)
-    body = bytes([3, 3, 2, 3, 0x44, 0x33, 0x22, 0x11, 0x88, 0x77, 0x66, 0x55])
-    assert len(data) == 20 and data[:12] == body
-    assert data[12:] == cmac_of(key, bytes.fromhex("00021a00") + body)[:8]
+    data = ranging.final_bytes(key, 0x00021A00, 3, 2, 3, 0x11223344, 0x55667788, 0xA1B2C3D4)
+    fields = bytes([0x44, 0x33, 0x22, 0x11, 0x88, 0x77, 0x66, 0x55, 0xD4, 0xC3, 0xB2, 0xA1])
+    assert len(data) == 24 and data[:16] == bytes([3, 3, 2, 3]) + fields
+    # C || m is exactly one block
+    assert data[16:] == cmac_of(key, bytes.fromhex("00021a00") + fields)[:8]
     parsed = ranging.parse_message(data, key, 0x00021A00)
-    assert (parsed.ra, parsed.da, parsed.tag_ok) == (0x11223344, 0x55667788, True)
-    assert ranging.accepts(parsed, ranging.FINAL, 3, 2, 3)
+    assert (parsed.ra, parsed.da, parsed.resp_id, parsed.tag_ok) == (0x11223344, 0x55667788, 0xA1B2C3D4, True)
+    assert ranging.accepts(parsed, ranging.FINAL, 3, 2, 3, 0xA1B2C3D4)
+    assert not ranging.accepts(parsed, ranging.FINAL, 3, 2, 3, 0xA1B2C3D5)
 
 
 def test_final_with_changed_ra_fails_its_tag():
     key = crypto.kdf(ROOT, 3, 0x101).msg_key
-    data = bytearray(ranging.final_bytes(key, 0x100, 3, 0, 0, 40_000, 50_000))
+    data = bytearray(ranging.final_bytes(key, 0x100, 3, 0, 0, 40_000, 50_000, 7))
     data[4] ^= 0x01
     parsed = ranging.parse_message(bytes(data), key, 0x100)
     assert parsed.tag_ok is False
@@ -146,15 +149,22 @@ def test_final_with_changed_ra_fails_its_tag():
 
 def test_tag_binds_the_counter():
     key = crypto.kdf(ROOT, 3, 0x101).msg_key
-    data = ranging.final_bytes(key, 0x100, 3, 0, 0, 1, 2)
+    data = ranging.final_bytes(key, 0x100, 3, 0, 0, 1, 2, 7)
     assert ranging.parse_message(data, key, 0x180).tag_ok is False
+
+
+def test_header_is_outside_the_tag():
+    key = crypto.kdf(ROOT, 3, 0x101).msg_key
+    first = ranging.final_bytes(key, 0x100, 3, 0, 0, 1, 2, 7)
+    second = ranging.final_bytes(key, 0x100, 9, 4, 1, 1, 2, 7)
+    assert first[16:] == second[16:]
 
 
 def test_report_carries_signed_tof():
     key = crypto.kdf(ROOT, 3, 0x101).msg_key
     data = ranging.report_bytes(key, 0x300, 3, 1, 0, -37)
     assert len(data) == 16 and data[4:8] == (2**32 - 37).to_bytes(4, "little")
-    assert data[8:] == cmac_of(key, (0x300).to_bytes(4, "big") + data[:8])[:8]
+    assert data[8:] == cmac_of(key, (0x300).to_bytes(4, "big") + data[4:8])[:8]
     assert ranging.parse_message(data, key, 0x300).tof == -37
 
 
@@ -175,7 +185,30 @@ def test_schedule_times():
     assert ranging.round_start(session, 0, 2) == (2 * 4 * 9000 * 1024 - 1024)
     assert ranging.slot_start(session, 1, 1, 3) == (100_000 + 4 * 9000 + 3 * 9000) * 1024 - 1024
     assert ranging.rmarker_time(session, 0, 0, 0) == 2_000_000 - 1024
+    indexed = replace(session, blk_index=5)
+    assert ranging.block_start(indexed, 5) == session.blk_start
+    assert ranging.block_start(indexed, 6) == ranging.block_start(session, 1)
 
+
+def test_receive_windows():
+    config = short_frame()
+    session = ranging.Session(win_margin=16, drift=13, slots=3, slot_len=9000)
+    lead = 24 * 508 * 128
+    expected = 10_000_000
+    # nominal opening 8,423,040, widened by 8,423,040 >> 13 = 1,028
+    assert lead == 1_560_576
+    window = ranging.receive_window(session, config, ranging.POLL, expected, 9_999_000, 0)
+    assert window == (8_422_012, 10_017_412)
+    assert ranging.receive_window(replace(session, drift=0), config, ranging.POLL, expected, 0, 0) == (
+        8_423_040, 10_016_384)
+    slot_begin = 9_000_000
+    opening, closing = ranging.receive_window(session, config, ranging.RESP, expected, slot_begin, 0)
+    assert opening == slot_begin
+    assert closing == min(10_017_412, slot_begin + 9000 * 1024 - ranging.tail_ticks(config, 8))
+    # widening is held to one round
+    anchor = (8_423_040 - (1 << 36)) & ranging.TS_MASK
+    capped = ranging.receive_window(replace(session, drift=1), config, ranging.POLL, expected, 0, anchor)
+    assert capped == ((8_423_040 - 27_648_000) & ranging.TS_MASK, expected + 16 * 1024 + 27_648_000)
 
 def test_slot_plan_without_and_with_contention():
     plain = ranging.Session(report=True)
@@ -191,33 +224,37 @@ def test_slot_plan_without_and_with_contention():
 def test_frame_lead_and_tail():
     config = short_frame()
     assert ranging.lead_chips(config) == 24 * 508
-    assert ranging.tail_chips(config, 20) == 2 * 1016 + (44 + 2 * (160 + 22)) * 128
+    assert ranging.tail_chips(config, 24) == 2 * 1016 + (44 + 2 * (192 + 22)) * 128
     assert ranging.tail_chips(config, 4) == 2 * 1016 + (44 + 2 * (32 + 22)) * 128
 
 
 def test_config_checks():
     config = short_frame()
     reply, slot = ranging.minimum_slot(config, 16)
-    good = ranging.Session(rounds=2, slots=3, slot_len=slot, blk_len=6 * slot, reply=reply)
+    good = ranging.Session(rounds=2, slots=3, slot_len=slot, blk_len=6 * slot, reply=reply, win_margin=16)
     assert not ranging.config_error(good, config)
     assert ranging.config_error(replace(good, rounds=0), config)
     assert ranging.config_error(replace(good, slots=2), config)
     assert ranging.config_error(replace(good, report=True), config)
     assert ranging.config_error(replace(good, blk_len=6 * slot - 1), config)
-    assert ranging.config_error(replace(good, reply=ranging.lead_ticks(config) + 64 * 1024 - 1), config)
-    tail = ranging.tail_ticks(config, 20)
+    assert ranging.config_error(replace(good, reply=ranging.lead_ticks(config) + (64 + 16) * 1024 - 1), config)
+    assert not ranging.config_error(replace(good, reply=ranging.lead_ticks(config) + (64 + 16) * 1024), config)
+    tail = ranging.tail_ticks(config, 24) + 16 * 1024
     assert not ranging.config_error(replace(good, slot_len=-(-(reply + tail) // 1024)), config)
     assert ranging.config_error(replace(good, slot_len=(reply + tail) // 1024 - 1), config)
+    assert ranging.config_error(replace(good, blk_len=1 << 28), config)
+    assert not ranging.config_error(good, config, ahead_ticks=(1 << 39) - 1)
+    assert ranging.config_error(good, config, ahead_ticks=1 << 39)
 
 
 def test_session_table_words():
     session = ranging.Session(index=2, ident=0x5A, role=1, hop=True, cont=True, report=True, retry=3, drift=13,
                               blk_start=0x12_3456_7890, rounds=5, slots=7, cslots=3, blk_len=400_000,
-                              slot_len=9000, reply=1_700_000, resp_id=0xDEADBEEF, win_margin=24)
+                              slot_len=9000, reply=1_700_000, resp_id=0xDEADBEEF, win_margin=24, blk_index=0x1234)
     words = session.table_words()
     assert words[0] == 0x5A0D031F
     assert words[1] == 0x34567890 and words[2] == 0x03070512
-    assert words[3:] == [400_000, 9000, 1_700_000, 0xDEADBEEF, 24]
+    assert words[3:] == [400_000, 9000, 1_700_000, 0xDEADBEEF, 0x12340018]
 
 
 # exchange sequences
@@ -259,19 +296,53 @@ def test_retry_after_a_lost_poll():
 
 def test_retry_limit():
     session = ranging.Session(rounds=3, slots=3, retry=1)
-    air = {(0, 0): ranging.Air(resp_lost=True), (0, 1): ranging.Air(resp_lost=True)}
+    air = {(0, 0): ranging.Air(poll_lost=True), (0, 1): ranging.Air(poll_lost=True)}
     initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
     assert kinds(initiator) == [(2, 0, "POLL"), (1, 1, "RESP"), (2, 0, "POLL"), (1, 1, "RESP"), (3, 14, "")]
-    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"),
-                                (1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (3, 14, "")]
+    assert kinds(responder) == [(1, 1, "POLL"), (1, 1, "POLL"), (3, 14, "")]
+    assert [r.attempt for r in initiator] == [0, 0, 1, 1, 1]
 
 
-def test_lost_final_without_report_leaves_the_initiator_done():
+def test_lost_resp_without_report_ends_the_responder_at_once():
+    session = ranging.Session(rounds=3, slots=3, retry=2)
+    air = {(0, 0): ranging.Air(resp_lost=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (3, 1, "")]
+    assert kinds(initiator) == [(2, 0, "POLL"), (1, 1, "RESP"), (2, 0, "POLL"), (1, 1, "RESP"),
+                                (2, 0, "POLL"), (1, 1, "RESP"), (3, 14, "")]
+
+
+def test_lost_final_without_report():
     session = ranging.Session(rounds=2, slots=3, retry=1)
     air = {(0, 0): ranging.Air(final_lost=True)}
     initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
     assert kinds(initiator) == [(2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"), (3, 0, "")]
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (3, 1, "")]
+
+
+def test_lost_final_with_report_retries_at_the_responder_only():
+    session = ranging.Session(rounds=2, slots=4, retry=1, report=True)
+    air = {(0, 0): ranging.Air(final_lost=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(initiator) == [(2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"), (1, 1, "REPORT"), (3, 1, "")]
     assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (1, 1, "POLL"), (3, 14, "")]
+
+
+def test_lost_report():
+    session = ranging.Session(rounds=2, slots=4, retry=1, report=True)
+    air = {(0, 0): ranging.Air(report_lost=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(initiator) == [(2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"), (1, 1, "REPORT"), (3, 1, "")]
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 0, "FINAL"), (3, 0, ""), (2, 0, "REPORT")]
+
+
+def test_collision_with_report_retries_at_both_ends():
+    session = ranging.Session(rounds=2, slots=6, retry=1, report=True, cont=True, cslots=2, resp_id=5)
+    air = {(0, 0): ranging.Air(resp_collided=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert [r.status for r in initiator if r.message == ranging.RESP][:2].count(None) == 1
+    assert kinds(responder)[:4] == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (1, 0, "POLL")]
+    assert kinds(initiator)[-1] == (3, 0, "") and initiator[-1].attempt == 1
 
 
 def test_contention_receives_until_the_resp_slot():
@@ -310,6 +381,6 @@ def test_key_change_restarts_the_block_field():
 def test_range_words():
     info = ranging.range_info(0x1234, 5, ranging.RESPONDER, 2, nlos=True, clip=True)
     assert info == 0x2D051234
-    assert ranging.range_words(-16, 1, 2, 3, 4, info) == [0xFFFFFFF0, 1, 2, 3, 4, 0x2D051234]
-    assert ranging.record_header(3, 0, 2, 0x81, 6) == 0x30028106
+    assert ranging.range_words(-16, 1, 2, 3, 4, info, 9) == [0xFFFFFFF0, 1, 2, 3, 4, 0x2D051234, 9]
+    assert ranging.record_header(3, 0, 2, 0x81, 7) == 0x30028107
 

@@ -5,8 +5,8 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 from common import scenarios
 from common.device import KEY, session_word
 from common.radio import LINE_DELAY_S
-from common.records import Record, RxRecord, parse_stream, signed, tx_timestamp
-from npl_model import crypto, frame, ranging, timing
+from common.records import RxRecord, parse_stream, tx_timestamp
+from npl_model import crypto, ranging, timing
 from npl_model.headers import DEFS
 
 ROOT_KEY = scenarios.ROOT_KEY
@@ -64,7 +64,7 @@ class RangingBench(scenarios.Bench):
 
     # bring-up
 
-    async def bring_up(self, identifiers_a, identifiers_b=None):
+    async def bring_up(self, identifiers_a, identifiers_b=None, act_block=0):
         """Resets, frame format, short-preamble settings, root key and one derivation per session.
 
         identifiers map a session index to its identifier."""
@@ -72,7 +72,7 @@ class RangingBench(scenarios.Bench):
         await self.start_radio()
         for device, identifiers in ((self.a, identifiers_a), (self.b, identifiers_b)):
             for index, ident in identifiers.items():
-                await derive(device, index, ident, EPOCH)
+                await derive(device, index, ident, EPOCH, act_block)
 
     async def start_radio(self):
         await Timer(1, unit="ns")
@@ -213,12 +213,16 @@ class RangingBench(scenarios.Bench):
         return [r for _, r in self.records[side] if r.type == DEFS.RTYPE_TX and r.status == DEFS.ST_OK]
 
 
-async def derive(device, index, ident, epoch, timeout_cycles=3000):
+KEY_W_ACT_BLOCK = 3
+
+
+async def derive(device, index, ident, epoch, act_block=0, timeout_cycles=3000):
     """Derivation for session index under its identifier, written first into session word 0."""
     await device.apb.write(session_word(index, 0), ident << 24)
     await device.write_unit(DEFS.UNIT_KEY, 0, (index << KEY.KEY_CFG_SESS_LSB)
                             | (KEY.KEY_OP_DERIVE << KEY.KEY_CFG_OP_LSB))
     await device.write_unit(DEFS.UNIT_KEY, 1, epoch)
+    await device.write_unit(DEFS.UNIT_KEY, KEY_W_ACT_BLOCK, act_block)
     await device.command(DEFS.CMD_KDF)
     for _ in range(timeout_cycles // 8):
         status = await device.read_status(DEFS.UNIT_KEY, 0)
@@ -230,11 +234,12 @@ async def derive(device, index, ident, epoch, timeout_cycles=3000):
     raise AssertionError(f"{device.side}: derivation did not finish in {timeout_cycles} cycles")
 
 
-async def derive_running(device, index, epoch, timeout_cycles=3000):
+async def derive_running(device, index, epoch, act_block, timeout_cycles=3000):
     """A new derivation for a running session; its identifier is already in the table."""
     await device.write_unit(DEFS.UNIT_KEY, 0, (index << KEY.KEY_CFG_SESS_LSB)
                             | (KEY.KEY_OP_DERIVE << KEY.KEY_CFG_OP_LSB))
     await device.write_unit(DEFS.UNIT_KEY, 1, epoch)
+    await device.write_unit(DEFS.UNIT_KEY, KEY_W_ACT_BLOCK, act_block)
     await device.command(DEFS.CMD_KDF)
     for _ in range(timeout_cycles // 8):
         status = await device.read_status(DEFS.UNIT_KEY, 0)
@@ -249,12 +254,14 @@ async def derive_running(device, index, epoch, timeout_cycles=3000):
 # schedule of a test
 
 def plain_session(frame_config, index=0, ident=None, margin_cycles=32, rounds=1, report=False, cont=False,
-                  cslots=0, hop=False, retry=0, drift=13, resp_id=0, blocks_apart=None, gap_slots=0):
+                  cslots=0, hop=False, retry=0, drift=13, resp_id=0x5E55_0000, blocks_apart=None, gap_slots=0,
+                  blk_index=0):
     """An initiator entry whose slots just hold a FINAL with the given window margin."""
     reply, slot_len = ranging.minimum_slot(frame_config, margin_cycles, drift_cycles=16)
     session = ranging.Session(index=index, ident=index + 0x20 if ident is None else ident, report=report,
-                              cont=cont, cslots=cslots, hop=hop, retry=retry, drift=drift, resp_id=resp_id,
-                              rounds=rounds, slot_len=slot_len, reply=reply, win_margin=margin_cycles)
+                              cont=cont, cslots=cslots, hop=hop, retry=retry, drift=drift, resp_id=resp_id + index,
+                              rounds=rounds, slot_len=slot_len, reply=reply, win_margin=margin_cycles,
+                              blk_index=blk_index)
     session.slots = ranging.slots_needed(session)
     session.blk_len = rounds * session.slots * slot_len + gap_slots * slot_len
     if blocks_apart is not None:
@@ -279,8 +286,9 @@ def round_end_cycles(session, blocks=1):
 class ExchangeCheck:
     """Compares the records of one session at both ends with the model, value by value."""
 
-    def __init__(self, bench, session, keys, init_side, resp_index=None, first_block=0, blocks=1, air=None,
+    def __init__(self, bench, session, keys, init_side, resp_index=None, first_block=None, blocks=1, air=None,
                  attempt_base=0):
+        first_block = session.blk_index if first_block is None else first_block
         self.bench = bench
         self.session = session
         self.keys = keys
@@ -354,20 +362,69 @@ class ExchangeCheck:
                     flags[key] = [a or rx.flag(bit) for a, bit in zip(flags.get(key, [False] * 3), RX_FLAG_BITS)]
                 elif record.type == DEFS.RTYPE_RANGE:
                     self.check_range(side, record, want, flags.get((want.block, want.round_index), [False] * 3))
-                elif record.type == DEFS.RTYPE_SKIP:
+                elif record.type == DEFS.RTYPE_SKIP and want.type == DEFS.RTYPE_SKIP:
                     info = ranging.skip_info(want.block, want.round_index, want.slot)
                     assert record.words[0] == info, f"{side}: SKIP word {record.words[0]:#x}, the model gives {info:#x}"
+        self.check_windows()
+
+    def check_windows(self, tolerance_cycles=2):
+        """Opening of every receive window, and the closing of an empty one, against the model."""
+        session = self.session
+        tolerance = tolerance_cycles * ranging.TICKS_PER_CYCLE
+        for side in "ab":
+            responder = side == self.resp_side
+            anchor = self.bench.start_time.get(side)
+            last_poll = None
+            seen = self.bench.session_records(side, self.index(side))
+            for record, want in zip(seen, self.expected[side]):
+                if want.type != DEFS.RTYPE_RX or want.message is None:
+                    continue
+                if responder and want.message == ranging.POLL:
+                    if last_poll is None:
+                        slot_begin = ranging.slot_start(session, want.block, want.round_index, 0)
+                    else:
+                        block, round_index, stamp = last_poll
+                        slot_begin = (stamp - session.reply + (want.block - block) * session.block_ticks
+                                      + (want.round_index - round_index) * session.round_ticks) & timing.TS_MASK
+                elif responder:
+                    poll_rx = self.stamp(side, want.block, want.round_index, ranging.POLL)
+                    slot_begin = (poll_rx - session.reply + want.slot * session.slot_ticks) & timing.TS_MASK
+                    anchor = poll_rx
+                else:
+                    slot_begin = ranging.slot_start(session, want.block, want.round_index, want.slot)
+                    anchor = ranging.rmarker_time(session, want.block, want.round_index, 0)
+                expected = (slot_begin + session.reply) & timing.TS_MASK
+                opening, closing = ranging.receive_window(session, self.bench.frame, want.message, expected, slot_begin,
+                                                          anchor)
+                first_cycle = -(-opening // ranging.TICKS_PER_CYCLE) * ranging.TICKS_PER_CYCLE & timing.TS_MASK
+                windows = self.bench.windows[side]
+                assert windows, f"{side}: no receive window seen"
+                window = min(windows, key=lambda w: abs(timing.ts_diff(w.opened, first_cycle)))
+                error = timing.ts_diff(window.opened, first_cycle)
+                assert abs(error) <= tolerance, (
+                    f"{side}: {want.describe()} window opened at {window.opened:#x}, the model opens it at "
+                    f"{opening:#x} ({error / ranging.TICKS_PER_CYCLE:+.1f} cycles)")
+                if record.status == DEFS.ST_NO_FRAME and window.closed is not None:
+                    error = timing.ts_diff(window.closed, closing)
+                    assert abs(error) <= tolerance + ranging.TICKS_PER_CYCLE, (
+                        f"{side}: {want.describe()} window closed at {window.closed:#x}, the model closes it at "
+                        f"{closing:#x}")
+                if responder and want.message == ranging.POLL and record.status == DEFS.ST_OK:
+                    stamp = RxRecord(record).timestamp
+                    last_poll = (want.block, want.round_index, stamp)
+                    anchor = stamp
 
     def message_bytes(self, want):
         ident, block, round_index = self.session.ident, want.block, want.round_index
         key = self.keys.keys(block).msg_key
+        resp_id = self.session.resp_id
         if want.message == ranging.POLL:
             return ranging.poll_bytes(ident, block, round_index)
         if want.message == ranging.RESP:
-            return ranging.resp_bytes(ident, block, round_index)
+            return ranging.resp_bytes(ident, block, round_index, resp_id)
         if want.message == ranging.FINAL:
             ra, da = self.initiator_intervals(block, round_index)
-            return ranging.final_bytes(key, want.counter, ident, block, round_index, ra, da)
+            return ranging.final_bytes(key, want.counter, ident, block, round_index, ra, da, resp_id)
         tof = self.responder_tof(block, round_index)
         return ranging.report_bytes(key, want.counter, ident, block, round_index, tof)
 
@@ -450,6 +507,10 @@ class ExchangeCheck:
         if want.status != DEFS.ST_OK:
             assert (words[5] & ranging.RANGE_INFO_FIXED) == (info & ranging.RANGE_INFO_FIXED), (
                 f"{side}: RANGE word 5 {words[5]:#010x}, the model expects {info:#010x}")
+            if not responder and want.status != ranging.RETRY_LIMIT:
+                ra, da = self.initiator_intervals(want.block, want.round_index)
+                assert (words[1], words[3]) == (ra, da), (
+                    f"{side}: RANGE {record} after a failed REPORT, Ra and Da from the model {ra:#x} {da:#x}")
             return
         ra, da = self.initiator_intervals(want.block, want.round_index)
         if responder:
@@ -459,8 +520,8 @@ class ExchangeCheck:
         else:
             rb = db = 0
             tof = self.responder_tof(want.block, want.round_index) if self.session.report else 0
-        expected = ranging.range_words(tof, ra, rb, da, db, info)
-        names = ["ToF", "Ra", "Rb", "Da", "Db", "info"]
+        expected = ranging.range_words(tof, ra, rb, da, db, info, self.session.resp_id)
+        names = ["ToF", "Ra", "Rb", "Da", "Db", "exchange word", "peer RESP_ID"]
         for name, got, value in zip(names, words, expected):
             assert got == value, f"{side}: RANGE {name} {got:#x}, the model gives {value:#x} (record {record})"
 
@@ -476,10 +537,3 @@ class ExchangeCheck:
             f"{side}: ToF {tof / 16:.2f} ticks against the channel's {true_ticks:.2f} ticks, "
             f"{error:.2f} off, tolerance {tolerance:.2f}")
 
-
-def record_of(record_type, status, side_records):
-    return [r for r in side_records if r.type == record_type and r.status == status]
-
-
-__all__ = ["RangingBench", "ExchangeCheck", "plain_session", "key_epochs", "derive", "derive_running", "Record",
-           "signed", "FAILED_RX"]

@@ -1,14 +1,13 @@
 import random
 
-import numpy as np
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
 from common import scenarios
-from common.device import RRC, unit_config
+from common.device import unit_config
 from common.records import RxRecord, tx_timestamp
 from npl_model import crypto, frame, ranging, timing
 from npl_model.headers import DEFS, Defs
-from ranging_bench import (EPOCH, ExchangeCheck, RangingBench, derive, derive_running, key_epochs, plain_session)
+from ranging_bench import EPOCH, ExchangeCheck, RangingBench, derive_running, key_epochs, plain_session
 
 TRK = Defs(("npl_defs.vh", "npl_trk_regs.vh"))
 
@@ -110,9 +109,12 @@ def contention_identifiers(keys, cslots, block=0):
 
 
 async def two_responders(dut, cslots=2):
-    """Instance b and the model's own responder draw one contention slot, collide, and retry apart."""
+    """Instance b and the model's own responder draw one contention slot, collide, and retry apart.
+
+    REPORT is set, because without it a responder whose FINAL receive fails ends its attempt
+    at once and does not retry."""
     bench = RangingBench(dut)
-    session = plain_session(bench.frame, rounds=2, retry=1, cont=True, cslots=cslots)
+    session = plain_session(bench.frame, rounds=2, retry=1, cont=True, cslots=cslots, report=True)
     keys = key_epochs(session)
     mine, other, collided, separate = contention_identifiers(keys.keys(0), cslots)
     session.resp_id = mine
@@ -138,8 +140,8 @@ async def two_responders(dut, cslots=2):
                 continue
             slot = 1 + ranging.contention_slot(keys.keys(0).cont_key, other, 0, round_index, cslots)
             counter = keys.counter(0, round_index, slot)
-            config = bench.frame_config(payload=ranging.resp_bytes(session.ident, 0, round_index), counter=counter,
-                                        key=keys.keys(0))
+            config = bench.frame_config(payload=ranging.resp_bytes(session.ident, 0, round_index, other),
+                                        counter=counter, key=keys.keys(0))
             chips = frame.build_chips(config)
             # a collision that destroys both: the second RESP lags by half its own length
             lag_s = 0.5 * len(chips.chips) * timing.CHIP_S if round_index == 0 else 0.0
@@ -170,7 +172,7 @@ async def key_change(dut):
         if derived or not any(r.type == DEFS.RTYPE_RANGE for r in bench.session_records("b", 0)):
             return
         for side in "ab":
-            derived[side] = await derive_running(bench.device(side), 0, new_epoch)
+            derived[side] = await derive_running(bench.device(side), 0, new_epoch, act_block=1)
 
     await bench.run(check.complete, hook=rekey)
     assert derived, "the derivation never ran"
@@ -234,7 +236,7 @@ async def tampered_final(dut):
     ra = round((resp_rx_s - poll_rmarker_s) / timing.TICK_S)
     da = round((final_s - resp_rx_s) / timing.TICK_S)
     counter = keys.counter(0, 0, final_slot)
-    genuine = ranging.final_bytes(block_keys.msg_key, counter, session.ident, 0, 0, ra, da)
+    genuine = ranging.final_bytes(block_keys.msg_key, counter, session.ident, 0, 0, ra, da, session.resp_id)
     forged = bytearray(genuine)
     forged[4:8] = ((ra - 3000) & ranging.U32).to_bytes(4, "little")
     final = frame.build_chips(bench.frame_config(payload=bytes(forged), counter=counter, key=block_keys))
@@ -333,9 +335,10 @@ async def host_abort(dut):
     assert aborted, "a's receive window was never open while b answered"
     a_kinds = [(r.type, r.status) for r in bench.session_records("a", 0)]
     assert a_kinds == [(DEFS.RTYPE_TX, DEFS.ST_OK), (DEFS.RTYPE_RX, DEFS.ST_ABORTED)], f"a records {a_kinds}"
+    # without REPORT a failed FINAL receive ends b's attempt at once with its status
     b_kinds = [(r.type, r.status) for r in bench.session_records("b", 0)]
     assert b_kinds == [(DEFS.RTYPE_RX, DEFS.ST_OK), (DEFS.RTYPE_TX, DEFS.ST_OK), (DEFS.RTYPE_RX, DEFS.ST_NO_FRAME),
-                       (DEFS.RTYPE_RANGE, DEFS.ST_RETRY_LIMIT)], f"b records {b_kinds}"
+                       (DEFS.RTYPE_RANGE, DEFS.ST_NO_FRAME)], f"b records {b_kinds}"
     assert not int(bench.dut.tx_active_a.value)
 
 
@@ -370,4 +373,5 @@ async def random_configuration(dut, seed):
     rounds = rng.randint(1, 3) if hop else 1
     blocks = 2
     await exchange(dut, report=report, blocks=blocks, seed=seed, rounds=rounds, hop=hop, retry=rng.randint(0, 2),
-                   ident=rng.randrange(256), margin_cycles=rng.choice([16, 32, 64]))
+                   ident=rng.randrange(256), margin_cycles=rng.choice([16, 32, 64]), blk_index=rng.randrange(1 << 15),
+                   drift=rng.choice([0, 11, 13]))
