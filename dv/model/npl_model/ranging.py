@@ -409,7 +409,8 @@ class Expected:
     def length(self):
         if self.type == RX:
             if self.status in (OK, STS_FAIL, CRC_ERROR):
-                return RX_FIXED_WORDS + (len(self.payload) + 3) // 4
+                size = len(self.payload) if self.payload is not None else MESSAGE_BYTES[self.message]
+                return RX_FIXED_WORDS + (size + 3) // 4
             return RX_FIXED_WORDS if self.status == PHR_ERROR else 0
         if self.type == TX:
             return 2 if self.status == OK else 0

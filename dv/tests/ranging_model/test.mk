@@ -1,3 +1,3 @@
 KIND = pytest
 PYTEST_PATHS = dv/tests/ranging_model
-PYTHONPATH_EXTRA = dv/model
+PYTHONPATH_EXTRA = dv/model dv/tests/top_ranging

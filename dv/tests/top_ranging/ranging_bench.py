@@ -1,3 +1,5 @@
+import logging
+
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
@@ -13,6 +15,7 @@ ROOT_KEY = scenarios.ROOT_KEY
 EPOCH = 0x00000201
 TS_TOLERANCE_TICKS = scenarios.TS_TOLERANCE_TICKS
 RX_FLAG_BITS = (DEFS.RX_FLAG_NLOS, DEFS.RX_FLAG_MPATH, DEFS.RX_FLAG_CLIP)
+LOG = logging.getLogger("cocotb.ranging")
 FAILED_RX = (DEFS.ST_NO_FRAME, DEFS.ST_SFD_TIMEOUT, DEFS.ST_CRC_ERROR, DEFS.ST_STS_FAIL, DEFS.ST_PHR_ERROR)
 
 
@@ -531,7 +534,7 @@ class ExchangeCheck:
                                           self.bench.ppm["b"], true_ticks)
         error = tof / 16 - true_ticks
         self.tofs.append(tof)
-        cocotb.log.info("%s ToF %.2f ticks (%.3f m), channel %.2f ticks, error %.2f ticks, tolerance %.2f", side,
+        LOG.info("%s ToF %.2f ticks (%.3f m), channel %.2f ticks, error %.2f ticks, tolerance %.2f", side,
                         tof / 16, timing.ticks_to_m(tof / 16), true_ticks, error, tolerance)
         assert abs(error) <= tolerance, (
             f"{side}: ToF {tof / 16:.2f} ticks against the channel's {true_ticks:.2f} ticks, "
