@@ -227,3 +227,116 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        outputs low through the second edge, the block leaves reset on the
        same edge every time, APB access in the first cycle after (review 21)
      - release 2 and 7 ps before and after an edge
+   * - ranging model
+     - ``ranging_model``
+     - schedule times with BLK_INDEX, slot plan, SESS_START checks, receive
+       windows with widening and clipping, hopping and contention draws
+       against AES from the cryptography package, counters from position,
+       message bytes, FINAL and REPORT tags against AES-CMAC, ToF rounded
+       toward zero in Python integers, record sequences of both ends, and the
+       top-level checker on ideal traces with corrupted records
+     - every outcome row of the exchange, REPORT on and off, contention
+   * - DS-TWR
+     - ``top_ranging.full_round_0ppm``,
+       ``top_ranging.full_round_report_0ppm``,
+       ``top_ranging.full_round_40ppm``
+     - every record of both ends against the model, transmitted chips against
+       the model frame (header, intervals, tag, STS counter), TX timestamps on
+       the schedule, RX timestamps within 10 cm of the true arrival, receive
+       windows within 2 cycles of the model, RANGE words from the timestamps,
+       ToF against the channel delay within the tolerance below
+     - 0 ppm, +40 against -40 ppm, REPORT on and off
+   * - interleaved sessions
+     - ``top_ranging.eight_sessions_slow_host``
+     - eight sessions on each instance, initiators on both, two blocks, the
+       host popping 24 words every 2,048 cycles, every record checked, no
+       overrun
+     - REPORT on some sessions
+   * - hopping
+     - ``top_ranging.hopping_rounds``
+     - both ends use the model's drawn round in every block
+     - a block on a round other than 0
+   * - contention
+     - ``top_ranging.two_responders_one_slot``
+     - b and the model's own responder draw one slot in round 0, the
+       initiator's receive there fails, both retry and the identifiers draw
+       apart in round 1, which passes
+     - collision, retry
+   * - key change
+     - ``top_ranging.key_change_between_blocks``
+     - a new derivation with ACT_BLOCK 1 at both ends in block 0, block 1
+       uses the new keys with the block field restarted and passes the STS
+       check
+     - derivation in the slot before the last
+   * - skipped round
+     - ``top_ranging.skipped_round_then_sts_pass``
+     - b's host transmission holds the radio over the POLL window, b writes
+       SKIPPED, round 1 passes with counters from position
+     - SKIP record
+   * - message tags
+     - ``top_ranging.final_ra_changed_rejected``
+     - the model's initiator sends a FINAL with Ra changed and the CRC
+       recomputed, b writes RANGE with AUTH_FAIL and no time of flight
+     - tag mismatch in FINAL
+   * - drift
+     - ``top_ranging.responder_drift_reanchor``
+     - +40 against -40 ppm over five blocks with an 8-cycle window margin,
+       which the drift passes after four blocks without re-anchoring
+     - window widening
+   * - crystal trim
+     - ``top_ranging.trim_held_during_exchange``
+     - TRIM_LOAD after POLL changes ``xtal_trim`` only after FINAL
+     - TRIM_LOAD inside an exchange
+   * - aborts
+     - ``top_ranging.host_abort_during_exchange``
+     - ABORT while a receives RESP gives one ABORTED record and no more, b
+       ends with RANGE of status NO_FRAME
+     - abort in a scheduled receive
+   * - retries
+     - ``top_ranging.retry_limit_reached``
+     - no responder, POLL in rounds 0 and 1, RANGE with RETRY_LIMIT
+     - last allowed attempt
+   * - random sessions
+     - ``top_ranging.random_configuration_seed1`` to ``seed3``
+     - REPORT, hopping, rounds, retries, margin, drift shift and BLK_INDEX
+       drawn on fixed seeds, two blocks, every record checked
+     - nonzero BLK_INDEX
+
+Only ``top_ranging.full_round_0ppm`` runs in ``make test``, because one
+exchange takes about 29,000 cycles and the two instances simulate at about
+150 cycles a second. The other ranging tests run with ``make ranging-long``.
+
+Time-of-flight tolerance
+------------------------
+
+The transmit timestamps carry no error, because the RMARKER is sent on the
+programmed chip. The ToF therefore moves only with the three receive
+timestamps, by w1 e1 + w2 e2 + w3 e3, where e1 is the error of RX(POLL) at the
+responder, e2 that of RX(RESP) at the initiator and e3 that of RX(FINAL). With
+T the ToF and S = Ra + Rb + Da + Db, the weights are
+
+   w1 = Da / S + T / S,  w2 = (Rb + Db) / S,  w3 = (Ra - T) / S
+
+as the partial derivatives of (Ra Rb - Da Db) / S. With reply times of one
+slot w2 is about 1/2 and w1 and w3 about 1/4 each, and because all three are
+positive their sum is exactly 1. A receive timestamp is held to 10 cm, so the
+ToF is held to 10 cm of range, plus 1/16 tick of truncation, plus
+T (|ppm_a| + |ppm_b|) 10^-6 for the clock offsets, which is under 0.01 ticks
+here. The tests compute the weights from the recorded intervals.
+
+Formal proofs
+-------------
+
+``make formal`` proves, on ``npl_rrc`` with ``npl_hif_fifo`` at SESSIONS = 2,
+that every armed receive ends in exactly one RX record and that no two
+transmissions overlap, with the receiver off during each. The wrapper drives
+the radio, key and host inputs freely under the assumptions of the interface
+manual: results only while a receive runs, ``sfd_rx_end`` only after a
+detection, ``tx_done`` or ``tx_late`` once for each armed transmission, one key
+response for each grant, the soft reset 16 cycles long, and a session table
+that holds still while a session is active. The proof is bounded, and its
+depth is set in the sby file. The same properties run in simulation as
+concurrent assertions in the bound checkers, with the slot property of
+scheduled initiator transmissions (RMARKER REPLY ticks after a slot start of
+the session's grid, every chip inside that slot, one frame a slot) and the
+rule that no counter value is served twice under one key.
