@@ -90,8 +90,9 @@ bind npl_top npl_top_chk u_npl_top_chk (
     .pslverr  (pslverr)
 );
 
-// every chip of a scheduled initiator frame lies inside the slot whose start is its
-// RMARKER less REPLY, and no two such frames of a session share a slot
+// every armed receive ends in exactly one RX record, the receiver is on only inside a
+// receive, every chip of a scheduled initiator frame lies inside the slot whose start is
+// its RMARKER less REPLY, and no two such frames of a session share a slot
 module npl_top_rng_chk #(
     parameter SESSIONS = 8
 ) (
@@ -104,8 +105,51 @@ module npl_top_rng_chk #(
     input logic [            39:0] rrc_tx_time,
     input logic                    rrc_sts_arm,
     input logic [             2:0] rrc_sts_sess,
+    input logic                    rrc_fifo_rsv,
+    input logic [             7:0] rrc_fifo_rsv_words,
+    input logic                    rrc_fifo_rel,
+    input logic                    rrc_rec_push,
+    input logic [            31:0] rrc_rec_data,
+    input logic                    rx_en,
     input logic                    tx_active
 );
+
+  localparam logic [7:0] RX_RESERVE = 8'd39;
+  localparam logic [3:0] TYPE_RX = 4'd1;
+
+  logic       op_open;
+  logic       op_rx;
+  logic [3:0] op_rx_records;
+  logic [7:0] words_left;
+  wire        rx_header = rrc_rec_push && (words_left == 8'd0) && (rrc_rec_data[31:28] == TYPE_RX);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_open <= 1'b0;
+      op_rx <= 1'b0;
+      op_rx_records <= '0;
+      words_left <= '0;
+    end else begin
+      if (rrc_fifo_rel) op_open <= 1'b0;
+      if (rrc_fifo_rsv) begin
+        op_open <= 1'b1;
+        op_rx <= rrc_fifo_rsv_words >= RX_RESERVE;
+        op_rx_records <= '0;
+      end else if (rx_header && op_rx_records != 4'hF) begin
+        op_rx_records <= op_rx_records + 4'd1;
+      end
+      if (rrc_rec_push) words_left <= (words_left == 8'd0) ? rrc_rec_data[7:0] : words_left - 8'd1;
+    end
+  end
+
+  a_top_rx_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrc_fifo_rel && op_rx |-> op_rx_records == 4'd1)
+  else $error("%m: receive ended with %0d RX records", op_rx_records);
+
+  a_top_rx_en_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_en |-> op_open && op_rx)
+  else $error("%m: receiver enabled outside a receive");
 
   localparam int CMD_TX_ARM = 3;
   localparam int CMD_SESS_START = 7;
@@ -183,14 +227,20 @@ endmodule
 bind npl_top npl_top_rng_chk #(
     .SESSIONS(SESSIONS)
 ) u_npl_top_rng_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .hif_cmd     (hif_cmd),
-    .hif_sess_cfg(hif_sess_cfg),
-    .sfd_systime (sfd_systime),
-    .rrc_tx_arm  (rrc_tx_arm),
-    .rrc_tx_time (rrc_tx_time),
-    .rrc_sts_arm (rrc_sts_arm),
-    .rrc_sts_sess(rrc_sts_sess),
-    .tx_active   (tx_active)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .hif_cmd           (hif_cmd),
+    .hif_sess_cfg      (hif_sess_cfg),
+    .sfd_systime       (sfd_systime),
+    .rrc_tx_arm        (rrc_tx_arm),
+    .rrc_tx_time       (rrc_tx_time),
+    .rrc_sts_arm       (rrc_sts_arm),
+    .rrc_sts_sess      (rrc_sts_sess),
+    .rrc_fifo_rsv      (rrc_fifo_rsv),
+    .rrc_fifo_rsv_words(rrc_fifo_rsv_words),
+    .rrc_fifo_rel      (rrc_fifo_rel),
+    .rrc_rec_push      (rrc_rec_push),
+    .rrc_rec_data      (rrc_rec_data),
+    .rx_en             (rx_en),
+    .tx_active         (tx_active)
 );

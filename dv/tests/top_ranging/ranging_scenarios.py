@@ -290,12 +290,13 @@ async def trim_hold(dut):
     async def load_trim(bench):
         if issued or not bench.sent["a"]:
             return
+        # full limits and no automatic update, so the code seen is the one loaded
         word = TRK.TRK_TRIM_VALUE_LSB // 32
-        shift = TRK.TRK_TRIM_VALUE_LSB % 32
-        auto = 1 << (TRK.TRK_TRIM_AUTO % 32)
         old = await bench.a.apb.read(unit_config(DEFS.UNIT_TRK, word))
-        code = ((old >> shift) & 0xFF) ^ 0x5A
-        await bench.a.write_unit(DEFS.UNIT_TRK, word, (old & ~(0xFF << shift) & ~auto) | code << shift)
+        code = (old & 0xFF) ^ 0x5A
+        value = (code << (TRK.TRK_TRIM_VALUE_LSB % 32) | 0x00 << (TRK.TRK_TRIM_MIN_LSB % 32)
+                 | 0xFF << (TRK.TRK_TRIM_MAX_LSB % 32))
+        await bench.a.write_unit(DEFS.UNIT_TRK, word, value)
         await bench.a.command(DEFS.CMD_TRIM_LOAD)
         issued.append((bench.a.systime, code))
 
@@ -305,9 +306,11 @@ async def trim_hold(dut):
     when, code = issued[0]
     changes = [(t, c) for t, c in bench.trim["a"] if timing.ts_diff(t, when) >= 0]
     assert changes and changes[-1][1] == code, f"trim code never became {code:#x}: {bench.trim['a']}"
-    final_tx = check.stamp("a", 0, 0, ranging.FINAL)
-    assert timing.ts_diff(changes[0][0], final_tx) > 0, (
-        f"trim changed at {changes[0][0]:#x}, before the exchange ended (FINAL at {final_tx:#x})")
+    final_end = check.stamp("a", 0, 0, ranging.FINAL) + ranging.tail_ticks(bench.frame, ranging.MESSAGE_BYTES[ranging.FINAL])
+    assert timing.ts_diff(changes[0][0], final_end) > 0, (
+        f"trim changed at {changes[0][0]:#x}, before the exchange ended (FINAL over at {final_end:#x})")
+    assert timing.ts_diff(changes[0][0], final_end) < 400 * ranging.TICKS_PER_CYCLE, (
+        f"trim changed at {changes[0][0]:#x}, long after the exchange ended at {final_end:#x}")
 
 
 async def host_abort(dut):
