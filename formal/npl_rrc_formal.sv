@@ -36,6 +36,7 @@ module npl_rrc_formal (
     input logic         fe_clip_evt,
     input logic         tx_done,
     input logic         tx_late,
+    input logic [  3:0] tx_status,
     input logic [ 39:0] tx_ts,
     input logic [  1:0] key_ready,
     input logic         key_rrc_gnt,
@@ -157,6 +158,7 @@ module npl_rrc_formal (
       .tx_busy           (tx_live),
       .tx_done           (tx_done),
       .tx_late           (tx_late),
+      .tx_status         (tx_status),
       .tx_ts             (tx_ts),
       .key_ready         (key_ready),
       .key_rrc_gnt       (key_rrc_gnt),
@@ -295,6 +297,52 @@ module npl_rrc_formal (
       if (rrc_tx_arm) assert (!tx_live && !rrc_rx_on && !rrc_rx_arm);
       if (tx_live) assert (!rrc_rx_on && !rrc_rx_arm);
       if (rrc_tx_arm) assert (op_open && !op_rx);
+    end
+  end
+
+  // a scheduled initiator transmission has its RMARKER REPLY ticks after a slot start of
+  // its session's grid; slots are a power of two long and blocks a whole number of rounds,
+  // so the grid test is a mask
+  localparam int CMD_TX_ARM = 3;
+  localparam int CMD_RX_ARM = 4;
+  localparam int CMD_SESS_START = 7;
+
+  logic [511:0] sess_run;
+  logic [  3:0] host_recent;
+  logic [  2:0] sts_sess_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sess_run <= '0;
+      host_recent <= '0;
+      sts_sess_q <= '0;
+    end else begin
+      if (host_cmd[CMD_SESS_START]) sess_run <= sess_cfg;
+      host_recent <= {host_recent[2:0], host_cmd[CMD_TX_ARM] || host_cmd[CMD_RX_ARM]};
+      if (rrc_sts_arm) sts_sess_q <= rrc_sts_sess;
+    end
+  end
+
+  function automatic logic [31:0] word_of(input logic [511:0] table_bits, input logic s, input int w);
+    return table_bits[{s, 8'd0}+w*32+:32];
+  endfunction
+
+  wire        tx_sess = rrc_sts_arm ? rrc_sts_sess[0] : sts_sess_q[0];
+  wire [31:0] tx_ctrl = word_of(sess_run, tx_sess, 0);
+  wire [39:0] tx_blk_start = {word_of(sess_run, tx_sess, 2)[7:0], word_of(sess_run, tx_sess, 1)};
+  wire [39:0] tx_slot_ticks = {6'd0, word_of(sess_run, tx_sess, 4)[23:0], 10'd0};
+  wire [39:0] tx_offset = rrc_tx_time - tx_blk_start - {8'd0, word_of(sess_run, tx_sess, 5)};
+  wire        tx_scheduled_initiator = host_recent == '0 && tx_ctrl[0] && !tx_ctrl[1];
+
+  always_comb begin
+    if (rst_n) begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        assume (sess_cfg[s*256+128+:24] != 24'd0);
+        assume ((sess_cfg[s*256+128+:24] & (sess_cfg[s*256+128+:24] - 24'd1)) == 24'd0);
+        assume (sess_cfg[s*256+96+:32] == 32'(sess_cfg[s*256+72+:5]) * 32'(sess_cfg[s*256+80+:4])
+                * 32'(sess_cfg[s*256+128+:24]));
+      end
+      if (rrc_tx_arm && tx_scheduled_initiator) assert ((tx_offset & (tx_slot_ticks - 40'd1)) == 40'd0);
     end
   end
 

@@ -384,3 +384,13 @@ def test_range_words():
     assert ranging.range_words(-16, 1, 2, 3, 4, info, 9) == [0xFFFFFFF0, 1, 2, 3, 4, 0x2D051234, 9]
     assert ranging.record_header(3, 0, 2, 0x81, 7) == 0x30028107
 
+
+
+def test_sessions_merge_in_slot_order():
+    first = ranging.Session(index=0, ident=1, rounds=1, slots=3, slot_len=1000, blk_len=8000)
+    second = replace(first, index=1, ident=2, blk_start=3000 * 1024)
+    records = [ranging.exchange_records(s, keys_for(s), 0, 2)[0] for s in (first, second)]
+    merged = ranging.merge_by_time(records, [first, second])
+    assert len(merged) == 16
+    order = [(r.session, r.block) for r in merged]
+    assert order == [(0, 0)] * 4 + [(1, 0)] * 4 + [(0, 1)] * 4 + [(1, 1)] * 4
