@@ -378,3 +378,71 @@ async def random_configuration(dut, seed):
     await exchange(dut, report=report, blocks=blocks, seed=seed, rounds=rounds, hop=hop, retry=rng.randint(0, 2),
                    ident=rng.randrange(256), margin_cycles=rng.choice([16, 32, 64]), blk_index=rng.randrange(1 << 15),
                    drift=rng.choice([0, 11, 13]))
+
+
+async def host_armed_exchange(dut, ppm_a=0.0, ppm_b=0.0, reply_cycles=7000):
+    """DS-TWR run by the two hosts with host-armed operations and the model's message bytes.
+
+    This needs no scheduler, so it checks the testbench, the receive timestamps and the
+    ToF tolerance on the radio path alone."""
+    bench = RangingBench(dut, ppm_a, ppm_b)
+    session = plain_session(bench.frame)
+    bench.max_cycles = 4 * reply_cycles + 8000
+    await bench.bring_up({0: session.ident})
+    keys = key_epochs(session).keys(0)
+    lead = ranging.lead_ticks(bench.frame)
+    margin = 64 * ranging.TICKS_PER_CYCLE
+    reply = reply_cycles * ranging.TICKS_PER_CYCLE
+    counters = {ranging.POLL: 0x100, ranging.RESP: 0x180, ranging.FINAL: 0x200}
+
+    async def send(side, payload, counter, rmarker):
+        device = bench.device(side)
+        await device.load_payload(payload)
+        await device.arm_tx(0, counter, rmarker)
+
+    async def listen(side, counter, rmarker):
+        await bench.device(side).arm_rx(0, counter, (lead + 2 * margin) // ranging.TICKS_PER_CYCLE + 64,
+                                        (rmarker - lead - margin) & timing.TS_MASK)
+
+    async def stamps(side, record_type, count):
+        await bench.run(lambda b: len([r for r in b.session_records(side, 0) if r.type == record_type]) >= count,
+                        poll_cycles=64)
+        record = [r for r in bench.session_records(side, 0) if r.type == record_type][count - 1]
+        assert record.status == DEFS.ST_OK, f"{side}: {record}"
+        return tx_timestamp(record) if record_type == DEFS.RTYPE_TX else RxRecord(record).timestamp, record
+
+    now = await bench.system_time("a")
+    poll_at = (now + 3000 * ranging.TICKS_PER_CYCLE) & timing.TS_MASK
+    poll = ranging.poll_bytes(session.ident, 0, 0)
+    await listen("b", counters[ranging.POLL], poll_at)
+    await send("a", poll, counters[ranging.POLL], poll_at)
+    poll_tx, _ = await stamps("a", DEFS.RTYPE_TX, 1)
+    poll_rx, record = await stamps("b", DEFS.RTYPE_RX, 1)
+    assert RxRecord(record).payload == poll
+
+    resp_at = (poll_rx + reply) & timing.TS_MASK
+    resp = ranging.resp_bytes(session.ident, 0, 0, session.resp_id)
+    await listen("a", counters[ranging.RESP], (poll_tx + reply) & timing.TS_MASK)
+    await send("b", resp, counters[ranging.RESP], resp_at)
+    resp_tx, _ = await stamps("b", DEFS.RTYPE_TX, 1)
+    resp_rx, record = await stamps("a", DEFS.RTYPE_RX, 1)
+    assert RxRecord(record).payload == resp
+    assert resp_tx == timing.tx_timestamp(resp_at)
+
+    final_at = (resp_rx + reply) & timing.TS_MASK
+    final_tx = timing.tx_timestamp(final_at)
+    ra, da = ranging.interval(resp_rx, poll_tx), ranging.interval(final_tx, resp_rx)
+    final = ranging.final_bytes(keys.msg_key, counters[ranging.FINAL], session.ident, 0, 0, ra, da, session.resp_id)
+    await listen("b", counters[ranging.FINAL], (resp_tx + reply) & timing.TS_MASK)
+    await send("a", final, counters[ranging.FINAL], final_at)
+    sent, _ = await stamps("a", DEFS.RTYPE_TX, 2)
+    assert sent == final_tx
+    final_rx, record = await stamps("b", DEFS.RTYPE_RX, 2)
+    parsed = ranging.parse_message(RxRecord(record).payload, keys.msg_key, counters[ranging.FINAL])
+    assert ranging.accepts(parsed, ranging.FINAL, session.ident, 0, 0, session.resp_id), "FINAL not accepted"
+
+    rb, db = ranging.interval(final_rx, resp_tx), ranging.interval(resp_tx, poll_rx)
+    tof = ranging.tof_sixteenths(parsed.ra, rb, parsed.da, db)
+    check = ExchangeCheck(bench, session, key_epochs(session), "a")
+    check.check_tof("b", tof, parsed.ra, rb, parsed.da, db)
+    return tof

@@ -80,3 +80,13 @@ async def random_configuration_seed2(dut):
 @cocotb.test(timeout_time=3 * BLOCK_MS, timeout_unit="ms")
 async def random_configuration_seed3(dut):
     await scenarios.random_configuration(dut, 3)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def host_armed_exchange_0ppm(dut):
+    await scenarios.host_armed_exchange(dut, 0.0, 0.0)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def host_armed_exchange_40ppm(dut):
+    await scenarios.host_armed_exchange(dut, 40.0, -40.0)
