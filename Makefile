@@ -229,6 +229,7 @@ ranging-long:
 formal:
 	@rm -rf build/formal && mkdir -p build/formal
 	@echo "formal npl_rrc (SESSIONS 2)"
-	@cd formal && TMPDIR=/tmp sby -d ../build/formal/npl_rrc -f npl_rrc.sby prove > ../build/formal/npl_rrc.log 2>&1 \
-	  || { tail -n 20 ../build/formal/npl_rrc.log; exit 1; }
+	@cp formal/npl_rrc.sby build/formal/
+	@cd build/formal && TMPDIR=/tmp sby -f npl_rrc.sby prove > npl_rrc.log 2>&1 \
+	  || { tail -n 20 npl_rrc.log; exit 1; }
 	@grep -E 'summary|DONE' build/formal/npl_rrc.log

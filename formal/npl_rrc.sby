@@ -1,3 +1,4 @@
+# make formal copies this file to build/formal and runs it there, so paths start from that folder
 [tasks]
 prove
 
@@ -13,10 +14,10 @@ read_slang --top npl_rrc_formal -I include npl_rrc.v npl_hif_fifo.v npl_ram_sp.v
 prep -top npl_rrc_formal
 
 [files]
-../rtl/rrc/npl_rrc.v
-../rtl/hif/npl_hif_fifo.v
-../rtl/common/npl_ram_sp.v
-../rtl/common/npl_ram_sp_tiles.v
-../rtl/common/npl_ram_sp_macro.v
-include/ ../rtl/include/
-npl_rrc_formal.sv
+../../rtl/rrc/npl_rrc.v
+../../rtl/hif/npl_hif_fifo.v
+../../rtl/common/npl_ram_sp.v
+../../rtl/common/npl_ram_sp_tiles.v
+../../rtl/common/npl_ram_sp_macro.v
+include/ ../../rtl/include/
+../../formal/npl_rrc_formal.sv
