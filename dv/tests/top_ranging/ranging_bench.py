@@ -207,7 +207,15 @@ class RangingBench(scenarios.Bench):
                 return
             if self.cycles > self.max_cycles:
                 summary = "; ".join(f"{side}: " + " ".join(str(r) for _, r in self.records[side][-8:]) for side in "ab")
-                raise AssertionError(f"watchdog: {self.cycles} cycles without the expected records ({summary})")
+                state = []
+                for side in "ab":
+                    device = self.device(side)
+                    words = [await device.read_status(DEFS.UNIT_RRC, w) for w in range(2)]
+                    phase = await device.read_status(DEFS.UNIT_SFD, 0)
+                    state.append(f"{side}: systime {device.systime:#x} rrc status {words[0]:#010x} refused "
+                                 f"{words[1]:#010x} sfd status {phase:#010x}")
+                raise AssertionError(f"watchdog: {self.cycles} cycles without the expected records ({summary}); "
+                                     + "; ".join(state))
 
     def session_records(self, side, index):
         return [r for _, r in self.records[side] if r.session == index]

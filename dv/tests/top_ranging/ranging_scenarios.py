@@ -437,6 +437,13 @@ async def host_armed_exchange(dut, ppm_a=0.0, ppm_b=0.0, reply_cycles=7000):
     await send("a", final, counters[ranging.FINAL], final_at)
     sent, _ = await stamps("a", DEFS.RTYPE_TX, 2)
     assert sent == final_tx
+    await ClockCycles(bench.a.clock, 16)
+    bench.scan_frames()
+    for side, index, payload, message in (("a", 0, poll, ranging.POLL), ("b", 0, resp, ranging.RESP),
+                                          ("a", 1, final, ranging.FINAL)):
+        assert len(bench.sent[side]) > index, f"{side}: frame {index} not seen on the air"
+        config = bench.frame_config(payload=payload, counter=counters[message], key=keys)
+        bench.check_tx_chips(bench.sent[side][index].frame, config)
     final_rx, record = await stamps("b", DEFS.RTYPE_RX, 2)
     parsed = ranging.parse_message(RxRecord(record).payload, keys.msg_key, counters[ranging.FINAL])
     assert ranging.accepts(parsed, ranging.FINAL, session.ident, 0, 0, session.resp_id), "FINAL not accepted"
