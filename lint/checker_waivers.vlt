@@ -8,6 +8,12 @@ lint_off -rule UNUSEDPARAM -file "*dv/checkers/*"
 // the FIFO checker of the host interface sits in the file of the interface's checker
 lint_off -rule DECLFILENAME -file "*dv/checkers/npl_hif_chk.sv" -match "*'npl_hif_fifo_chk'*"
 
+// the ranging invariants and the counter history are bound as modules of their own in
+// the files of the checkers whose units they watch
+lint_off -rule DECLFILENAME -file "*dv/checkers/npl_key_chk.sv" -match "*'npl_key_ctr_chk'*"
+lint_off -rule DECLFILENAME -file "*dv/checkers/npl_rrc_chk.sv" -match "*'npl_rrc_rng_chk'*"
+lint_off -rule DECLFILENAME -file "*dv/checkers/npl_top_chk.sv" -match "*'npl_top_rng_chk'*"
+
 // the soft-bit check looks back over the demodulator latency, which costs only
 // simulation time
 lint_off -rule TICKCOUNT -file "*dv/checkers/npl_pay_chk.sv"

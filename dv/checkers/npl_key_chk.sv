@@ -197,7 +197,7 @@ module npl_key_ctr_chk #(
       for (int s = 0; s < SESSIONS; s++) used[s].delete();
     end else begin
       for (int s = 0; s < SESSIONS; s++) if (activate[s]) used[s].delete();
-      if (ctr_wr && !activate[ctr_sess]) used[ctr_sess][ctr_value] = 1'b1;
+      if (ctr_wr && !activate[ctr_sess]) used[ctr_sess][ctr_value] <= 1'b1;
     end
   end
 

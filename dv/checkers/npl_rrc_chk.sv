@@ -282,6 +282,7 @@ module npl_rrc_rng_chk #(
     logic [39:0] blk_start;
     logic [63:0] blk_ticks;
     logic [63:0] slot_ticks;
+    logic [39:0] delta;
     logic [63:0] offset;
     logic [63:0] slots;
     blk_start  = {sess_word(table_bits, s, 2)[7:0], sess_word(table_bits, s, 1)};
@@ -289,7 +290,8 @@ module npl_rrc_rng_chk #(
     slot_ticks = 64'(sess_word(table_bits, s, 4)[23:0]) << 10;
     slots      = 64'(sess_word(table_bits, s, 2)[12:8]) * 64'(sess_word(table_bits, s, 2)[19:16]);
     if (blk_ticks == 0 || slot_ticks == 0) return 1'b0;
-    offset = (64'(rmarker - blk_start - sess_word(table_bits, s, 5)) & 64'hFF_FFFF_FFFF) % blk_ticks;
+    delta  = rmarker - blk_start - 40'(sess_word(table_bits, s, 5));
+    offset = 64'(delta) % blk_ticks;
     return (offset % slot_ticks == 0) && (offset / slot_ticks < slots);
   endfunction
 
@@ -308,11 +310,12 @@ module npl_rrc_rng_chk #(
     end
   end
 
+  logic [2:0] arm_sess;
+  assign arm_sess = rrc_sts_arm ? rrc_sts_sess : tx_sess;
+
   always_comb begin
-    logic [2:0] s;
-    s = rrc_sts_arm ? rrc_sts_sess : tx_sess;
-    tx_sched_initiator = op_open && !op_host && (int'(s) < SESSIONS)
-        && sess_word(sess_copy, int'(s), 0)[0] && !sess_word(sess_copy, int'(s), 0)[1];
+    tx_sched_initiator = op_open && !op_host && (int'(arm_sess) < SESSIONS)
+        && sess_word(sess_copy, int'(arm_sess), 0)[0] && !sess_word(sess_copy, int'(arm_sess), 0)[1];
   end
 
   a_rng_rx_one_record :
@@ -339,8 +342,7 @@ module npl_rrc_rng_chk #(
 
   a_rng_tx_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rrc_tx_arm && tx_sched_initiator |->
-      on_initiator_grid(sess_copy, int'(rrc_sts_arm ? rrc_sts_sess : tx_sess), rrc_tx_time))
+      rrc_tx_arm && tx_sched_initiator |-> on_initiator_grid(sess_copy, int'(arm_sess), rrc_tx_time))
   else $error("%m: scheduled transmission at %h is off its session's slot grid", rrc_tx_time);
 
 endmodule

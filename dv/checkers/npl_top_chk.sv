@@ -171,7 +171,10 @@ module npl_top_rng_chk #(
     return table_bits[s*256+w*32+:32];
   endfunction
 
+  localparam int INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
+
   wire [2:0] arm_sess = rrc_sts_arm ? rrc_sts_sess : sts_sess_q;
+  wire [INDEX_W-1:0] arm_index = arm_sess[INDEX_W-1:0];
   wire scheduled_initiator = rrc_tx_arm && (host_recent == '0) && (int'(arm_sess) < SESSIONS)
       && sess_word(sess_copy, int'(arm_sess), 0)[0] && !sess_word(sess_copy, int'(arm_sess), 0)[1];
   wire [39:0] arm_lo = rrc_tx_time - 40'(sess_word(sess_copy, int'(arm_sess), 5));
@@ -199,9 +202,9 @@ module npl_top_rng_chk #(
         frame_pending <= 1'b1;
         slot_lo <= arm_lo;
         slot_len <= 40'(sess_word(sess_copy, int'(arm_sess), 4)[23:0]) << 10;
-        same_slot <= last_valid[arm_sess] && (last_lo[arm_sess] == arm_lo);
-        last_lo[arm_sess] <= arm_lo;
-        last_valid[arm_sess] <= 1'b1;
+        same_slot <= last_valid[arm_index] && (last_lo[arm_index] == arm_lo);
+        last_lo[arm_index] <= arm_lo;
+        last_valid[arm_index] <= 1'b1;
       end else if (rrc_tx_arm) begin
         frame_pending <= 1'b0;
       end
