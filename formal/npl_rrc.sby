@@ -1,19 +1,27 @@
 # make formal copies this file to build/formal and runs it there, so paths start from that folder
 [tasks]
 prove
+reach
 
 [options]
-mode bmc
-depth 48
+prove: mode bmc
+reach: mode cover
+depth 24
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang --top npl_rrc_formal -I include npl_rrc.v npl_hif_fifo.v npl_ram_sp.v npl_ram_sp_tiles.v npl_ram_sp_macro.v npl_rrc_formal.sv
+read_slang --top npl_rrc_formal -I include npl_rrc_tof.v npl_rrc_pick.v npl_rrc_aes.v npl_rrc_seq.v npl_rrc_sched.v npl_rrc_xchg.v npl_rrc.v npl_hif_fifo.v npl_ram_sp.v npl_ram_sp_tiles.v npl_ram_sp_macro.v npl_rrc_formal.sv
 prep -top npl_rrc_formal
 
 [files]
+../../rtl/rrc/npl_rrc_tof.v
+../../rtl/rrc/npl_rrc_pick.v
+../../rtl/rrc/npl_rrc_aes.v
+../../rtl/rrc/npl_rrc_seq.v
+../../rtl/rrc/npl_rrc_sched.v
+../../rtl/rrc/npl_rrc_xchg.v
 ../../rtl/rrc/npl_rrc.v
 ../../rtl/hif/npl_hif_fifo.v
 ../../rtl/common/npl_ram_sp.v

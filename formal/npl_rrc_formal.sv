@@ -4,7 +4,11 @@ module npl_rrc_formal (
     input logic [  7:0] host_cmd,
     input logic         host_pop,
     input logic [255:0] cfg,
+    input logic [255:0] cfg_frm,
+    input logic [255:0] cfg_tx,
     input logic [511:0] sess_cfg,
+    input logic [ 63:0] key_act_block,
+    input logic [  4:0] pay_txbuf_addr,
     input logic [ 39:0] systime_init,
     input logic [  2:0] sfd_phase,
     input logic         sfd_rx_end,
@@ -85,6 +89,11 @@ module npl_rrc_formal (
   wire [ 2:0] rrc_sts_sess;
   wire [31:0] rrc_sts_ctr;
   wire [ 1:0] rrc_blk_bound;
+  wire [31:0] rrc_blk_index;
+  wire        rrc_blk_host;
+  wire        rrc_msg_sel;
+  wire [ 6:0] rrc_msg_len;
+  wire [31:0] rrc_msg_rdata;
   wire        rrc_key_req;
   wire [ 2:0] rrc_key_sess;
   wire [ 1:0] rrc_key_kind;
@@ -111,6 +120,9 @@ module npl_rrc_formal (
   wire        fifo_record_done;
   wire        fifo_pop = host_pop && !fifo_empty;
 
+  // host arms of the last cycles, which own the next reservation
+  logic [3:0] host_recent;
+
   // abstract radio: a receive runs from its arm to its end, a transmission to done or late
   logic rx_live;
   logic tx_live;
@@ -123,6 +135,8 @@ module npl_rrc_formal (
       .rst_n             (rst_n),
       .srst              (srst),
       .cfg               (cfg),
+      .hif_cfg_frm       (cfg_frm),
+      .hif_cfg_tx        (cfg_tx),
       .hif_sess_cfg      (sess_cfg),
       .hif_cmd           (host_cmd),
       .hif_fifo_free     ({1'b0, fifo_free}),
@@ -165,6 +179,8 @@ module npl_rrc_formal (
       .key_rrc_vld       (key_rrc_vld),
       .key_rrc_dout      (key_rrc_dout),
       .key_rrc_err       (key_rrc_err),
+      .key_act_block     (key_act_block),
+      .pay_txbuf_addr    (pay_txbuf_addr),
       .rrc_rx_on         (rrc_rx_on),
       .rrc_tx_arm        (rrc_tx_arm),
       .rrc_tx_immediate  (rrc_tx_immediate),
@@ -177,6 +193,8 @@ module npl_rrc_formal (
       .rrc_sts_sess      (rrc_sts_sess),
       .rrc_sts_ctr       (rrc_sts_ctr),
       .rrc_blk_bound     (rrc_blk_bound),
+      .rrc_blk_index     (rrc_blk_index),
+      .rrc_blk_host      (rrc_blk_host),
       .rrc_key_req       (rrc_key_req),
       .rrc_key_sess      (rrc_key_sess),
       .rrc_key_kind      (rrc_key_kind),
@@ -190,6 +208,9 @@ module npl_rrc_formal (
       .rrc_overrun       (rrc_overrun),
       .rrc_busy          (rrc_busy),
       .rrc_sess_active   (rrc_sess_active),
+      .rrc_msg_sel       (rrc_msg_sel),
+      .rrc_msg_len       (rrc_msg_len),
+      .rrc_msg_rdata     (rrc_msg_rdata),
       .rrc_pay_raddr     (rrc_pay_raddr),
       .rrc_evt_tx_done   (rrc_evt_tx_done),
       .rrc_evt_rx_done   (rrc_evt_rx_done),
@@ -258,6 +279,7 @@ module npl_rrc_formal (
   // properties: every armed receive ends in exactly one RX record
   logic       op_open;
   logic       op_rx;
+  logic       op_rx_host;
   logic [3:0] op_rx_records;
   logic [7:0] words_left;
   wire        header_now = rrc_rec_push && words_left == 8'd0;
@@ -267,12 +289,14 @@ module npl_rrc_formal (
     if (!rst_n) begin
       op_open <= 1'b0;
       op_rx <= 1'b0;
+      op_rx_host <= 1'b0;
       op_rx_records <= '0;
       words_left <= '0;
     end else begin
       if (rrc_fifo_rel) op_open <= 1'b0;
       if (rrc_fifo_rsv) begin
         op_open <= 1'b1;
+        op_rx_host <= host_recent != '0;
         op_rx <= rrc_fifo_rsv_words >= RX_RESERVE;
         op_rx_records <= '0;
       end else if (rx_header && op_rx_records != 4'hF) begin
@@ -308,7 +332,6 @@ module npl_rrc_formal (
   localparam int CMD_SESS_START = 7;
 
   logic [511:0] sess_run;
-  logic [  3:0] host_recent;
   logic [  2:0] sts_sess_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -331,7 +354,7 @@ module npl_rrc_formal (
   wire [31:0] tx_ctrl = word_of(sess_run, tx_sess, 0);
   wire [39:0] tx_blk_start = {word_of(sess_run, tx_sess, 2)[7:0], word_of(sess_run, tx_sess, 1)};
   wire [39:0] tx_slot_ticks = {6'd0, word_of(sess_run, tx_sess, 4)[23:0], 10'd0};
-  wire [39:0] tx_offset = rrc_tx_time - tx_blk_start - {8'd0, word_of(sess_run, tx_sess, 5)};
+  wire [39:0] tx_offset = {rrc_tx_time[39:7], 7'd0} - tx_blk_start - {8'd0, word_of(sess_run, tx_sess, 5)};
   wire        tx_scheduled_initiator = host_recent == '0 && tx_ctrl[0] && !tx_ctrl[1];
 
   always_comb begin
@@ -342,7 +365,13 @@ module npl_rrc_formal (
         assume (sess_cfg[s*256+96+:32] == 32'(sess_cfg[s*256+72+:5]) * 32'(sess_cfg[s*256+80+:4])
                 * 32'(sess_cfg[s*256+128+:24]));
       end
-      if (rrc_tx_arm && tx_scheduled_initiator) assert ((tx_offset & (tx_slot_ticks - 40'd1)) == 40'd0);
+      // the transmitter drops the 7 sub-chip bits, so the RMARKER is on the chip of the grid point
+      if (rrc_tx_arm && tx_scheduled_initiator) assert (((tx_offset + 40'd127) & (tx_slot_ticks - 40'd1)) < 40'd128);
+      // a session that SESS_START must refuse never transmits
+      if (rrc_tx_arm && tx_scheduled_initiator) assert (word_of(sess_run, tx_sess, 5) >= 32'd65536);
+      if (rrc_tx_arm && tx_scheduled_initiator) assert (word_of(sess_run, tx_sess, 3) < 32'h0400_0000);
+      cover (rrc_tx_arm && tx_scheduled_initiator);
+      cover (rx_header && !op_rx_host);
     end
   end
 

@@ -290,9 +290,10 @@ module npl_rrc_rng_chk #(
     slot_ticks = 64'(sess_word(table_bits, s, 4)[23:0]) << 10;
     slots      = 64'(sess_word(table_bits, s, 2)[12:8]) * 64'(sess_word(table_bits, s, 2)[19:16]);
     if (blk_ticks == 0 || slot_ticks == 0) return 1'b0;
-    delta  = rmarker - blk_start - 40'(sess_word(table_bits, s, 5));
+    // the transmitter drops the 7 sub-chip bits, so the grid point is matched to the chip
+    delta  = {rmarker[39:7], 7'd0} - blk_start - 40'(sess_word(table_bits, s, 5)) + 40'd127;
     offset = 64'(delta) % blk_ticks;
-    return (offset % slot_ticks == 0) && (offset / slot_ticks < slots);
+    return (offset % slot_ticks < 64'd128) && (offset / slot_ticks < slots);
   endfunction
 
   // the scheduler works from the table as it was at SESS_START

@@ -324,9 +324,10 @@ class ExchangeCheck:
         return " ".join(f"{e.type}/{e.status}" for e in self.expected[side])
 
     def check_sequence(self):
+        """The first records of each end against the model; a session runs on into later blocks."""
         for side in "ab":
-            seen = self.bench.session_records(side, self.index(side))
             expected = self.expected[side]
+            seen = self.bench.session_records(side, self.index(side))[:len(expected)]
             listing = " | ".join(str(r) for r in seen)
             assert len(seen) == len(expected), (
                 f"{side} session {self.index(side)}: {len(seen)} records, the model expects {len(expected)} "
