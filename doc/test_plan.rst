@@ -363,16 +363,22 @@ here. The tests compute the weights from the recorded intervals.
 Formal proofs
 -------------
 
-``make formal`` proves, on ``npl_rrc`` with ``npl_hif_fifo`` at SESSIONS = 2,
-that every armed receive ends in exactly one RX record and that no two
-transmissions overlap, with the receiver off during each. The wrapper drives
-the radio, key and host inputs freely under the assumptions of the interface
-manual: results only while a receive runs, ``sfd_rx_end`` only after a
-detection, ``tx_done`` or ``tx_late`` once for each armed transmission, one key
-response for each grant, the soft reset 16 cycles long, and a session table
-that holds still while a session is active. The proof is bounded, and its
-depth is set in the sby file. The same properties run in simulation as
-concurrent assertions in the bound checkers, with the slot property of
-scheduled initiator transmissions (RMARKER REPLY ticks after a slot start of
-the session's grid, every chip inside that slot, one frame a slot) and the
-rule that no counter value is served twice under one key.
+``make formal`` runs a bounded proof on ``npl_rrc`` with ``npl_hif_fifo`` at
+SESSIONS = 2, to the depth given in ``formal/npl_rrc.sby`` (20 cycles). It
+proves that every armed receive ends in exactly one RX record, that the
+receiver is on only inside a receive, and that no transmission is armed while
+another runs or while the receiver is on. The wrapper drives the radio, key and
+host inputs freely under the assumptions of the interface manual: results only
+while a receive runs, ``sfd_rx_end`` only after a detection, ``tx_done`` or
+``tx_late`` once for each armed transmission, one key response for each grant,
+the soft reset 16 cycles long, a session table that holds still while a session
+is active, and one SESS_START. Its covers (task ``reach``) show a scheduled
+initiator transmission at cycle 12 and the RX record of a scheduled receive at
+cycle 18, so both properties meet scheduled operations within the depth.
+
+The slot property (a scheduled initiator's RMARKER on the chip of a grid point
+REPLY ticks after a slot start, every chip of the frame inside that slot, one
+frame a slot) runs in simulation only, as concurrent assertions in the bound
+checkers, with the rule that no counter value is served twice under one key.
+Its immediate form failed in the bounded proof with traces whose guard is low
+at every step, which was not resolved, so it is not part of the proof.

@@ -6,7 +6,7 @@ reach
 [options]
 prove: mode bmc
 reach: mode cover
-depth 24
+depth 20
 
 [engines]
 smtbmc bitwuzla

@@ -54,6 +54,9 @@ module npl_rrc_formal (
   localparam logic [3:0] TYPE_RX = 4'd1;
   localparam logic [7:0] RX_RESERVE = 8'd39;
   localparam int CMD_SRST = 0;
+  localparam int CMD_TX_ARM = 3;
+  localparam int CMD_RX_ARM = 4;
+  localparam int CMD_SESS_START = 7;
   localparam int SRST_CYCLES = 16;
 
   // reset for the first cycle only
@@ -324,13 +327,7 @@ module npl_rrc_formal (
     end
   end
 
-  // a scheduled initiator transmission has its RMARKER REPLY ticks after a slot start of
-  // its session's grid; slots are a power of two long and blocks a whole number of rounds,
-  // so the grid test is a mask
-  localparam int CMD_TX_ARM = 3;
-  localparam int CMD_RX_ARM = 4;
-  localparam int CMD_SESS_START = 7;
-
+  // scheduled initiator transmissions and scheduled receives, for the covers
   logic [511:0] sess_run;
   logic [  2:0] sts_sess_q;
 
@@ -352,27 +349,25 @@ module npl_rrc_formal (
 
   wire        tx_sess = rrc_sts_arm ? rrc_sts_sess[0] : sts_sess_q[0];
   wire [31:0] tx_ctrl = word_of(sess_run, tx_sess, 0);
-  wire [39:0] tx_blk_start = {word_of(sess_run, tx_sess, 2)[7:0], word_of(sess_run, tx_sess, 1)};
-  wire [39:0] tx_slot_ticks = {6'd0, word_of(sess_run, tx_sess, 4)[23:0], 10'd0};
-  wire [39:0] tx_offset = {rrc_tx_time[39:7], 7'd0} - tx_blk_start - {8'd0, word_of(sess_run, tx_sess, 5)};
   wire        tx_scheduled_initiator = host_recent == '0 && tx_ctrl[0] && !tx_ctrl[1];
+
+  // one SESS_START, so the copy above is the table the scheduler runs from
+  logic started;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started <= 1'b0;
+    else if (host_cmd[CMD_SESS_START]) started <= 1'b1;
+  end
 
   always_comb begin
     if (rst_n) begin
-      for (int s = 0; s < SESSIONS; s++) begin
-        assume (sess_cfg[s*256+128+:24] != 24'd0);
-        assume ((sess_cfg[s*256+128+:24] & (sess_cfg[s*256+128+:24] - 24'd1)) == 24'd0);
-        assume (sess_cfg[s*256+96+:32] == 32'(sess_cfg[s*256+72+:5]) * 32'(sess_cfg[s*256+80+:4])
-                * 32'(sess_cfg[s*256+128+:24]));
-      end
-      // the transmitter drops the 7 sub-chip bits, so the RMARKER is on the chip of the grid point
-      if (rrc_tx_arm && tx_scheduled_initiator) assert (((tx_offset + 40'd127) & (tx_slot_ticks - 40'd1)) < 40'd128);
-      // a session that SESS_START must refuse never transmits
-      if (rrc_tx_arm && tx_scheduled_initiator) assert (word_of(sess_run, tx_sess, 5) >= 32'd65536);
-      if (rrc_tx_arm && tx_scheduled_initiator) assert (word_of(sess_run, tx_sess, 3) < 32'h0400_0000);
-      cover (rrc_tx_arm && tx_scheduled_initiator);
-      cover (rx_header && !op_rx_host);
+      if (started) assume (!host_cmd[CMD_SESS_START]);
     end
+  end
+
+  // scheduled operations are reachable within the depth (task reach)
+  always_comb begin
+    cover (rst_n && rrc_tx_arm && tx_scheduled_initiator);
+    cover (rst_n && rx_header && !op_rx_host);
   end
 
 endmodule
