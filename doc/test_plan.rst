@@ -1,6 +1,5 @@
 Test plan
-=========
-
+==
 Every test runs from a random initial state with assertions on and a cycle
 watchdog. Expected values come from the Python model or from an independent
 implementation (NumPy, the cryptography package or plain Python), never from
@@ -175,8 +174,38 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - timeout at the last symbol
    * - first path
      - fp
-     - first-path tap and fraction against the backward-search rule
+     - first-path tap and fraction against the backward-search rule, STS runs
+       at the kept preamble tap and with their own search, presence fallback
      - ties at the peak, window clipped at tap 0
+   * - first-path abort
+     - ``fp.abort_mid_run``, ``fp.abort_reads_stop``
+     - an abort 3, 40 and 100 cycles into a run, a new start in the next
+       cycle reads the next frame's bank and matches the rule, no CIR read,
+       busy or result after an abort, also one in the cycle of the start
+     - reads in flight at the abort
+   * - first-path bound
+     - ``fp_bound``
+     - the model's clear, weak-path and preamble-energy attack rates for the
+       single-bank, pulse-matched and joint statistics
+     - joint factor at the attack bound
+   * - STS check rates
+     - ``fp_target.sts_check_rates``
+     - STS_FAIL of genuine frames on a clear channel (at most 5 %) and with
+       the first path 10 dB under the strongest (at most 15 %), and a copy
+       10 ns early with a wrong STS at 0 dB failing on every frame, weaker
+       copies reported, 100 frames each
+     - copy at 0, -6, -10 and -14 dB
+   * - early copy at clock offset
+     - ``top_review.sts_copy_early_wrong_fast_tx``,
+       ``top_review.sts_copy_early_wrong_slow_tx``
+     - the 10 ns early copy with a wrong STS at +40 against -40 ppm and the
+       reverse raises STS_FAIL
+     - both signs
+   * - data frame errors
+     - ``data_fer``
+     - RTL and model frame error rates on the same samples agree within a
+       Fisher test at 1 %, energy bound reported
+     - -10 and -4 dB per pulse, +/-40 ppm
    * - key agreement
      - ``top_review.kdf_shared_session_sts_pulses``
      - a derives sessions 0 and 1 with two epochs, b only session 1, and a's
@@ -372,9 +401,12 @@ host inputs freely under the assumptions of the interface manual: results only
 while a receive runs, ``sfd_rx_end`` only after a detection, ``tx_done`` or
 ``tx_late`` once for each armed transmission, one key response for each grant,
 the soft reset 16 cycles long, a session table that holds still while a session
-is active, and one SESS_START. Its covers (task ``reach``) show a scheduled
-initiator transmission at cycle 12 and the RX record of a scheduled receive at
-cycle 18, so both properties meet scheduled operations within the depth.
+is active, and one SESS_START. The cover of task ``reach`` finds the RX
+record of a scheduled receive at cycle 18, so the receive property meets
+scheduled operations within the depth. A scheduled initiator transmission was
+reached at cycle 12 in a run that allowed repeated SESS_START commands, but not
+by cycle 18 with one, so on scheduled transmissions the transmission property
+is shown in simulation only. ``make formal`` runs task ``prove``.
 
 The slot property (a scheduled initiator's RMARKER on the chip of a grid point
 REPLY ticks after a slot start, every chip of the frame inside that slot, one
@@ -382,3 +414,55 @@ frame a slot) runs in simulation only, as concurrent assertions in the bound
 checkers, with the rule that no counter value is served twice under one key.
 Its immediate form failed in the bounded proof with traces whose guard is low
 at every step, which was not resolved, so it is not part of the proof.
+
+Simulators and coverage
+-----------------------
+
+``make test`` runs every testbench on the simulator, and ``make test-verilator``
+runs the same testbenches on Verilator 5.052 through cocotb's Verilator support,
+into ``build/vtest``. ``make vtest-NAME`` runs one folder there. Each cocotb test
+is a simulation and a make job of its own, so ``make -j 8`` spreads the tests of
+one folder over the cores as well.
+
+A Verilator model is built once for every top, build and source list, in
+``build/vbuild``, and folders that share one wait for it. The build has
+``--assert``, so the concurrent properties of the bound checkers are checked,
+``--timing`` for the delays of the testbench wrappers, and line coverage. Every
+run starts from random state, with ``+verilator+rand+reset+2`` and a seed taken
+from the same checksum of folder and test name as the simulator's seed.
+Verilator draws the top's inputs as well, which the simulator starts at zero, so
+the build binds a module into the top that clears them at time 0, before the
+test's first writes. The plain testbench of ``acq_target`` gets a ``--binary``
+build as the simulator command of its driver. The folders ``model`` and
+``regs_h`` hold pytest tests without a simulation and are not run there.
+
+Verilator does not check the property operators ``or``, ``within`` and
+``[->N]``. A failure that occurs only on Verilator is listed in
+``dv/tests/known_failures.txt`` with the prefix ``verilator:``.
+
+``make coverage`` runs ``make test-verilator``, merges the coverage of every run
+with verilator_coverage and writes, into ``build/coverage``, the table of line
+and branch coverage per folder of ``rtl/`` (``summary.txt``), the uncovered lines
+(``uncovered_lines.txt``) and the annotated sources. A line counts when a
+statement block holds it, and a branch is each arm of an ``if``, each ``case``
+item and each side of a ``?:``. The instances of one module are added up.
+Exclusions are listed in ``scripts/coverage_exclusions.txt``, each with its
+reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - ``dv/`` (testbench wrappers, checkers, memory models)
+     - verification code, not design RTL
+   * - generated constant tables (``npl_fe_sincos.v``, ``npl_fp_db.v``,
+       ``npl_fp_pulse.v``, ``npl_sfd_recip.v``, ``npl_trk_recip.v``,
+       ``npl_trk_sincos.v``, ``npl_trk_tan.v``)
+     - each case item is one table entry, not a control line or branch
+
+The statistical targets run at reduced counts in ``make test`` and at their full
+counts in ``make acq-target`` and ``make ppm-target``, outside CI. ``make
+test-times`` lists the slowest runs of the last ``make test`` with the sum of all
+runs, from the start and end time that each run keeps. CI runs ``make mutants`` as
+a step of its own after the tests, without the round controller's rows for now.
