@@ -345,6 +345,6 @@ formal:
 	@rm -rf build/formal && mkdir -p build/formal
 	@echo "formal npl_rrc (SESSIONS 2)"
 	@cp formal/npl_rrc.sby build/formal/
-	@cd build/formal && TMPDIR=/tmp sby -f npl_rrc.sby prove > npl_rrc.log 2>&1 \
+	@cd build/formal && TMPDIR=/tmp sby -f npl_rrc.sby > npl_rrc.log 2>&1 \
 	  || { tail -n 20 npl_rrc.log; exit 1; }
 	@grep -E 'summary|DONE' build/formal/npl_rrc.log

@@ -401,12 +401,10 @@ host inputs freely under the assumptions of the interface manual: results only
 while a receive runs, ``sfd_rx_end`` only after a detection, ``tx_done`` or
 ``tx_late`` once for each armed transmission, one key response for each grant,
 the soft reset 16 cycles long, a session table that holds still while a session
-is active, and one SESS_START. The cover of task ``reach`` finds the RX
-record of a scheduled receive at cycle 18, so the receive property meets
-scheduled operations within the depth. A scheduled initiator transmission was
-reached at cycle 12 in a run that allowed repeated SESS_START commands, but not
-by cycle 18 with one, so on scheduled transmissions the transmission property
-is shown in simulation only. ``make formal`` runs task ``prove``.
+is active, and one SESS_START. The covers of task ``reach`` find a scheduled
+initiator transmission and the RX record of a scheduled receive, both at cycle
+18, so both properties meet scheduled operations within the depth. ``make
+formal`` runs both tasks.
 
 The slot property (a scheduled initiator's RMARKER on the chip of a grid point
 REPLY ticks after a slot start, every chip of the frame inside that slot, one
