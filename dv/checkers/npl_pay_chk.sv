@@ -13,6 +13,7 @@ module npl_pay_chk (
     input logic       acq_mf_vld,
     input logic [9:0] acq_mf_tap,
     input logic       sym_end,
+    input logic       sym_open,
     input logic       soft_vld,
     input logic       pay_rx_phr_vld,
     input logic       pay_rx_done,
@@ -61,6 +62,11 @@ module npl_pay_chk (
       (data_mode && acq_mf_vld && sfd_data_sym) |-> (acq_mf_tap[1:0] == 2'b00))
   else $error("%m: data symbol tap %0d puts lag 0 on neither lane 0 nor lane 4", acq_mf_tap);
 
+  // every frame starts outside a symbol, so its first one opens on a mark
+  a_frame_starts_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(data_mode) |-> !sym_open)
+  else $error("%m: DATA phase began with a data symbol still open");
+
   // one soft bit per data symbol, a fixed time after its last lag
   a_soft_per_symbol :
   assert property (@(posedge clk) disable iff (!rst_n || srst || rrc_abort)
@@ -103,6 +109,7 @@ bind npl_pay npl_pay_chk u_pay_chk (
     .acq_mf_vld    (acq_mf_vld),
     .acq_mf_tap    (acq_mf_tap),
     .sym_end       (u_rake.sym_end),
+    .sym_open      (u_rake.open_q),
     .soft_vld      (u_rake.soft_vld),
     .pay_rx_phr_vld(pay_rx_phr_vld),
     .pay_rx_done   (pay_rx_done),

@@ -113,7 +113,8 @@ module npl_pay_rake (
         cap_i_q[f] <= {SAMPLE_W{1'b0}};
         cap_q_q[f] <= {SAMPLE_W{1'b0}};
       end
-    end else if (clear) begin
+    end else if (clear || !data_mode) begin
+      // a frame can leave DATA inside a symbol, which must not open the next frame's first symbol
       bank_q <= 1'b0;
       open_q <= 1'b0;
     end else begin

@@ -126,11 +126,20 @@ async def load_fingers(dut, channel):
     dut.fp_rake_vld.value = 0
 
 
-async def receive(dut, coded, channel, limit=None, srst_at=None):
-    """Play data symbols on the matched-filter stream; return the phr and done observations."""
+async def receive(dut, coded, channel, limit=None, srst_at=None, lead=0, mark_all=False):
+    """Play data symbols on the matched-filter stream; return the phr and done observations. The
+    DATA phase may start lead words ahead of the first symbol, and mark_all keeps marking symbols
+    after the coded ones as the SFD unit does."""
     result = {"phr": None, "done": None}
     await FallingEdge(dut.clk)
     dut.sfd_phase.value = PH_DATA
+    for step in range(SYMBOL_CYCLES - lead, SYMBOL_CYCLES):
+        dut.acq_mf_vld.value = 1
+        dut.acq_mf_tap.value = 8 * step
+        dut.sfd_data_sym.value = 0
+        dut.acq_mf_i.value = 0
+        dut.acq_mf_q.value = 0
+        await FallingEdge(dut.clk)
     symbols = list(coded)
     limit = limit or SYMBOL_CYCLES * (len(symbols) + 120)
     cycle = 0
@@ -154,7 +163,7 @@ async def receive(dut, coded, channel, limit=None, srst_at=None):
             lags = slice(8 * step, 8 * step + 8)
             dut.acq_mf_vld.value = 1
             dut.acq_mf_tap.value = 8 * step
-            dut.sfd_data_sym.value = int(index < len(symbols))
+            dut.sfd_data_sym.value = int(mark_all or index < len(symbols))
             dut.acq_mf_i.value = pack(real[lags], MF_W)
             dut.acq_mf_q.value = pack(imag[lags], MF_W)
             await ReadOnly()
@@ -227,6 +236,20 @@ async def test_receive_errors(dut):
     status = int(dut.pay_stat.value)
     assert (status >> 48) & 0xFFFF == 1
     assert (status >> 64) & 0xFFFF == 1
+
+
+@cocotb.test()
+async def test_frame_after_open_symbol(dut):
+    """A frame that ends inside a marked symbol, then one whose DATA phase starts mid-symbol."""
+    await start(dut)
+    channel = Channel()
+    await load_fingers(dut, channel)
+    for length in (5, 17):
+        payload = bytes(random.getrandbits(8) for _ in range(length))
+        result = await receive(dut, frame_bits(payload), channel, lead=random.randint(1, 15), mark_all=True)
+        assert result["phr"] == (length, 1, length), result
+        assert result["done"] == 1, result
+        assert (await read_buffer(dut))[:length] == payload
 
 
 @cocotb.test()
