@@ -79,6 +79,7 @@ module npl_pay_rake (
   wire signed [    PROD_W:0] pq_wide;
   wire signed [   ACC_W-1:0] term_wide;
   wire signed [   ACC_W-1:0] scaled;
+  wire signed [   ACC_W-1:0] round_half;
   integer                    f;
 
   // a symbol opens on lag 0 when the timeline marks it as data
@@ -133,7 +134,9 @@ module npl_pay_rake (
   assign pi_wide = {s2_pi_q[PROD_W-1], s2_pi_q};
   assign pq_wide = {s2_pq_q[PROD_W-1], s2_pq_q};
   assign term_wide = {{(ACC_W - PROD_W - 1) {s3_term_q[PROD_W]}}, s3_term_q};
-  assign acc_next = (s3_first_q ? {ACC_W{1'b0}} : acc_q) + term_wide;
+  // the sum starts at half a soft step, so the shift below rounds instead of flooring
+  assign round_half = ({{(ACC_W - 1) {1'b0}}, 1'b1} << shift) >>> 1;
+  assign acc_next = (s3_first_q ? round_half : acc_q) + term_wide;
   assign scaled = s3_sum_q >>> shift;
 
   always @(posedge clk or negedge rst_n) begin
