@@ -654,9 +654,16 @@ Data
 
 The demodulator combines up to 16 rake fingers taken from the preamble CIR at
 the first path and after it, weighted by the conjugate taps, into 4-bit soft
-bits, one every 16 cycles. The Viterbi decoder (64 states, one trellis step per
-cycle) feeds the CRC check. A PHR that fails its check ends the frame with
-PHR_ERROR.
+bits, one every 16 cycles. The soft bit is the rake sum rounded and shifted
+right by SHIFT (16), then clipped. The Viterbi decoder (64 states, one trellis
+step per cycle) feeds the CRC check. A PHR that fails its check ends the frame
+with PHR_ERROR.
+
+A data symbol opens only on the SFD unit's mark at its lag 0, and the rake
+closes an open symbol whenever the phase is not DATA. A frame leaves DATA when
+the decoder is done, which is usually inside a marked symbol, and the next
+frame enters DATA several cycles ahead of its first mark, so a symbol left open
+would take those cycles as a data symbol and shift every soft bit by one.
 
 A data symbol holds 16 pulses, so a coded bit has 12 dB more energy than a
 pulse, and at -10 dB per pulse it has 2 dB. The energy bound below is the
@@ -666,8 +673,8 @@ the same samples into the RTL and into the floating-point receiver of the
 model, over the SNR points and frame counts that its environment sets
 (``NPL_DATA_FER_SNR``, ``NPL_DATA_FER_FRAMES``, ``NPL_DATA_FER_PPM``), with
 the clock offset drawn from +/-40 ppm and a 64-symbol preamble. Frames lost
-before the data are counted apart. With 6 frames at each of -10, -4 and
-+2 dB it gave:
+before the data are counted apart. With its default of 4 frames at each of
+-10 and -4 dB it gave:
 
 .. list-table::
    :header-rows: 1
@@ -678,42 +685,32 @@ before the data are counted apart. With 6 frames at each of -10, -4 and
      - Model errors
      - Energy bound
    * - -10 dB
-     - 6
-     - 6
-     - 1
-     - 0 of 400
-   * - -4 dB
-     - 6
-     - 6
+     - 4
+     - 2
      - 0
      - 0 of 400
-   * - +2 dB
-     - 6
-     - 6
+   * - -4 dB
+     - 4
+     - 0
      - 0
      - 0 of 400
 
-Both receivers fall short of the energy bound, for different reasons.
+The RTL still falls short of the model at -10 dB, where it also loses PHRs
+near the start of the data. One known loss is that it keeps its rake fingers
+and weights from the preamble CIR for the whole frame, while the realigner
+slips one sample whenever the drift since lock reaches half a chip. The
+sampling phase therefore moves by up to one chip against the CIR from which
+the weights were taken. For a single path the rake sum falls to 0.91, 0.68,
+0.38 and 0.09 of its size at an offset of 1/4, 1/2, 3/4 and 1 chip. At 40 ppm
+the drift is one chip in 195 data symbols, and a frame with the 16-byte payload
+of the test has 344 of them, so the offset sweeps the whole range at least once
+and the loss in coded-bit SNR, averaged over the sampling phase of the CIR,
+is 1.7 dB.
 
 The model derotates with its frequency estimate and resamples the data onto
 the transmitter's chip grid. Its residual frequency error turns the phase
 over the payload, and the demodulator has no phase tracking, so the last
 symbols of a frame lose much of their energy at -10 dB per pulse.
-
-The RTL keeps its rake fingers and weights from the preamble CIR for the whole
-frame, while the realigner slips one sample whenever the drift since lock
-reaches half a chip. The sampling phase therefore moves by up to one chip
-against the CIR from which the weights were taken, and a probe of the rake
-sums on a +10 dB frame showed them halved after the first slip in the data.
-This costs energy but does not explain the table, because the RTL also loses
-frames at +2 dB and at 0 ppm, where no slip falls in the data. In such frames
-the rake sums keep their full size while their signs stop following the coded
-bits partway through the frame, which points to a data symbol gained or lost
-between the SFD unit's symbol marks, the lane join of the payload unit and the
-rake, rather than to noise. The frames probed this way started their data on
-lane 4. This has not been traced to its cycle yet. The soft bit is the rake
-sum shifted right by SHIFT (16), which floors instead of rounding and leaves
-the signal near one quantizer step at these amplitudes.
 
 Transmit path
 -------------
