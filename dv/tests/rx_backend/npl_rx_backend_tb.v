@@ -181,6 +181,7 @@ module npl_rx_backend_tb #(
       .clk         (clk),
       .rst_n       (rst_n),
       .srst        (srst),
+      .rrc_abort   (rrc_abort),
       .cfg         (cfg_fp),
       .sfd_fp_start(sfd_fp_start),
       .sfd_fp_bank (sfd_fp_bank),
