@@ -5,8 +5,8 @@ Every failing test named here is listed in ``dv/tests/known_failures.txt``.
 It still runs in ``make test`` and its failure is printed, but it is counted
 apart and does not fail the suite.
 
-Features not built
-------------------
+Features not complete
+---------------------
 
 .. list-table::
    :header-rows: 1
@@ -14,34 +14,60 @@ Features not built
 
    * - Issue
      - Reason
-   * - Block, round and slot scheduling of the round controller.
-     - Only the radio sequencer for host-armed operations exists. Every
-       host-armed operation counts as a block boundary of its session, so
-       derived keys become active when it is armed. The session table words
-       are at their final addresses but the sequencer reads only the
-       identifier field.
-   * - DS-TWR exchange, time of flight and the RANGE record.
-     - Follows the scheduler.
-   * - Contention phase, hopping draws and retries.
-     - Follows the scheduler. ``rrc_key_req`` is held low.
-   * - Message tags of FINAL and REPORT, counters computed from position,
-       responder re-anchoring and window widening.
-     - Specified in the design manual, part of the DS-TWR exchange.
-   * - Crystal-trim hold over a whole exchange.
-     - The tracker holds a trim change only while a frame is received. No
-       exchange exists yet, so no range is biased today.
-   * - Coverage, formal proofs, layout of the units with SRAM macros and of the
-       top, equivalence of routed netlists and gate-level simulation.
-     - Not run. ``make pnr`` has laid out the sfd, trk and fp units alone.
-       Lint does not read the files of ``dv/checkers``. The testbenches run on
-       the simulator only, not yet on Verilator, so no coverage is counted.
-   * - ``make mutants`` is not part of CI yet.
-     - Of the 30 rows of ``dv/mutants/mutants.tsv``, 24 are killed by the
-       unit tests, 3 are proved equivalent (m17, m26, m27) and 2 are waived
-       with their reasons (m23, m31). m11 (fe) survives. It makes the
-       frequency-loop step of the tone canceller truncate instead of round, and
-       the specification does not yet say which, so no test can tell them
-       apart and the run fails (29 passed, 1 failed, 5 minutes on 8 cores).
+   * - The scheduled DS-TWR round does not complete between two instances
+       (``top_ranging`` full_round_0ppm).
+     - The scheduler, the exchange, the tags, the draws and the time of
+       flight are built and pass the unit tests of ``rrc``, ``rrc_tof``,
+       ``rrc_pick``, ``rrc_aes`` and ``key``. At the top level the
+       initiator writes TX POLL, RX RESP, TX FINAL and RANGE OK, but the
+       responder's receive of the 24-byte FINAL has stayed in the DATA phase
+       with its PHR decoded as 80 bytes, so it writes no record.
+   * - The ranging scenarios over many blocks (``make ranging-long``: eight
+       sessions, hopping, contention with two responders, key change,
+       skipped round, tampered FINAL, drift, trim hold, abort, retry limit,
+       random configurations) have not run against the scheduler.
+     - They wait for the round above.
+   * - Timing of ``npl_rrc_sched`` and ``npl_rrc_xchg`` at 62.4 MHz.
+     - Not measured by synthesis. The planner forms slot, window and round
+       times with 40-bit multiplies and adds in single steps, and the
+       SESS_START check chains two multiplies. The time-of-flight unit has
+       0.040 ns of static slack on its own (``make synth-rrc_tof``).
+   * - The scheduler keeps per-session state for eight sessions on every
+       build.
+     - The one-session build carries seven unused sessions of state.
+   * - Untested round-controller cases.
+     - An abort in the same cycle as a scheduled arm, the lost REPORT or
+       FINAL paths, a session across the time wrap, a restarted session
+       under one key set and a trim update during an exchange have no test.
+   * - The slot property of scheduled transmissions is checked in simulation
+       only.
+     - Its immediate form failed in the bounded proof (``make formal``) with
+       traces that were not resolved. Responder transmissions are not
+       checked against the slot grid. ``make formal`` proves one RX record
+       per armed receive and no transmission armed while another runs or the
+       receiver is on, to depth 20, and is not yet part of CI.
+   * - The peak tap is held in two registers (tracker word 0 and sfd word 0),
+       and SLIP_DELAY resets to the value for P = 508 only.
+     - The derivation in hardware is not built. The host must program both
+       peak taps alike and SLIP_DELAY = P/16 - L/8 + 4 for other formats.
+   * - No lock test at +40 against -40 ppm with P = 1016.
+     - Not written.
+   * - A detection can still come from the data symbols of an aborted frame.
+     - A test on the spread of the DFT bin energy blocked real preambles
+       with few stored symbols and was withdrawn. Loss of signal now ends such
+       a lock (see ``abort_during_sts`` below).
+   * - The Verilator runs and coverage are partial.
+     - ``make test-verilator`` and ``make coverage`` have completed for fe,
+       fp, cir, hif, key, pay and the round controller's arithmetic units.
+       The acquisition and top-level builds compiled for over 90 minutes on a
+       loaded machine and did not finish, so acq, trk, sfd, sts, tx, rrc and
+       top have no coverage figure yet.
+   * - The round controller's mutant rows (m04, m31) are not in the CI mutant
+       step.
+     - They join once the top-level ranging tests pass.
+   * - A payload underrun is tested at the unit level only.
+     - Forcing the payload codec's ready signal at the top level trips that
+       unit's own checker.
 
 Targets missed
 --------------
@@ -55,26 +81,32 @@ Targets missed
    * - Acquisition (``make acq-target``, 4,000 trials and 10,000 windows):
        99.2 % detection within 16 symbols at -15 dB per pulse and 10 false
        alarms in 10,000 noise windows of 64 symbols (0.10 %), against 99 % and
-       under 0.1 %. The reduced count of ``make test`` passes.
-     - The confirmation leaves about 1.5 dB over the threshold that the
-       false-alarm target needs, so both figures sit at their limits. Two runs
-       with other seeds (8,000 trials, 30,000 windows), from which DTHR was
-       chosen, gave 99.1 % and 0.03 %.
+       under 0.1 %, measured with host-written settings that are not the
+       reset values.
+     - Not measured again. The settings that the clock-offset bench prefers
+       (DTHR 352, QSHIFT 10, PROD_SHIFT 8) lost the top-level early-copy
+       frames as reset values, so the reset values stay at DTHR 240, QSHIFT 5,
+       PROD_SHIFT 6.
    * - First path 10 dB under the strongest (``make test-fp_target``,
-       ``first_path_weak``): 79.0 % of 200 frames within 30 cm (81.1 % of
-       2,000), against 90 %. Best figure after two attempts.
-     - At 20 dB peak-to-noise such a path is 10 dB above the noise, and the
-       threshold that the clear-channel target needs finds it on about 82 %
-       of frames. The clear-channel target is met (98.5 %).
-   * - Clock offset (``make test-ppm_target``, ``make ppm-target``): 0.25 ppm
-       rms over 55 frames at -10 dB per pulse with a 64-symbol preamble,
-       against 0.1 ppm. About one frame in 60 locks one symbol rate (about
-       152 ppm) off, and 5 of 60 end in SFD_TIMEOUT.
-     - The least-squares fit takes the count of committed symbols as its
-       abscissa, so a symbol classified 0 shifts every later phase and leaks
-       the fine-estimate error into the slope. No range check follows the
-       branch decision at lock. Only 25 to 41 symbols are committed, against
-       the 48 of the budget.
+       first_path_weak): 79.0 % of 200 frames within 30 cm, against 90 %.
+       Best figure after the attempts listed in the design manual.
+     - In the model (``make test-fp_bound``) no single-bank statistic that
+       keeps the clear-channel target exceeds 82.7 %. A joint search over
+       the preamble and STS banks reaches 93.5 % but lets preamble-only
+       energy move the first path without STS_FAIL on 10.2 % of frames, and
+       at an attack rate near 1 % it reaches 53.0 %, so it was not built.
+   * - Clock offset (``make test-ppm_target``): 0.20 ppm rms over 12 frames at
+       -10 dB per pulse with the reset settings, against 0.1 ppm.
+     - The fit now takes the symbol index since lock and the fine-stage
+       symbols. With DTHR 352, QSHIFT 10, PROD_SHIFT 8 the bench measured
+       0.059 ppm rms over 8 frames, but those values are not the reset values
+       (see acquisition). The figure holds for the length-127 codes only.
+   * - 16-symbol preambles (``make test-ppm_target``,
+       short_preamble_frames): 22 of 24 frames report a timestamp, against
+       99 %.
+     - Strong detection before NMIN and a short fine stage are built. Most
+       frames with a timestamp end in PHR_ERROR on that bench, which sets no
+       first-path peak fraction for short preambles.
 
 Failing tests
 -------------
@@ -86,25 +118,33 @@ Failing tests
    * - Test
      - Reason
    * - ``top`` abort_during_sts
-     - After an abort in STS symbol 0 the transmitter still sends the data
-       symbols of the aborted frame. Acquisition detects on them, the false
-       lock lasts the 128-symbol SFD timeout, and the next frame ends as
-       SFD_TIMEOUT. An exit from ACCUM on lost signal would end it.
+     - The detection on the aborted frame's data now ends by loss of signal,
+       but the next frame is lost (NO_FRAME).
    * - ``top_review`` rx_timestamp_slips_fast_tx and
        rx_timestamp_slips_slow_tx
-     - At +40 against -40 ppm with preambles of 16 to 64 symbols, 6 of 8
-       frames end in SFD_TIMEOUT, PHR_ERROR or CRC_ERROR. Every timestamp that
-       was reported lay within 5.2 cm of the true arrival.
-   * - ``top_review`` fifo_nearly_full_receive
-     - The acquisition checker finds STS coefficients taken while not valid
-       in a 0 ppm receive with counter 0x600. Not yet traced.
-   * - ``top_review`` tx_late_at_margin
-     - A delayed transmit whose first chip is 22 cycles after the arm with
-       MARGIN 16 ends as TX_LATE. The boundary lies about 8 cycles later,
-       because the margin is counted from an internal start cycle 3 cycles
-       before the first chip and from 4 cycles after the arm, which the
-       interface manual does not yet state.
+     - At +40 against -40 ppm the 16-symbol frame passes, the 24-symbol
+       frame ends as NO_FRAME and the 40- and 64-symbol frames end in
+       PHR_ERROR or CRC_ERROR. Every reported timestamp lay within 1 cm.
+   * - ``top_review`` sts_copy_early_wrong_fast_tx and
+       sts_copy_early_wrong_slow_tx
+     - At +40 against -40 ppm the frame with its copy 10 ns early ends in
+       SFD_TIMEOUT, so the STS check never runs.
+   * - ``top`` first_frame_40ppm, ``top_review`` cir_read_while_accumulating
+       and soft_reset_alone_mid_traffic
+     - These passed before the immediate transmission was made to wait for
+       the STS blocks (first chip about 29 cycles after the arm instead of
+       22). The transmitted chips equal the model's, and the receiver ends the
+       frame in CRC_ERROR, with a wrong PHR length, or never reaches the STS
+       phase. The receive path's dependence on that start time is not traced.
+   * - ``acq_small`` small_search_k127_l4
+     - Passed before the strong detection was added. On the small build the
+       second evaluation (tap 118, bin 1, energy 3,292,900) is declared found,
+       where the reference judges it not found. Tap, bin and energy agree, so
+       the two differ in the normal or strong test or its noise floor.
+   * - ``top_ranging`` full_round_0ppm
+     - See the first feature above.
    * - ``acq_target``, ``fp_target`` first_path_weak, ``ppm_target``
+       clock_offset_target and short_preamble_frames
      - The missed targets above.
 
 Weaknesses found by probes and reviews
@@ -116,35 +156,46 @@ Weaknesses found by probes and reviews
 
    * - Issue
      - Reason
-   * - A 16-symbol preamble is received only when detection comes within
-       about 6 symbols.
-     - Lock takes about 8.6 symbols after detection (coarse step, settling
-       and a fine estimate over D = 4). The top-level tests program short
-       preamble settings (minimum stored symbols 4, no fine pairs, one
-       skipped symbol, peak fraction 64/256), and at 20 dB detection came
-       between 5.3 and 10 symbols.
-   * - Most frames at -10 dB per pulse end in PHR_ERROR or CRC_ERROR.
-     - Seen on the clock-offset bench. Not yet traced.
-   * - The first-path unit has no abort input.
-     - A preamble run continues about 140 cycles after ``rrc_abort`` and
-       reads the preamble bank while the next search writes into it.
-   * - The SFD register SLIP_DELAY resets to the value for P = 508 only.
-     - Other frame formats need the host to program P/16 - L/8 + 4.
-   * - The peak tap is held in two registers (tracker word 0 and sfd word 0).
-     - The host must program both with the same value.
-   * - A transmit underrun of the STS or payload stream is seen only in the
-       transmitter's status word.
-     - The frame ends at once and ``tx_done`` still pulses, so the TX record
-       does not show it.
-   * - The transmitter does not check the frame-format block.
-     - log2 L must be 2 to 5 and K L/4 at most 254. N_sfd above 16 wraps the
-       SFD table. A programmed time more than 2^29 cycles ahead reads as past.
-   * - Stale-tag protection of the STS unit holds its requests for 64 cycles
-       after a flush.
-     - It relies on the key unit answering within two blocks.
-   * - With the STS-bank peak fraction at its reset value, the STS first path
-       is missed when it is more than 9 dB under the strongest path.
-     - The STS check can then call such a frame late. No test measures it.
-   * - The least-squares fit of the tracker assumes consecutive committed
-       symbols.
-     - See the clock-offset target above.
+   * - The STS check passes a copy 10 ns early at -6, -10 and -14 dB on 4 %,
+       4 % and 1 % of frames, and fails genuine weak-path frames on 15 %
+       (``make test-fp_target``, sts_check_rates).
+     - The check measures the STS bank at the preamble first-path tap with a
+       peak-normalized ratio. A noise-normalized form needs the STS noise
+       floor inside the STS unit.
+   * - Preamble-only energy just under the threshold moves the first path
+       without STS_FAIL on 5.1 % of frames in the model
+       (``make test-fp_bound``).
+     - A property of the single-bank statistic.
+   * - A receive whose STS key request is refused runs on without STS
+       coefficients, and the acquisition checker fires at the STS start.
+     - Seen with a receive armed at a counter below the key unit's counter
+       floor. The specification does not yet say how such a receive ends.
+   * - At -10 dB per pulse the RTL loses more data frames than the model
+       receiver (2 of 4 against 0 of 4 in ``make test-data_fer``, which
+       passes within its statistical bound).
+     - The rake keeps its weights from the preamble CIR while the realigner
+       slips, so the sampling phase moves by up to one chip against them
+       (about 1.7 dB of coded-bit SNR at 40 ppm). Following the slips needs a
+       new stream from the tracker to the payload codec. PHRs are also lost
+       near the start of the data, which is not yet traced.
+   * - The coarse-branch range check cannot catch a wrong branch between 64
+       and 88 ppm.
+     - A wrong branch of a frame at 80 ppm relative lands at -72 ppm, inside
+       the limit.
+   * - At -10 dB, 2 of 15 frames ended as NO_FRAME after locking.
+     - Probably a false loss of signal. Not traced.
+   * - The compare tree gives the earliest session only while all valid
+       event times lie within 2^39 - 1 ticks of each other.
+     - The schedule's distance limits keep the scheduler inside that span.
+   * - NOTCH_KF values 18 to 31 are reserved.
+     - The canceller's frequency step is then 0 or -1.
+   * - Checker lint needs waivers that the checkers' owners should remove.
+     - Width warnings in ``npl_key_chk.sv`` and ``npl_acq_chk.sv``, the
+       21-cycle ``$past`` in ``npl_pay_chk.sv``, and the FIFO checker inside
+       ``npl_hif_chk.sv``.
+   * - Specification gaps in the exchange outcomes.
+     - Without REPORT a responder that collides in a contention slot ends its
+       attempt at once, which contradicts the sentence that both responders
+       retry. AUTH_FAIL is listed as an RX status but not in the RX status
+       rule, and the RANGE words of STS_FAIL, AUTH_FAIL and RETRY_LIMIT
+       records are not specified.
