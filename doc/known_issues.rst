@@ -14,19 +14,13 @@ Features not complete
 
    * - Issue
      - Reason
-   * - The scheduled DS-TWR round does not complete between two instances
-       (``top_ranging`` full_round_0ppm).
-     - The scheduler, the exchange, the tags, the draws and the time of
-       flight are built and pass the unit tests of ``rrc``, ``rrc_tof``,
-       ``rrc_pick``, ``rrc_aes`` and ``key``. At the top level the
-       initiator writes TX POLL, RX RESP, TX FINAL and RANGE OK, but the
-       responder's receive of the 24-byte FINAL has stayed in the DATA phase
-       with its PHR decoded as 80 bytes, so it writes no record.
    * - The ranging scenarios over many blocks (``make ranging-long``: eight
        sessions, hopping, contention with two responders, key change,
        skipped round, tampered FINAL, drift, trim hold, abort, retry limit,
        random configurations) have not run against the scheduler.
-     - They wait for the round above.
+     - Not run in this round. One DS-TWR round between two instances
+       (``top_ranging`` full_round_0ppm) passes, with a ToF error of
+       -0.86 ticks against a tolerance of 21.38 ticks.
    * - Timing of ``npl_rrc_sched`` and ``npl_rrc_xchg`` at 62.4 MHz.
      - Not measured by synthesis. The planner forms slot, window and round
        times with 40-bit multiplies and adds in single steps, and the
@@ -141,8 +135,6 @@ Failing tests
        second evaluation (tap 118, bin 1, energy 3,292,900) is declared found,
        where the reference judges it not found. Tap, bin and energy agree, so
        the two differ in the normal or strong test or its noise floor.
-   * - ``top_ranging`` full_round_0ppm
-     - See the first feature above.
    * - ``acq_target``, ``fp_target`` first_path_weak, ``ppm_target``
        clock_offset_target and short_preamble_frames
      - The missed targets above.

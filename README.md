@@ -6,8 +6,9 @@ eight samples per 62.4 MHz cycle, timestamps them in 15.65 ps ticks, finds the
 first path and checks the STS against the preamble. The round controller
 runs host-armed transmit and receive operations and schedules up to eight
 ranging sessions in blocks, rounds and slots with DS-TWR, message tags,
-hopping and contention draws. The scheduled round between two instances does
-not complete yet (`doc/known_issues.rst`).
+hopping and contention draws. One scheduled DS-TWR round between two
+instances has been run at 0 ppm. The longer ranging scenarios are listed in
+`doc/known_issues.rst`.
 
 ```
  adc_i/q   +----+   +-----+   +-----+   +-----+   +----+
@@ -89,6 +90,7 @@ versions are listed in `tools/README.rst`.
 | Clock offset, 64-symbol preamble at -10 dB per pulse | under 0.1 ppm rms | 0.20 ppm rms over 12 frames with the reset settings | `make test-ppm_target` |
 | Transmit timing | RMARKER on the programmed chip | 48 of 48 delayed transmits, 6 at each chip offset | `make test-tx` |
 | STS check, 10 ns early copy with a wrong STS | consistency flag raised | 100 of 100 copies at 0 dB flagged; genuine frames flagged on 3 % (clear) and 15 % (first path 10 dB under) | `make test-fp_target` |
+| DS-TWR round between two instances, 0 ppm, 18 m | | ToF error -0.86 ticks (0.4 cm) | `make test-top_ranging` |
 | Time of flight from the four intervals | | within 0.0031 m over 120 exchanges up to 100 m at +-40 ppm | `make test-rrc_tof` |
 
 Line and branch coverage on Verilator (`make coverage`) has been measured for
