@@ -139,8 +139,8 @@ covers it.
      - Message key as KDF output 5, AES-CMAC tag over the payload bound to the
        frame's STS counter in FINAL and REPORT, no ToF before the tag checks.
      - ``rrc`` responder_exchange_bad_tag, responder_exchange_tof (unit
-       level). The top-level round ``top_ranging`` full_round_0ppm fails, see
-       the known issues
+       level), ``top_ranging`` full_round_0ppm (tags checked on a full round).
+       The tampered FINAL at the top level has not run
    * - 17
      - A skipped operation put the two ends' STS counters out of step.
      - serious
