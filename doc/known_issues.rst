@@ -89,18 +89,21 @@ Targets missed
        the preamble and STS banks reaches 93.5 % but lets preamble-only
        energy move the first path without STS_FAIL on 10.2 % of frames, and
        at an attack rate near 1 % it reaches 53.0 %, so it was not built.
-   * - Clock offset (``make test-ppm_target``): 0.20 ppm rms over 12 frames at
-       -10 dB per pulse with the reset settings, against 0.1 ppm.
+   * - Clock offset: 0.096 ppm rms over 8 frames at -10 dB per pulse with the
+       reset settings (``make test-ppm_target``, the reduced count, which
+       passes its bound of 0.181 ppm), against 0.1 ppm. The full count
+       (``make ppm-target``, 200 frames) was not run, so the target is not
+       shown met.
      - The fit now takes the symbol index since lock and the fine-stage
-       symbols. With DTHR 352, QSHIFT 10, PROD_SHIFT 8 the bench measured
-       0.059 ppm rms over 8 frames, but those values are not the reset values
-       (see acquisition). The figure holds for the length-127 codes only.
+       symbols, with a range check on the coarse branch. The figure holds for
+       the length-127 codes only.
    * - 16-symbol preambles (``make test-ppm_target``,
-       short_preamble_frames): 22 of 24 frames report a timestamp, against
-       99 %.
-     - Strong detection before NMIN and a short fine stage are built. Most
-       frames with a timestamp end in PHR_ERROR on that bench, which sets no
-       first-path peak fraction for short preambles.
+       short_preamble_frames): with the reset settings none of 24 frames at
+       20 dB reports a timestamp (all NO_FRAME), against 99 %. With the
+       acquisition settings that the clock-offset bench prefers, 22 of 24 did.
+     - Strong detection before NMIN and a short fine stage are built, but the
+       reset values of the acquisition registers are still the long-preamble
+       settings. The top-level tests program short-preamble settings.
 
 Failing tests
 -------------
@@ -111,9 +114,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top`` abort_during_sts
-     - The detection on the aborted frame's data now ends by loss of signal,
-       but the next frame is lost (NO_FRAME).
    * - ``top_review`` rx_timestamp_slips_fast_tx and
        rx_timestamp_slips_slow_tx
      - At +40 against -40 ppm the 16-symbol frame passes, the 24-symbol
@@ -123,20 +123,17 @@ Failing tests
        sts_copy_early_wrong_slow_tx
      - At +40 against -40 ppm the frame with its copy 10 ns early ends in
        SFD_TIMEOUT, so the STS check never runs.
-   * - ``top`` first_frame_40ppm, ``top_review`` cir_read_while_accumulating
-       and soft_reset_alone_mid_traffic
-     - These passed before the immediate transmission was made to wait for
-       the STS blocks (first chip about 29 cycles after the arm instead of
-       22). The transmitted chips equal the model's, and the receiver ends the
-       frame in CRC_ERROR, with a wrong PHR length, or never reaches the STS
-       phase. The receive path's dependence on that start time is not traced.
+   * - ``top_review`` soft_reset_alone_mid_traffic
+     - Every soft-reset check passes, but after the transmitter's soft reset
+       cuts a frame in its preamble, the next frame, whose chips equal the
+       model's, is received as CRC_ERROR with a PHR of 40 bytes for a 12-byte
+       payload.
    * - ``acq_small`` small_search_k127_l4
      - Passed before the strong detection was added. On the small build the
        second evaluation (tap 118, bin 1, energy 3,292,900) is declared found,
        where the reference judges it not found. Tap, bin and energy agree, so
        the two differ in the normal or strong test or its noise floor.
-   * - ``acq_target``, ``fp_target`` first_path_weak, ``ppm_target``
-       clock_offset_target and short_preamble_frames
+   * - ``fp_target`` first_path_weak, ``ppm_target`` short_preamble_frames
      - The missed targets above.
 
 Weaknesses found by probes and reviews
