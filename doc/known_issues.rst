@@ -39,7 +39,9 @@ Features not complete
        traces that were not resolved. Responder transmissions are not
        checked against the slot grid. ``make formal`` proves one RX record
        per armed receive and no transmission armed while another runs or the
-       receiver is on, to depth 20, and is not yet part of CI.
+       receiver is on, to depth 20, and reaches its two covers. It passed in
+       21 minutes on a loaded machine (3 for the proof, the rest for the
+       covers), so it is not yet part of CI.
    * - The peak tap is held in two registers (tracker word 0 and sfd word 0),
        and SLIP_DELAY resets to the value for P = 508 only.
      - The derivation in hardware is not built. The host must program both
