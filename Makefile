@@ -315,6 +315,11 @@ pnr: synth-$(PNR_UNIT)
 acq-target:
 	@NPL_ACQ_TARGET_FULL=1 $(MAKE) --no-print-directory test-acq_target
 
+# data frame error rate over three SNR points and more frames, outside the suite
+.PHONY: data-fer
+data-fer:
+	@NPL_DATA_FER_FRAMES=20 NPL_DATA_FER_SNR=-10,-4,2 $(MAKE) --no-print-directory test-data_fer
+
 # clock-offset target at its full count, outside the suite
 .PHONY: ppm-target
 ppm-target:

@@ -125,11 +125,6 @@ Failing tests
        sts_copy_early_wrong_slow_tx
      - At +40 against -40 ppm the frame with its copy 10 ns early ends in
        SFD_TIMEOUT, so the STS check never runs.
-   * - ``top_review`` soft_reset_alone_mid_traffic
-     - Every soft-reset check passes, but after the transmitter's soft reset
-       cuts a frame in its preamble, the next frame, whose chips equal the
-       model's, is received as CRC_ERROR with a PHR of 40 bytes for a 12-byte
-       payload.
    * - ``acq_small`` small_search_k127_l4
      - Passed before the strong detection was added. On the small build the
        second evaluation (tap 118, bin 1, energy 3,292,900) is declared found,
@@ -137,6 +132,24 @@ Failing tests
        the two differ in the normal or strong test or its noise floor.
    * - ``fp_target`` first_path_weak, ``ppm_target`` short_preamble_frames
      - The missed targets above.
+
+CI time
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Issue
+     - Reason
+   * - The test step of ``.ci/run`` took 952 s on 8 cores (468 passed), against
+       the aim of ten minutes, and its tests add up to about 6,100 s of one
+       core, so on 2 cores it would sit near its 3,000 s limit.
+     - The longest tests are two-instance and sample-memory benches of 3 to 9
+       minutes each. The 16-symbol preamble bench and the data error-rate
+       bench were then cut to reduced counts (``make ppm-target`` and
+       ``make data-fer`` keep the full ones), which removes about 600 s of
+       one core. The suite has not been timed again after that cut.
 
 Weaknesses found by probes and reviews
 --------------------------------------

@@ -10,7 +10,7 @@ from test_ppm_target import ADC_WIDTH, AMPLITUDE, LEAD_CHIPS, TAIL_CHIPS, Playba
 
 # frames per SNR point; the suite runs the reduced count
 FRAMES = int(os.environ.get("NPL_DATA_FER_FRAMES", "4"))
-SNR_POINTS = [float(v) for v in os.environ.get("NPL_DATA_FER_SNR", "-10,-4").split(",")]
+SNR_POINTS = [float(v) for v in os.environ.get("NPL_DATA_FER_SNR", "-10").split(",")]
 PPM_MAX = float(os.environ.get("NPL_DATA_FER_PPM", "40"))
 PAYLOAD = bytes(range(0x30, 0x40))
 BOUND_FRAMES = 400

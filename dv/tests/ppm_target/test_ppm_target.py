@@ -224,7 +224,7 @@ async def clock_offset_target(dut):
 # Short preambles at the SNR of the top-level tests, with the reset settings. At least 99 % of
 # such frames must reach their SFD and report a timestamp. The reduced count allows one loss in
 # 24 frames, which a receiver that loses exactly 1 % of them exceeds with probability 2.4 %.
-SHORT_FRAMES = int(os.environ.get("NPL_SHORT_FRAMES", "200" if FULL else "24"))
+SHORT_FRAMES = int(os.environ.get("NPL_SHORT_FRAMES", "200" if FULL else "12"))
 SHORT_SNR_DB = 20.0
 SHORT_AMPLITUDE = 6.0
 
@@ -254,5 +254,6 @@ async def short_preamble_frames(dut):
             lost.append((trial, tx_ppm, rx_ppm, status))
         dut._log.info("frame %d at %+.1f against %+.1f ppm: %s", trial, tx_ppm, rx_ppm, status)
     dut._log.info("%d of %d frames without a timestamp", len(lost), SHORT_FRAMES)
-    allowed = SHORT_FRAMES // 100 if FULL else 1
+    # the reduced count of the suite allows no loss, the full count 1 %
+    allowed = SHORT_FRAMES // 100 if FULL else 0
     assert len(lost) <= allowed, f"{len(lost)} of {SHORT_FRAMES} frames without a timestamp: {lost}"
