@@ -127,9 +127,12 @@ Failing tests
        SFD_TIMEOUT, so the STS check never runs.
    * - ``acq_small`` small_search_k127_l4
      - Passed before the strong detection was added. On the small build the
-       second evaluation (tap 118, bin 1, energy 3,292,900) is declared found,
-       where the reference judges it not found. Tap, bin and energy agree, so
-       the two differ in the normal or strong test or its noise floor.
+       RTL counts one stored symbol more than the reference (3 against 2 at
+       the first evaluation, with the same noise floor), so its second
+       evaluation takes the normal threshold where the reference takes the
+       strong one, and it declares a detection one evaluation early. Which
+       count the specification means for a search that starts inside a
+       symbol is not yet settled.
    * - ``fp_target`` first_path_weak, ``ppm_target`` short_preamble_frames
      - The missed targets above.
 
