@@ -76,7 +76,8 @@ make test
 `make coverage` run the suite on Verilator and report line and branch
 coverage per unit. `make formal` runs the bounded proofs of the round
 controller with the result FIFO, and `make ranging-long` the long ranging
-scenarios. `make synth` synthesizes the top at the slow corner and
+scenarios. `make acq-target`, `make ppm-target` and `make data-fer` run the
+statistical benches at their full counts, which `make test` reduces. `make synth` synthesizes the top at the slow corner and
 `make synth-units` each unit alone. The tools that run each step and their
 versions are listed in `tools/README.rst`.
 
