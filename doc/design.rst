@@ -367,6 +367,14 @@ should leave the correlator noise at about 1.4 quantizer steps (QSHIFT 10 with
 the symbol grid is placed so that it lands at the peak-tap register
 (default 64).
 
+A stored symbol is a complete symbol of the search, from one boundary of the
+tap grid to the next. The search normally starts inside a symbol, and that
+partial symbol is written to the history but is never counted, read by the
+DFT or taken into the noise floor. The candidate closed at the boundary that
+ends stored symbol n is therefore tested with n stored symbols, and the test
+it takes (strong or normal) is fixed by that count when its DFT starts, even
+if the next candidate arrives before the DFT ends.
+
 Before NMIN symbols are stored, a candidate is tested from the second stored
 symbol on against 16 times the threshold (12 dB over it). Such a strong
 detection lets a frame at high SNR lock inside a 16-symbol preamble, and it is

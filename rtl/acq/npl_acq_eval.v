@@ -320,6 +320,7 @@ module npl_acq_eval (
   reg  [     NPL_D_W-1:0] dft_q;
   reg  [NPL_ACQ_NF_W+3:0] dft_nf;
   reg                     dft_pair;
+  reg                     dft_normal;
   reg  [             4:0] best_bin;
 
   wire                    dft_load = (rstate == R_HAND) && !dft_busy;
@@ -372,6 +373,7 @@ module npl_acq_eval (
       dft_q <= c_q;
       dft_nf <= c_nf;
       dft_pair <= (w_on == 4'b0011);
+      dft_normal <= c_normal;
     end
   end
 
@@ -556,8 +558,8 @@ module npl_acq_eval (
     end else begin
       judge <= dft_busy && (step == JUDGE_STEP);
       eval_done <= judge;
-      found <= judge && (c_normal ? pass_normal : pass_strong);
-      found_strong <= judge && !c_normal && pass_strong;
+      found <= judge && (dft_normal ? pass_normal : pass_strong);
+      found_strong <= judge && !dft_normal && pass_strong;
     end
   end
 
