@@ -315,6 +315,11 @@ pnr: synth-$(PNR_UNIT)
 acq-target:
 	@NPL_ACQ_TARGET_FULL=1 $(MAKE) --no-print-directory test-acq_target
 
+# acquisition statistic in the model at the full count, outside the suite
+.PHONY: acq-bound
+acq-bound:
+	@NPL_ACQ_BOUND_FULL=1 $(MAKE) --no-print-directory test-acq_bound
+
 # data frame error rate over three SNR points and more frames, outside the suite
 .PHONY: data-fer
 data-fer:

@@ -351,39 +351,89 @@ at twice its energy, also competes in every bin, because a pulse that falls on
 one tap would otherwise carry the noise of the other. After the 32 bins the two
 half bins beside the best bin are evaluated too. They recover most of the loss
 of an offset that falls between bins, but the reported bin stays the best of
-the 32. The preamble is declared, once NMIN symbols are stored, when the best
-energy E passes the test::
+the 32. The winning window is the code boundary, and the symbol grid is placed
+so that it lands at the peak-tap register (default 64).
 
-    E x P x 16 > DTHR x W x 127^2 x F
+A stored symbol is a complete symbol of the search, from tap 0 of the grid to
+tap P - 1. A symbol counts when the search saw its first sample. The search
+normally starts inside a symbol, and that partial symbol is written to the
+history but is never counted, read by the DFT or taken into the noise floor.
+When the search starts on tap 0 the first symbol is complete and counts. The
+candidate closed at the boundary that ends stored symbol n is therefore tested
+with n stored symbols, and the tests it takes are fixed by that count when its
+DFT starts, even if the next candidate arrives before the DFT ends. NMIN
+counts the stored symbols since the search started, not those read, so with
+two segments, where 3 symbols are read, the normal test still runs from NMIN
+on. The window taps are taken modulo P within each stored symbol, so a window
+that starts on tap P - 1 reads tap 0 of the same symbol.
 
-where P is the symbol length and F the sum of the quantized energies of every
-stored value of the symbols read (the noise floor). DTHR/16 is thus the
-threshold in units of the expected noise energy of a bin. The noise floor is
-taken over all symbols read, not the last one alone, because a floor from one
-symbol varies by about 5% and nearly doubles the false alarms at this
+With n stored symbols read, F is the sum of the quantized energies of the
+stored values of those symbols outside the candidate window, that is of
+exactly the values that the window does not read (the noise floor). Two tests
+decide on a candidate:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Runs from
+     - Passes when
+   * - normal
+     - NMIN stored symbols
+     - E x (P - W) x 16 > DTHR x W x 127^2 x max(F, 2 n P)
+   * - strong
+     - 2 stored symbols
+     - E x (P - W) > DTHR x W x 127^2 x max(F, P / 2)
+
+A candidate that passes either test is declared, and one that passes the
+strong test is reported to the tracker as strong on ``acq_det_strong``. F /
+(P - W) is the mean energy of a stored value times the values read per tap, so
+DTHR/16 is the normal threshold in units of the expected noise energy of a
+bin, and the strong threshold lies 16 times (12 dB) higher. The floor is taken
+over all symbols read, not the last one alone, because a floor from one symbol
+varies by about 5% and nearly doubles the false alarms at the normal
 threshold. The stored values are 4-bit rails after a shift of QSHIFT, which
-should leave the correlator noise at about 1.4 quantizer steps (QSHIFT 10 with
-8 LSB of converter noise a rail). The winning window is the code boundary, and
-the symbol grid is placed so that it lands at the peak-tap register
-(default 64).
+should leave the correlator noise at about 1.4 quantizer steps a rail (QSHIFT
+10 with 8 LSB of converter noise a rail), or about 4 per stored value with one
+segment and 2 with two.
 
-A stored symbol is a complete symbol of the search, from one boundary of the
-tap grid to the next. The search normally starts inside a symbol, and that
-partial symbol is written to the history but is never counted, read by the
-DFT or taken into the noise floor. The candidate closed at the boundary that
-ends stored symbol n is therefore tested with n stored symbols, and the test
-it takes (strong or normal) is fixed by that count when its DFT starts, even
-if the next candidate arrives before the DFT ends.
+The window's own values are left out of F. At high SNR they hold most of the
+stored energy, and a floor that contains the preamble itself held the strong
+test back to the third or fourth stored symbol. Without them the floor of a
+line-of-sight frame at 20 dB per pulse holds only the pulse tails and the
+quantization, and the strong test passes at the second stored symbol, in time
+for a 16-symbol preamble. A path outside the window stays in F. With window
+energy A and energy M outside it per symbol, the strong test needs A / M over
+DTHR x W / (n (P - W)), 0.71 at n = 2 and 0.36 at n = 4 for W = 2 and P = 508,
+so in a channel whose strongest two taps hold under about 40% of the energy a
+frame at high SNR is declared by the strong test only after 4 to 6 stored
+symbols, or by the normal test. The strong floor is at least P / 2, so that a
+lone stored value (at most 98 with 4-bit rails) passes it for no W and no P
+while DTHR is 200 or more.
 
-Before NMIN symbols are stored, a candidate is tested from the second stored
-symbol on against 16 times the threshold (12 dB over it). Such a strong
-detection lets a frame at high SNR lock inside a 16-symbol preamble, and it is
-passed to the tracker on ``acq_det_strong``. Because the stored values are
-4-bit rails, the test normalizes itself at high SNR: when the noise quantizes
-to zero the floor F holds the preamble's own energy, and E x P x 16 / (W x
-127^2 x F) grows by about P x 8 a stored symbol, so a strong detection needs 2
-to 3 symbols at any SNR where the noise lies under one quantizer step. Once
-NMIN symbols are stored, only the normal test applies.
+The normal test takes the floor as at least 2 n P, half of the noise that
+QSHIFT is chosen for with one segment and all of it with two. Under that the
+stored values are not limited by noise, and the normal test would measure the
+candidate against the quantization alone. This is the case on the STS and data
+symbols of a frame at high SNR. Their pulses, one in every 8 chips, put the
+energy on one tap in four when L = 4, and the coded bits leave enough
+structure at a tap over 15 symbols to pass the normal test against a floor over
+all taps. In the model the rest of an aborted frame at 20 dB per pulse (P =
+508) reached 25 to 50 times the bin noise against such a floor. With the least
+floor it stays under 5 (threshold 22.5) and under 50 in the strong test
+(threshold 360), so a receive armed after an abort does not detect on the rest
+of the aborted frame (``make test-acq_bound``, ``test_no_detection_on_data``).
+At -15 dB per pulse the least floor is not reached with one segment. Leaving
+the window out of F then removes the preamble's share of the floor, about
+0.02 dB.
+
+An abort, a soft reset or the end of SEARCH clears the history, the symbol
+count, the floor and any evaluation in progress. The tracker takes
+``acq_det`` only in a cycle whose phase is SEARCH, so an abort or a soft reset
+in the cycle of a declaration wins, and a receive armed again never declares on
+a candidate of the receive before it. F is kept in 24 bits and E in 36 bits, and the two sides of
+the tests in 52 bits. The stored values are bounded, so none of them can wrap,
+whatever the input.
 
 At lock the DFT bin gives the coarse frequency and the adjacent-period angle
 of D refines it. The phase between quarter-code partial sums selects the
@@ -1743,9 +1793,8 @@ consecutive symbols then has a slope error of
 sqrt(12 x 0.04 / (N (N^2 - 1))) rad a symbol, 0.05 ppm at N = 48 and 0.08 ppm
 at N = 35 for P = 508, against the 0.1 ppm target. Over a 300 us
 reply, 0.1 ppm is 30 ps. The fit counts the fine stage, so with detection 8 to
-10 symbols into a 64-symbol preamble (DTHR 352, QSHIFT 10, PROD_SHIFT 8) it
-takes about 50 symbols. With the reset values detection comes 12 to 31
-symbols in at -10 dB per pulse, and the fit is shorter. A length-31
+10 symbols into a 64-symbol preamble (the reset values DTHR 360, QSHIFT 10,
+PROD_SHIFT 8) it takes about 50 symbols. A length-31
 code has at most 31 pulses a symbol, 6 dB less, which doubles the slope error,
 so the 0.1 ppm figure holds for the length-127 codes of the default format.
 
@@ -1769,10 +1818,12 @@ take about 150 cycles, and the fine estimate then needs one symbol to settle
 and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
 accumulated. With the reset values and a detection that is not strong this
 adds up to about 22 symbols at P = 508. At high SNR the strong test declares
-the preamble after 2 to 3 stored symbols and the fine stage then takes one
-pair with no skip, so a 16-symbol preamble locked about 14 symbols in on the
-clock-offset bench with DTHR 352, QSHIFT 10, PROD_SHIFT 8 and ACC_SKIP = 1
-(``make test-ppm_target``, ``short_preamble_frames``). Because an
+the preamble at the second stored symbol that the preamble fills, and the fine
+stage then takes one pair with no skip. On the clock-offset bench with the reset
+values at 20 dB per pulse, ``acq_det`` came 4.3 symbols into a 16-symbol
+preamble on most frames (5.3 and 6.3 on two of eight), the coarse step 2.4
+symbols later and the lock 12.9 to 14.9 symbols in (``make test-ppm_target``,
+``short_preamble_frames``). Because an
 empty SFD symbol never becomes the reference, the frame is
 still received when accumulation starts as late as the first SFD symbol, with
 the CIR then taken from the +1 symbols of the SFD. A detection later than

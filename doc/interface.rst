@@ -634,7 +634,7 @@ Acquisition block (unit 2)
    * - 0
      - [7:4]
      - QSHIFT
-     - 5
+     - 10
      - right shift of a segment value before it is quantized into the history
    * - 0
      - [12:8]
@@ -644,7 +644,7 @@ Acquisition block (unit 2)
    * - 0
      - [25:16]
      - DTHR
-     - 240
+     - 360
      - second-stage threshold over the expected noise energy of a bin, 4
        fractional bits
    * - 1
@@ -696,7 +696,7 @@ CIR block (unit 3)
    * - 0
      - [20:16]
      - PROD_SHIFT
-     - 6
+     - 8
      - right shift of the differential product before it is added to D
 
 .. list-table::

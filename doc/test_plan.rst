@@ -157,10 +157,24 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        kept
      - both signs
    * - strong detection
-     - ``acq.strong_detection_before_nmin``
+     - ``acq.strong_detection_before_nmin``,
+       ``acq_bound.test_strong_detection_at_high_snr``
      - a preamble far over the threshold is declared before NMIN, every
-       evaluation against the integer reference
+       evaluation against the integer reference, and in the model a 16-symbol
+       preamble at 20 dB passes the strong test at its second full pass
      - noise under one quantizer step
+   * - acquisition bound
+     - ``acq_bound.test_acquisition_target_in_model``
+     - detection and false alarms of the search in the model at the reset
+       settings of the register header (200 trials and 400 windows, 4,000 and
+       10,000 with ``make acq-bound``)
+     - both offset signs
+   * - no detection on data symbols
+     - ``acq_bound.test_no_detection_on_data``, ``top.abort_during_sts``
+     - the STS, gap and data symbols of a frame at 20 dB stay under half of
+       either threshold in the model, and a receive armed after an abort
+       receives the next frame
+     - two payloads
    * - loss of signal
      - ``sfd.loss_of_signal``
      - no loss inside a block that holds the preamble, SEARCH within 32
@@ -170,7 +184,7 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - short preambles
      - ``ppm_target.short_preamble_frames``
      - 16-symbol preambles at 20 dB with the reset settings and up to +40
-       against -40 ppm report a timestamp (24 frames, 200 with
+       against -40 ppm report a timestamp (12 frames, 200 with
        ``make ppm-target``)
      - +40 against -40 ppm and the reverse
    * - STS gap
@@ -529,7 +543,8 @@ reason:
      - each case item is one table entry, not a control line or branch
 
 The statistical targets run at reduced counts in ``make test`` and at their full
-counts in ``make acq-target`` and ``make ppm-target``, outside CI. ``make
+counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,
+outside CI. ``make
 test-times`` lists the slowest runs of the last ``make test`` with the sum of all
 runs, from the start and end time that each run keeps. CI runs ``make mutants`` as
 a step of its own after the tests, without the round controller's rows for now.

@@ -70,9 +70,12 @@ module npl_acq_eval (
   localparam TW = 8;
   localparam PW = SW + TW + 1;
   localparam XW = PW + 4;
+  localparam FW = NPL_ACQ_NF_W + 4;
+  localparam OWN_W = 15;
 
-  // before NMIN stored symbols a candidate is tested from this many on, at 16 times the threshold
+  // the strong test runs from this many stored symbols on, at 16 times the threshold
   localparam [4:0] STRONG_MIN = 5'd2;
+
 
   localparam [1:0] R_IDLE = 2'd0;
   localparam [1:0] R_SETUP = 2'd1;
@@ -101,6 +104,19 @@ module npl_acq_eval (
   wire start_ok = cand_vld && enable && (rstate == R_IDLE) && ((done_sym >= nmin) || (done_sym >= STRONG_MIN)) &&
                   (done_sym != 0);
   reg c_normal;
+  reg c_strong;
+  reg [15:0] c_values;
+
+  function [7:0] energy;
+    input [VW-1:0] x;
+    reg signed [QW-1:0] a;
+    reg signed [QW-1:0] b;
+    begin
+      a = x[QW-1:0];
+      b = x[VW-1:QW];
+      energy = a * a + b * b;
+    end
+  endfunction
 
   function [5:0] row_sel;
     input [NPL_TAP_W-1:0] tap;
@@ -191,11 +207,13 @@ module npl_acq_eval (
       c_slot <= wr_slot;
       c_avail <= (done_sym > depth) ? depth : done_sym;
       c_normal <= done_sym >= nmin;
+      c_strong <= done_sym >= STRONG_MIN;
       c_nf <= nf_hist;
       w_on <= win_mask;
       w_tap <= w_tap_next;
     end
     if (rstate == R_SETUP) begin
+      c_values  <= {11'd0, c_avail} * {5'd0, period};
       row_first <= row_sel(w_tap[0+:NPL_TAP_W], long_code);
       row_last <= row_sel(
           w_tap[(win_mask[3]?3 : win_mask[2]?2 : win_mask[1]?1 : 0)*NPL_TAP_W+:NPL_TAP_W], long_code
@@ -211,6 +229,7 @@ module npl_acq_eval (
   reg [4*SW-1:0] add_lead;
   reg [4*SW-1:0] add_rest;
   reg [4*SW-1:0] x_ext;
+  reg [OWN_W-1:0] add_own;
   reg [NPL_TAP_W-1:0] tw;
   reg [4:0] idx0;
   reg [4:0] idx1;
@@ -223,6 +242,7 @@ module npl_acq_eval (
   always @* begin
     add_lead = {4 * SW{1'b0}};
     add_rest = {4 * SW{1'b0}};
+    add_own  = {OWN_W{1'b0}};
     for (w = 0; w < 4; w = w + 1) begin
       tw    = w_tap[w*NPL_TAP_W+:NPL_TAP_W];
       idx0  = long_code ? {tw[3:2], 1'b0, tw[1:0]} : tw[4:0];
@@ -236,6 +256,8 @@ module npl_acq_eval (
         {{2{x0[QW-1]}}, x0[QW-1:0]}
       };
       if (w_on[w] && row_sel(tw, long_code) == tag_row) begin
+        add_own = add_own + {{(OWN_W - 8) {1'b0}}, energy(x0)} +
+            (long_code ? {{(OWN_W - 8) {1'b0}}, energy(x1)} : {OWN_W{1'b0}});
         if (w == 0) add_lead = x_ext;
         else begin
           add_rest[0*SW+:SW] = add_rest[0*SW+:SW] + x_ext[0*SW+:SW];
@@ -249,6 +271,16 @@ module npl_acq_eval (
 
   wire [3:0] n0 = long_code ? {tag_age[2:0], 1'b0} : tag_age[3:0];
   wire [3:0] n1 = {tag_age[2:0], 1'b1};
+
+  reg [OWN_W-1:0] own_en;
+
+  always @(posedge clk) begin
+    if (rstate == R_SETUP) begin
+      own_en <= {OWN_W{1'b0}};
+    end else if (rd_vld && tag_live) begin
+      own_en <= own_en + add_own;
+    end
+  end
 
   always @(posedge clk) begin
     if (rstate == R_SETUP) begin
@@ -318,12 +350,19 @@ module npl_acq_eval (
   reg  [   NPL_TAP_W-1:0] dft_tap;
   reg  [     NPL_D_W-1:0] dft_i;
   reg  [     NPL_D_W-1:0] dft_q;
-  reg  [NPL_ACQ_NF_W+3:0] dft_nf;
+  reg  [        FW-1:0] dft_nf;
   reg                     dft_pair;
   reg                     dft_normal;
+  reg                     dft_strong;
+  reg  [        FW-1:0] dft_nf_strong;
   reg  [             4:0] best_bin;
 
   wire                    dft_load = (rstate == R_HAND) && !dft_busy;
+  wire [        FW-1:0] floor_excl = c_nf - {{(FW - OWN_W) {1'b0}}, own_en};
+  wire [        FW-1:0] floor_least = {{(FW - 17) {1'b0}}, c_values, 1'b0};
+
+  // The strong floor is at least P / 2, so that a lone stored value cannot pass.
+  wire [        FW-1:0] floor_strong = {{(FW - NPL_TAP_W) {1'b0}}, period[NPL_TAP_W:1]};
   wire                    issue_main = dft_busy && (step < MAIN_STEPS);
   wire                    issue_half = dft_busy && (step[5:1] == HALF_STEP[5:1]);
   wire [             5:0] freq = issue_half ? {best_bin, 1'b0} + (step[0] ? 6'd1 : 6'd63) : {step[4:0], 1'b0};
@@ -371,9 +410,11 @@ module npl_acq_eval (
       dft_tap <= c_tap;
       dft_i <= c_i;
       dft_q <= c_q;
-      dft_nf <= c_nf;
+      dft_nf <= (floor_excl > floor_least) ? floor_excl : floor_least;
+      dft_nf_strong <= (floor_excl > floor_strong) ? floor_excl : floor_strong;
       dft_pair <= (w_on == 4'b0011);
       dft_normal <= c_normal;
+      dft_strong <= c_strong;
     end
   end
 
@@ -514,11 +555,14 @@ module npl_acq_eval (
     end
   end
 
-  // threshold: best * P * 16 > dthr * win * 127^2 * nf, nf summed over the symbols read
-  localparam FW = NPL_ACQ_NF_W + 4;
+  // threshold: best * (P - W) * 16 > dthr * W * 127^2 * floor, the floor summed over the
+  // symbols read without the window's own values
   reg [FW+NPL_ACQ_DTHR_W-1:0] rhs1;
   reg [FW+NPL_ACQ_DTHR_W+3-1:0] rhs2;
   reg [FW+NPL_ACQ_DTHR_W+3+14-1:0] rhs3;
+  reg [FW+NPL_ACQ_DTHR_W-1:0] rhs1_strong;
+  reg [FW+NPL_ACQ_DTHR_W+3-1:0] rhs2_strong;
+  reg [FW+NPL_ACQ_DTHR_W+3+14-1:0] rhs3_strong;
   localparam LW = NPL_ACQ_EN_W + NPL_TAP_W + 2 + 4;
   reg [NPL_ACQ_EN_W+6-1:0] lhs_lo;
   reg [NPL_ACQ_EN_W+6-1:0] lhs_hi;
@@ -528,21 +572,26 @@ module npl_acq_eval (
 
   // static settings, registered to keep them off the multiplier paths
   always @(posedge clk) begin
-    count  <= {1'b0, period};
+    count  <= {1'b0, period} - {9'd0, win_taps};
     dthr_r <= dthr;
   end
 
   always @(posedge clk) begin
-    rhs1   <= dft_nf * dthr_r;
-    rhs2   <= rhs1 * win_taps;
-    rhs3   <= rhs2 * TWIDDLE_GAIN;
-    lhs_lo <= best_en * count[5:0];
-    lhs_hi <= best_en * count[11:6];
+    rhs1        <= dft_nf * dthr_r;
+    rhs2        <= rhs1 * win_taps;
+    rhs3        <= rhs2 * TWIDDLE_GAIN;
+    rhs1_strong <= dft_nf_strong * dthr_r;
+    rhs2_strong <= rhs1_strong * win_taps;
+    rhs3_strong <= rhs2_strong * TWIDDLE_GAIN;
+    lhs_lo      <= best_en * count[5:0];
+    lhs_hi      <= best_en * count[11:6];
   end
 
   reg judge;
   wire pass_normal = {lhs_prod, 4'd0} > {{(LW - FW - NPL_ACQ_DTHR_W - 17) {1'b0}}, rhs3};
-  wire pass_strong = {4'd0, lhs_prod} > {{(LW - FW - NPL_ACQ_DTHR_W - 17) {1'b0}}, rhs3};
+  wire pass_strong = {4'd0, lhs_prod} > {{(LW - FW - NPL_ACQ_DTHR_W - 17) {1'b0}}, rhs3_strong};
+  wire take_normal = dft_normal && pass_normal;
+  wire take_strong = dft_strong && pass_strong;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -558,8 +607,8 @@ module npl_acq_eval (
     end else begin
       judge <= dft_busy && (step == JUDGE_STEP);
       eval_done <= judge;
-      found <= judge && (dft_normal ? pass_normal : pass_strong);
-      found_strong <= judge && !dft_normal && pass_strong;
+      found <= judge && (take_normal || take_strong);
+      found_strong <= judge && take_strong;
     end
   end
 

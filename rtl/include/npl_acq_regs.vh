@@ -23,10 +23,10 @@ localparam [NPL_CFG_BITS-1:0] NPL_ACQ_CFG_RESET = {
   192'd0,
   32'd0,
   6'd0,
-  10'd240,
+  10'd360,
   3'd0,
   5'd8,
-  4'd5,
+  4'd10,
   1'b0,
   3'd2
 };

@@ -174,7 +174,7 @@ class Evaluation:
 def evaluate(cand, hist, win, nmin, dthr):
     """Stage two for the candidate closed at edge number cand.edge (counted from 0)."""
     done = cand.edge  # complete symbols 1 .. edge, symbol 0 is partial
-    # before NMIN stored symbols, a candidate is declared from STRONG_MIN on at 16 times the threshold
+    # the strong test runs from STRONG_MIN stored symbols on, the normal one from NMIN on
     if done < max(min(nmin, STRONG_MIN), 1):
         return None
     depth = 3 if hist.long_code else 15
@@ -201,14 +201,17 @@ def evaluate(cand, hist, win, nmin, dthr):
     # half bins either side of the best bin raise the energy but keep the bin
     for freq in (2 * best_bin - 1, 2 * best_bin + 1):
         best_energy = max(best_energy, bin_energy(lead, rest, freq, pair))
-    # the noise floor is the mean energy of a stored value over the symbols read
-    nf = sum(hist.energy[cand.edge - avail + 1: cand.edge + 1])
-    if done >= nmin:
-        strong = False
-        found = best_energy * hist.period * 16 > dthr * win * TWIDDLE_GAIN * nf
-    else:
-        strong = best_energy * hist.period > dthr * win * TWIDDLE_GAIN * nf
-        found = strong
+    # The floor is the energy of every stored value of the symbols read, less the window's own
+    # values. The normal test takes it as at least 2 n P, the strong test as at least P / 2.
+    own = sum(int(v.real) ** 2 + int(v.imag) ** 2
+              for sym in range(cand.edge - avail + 1, cand.edge + 1)
+              for t in taps for v in hist.symbols[sym][t][:segs])
+    floor = sum(hist.energy[cand.edge - avail + 1: cand.edge + 1]) - own
+    least = 2 * avail * hist.period
+    span = hist.period - win
+    strong = done >= STRONG_MIN and best_energy * span > dthr * win * TWIDDLE_GAIN * max(floor, hist.period // 2)
+    normal = done >= nmin and best_energy * span * 16 > dthr * win * TWIDDLE_GAIN * max(floor, least)
+    found = strong or normal
     return Evaluation(cand.tap, best_bin, best_energy, found, cand.d_i, cand.d_q, strong)
 
 

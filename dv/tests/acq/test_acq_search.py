@@ -201,13 +201,19 @@ SHORT_CFG = {"win": 2, "qshift": 11, "nmin": 4, "dthr": 240, "cthr": 0}
 LONG_CFG = {"win": 3, "qshift": 10, "nmin": 2, "dthr": 240, "cthr": 0}
 
 
-async def search_case(dut, k, log2l, cfg, symbols, amplitude, offset_hz, expect_det):
+async def search_case(dut, k, log2l, cfg, symbols, amplitude, offset_hz, expect_det, boundary=None, sigma=150,
+                      tail=0):
     gen = rng()
     code = gen.choice([-1, 1], size=k)
     period = k << log2l
     lead = int(gen.integers(0, 3 * period))
-    x = preamble_samples(gen, code, 1 << log2l, symbols, lead, amplitude, 150, offset_hz)
     tap0 = 4 * int(gen.integers(0, period // 4))
+    if boundary is not None:
+        lead = (boundary - tap0) % period + period
+    x = preamble_samples(gen, code, 1 << log2l, symbols, lead, amplitude, sigma, offset_hz)
+    if tail:
+        x = np.concatenate([x, sigma * (gen.standard_normal(tail * period) + 1j * gen.standard_normal(tail * period))])
+        x = np.round(x)
     await run_search(dut, code, log2l, x, tap0, cfg, expect_det, (tap0 + lead) % period)
 
 
@@ -241,3 +247,17 @@ async def strong_detection_before_nmin(dut):
     """A preamble far over the threshold, with the noise under one quantizer step, is declared before NMIN
     stored symbols by the strong test."""
     await search_case(dut, 127, 2, dict(SHORT_CFG, nmin=12, qshift=13), 10, 400, 120e3, True)
+
+
+@cocotb.test()
+async def boundary_on_last_tap(dut):
+    """The code boundary on tap P - 1, so that the two-tap window wraps to tap 0 of the same
+    stored symbol."""
+    await search_case(dut, 127, 2, SHORT_CFG, 20, 100, 60e3, True, boundary=(127 << 2) - 1)
+
+
+@cocotb.test()
+async def lone_symbol_not_declared(dut):
+    """One symbol of the code far over the noise, then noise alone: the lone stored value passes
+    neither test, and every evaluation matches the reference."""
+    await search_case(dut, 127, 2, dict(SHORT_CFG, qshift=10, nmin=4), 1, 400, 0.0, False, sigma=8, tail=12)

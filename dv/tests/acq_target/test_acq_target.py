@@ -4,6 +4,7 @@ once. The first trials are also run through the integer reference of the search,
 must take the same decisions."""
 
 import os
+import re
 import subprocess
 import sys
 import time
@@ -42,8 +43,31 @@ PREFIX_CYCLES = CIR_TAPS // LANES - 1
 PREFIX = LANES * PREFIX_CYCLES
 FIRST_PASS = P
 
-# QSHIFT, DTHR and PROD_SHIFT differ from their reset values (5, 240 and 6)
-SETTINGS = acq_search_ref.Settings(win=2, qshift=10, nmin=8, dthr=352, leak=3, seg_shift=2, prod_shift=8)
+HEADER = Path(__file__).resolve().parents[3] / "sw" / "npl_regs.h"
+
+
+def reset_word(name):
+    match = re.search(rf"#define {name} 0x([0-9A-Fa-f]+)u", HEADER.read_text())
+    if not match:
+        raise RuntimeError(f"{name} missing from the register header")
+    return int(match.group(1), 16)
+
+
+def reset_settings():
+    """The acquisition and CIR fields at their reset values, from the register header."""
+    acq = reset_word("NPL_ACQ_CFG_RESET_W0")
+    cir = reset_word("NPL_CIR_CFG_RESET_W0")
+    cthr = reset_word("NPL_ACQ_CFG_RESET_W1") & ((1 << 28) - 1)
+
+    def bits(word, lsb, width):
+        return (word >> lsb) & ((1 << width) - 1)
+
+    return acq_search_ref.Settings(win=bits(acq, 0, 3), qshift=bits(acq, 4, 4), nmin=bits(acq, 8, 5),
+                                   dthr=bits(acq, 16, 10), cthr=cthr, leak=bits(cir, 0, 4),
+                                   seg_shift=bits(cir, 8, 4), prod_shift=bits(cir, 16, 5))
+
+
+SETTINGS = reset_settings()
 
 # The suite runs a reduced count. A search that meets the target fails it with
 # probability under 0.05 %: at 99 % detection, 9 or more misses in 200 trials have
@@ -55,7 +79,7 @@ MISS_BOUND = 9
 FA_BOUND = 5
 REFERENCE_TRIALS = 12
 REFERENCE_WINDOWS = 4
-PARTS = max(1, min(8, os.cpu_count() or 1))
+PARTS = int(os.environ.get("NPL_ACQ_TARGET_PARTS", str(max(1, min(8, os.cpu_count() or 1)))))
 
 
 def pack_fields(fields):
@@ -139,7 +163,7 @@ def read_statistics(folder, count):
     largest = [0.0] * count
     for line in (folder / "evaluations.txt").read_text().splitlines():
         trial, _, _, energy, floor = (int(word) for word in line.split())
-        noise = SETTINGS.win * acq_ref.TWIDDLE_GAIN * floor / P
+        noise = SETTINGS.win * acq_ref.TWIDDLE_GAIN * floor / (P - SETTINGS.win)
         largest[trial] = max(largest[trial], energy / noise if noise else float("inf"))
     return largest
 

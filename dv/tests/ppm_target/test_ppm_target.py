@@ -222,8 +222,8 @@ async def clock_offset_target(dut):
 
 
 # Short preambles at the SNR of the top-level tests, with the reset settings. At least 99 % of
-# such frames must reach their SFD and report a timestamp. The reduced count allows one loss in
-# 24 frames, which a receiver that loses exactly 1 % of them exceeds with probability 2.4 %.
+# such frames must reach their SFD and report a timestamp. The reduced count allows no loss in
+# 12 frames, which a receiver that loses exactly 1 % of them passes with probability 89 %.
 SHORT_FRAMES = int(os.environ.get("NPL_SHORT_FRAMES", "200" if FULL else "12"))
 SHORT_SNR_DB = 20.0
 SHORT_AMPLITUDE = 6.0

@@ -1,0 +1,203 @@
+"""Vectorized model of the two-stage preamble search. It gives the normalized second-stage
+statistic of every pass, so that detection and false alarms can be counted for any threshold
+from one run of the channel model."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from npl_model import channel, frame, timing
+
+K = 127
+LOG2L = 2
+P = K << LOG2L
+LANES = 8
+TRK_SHIFT = 4
+CIR_W = 16
+MID_W = 24
+DEPTH = 15
+BINS = 32
+TWIDDLE_GAIN = 127 * 127
+COS_TABLE = [127, 126, 125, 122, 117, 112, 106, 98, 90, 81, 71, 60, 49, 37, 25, 12, 0]
+
+
+@dataclass
+class Settings:
+    win: int = 2
+    qshift: int = 10
+    nmin: int = 8
+    leak: int = 3
+    seg_shift: int = 2
+    prod_shift: int = 8
+    depth: int = DEPTH
+
+
+def cosine(k):
+    quadrant, r = divmod(k % 64, 16)
+    return (COS_TABLE[r], -COS_TABLE[16 - r], -COS_TABLE[r], COS_TABLE[16 - r])[quadrant]
+
+
+def twiddles(depth):
+    """Rows are the 64 half-bin frequencies, columns the stored symbols, oldest first."""
+    w = np.zeros((64, depth), dtype=complex)
+    for f in range(64):
+        for n in range(depth):
+            w[f, n] = cosine(f * n) - 1j * cosine(f * n - 16)
+    return w
+
+
+TWIDDLES = {DEPTH: twiddles(DEPTH)}
+
+
+def saturate(values, width):
+    top = (1 << (width - 1)) - 1
+    return np.clip(values, -top - 1, top)
+
+
+def quantize(values, shift):
+    rounded = values + ((1 << (shift - 1)) if shift else 0)
+    return np.clip(rounded >> shift, -7, 7)
+
+
+def correlate(i, q, code, spacing):
+    count = len(i) - (len(code) - 1) * spacing
+    out_i = np.zeros(count, dtype=np.int64)
+    out_q = np.zeros(count, dtype=np.int64)
+    for n, chip in enumerate(code):
+        out_i += int(chip) * i[n * spacing: n * spacing + count]
+        out_q += int(chip) * q[n * spacing: n * spacing + count]
+    return out_i, out_q
+
+
+@dataclass
+class Passes:
+    tap: np.ndarray
+    stat: np.ndarray
+    strong: np.ndarray
+    done: np.ndarray
+
+
+def search_passes(i, q, first, settings, code=None):
+    """Candidate tap and the statistics of the normal and the strong test (best energy over the
+    expected noise energy of a bin, each with its own least floor) of every pass. Pass k covers
+    the windows that start in [first + kP, first + (k + 1)P) and is tested with k + 1 stored
+    symbols."""
+    code = frame.default_code(K) if code is None else code
+    spacing = 1 << LOG2L
+    seg_i, seg_q = correlate(np.asarray(i, dtype=np.int64) << TRK_SHIFT,
+                             np.asarray(q, dtype=np.int64) << TRK_SHIFT, code, spacing)
+    passes = (len(seg_i) - first) // P
+    seg_i = seg_i[first: first + passes * P].reshape(passes, P)
+    seg_q = seg_q[first: first + passes * P].reshape(passes, P)
+
+    # stage one
+    y_i = saturate(seg_i >> settings.seg_shift, CIR_W)
+    y_q = saturate(seg_q >> settings.seg_shift, CIR_W)
+    d_i = np.zeros((passes, P), dtype=np.int64)
+    d_q = np.zeros((passes, P), dtype=np.int64)
+    for k in range(1, passes):
+        re = y_i[k] * y_i[k - 1] + y_q[k] * y_q[k - 1]
+        im = y_q[k] * y_i[k - 1] - y_i[k] * y_q[k - 1]
+        d_i[k] = saturate(d_i[k - 1] - (d_i[k - 1] >> settings.leak)
+                          + saturate(re >> settings.prod_shift, MID_W), CIR_W)
+        d_q[k] = saturate(d_q[k - 1] - (d_q[k - 1] >> settings.leak)
+                          + saturate(im >> settings.prod_shift, MID_W), CIR_W)
+    flat_i = d_i.reshape(-1)
+    flat_q = d_q.reshape(-1)
+    sum_i = flat_i.copy()
+    sum_q = flat_q.copy()
+    for w in range(1, settings.win):
+        sum_i[w:] += flat_i[:-w]
+        sum_q[w:] += flat_q[:-w]
+    abs_i = np.abs(sum_i)
+    abs_q = np.abs(sum_q)
+    mag = (np.maximum(abs_i, abs_q) + (np.minimum(abs_i, abs_q) >> 1)).reshape(passes, P)
+    best = np.argmax(mag, axis=1)
+    cand = (best + 1 - settings.win) % P
+
+    # stage two
+    val = quantize(seg_i, settings.qshift) + 1j * quantize(seg_q, settings.qshift)
+    floor = (quantize(seg_i, settings.qshift) ** 2 + quantize(seg_q, settings.qshift) ** 2).sum(axis=1)
+    depth = settings.depth
+    pad = np.zeros((depth - 1, P), dtype=complex)
+    padded = np.concatenate([pad, val])
+    floor_sum = np.concatenate([np.zeros(depth - 1), floor.astype(float)])
+    rows = np.arange(passes)[:, None] + np.arange(depth)[None, :]
+    taps = (cand[:, None] + np.arange(settings.win)[None, :]) % P
+    lead = padded[rows, taps[:, :1]]
+    rest = np.zeros_like(lead)
+    for w in range(1, settings.win):
+        rest += padded[rows, taps[:, w:w + 1]]
+    tw = TWIDDLES.setdefault(depth, twiddles(depth))
+    x_lead = lead @ tw.T
+    x_rest = rest @ tw.T
+    energy = np.abs(x_lead + x_rest) ** 2
+    if settings.win == 2:
+        energy = np.maximum(energy, 2 * np.maximum(np.abs(x_lead) ** 2, np.abs(x_rest) ** 2))
+    main = energy[:, 0::2]
+    best_bin = np.argmax(main, axis=1)
+    best_energy = main[np.arange(passes), best_bin]
+    for step in (-1, 1):
+        best_energy = np.maximum(best_energy, energy[np.arange(passes), (2 * best_bin + step) % 64])
+    own = np.zeros(passes)
+    for w in range(settings.win):
+        own += (np.abs(padded[rows, taps[:, w:w + 1]]) ** 2).sum(axis=1)
+    nf = floor_sum[rows].sum(axis=1) - own
+    least = 2 * np.minimum(np.arange(passes) + 1, depth) * P
+    scale = (P - settings.win) / (settings.win * TWIDDLE_GAIN)
+    stat = best_energy * scale / np.maximum(nf, least)
+    strong = best_energy * scale / np.maximum(nf, P // 2)
+    return Passes(cand, stat, strong, np.arange(passes) + 1)
+
+
+# the acquisition target's scenario
+SNR_DB = -15.0
+AMPLITUDE = 2.0
+PPM = 40.0
+PREAMBLE_SYMBOLS = 16
+LEAD_MAX = 64
+TAIL_SYMBOLS = 2
+WINDOW_SYMBOLS = 64
+TAP_TOLERANCE = 3
+PREFIX = 2 * P
+
+
+def received(chips, fraction, tx_ppm, gen, snr_db=SNR_DB, amplitude=AMPLITUDE):
+    config = channel.ChannelConfig(amplitude=amplitude, snr_db=snr_db, tx_ppm=tx_ppm, rx_ppm=0.0,
+                                   carrier_phase=float(gen.uniform(0, 2 * np.pi)), adc_width=6,
+                                   seed=int(gen.integers(1 << 30)))
+    if not np.any(chips):
+        return channel.Link(config).sample(channel.clock_times(len(chips), 0.0))
+    i, q, _, _ = channel.transmit(chips, config, lead_in_chips=0, tail_chips=0, start_s=fraction * timing.CHIP_S)
+    return i, q
+
+
+def detection_trial(seed, tx_ppm, settings, lead_max=LEAD_MAX, snr_db=SNR_DB, amplitude=AMPLITUDE):
+    """Statistic of every pass up to the one that holds the start of the 16th full correlation,
+    and whether each pass's candidate lies at the code boundary."""
+    gen = np.random.default_rng(seed)
+    lead = int(gen.integers(0, lead_max + 1)) * P + int(gen.integers(0, P))
+    fraction = float(gen.uniform(0, 1))
+    symbol = np.zeros(P, dtype=int)
+    symbol[:: 1 << LOG2L] = frame.default_code(K)
+    chips = np.concatenate([np.zeros(PREFIX + lead, dtype=int), np.tile(symbol, PREAMBLE_SYMBOLS),
+                            np.zeros(TAIL_SYMBOLS * P, dtype=int)])
+    i, q = received(chips, fraction, tx_ppm, gen, snr_db=snr_db, amplitude=amplitude)
+    stretch = 1.0 / (1.0 + tx_ppm * 1e-6)
+    last = (PREFIX + lead + (PREAMBLE_SYMBOLS - 1) * P) * stretch + fraction
+    passes = search_passes(i, q, P, settings)
+    limit = int(last - P) // P
+    error = (passes.tap - last % P + P / 2) % P - P / 2
+    ok = np.abs(error) <= TAP_TOLERANCE
+    n = min(limit + 1, len(passes.stat))
+    return Passes(passes.tap[:n], passes.stat[:n], passes.strong[:n], passes.done[:n]), ok[:n]
+
+
+def noise_window(seed, settings):
+    gen = np.random.default_rng(seed)
+    i, q = received(np.zeros(P + WINDOW_SYMBOLS * P + (K - 1) * 4, dtype=int), 0.0, 0.0, gen)
+    passes = search_passes(i, q, P, settings)
+    return Passes(passes.tap[:WINDOW_SYMBOLS], passes.stat[:WINDOW_SYMBOLS], passes.strong[:WINDOW_SYMBOLS],
+                  passes.done[:WINDOW_SYMBOLS])
+
+

@@ -1,0 +1,128 @@
+"""What the preamble search reaches in the model at the reset settings of the register header."""
+import os
+import pathlib
+import re
+import warnings
+from concurrent.futures import ProcessPoolExecutor
+
+import numpy as np
+import pytest
+
+import acq_model
+from npl_model import crypto, frame
+
+FULL = os.environ.get("NPL_ACQ_BOUND_FULL", "") == "1"
+TRIALS = int(os.environ.get("NPL_ACQ_BOUND_TRIALS", "4000" if FULL else "200"))
+WINDOWS = int(os.environ.get("NPL_ACQ_BOUND_WINDOWS", "10000" if FULL else "400"))
+JOBS = int(os.environ.get("NPL_ACQ_BOUND_JOBS", "2"))
+SEED = int(os.environ.get("NPL_ACQ_BOUND_SEED", "7"))
+HEADER = pathlib.Path(__file__).resolve().parents[3] / "sw" / "npl_regs.h"
+ROOT_KEY = bytes.fromhex("3c4fcf098815f7aba6d2ae2816157e2b")
+
+# A search that meets the target fails the reduced count with probability under 0.1 %: at 99 %
+# detection, 7 or more misses in 200 trials have probability 0.05 %; at one false alarm in
+# 1,000 windows, 4 or more in 400 windows have probability 0.08 %.
+MISS_BOUND = 7 if not FULL else TRIALS // 100
+FA_BOUND = 4 if not FULL else WINDOWS // 1000
+
+
+def header_word(name):
+    match = re.search(rf"#define {name} 0x([0-9A-Fa-f]+)u", HEADER.read_text())
+    assert match, f"{name} missing from the register header"
+    return int(match.group(1), 16)
+
+
+def field(word, lsb, width):
+    return (word >> lsb) & ((1 << width) - 1)
+
+
+def reset_settings():
+    acq = header_word("NPL_ACQ_CFG_RESET_W0")
+    cir = header_word("NPL_CIR_CFG_RESET_W0")
+    return acq_model.Settings(win=field(acq, 0, 3), qshift=field(acq, 4, 4), nmin=field(acq, 8, 5),
+                              leak=field(cir, 0, 4), seg_shift=field(cir, 8, 4),
+                              prod_shift=field(cir, 16, 5)), field(acq, 16, 10)
+
+
+def decision(passes, settings, dthr):
+    """Index of the first pass that one of the two tests declares, or None."""
+    normal = (passes.done >= settings.nmin) & (passes.stat * 16 > dthr)
+    strong = (passes.done >= 2) & (passes.strong > dthr)
+    hits = np.flatnonzero(normal | strong)
+    return int(hits[0]) if len(hits) else None
+
+
+def detection_job(args):
+    seed, ppm, settings, dthr = args
+    passes, ok = acq_model.detection_trial(seed, ppm, settings)
+    hit = decision(passes, settings, dthr)
+    return hit is not None and bool(ok[hit]), float(passes.stat[-1])
+
+
+def noise_job(args):
+    seed, settings, dthr = args
+    passes = acq_model.noise_window(seed, settings)
+    largest = float(np.max(np.where(passes.done >= settings.nmin, passes.stat, 0)))
+    return decision(passes, settings, dthr) is not None, largest
+
+
+def test_acquisition_target_in_model():
+    """Detection within 16 symbols at -15 dB per pulse and 40 ppm either way, and false alarms in
+    64-symbol noise windows, with the reset settings."""
+    settings, dthr = reset_settings()
+    seeds = np.random.SeedSequence(SEED).generate_state(TRIALS + WINDOWS)
+    with ProcessPoolExecutor(JOBS) as pool:
+        detections = list(pool.map(detection_job, [(int(seeds[n]), 40.0 if n % 2 == 0 else -40.0, settings, dthr)
+                                                  for n in range(TRIALS)], chunksize=8))
+        alarms = list(pool.map(noise_job, [(int(seeds[TRIALS + n]), settings, dthr) for n in range(WINDOWS)],
+                               chunksize=8))
+    misses = sum(1 for hit, _ in detections if not hit)
+    false_alarms = sum(1 for hit, _ in alarms if hit)
+    largest = np.percentile([x for _, x in alarms], [50, 99, 99.9])
+    final = np.percentile([x for _, x in detections], [1, 50])
+    # the warning puts the figures into the summary of the run
+    warnings.warn(f"acquisition bound: DTHR {dthr}, QSHIFT {settings.qshift}, NMIN {settings.nmin}, PROD_SHIFT "
+                  f"{settings.prod_shift}: detection {1 - misses / TRIALS:.4f} ({misses} missed of {TRIALS}), "
+                  f"false alarms {false_alarms} in {WINDOWS} windows; largest normal statistic of a noise window "
+                  f"over the bin noise: median {largest[0]:.1f}, 99 % {largest[1]:.1f}, 99.9 % {largest[2]:.1f}; "
+                  f"at the last pass of the preamble: 1 % {final[0]:.1f}, median {final[1]:.1f}; threshold "
+                  f"{dthr / 16:.1f}")
+    assert misses <= MISS_BOUND and false_alarms <= FA_BOUND, (
+        f"{misses} misses of {TRIALS} (bound {MISS_BOUND}), {false_alarms} false alarms in {WINDOWS} windows "
+        f"(bound {FA_BOUND})")
+
+
+@pytest.mark.parametrize("payload", [b"aborted", b"nopal frame"])
+def test_no_detection_on_data(payload):
+    """The STS, gap and data symbols of a frame at 20 dB per pulse, searched from the middle of its
+    first STS symbol on, stay under half of either threshold."""
+    settings, dthr = reset_settings()
+    keys = crypto.kdf(ROOT_KEY, 0, 0x101)
+    config = frame.FrameConfig(k=127, l_log2=2, n_pre=16, n_sfd=8, n_sts=2, cir_taps=1016, sts_key=keys.sts_key,
+                               upper96=keys.upper96, sts_counter=0x20, payload=payload)
+    built = frame.build_chips(config)
+    start = built.rmarker + config.sts_symbol_chips // 2
+    chips = np.concatenate([built.chips[start:], np.zeros(8 * acq_model.P, dtype=int)])
+    for seed in range(4):
+        gen = np.random.default_rng(seed)
+        i, q = acq_model.received(chips, gen.uniform(), 0.0, gen, snr_db=20.0, amplitude=6.0)
+        passes = acq_model.search_passes(i, q, 0, settings)
+        normal = np.max(np.where(passes.done >= settings.nmin, passes.stat, 0)) * 16 / dthr
+        strong = np.max(np.where(passes.done >= 2, passes.strong, 0)) / dthr
+        assert normal < 0.5 and strong < 0.5
+
+
+def test_strong_detection_at_high_snr():
+    """A 16-symbol preamble at 20 dB per pulse with the amplitude of the top-level tests, at 40 ppm
+    either way, passes the strong test at the second stored symbol that it fills."""
+    settings, dthr = reset_settings()
+    late = []
+    for n in range(40):
+        gen = np.random.default_rng(1000 + n)
+        passes, ok = acq_model.detection_trial(int(gen.integers(1 << 31)), 40.0 if n % 2 else -40.0, settings,
+                                               lead_max=0, snr_db=20.0, amplitude=6.0)
+        hit = decision(passes, settings, dthr)
+        # the preamble starts inside pass 2 at most, so its second full pass is pass 3 at most
+        if hit is None or not ok[hit] or hit > 3:
+            late.append((n, hit))
+    assert not late, f"strong detection late or missing: {late}"
