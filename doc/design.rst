@@ -343,6 +343,14 @@ for every tap, a leaky differential sum D = D - D/2^m + y_k conj(y_(k-1)),
 summed coherently over a sliding window of W taps (1 to 4). The window with
 the largest magnitude above a low threshold in each symbol is the candidate.
 
+D is kept in 16 bits a rail, and each rail saturates on its own, which bends
+the angle of D toward the diagonal. With LEAK 3 D settles at 8 products, so
+PROD_SHIFT (reset 12) keeps it clear of saturation up to about 8 LSB a pulse
+at P = 508. At PROD_SHIFT 6 the angle of D at 25 dB per pulse and 80 ppm lay
+up to 0.1 turn off the carrier turn of a symbol, which the coarse step takes
+from it, and at 12 it lies within 0.01 turn (``make test-acq_bound``,
+``test_differential_angle_at_high_snr``).
+
 The second stage reads the stored segments of the candidate window over the
 last 15 complete symbols at most (3 with two segments), and forms two 32-point
 DFTs across them, one of the first tap and one of the sum of the other taps.
@@ -1794,7 +1802,7 @@ sqrt(12 x 0.04 / (N (N^2 - 1))) rad a symbol, 0.05 ppm at N = 48 and 0.08 ppm
 at N = 35 for P = 508, against the 0.1 ppm target. Over a 300 us
 reply, 0.1 ppm is 30 ps. The fit counts the fine stage, so with detection 8 to
 10 symbols into a 64-symbol preamble (the reset values DTHR 360, QSHIFT 10,
-PROD_SHIFT 8) it takes about 50 symbols. A length-31
+PROD_SHIFT 12) it takes about 50 symbols. A length-31
 code has at most 31 pulses a symbol, 6 dB less, which doubles the slope error,
 so the 0.1 ppm figure holds for the length-127 codes of the default format.
 

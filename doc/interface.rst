@@ -696,7 +696,7 @@ CIR block (unit 3)
    * - 0
      - [20:16]
      - PROD_SHIFT
-     - 8
+     - 12
      - right shift of the differential product before it is added to D
 
 .. list-table::

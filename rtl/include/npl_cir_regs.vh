@@ -9,7 +9,7 @@ localparam NPL_CIR_PROD_SHIFT_W = 5;
 localparam [NPL_CFG_BITS-1:0] NPL_CIR_CFG_RESET = {
   224'd0,
   11'd0,
-  5'd8,
+  5'd12,
   4'd0,
   4'd2,
   4'd0,

@@ -9,7 +9,7 @@ import numpy as np
 import pytest
 
 import acq_model
-from npl_model import crypto, frame
+from npl_model import crypto, frame, timing
 
 FULL = os.environ.get("NPL_ACQ_BOUND_FULL", "") == "1"
 TRIALS = int(os.environ.get("NPL_ACQ_BOUND_TRIALS", "4000" if FULL else "200"))
@@ -126,3 +126,40 @@ def test_strong_detection_at_high_snr():
         if hit is None or not ok[hit] or hit > 3:
             late.append((n, hit))
     assert not late, f"strong detection late or missing: {late}"
+
+
+def test_differential_angle_at_high_snr():
+    """At 25 dB per pulse with the amplitude of the top-level tests and 80 ppm between the ends, the
+    leaky differential sum at the code boundary keeps the carrier turn of a symbol to 0.01 turn
+    with the reset PROD_SHIFT, so no rail saturates on its own."""
+    settings, _ = reset_settings()
+    period = acq_model.P
+    turn = (80e-6 * timing.CARRIER_HZ * period / timing.CHIP_RATE_HZ) % 1
+    symbol = np.zeros(period, dtype=int)
+    symbol[:: 1 << acq_model.LOG2L] = frame.default_code(acq_model.K)
+    errors = []
+    for seed in range(6):
+        gen = np.random.default_rng(seed)
+        chips = np.concatenate([np.zeros(2 * period + 100, dtype=int), np.tile(symbol, 8)])
+        i, q = acq_model.received(chips, gen.uniform(), 80.0, gen, snr_db=25.0, amplitude=6.0)
+        seg_i, seg_q = acq_model.correlate(np.asarray(i, dtype=np.int64) << acq_model.TRK_SHIFT,
+                                           np.asarray(q, dtype=np.int64) << acq_model.TRK_SHIFT,
+                                           frame.default_code(acq_model.K), 1 << acq_model.LOG2L)
+        passes = (len(seg_i) - period) // period
+        seg_i = seg_i[period: period + passes * period].reshape(passes, period)
+        seg_q = seg_q[period: period + passes * period].reshape(passes, period)
+        y_i = acq_model.saturate(seg_i >> settings.seg_shift, acq_model.CIR_W)
+        y_q = acq_model.saturate(seg_q >> settings.seg_shift, acq_model.CIR_W)
+        d_i = np.zeros(period, dtype=np.int64)
+        d_q = np.zeros(period, dtype=np.int64)
+        for k in range(1, passes):
+            re = y_i[k] * y_i[k - 1] + y_q[k] * y_q[k - 1]
+            im = y_q[k] * y_i[k - 1] - y_i[k] * y_q[k - 1]
+            d_i = acq_model.saturate(d_i - (d_i >> settings.leak)
+                                     + acq_model.saturate(re >> settings.prod_shift, acq_model.MID_W), acq_model.CIR_W)
+            d_q = acq_model.saturate(d_q - (d_q >> settings.leak)
+                                     + acq_model.saturate(im >> settings.prod_shift, acq_model.MID_W), acq_model.CIR_W)
+        tap = int(np.argmax(np.abs(seg_i[-1]) + np.abs(seg_q[-1])))
+        angle = np.angle(d_i[tap] + 1j * d_q[tap]) / (2 * np.pi)
+        errors.append(float((angle - turn + 0.5) % 1 - 0.5))
+    assert max(abs(e) for e in errors) < 0.01, f"differential angle off by {errors} turn"
