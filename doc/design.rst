@@ -420,7 +420,7 @@ lone stored value (at most 98 with 4-bit rails) passes it for no W and no P
 while DTHR is 200 or more.
 
 The normal test takes the floor as at least 2 n P, half of the noise that
-QSHIFT is chosen for with one segment and all of it with two. Under that the
+QSHIFT is chosen for, with one segment or two. Under that the
 stored values are not limited by noise, and the normal test would measure the
 candidate against the quantization alone. This is the case on the STS and data
 symbols of a frame at high SNR. Their pulses, one in every 8 chips, put the
@@ -1775,25 +1775,45 @@ AES. The engine takes 12 cycles per block. The STS needs one block every 128
 cycles and holds two blocks ahead, so the worst wait behind another client (one
 block) costs nothing. A derivation of six blocks takes under 100 cycles.
 
-Acquisition. At -15 dB per pulse a 127-pulse symbol has 6 dB of correlator SNR,
-less 1 dB for the carrier turning within a symbol at 40 ppm and up to 3.9 dB on
-one tap when a pulse falls halfway between two samples. Differential detection
-alone over 15 symbol pairs reaches 99% only near -13 dB in that sampling phase.
-The confirmation sees 15 stored symbols, and a 40 ppm offset falls almost half
-way between two of the 32 bins, so the coherent energy of the preamble is about
-15 dB over the bin noise in the median and about 12 dB at the 1% point, not the
-16 dB of a 16-symbol estimate. The threshold must also cover more than one bin
-of noise. The candidate is the window with the largest differential sum, which
-is drawn from the same samples, so on noise alone the confirmed energy behaves
-like the largest over all taps and bins: about 13 times the bin noise in the
-median window of 64 symbols and 21 times at 1 window in 1,000. A DTHR of 352
-(22 times the bin noise, 13.4 dB) is therefore only about 1.5 dB under the
-median preamble energy. The split taps, the half bins and the noise floor over
-the stored symbols are what bring detection near 99% at this threshold. The
-target is measured with DTHR 352, QSHIFT 10 and PROD_SHIFT 8. The reset values
-stay at 240, 5 and 6, because with the measured values at reset the top-level
-frames with an early copy (``sts_copy_early_wrong``, ``sts_clean_frame``) were
-lost, even with the strong test before NMIN.
+Acquisition. At -15 dB per pulse a symbol of the default code, whose 127
+chips are all nonzero, has 6 dB of correlator SNR, less 1 dB for the carrier
+turning 0.26 turn within a symbol at 40 ppm and up to 0.9 dB for a pulse
+halfway between two samples, which the two-tap window sums. Differential
+detection alone over 15 symbol pairs reaches 99% only near -13 dB in that
+sampling phase. The DFT reads at most 15 stored symbols, so the normal
+statistic at the last pass of a 16-symbol preamble is about 41 times the bin
+noise in the median and 24 at the 1% point. The candidate is the window with
+the largest differential sum, which is drawn from the same samples, so on noise
+alone the largest normal statistic of a 64-symbol window behaves like the
+largest over many taps and bins: about 13 times the bin noise in the median,
+18 at 1 window in 100 and 21 at 1 in 1,000. The reset threshold of 22.5 (DTHR
+360) lies just above that tail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measured by
+     - Detection within 16 symbols, 40 ppm either way
+     - False alarms in 10,000 windows of 64 symbols
+   * - ``make acq-bound`` (model, 4,000 trials)
+     - BOUND_DET
+     - BOUND_FA
+   * - ``make acq-target`` (RTL, 4,000 trials)
+     - 99.05% (38 missed)
+     - 9
+
+Both figures are met at the reset values, but neither with margin, and a
+change of DTHR trades one against the other, so this is the bound of the
+method. The margin lies in the 1 dB of the carrier turn within a symbol. A
+stored value built from the quarter sums of its tap, each turned back by the
+stage-one angle of that tap, would recover it, but the angle of D arrives from
+the CIR unit seven cycles after the quarter sums, and that derotation is not
+built. A length-31 code has 31 nonzero chips, 6 dB less, and cannot reach 99%
+at -15 dB within 16 symbols, so the acquisition figure holds for the length-127
+codes of the default format. The figure is for a relative offset of up to
+40 ppm. At 80 ppm, one end at +40 ppm and the other at -40 ppm, the carrier
+turns 0.53 turn in a symbol and costs 4.5 dB, and such frames are detected at
+high SNR by the strong test.
 
 Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
 SNR, so one z_k has a phase error of about 0.2 rad rms. A fit over N

@@ -163,6 +163,13 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        evaluation against the integer reference, and in the model a 16-symbol
        preamble at 20 dB passes the strong test at its second full pass
      - noise under one quantizer step
+   * - second-stage rules
+     - ``acq.boundary_on_last_tap``, ``acq.search_starts_on_tap_zero``,
+       ``acq.lone_symbol_not_declared``
+     - a window that wraps from tap P - 1 to tap 0, a search whose first
+       symbol is complete, and one stored symbol far over the noise that
+       passes neither test, every evaluation against the integer reference
+     - P = 508
    * - acquisition bound
      - ``acq_bound.test_acquisition_target_in_model``
      - detection and false alarms of the search in the model at the reset

@@ -202,12 +202,12 @@ LONG_CFG = {"win": 3, "qshift": 10, "nmin": 2, "dthr": 240, "cthr": 0}
 
 
 async def search_case(dut, k, log2l, cfg, symbols, amplitude, offset_hz, expect_det, boundary=None, sigma=150,
-                      tail=0):
+                      tail=0, start_tap=None):
     gen = rng()
     code = gen.choice([-1, 1], size=k)
     period = k << log2l
     lead = int(gen.integers(0, 3 * period))
-    tap0 = 4 * int(gen.integers(0, period // 4))
+    tap0 = 4 * int(gen.integers(0, period // 4)) if start_tap is None else start_tap
     if boundary is not None:
         lead = (boundary - tap0) % period + period
     x = preamble_samples(gen, code, 1 << log2l, symbols, lead, amplitude, sigma, offset_hz)
@@ -261,3 +261,10 @@ async def lone_symbol_not_declared(dut):
     """One symbol of the code far over the noise, then noise alone: the lone stored value passes
     neither test, and every evaluation matches the reference."""
     await search_case(dut, 127, 2, dict(SHORT_CFG, qshift=10, nmin=4), 1, 400, 0.0, False, sigma=8, tail=12)
+
+
+@cocotb.test()
+async def search_starts_on_tap_zero(dut):
+    """The search starts on tap 0 of the grid, so its first symbol is complete and counts. The
+    matched filter labels its output L taps after the tracker's tap."""
+    await search_case(dut, 127, 2, SHORT_CFG, 20, 100, -90e3, True, start_tap=(127 << 2) - 4)
