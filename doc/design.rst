@@ -1781,13 +1781,13 @@ turning 0.26 turn within a symbol at 40 ppm and up to 0.9 dB for a pulse
 halfway between two samples, which the two-tap window sums. Differential
 detection alone over 15 symbol pairs reaches 99% only near -13 dB in that
 sampling phase. The DFT reads at most 15 stored symbols, so the normal
-statistic at the last pass of a 16-symbol preamble is about 41 times the bin
-noise in the median and 24 at the 1% point. The candidate is the window with
+statistic at the last pass of a 16-symbol preamble is about 40 times the bin
+noise in the median and 18 at the 1% point. The candidate is the window with
 the largest differential sum, which is drawn from the same samples, so on noise
 alone the largest normal statistic of a 64-symbol window behaves like the
 largest over many taps and bins: about 13 times the bin noise in the median,
-18 at 1 window in 100 and 21 at 1 in 1,000. The reset threshold of 22.5 (DTHR
-360) lies just above that tail.
+18 at 1 window in 100 and 22 at 1 in 1,000 (``make acq-bound``). The reset
+threshold of 22.5 (DTHR 360) lies just above that tail.
 
 .. list-table::
    :header-rows: 1
@@ -1796,8 +1796,8 @@ largest over many taps and bins: about 13 times the bin noise in the median,
      - Detection within 16 symbols, 40 ppm either way
      - False alarms in 10,000 windows of 64 symbols
    * - ``make acq-bound`` (model, 4,000 trials)
-     - BOUND_DET
-     - BOUND_FA
+     - 99.18% (33 missed)
+     - 3
    * - ``make acq-target`` (RTL, 4,000 trials)
      - 99.05% (38 missed)
      - 9

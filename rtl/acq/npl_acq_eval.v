@@ -76,7 +76,6 @@ module npl_acq_eval (
   // the strong test runs from this many stored symbols on, at 16 times the threshold
   localparam [4:0] STRONG_MIN = 5'd2;
 
-
   localparam [1:0] R_IDLE = 2'd0;
   localparam [1:0] R_SETUP = 2'd1;
   localparam [1:0] R_READ = 2'd2;
@@ -138,7 +137,7 @@ module npl_acq_eval (
     end
   end
 
-  // read sequence, oldest slot first
+  // read sequence, oldest stored symbol first
   reg  [               4:0] r_age;
   reg                       r_second;
   wire                      two_rows = (row_first != row_last);
@@ -172,7 +171,7 @@ module npl_acq_eval (
         R_SETUP: begin
           rstate <= R_READ;
           rd_req <= 1'b1;
-          r_age <= 5'd0;
+          r_age <= depth - c_avail;
           r_second <= 1'b0;
         end
         R_READ: begin
