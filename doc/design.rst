@@ -220,8 +220,9 @@ Streams between units
    * - trk
      - sfd
      - ``trk_lock``, ``trk_slip``, ``trk_slip_dir``, ``trk_fill``,
-       ``trk_ppm_vld``, ``trk_ppm``
-     - lock, slips, samples held in the realigner and the clock offset
+       ``trk_peak_tap``, ``trk_ppm_vld``, ``trk_ppm``
+     - lock, slips, samples held in the realigner, peak tap of the grid and
+       the clock offset
    * - sfd
      - all receive units
      - ``sfd_phase``, ``sfd_mf_mode``, ``sfd_frame_active``
@@ -229,7 +230,9 @@ Streams between units
    * - sfd
      - cir, trk
      - ``sfd_commit_vld``, ``sfd_commit``, ``sfd_zk_*``
-     - symbol commit decisions and the per-symbol peak-window sums
+     - symbol commit decisions, and with each z_k the difference of the
+       later and earlier half of the peak window, the last noise-window sum
+       and whether the window has two halves
    * - sfd
      - fp, pay, rrc
      - ``sfd_sfd_det``, ``sfd_fp_start``, ``sfd_fp_bank``, ``sfd_data_sym``,
@@ -364,8 +367,8 @@ symbol varies by about 5% and nearly doubles the false alarms at this
 threshold. The stored values are 4-bit rails after a shift of QSHIFT, which
 should leave the correlator noise at about 1.4 quantizer steps (QSHIFT 10 with
 8 LSB of converter noise a rail). The winning window is the code boundary, and
-the symbol grid is placed so that it lands at the peak-tap register
-(default 64).
+the symbol grid is placed so that it lands on the peak tap (see Peak tap and
+slip delay).
 
 Before NMIN symbols are stored, a candidate is tested from the second stored
 symbol on against 16 times the threshold (12 dB over it). Such a strong
@@ -380,15 +383,24 @@ NMIN symbols are stored, only the normal test applies.
 At lock the DFT bin gives the coarse frequency and the adjacent-period angle
 of D refines it. The phase between quarter-code partial sums selects the
 branch, because at 80 ppm both the bin and the adjacent-period angle can wrap.
-The branch is then range checked. When the coarse frequency lies beyond
-88 ppm, the segment angle is moved one turn toward zero and the frequency is
-computed again, once. A wrong branch lies one segment turn (about 152 ppm for
-P = 508) from the true offset, so the check catches every wrong branch of a
-frame whose true offset is under 64 ppm. Between 64 and 80 ppm it cannot tell
-the two branches apart and keeps the quarter-sum decision.
+The branch is then range checked. When the magnitude of the coarse frequency
+exceeds 104 ppm (frequency times RATIO against the limit), the segment angle is
+moved one turn toward zero and the frequency is computed again, once. The
+limit is the 80 ppm of one end at +40 ppm and the other at -40 ppm plus 24 ppm
+for the error of the adjacent-period angle, which was 7 to 11 ppm at 25 dB per
+pulse near 80 ppm. A limit of 88 ppm turned the correct branch of such frames
+to about -65 ppm. A wrong branch lies one segment turn (RATIO/P in frequency,
+151.4 ppm for P = 508 on channel 5) from the true offset. The frequency word
+holds +-150 ppm on channel 5 and wraps beyond, so a wrong branch at true
+offset f is seen at f +- 151.4 less one wrap of 300.4 ppm, and the check
+catches it only for true offsets under 45 ppm. Above that the branch rests on
+the quarter sums. On another channel the turn scales with RATIO (123 ppm on
+channel 9 at P = 508) and the caught range shrinks accordingly.
 The fine estimate is the angle of z_k conj(z_(k-D)) over symbols D apart (D is
 4 or 8). After a strong detection the fine stage skips no symbol and takes a single
-pair over D. The symbols formed partly at the old frequency are dropped in
+pair over D = 2, whatever FINE_D8 says, so that the lock comes two symbols
+earlier. Its range of 37.8 ppm covers the coarse error at the SNR of a strong
+detection. The symbols formed partly at the old frequency are dropped in
 either case, because every z_k within P/8 + 12 cycles of an oscillator change
 is dropped.
 
@@ -398,34 +410,188 @@ is dropped.
    * - Frame format
      - Segment (samples)
      - One segment turn
-     - Limit
+     - Wrong branch caught below
    * - P = 508 (K = 127, L = 4)
      - 508
-     - 152 ppm
-     - 88 ppm
+     - 151 ppm
+     - 45 ppm
    * - P = 1016 (K = 127, L = 8)
      - 508 (half code)
-     - 152 ppm
-     - 88 ppm
+     - 151 ppm
+     - 45 ppm
    * - P = 496 (K = 31, L = 16)
      - 496
-     - 156 ppm
-     - 88 ppm
+     - 155 ppm
+     - 41 ppm
    * - P = 124 (K = 31, L = 4)
      - 124
-     - 624 ppm
-     - 88 ppm
-
-The range check cannot catch a wrong branch that lands inside the limit. With
-one segment turn of 152 ppm this happens for true offsets between 64 and
-88 ppm in magnitude, which includes the 80 ppm of one end at +40 ppm and the
-other at -40 ppm, and there the branch rests on the quarter sums of a single
-pass alone.
+     - 620 ppm
+     - not needed, one turn exceeds the range
 
 At lock the realigner shifts the sample stream so that every symbol
 starts on lane 0, or on lanes 0 and 4 in turn when P/4 is odd, and from then on
-it drops or repeats one sample whenever the drift reaches half a chip. Each
-slip is counted for the timestamp.
+it drops or repeats one sample whenever its drift accumulator d leaves the
+interval [-1/2, +1/2) of a chip: a sample is repeated when d >= +1/2 and
+dropped when d < -1/2, and d moves by one chip the other way. The half-open
+rule keeps a d of exactly one half from slipping back and forth at zero
+drift. Each slip is counted for the timestamp. The drift accumulator runs at
+the coarse and then the fine frequency, and the timing loop below keeps it
+equal to minus the offset of the pulse from the centre of the peak window.
+
+Peak tap and slip delay
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker derives the peak tap from the frame format as P/8 rounded up to
+a multiple of 8, at most 64, and sends it to the SFD unit
+(``trk_peak_tap``). The SFD unit sums its peak window (ZK_WIN taps from the
+peak tap) and its noise window (half a symbol later) there. Every slip of
+the realigner is counted for the symbol whose correlation window at the peak
+tap it enters before the middle, so the SFD unit delays ``trk_slip`` and
+``trk_slip_dir`` together by
+
+    SLIP_DELAY = floor((P - 2 L) / 16) + 4 + peak tap / 8
+
+cycles, counted from the slip at the realigner output to the beat that
+starts a symbol (tap 0) at the first stage of the SFD unit. A slip that comes
+out of the delay in the cycle of that beat counts for the next symbol. The
+first term is half the window of (K - 1) L chips less half a chip spacing, 4
+cycles are the latency from the realigner to the SFD unit, and the last term
+moves the reference from tap 0 to the peak tap. Both values are taken while
+the receiver is idle and held from the arm to the end of the receive, so a
+frame-format write during a receive takes effect at the next one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame format
+     - Peak tap
+     - SLIP_DELAY (cycles)
+     - Leading-edge room before the peak
+   * - P = 124 (K = 31, L = 4)
+     - 16
+     - 13
+     - 16 taps
+   * - P = 248 (K = 31, L = 8)
+     - 32
+     - 22
+     - 32 taps
+   * - P = 496 (K = 31, L = 16)
+     - 64
+     - 41
+     - 64 taps
+   * - P = 508 (K = 127, L = 4)
+     - 64
+     - 43
+     - 64 taps
+   * - P = 1016 (K = 127, L = 8)
+     - 64
+     - 74
+     - 64 taps
+
+These are the supported formats. A first path more than the room before the
+peak ahead of the strongest path wraps to the end of the symbol. The slip
+delay line is 128 cycles deep. The realignment at lock raises no
+``trk_slip``. The slip count starts at zero with the first accumulated beat.
+At that beat the line drops the slips that left the realigner more than six
+cycles earlier, because the grid of that beat already holds them through
+``trk_fill``. Counting them again put a whole sample of error on the
+timestamp whenever a slip came in the last SLIP_DELAY cycles before the
+accumulation. This also drops the slips of an earlier receive.
+
+Sample timing
+~~~~~~~~~~~~~
+
+The acquisition gives the code boundary to a tap, so at the coarse step the
+pulse can lie up to half a sample either side of the peak tap, and at 80 ppm
+it drifts 0.041 samples a symbol (P = 508) while the acquisition and the
+coarse stage run. With the drift accumulator started from zero the pulse
+could reach almost a sample from the centre of the peak window before the
+first slip, where the energy of a two-tap window is 7 dB down (2 dB at half a
+sample). That classified preamble and SFD symbols 0 and lost frames at +40
+against -40 ppm. The tracker therefore measures the offset of the pulse from
+the window centre during the fine stage and corrects the accumulator before
+the lock. The centre of an even window lies between taps
+peak + ZK_WIN/2 - 1 and peak + ZK_WIN/2, and that of an odd window on its
+middle tap. The peak tap is the first tap of the acquisition's best window of
+WIN taps, so with WIN = ZK_WIN = 2 (the reset values) the pulse starts within
+half a sample of the window centre.
+
+With every z_k the SFD unit sends dz, the later half of the peak window less
+its earlier half (the middle tap of an odd window in neither), the sum n of
+the noise window that closed last, and ``sfd_zk_split``, which is high when
+ZK_WIN is 2 or more. The realigner latches its accumulator d when the grid
+sample half a symbol after the peak tap leaves it, the middle of the window
+of the next z_k, and flags a window that a slip entered between two passes
+of the peak tap.
+
+Every z_k that the fine stage takes after ZK_SKIP, up to the one that
+completes the fine estimate, is measured, unless its window took a slip or
+``sfd_zk_split`` is low. A block closes after four measured z_k, and the
+fine decision closes a block of two or three. The z_k that completes the
+fine estimate is not measured. z, dz and n are shifted right so that the
+larger rail of the block's first z keeps 12 bits, and saturated to 16 bits.
+For each measured z_k the tracker adds, on its shared multiplier:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Term
+     - Width
+   * - S_p
+     - Re(z conj(dz))
+     - 36 bits, signed
+   * - S_z
+     - \|z\|^2
+     - 36 bits
+   * - S_e
+     - \|z\|^2 - \|n\|^2
+     - 36 bits, signed
+   * - S_w
+     - (\|z\|^2 - \|n\|^2) d, d in 2^-8 sample
+     - 46 bits, signed
+
+The ratio Re(z conj(dz)) / \|z\|^2 is 1.82 x for the reference pulse and a
+two-tap window, within 2 % up to one sample and 4 % at 1.2 samples, and it is
+monotonic up to 1.5 samples, so G = 35/64 sample turns it into the offset.
+The accumulator should hold minus the offset, and at the end of a block the
+correction
+
+    c = -g (G S_p + S_w) / S_e
+
+in 2^-8 sample is formed by a long division of magnitudes at one bit a cycle
+(10 quotient bits, a quotient of 2 samples or more taken as 1023) beside the
+sequencer, and clipped to one sample either way. Both terms carry the weights
+of the signal energy, and the noise-window energy removes the noise bias of
+\|z\|^2. A block with S_e at most S_z / 8, or negative, makes no correction.
+The gain g is 1 for the first block when its signal is at least 6 dB over the
+window noise (5 S_e >= 4 S_z), 1/2 for a weaker first block, and 1/4 for a
+second block. c is added to d in the drift adder in the cycle after the
+division. A d outside [-1/2, +1/2) then slips once or twice, on every second
+input word. A correction lands about 25 cycles after the z_k that closed its
+block, after the latch of the next window, so that window pairs its offset
+with the d it was formed under, or is left out when the correction slipped
+inside it.
+
+Corrections are made only in the fine stage, because a correction slip moves
+the pulse on the grid while a drift slip keeps it in place. One made during
+accumulation would spread the preamble CIR over two taps against the STS
+bank. A correction due at the fine decision lands within about 20 cycles of
+the lock, in the symbol that ACC_SKIP leaves out. From the lock on the
+accumulator runs at the fine rate, whose error moves the pulse by under
+0.001 sample a symbol. With the reset settings the fine stage measures seven
+z_k in two blocks, with the short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0)
+four in one block, and after a strong detection two. A 16-symbol preamble
+after a normal detection at NMIN 4 (about symbol 8 at 25 dB and 80 ppm) is
+locked at about symbol 14.5 with the short-preamble settings and has had its
+correction by then. The sums and a division
+in progress are cleared at every coarse step and whenever the receive phase
+is IDLE or SEARCH, and the latch while the realigner is unlocked.
+
+With ZK_WIN = 1 there is no correction, and the +40 against -40 ppm corner
+then loses frames as before. With ZK_WIN 3 or 4 the ratio has a slope of
+1.82 and 2.49 per sample at the centre and saturates near 1 beyond half a
+sample, so the correction is too small for a large offset.
 
 During accumulation each symbol is classified from z_k against the CIR phase
 reference and only +1 symbols are committed to the preamble bank. The first

@@ -523,11 +523,6 @@ Tracker block (unit 1)
      - Reset
      - Content
    * - 0
-     - [9:0]
-     - PEAK_TAP
-     - 64
-     - grid tap at which the code boundary is placed at lock
-   * - 0
      - [16]
      - FINE_D8
      - 0
@@ -599,8 +594,10 @@ Tracker block (unit 1)
      - [15:0]
      - clock offset estimate (``trk_ppm``)
    * - 0
-     - [16], [17], [18], [19], [31:24]
-     - locked, fine estimate done, realigner overflow, z_k missed, slips
+     - [16], [17], [18], [19], [23:20], [31:24]
+     - locked, fine estimate done, realigner overflow, z_k missed, timing
+       corrections applied since the last coarse step (saturating at 15),
+       slips
    * - 1
      - [31:0]
      - oscillator frequency, signed, 2^-32 turn per sample
@@ -608,8 +605,16 @@ Tracker block (unit 1)
      - [31:0]
      - fitted phase slope
    * - 3
-     - [8:0], [15:9], [23:16]
-     - fitted z_k, samples held in the realigner, crystal-trim code
+     - [8:0], [15:9], [23:16], [31:24]
+     - fitted z_k, samples held in the realigner, crystal-trim code, last
+       timing correction (signed, 2^-6 sample, rounded down)
+
+The grid places the code boundary on a peak tap that the tracker derives
+from the frame format, and the SFD unit delays slips by a derived SLIP_DELAY
+(design manual, Peak tap and slip delay). Both are taken while the receiver
+is idle, so a frame-format write during a receive takes effect at the next
+arm. Bits [9:0] of tracker word 0 and SFD word 0 and bits [22:16] of SFD
+word 1 are unused.
 
 A trim change, from TRIM_LOAD or from the automatic update, waits for the end
 of the frame being received.
@@ -727,15 +732,10 @@ SFD block (unit 4)
      - Reset
      - Content
    * - 0
-     - [9:0]
-     - PEAK_TAP
-     - 64
-     - grid tap at which the code boundary is placed at lock
-   * - 0
      - [18:16]
      - ZK_WIN
      - 2
-     - taps from PEAK_TAP summed into the symbol value z_k
+     - taps from the peak tap summed into the symbol value z_k
    * - 0
      - [27:24]
      - ACC_SKIP
@@ -757,13 +757,6 @@ SFD block (unit 4)
      - MAX_ERR
      - 0
      - SFD symbols that may differ from the pattern in a match
-   * - 1
-     - [22:16]
-     - SLIP_DELAY
-     - 35
-     - cycles by which a slip is delayed to line up with the committed
-       symbols, P/16 - L/8 + 4 so that a slip counts for a symbol whose
-       correlation window it enters before the middle
    * - 2
      - [19:0]
      - RX_LAT

@@ -1,20 +1,16 @@
 // config word 0: peak window and accumulation start
-localparam NPL_SFD_PEAK_TAP_LSB = 0;
-localparam NPL_SFD_PEAK_TAP_W = 10;
 localparam NPL_SFD_ZK_WIN_LSB = 16;
 localparam NPL_SFD_ZK_WIN_W = 3;
 localparam NPL_SFD_ACC_SKIP_LSB = 24;
 localparam NPL_SFD_ACC_SKIP_W = 4;
 
-// config word 1: classification, pattern match and slips
+// config word 1: classification and pattern match
 localparam NPL_SFD_TIMEOUT_LSB = 32;
 localparam NPL_SFD_TIMEOUT_W = 8;
 localparam NPL_SFD_ZERO_SHIFT_LSB = 40;
 localparam NPL_SFD_ZERO_SHIFT_W = 4;
 localparam NPL_SFD_MAX_ERR_LSB = 44;
 localparam NPL_SFD_MAX_ERR_W = 2;
-localparam NPL_SFD_SLIP_DELAY_LSB = 48;
-localparam NPL_SFD_SLIP_DELAY_W = 7;
 
 // config word 2: receive datapath latency in ticks
 localparam NPL_SFD_RX_LAT_LSB = 64;
@@ -28,8 +24,7 @@ localparam [NPL_CFG_BITS-1:0] NPL_SFD_CFG_RESET = {
   128'd0,
   32'd0,
   32'd16384,
-  9'd0,
-  7'd35,
+  16'd0,
   2'd0,
   2'd0,
   4'd2,
@@ -38,8 +33,7 @@ localparam [NPL_CFG_BITS-1:0] NPL_SFD_CFG_RESET = {
   4'd2,
   5'd0,
   3'd2,
-  6'd0,
-  10'd64
+  16'd0
 };
 
 // status word 0: receive state

@@ -19,6 +19,7 @@ module npl_sfd #(
     trk_slip,
     trk_slip_dir,
     trk_fill,
+    trk_peak_tap,
     trk_ppm_vld,
     trk_ppm,
     fp_done,
@@ -40,6 +41,11 @@ module npl_sfd #(
     sfd_zk_i,
     sfd_zk_q,
     sfd_zk_commit,
+    sfd_zk_diff_i,
+    sfd_zk_diff_q,
+    sfd_zk_noise_i,
+    sfd_zk_noise_q,
+    sfd_zk_split,
     sfd_sfd_det,
     sfd_fp_start,
     sfd_fp_bank,
@@ -71,6 +77,7 @@ module npl_sfd #(
   localparam [3:0] LOSS_LAST = 4'd15;
   localparam REF_LEAK = 3;
   localparam LOSS_W = E_W + 5;
+  localparam SLIP_DELAY_W = 7;
 
   input wire clk;
   input wire rst_n;
@@ -90,6 +97,7 @@ module npl_sfd #(
   input wire trk_slip;
   input wire trk_slip_dir;
   input wire [6:0] trk_fill;
+  input wire [NPL_TAP_W-1:0] trk_peak_tap;
   input wire trk_ppm_vld;
   input wire [NPL_PPM_W-1:0] trk_ppm;
   input wire fp_done;
@@ -111,6 +119,11 @@ module npl_sfd #(
   output reg [NPL_ZK_W-1:0] sfd_zk_i;
   output reg [NPL_ZK_W-1:0] sfd_zk_q;
   output reg sfd_zk_commit;
+  output reg [NPL_ZK_W-1:0] sfd_zk_diff_i;
+  output reg [NPL_ZK_W-1:0] sfd_zk_diff_q;
+  output reg [NPL_ZK_W-1:0] sfd_zk_noise_i;
+  output reg [NPL_ZK_W-1:0] sfd_zk_noise_q;
+  output reg sfd_zk_split;
   output reg sfd_sfd_det;
   output reg sfd_fp_start;
   output reg sfd_fp_bank;
@@ -123,13 +136,11 @@ module npl_sfd #(
 
   // configuration, with the inputs this unit does not read gathered for lint
   wire unused_inputs = &{1'b0, cfg, cfg_frm, sts_chk_done, pay_rx_len, 1'b0};
-  wire [NPL_TAP_W-1:0] cfg_peak_tap = cfg[NPL_SFD_PEAK_TAP_LSB+:NPL_SFD_PEAK_TAP_W];
   wire [NPL_SFD_ZK_WIN_W-1:0] cfg_zk_win = cfg[NPL_SFD_ZK_WIN_LSB+:NPL_SFD_ZK_WIN_W];
   wire [NPL_SFD_ACC_SKIP_W-1:0] cfg_acc_skip = cfg[NPL_SFD_ACC_SKIP_LSB+:NPL_SFD_ACC_SKIP_W];
   wire [NPL_SFD_TIMEOUT_W-1:0] cfg_timeout = cfg[NPL_SFD_TIMEOUT_LSB+:NPL_SFD_TIMEOUT_W];
   wire [NPL_SFD_ZERO_SHIFT_W-1:0] cfg_zero_shift = cfg[NPL_SFD_ZERO_SHIFT_LSB+:NPL_SFD_ZERO_SHIFT_W];
   wire [NPL_SFD_MAX_ERR_W-1:0] cfg_max_err = cfg[NPL_SFD_MAX_ERR_LSB+:NPL_SFD_MAX_ERR_W];
-  wire [NPL_SFD_SLIP_DELAY_W-1:0] cfg_slip_delay = cfg[NPL_SFD_SLIP_DELAY_LSB+:NPL_SFD_SLIP_DELAY_W];
   wire [NPL_SFD_RX_LAT_W-1:0] cfg_rx_lat = cfg[NPL_SFD_RX_LAT_LSB+:NPL_SFD_RX_LAT_W];
   wire [NPL_SFD_ANT_DELAY_W-1:0] cfg_ant_delay = cfg[NPL_SFD_ANT_DELAY_LSB+:NPL_SFD_ANT_DELAY_W];
   wire [NPL_FRM_K_W-1:0] frm_k = cfg_frm[NPL_FRM_K_LSB+:NPL_FRM_K_W];
@@ -138,10 +149,20 @@ module npl_sfd #(
   wire [NPL_FRM_NSTS_W-1:0] frm_nsts = cfg_frm[NPL_FRM_NSTS_LSB+:NPL_FRM_NSTS_W];
 
   reg [NPL_TAP_W:0] sym_len;
+  reg [SLIP_DELAY_W-1:0] slip_delay;
+  wire [NPL_TAP_W:0] sym_len_next = {4'd0, frm_k} << frm_llog2;
+  wire [NPL_TAP_W:0] slip_span = sym_len_next - ({{NPL_TAP_W{1'b0}}, 1'b1} << (frm_llog2 + 3'd1));
 
+  // A slip counts for the symbol whose correlation window at the peak tap it enters before the middle.
+  // The delay is taken while the receiver is idle and held through a receive.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sym_len <= 11'd508;
-    else sym_len <= {4'd0, frm_k} << frm_llog2;
+    if (!rst_n) begin
+      sym_len    <= 11'd508;
+      slip_delay <= 7'd43;
+    end else begin
+      sym_len <= sym_len_next;
+      if (sfd_phase == NPL_PH_IDLE) slip_delay <= slip_span[SLIP_DELAY_W+3:4] + 7'd4 + trk_peak_tap[9:3];
+    end
   end
 
   // system time, left alone by the soft reset
@@ -151,19 +172,27 @@ module npl_sfd #(
   end
 
   // slips, delayed to line up with the correlator output
-  localparam SLIP_LINE = 1 << NPL_SFD_SLIP_DELAY_W;
+  localparam SLIP_LINE = 1 << SLIP_DELAY_W;
   reg [SLIP_LINE-1:0] slip_line;
   reg [SLIP_LINE-1:0] slip_dir_line;
   reg signed [SIGMA_W-1:0] sigma;
-  wire slip_late = slip_line[cfg_slip_delay];
-  wire slip_dir_late = slip_dir_line[cfg_slip_delay];
+  wire slip_late = slip_line[slip_delay];
+  wire slip_dir_late = slip_dir_line[slip_delay];
+
+  // The grid of the first accumulated beat already holds the slips that left the realigner up to six
+  // cycles before it (see fill_s1), so those are dropped from the line there and counted once.
+  localparam GRID_KEEP = 6;
+  reg grid_run;
+  wire grid_first;
+  wire [SLIP_LINE-1:0] slip_next = {slip_line[SLIP_LINE-2:0], trk_slip && !srst};
+  wire [SLIP_LINE-1:0] slip_keep = {{(SLIP_LINE - GRID_KEEP) {1'b0}}, {GRID_KEEP{1'b1}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slip_line     <= {SLIP_LINE{1'b0}};
       slip_dir_line <= {SLIP_LINE{1'b0}};
     end else begin
-      slip_line     <= {slip_line[SLIP_LINE-2:0], trk_slip && !srst};
+      slip_line     <= grid_first ? slip_next & slip_keep : slip_next;
       slip_dir_line <= {slip_dir_line[SLIP_LINE-2:0], trk_slip_dir};
     end
   end
@@ -299,16 +328,26 @@ module npl_sfd #(
   reg [NPL_TAP_W:0] noise_start;
   reg [NPL_TAP_W:0] noise_end;
 
+  // early and late halves of the peak window, the middle tap of an odd window in neither
+  reg [LANES-1:0] in_early;
+  reg [LANES-1:0] in_late;
+  reg [NPL_TAP_W:0] half_low;
+  reg [NPL_TAP_W:0] half_high;
+
   always @(*) begin
-    win_end = {1'b0, cfg_peak_tap} + {8'd0, cfg_zk_win};
-    noise_start = {1'b0, cfg_peak_tap} + {1'b0, sym_len[NPL_TAP_W:1]};
+    win_end = {1'b0, trk_peak_tap} + {8'd0, cfg_zk_win};
+    half_low = {1'b0, trk_peak_tap} + {9'd0, cfg_zk_win[NPL_SFD_ZK_WIN_W-1:1]};
+    half_high = win_end - {9'd0, cfg_zk_win[NPL_SFD_ZK_WIN_W-1:1]};
+    noise_start = {1'b0, trk_peak_tap} + {1'b0, sym_len[NPL_TAP_W:1]};
     if (noise_start >= sym_len) noise_start = noise_start - sym_len;
     noise_end = noise_start + {8'd0, cfg_zk_win};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_tap = tap_ext + lane[NPL_TAP_W:0];
       if (lane_tap >= sym_len) lane_tap = lane_tap - sym_len;
-      in_win[lane] = vld_s1 && (mode_s1 == NPL_MF_PRE) && (lane_tap >= {1'b0, cfg_peak_tap}) && (lane_tap < win_end);
+      in_win[lane] = vld_s1 && (mode_s1 == NPL_MF_PRE) && (lane_tap >= {1'b0, trk_peak_tap}) && (lane_tap < win_end);
       win_last[lane] = in_win[lane] && (lane_tap + 1'b1 == win_end);
+      in_early[lane] = in_win[lane] && (lane_tap < half_low);
+      in_late[lane] = in_win[lane] && (lane_tap >= half_high);
       in_noise[lane] = vld_s1 && (mode_s1 == NPL_MF_PRE) && (lane_tap >= noise_start) && (lane_tap < noise_end);
       noise_last[lane] = in_noise[lane] && (lane_tap + 1'b1 == noise_end);
     end
@@ -375,6 +414,25 @@ module npl_sfd #(
     noise_q_s2 <= noise_q_sum;
   end
 
+  reg signed [NPL_ZK_W-1:0] half_i_sum;
+  reg signed [NPL_ZK_W-1:0] half_q_sum;
+  reg signed [NPL_ZK_W-1:0] half_i_s2;
+  reg signed [NPL_ZK_W-1:0] half_q_s2;
+
+  always @(*) begin
+    half_i_sum = {NPL_ZK_W{1'b0}};
+    half_q_sum = {NPL_ZK_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      half_i_sum = half_i_sum + lane_wide(mf_i_s1, in_late, lane) - lane_wide(mf_i_s1, in_early, lane);
+      half_q_sum = half_q_sum + lane_wide(mf_q_s1, in_late, lane) - lane_wide(mf_q_s1, in_early, lane);
+    end
+  end
+
+  always @(posedge clk) begin
+    half_i_s2 <= half_i_sum;
+    half_q_s2 <= half_q_sum;
+  end
+
   always @(posedge clk) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
       pair_i_s2[lane] <= lane_value(
@@ -392,6 +450,8 @@ module npl_sfd #(
 
   reg signed [NPL_ZK_W-1:0] z_i;
   reg signed [NPL_ZK_W-1:0] z_q;
+  reg signed [NPL_ZK_W-1:0] dz_i;
+  reg signed [NPL_ZK_W-1:0] dz_q;
   reg z_open;
   reg z_done;
   function signed [NPL_ZK_W-1:0] pair_ext;
@@ -424,6 +484,8 @@ module npl_sfd #(
     if (!rst_n) begin
       z_i    <= {NPL_ZK_W{1'b0}};
       z_q    <= {NPL_ZK_W{1'b0}};
+      dz_i   <= {NPL_ZK_W{1'b0}};
+      dz_q   <= {NPL_ZK_W{1'b0}};
       z_open <= 1'b0;
       z_done <= 1'b0;
     end else if (srst) begin
@@ -434,6 +496,8 @@ module npl_sfd #(
       if (any_s2) begin
         z_i    <= (z_open ? z_i : {NPL_ZK_W{1'b0}}) + quad_i;
         z_q    <= (z_open ? z_q : {NPL_ZK_W{1'b0}}) + quad_q;
+        dz_i   <= (z_open ? dz_i : {NPL_ZK_W{1'b0}}) + half_i_s2;
+        dz_q   <= (z_open ? dz_q : {NPL_ZK_W{1'b0}}) + half_q_s2;
         z_open <= !last_s2;
       end
     end
@@ -441,6 +505,8 @@ module npl_sfd #(
 
   reg signed [NPL_ZK_W-1:0] noise_i;
   reg signed [NPL_ZK_W-1:0] noise_q;
+  reg signed [NPL_ZK_W-1:0] noise_hold_i;
+  reg signed [NPL_ZK_W-1:0] noise_hold_q;
   reg noise_open;
   reg noise_done;
 
@@ -449,12 +515,18 @@ module npl_sfd #(
       noise_i    <= {NPL_ZK_W{1'b0}};
       noise_q    <= {NPL_ZK_W{1'b0}};
       noise_open <= 1'b0;
+      noise_hold_i <= {NPL_ZK_W{1'b0}};
+      noise_hold_q <= {NPL_ZK_W{1'b0}};
       noise_done <= 1'b0;
     end else if (srst) begin
       noise_open <= 1'b0;
       noise_done <= 1'b0;
     end else begin
       noise_done <= noise_any_s2 && noise_last_s2;
+      if (noise_done) begin
+        noise_hold_i <= noise_i;
+        noise_hold_q <= noise_q;
+      end
       if (noise_any_s2) begin
         noise_i    <= (noise_open ? noise_i : {NPL_ZK_W{1'b0}}) + noise_i_s2;
         noise_q    <= (noise_open ? noise_q : {NPL_ZK_W{1'b0}}) + noise_q_s2;
@@ -484,6 +556,8 @@ module npl_sfd #(
   reg done_s4;
   reg signed [NPL_ZK_W-1:0] z_i_s4;
   reg signed [NPL_ZK_W-1:0] z_q_s4;
+  reg signed [NPL_ZK_W-1:0] dz_i_s4;
+  reg signed [NPL_ZK_W-1:0] dz_q_s4;
 
   reg noise_s4;
 
@@ -504,6 +578,8 @@ module npl_sfd #(
     proj_q_s4 <= z_q * rn_q;
     z_i_s4    <= z_i;
     z_q_s4    <= z_q;
+    dz_i_s4   <= dz_i;
+    dz_q_s4   <= dz_q;
   end
 
   wire [E_W-1:0] energy = sq_i_s4 + sq_q_s4;
@@ -615,12 +691,12 @@ module npl_sfd #(
   reg [2:0] bnd_lane;
   reg [2:0] start_lane_q;
   reg [NPL_TS_W-1:0] grid_time;
-  reg grid_run;
 
   // Time of a beat on the unslipped grid: the first beat after lock keeps its system time and every later
   // beat adds one cycle, because the realigner takes slips up in its buffer and a beat always carries eight
   // grid samples.
   // The first beat is moved back by the samples that the realigner held when it sent that word.
+  assign grid_first = (sfd_phase == NPL_PH_ACCUM) && vld_s1 && !grid_run;
   wire [NPL_TS_W-1:0] beat_grid_time = grid_run ? grid_time + NPL_TICK_CYCLE :
                                                   time_s1 - {{(NPL_TS_W - 14) {1'b0}}, fill_s1, 7'd0};
   reg [CYC_W-1:0] bnd_rel_cyc;
@@ -637,7 +713,7 @@ module npl_sfd #(
   wire [NPL_CYC_W-1:0] rel_cyc = start_cyc - first_cyc;
 
   // lanes are 0 to 7, the history keeps 15 older classes and offsets stay under 2^24 cycles
-  wire unused_bits = &{1'b0, start_lane[NPL_TAP_W:3], energy_step[E_W], hist[2*NPL_SFD_MAX-1:2*NPL_SFD_MAX-2],
+  wire unused_bits = &{1'b0, slip_span[3:0], start_lane[NPL_TAP_W:3], energy_step[E_W], hist[2*NPL_SFD_MAX-1:2*NPL_SFD_MAX-2],
                        rel_cyc[NPL_CYC_W-1:CYC_W]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -650,7 +726,7 @@ module npl_sfd #(
       start_sigma  <= {SIGMA_W{1'b0}};
       start_cyc    <= {NPL_CYC_W{1'b0}};
     end else begin
-      if (sfd_phase == NPL_PH_LOCK) sigma <= {SIGMA_W{1'b0}};
+      if (sfd_phase == NPL_PH_LOCK || (sfd_phase == NPL_PH_ACCUM && !grid_run)) sigma <= {SIGMA_W{1'b0}};
       else if (slip_late) sigma <= slip_dir_late ? sigma + 1'b1 : sigma - 1'b1;
       if (sfd_phase != NPL_PH_ACCUM) grid_run <= 1'b0;
       else if (vld_s1) begin
@@ -694,6 +770,11 @@ module npl_sfd #(
       sfd_zk_vld     <= 1'b0;
       sfd_zk_i       <= {NPL_ZK_W{1'b0}};
       sfd_zk_q       <= {NPL_ZK_W{1'b0}};
+      sfd_zk_diff_i  <= {NPL_ZK_W{1'b0}};
+      sfd_zk_diff_q  <= {NPL_ZK_W{1'b0}};
+      sfd_zk_noise_i <= {NPL_ZK_W{1'b0}};
+      sfd_zk_noise_q <= {NPL_ZK_W{1'b0}};
+      sfd_zk_split   <= 1'b0;
       sfd_zk_commit  <= 1'b0;
       sfd_sfd_det    <= 1'b0;
     end else if (srst || sfd_phase == NPL_PH_IDLE || sfd_phase == NPL_PH_SEARCH) begin
@@ -718,6 +799,11 @@ module npl_sfd #(
       sfd_zk_vld     <= done_s4 && (sfd_phase == NPL_PH_LOCK || in_accum);
       sfd_zk_i       <= z_i_s4;
       sfd_zk_q       <= z_q_s4;
+      sfd_zk_diff_i  <= dz_i_s4;
+      sfd_zk_diff_q  <= dz_q_s4;
+      sfd_zk_noise_i <= noise_hold_i;
+      sfd_zk_noise_q <= noise_hold_q;
+      sfd_zk_split   <= cfg_zk_win > 3'd1;
       sfd_zk_commit  <= commit_now;
       sfd_commit_vld <= done_s4 && in_accum;
       sfd_commit     <= commit_now;

@@ -74,6 +74,7 @@ module npl_top #(
   wire                                       trk_slip;
   wire                                       trk_slip_dir;
   wire [6:0]                                 trk_fill;
+  wire [NPL_TAP_W-1:0]                       trk_peak_tap;
   wire                                       trk_lock;
   wire                                       trk_ppm_vld;
   wire [NPL_PPM_W-1:0]                       trk_ppm;
@@ -122,6 +123,11 @@ module npl_top #(
   wire [NPL_ZK_W-1:0]                        sfd_zk_i;
   wire [NPL_ZK_W-1:0]                        sfd_zk_q;
   wire                                       sfd_zk_commit;
+  wire [NPL_ZK_W-1:0]                        sfd_zk_diff_i;
+  wire [NPL_ZK_W-1:0]                        sfd_zk_diff_q;
+  wire [NPL_ZK_W-1:0]                        sfd_zk_noise_i;
+  wire [NPL_ZK_W-1:0]                        sfd_zk_noise_q;
+  wire                                       sfd_zk_split;
   wire                                       sfd_sfd_det;
   wire                                       sfd_fp_start;
   wire                                       sfd_fp_bank;
@@ -299,6 +305,11 @@ module npl_top #(
       .sfd_zk_i       (sfd_zk_i),
       .sfd_zk_q       (sfd_zk_q),
       .sfd_zk_commit  (sfd_zk_commit),
+      .sfd_zk_diff_i  (sfd_zk_diff_i),
+      .sfd_zk_diff_q  (sfd_zk_diff_q),
+      .sfd_zk_noise_i (sfd_zk_noise_i),
+      .sfd_zk_noise_q (sfd_zk_noise_q),
+      .sfd_zk_split   (sfd_zk_split),
       .sfd_sfd_det    (sfd_sfd_det),
       .trk_vld        (trk_vld),
       .trk_i          (trk_i),
@@ -307,6 +318,7 @@ module npl_top #(
       .trk_slip       (trk_slip),
       .trk_slip_dir   (trk_slip_dir),
       .trk_fill       (trk_fill),
+      .trk_peak_tap   (trk_peak_tap),
       .trk_lock       (trk_lock),
       .trk_ppm_vld    (trk_ppm_vld),
       .trk_ppm        (trk_ppm),
@@ -412,6 +424,7 @@ module npl_top #(
       .trk_slip         (trk_slip),
       .trk_slip_dir     (trk_slip_dir),
       .trk_fill         (trk_fill),
+      .trk_peak_tap     (trk_peak_tap),
       .trk_ppm_vld      (trk_ppm_vld),
       .trk_ppm          (trk_ppm),
       .fp_done          (fp_done),
@@ -433,6 +446,11 @@ module npl_top #(
       .sfd_zk_i         (sfd_zk_i),
       .sfd_zk_q         (sfd_zk_q),
       .sfd_zk_commit    (sfd_zk_commit),
+      .sfd_zk_diff_i    (sfd_zk_diff_i),
+      .sfd_zk_diff_q    (sfd_zk_diff_q),
+      .sfd_zk_noise_i   (sfd_zk_noise_i),
+      .sfd_zk_noise_q   (sfd_zk_noise_q),
+      .sfd_zk_split     (sfd_zk_split),
       .sfd_sfd_det      (sfd_sfd_det),
       .sfd_fp_start     (sfd_fp_start),
       .sfd_fp_bank      (sfd_fp_bank),

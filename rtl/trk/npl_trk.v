@@ -22,6 +22,11 @@ module npl_trk (
     sfd_zk_i,
     sfd_zk_q,
     sfd_zk_commit,
+    sfd_zk_diff_i,
+    sfd_zk_diff_q,
+    sfd_zk_noise_i,
+    sfd_zk_noise_q,
+    sfd_zk_split,
     sfd_sfd_det,
     trk_vld,
     trk_i,
@@ -30,6 +35,7 @@ module npl_trk (
     trk_slip,
     trk_slip_dir,
     trk_fill,
+    trk_peak_tap,
     trk_lock,
     trk_ppm_vld,
     trk_ppm,
@@ -66,6 +72,11 @@ module npl_trk (
   input wire [NPL_ZK_W-1:0] sfd_zk_i;
   input wire [NPL_ZK_W-1:0] sfd_zk_q;
   input wire sfd_zk_commit;
+  input wire [NPL_ZK_W-1:0] sfd_zk_diff_i;
+  input wire [NPL_ZK_W-1:0] sfd_zk_diff_q;
+  input wire [NPL_ZK_W-1:0] sfd_zk_noise_i;
+  input wire [NPL_ZK_W-1:0] sfd_zk_noise_q;
+  input wire sfd_zk_split;
   input wire sfd_sfd_det;
   output wire trk_vld;
   output wire [NPL_LANES*NPL_TRK_W-1:0] trk_i;
@@ -74,6 +85,7 @@ module npl_trk (
   output wire trk_slip;
   output wire trk_slip_dir;
   output wire [6:0] trk_fill;
+  output reg [NPL_TAP_W-1:0] trk_peak_tap;
   output wire trk_lock;
   output wire trk_ppm_vld;
   output wire [NPL_PPM_W-1:0] trk_ppm;
@@ -83,9 +95,9 @@ module npl_trk (
   localparam FREQ_W = 24;
   localparam DRIFT_W = 42;
   localparam BUFFER_DEPTH = 64;
+  localparam [NPL_TAP_W-1:0] PEAK_TAP_MAX = 10'd64;
 
   // configuration
-  wire [NPL_TAP_W-1:0] peak_tap = cfg[NPL_TRK_PEAK_TAP_LSB+:NPL_TAP_W];
   wire                 fine_d8 = cfg[NPL_TRK_FINE_D8];
   wire [          1:0] fine_pairs = cfg[NPL_TRK_FINE_PAIRS_LSB+:NPL_TRK_FINE_PAIRS_W];
   wire [          3:0] zk_skip = cfg[NPL_TRK_ZK_SKIP_LSB+:NPL_TRK_ZK_SKIP_W];
@@ -106,13 +118,20 @@ module npl_trk (
   reg  [NPL_TAP_W-1:0] period;
   reg                  half_segment;
 
+  // the code boundary is placed P/8 into the grid, rounded up to a lane multiple and at most 64
+  wire [NPL_TAP_W-1:0] period_next = {3'd0, code_len} << spread_log2;
+  wire [NPL_TAP_W-1:0] peak_blocks = {6'd0, period_next[NPL_TAP_W-1:6]} + {9'd0, |period_next[5:0]};
+  wire [NPL_TAP_W-1:0] peak_round = peak_blocks << 3;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       period       <= {NPL_TAP_W{1'b0}};
       half_segment <= 1'b0;
+      trk_peak_tap <= PEAK_TAP_MAX;
     end else begin
-      period       <= {3'd0, code_len} << spread_log2;
-      half_segment <= (({3'd0, code_len} << spread_log2) > 10'd508);
+      period       <= period_next;
+      half_segment <= (period_next > 10'd508);
+      if (sfd_phase == NPL_PH_IDLE) trk_peak_tap <= (peak_round > PEAK_TAP_MAX) ? PEAK_TAP_MAX : peak_round;
     end
   end
 
@@ -128,6 +147,12 @@ module npl_trk (
   wire [       31:0] phase_step;
   wire               lock_req;
   wire [DRIFT_W-1:0] drift_rate;
+  wire               adjust_vld;
+  wire [DRIFT_W-1:0] adjust;
+  wire [        9:0] drift_mid;
+  wire               window_slip;
+  wire [        7:0] timing_last;
+  wire [        3:0] timing_count;
   wire               trim_vld;
   wire [       15:0] trim_delta;
   wire               fine_done;
@@ -163,6 +188,13 @@ module npl_trk (
       .zk_i           (sfd_zk_i),
       .zk_q           (sfd_zk_q),
       .zk_commit      (sfd_zk_commit),
+      .zk_diff_i      (sfd_zk_diff_i),
+      .zk_diff_q      (sfd_zk_diff_q),
+      .zk_noise_i     (sfd_zk_noise_i),
+      .zk_noise_q     (sfd_zk_noise_q),
+      .zk_split       (sfd_zk_split),
+      .drift_mid      (drift_mid),
+      .window_slip    (window_slip),
       .sfd_det        (sfd_sfd_det),
       .freq_load      (freq_load),
       .freq_est       (freq_est),
@@ -173,6 +205,10 @@ module npl_trk (
       .ppm_vld        (trk_ppm_vld),
       .ppm            (trk_ppm),
       .drift_rate     (drift_rate),
+      .adjust_vld     (adjust_vld),
+      .adjust         (adjust),
+      .timing_last    (timing_last),
+      .timing_count   (timing_count),
       .trim_vld       (trim_vld),
       .trim_delta     (trim_delta),
       .fine_done      (fine_done),
@@ -230,9 +266,11 @@ module npl_trk (
       .period      (period),
       .lock_req    (lock_req),
       .det_tap     (acq_det_tap),
-      .peak_tap    (peak_tap),
+      .peak_tap    (trk_peak_tap),
       .release_lock(!frame_active),
       .drift_rate  (slip_en ? drift_rate : {DRIFT_W{1'b0}}),
+      .adjust_vld  (slip_en && adjust_vld),
+      .adjust      (adjust),
       .locked      (locked),
       .out_vld     (trk_vld),
       .out_i       (trk_i),
@@ -241,7 +279,9 @@ module npl_trk (
       .slip        (trk_slip),
       .slip_dir    (trk_slip_dir),
       .fill        (fill),
-      .overflow    (overflow)
+      .overflow    (overflow),
+      .drift_mid   (drift_mid),
+      .window_slip (window_slip)
   );
 
   assign trk_fill = fill;
@@ -277,9 +317,9 @@ module npl_trk (
   end
 
   // status
-  assign trk_stat[31:0]   = {slip_count, 4'd0, zk_missed, overflow, fine_done, locked, trk_ppm};
+  assign trk_stat[31:0]   = {slip_count, timing_count, zk_missed, overflow, fine_done, locked, trk_ppm};
   assign trk_stat[63:32]  = {{(32 - FREQ_W) {nco_freq[FREQ_W-1]}}, nco_freq};
   assign trk_stat[95:64]  = fit_slope;
-  assign trk_stat[127:96] = {8'd0, trk_trim, fill, fit_count};
+  assign trk_stat[127:96] = {timing_last, trk_trim, fill, fit_count};
 
 endmodule

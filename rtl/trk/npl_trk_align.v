@@ -17,6 +17,8 @@ module npl_trk_align #(
     input  wire [         TAP_W-1:0] peak_tap,
     input  wire                      release_lock,
     input  wire [       DRIFT_W-1:0] drift_rate,
+    input  wire                      adjust_vld,
+    input  wire [       DRIFT_W-1:0] adjust,
     output reg                       locked,
     output reg                       out_vld,
     output reg  [LANES*SAMPLE_W-1:0] out_i,
@@ -25,7 +27,9 @@ module npl_trk_align #(
     output reg                       slip,
     output reg                       slip_dir,
     output reg  [               6:0] fill,
-    output reg                       overflow
+    output reg                       overflow,
+    output reg  [    DRIFT_W-33:0] drift_mid,
+    output reg                       window_slip
 );
 
   localparam SRC_N = LANES + 1;
@@ -84,7 +88,8 @@ module npl_trk_align #(
   reg signed [DRIFT_W-1:0] drift;
   reg slip_pending;
   reg slip_pending_drop;
-  wire signed [DRIFT_W-1:0] drift_next = drift + $signed(drift_rate);
+  wire signed [DRIFT_W-1:0] drift_next = drift + (in_vld ? $signed(drift_rate) : {DRIFT_W{1'b0}}) +
+                                        (adjust_vld ? $signed(adjust) : {DRIFT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,15 +100,15 @@ module npl_trk_align #(
       drift             <= {DRIFT_W{1'b0}};
       slip_pending      <= 1'b0;
       slip_pending_drop <= 1'b0;
-    end else if (in_vld) begin
-      if (slip_pending) begin
-        slip_pending <= 1'b0;
+    end else if (in_vld || adjust_vld) begin
+      if (slip_pending || !in_vld) begin
+        slip_pending <= slip_pending && !in_vld;
         drift        <= drift_next;
       end else if (drift_next >= $signed(HALF_SAMPLE)) begin
         slip_pending      <= 1'b1;
         slip_pending_drop <= 1'b0;
         drift             <= drift_next - $signed(ONE_SAMPLE);
-      end else if (drift_next <= -$signed(HALF_SAMPLE)) begin
+      end else if (drift_next < -$signed(HALF_SAMPLE)) begin
         slip_pending      <= 1'b1;
         slip_pending_drop <= 1'b1;
         drift             <= drift_next + $signed(ONE_SAMPLE);
@@ -163,6 +168,42 @@ module npl_trk_align #(
   wire [  TAP_W:0] tap_step_raw = {1'b0, word_tap} + (emit ? {{(TAP_W - 3) {1'b0}}, 4'd8} : {(TAP_W + 1) {1'b0}});
   wire [TAP_W-1:0] tap_next = wrap(tap_step_raw, period);
   wire [7:0] fill_raw = emit ? total - 8'd8 : total;
+
+  // The drift is latched as the middle of the correlation window of the next z_k leaves, half a symbol
+  // after the peak tap, and a window that took a slip is flagged as the peak tap passes again.
+  reg  [TAP_W-1:0] mid_tap;
+  reg              slip_seen;
+  wire [TAP_W:0] mid_raw = {1'b0, peak_tap} + {2'b00, period[TAP_W-1:1]};
+  wire [TAP_W:0] mid_gap_raw = {1'b0, mid_tap} + {1'b0, period} - {1'b0, word_tap};
+  wire [TAP_W-1:0] mid_gap = wrap(mid_gap_raw, period);
+  wire [TAP_W:0] peak_gap_raw = {1'b0, peak_tap} + {1'b0, period} - {1'b0, word_tap};
+  wire [TAP_W-1:0] peak_gap = wrap(peak_gap_raw, period);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_tap     <= {TAP_W{1'b0}};
+      drift_mid   <= {(DRIFT_W - 32) {1'b0}};
+      slip_seen   <= 1'b0;
+      window_slip <= 1'b0;
+    end else begin
+      mid_tap <= wrap(mid_raw, period);
+      if (srst || !locked) begin
+        drift_mid   <= {(DRIFT_W - 32) {1'b0}};
+        slip_seen   <= 1'b0;
+        window_slip <= 1'b0;
+      end else begin
+        if (emit && mid_gap < LANES) begin
+          drift_mid <= drift[DRIFT_W-1:32];
+        end
+        if (emit && peak_gap < LANES) begin
+          window_slip <= slip_seen || do_slip;
+          slip_seen   <= 1'b0;
+        end else if (do_slip) begin
+          slip_seen <= 1'b1;
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

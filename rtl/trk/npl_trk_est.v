@@ -26,6 +26,13 @@ module npl_trk_est (
     input  wire [21:0] zk_i,
     input  wire [21:0] zk_q,
     input  wire        zk_commit,
+    input  wire [21:0] zk_diff_i,
+    input  wire [21:0] zk_diff_q,
+    input  wire [21:0] zk_noise_i,
+    input  wire [21:0] zk_noise_q,
+    input  wire        zk_split,
+    input  wire [ 9:0] drift_mid,
+    input  wire        window_slip,
     input  wire        sfd_det,
     output reg         freq_load,
     output reg  [23:0] freq_est,
@@ -36,6 +43,10 @@ module npl_trk_est (
     output reg         ppm_vld,
     output reg  [15:0] ppm,
     output reg  [41:0] drift_rate,
+    output reg         adjust_vld,
+    output reg  [41:0] adjust,
+    output reg  [ 7:0] timing_last,
+    output reg  [ 3:0] timing_count,
     output reg         trim_vld,
     output reg  [15:0] trim_delta,
     output reg         fine_done,
@@ -63,8 +74,8 @@ module npl_trk_est (
   localparam [15:0] PPM_SCALE = 16'd15625;
   // samples from the centre of a correlation window to its z_k, less half a symbol
   localparam [9:0] ZK_LATENCY = 10'd160;
-  // 88 ppm as oscillator frequency times RATIO, the ppm scale being 15625 / 2^42
-  localparam signed [PROD_W-1:0] DRIFT_LIMIT = 68'sd24769797951;
+  // 104 ppm as oscillator frequency times RATIO, the ppm scale being 15625 / 2^42
+  localparam signed [PROD_W-1:0] DRIFT_LIMIT = 68'sd29273397578;
   localparam signed [ANG_W+5:0] SEGMENT_TURN = 22'sd65536;
 
   localparam [1:0] MODE_NONE = 2'd0;
@@ -72,33 +83,43 @@ module npl_trk_est (
   localparam [1:0] MODE_ACCUM = 2'd2;
   localparam [1:0] MODE_DONE = 2'd3;
 
-  localparam [4:0] ST_IDLE = 5'd0;
-  localparam [4:0] ST_QSUM = 5'd1;
-  localparam [4:0] ST_DIFF = 5'd2;
-  localparam [4:0] ST_COARSE_SET = 5'd4;
-  localparam [4:0] ST_ZK = 5'd5;
-  localparam [4:0] ST_ZK_SUM = 5'd6;
-  localparam [4:0] ST_WAIT = 5'd7;
-  localparam [4:0] ST_FINE_SET = 5'd8;
-  localparam [4:0] ST_LS_DEN = 5'd9;
-  localparam [4:0] ST_LS_SXY = 5'd10;
-  localparam [4:0] ST_LS_NUM = 5'd12;
-  localparam [4:0] ST_LS_FREQ = 5'd13;
-  localparam [4:0] ST_LS_DIV = 5'd14;
-  localparam [4:0] ST_LS_PHASE = 5'd15;
-  localparam [4:0] ST_LS_SLOPE = 5'd16;
-  localparam [4:0] ST_COARSE_RANGE = 5'd3;
-  localparam [4:0] ST_ZK_SQ = 5'd21;
-  localparam [4:0] ST_LS_SXX = 5'd22;
-  localparam [4:0] ST_LS_CENTRE = 5'd23;
-  localparam [4:0] ST_LS_OFFSET = 5'd24;
-  localparam [4:0] ST_COARSE_CHECK = 5'd25;
-  localparam [4:0] ST_FEED = 5'd26;
-  localparam [4:0] ST_FIT_ADD = 5'd27;
-  localparam [4:0] ST_RATE = 5'd17;
-  localparam [4:0] ST_PPM = 5'd18;
-  localparam [4:0] ST_PPM_SET = 5'd19;
-  localparam [4:0] ST_TRIM = 5'd20;
+  localparam [5:0] ST_IDLE = 6'd0;
+  localparam [5:0] ST_QSUM = 6'd1;
+  localparam [5:0] ST_DIFF = 6'd2;
+  localparam [5:0] ST_COARSE_SET = 6'd4;
+  localparam [5:0] ST_ZK = 6'd5;
+  localparam [5:0] ST_ZK_SUM = 6'd6;
+  localparam [5:0] ST_WAIT = 6'd7;
+  localparam [5:0] ST_FINE_SET = 6'd8;
+  localparam [5:0] ST_LS_DEN = 6'd9;
+  localparam [5:0] ST_LS_SXY = 6'd10;
+  localparam [5:0] ST_LS_NUM = 6'd12;
+  localparam [5:0] ST_LS_FREQ = 6'd13;
+  localparam [5:0] ST_LS_DIV = 6'd14;
+  localparam [5:0] ST_LS_PHASE = 6'd15;
+  localparam [5:0] ST_LS_SLOPE = 6'd16;
+  localparam [5:0] ST_COARSE_RANGE = 6'd3;
+  localparam [5:0] ST_ZK_SQ = 6'd21;
+  localparam [5:0] ST_LS_SXX = 6'd22;
+  localparam [5:0] ST_LS_CENTRE = 6'd23;
+  localparam [5:0] ST_LS_OFFSET = 6'd24;
+  localparam [5:0] ST_COARSE_CHECK = 6'd25;
+  localparam [5:0] ST_FEED = 6'd26;
+  localparam [5:0] ST_FIT_ADD = 6'd27;
+  localparam [5:0] ST_RATE = 6'd17;
+  localparam [5:0] ST_PPM = 6'd18;
+  localparam [5:0] ST_PPM_SET = 6'd19;
+  localparam [5:0] ST_TRIM = 6'd20;
+  localparam [5:0] ST_OFF_START = 6'd28;
+  localparam [5:0] ST_OFF_P1 = 6'd29;
+  localparam [5:0] ST_OFF_P2 = 6'd30;
+  localparam [5:0] ST_OFF_E1 = 6'd31;
+  localparam [5:0] ST_OFF_E2 = 6'd32;
+  localparam [5:0] ST_OFF_N1 = 6'd33;
+  localparam [5:0] ST_OFF_N2 = 6'd34;
+  localparam [5:0] ST_OFF_N3 = 6'd35;
+  localparam [5:0] ST_OFF_BLOCK = 6'd36;
+  localparam [5:0] ST_OFF_W = 6'd37;
 
   integer k;
 
@@ -198,12 +219,12 @@ module npl_trk_est (
   reg [3:0] ring_count;
   reg [3:0] pairs;
   reg signed [ANG_W+3:0] fine_sum;
-  wire [3:0] fine_d = fine_d8 ? 4'd8 : 4'd4;
   reg det_strong;
+  wire [3:0] fine_d = det_strong ? 4'd2 : fine_d8 ? 4'd8 : 4'd4;
   wire [3:0] fine_m = det_strong ? 4'd1 : 4'd1 << fine_pairs_log2;
   wire signed [ANG_W-1:0] fine_step = $signed(atan_angle - ring[fine_d-1]);
   wire signed [ANG_W+3:0] fine_sum_next = fine_sum + {{4{fine_step[ANG_W-1]}}, fine_step};
-  wire signed [ANG_W+3:0] fine_mean = fine_sum_next >>> fine_pairs_log2;
+  wire signed [ANG_W+3:0] fine_mean = fine_sum_next >>> (det_strong ? 2'd0 : fine_pairs_log2);
   reg [ANG_W-1:0] last_angle;
   reg [ANG_W-1:0] fit_angle;
   reg signed [Y_W-1:0] phase_y;
@@ -240,20 +261,119 @@ module npl_trk_est (
   reg signed [23:0] freq_step;
   reg from_fit;
 
+  // sample timing loop: blocks of four z_k, each giving the offset of the pulse from the window centre
+  localparam OFF_W = 16;
+  localparam OFF_S_W = 36;
+  localparam OFF_D_W = 12;
+  localparam OFF_W_W = 46;
+  localparam OFF_NUM_W = 47;
+  localparam OFF_REM_W = 48;
+  localparam [2:0] OFF_BLOCK = 3'd4;
+  // G = 35/64 sample in 2^-8 sample, and the largest correction, one sample
+  localparam signed [MUL_B_W-1:0] OFF_GAIN = 18'sd140;
+  localparam [9:0] OFF_LIMIT = 10'd256;
+
+  reg [2:0] off_count;
+  reg off_first;
+  reg [3:0] off_shift;
+  reg off_measure;
+  reg off_then_fit;
+  reg signed [21:0] off_work_di;
+  reg signed [21:0] off_work_dq;
+  reg signed [21:0] off_work_ni;
+  reg signed [21:0] off_work_nq;
+  reg signed [9:0] off_work_mid;
+  reg signed [OFF_W-1:0] off_zi;
+  reg signed [OFF_W-1:0] off_zq;
+  reg signed [OFF_W-1:0] off_di;
+  reg signed [OFF_W-1:0] off_dq;
+  reg signed [OFF_W-1:0] off_ni;
+  reg signed [OFF_W-1:0] off_nq;
+  reg signed [OFF_S_W-1:0] off_sum_p;
+  reg signed [OFF_S_W-1:0] off_sum_e;
+  reg [OFF_S_W-1:0] off_sum_z;
+  reg signed [OFF_W_W-1:0] off_sum_w;
+  reg [31:0] off_energy;
+  reg signed [32:0] off_weight;
+  reg off_decide;
+  reg signed [ANG_W+3:0] off_fine_mean;
+
+  // divider, which runs beside the sequencer
+  reg div_run;
+  reg div_done;
+  reg div_neg_x;
+  reg [1:0] div_gain;
+  reg [OFF_REM_W-1:0] off_rem;
+  reg [OFF_S_W-1:0] off_den;
+  reg [9:0] off_quo;
+  reg [3:0] off_step;
+
+  function [4:0] leading_one;
+    input [21:0] value;
+    integer b;
+    begin
+      leading_one = 5'd0;
+      for (b = 0; b < 22; b = b + 1) begin
+        if (value[b]) leading_one = b[4:0];
+      end
+    end
+  endfunction
+
+  function signed [OFF_W-1:0] scaled;
+    input signed [23:0] value;
+    input [3:0] shift;
+    reg signed [23:0] moved;
+    begin
+      moved = value >>> shift;
+      if (moved > 24'sd32767) scaled = 16'sd32767;
+      else if (moved < -24'sd32768) scaled = -16'sd32768;
+      else scaled = moved[OFF_W-1:0];
+    end
+  endfunction
+
+  wire [21:0] zk_mag_i = atan_re[23] ? -atan_re[21:0] : atan_re[21:0];
+  wire [21:0] zk_mag_q = atan_im[23] ? -atan_im[21:0] : atan_im[21:0];
+  wire [4:0] zk_lead = leading_one(zk_mag_i | zk_mag_q);
+  wire [3:0] off_shift_first = (zk_lead > 5'd10) ? zk_lead[3:0] - 4'd10 : 4'd0;
+  wire [3:0] off_shift_use = (off_count == 3'd0) ? off_shift_first : off_shift;
+  wire signed [OFF_NUM_W-1:0] off_num = $signed(mul_p[OFF_NUM_W-1:0]) + {off_sum_w[OFF_W_W-1], off_sum_w};
+  wire [OFF_REM_W-1:0] off_num_mag = off_num[OFF_NUM_W-1] ? -{{(OFF_REM_W - OFF_NUM_W) {off_num[OFF_NUM_W-1]}}, off_num}
+                                                           : {{(OFF_REM_W - OFF_NUM_W) {1'b0}}, off_num};
+  wire [OFF_REM_W-1:0] off_den_wide = {{(OFF_REM_W - OFF_S_W) {1'b0}}, off_sum_e[OFF_S_W-1:0]};
+  wire off_weak = off_sum_e[OFF_S_W-1] || (off_sum_e[OFF_S_W-1:0] <= {3'd0, off_sum_z[OFF_S_W-1:3]});
+  // signal at least 6 dB over the window noise: 5 Se >= 4 Sz
+  wire off_strong = ({off_sum_e, 2'b00} + {2'b00, off_sum_e}) >= {off_sum_z, 2'b00};
+  wire off_over = off_num_mag >= (off_den_wide << 10);
+  wire [OFF_REM_W-1:0] off_trial = {{(OFF_REM_W - OFF_S_W) {1'b0}}, off_den} << off_step;
+  wire off_take = off_rem >= off_trial;
+
+  // c = -g (G Sp + Sw) / Se in 2^-8 sample, g of 1, 1/2 or 1/4, clipped to one sample
+  wire signed [OFF_D_W+1:0] off_c_full = div_neg_x ? $signed({4'd0, off_quo}) : -$signed({4'd0, off_quo});
+  wire signed [OFF_D_W+1:0] off_c_gain = off_c_full >>> div_gain;
+  wire signed [OFF_D_W+1:0] off_limit_wide = {{(OFF_D_W - 8) {1'b0}}, OFF_LIMIT};
+  wire signed [9:0] off_c = (off_c_gain > off_limit_wide) ? $signed(OFF_LIMIT) :
+                            (off_c_gain < -off_limit_wide) ? -$signed(OFF_LIMIT) : off_c_gain[9:0];
+
   // pending events
   reg det_pending;
   reg zk_pending;
   reg [21:0] zk_hold_i;
   reg [21:0] zk_hold_q;
   reg zk_hold_commit;
+  reg [21:0] zk_hold_di;
+  reg [21:0] zk_hold_dq;
+  reg [9:0] zk_hold_mid;
+  reg [21:0] zk_hold_ni;
+  reg [21:0] zk_hold_nq;
+  reg zk_hold_use;
   reg sfd_pending;
 
-  reg [4:0] state;
-  reg [4:0] resume;
+  reg [5:0] state;
+  reg [5:0] resume;
   reg [5:0] mul_shift;
 
   wire [5:0] coarse_shift = {1'b0, recip_shift} + {3'd0, spread_log2} - {5'd0, half_segment};
-  wire [5:0] fine_shift = {1'b0, recip_shift} + {3'd0, spread_log2} + (fine_d8 ? 6'd3 : 6'd2);
+  wire [5:0] fine_shift = {1'b0, recip_shift} + {3'd0, spread_log2} + (det_strong ? 6'd1 : fine_d8 ? 6'd3 : 6'd2);
   wire [5:0] freq_shift = {1'b0, recip_shift} + {3'd0, spread_log2};
   wire signed [PROD_W-1:0] product = mul_p >>> mul_shift;
   wire ppm_over = (product > 68'sd32767) || (product < -68'sd32768);
@@ -271,7 +391,8 @@ module npl_trk_est (
   wire [X_W-1:0] symbol_index_next = (symbol_index == {X_W{1'b1}}) ? symbol_index : symbol_index + 1'b1;
   wire [9:0] symbol_samples = {3'd0, code_len} << spread_log2;
 
-  // a coarse branch beyond 88 ppm is taken one segment turn nearer zero
+  // A coarse branch beyond 104 ppm is taken one segment turn nearer zero. The limit leaves 24 ppm above the
+  // 80 ppm corner for the error of the adjacent-period angle.
   wire signed [ANG_W+5:0] coarse_turned = mul_p[PROD_W-1] ? coarse_angle + SEGMENT_TURN : coarse_angle - SEGMENT_TURN;
   wire coarse_out_of_range = (mul_p > DRIFT_LIMIT) || (mul_p < -DRIFT_LIMIT);
 
@@ -373,6 +494,12 @@ module npl_trk_est (
       zk_hold_i      <= 22'd0;
       zk_hold_q      <= 22'd0;
       zk_hold_commit <= 1'b0;
+      zk_hold_di     <= 22'd0;
+      zk_hold_dq     <= 22'd0;
+      zk_hold_mid    <= 10'd0;
+      zk_hold_ni     <= 22'd0;
+      zk_hold_nq     <= 22'd0;
+      zk_hold_use    <= 1'b0;
       sfd_pending    <= 1'b0;
       freq_load      <= 1'b0;
       freq_est       <= 24'd0;
@@ -383,6 +510,42 @@ module npl_trk_est (
       ppm_vld        <= 1'b0;
       ppm            <= 16'd0;
       drift_rate     <= 42'd0;
+      adjust_vld     <= 1'b0;
+      adjust         <= 42'd0;
+      timing_last    <= 8'd0;
+      timing_count   <= 4'd0;
+      off_count      <= 3'd0;
+      off_first      <= 1'b0;
+      off_shift      <= 4'd0;
+      off_measure    <= 1'b0;
+      off_then_fit   <= 1'b0;
+      off_work_di    <= 22'd0;
+      off_work_dq    <= 22'd0;
+      off_work_ni    <= 22'd0;
+      off_work_nq    <= 22'd0;
+      off_work_mid   <= 10'd0;
+      off_zi         <= {OFF_W{1'b0}};
+      off_zq         <= {OFF_W{1'b0}};
+      off_di         <= {OFF_W{1'b0}};
+      off_dq         <= {OFF_W{1'b0}};
+      off_ni         <= {OFF_W{1'b0}};
+      off_nq         <= {OFF_W{1'b0}};
+      off_sum_p      <= {OFF_S_W{1'b0}};
+      off_sum_e      <= {OFF_S_W{1'b0}};
+      off_sum_z      <= {OFF_S_W{1'b0}};
+      off_sum_w      <= {OFF_W_W{1'b0}};
+      off_energy     <= 32'd0;
+      off_weight     <= 33'd0;
+      off_decide     <= 1'b0;
+      off_fine_mean  <= {(ANG_W + 4) {1'b0}};
+      div_run        <= 1'b0;
+      div_done       <= 1'b0;
+      div_neg_x      <= 1'b0;
+      div_gain       <= 2'd0;
+      off_rem        <= {OFF_REM_W{1'b0}};
+      off_den        <= {OFF_S_W{1'b0}};
+      off_quo        <= 10'd0;
+      off_step       <= 4'd0;
       trim_vld       <= 1'b0;
       trim_delta     <= 16'd0;
       fine_done      <= 1'b0;
@@ -406,6 +569,15 @@ module npl_trk_est (
       lock_pulse  <= 1'b0;
       ppm_vld     <= 1'b0;
       drift_rate  <= 42'd0;
+      adjust_vld  <= 1'b0;
+      div_run     <= 1'b0;
+      div_done    <= 1'b0;
+      off_count   <= 3'd0;
+      off_sum_p   <= {OFF_S_W{1'b0}};
+      off_sum_e   <= {OFF_S_W{1'b0}};
+      off_sum_z   <= {OFF_S_W{1'b0}};
+      off_sum_w   <= {OFF_W_W{1'b0}};
+      off_decide  <= 1'b0;
       trim_vld    <= 1'b0;
       fine_done   <= 1'b0;
       fit_count   <= 9'd0;
@@ -420,6 +592,7 @@ module npl_trk_est (
       lock_pulse <= 1'b0;
       ppm_vld    <= 1'b0;
       trim_vld   <= 1'b0;
+      adjust_vld <= 1'b0;
 
       // events wait while the sequencer is busy
       if (acq_det && searching && mode == MODE_NONE) begin
@@ -444,10 +617,35 @@ module npl_trk_est (
         zk_hold_q      <= zk_q;
         zk_hold_commit <= zk_commit;
         zk_hold_index  <= symbol_index;
+        zk_hold_di     <= zk_diff_i;
+        zk_hold_dq     <= zk_diff_q;
+        zk_hold_mid    <= drift_mid;
+        zk_hold_ni     <= zk_noise_i;
+        zk_hold_nq     <= zk_noise_q;
+        zk_hold_use    <= zk_split && !window_slip;
       end
       if (sfd_det && mode == MODE_ACCUM) begin
         sfd_pending <= 1'b1;
         sfd_index   <= symbol_index;
+      end
+
+      if (div_run) begin
+        if (off_take) begin
+          off_rem <= off_rem - off_trial;
+          off_quo <= off_quo | (10'd1 << off_step);
+        end
+        if (off_step == 4'd0) begin
+          div_run <= 1'b0;
+        end else begin
+          off_step <= off_step - 4'd1;
+        end
+      end
+      div_done <= div_run && off_step == 4'd0;
+      if (div_done) begin
+        adjust_vld   <= 1'b1;
+        adjust       <= {off_c[9:0], 32'd0};
+        timing_last  <= off_c[9:2];
+        timing_count <= (timing_count == 4'hF) ? timing_count : timing_count + 4'd1;
       end
 
       case (state)
@@ -479,6 +677,12 @@ module npl_trk_est (
             zk_pending    <= 1'b0;
             zk_was_commit <= zk_hold_commit;
             zk_index      <= zk_hold_index;
+            off_work_di   <= zk_hold_di;
+            off_work_dq   <= zk_hold_dq;
+            off_work_mid  <= zk_hold_mid;
+            off_work_ni   <= zk_hold_ni;
+            off_work_nq   <= zk_hold_nq;
+            off_measure   <= zk_hold_use;
             atan_start    <= 1'b1;
             atan_re       <= {{2{zk_hold_i[21]}}, zk_hold_i};
             atan_im       <= {{2{zk_hold_q[21]}}, zk_hold_q};
@@ -555,6 +759,15 @@ module npl_trk_est (
           ring_span  <= 14'd0;
           symbol_index <= {X_W{1'b0}};
           from_fit   <= 1'b0;
+          off_count  <= 3'd0;
+          off_first  <= 1'b1;
+          off_sum_p  <= {OFF_S_W{1'b0}};
+          off_sum_e  <= {OFF_S_W{1'b0}};
+          off_sum_z  <= {OFF_S_W{1'b0}};
+          off_sum_w  <= {OFF_W_W{1'b0}};
+          div_run    <= 1'b0;
+          div_done   <= 1'b0;
+          timing_count <= 4'd0;
           state      <= ST_RATE;
         end
 
@@ -575,24 +788,155 @@ module npl_trk_est (
               end
               if (ring_count < fine_d) begin
                 ring_count <= ring_count + 4'd1;
+                off_then_fit <= 1'b0;
+                if (off_measure) begin
+                  state <= ST_OFF_START;
+                end
               end else begin
                 fine_sum <= fine_sum_next;
                 pairs    <= pairs + 4'd1;
-                if (pairs + 4'd1 == fine_m) begin
+                off_then_fit <= 1'b0;
+                off_fine_mean <= fine_mean;
+                if (pairs + 4'd1 == fine_m && off_count >= 3'd2) begin
+                  off_decide <= 1'b1;
+                  mul_a      <= {{(MUL_A_W - OFF_S_W) {off_sum_p[OFF_S_W-1]}}, off_sum_p};
+                  mul_b      <= OFF_GAIN;
+                  resume     <= ST_OFF_BLOCK;
+                  state      <= ST_WAIT;
+                end else if (pairs + 4'd1 == fine_m) begin
                   mul_a     <= {{(MUL_A_W - ANG_W - 20) {fine_mean[ANG_W+3]}}, fine_mean, 16'd0};
                   mul_b     <= recip_b;
                   mul_shift <= fine_shift;
                   resume    <= ST_FINE_SET;
                   state     <= ST_WAIT;
+                end else if (off_measure) begin
+                  state <= ST_OFF_START;
                 end
               end
             end else if (mode == MODE_ACCUM) begin
               if (zk_was_commit) begin
                 fit_angle <= atan_angle;
                 fit_x     <= zk_index;
-                state     <= ST_FIT_ADD;
+              end
+              if (zk_was_commit) begin
+                state <= ST_FIT_ADD;
               end
             end
+          end
+        end
+
+        // timing loop: seven products a z_k, then the numerator of the block
+        ST_OFF_START: begin
+          off_shift <= off_shift_use;
+          off_zi    <= scaled(atan_re, off_shift_use);
+          off_zq    <= scaled(atan_im, off_shift_use);
+          off_di    <= scaled({{2{off_work_di[21]}}, off_work_di}, off_shift_use);
+          off_dq    <= scaled({{2{off_work_dq[21]}}, off_work_dq}, off_shift_use);
+          off_ni    <= scaled({{2{off_work_ni[21]}}, off_work_ni}, off_shift_use);
+          off_nq    <= scaled({{2{off_work_nq[21]}}, off_work_nq}, off_shift_use);
+          state     <= ST_OFF_P1;
+        end
+
+        ST_OFF_P1: begin
+          mul_a     <= {{(MUL_A_W - OFF_W) {off_zi[OFF_W-1]}}, off_zi};
+          mul_b     <= {{(MUL_B_W - OFF_W) {off_di[OFF_W-1]}}, off_di};
+          mul_shift <= 6'd0;
+          resume    <= ST_OFF_P2;
+          state     <= ST_WAIT;
+        end
+
+        ST_OFF_P2: begin
+          off_sum_p <= off_sum_p + {{(OFF_S_W - 32) {mul_p[31]}}, mul_p[31:0]};
+          mul_a     <= {{(MUL_A_W - OFF_W) {off_zq[OFF_W-1]}}, off_zq};
+          mul_b     <= {{(MUL_B_W - OFF_W) {off_dq[OFF_W-1]}}, off_dq};
+          resume    <= ST_OFF_E1;
+          state     <= ST_WAIT;
+        end
+
+        ST_OFF_E1: begin
+          off_sum_p <= off_sum_p + {{(OFF_S_W - 32) {mul_p[31]}}, mul_p[31:0]};
+          mul_a     <= {{(MUL_A_W - OFF_W) {off_zi[OFF_W-1]}}, off_zi};
+          mul_b     <= {{(MUL_B_W - OFF_W) {off_zi[OFF_W-1]}}, off_zi};
+          resume    <= ST_OFF_E2;
+          state     <= ST_WAIT;
+        end
+
+        ST_OFF_E2: begin
+          off_energy <= mul_p[31:0];
+          mul_a      <= {{(MUL_A_W - OFF_W) {off_zq[OFF_W-1]}}, off_zq};
+          mul_b      <= {{(MUL_B_W - OFF_W) {off_zq[OFF_W-1]}}, off_zq};
+          resume     <= ST_OFF_N1;
+          state      <= ST_WAIT;
+        end
+
+        ST_OFF_N1: begin
+          off_sum_z  <= off_sum_z + {{(OFF_S_W - 32) {1'b0}}, off_energy + mul_p[31:0]};
+          off_sum_e  <= off_sum_e + {{(OFF_S_W - 32) {1'b0}}, off_energy + mul_p[31:0]};
+          off_weight <= {1'b0, off_energy + mul_p[31:0]};
+          mul_a      <= {{(MUL_A_W - OFF_W) {off_ni[OFF_W-1]}}, off_ni};
+          mul_b      <= {{(MUL_B_W - OFF_W) {off_ni[OFF_W-1]}}, off_ni};
+          resume     <= ST_OFF_N2;
+          state      <= ST_WAIT;
+        end
+
+        ST_OFF_N2: begin
+          off_sum_e  <= off_sum_e - {{(OFF_S_W - 32) {1'b0}}, mul_p[31:0]};
+          off_weight <= off_weight - {1'b0, mul_p[31:0]};
+          mul_a     <= {{(MUL_A_W - OFF_W) {off_nq[OFF_W-1]}}, off_nq};
+          mul_b     <= {{(MUL_B_W - OFF_W) {off_nq[OFF_W-1]}}, off_nq};
+          resume    <= ST_OFF_N3;
+          state     <= ST_WAIT;
+        end
+
+        ST_OFF_N3: begin
+          off_sum_e  <= off_sum_e - {{(OFF_S_W - 32) {1'b0}}, mul_p[31:0]};
+          off_weight <= off_weight - {1'b0, mul_p[31:0]};
+          mul_a      <= {{(MUL_A_W - 33) {off_weight[32]}}, off_weight - {1'b0, mul_p[31:0]}};
+          mul_b      <= {{(MUL_B_W - 10) {off_work_mid[9]}}, off_work_mid};
+          resume     <= ST_OFF_W;
+          state      <= ST_WAIT;
+        end
+
+        ST_OFF_W: begin
+          off_sum_w <= off_sum_w + $signed(mul_p[OFF_W_W-1:0]);
+          if (off_count + 3'd1 == OFF_BLOCK) begin
+            mul_a  <= {{(MUL_A_W - OFF_S_W) {off_sum_p[OFF_S_W-1]}}, off_sum_p};
+            mul_b  <= OFF_GAIN;
+            resume <= ST_OFF_BLOCK;
+            state  <= ST_WAIT;
+          end else begin
+            off_count <= off_count + 3'd1;
+            state     <= off_then_fit ? ST_FIT_ADD : ST_IDLE;
+          end
+        end
+
+        // The division of the block runs beside the sequencer. A weak block makes no correction, and the
+        // fine decision that closed a short block follows.
+        ST_OFF_BLOCK: begin
+          off_count  <= 3'd0;
+          off_sum_p  <= {OFF_S_W{1'b0}};
+          off_sum_e  <= {OFF_S_W{1'b0}};
+          off_sum_z  <= {OFF_S_W{1'b0}};
+          off_sum_w  <= {OFF_W_W{1'b0}};
+          if (!off_weak) begin
+            div_run   <= 1'b1;
+            div_neg_x <= off_num[OFF_NUM_W-1];
+            div_gain  <= !off_first ? 2'd2 : off_strong ? 2'd0 : 2'd1;
+            off_first <= 1'b0;
+            off_rem   <= off_over ? {OFF_REM_W{1'b0}} : off_num_mag;
+            off_den   <= off_sum_e;
+            off_quo   <= off_over ? 10'h3FF : 10'd0;
+            off_step  <= 4'd9;
+          end
+          if (off_decide) begin
+            off_decide <= 1'b0;
+            mul_a      <= {{(MUL_A_W - ANG_W - 20) {off_fine_mean[ANG_W+3]}}, off_fine_mean, 16'd0};
+            mul_b      <= recip_b;
+            mul_shift  <= fine_shift;
+            resume     <= ST_FINE_SET;
+            state      <= ST_WAIT;
+          end else begin
+            state <= off_then_fit ? ST_FIT_ADD : ST_IDLE;
           end
         end
 

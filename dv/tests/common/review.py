@@ -268,6 +268,42 @@ async def rx_timestamp_slips(dut, ppm_a, ppm_b):
     assert not failures, "; ".join(failures)
 
 
+async def rx_long_symbols(dut, ppm_a, ppm_b, n_pre=24):
+    """Model-sent frames of the 1016-sample preamble symbol (K = 127, L = 8) into b, one end at +40 ppm
+    and the other at -40 ppm: lock, SFD and a timestamp within the tolerance."""
+    bench = Bench(dut, ppm_a, ppm_b, snr_db=25.0)
+    config = bench.frame_config(payload=b"long symbols", counter=0x300)
+    config.l_log2 = 3
+    config.n_pre = n_pre
+    await bench.start(config)
+    failures = []
+    for index, fraction in enumerate((0.0, 0.5)):
+        config.sts_counter = 0x300 + 0x10 * index
+        built = frame.build_chips(config)
+        await bench.b.arm_rx(SESSION, config.sts_counter, 20000)
+        start = bench.now_s() + 100 * timing.CYCLE_S + fraction * timing.CHIP_S
+        times = bench.inject("b", built.chips, start, ppm_a)
+        record = await bench.b.wait_record(DEFS.RTYPE_RX)
+        expected = bench.expected_arrival_ticks("b", times[built.rmarker], bench.link_ab)
+        case = f"P = 1016, start +{fraction:.2f} chip"
+        if record.status != DEFS.ST_OK:
+            failures.append(f"{case}: record {record.type_name}/{record.status_name}")
+        else:
+            error = timing.ts_diff(RxRecord(record).timestamp, int(round(expected)))
+            dut._log.info("%s: timestamp error %d ticks (%.1f cm), ppm %.2f", case, error,
+                          100 * timing.ticks_to_m(error), RxRecord(record).ppm_raw / 256)
+            if abs(error) > TS_TOLERANCE_TICKS:
+                failures.append(f"{case}: timestamp {error} ticks from the true arrival")
+            try:
+                check_rx_record(record, config)
+            except AssertionError as fault:
+                failures.append(f"{case}: {fault}")
+        end = times[-1] + 200 * timing.CYCLE_S
+        while bench.now_s() < end:
+            await ClockCycles(bench.b.clock, 64)
+    assert not failures, "; ".join(failures)
+
+
 async def wait_until_cycle(device, cycle):
     while device.systime // timing.TICKS_PER_CYCLE < cycle:
         await RisingEdge(device.clock)

@@ -19,6 +19,7 @@ MF_STS = DEFS["NPL_MF_STS"]
 MF_DATA = DEFS["NPL_MF_DATA"]
 DEFAULT_SFD = [0, 1, 0, -1, 1, 0, 0, -1]
 TERN = {0: 0b00, 1: 0b01, -1: 0b11}
+LLOG2 = {508: 2, 1016: 3, 496: 4}
 _CLOCK = None
 _MONITOR = None
 
@@ -35,16 +36,23 @@ def pack(values, bits):
     return word
 
 
-def sfd_config(peak_tap=64, zk_win=2, acc_skip=2, timeout=128, zero_shift=2, max_err=0, slip_delay=8,
-               rx_lat=16384, ant_delay=0):
+def slip_delay(sym_len, llog2, peak_tap):
+    """Cycles by which a slip is delayed: floor((P - 2L) / 16) + 4 + peak tap / 8."""
+    return ((sym_len - (2 << llog2)) >> 4) + 4 + (peak_tap >> 3)
+
+
+def sfd_config(peak_tap=64, zk_win=2, acc_skip=2, timeout=128, zero_shift=2, max_err=0, rx_lat=16384, ant_delay=0,
+               sym_len=508):
     fields = {
-        "PEAK_TAP": peak_tap, "ZK_WIN": zk_win, "ACC_SKIP": acc_skip, "TIMEOUT": timeout,
-        "ZERO_SHIFT": zero_shift, "MAX_ERR": max_err, "SLIP_DELAY": slip_delay, "RX_LAT": rx_lat,
-        "ANT_DELAY": ant_delay,
+        "ZK_WIN": zk_win, "ACC_SKIP": acc_skip, "TIMEOUT": timeout, "ZERO_SHIFT": zero_shift, "MAX_ERR": max_err,
+        "RX_LAT": rx_lat, "ANT_DELAY": ant_delay,
     }
     word = 0
     for name, value in fields.items():
         word |= value << DEFS[f"NPL_SFD_{name}_LSB"]
+    # the peak tap comes from the tracker and the slip delay follows from the frame format
+    fields["PEAK_TAP"] = peak_tap
+    fields["SLIP_DELAY"] = slip_delay(sym_len, LLOG2[sym_len], peak_tap)
     return word, fields
 
 
@@ -85,7 +93,7 @@ class SfdBench:
         self.sym_len = sym_len
         self.sfd = sfd
         self.nsts = nsts
-        self.cfg_word, self.fields = sfd_config(peak_tap=peak_tap, zk_win=zk_win, **cfg)
+        self.cfg_word, self.fields = sfd_config(peak_tap=peak_tap, zk_win=zk_win, sym_len=sym_len, **cfg)
         self.peak_tap = peak_tap
         self.zk_win = zk_win
         self.slip_cycles = []
@@ -104,7 +112,8 @@ class SfdBench:
         dut.rst_n.value = 0
         dut.srst.value = 0
         dut.cfg.value = self.cfg_word
-        llog2 = {508: 2, 1016: 3, 496: 4}[self.sym_len]
+        dut.trk_peak_tap.value = self.peak_tap
+        llog2 = LLOG2[self.sym_len]
         k = 31 if self.sym_len == 496 else 127
         dut.cfg_frm.value = frame_config(k, llog2, len(self.sfd), self.nsts)
         dut.hif_sfd_tbl.value = pack([TERN[v] for v in self.sfd], 2)

@@ -21,3 +21,13 @@ async def rx_timestamp_slips_fast_tx(dut):
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def rx_timestamp_slips_slow_tx(dut):
     await review.rx_timestamp_slips(dut, -40.0, 40.0)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def rx_long_symbols_fast_tx(dut):
+    await review.rx_long_symbols(dut, 40.0, -40.0)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def rx_long_symbols_slow_tx(dut):
+    await review.rx_long_symbols(dut, -40.0, 40.0)

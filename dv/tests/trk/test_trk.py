@@ -14,6 +14,7 @@ from trk_bench import (
     RATIO,
     TrkBench,
     pack_lanes,
+    peak_tap,
     ppm_model,
     signed,
     unpack_lanes,
@@ -101,6 +102,18 @@ async def send_zk(bench, phase_turns, commit=0, amplitude=1.5e6, gap=64):
     value = amplitude * np.exp(2j * np.pi * phase_turns)
     dut.sfd_zk_i.value = int(round(value.real)) & 0x3FFFFF
     dut.sfd_zk_q.value = int(round(value.imag)) & 0x3FFFFF
+    timing = getattr(bench, "timing", None)
+    if timing is not None:
+        # the later less the earlier half of a two-tap window, and a noise-window sum, both along z
+        diff = timing["ratio"] * value
+        noise = timing["noise"] * value * np.exp(0.7j)
+        words = [int(round(v)) for v in (value.real, value.imag, diff.real, diff.imag, noise.real, noise.imag)]
+        dut.sfd_zk_diff_i.value = words[2] & 0x3FFFFF
+        dut.sfd_zk_diff_q.value = words[3] & 0x3FFFFF
+        dut.sfd_zk_noise_i.value = words[4] & 0x3FFFFF
+        dut.sfd_zk_noise_q.value = words[5] & 0x3FFFFF
+        dut.sfd_zk_split.value = 1
+        timing["sent"].append(words)
     dut.sfd_zk_commit.value = commit
     await pulse(bench, dut.sfd_zk_vld)
     dut.sfd_zk_commit.value = 0
@@ -363,7 +376,8 @@ async def slip_run(dut, ppm):
     last = abs(before["i"][7] + 1j * before["q"][7])
     first = abs(after_jump["i"][0] + 1j * after_jump["q"][0])
     advance = int(round((first - last) / (7 * gain))) % 64
-    shift = (bench.config["peak_tap"] - det_tap) % bench.period
+    assert int(dut.trk_peak_tap.value) == peak_tap(bench.period)
+    shift = (peak_tap(bench.period) - det_tap) % bench.period
     expected_tap = (before["tap"] + 7 + advance + shift) % bench.period
     dut._log.info("detected tap %d, first tap after the realignment %d, expected %d", det_tap, after_jump["tap"], expected_tap)
     assert after_jump["tap"] == expected_tap
@@ -457,3 +471,87 @@ async def soft_reset_after_lock(dut):
     assert all(w["vld"] for w in words), "output not valid after the soft reset"
     taps = [w["tap"] for w in words]
     assert all(b == (a + 8) % bench.period for a, b in zip(taps, taps[1:]))
+
+
+def timing_model(block, first=True):
+    """Correction of one block of the timing loop in 2^-8 sample, from the arithmetic of the design
+    manual, with the latched drift taken as zero. None when the block is too weak."""
+    lead = max(abs(block[0][0]) | abs(block[0][1]), 1).bit_length() - 1
+    shift = max(0, lead - 10)
+
+    def scaled(value):
+        return max(-32768, min(32767, value >> shift))
+
+    sum_p = sum_z = sum_e = 0
+    for words in block:
+        zi, zq, di, dq, ni, nq = (scaled(v) for v in words)
+        sum_p += zi * di + zq * dq
+        sum_z += zi * zi + zq * zq
+        sum_e += zi * zi + zq * zq - ni * ni - nq * nq
+    if sum_e <= 0 or sum_e <= sum_z >> 3:
+        return None
+    num = 140 * sum_p
+    quotient = 1023 if abs(num) >= sum_e << 10 else abs(num) // sum_e
+    x = -quotient if num < 0 else quotient
+    full = -x
+    c = full if first else full >> 2
+    return max(-256, min(256, c))
+
+
+async def timing_run(dut, offset, noise=0.0):
+    """Four fine-stage z_k whose window halves say the pulse lies offset samples from the window centre."""
+    bench = TrkBench(dut)
+    await bench.start()
+    gen = rng()
+    bench.timing = {"ratio": 1.82 * offset, "noise": noise, "sent": []}
+    stream = Stream(bench, lambda n: 300 * np.exp(0.3j) + 0 * n)
+    cocotb.start_soon(stream.run())
+    first = []
+
+    async def first_correction():
+        while not first:
+            await FallingEdge(dut.clk)
+            if bench.status(0) >> 20 & 0xF:
+                first.append(signed(bench.status(3) >> 24, 8))
+
+    watch = cocotb.start_soon(first_correction())
+    await bench.tick(30)
+    await lock(bench, 0.0, 100, gen)
+    await bench.tick(200)
+    watch.cancel()
+    skip = bench.config["zk_skip"]
+    block = bench.timing["sent"][skip:skip + 4]
+    expected = timing_model(block)
+    count = bench.status(0) >> 20 & 0xF
+    last = first[0] if first else None
+    slips = [(i, w["dir"]) for i, w in enumerate(stream.words) if w["slip"]]
+    dut._log.info("offset %+.2f: expected correction %s (2^-8 sample), status %d corrections, last %d (2^-6), "
+                  "slips %s", offset, expected, count, last, slips)
+    return bench, expected, count, last, slips
+
+
+@cocotb.test()
+async def timing_loop_late_pulse(dut):
+    """A pulse 0.75 sample late in the peak window: the first block moves d to minus the offset, which
+    drops one sample at once."""
+    bench, expected, count, last, slips = await timing_run(dut, 0.75)
+    assert expected is not None and count >= 1, "no correction"
+    assert abs(last - (expected >> 2)) <= 1, f"correction {last} (2^-6 sample), expected {expected >> 2}"
+    assert len(slips) == 1 and slips[0][1], f"slips {slips}, expected one drop"
+
+
+@cocotb.test()
+async def timing_loop_early_pulse(dut):
+    """A pulse 0.3 sample early: d moves to +0.3 and no slip is needed."""
+    bench, expected, count, last, slips = await timing_run(dut, -0.3)
+    assert expected is not None and count >= 1, "no correction"
+    assert abs(last - (expected >> 2)) <= 1, f"correction {last} (2^-6 sample), expected {expected >> 2}"
+    assert not slips, f"slips {slips}"
+
+
+@cocotb.test()
+async def timing_loop_weak_block(dut):
+    """A block whose noise window holds as much energy as the peak window makes no correction."""
+    bench, expected, count, last, slips = await timing_run(dut, 0.75, noise=1.0)
+    assert expected is None and count == 0 and last is None, f"{count} corrections from a block without signal"
+    assert not slips, f"slips {slips}"

@@ -13,7 +13,6 @@ CMD_TRIM_LOAD = 6
 
 # configuration fields: (bit position, width)
 FIELDS = {
-    "peak_tap": (0, 10),
     "fine_d8": (16, 1),
     "fine_pairs_log2": (18, 2),
     "zk_skip": (20, 4),
@@ -29,7 +28,6 @@ FIELDS = {
 }
 
 DEFAULTS = {
-    "peak_tap": 64,
     "fine_pairs_log2": 2,
     "zk_skip": 2,
     "lead": 1,
@@ -50,6 +48,11 @@ def pack(fields, values):
         lsb, width = fields[name]
         word |= (int(value) & ((1 << width) - 1)) << lsb
     return word
+
+
+def peak_tap(period):
+    """Grid tap of the code boundary: P/8 rounded up to a multiple of 8, at most 64."""
+    return min(64, -(-period // 64) * 8)
 
 
 def frame_word(k=K_DEFAULT, llog2=LLOG2_DEFAULT, ratio=RATIO):
@@ -97,7 +100,8 @@ class TrkBench:
         dut.fe_i.value = random.getrandbits(80)
         dut.fe_q.value = random.getrandbits(80)
         dut.sfd_phase.value = PH_IDLE
-        for name in ("acq_det", "acq_det_strong", "sfd_zk_vld", "sfd_zk_commit", "sfd_sfd_det", "atan_start"):
+        for name in ("acq_det", "acq_det_strong", "sfd_zk_vld", "sfd_zk_commit", "sfd_zk_split", "sfd_sfd_det",
+                     "atan_start"):
             getattr(dut, name).value = 0
         for name, width in (
             ("acq_det_tap", 10),
@@ -108,6 +112,10 @@ class TrkBench:
             ("acq_det_qsum_q", 72),
             ("sfd_zk_i", 22),
             ("sfd_zk_q", 22),
+            ("sfd_zk_diff_i", 22),
+            ("sfd_zk_diff_q", 22),
+            ("sfd_zk_noise_i", 22),
+            ("sfd_zk_noise_q", 22),
             ("atan_re", 24),
             ("atan_im", 24),
         ):
