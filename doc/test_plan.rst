@@ -153,9 +153,25 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - coarse branch
      - ``trk.coarse_branch_range_check``, ``_negative``,
        ``coarse_branch_at_80ppm_kept``
-     - quarter sums one segment turn off are moved back, an 80 ppm branch is
-       kept
+     - quarter sums one segment turn off are moved back beyond 104 ppm, an
+       80 ppm branch is kept
      - both signs
+   * - sample timing
+     - ``trk.timing_loop_late_pulse``, ``timing_loop_early_pulse``,
+       ``timing_loop_weak_block``
+     - window halves that put the pulse 0.75 sample late and 0.3 sample early:
+       the first correction against the arithmetic of the design manual, one
+       drop for the late pulse and none for the early one, no correction from
+       a block whose noise window holds the peak-window energy
+     - a correction that slips, one that does not, a weak block
+   * - long symbols at the offset corner
+     - ``ppm_target.long_symbol_lock``,
+       ``top_review.rx_long_symbols_fast_tx``, ``_slow_tx``
+     - P = 1016 frames at +40 against -40 ppm and the reverse lock, reach
+       their SFD and report the clock offset within 0.5 ppm (playback bench,
+       0 dB per pulse), and at the top level at 25 dB end OK with the
+       timestamp within 10 cm
+     - both signs, two sub-chip starts
    * - strong detection
      - ``acq.strong_detection_before_nmin``
      - a preamble far over the threshold is declared before NMIN, every

@@ -260,8 +260,9 @@ async def short_preamble_frames(dut):
     assert len(lost) <= allowed, f"{len(lost)} of {SHORT_FRAMES} frames without a timestamp: {lost}"
 
 
-# Lock with the 1016-sample preamble symbol (K = 127, L = 8) at the corner of the offset range. The
-# search takes half-code segments there, and the realigner slips twice as often a symbol as at P = 508.
+# Lock with the 1016-sample preamble symbol (K = 127, L = 8) and the reset preamble of 64 symbols at the
+# corner of the offset range. The search takes half-code segments there, and the realigner slips twice
+# as often a symbol as at P = 508.
 LONG_FRAMES = 4
 LONG_SNR_DB = 0.0
 
@@ -270,7 +271,7 @@ LONG_SNR_DB = 0.0
 async def long_symbol_lock(dut):
     """P = 1016 frames at 0 dB per pulse, one end at +40 ppm and the other at -40 ppm: every frame locks,
     reaches its SFD and reports the clock offset within 0.5 ppm."""
-    bench = PlaybackBench(dut, preamble=32, settings=[], snr_db=LONG_SNR_DB)
+    bench = PlaybackBench(dut, preamble=64, settings=[], snr_db=LONG_SNR_DB)
     bench.l_log2 = 3
     await bench.start()
     failures = []

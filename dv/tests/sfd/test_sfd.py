@@ -55,10 +55,16 @@ def slip_sigma(bench, time):
 
 
 async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=DEFAULT_SFD, nsts=1, data=6,
-                gap_prob=0.0, sym_len=508, phr_error=False):
+                gap_prob=0.0, sym_len=508, phr_error=False, slip_before_grid=None):
     bench = SfdBench(dut, sym_len=sym_len, sfd=sfd, nsts=nsts, rx_lat=20000, ant_delay=300)
     await bench.start()
     await lock(bench)
+    if slip_before_grid is not None:
+        # a slip that the grid of the first beat already holds, through the fill of the realigner
+        dut.trk_slip_dir.value = slip_before_grid
+        await bench.pulse("trk_slip")
+        await ClockCycles(dut.clk, 12)
+        await FallingEdge(dut.clk)
     skip = bench.fields["ACC_SKIP"]
     classes = [1] * (skip + preamble) + list(sfd)
     record = await bench.play_symbols(classes, slip_at=slip_at, gap_prob=gap_prob)
@@ -150,6 +156,16 @@ async def timestamp_with_slips(dut):
             await frame(dut, 14, slip_at=slips, ppm=ppm, fp_tap=random.randint(40, 90),
                         fp_frac=random.randint(-64, 63), data=1, gap_prob=0.02)
             dut.trk_lock.value = 0
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def slip_before_first_beat(dut):
+    """A slip in the cycles before the first accumulated beat is held by that beat's grid and not counted
+    again, though it leaves the slip delay after the beat."""
+    random.seed(11)
+    for direction in (0, 1):
+        await frame(dut, 10, slip_before_grid=direction, data=1)
+        dut.trk_lock.value = 0
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
