@@ -276,7 +276,8 @@ endif
 
 # synth: the default build at the slow corner, whole or unit by unit, into build/syn
 SYN_ROOT := build/syn
-UNITS := fe trk acq cir sfd fp sts pay tx rrc key hif
+UNITS := fe trk acq cir sfd fp sts pay tx rrc key hif \
+  rrc_seq rrc_sched rrc_pick rrc_xchg rrc_tof rrc_aes
 
 .PHONY: synth synth-units $(addprefix synth-,$(UNITS))
 
