@@ -67,12 +67,10 @@ module npl_rrc_sched #(
   `include "npl_rec.vh"
   `include "npl_rrc_regs.vh"
 
-  // per-session state is kept for all eight session indices
-  localparam ALL = 8;
+  localparam ALL = SESSIONS;
   localparam [ALL-1:0] NONE = {ALL{1'b0}};
-
-  wire [ALL*256-1:0] cfg_all = {{((ALL - SESSIONS) * 256) {1'b0}}, sess_cfg};
-  wire [ALL-1:0] stop_all = {{(ALL - SESSIONS) {1'b0}}, stop};
+  localparam INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
+  localparam [3:0] SESS_LIMIT = SESSIONS;
 
   localparam TS_W = NPL_TS_W;
   localparam [TS_W-1:0] ARM_LEAD_TICKS = NPL_RRC_ARM_LEAD * NPL_TICK_CYCLE;
@@ -184,6 +182,8 @@ module npl_rrc_sched #(
   // planner
   reg [PL_W-1:0] pl_state;
   reg [2:0] pl_sess;
+  wire [INDEX_W-1:0] pl_at = pl_sess[INDEX_W-1:0];
+  wire [INDEX_W-1:0] op_at = op_sess[INDEX_W-1:0];
   reg [1:0] pl_kind;
   reg [ALL-1:0] need_q;
   reg [1:0] need_kind_q[0:ALL-1];
@@ -201,13 +201,13 @@ module npl_rrc_sched #(
   reg [4:0] pl_hop_count;
 
   // slot plan of the planned session
-  wire pl_role = role_q[pl_sess];
-  wire pl_report = report_q[pl_sess];
-  wire [3:0] pl_cslots = cont_q[pl_sess] ? cslots_q[pl_sess] : 4'd0;
+  wire pl_role = role_q[pl_at];
+  wire pl_report = report_q[pl_at];
+  wire [3:0] pl_cslots = cont_q[pl_at] ? cslots_q[pl_at] : 4'd0;
   wire [3:0] pl_cprime = (pl_cslots == 4'd0) ? 4'd1 : pl_cslots;
   wire [3:0] pl_final_slot = pl_cprime + 4'd1;
   wire [3:0] pl_last_slot = pl_report ? pl_cprime + 4'd2 : pl_final_slot;
-  wire [3:0] pl_slot = slot_q[pl_sess];
+  wire [3:0] pl_slot = slot_q[pl_at];
   reg [7:0] pl_msg;
   always @(*) begin
     if (pl_slot == 4'd0) pl_msg = NPL_MSG_POLL;
@@ -220,19 +220,19 @@ module npl_rrc_sched #(
   wire [6:0] pl_len = (pl_msg == NPL_MSG_POLL) ? NPL_MSG_LEN_POLL :
       (pl_msg == NPL_MSG_RESP) ? NPL_MSG_LEN_RESP :
       (pl_msg == NPL_MSG_FINAL) ? NPL_MSG_LEN_FINAL : NPL_MSG_LEN_REPORT;
-  wire [TS_W-1:0] pl_reply = {8'd0, reply_q[pl_sess]};
-  wire [TS_W-1:0] pl_slot_len = slot_len_q[pl_sess];
-  wire [TS_W-1:0] pl_round_len = pl_slot_len * {36'd0, slots_q[pl_sess]};
+  wire [TS_W-1:0] pl_reply = {8'd0, reply_q[pl_at]};
+  wire [TS_W-1:0] pl_slot_len = slot_len_q[pl_at];
+  wire [TS_W-1:0] pl_round_len = pl_slot_len * {36'd0, slots_q[pl_at]};
   wire [TS_W-1:0] pl_slot_end = pl_slot_time + pl_slot_len;
   wire [TS_W-1:0] pl_tail = sts_ticks + tail_ticks(pl_len);
   wire [TS_W-1:0] pl_final_tail = sts_ticks + tail_ticks(NPL_MSG_LEN_FINAL);
-  wire [TS_W-1:0] pl_elapsed = pl_expect - anchor_q[pl_sess];
-  wire [4:0] pl_drift = drift_q[pl_sess];
-  wire pl_more_rounds = ({1'b0, round_q[pl_sess]} + 6'd1) < {1'b0, rounds_q[pl_sess]};
+  wire [TS_W-1:0] pl_elapsed = pl_expect - anchor_q[pl_at];
+  wire [4:0] pl_drift = drift_q[pl_at];
+  wire pl_more_rounds = ({1'b0, round_q[pl_at]} + 6'd1) < {1'b0, rounds_q[pl_at]};
 
   // session table fields of the session being started
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [255:0] st_words = cfg_all[pl_sess*256+:256];
+  wire [255:0] st_words = sess_cfg[pl_at*256+:256];
   wire [31:0] st_ctrl = st_words[32*NPL_SESS_W_CTRL+:32];
   wire [31:0] st_hi = st_words[32*NPL_SESS_W_BLK_START_HI+:32];
   wire [31:0] st_win = st_words[32*NPL_SESS_W_WIN+:32];
@@ -259,12 +259,12 @@ module npl_rrc_sched #(
       (st_reply + st_margin + pl_final_tail > st_slot_ticks);
 
   // next planner job, lowest session first
-  reg [2:0] need_first;
+  reg [INDEX_W-1:0] need_first;
   integer n;
   always @(*) begin
-    need_first = 3'd0;
+    need_first = {INDEX_W{1'b0}};
     for (n = ALL - 1; n >= 0; n = n - 1) begin
-      if (need_q[n]) need_first = n[2:0];
+      if (need_q[n]) need_first = n[INDEX_W-1:0];
     end
   end
 
@@ -273,21 +273,22 @@ module npl_rrc_sched #(
   reg [2:0] seq_sess_last;
   wire [TS_W-1:0] now = systime;
   wire [TS_W-1:0] due_diff = now - pick_time;
-  wire pick_fresh = pick_vld & plan_q[pick_index] & (arm_q[pick_index] == pick_time) &
-      ~need_q[pick_index] & ~((pl_state != PL_IDLE) & (pl_sess == pick_index));
+  wire [INDEX_W-1:0] gs = pick_index[INDEX_W-1:0];
+  wire pick_known = {1'b0, pick_index} < SESS_LIMIT;
+  wire pick_fresh = pick_vld & pick_known & plan_q[gs] & (arm_q[gs] == pick_time) &
+      ~need_q[gs] & ~((pl_state != PL_IDLE) & (pl_sess == pick_index));
   wire pick_due = pick_fresh & ~due_diff[TS_W-1];
-  wire [TS_W-1:0] tx_start = time_q[pick_index] - lead_ticks;
+  wire [TS_W-1:0] tx_start = time_q[gs] - lead_ticks;
   wire [TS_W-1:0] tx_ahead = tx_start - now;
-  wire [TS_W-1:0] rx_left = close_q[pick_index] - now;
+  wire [TS_W-1:0] rx_left = close_q[gs] - now;
   wire [TS_W-1:0] margin_ticks = {20'd0, tx_margin, 10'd0};
-  wire in_time = rx_q[pick_index] ? (~rx_left[TS_W-1] & (rx_left != {TS_W{1'b0}})) :
+  wire in_time = rx_q[gs] ? (~rx_left[TS_W-1] & (rx_left != {TS_W{1'b0}})) :
       (~tx_ahead[TS_W-1] & (tx_ahead >= margin_ticks));
   wire held_by_self = seq_sched_last & (seq_sess_last == pick_index);
-  wire [7:0] go_need = err_q[pick_index] ? ERR_RESERVE : ~in_time ? (held_by_self ? MISS_RESERVE :
-      SKIP_RESERVE) : rx_q[pick_index] ? RX_RESERVE : TX_RESERVE;
+  wire [7:0] go_need = err_q[gs] ? ERR_RESERVE : ~in_time ? (held_by_self ? MISS_RESERVE :
+      SKIP_RESERVE) : rx_q[gs] ? RX_RESERVE : TX_RESERVE;
   wire go_try = pick_due & ~seq_busy & ~hold & ~op_go;
   wire go_room = fifo_free >= {3'd0, go_need};
-  wire [2:0] gs = pick_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,7 +300,7 @@ module npl_rrc_sched #(
     end
   end
 
-  assign plan_vld = plan_q[SESSIONS-1:0] & run_q[SESSIONS-1:0];
+  assign plan_vld = plan_q & run_q;
 
   genvar g;
   generate
@@ -409,7 +410,7 @@ module npl_rrc_sched #(
           end
         end else begin
           op_go <= 1'b1;
-          op_sess <= gs;
+          op_sess <= pick_index;
           op_reserve <= go_need;
           op_kind <= (err_q[gs] | ~in_time) ? NPL_OPK_REC : rx_q[gs] ? NPL_OPK_RX : NPL_OPK_TX;
           op_rtype <= err_q[gs] ? NPL_RTYPE_ERR : held_by_self ? (rx_q[gs] ? NPL_RTYPE_RX :
@@ -447,25 +448,25 @@ module npl_rrc_sched #(
       if (act_vld & stale_q) begin
         stale_q <= 1'b0;
       end else if (act_vld) begin
-        need_q[op_sess] <= 1'b1;
-        need_kind_q[op_sess] <= act_kind;
+        need_q[op_at] <= 1'b1;
+        need_kind_q[op_at] <= act_kind;
       end
       if (anchor_vld & ~stale_q) begin
-        round_time_q[op_sess] <= anchor_ts - {8'd0, reply_q[op_sess]};
-        blk_time_q[op_sess] <= blk_time_q[op_sess] + (anchor_ts - {8'd0, reply_q[op_sess]}) -
-            round_time_q[op_sess];
-        anchor_q[op_sess] <= anchor_ts;
+        round_time_q[op_at] <= anchor_ts - {8'd0, reply_q[op_at]};
+        blk_time_q[op_at] <= blk_time_q[op_at] + (anchor_ts - {8'd0, reply_q[op_at]}) -
+            round_time_q[op_at];
+        anchor_q[op_at] <= anchor_ts;
       end
 
       // planner
       case (pl_state)
         PL_IDLE: begin
           if (start_q != {ALL{1'b0}}) begin
-            pl_sess <= start_first(start_q);
+            pl_sess <= widen(start_first(start_q));
             start_q[start_first(start_q)] <= 1'b0;
             pl_state <= PL_START;
           end else if (need_q != {ALL{1'b0}}) begin
-            pl_sess <= need_first;
+            pl_sess <= widen(need_first);
             pl_kind <= need_kind_q[need_first];
             need_q[need_first] <= 1'b0;
             pl_state <= PL_CHECK;
@@ -474,88 +475,88 @@ module npl_rrc_sched #(
 
         // copy the session's words and check them
         PL_START: begin
-          run_q[pl_sess] <= 1'b1;
-          role_q[pl_sess] <= st_ctrl[NPL_SESS_ROLE];
-          report_q[pl_sess] <= st_ctrl[NPL_SESS_REPORT];
-          hop_q[pl_sess] <= st_ctrl[NPL_SESS_HOP];
-          cont_q[pl_sess] <= st_ctrl[NPL_SESS_CONT];
-          cslots_q[pl_sess] <= st_cslots;
-          retry_q[pl_sess] <= st_ctrl[NPL_SESS_RETRY_LSB+:NPL_SESS_RETRY_W];
-          drift_q[pl_sess] <= st_ctrl[NPL_SESS_DRIFT_LSB+:NPL_SESS_DRIFT_W];
-          ident_q[pl_sess] <= st_ctrl[NPL_SESS_ID_LSB+:NPL_SESS_ID_W];
-          rounds_q[pl_sess] <= st_rounds;
-          slots_q[pl_sess] <= st_slots;
-          blk_len_q[pl_sess] <= st_blk_ticks;
-          slot_len_q[pl_sess] <= st_slot_ticks;
-          reply_q[pl_sess] <= st_reply[31:0];
-          resp_id_q[pl_sess] <= st_words[32*NPL_SESS_W_RESP_ID+:32];
-          margin_q[pl_sess] <= st_margin;
-          blk_q[pl_sess] <= {16'd0, st_win[NPL_SESS_BLK_INDEX_LSB+:NPL_SESS_BLK_INDEX_W]};
-          round_q[pl_sess] <= 5'd0;
-          slot_q[pl_sess] <= 4'd0;
-          attempt_q[pl_sess] <= 4'd0;
-          blk_time_q[pl_sess] <= st_blk_start;
-          round_time_q[pl_sess] <= st_blk_start;
-          anchor_q[pl_sess] <= systime;
-          bound_q[pl_sess] <= 1'b0;
+          run_q[pl_at] <= 1'b1;
+          role_q[pl_at] <= st_ctrl[NPL_SESS_ROLE];
+          report_q[pl_at] <= st_ctrl[NPL_SESS_REPORT];
+          hop_q[pl_at] <= st_ctrl[NPL_SESS_HOP];
+          cont_q[pl_at] <= st_ctrl[NPL_SESS_CONT];
+          cslots_q[pl_at] <= st_cslots;
+          retry_q[pl_at] <= st_ctrl[NPL_SESS_RETRY_LSB+:NPL_SESS_RETRY_W];
+          drift_q[pl_at] <= st_ctrl[NPL_SESS_DRIFT_LSB+:NPL_SESS_DRIFT_W];
+          ident_q[pl_at] <= st_ctrl[NPL_SESS_ID_LSB+:NPL_SESS_ID_W];
+          rounds_q[pl_at] <= st_rounds;
+          slots_q[pl_at] <= st_slots;
+          blk_len_q[pl_at] <= st_blk_ticks;
+          slot_len_q[pl_at] <= st_slot_ticks;
+          reply_q[pl_at] <= st_reply[31:0];
+          resp_id_q[pl_at] <= st_words[32*NPL_SESS_W_RESP_ID+:32];
+          margin_q[pl_at] <= st_margin;
+          blk_q[pl_at] <= {16'd0, st_win[NPL_SESS_BLK_INDEX_LSB+:NPL_SESS_BLK_INDEX_W]};
+          round_q[pl_at] <= 5'd0;
+          slot_q[pl_at] <= 4'd0;
+          attempt_q[pl_at] <= 4'd0;
+          blk_time_q[pl_at] <= st_blk_start;
+          round_time_q[pl_at] <= st_blk_start;
+          anchor_q[pl_at] <= systime;
+          bound_q[pl_at] <= 1'b0;
           pl_bad <= st_bad;
           pl_state <= PL_LIMITS;
         end
 
         PL_LIMITS: begin
           if (pl_bad) begin
-            err_q[pl_sess] <= 1'b1;
-            arm_q[pl_sess] <= systime;
-            plan_q[pl_sess] <= 1'b1;
+            err_q[pl_at] <= 1'b1;
+            arm_q[pl_at] <= systime;
+            plan_q[pl_at] <= 1'b1;
             pl_state <= PL_IDLE;
           end else begin
-            err_q[pl_sess] <= 1'b0;
+            err_q[pl_at] <= 1'b0;
             pl_count <= 4'd0;
-            pl_slot_time <= round_time_q[pl_sess];
+            pl_slot_time <= round_time_q[pl_at];
             pl_state <= PL_SLOT;
           end
         end
 
         // step the position by the outcome of the last operation
         PL_CHECK: begin
-          if (!run_q[pl_sess]) begin
+          if (!run_q[pl_at]) begin
             pl_state <= PL_IDLE;
-          end else if ((pl_kind == ACT_MISS) && (slot_q[pl_sess] < pl_cprime)) begin
-            slot_q[pl_sess] <= slot_q[pl_sess] + 4'd1;
+          end else if ((pl_kind == ACT_MISS) && (slot_q[pl_at] < pl_cprime)) begin
+            slot_q[pl_at] <= slot_q[pl_at] + 4'd1;
             pl_state <= PL_ROUND;
-          end else if ((pl_kind == ACT_NEXT) && (slot_q[pl_sess] == 4'd0) && pl_role &&
+          end else if ((pl_kind == ACT_NEXT) && (slot_q[pl_at] == 4'd0) && pl_role &&
                        (pl_cslots != 4'd0)) begin
             draw_req <= 1'b1;
             draw_kind <= NPL_KIND_CONT;
             draw_sess <= pl_sess;
-            draw_block <= {DRAW_CONT, 24'd0, resp_id_q[pl_sess], blk_q[pl_sess], 11'd0,
-                           round_q[pl_sess], 16'd0};
+            draw_block <= {DRAW_CONT, 24'd0, resp_id_q[pl_at], blk_q[pl_at], 11'd0,
+                           round_q[pl_at], 16'd0};
             draw_count <= {1'b0, pl_cslots};
             pl_state <= PL_DRAW;
-          end else if ((pl_kind == ACT_NEXT) && (slot_q[pl_sess] != pl_last_slot)) begin
-            slot_q[pl_sess] <= (slot_q[pl_sess] == 4'd0) ? 4'd1 :
-                (slot_q[pl_sess] <= pl_cprime) ? pl_final_slot : slot_q[pl_sess] + 4'd1;
+          end else if ((pl_kind == ACT_NEXT) && (slot_q[pl_at] != pl_last_slot)) begin
+            slot_q[pl_at] <= (slot_q[pl_at] == 4'd0) ? 4'd1 :
+                (slot_q[pl_at] <= pl_cprime) ? pl_final_slot : slot_q[pl_at] + 4'd1;
             pl_state <= PL_ROUND;
           end else if ((pl_kind == ACT_RETRY) && pl_more_rounds) begin
-            round_q[pl_sess] <= round_q[pl_sess] + 5'd1;
-            slot_q[pl_sess] <= 4'd0;
-            attempt_q[pl_sess] <= attempt_q[pl_sess] + 4'd1;
-            round_time_q[pl_sess] <= round_time_q[pl_sess] + pl_round_len;
+            round_q[pl_at] <= round_q[pl_at] + 5'd1;
+            slot_q[pl_at] <= 4'd0;
+            attempt_q[pl_at] <= attempt_q[pl_at] + 4'd1;
+            round_time_q[pl_at] <= round_time_q[pl_at] + pl_round_len;
             pl_state <= PL_ROUND;
           end else begin
-            blk_q[pl_sess] <= blk_q[pl_sess] + 32'd1;
-            round_q[pl_sess] <= 5'd0;
-            slot_q[pl_sess] <= 4'd0;
-            attempt_q[pl_sess] <= 4'd0;
-            bound_q[pl_sess] <= 1'b0;
-            blk_time_q[pl_sess] <= blk_time_q[pl_sess] + blk_len_q[pl_sess];
-            round_time_q[pl_sess] <= blk_time_q[pl_sess] + blk_len_q[pl_sess];
-            if (hop_q[pl_sess]) begin
+            blk_q[pl_at] <= blk_q[pl_at] + 32'd1;
+            round_q[pl_at] <= 5'd0;
+            slot_q[pl_at] <= 4'd0;
+            attempt_q[pl_at] <= 4'd0;
+            bound_q[pl_at] <= 1'b0;
+            blk_time_q[pl_at] <= blk_time_q[pl_at] + blk_len_q[pl_at];
+            round_time_q[pl_at] <= blk_time_q[pl_at] + blk_len_q[pl_at];
+            if (hop_q[pl_at]) begin
               draw_req <= 1'b1;
               draw_kind <= NPL_KIND_HOP;
               draw_sess <= pl_sess;
-              draw_block <= {DRAW_HOP, 88'd0, blk_q[pl_sess] + 32'd1};
-              draw_count <= rounds_q[pl_sess];
+              draw_block <= {DRAW_HOP, 88'd0, blk_q[pl_at] + 32'd1};
+              draw_count <= rounds_q[pl_at];
               pl_state <= PL_DRAW;
             end else begin
               pl_state <= PL_ROUND;
@@ -567,28 +568,28 @@ module npl_rrc_sched #(
         PL_DRAW: begin
           if (draw_done && (draw_kind == NPL_KIND_CONT)) begin
             draw_req <= 1'b0;
-            slot_q[pl_sess] <= draw_err ? 4'd1 : draw_value[3:0] + 4'd1;
+            slot_q[pl_at] <= draw_err ? 4'd1 : draw_value[3:0] + 4'd1;
             pl_state <= PL_ROUND;
           end else if (draw_done) begin
             draw_req <= 1'b0;
-            round_q[pl_sess] <= draw_err ? 5'd0 : draw_value;
+            round_q[pl_at] <= draw_err ? 5'd0 : draw_value;
             pl_hop_count <= 5'd0;
             pl_state <= PL_HOP;
           end
         end
 
         PL_HOP: begin
-          if (pl_hop_count == round_q[pl_sess]) begin
+          if (pl_hop_count == round_q[pl_at]) begin
             pl_state <= PL_ROUND;
           end else begin
             pl_hop_count <= pl_hop_count + 5'd1;
-            round_time_q[pl_sess] <= round_time_q[pl_sess] + pl_round_len;
+            round_time_q[pl_at] <= round_time_q[pl_at] + pl_round_len;
           end
         end
 
         PL_ROUND: begin
           pl_count <= 4'd0;
-          pl_slot_time <= round_time_q[pl_sess];
+          pl_slot_time <= round_time_q[pl_at];
           pl_state <= PL_SLOT;
         end
 
@@ -605,7 +606,7 @@ module npl_rrc_sched #(
 
         PL_TIMES: begin
           if ((pl_slot == 4'd0) && !pl_role) begin
-            anchor_q[pl_sess] <= pl_expect;
+            anchor_q[pl_at] <= pl_expect;
           end
           pl_widen <= (pl_drift == 5'd0) ? {TS_W{1'b0}} : (pl_elapsed >> pl_drift);
           pl_acc <= pl_expect + pl_slot_len * {36'd0, pl_final_slot - pl_slot};
@@ -620,8 +621,8 @@ module npl_rrc_sched #(
         end
 
         PL_WINDOW: begin
-          pl_open <= pl_expect - lead_ticks - margin_q[pl_sess] - pl_widen;
-          pl_close <= pl_expect + margin_q[pl_sess] + pl_widen;
+          pl_open <= pl_expect - lead_ticks - margin_q[pl_at] - pl_widen;
+          pl_close <= pl_expect + margin_q[pl_at] + pl_widen;
           pl_state <= PL_CLIP;
         end
 
@@ -634,13 +635,13 @@ module npl_rrc_sched #(
         end
 
         PL_DONE: begin
-          time_q[pl_sess] <= pl_rx ? pl_open : pl_expect;
-          close_q[pl_sess] <= pl_close;
-          final_q[pl_sess] <= pl_acc;
-          arm_q[pl_sess] <= (pl_rx ? pl_open : pl_expect - lead_ticks) - ARM_LEAD_TICKS;
-          rx_q[pl_sess] <= pl_rx;
-          msg_q[pl_sess] <= pl_msg;
-          plan_q[pl_sess] <= run_q[pl_sess];
+          time_q[pl_at] <= pl_rx ? pl_open : pl_expect;
+          close_q[pl_at] <= pl_close;
+          final_q[pl_at] <= pl_acc;
+          arm_q[pl_at] <= (pl_rx ? pl_open : pl_expect - lead_ticks) - ARM_LEAD_TICKS;
+          rx_q[pl_at] <= pl_rx;
+          msg_q[pl_at] <= pl_msg;
+          plan_q[pl_at] <= run_q[pl_at];
           pl_state <= PL_IDLE;
         end
 
@@ -648,7 +649,7 @@ module npl_rrc_sched #(
       endcase
 
       if (start) begin
-        start_q <= enabled_sessions(cfg_all);
+        start_q <= enabled_sessions(sess_cfg);
         stale_q <= seq_busy & seq_sched | op_go;
         start_time_q <= systime;
         need_q <= {ALL{1'b0}};
@@ -657,18 +658,18 @@ module npl_rrc_sched #(
         pl_state <= PL_IDLE;
         draw_req <= 1'b0;
       end
-      if (stop_all != NONE) begin
-        run_q <= run_q & ~stop_all;
-        plan_q <= plan_q & ~stop_all;
-        need_q <= need_q & ~stop_all;
-        start_q <= start_q & ~stop_all;
+      if (stop != NONE) begin
+        run_q <= run_q & ~stop;
+        plan_q <= plan_q & ~stop;
+        need_q <= need_q & ~stop;
+        start_q <= start_q & ~stop;
       end
     end
   end
 
   // retry allowed after a failed attempt
   function retry_ok;
-    input [2:0] index;
+    input [INDEX_W-1:0] index;
     begin
       retry_ok = (attempt_q[index] < retry_q[index]) &&
           (({1'b0, round_q[index]} + 6'd1) < {1'b0, rounds_q[index]});
@@ -676,7 +677,7 @@ module npl_rrc_sched #(
   endfunction
 
   function [3:0] cprime_of;
-    input [2:0] index;
+    input [INDEX_W-1:0] index;
     begin
       cprime_of = (cont_q[index] && (cslots_q[index] != 4'd0)) ? cslots_q[index] : 4'd1;
     end
@@ -717,14 +718,22 @@ module npl_rrc_sched #(
     end
   endfunction
 
-  function [2:0] start_first;
+  function [INDEX_W-1:0] start_first;
     input [ALL-1:0] pending;
     integer f;
     begin
-      start_first = 3'd0;
+      start_first = {INDEX_W{1'b0}};
       for (f = ALL - 1; f >= 0; f = f - 1) begin
-        if (pending[f]) start_first = f[2:0];
+        if (pending[f]) start_first = f[INDEX_W-1:0];
       end
+    end
+  endfunction
+
+  function [2:0] widen;
+    input [INDEX_W-1:0] index;
+    begin
+      widen = 3'd0;
+      widen[INDEX_W-1:0] = index;
     end
   endfunction
 

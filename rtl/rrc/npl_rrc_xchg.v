@@ -58,11 +58,9 @@ module npl_rrc_xchg #(
   `include "npl_rec.vh"
   `include "npl_rrc_regs.vh"
 
-  // per-session state is kept for all eight session indices
-  localparam ALL = 8;
-
-  wire [ALL*32-1:0] block_all = {{((ALL - SESSIONS) * 32) {1'b0}}, key_block};
-  wire [ALL-1:0] stop_all = {{(ALL - SESSIONS) {1'b0}}, stop};
+  localparam ALL = SESSIONS;
+  localparam INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
+  localparam [3:0] SESS_LIMIT = SESSIONS;
 
   localparam TS_W = NPL_TS_W;
 
@@ -100,6 +98,9 @@ module npl_rrc_xchg #(
   reg cur_sched;
   reg [1:0] cur_kind;
   reg [2:0] cur_sess;
+  wire [INDEX_W-1:0] cur_at = cur_sess[INDEX_W-1:0];
+  wire [INDEX_W-1:0] op_at = op_sess[INDEX_W-1:0];
+  wire op_known = {1'b0, op_sess} < SESS_LIMIT;
   reg [7:0] cur_msg;
   reg cur_role;
   reg cur_report;
@@ -154,7 +155,7 @@ module npl_rrc_xchg #(
 
   // header and counters of the current operation
   wire [31:0] header_for = {3'd0, cur_round, cur_blk[7:0], cur_ident, cur_msg};
-  wire [15:0] blk_rel = cur_blk[15:0] - block_all[cur_sess*32+:16];
+  wire [15:0] blk_rel = cur_blk[15:0] - key_block[cur_at*32+:16];
   wire [3:0] final_slot = cur_cprime + 4'd1;
   wire [3:0] report_slot = cur_cprime + 4'd2;
   wire [31:0] ctr_final = {blk_rel[15:0], cur_round, final_slot, 7'd0};
@@ -170,11 +171,11 @@ module npl_rrc_xchg #(
   // a frame that ended OK but was not accepted counts as no frame
   wire [3:0] res_fail = res_ok ? NPL_ST_NO_FRAME : res_status;
   // intervals modulo 2^32, the low bits of the 40-bit differences
-  wire [31:0] since_first = res_ts[31:0] - first_ts_q[cur_sess][31:0];
-  wire [31:0] since_second = res_ts[31:0] - second_ts_q[cur_sess][31:0];
-  wire [31:0] reply_second = second_ts_q[cur_sess][31:0] - first_ts_q[cur_sess][31:0];
+  wire [31:0] since_first = res_ts[31:0] - first_ts_q[cur_at][31:0];
+  wire [31:0] since_second = res_ts[31:0] - second_ts_q[cur_at][31:0];
+  wire [31:0] reply_second = second_ts_q[cur_at][31:0] - first_ts_q[cur_at][31:0];
   wire [31:0] final_after = final_stamp[31:0] - res_ts[31:0];
-  wire [2:0] flags_now = flags_q[cur_sess] | res_flags;
+  wire [2:0] flags_now = flags_q[cur_at] | res_flags;
 
   // tag bytes as sent, most significant byte of the tag first
   function [63:0] tag_words;
@@ -204,7 +205,7 @@ module npl_rrc_xchg #(
 
   // message of a transmission, built when the operation is handed over
   wire [31:0] go_header = {3'd0, op_round, op_blk[7:0], op_ident, op_msg};
-  wire [63:0] go_tag = tag_words(tag_q[op_sess]);
+  wire [63:0] go_tag = tag_words(tag_q[op_at]);
   reg [191:0] go_words;
   reg [6:0] go_len;
   always @(*) begin
@@ -216,11 +217,11 @@ module npl_rrc_xchg #(
         go_len = NPL_MSG_LEN_RESP;
       end
       NPL_MSG_FINAL: begin
-        go_words = {go_tag, peer_q[op_sess], da_q[op_sess], ra_q[op_sess], go_header};
+        go_words = {go_tag, peer_q[op_at], da_q[op_at], ra_q[op_at], go_header};
         go_len = NPL_MSG_LEN_FINAL;
       end
       NPL_MSG_REPORT: begin
-        go_words = {64'd0, go_tag, tof_q[op_sess], go_header};
+        go_words = {64'd0, go_tag, tof_q[op_at], go_header};
         go_len = NPL_MSG_LEN_REPORT;
       end
       default: ;
@@ -296,7 +297,7 @@ module npl_rrc_xchg #(
       anchor_vld <= 1'b0;
 
       // a scheduled operation is handed to the sequencer
-      if (op_go) begin
+      if (op_go & op_known) begin
         cur_kind <= op_kind;
         cur_sess <= op_sess;
         cur_msg <= op_msg;
@@ -315,11 +316,11 @@ module npl_rrc_xchg #(
         msg_words <= go_words;
         // an initiator's exchange starts with the arm of its POLL
         if ((op_kind == NPL_OPK_TX) && !op_role && (op_msg == NPL_MSG_POLL)) begin
-          active_q[op_sess] <= 1'b1;
-          flags_q[op_sess] <= 3'd0;
-          ra_q[op_sess] <= 32'd0;
-          da_q[op_sess] <= 32'd0;
-          peer_q[op_sess] <= 32'd0;
+          active_q[op_at] <= 1'b1;
+          flags_q[op_at] <= 3'd0;
+          ra_q[op_at] <= 32'd0;
+          da_q[op_at] <= 32'd0;
+          peer_q[op_at] <= 32'd0;
         end
       end
 
@@ -359,22 +360,22 @@ module npl_rrc_xchg #(
           rng_status <= res_status;
           act_kind <= ACT_BLOCK;
           rng_words <= {
-            cur_role ? cur_resp_id : peer_q[cur_sess],
+            cur_role ? cur_resp_id : peer_q[cur_at],
             range_word(cur_attempt, cur_role, flags_now, cur_round, cur_blk[15:0]),
             32'd0,
-            da_q[cur_sess],
+            da_q[cur_at],
             32'd0,
-            ra_q[cur_sess],
+            ra_q[cur_at],
             32'd0
           };
           if (cur_kind == NPL_OPK_RX) begin
-            flags_q[cur_sess] <= flags_now;
+            flags_q[cur_at] <= flags_now;
           end
           if (!cur_role) begin
             case (cur_msg)
               NPL_MSG_POLL: begin
                 if (res_ok) begin
-                  first_ts_q[cur_sess] <= res_ts;
+                  first_ts_q[cur_at] <= res_ts;
                   act_kind <= ACT_NEXT;
                 end else begin
                   fail();
@@ -382,10 +383,10 @@ module npl_rrc_xchg #(
               end
               NPL_MSG_RESP: begin
                 if (accepted) begin
-                  second_ts_q[cur_sess] <= res_ts;
-                  peer_q[cur_sess] <= pay_q[1];
-                  ra_q[cur_sess] <= since_first;
-                  da_q[cur_sess] <= final_after;
+                  second_ts_q[cur_at] <= res_ts;
+                  peer_q[cur_at] <= pay_q[1];
+                  ra_q[cur_at] <= since_first;
+                  da_q[cur_at] <= final_after;
                   tag_msg <= {ctr_final, bswap(since_first), bswap(final_after),
                               bswap(pay_q[1])};
                   tag_len <= 5'd16;
@@ -432,12 +433,12 @@ module npl_rrc_xchg #(
             case (cur_msg)
               NPL_MSG_POLL: begin
                 if (accepted) begin
-                  first_ts_q[cur_sess] <= res_ts;
-                  active_q[cur_sess] <= 1'b1;
-                  flags_q[cur_sess] <= res_flags;
-                  ra_q[cur_sess] <= 32'd0;
-                  da_q[cur_sess] <= 32'd0;
-                  tof_q[cur_sess] <= 32'd0;
+                  first_ts_q[cur_at] <= res_ts;
+                  active_q[cur_at] <= 1'b1;
+                  flags_q[cur_at] <= res_flags;
+                  ra_q[cur_at] <= 32'd0;
+                  da_q[cur_at] <= 32'd0;
+                  tof_q[cur_at] <= 32'd0;
                   anchor_vld <= 1'b1;
                   anchor_ts <= res_ts;
                   act_kind <= ACT_NEXT;
@@ -447,7 +448,7 @@ module npl_rrc_xchg #(
               end
               NPL_MSG_RESP: begin
                 if (res_ok) begin
-                  second_ts_q[cur_sess] <= res_ts;
+                  second_ts_q[cur_at] <= res_ts;
                   act_kind <= ACT_NEXT;
                 end else begin
                   fail();
@@ -455,8 +456,8 @@ module npl_rrc_xchg #(
               end
               NPL_MSG_FINAL: begin
                 if (accepted & (pay_q[3] == cur_resp_id)) begin
-                  ra_q[cur_sess] <= pay_q[1];
-                  da_q[cur_sess] <= pay_q[2];
+                  ra_q[cur_at] <= pay_q[1];
+                  da_q[cur_at] <= pay_q[2];
                   want_tag_q <= {pay_q[5], pay_q[4]};
                   tag_msg <= {ctr_final, bswap(pay_q[1]), bswap(pay_q[2]), bswap(pay_q[3])};
                   tag_len <= 5'd16;
@@ -473,7 +474,7 @@ module npl_rrc_xchg #(
                 end
               end
               default: begin
-                active_q[cur_sess] <= 1'b0;
+                active_q[cur_at] <= 1'b0;
               end
             endcase
           end
@@ -487,7 +488,7 @@ module npl_rrc_xchg #(
                   fail();
                   state <= X_OUT;
                 end else begin
-                  tag_q[cur_sess] <= tag_value;
+                  tag_q[cur_at] <= tag_value;
                   state <= X_OUT;
                 end
               end
@@ -524,7 +525,7 @@ module npl_rrc_xchg #(
         X_TOF: begin
           if (tof_done) begin
             rng_words[31:0] <= tof_value;
-            tof_q[cur_sess] <= tof_value;
+            tof_q[cur_at] <= tof_value;
             rng_push <= 1'b1;
             rng_status <= NPL_ST_OK;
             if (cur_report) begin
@@ -536,7 +537,7 @@ module npl_rrc_xchg #(
               state <= X_REPORT_TAG;
             end else begin
               act_kind <= ACT_BLOCK;
-              active_q[cur_sess] <= 1'b0;
+              active_q[cur_at] <= 1'b0;
               state <= X_OUT;
             end
           end
@@ -544,7 +545,7 @@ module npl_rrc_xchg #(
 
         X_REPORT_TAG: begin
           if (tag_done | tag_err) begin
-            tag_q[cur_sess] <= tag_value;
+            tag_q[cur_at] <= tag_value;
             state <= X_OUT;
           end
         end
@@ -553,7 +554,7 @@ module npl_rrc_xchg #(
           rng_done <= 1'b1;
           act_vld <= 1'b1;
           if (act_kind != ACT_NEXT) begin
-            active_q[cur_sess] <= 1'b0;
+            active_q[cur_at] <= 1'b0;
           end
           state <= X_IDLE;
         end
@@ -569,8 +570,8 @@ module npl_rrc_xchg #(
         anchor_vld <= 1'b0;
         state <= X_IDLE;
       end
-      if (stop_all != {ALL{1'b0}}) begin
-        active_q <= active_q & ~stop_all;
+      if (stop != {ALL{1'b0}}) begin
+        active_q <= active_q & ~stop;
       end
     end
   end
