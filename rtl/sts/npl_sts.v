@@ -135,7 +135,7 @@ module npl_sts (
         st_stale_q <= 1'b0;
         st_alone_q <= 1'b0;
       end
-      if (key_error) st_key_err_q <= 1'b1;
+      if (key_error && !arm) st_key_err_q <= 1'b1;
       if (coef_late) st_coef_late_q <= 1'b1;
       if (stale) st_stale_q <= 1'b1;
       if (sts_alone) st_alone_q <= 1'b1;

@@ -203,7 +203,8 @@ module npl_sts_gen (
       stale <= 1'b0;
     end else begin
       flush_q <= flush;
-      key_error <= response_err;
+      // an answer in the arm cycle belongs to the frame before
+      key_error <= response_err && !arm;
       stale <= answer && !response;
 
       owed0_q <= owed0_next;
