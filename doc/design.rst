@@ -258,6 +258,10 @@ Streams between units
      - rrc
      - ``tx_done``, ``tx_late``, ``tx_status``, ``tx_ts``
      - end of a transmit arm, its record status and the transmit timestamp
+   * - sts
+     - rrc
+     - ``sts_tx_key_err`` (``sts_key_err`` at the round controller)
+     - key error of the frame in progress, which ends a receive
    * - sts, rrc
      - key
      - ``sts_key_*``, ``rrc_key_*``
@@ -1021,10 +1025,21 @@ records, unless all of these hold at the system time of the command:
 * BLK_LEN is at least ROUNDS x SLOTS x SLOT_LEN, and the distance limits above
   hold;
 * REPLY is at least the lead plus the arm lead plus WIN_MARGIN;
+* REPLY is at least the lead plus the arm lead plus 640 cycles, the end
+  allowance of a receive in the slot before (below);
 * REPLY plus WIN_MARGIN plus the tail of the longest message (FINAL) fits in
   the slot.
 
 Every transmitted frame therefore lies inside its slot by construction.
+
+A receive does not end with the last chip of its frame. The payload decoder
+finishes the frame about 290 cycles later (a FINAL at 0 ppm in
+``make ranging-long``, full_round_report_0ppm), and the sequencer then writes
+the RX record and, after FINAL at the responder, waits for the tag, the time of
+flight, the tag of REPORT and the RANGE record, about 160 cycles with an idle
+AES engine. A transmission in the next slot is armed only after that. The end
+allowance of 640 cycles covers both with room for KDF blocks on the engine, so
+a REPORT or RESP that follows a receive in the slot before is armed in time.
 
 A message is accepted only if its frame ends with status OK, its header names
 the session identifier, the expected message type, the block index [7:0] and
@@ -1090,9 +1105,12 @@ Exchange outcome
 An exchange is in progress (``rrc_sess_active``) from the arm of POLL at the
 initiator, and from the acceptance of POLL at the responder, until the end of
 its attempt. The responder computes the time of flight once FINAL is accepted
-and writes a RANGE record. The initiator writes a RANGE record when REPORT is
-accepted, or after its FINAL transmission when REPORT is not set. Neither end
-retries after FINAL has been sent.
+and writes a RANGE record before it sends REPORT. The initiator writes a RANGE
+record when REPORT is accepted, or after its FINAL transmission when REPORT is
+not set. The initiator never retries after FINAL has been sent. An exchange
+never crosses a block boundary: attempts are made in the following rounds of
+the same block only, and a failure in the last round of a block ends with
+RETRY_LIMIT even when retries are left.
 
 .. list-table::
    :header-rows: 1
@@ -1103,24 +1121,45 @@ retries after FINAL has been sent.
      - RANGE record with STS_FAIL at once, no retry in that block
    * - tag mismatch on FINAL or REPORT
      - RANGE record with AUTH_FAIL at once, no retry in that block
-   * - FINAL receive fails at the responder when REPORT is not set, or
-       REPORT receive fails at the initiator
-     - RANGE record with the status of that receive at once (at the
-       initiator with its Ra and Da), no retry
-   * - any other failure before FINAL (no frame, CRC or PHR error, late,
-       skipped, missed slot, header mismatch, key not ready, collision, soft
-       reset)
+   * - REPORT receive fails at the initiator
+     - RANGE record with the status of that receive at once, no retry
+   * - FINAL receive fails at the responder, and any other failure before
+       FINAL (no frame, CRC or PHR error, late, skipped, missed slot, header
+       mismatch, key not ready, collision, soft reset)
      - retry in the next round; after the last allowed attempt a RANGE record
        with RETRY_LIMIT
+   * - REPORT transmission fails at the responder
+     - its TX or SKIP record only, the RANGE record has already been written
    * - ABORT, ZEROIZE
-     - the armed operation ends with ABORTED, and no RANGE record follows
+     - the exchange of every stopped session ends at once. An armed
+       operation ends with ABORTED, a tag check or time of flight in progress
+       is dropped, and no RANGE record follows
 
-A frame that ends with status OK but is not accepted (header or RESP_ID) counts
-as NO_FRAME in this table. At the responder a POLL is not part of an exchange
-until it is accepted, so a POLL with STS_FAIL is an ordinary failure before
-FINAL. A responder that has written its RANGE record does not listen again in
-that block. Two responders that choose the same contention slot normally make the
-initiator's receive fail, and both retry in the next round with a new draw.
+The checks of a received message are taken in this order: the frame status
+(PHR and CRC), the header fields and, for FINAL at the responder, the RESP_ID,
+then the STS result, then the tag. A frame whose payload checks but which fails
+the header or RESP_ID check is not part of the exchange and counts as NO_FRAME,
+whatever its STS result. A frame with a PHR or CRC error counts as such even
+when its STS check failed, because nothing is taken from it and a garbled frame
+(also one of another session, whose STS never checks) must not end the
+exchange. Its STS_FAIL flag still reaches the host in the RX record. The STS
+check includes the consistency check between the STS and preamble first paths.
+
+The responder retries after a failed FINAL receive because it cannot tell a
+FINAL that was lost from one that was never sent. The initiator may not have
+accepted its RESP, two responders may have collided in a contention slot, or
+the initiator may have accepted the RESP of another responder. So both
+responders of a collision draw again in the next round, and a responder whose
+initiator has already ended keeps listening for POLL in the remaining rounds of
+the block and ends with RETRY_LIMIT. At the responder a POLL is not part of an
+exchange until it is accepted, so a POLL with STS_FAIL is an ordinary failure
+before FINAL. A responder that has written its RANGE record does not listen
+again in that block.
+
+A soft reset ends the armed operation with ABORTED and keeps every session and
+its attempt state. Before FINAL the attempt is then retried. An initiator whose
+REPORT receive is ended by a soft reset writes a RANGE record with ABORTED.
+ABORT and ZEROIZE write no RANGE record.
 
 Round controller structure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1346,7 +1385,7 @@ bits or less on any path:
 Because the range check leaves fewer than 2^31 for the quotient magnitude,
 the negated quotient never overflows, and a true quotient of exactly -2^31
 saturates to the value it already has. Synthesis of the unit alone at the
-slow corner (``make synth-rrc_tof UNITS=rrc_tof``) gives 4,142 cells and meets
+slow corner (``make synth-rrc_tof``) gives 4,142 cells and meets
 16.03 ns with 0.53 ns to spare by the layout estimate and 0.04 ns by the
 static estimate. The longest path is the upper half of the subtraction and
 the magnitude select.
@@ -1398,7 +1437,7 @@ of each other. Within that span the tree gives the earliest session, and the
 lowest index among equal earliest times. Outside it the result is the one of
 the tree as described, which the scheduler must not rely on. Each node takes
 one 40-bit subtraction and a 44-bit select per cycle. Synthesis of the unit
-alone with 8 sessions (``make synth-rrc_pick UNITS=rrc_pick``) gives 1,699
+alone with 8 sessions (``make synth-rrc_pick``) gives 1,699
 cells and 3.9 ns to spare at 16.03 ns by the layout estimate.
 
 AES client
@@ -1494,7 +1533,7 @@ response with the key unit's error (a refused request, or a zeroization with
 the request in flight) ends the request with ``aes_error``. With an idle
 engine a draw takes 19 cycles from start to done and a tag 27
 (``make test-rrc_aes``). STS requests take the engine first and lengthen both. Synthesis of the unit
-alone (``make synth-rrc_aes UNITS=rrc_aes``) gives 2,203 cells and 3.98 ns to
+alone (``make synth-rrc_aes``) gives 2,203 cells and 3.98 ns to
 spare at 16.03 ns by the layout estimate.
 
 The key port answers every granted request exactly once and grants one
@@ -1668,6 +1707,8 @@ Errors and resets
      - lower-priority session skipped, SKIPPED record
    * - keys not ready
      - operation not started, KEY_NOT_READY record
+   * - STS request of a receive refused by the key unit
+     - receive stopped at once, KEY_NOT_READY record
 
 The hardware reset ``rst_n`` is asserted asynchronously and released through
 the two flip-flops of ``npl_rst_sync``. Every unit is reset from the

@@ -1476,7 +1476,7 @@ a header word followed by LEN words.
      - TX, ERR
    * - 12
      - AUTH_FAIL
-     - RX, RANGE
+     - RANGE
    * - 13
      - SLOT_MISSED
      - RX, TX
@@ -1492,7 +1492,10 @@ followed by the payload words. PHR_ERROR has the six fixed words only.
 NO_FRAME, SFD_TIMEOUT, ABORTED and KEY_NOT_READY have LEN 0. The status is
 PHR_ERROR if the PHR check failed, else CRC_ERROR if the CRC failed, else
 STS_FAIL if the STS check failed, else OK. The flags in word 1 report each
-condition on its own.
+condition on its own. The tag of FINAL and REPORT is checked after the RX
+record has been written, so it never changes the RX status. A tag mismatch
+gives the RX record of the frame (normally OK) and then a RANGE record with
+AUTH_FAIL.
 
 .. list-table::
    :header-rows: 1
@@ -1561,11 +1564,48 @@ Other records
 
 The exchange word of a RANGE record holds [15:0] the block index b [15:0],
 [20:16] the round, [24] NLOS, [25] MPATH and [26] CLIP (each the OR over the
-frames that this end received in the exchange), [27] the role (1 responder)
-and [31:28] the attempt, 0 for the first. The initiator's Rb and Db are zero,
+frames that this end received in the attempt that the record ends), [27] the
+role (1 responder) and [31:28] the attempt, 0 for the first. The initiator's Rb and Db are zero,
 and its ToF is the one that REPORT carried, or zero without REPORT. The peer
 RESP_ID is the responder identifier of the accepted RESP at the initiator and
 the session's own RESP_ID at the responder.
+
+A RANGE record with any other status carries no time of flight and no value
+taken from a message that was not accepted. Its status is STS_FAIL, AUTH_FAIL,
+RETRY_LIMIT, or the status of the REPORT receive that ended the exchange at the
+initiator (any RX status other than OK, or SKIPPED or SLOT_MISSED when that
+receive could not be armed). It holds the intervals that this end measured
+itself in the attempt that ended:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Initiator
+     - Responder
+   * - ToF, Rb
+     - 0
+     - 0
+   * - Ra
+     - kept once RESP was accepted, else 0
+     - 0
+   * - Da
+     - kept once FINAL was sent, else 0
+     - 0
+   * - Db
+     - 0
+     - kept once RESP was sent, else 0
+   * - exchange word
+     - as for OK
+     - as for OK
+   * - peer RESP_ID
+     - the RESP_ID of the RESP accepted in the attempt, else 0
+     - the session's own RESP_ID
+
+The flags of the exchange word are local measurements. Every frame of the
+attempt that has an RX record with its fixed words contributes, whether it was
+accepted or not, so the flags of the frame that ended the exchange with
+STS_FAIL are kept.
 
 Reservation
 ~~~~~~~~~~~
@@ -1633,6 +1673,27 @@ record is NO_FRAME. After the window has closed, a frame whose receive phase
 returns to IDLE or SEARCH for two cycles without ``sfd_rx_end`` also ends as
 NO_FRAME.
 
+A receive also ends when the key unit refuses one of its STS requests (session
+without keys, or a counter at or below the session's counter floor). The STS
+unit then raises ``sts_key_err``, which stays high until the next
+``rrc_sts_arm``. The round controller reads it from the second cycle after
+``rrc_sts_arm`` (the flag of the operation before is still visible in the
+first) until the end event of the receive. With ``sts_key_err`` seen in cycle s
+the receive has ended in cycle s. An ABORT, ZEROIZE or soft reset command in
+cycle s wins and gives ABORTED, and an ``sfd_rx_end`` in cycle s wins and gives
+the frame's record. Otherwise ``rrc_rx_on`` is low and ``rrc_abort`` pulses in
+cycle s + 1, which stops every receive unit and flushes the STS port of the key
+unit, and the RX record has status KEY_NOT_READY and LEN 0. A window that had
+not opened never opens. Results of the receive units in cycle s + 1 and later
+are ignored, the abort count is not incremented, and a scheduled receive so
+ended fails its attempt as key not ready. The STS unit takes an answer to a
+request of the previous frame, and a refusal in the cycle of
+``rrc_sts_arm``, as stale, so they never set ``sts_key_err`` for the new
+receive.
+
+A host-armed operation whose SESS is SESSIONS or more ends as KEY_NOT_READY,
+and ABORT with ABORT_ONE set for such a session stops no session.
+
 .. list-table::
    :header-rows: 1
 
@@ -1694,7 +1755,9 @@ Aborts
 
 The ABORT command, the ZEROIZE command and the start of a soft reset each
 stop the radio. The round controller pulses ``rrc_abort`` in the cycle after
-the command, and ``rx_en`` is low from that cycle on. ``tx_active`` is low and
+the command, and ``rx_en`` is low from that cycle on. ``rrc_abort`` also pulses
+for a receive that a refused STS key ends (Radio operations), which writes
+KEY_NOT_READY and not ABORTED. ``tx_active`` is low and
 ``tx_chip`` zero within two cycles of the command. An operation that is armed
 and has not yet started its record ends with one record of its own type and
 status ABORTED. An operation whose record has already started has ended, so the

@@ -109,6 +109,9 @@ localparam NPL_RANGE_X_ATTEMPT_LSB = 28;
 
 // schedule
 localparam NPL_RRC_ARM_LEAD = 64;
+// cycles from the last chip of a frame received in one slot to the end of its operation
+// and the hand-over of the next, which REPLY less the lead must hold
+localparam NPL_RRC_RX_END = 640;
 localparam [7:0] NPL_RRC_RANGE_RESERVE = 8'd8;
 localparam [7:0] NPL_RRC_SKIP_RESERVE = 8'd2;
 localparam [7:0] NPL_RRC_MISS_RESERVE = 8'd1;

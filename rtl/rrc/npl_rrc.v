@@ -51,6 +51,7 @@ module npl_rrc #(
     input  wire [             3:0] tx_status,
     input  wire [            39:0] tx_ts,
     input  wire [    SESSIONS-1:0] key_ready,
+    input  wire                    sts_key_err,
     input  wire [ SESSIONS*32-1:0] key_act_block,
     input  wire                    key_rrc_gnt,
     input  wire                    key_rrc_vld,
@@ -155,6 +156,7 @@ module npl_rrc #(
   wire [NPL_STAT_W-1:0] seq_rec_status;
   wire [NPL_RTYPE_W-1:0] seq_rec_type;
   wire [NPL_RRC_CNT_W-1:0] abort_count;
+  wire seq_key_stop;
 
   // scheduler and exchange
   wire [SESSIONS-1:0] plan_vld;
@@ -255,7 +257,7 @@ module npl_rrc #(
       drop_late_q <= 1'b0;
     end else begin
       srst_q <= srst;
-      rrc_abort <= seq_abort;
+      rrc_abort <= seq_abort | seq_key_stop;
       abort_late_q <= abort_late;
       drop_late_q <= abort_late & (cmd_zeroize | cmd_abort);
       rrc_fifo_rsv <= arm_go | sch_go;
@@ -326,6 +328,7 @@ module npl_rrc #(
       .tx_status         (tx_status),
       .tx_ts             (tx_ts),
       .key_ready         (key_ready),
+      .sts_key_err       (sts_key_err),
       .rng_done          (rng_done),
       .rng_push          (rng_push),
       .rng_status        (rng_status),
@@ -368,7 +371,8 @@ module npl_rrc #(
       .seq_rec_done      (seq_rec_done),
       .seq_rec_status    (seq_rec_status),
       .seq_rec_type      (seq_rec_type),
-      .seq_abort_count   (abort_count)
+      .seq_abort_count   (abort_count),
+      .seq_key_stop      (seq_key_stop)
   );
 
   npl_rrc_pick #(

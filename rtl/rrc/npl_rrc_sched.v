@@ -74,6 +74,7 @@ module npl_rrc_sched #(
 
   localparam TS_W = NPL_TS_W;
   localparam [TS_W-1:0] ARM_LEAD_TICKS = NPL_RRC_ARM_LEAD * NPL_TICK_CYCLE;
+  localparam [TS_W-1:0] RX_END_TICKS = (NPL_RRC_ARM_LEAD + NPL_RRC_RX_END) * NPL_TICK_CYCLE;
   localparam integer STS_PULSES_N = CIR_TAPS / 8;
   localparam [7:0] STS_PULSES = STS_PULSES_N[7:0];
   localparam [7:0] RX_RESERVE = NPL_RX_MAX_WORDS + 1 + NPL_RRC_RANGE_RESERVE;
@@ -255,7 +256,7 @@ module npl_rrc_sched #(
   wire [TS_W-1:0] st_used_ticks = st_round_ticks * {35'd0, st_rounds};
   wire st_bad = (st_rounds == 5'd0) | ({1'b0, st_slots} < st_need_slots) | (st_blk_len[31:28] != 4'd0) |
       (st_blk_ticks < st_used_ticks) | st_ahead[TS_W-1] | (st_ahead == {TS_W{1'b0}}) |
-      (st_reply < lead_ticks + ARM_LEAD_TICKS + st_margin) |
+      (st_reply < lead_ticks + ARM_LEAD_TICKS + st_margin) | (st_reply < lead_ticks + RX_END_TICKS) |
       (st_reply + st_margin + pl_final_tail > st_slot_ticks);
 
   // next planner job, lowest session first

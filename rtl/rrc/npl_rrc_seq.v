@@ -56,6 +56,7 @@ module npl_rrc_seq #(
     input  wire [         3:0] tx_status,
     input  wire [        39:0] tx_ts,
     input  wire [SESSIONS-1:0] key_ready,
+    input  wire                sts_key_err,
     input  wire                rng_done,
     input  wire                rng_push,
     input  wire [         3:0] rng_status,
@@ -98,7 +99,8 @@ module npl_rrc_seq #(
     output reg                 seq_rec_done,
     output reg  [         3:0] seq_rec_status,
     output reg  [         3:0] seq_rec_type,
-    output reg  [        15:0] seq_abort_count
+    output reg  [        15:0] seq_abort_count,
+    output wire                seq_key_stop
 );
 
   `include "npl_defs.vh"
@@ -140,6 +142,7 @@ module npl_rrc_seq #(
   reg [31:0] window_left;
   reg [SESSIONS-1:0] blk_bound_q;
   reg key_wait_q;
+  reg key_mask_q;
   reg frame_lost_q;
   reg [NPL_TS_W-1:0] tx_ts_q;
   reg [31:0] info_q;
@@ -197,6 +200,12 @@ module npl_rrc_seq #(
   wire open_due = rx_imm | open_diff[NPL_TS_W-1] | (open_diff == {NPL_TS_W{1'b0}});
   wire detected = (sfd_phase != NPL_PH_IDLE) & (sfd_phase != NPL_PH_SEARCH);
   wire window_last = (window_left <= 32'd1);
+
+  // The STS unit clears its key error one cycle after rrc_sts_arm, so the flag of the
+  // previous operation is still visible in that cycle and is ignored.
+  wire key_refused = sts_key_err & ~key_mask_q;
+  wire rx_armed = (state == ST_RX_WAIT) | (state == ST_RX_WIN) | (state == ST_FRAME);
+  assign seq_key_stop = rx_armed & key_refused & ~abort & ~(sfd_rx_end & (state != ST_RX_WAIT));
 
   // receive result
   wire phr_error = (sfd_rx_status == NPL_ST_PHR_ERROR) | (res_phr_seen & ~res_phr_ok);
@@ -288,6 +297,7 @@ module npl_rrc_seq #(
       window_left <= 32'd0;
       blk_bound_q <= {SESSIONS{1'b0}};
       key_wait_q <= 1'b0;
+      key_mask_q <= 1'b0;
       frame_lost_q <= 1'b0;
       end_phr_err <= 1'b0;
       end_crc_err <= 1'b0;
@@ -326,6 +336,7 @@ module npl_rrc_seq #(
       rrc_rx_stop <= 1'b0;
       rrc_sts_arm <= 1'b0;
       seq_end <= 1'b0;
+      key_mask_q <= 1'b0;
 
       case (state)
         ST_IDLE: begin
@@ -381,6 +392,7 @@ module npl_rrc_seq #(
               state <= ST_RECORD;
             end else begin
               rrc_sts_arm <= 1'b1;
+              key_mask_q <= 1'b1;
               if (sched_op) begin
                 rrc_sts_ctr <= {blk_rel[15:0], rrc_sts_ctr[15:0]};
               end
@@ -411,8 +423,15 @@ module npl_rrc_seq #(
           end
         end
 
+        // a refused STS key ends the receive before its window opens
         ST_RX_WAIT: begin
-          if (open_due) begin
+          if (key_refused) begin
+            rec_status <= NPL_ST_KEY_NOT_READY;
+            rec_len <= 8'd0;
+            seq_end <= 1'b1;
+            seq_end_status <= NPL_ST_KEY_NOT_READY;
+            state <= ST_RECORD;
+          end else if (open_due) begin
             rrc_rx_on <= 1'b1;
             rrc_rx_arm <= 1'b1;
             state <= ST_RX_WIN;
@@ -432,6 +451,14 @@ module npl_rrc_seq #(
             end_payload_len <= payload_len;
             seq_end <= 1'b1;
             seq_end_status <= end_status;
+            state <= ST_RECORD;
+          end else if (key_refused) begin
+            // the receive units are stopped as on an abort, because no STS follows
+            rrc_rx_on <= 1'b0;
+            rec_status <= NPL_ST_KEY_NOT_READY;
+            rec_len <= 8'd0;
+            seq_end <= 1'b1;
+            seq_end_status <= NPL_ST_KEY_NOT_READY;
             state <= ST_RECORD;
           end else if ((state == ST_RX_WIN) ? (window_last & ~detected) : (frame_lost_q & ~detected)) begin
             rrc_rx_on <= 1'b0;

@@ -92,6 +92,7 @@ module npl_rrc_xchg #(
   reg [31:0] tof_q[0:ALL-1];
   reg [63:0] tag_q[0:ALL-1];
   reg [2:0] flags_q[0:ALL-1];
+  reg [ALL-1:0] sent_q;
   reg [ALL-1:0] active_q;
 
   // operation in the sequencer
@@ -168,14 +169,24 @@ module npl_rrc_xchg #(
       (cur_msg == NPL_MSG_FINAL) ? NPL_MSG_LEN_FINAL : NPL_MSG_LEN_REPORT;
   wire header_ok = (res_len == want_len) & (pay_q[0] == header_for);
   wire accepted = res_ok & header_ok;
-  // a frame that ended OK but was not accepted counts as no frame
-  wire [3:0] res_fail = res_ok ? NPL_ST_NO_FRAME : res_status;
+  // the header is checked before the STS result, so a frame for another end never ends
+  // the exchange with STS_FAIL
+  wire sts_hit = res_sts & header_ok;
+  // a frame with a whole payload that was not accepted counts as no frame
+  wire [3:0] res_fail = (res_ok | res_sts) ? NPL_ST_NO_FRAME : res_status;
   // intervals modulo 2^32, the low bits of the 40-bit differences
   wire [31:0] since_first = res_ts[31:0] - first_ts_q[cur_at][31:0];
   wire [31:0] since_second = res_ts[31:0] - second_ts_q[cur_at][31:0];
   wire [31:0] reply_second = second_ts_q[cur_at][31:0] - first_ts_q[cur_at][31:0];
   wire [31:0] final_after = final_stamp[31:0] - res_ts[31:0];
   wire [2:0] flags_now = flags_q[cur_at] | res_flags;
+
+  // own intervals of a failed attempt: Ra once RESP was accepted, Da once FINAL was
+  // sent, Db once RESP was sent
+  wire sent_now = sent_q[cur_at] | (~cur_role & (cur_msg == NPL_MSG_FINAL) & res_ok);
+  wire [31:0] fail_ra = cur_role ? 32'd0 : ra_q[cur_at];
+  wire [31:0] fail_da = (~cur_role & sent_now) ? da_q[cur_at] : 32'd0;
+  wire [31:0] fail_db = (cur_role & sent_now) ? reply_second : 32'd0;
 
   // tag bytes as sent, most significant byte of the tag first
   function [63:0] tag_words;
@@ -243,6 +254,7 @@ module npl_rrc_xchg #(
         tof_q[s] <= 32'd0;
         tag_q[s] <= 64'd0;
         flags_q[s] <= 3'd0;
+        sent_q[s] <= 1'b0;
       end
       for (w = 0; w < NPL_MSG_WORDS; w = w + 1) begin
         pay_q[w] <= 32'd0;
@@ -314,13 +326,17 @@ module npl_rrc_xchg #(
         cur_resp_id <= op_resp_id;
         msg_len <= go_len;
         msg_words <= go_words;
-        // an initiator's exchange starts with the arm of its POLL
-        if ((op_kind == NPL_OPK_TX) && !op_role && (op_msg == NPL_MSG_POLL)) begin
-          active_q[op_at] <= 1'b1;
+        // every attempt starts clean at its POLL, and an initiator's exchange starts
+        // with the arm of its POLL
+        if (op_msg == NPL_MSG_POLL) begin
           flags_q[op_at] <= 3'd0;
+          sent_q[op_at] <= 1'b0;
           ra_q[op_at] <= 32'd0;
           da_q[op_at] <= 32'd0;
           peer_q[op_at] <= 32'd0;
+        end
+        if ((op_kind == NPL_OPK_TX) && !op_role && (op_msg == NPL_MSG_POLL)) begin
+          active_q[op_at] <= 1'b1;
         end
       end
 
@@ -362,10 +378,10 @@ module npl_rrc_xchg #(
           rng_words <= {
             cur_role ? cur_resp_id : peer_q[cur_at],
             range_word(cur_attempt, cur_role, flags_now, cur_round, cur_blk[15:0]),
+            fail_db,
+            fail_da,
             32'd0,
-            da_q[cur_at],
-            32'd0,
-            ra_q[cur_at],
+            fail_ra,
             32'd0
           };
           if (cur_kind == NPL_OPK_RX) begin
@@ -395,7 +411,7 @@ module npl_rrc_xchg #(
                   after_q <= AFTER_STORE;
                   act_kind <= ACT_NEXT;
                   state <= X_TAG;
-                end else if (res_sts) begin
+                end else if (sts_hit) begin
                   push_range(NPL_ST_STS_FAIL);
                 end else if (cur_slot < cur_cprime) begin
                   // the next contention slot may still bring a RESP
@@ -406,6 +422,7 @@ module npl_rrc_xchg #(
               end
               NPL_MSG_FINAL: begin
                 if (res_ok) begin
+                  sent_q[cur_at] <= 1'b1;
                   if (cur_report) begin
                     act_kind <= ACT_NEXT;
                   end else begin
@@ -425,7 +442,7 @@ module npl_rrc_xchg #(
                   after_q <= AFTER_REPORT;
                   state <= X_TAG;
                 end else begin
-                  push_range(res_fail);
+                  push_range(sts_hit ? NPL_ST_STS_FAIL : res_fail);
                 end
               end
             endcase
@@ -435,9 +452,6 @@ module npl_rrc_xchg #(
                 if (accepted) begin
                   first_ts_q[cur_at] <= res_ts;
                   active_q[cur_at] <= 1'b1;
-                  flags_q[cur_at] <= res_flags;
-                  ra_q[cur_at] <= 32'd0;
-                  da_q[cur_at] <= 32'd0;
                   tof_q[cur_at] <= 32'd0;
                   anchor_vld <= 1'b1;
                   anchor_ts <= res_ts;
@@ -449,6 +463,7 @@ module npl_rrc_xchg #(
               NPL_MSG_RESP: begin
                 if (res_ok) begin
                   second_ts_q[cur_at] <= res_ts;
+                  sent_q[cur_at] <= 1'b1;
                   act_kind <= ACT_NEXT;
                 end else begin
                   fail();
@@ -465,12 +480,11 @@ module npl_rrc_xchg #(
                   tag_req <= 1'b1;
                   after_q <= AFTER_FINAL;
                   state <= X_TAG;
-                end else if (res_sts) begin
+                end else if (sts_hit & (pay_q[3] == cur_resp_id)) begin
                   push_range(NPL_ST_STS_FAIL);
-                end else if (cur_report) begin
-                  fail();
                 end else begin
-                  push_range(res_fail);
+                  // the responder cannot tell a lost FINAL from one that was never sent
+                  fail();
                 end
               end
               default: begin
@@ -493,8 +507,8 @@ module npl_rrc_xchg #(
                 end
               end
               AFTER_REPORT: begin
-                rng_words[31:0] <= pay_q[1];
                 if (!tag_err && (tag_words(tag_value) == want_tag_q)) begin
+                  rng_words[31:0] <= pay_q[1];
                   push_range(NPL_ST_OK);
                 end else begin
                   push_range(NPL_ST_AUTH_FAIL);

@@ -646,6 +646,7 @@ module npl_top #(
       .tx_status          (tx_status),
       .tx_ts              (tx_ts),
       .key_ready          (key_ready),
+      .sts_key_err        (sts_tx_key_err),
       .key_act_block      (key_act_block),
       .key_rrc_gnt        (key_rrc_gnt),
       .key_rrc_vld        (key_rrc_vld),

@@ -7,6 +7,8 @@ TS_MASK = (1 << 40) - 1
 U32 = (1 << 32) - 1
 TICKS_PER_CYCLE = 1024
 ARM_LEAD_CYCLES = 64
+# last chip of a frame received in one slot to the hand-over of the next slot's operation
+RX_END_CYCLES = 640
 COUNTER_BLOCKS = 1 << 16
 
 POLL, RESP, FINAL, REPORT = 1, 2, 3, 4
@@ -161,13 +163,15 @@ def config_error(session, frame_config, ahead_ticks=None):
         return True
     if session.reply < lead_ticks(frame_config) + ARM_LEAD_CYCLES * TICKS_PER_CYCLE + margin:
         return True
+    if session.reply < lead_ticks(frame_config) + (ARM_LEAD_CYCLES + RX_END_CYCLES) * TICKS_PER_CYCLE:
+        return True
     return session.reply + margin + tail_ticks(frame_config, MESSAGE_BYTES[FINAL]) > session.slot_ticks
 
 
 def minimum_slot(frame_config, margin_cycles, drift_cycles=0, slack_cycles=64):
     """A REPLY and SLOT_LEN pair that passes the checks with a window of the given margin."""
     lead = -(-lead_ticks(frame_config) // TICKS_PER_CYCLE)
-    reply_cycles = lead + ARM_LEAD_CYCLES + margin_cycles + drift_cycles + slack_cycles
+    reply_cycles = lead + ARM_LEAD_CYCLES + max(margin_cycles + drift_cycles + slack_cycles, RX_END_CYCLES)
     tail = -(-tail_ticks(frame_config, MESSAGE_BYTES[FINAL]) // TICKS_PER_CYCLE)
     slot_cycles = reply_cycles + tail + margin_cycles + drift_cycles + slack_cycles
     return reply_cycles * TICKS_PER_CYCLE, slot_cycles
@@ -477,9 +481,11 @@ def exchange_records(session, keys, first_block, blocks, air=None):
     session is the initiator's entry (the responder's differs only in its role and shares
     its RESP_ID), keys the key sets of the session, air maps (block, round) to an Air. A
     lost frame gives NO_FRAME at its receiver, and a collided RESP an RX record whose
-    status is any failure (None). Neither end retries once FINAL has been sent: a failed
-    REPORT receive, or a failed FINAL receive without REPORT, ends the attempt with a RANGE
-    record of that receive's status. Returns (initiator records, responder records)."""
+    status is any failure (None). The initiator does not retry once FINAL has been sent: a
+    failed REPORT receive ends the attempt with a RANGE record of that receive's status. The
+    responder cannot tell a lost FINAL from one that was never sent, so a failed FINAL
+    receive is retried like any failure before FINAL. Returns (initiator records, responder
+    records)."""
     air = air or {}
     rounds = block_rounds(session, keys, first_block, blocks)
     ends = {INITIATOR: [], RESPONDER: []}
@@ -557,11 +563,7 @@ def exchange_records(session, keys, first_block, blocks, air=None):
                 else:
                     add(RESPONDER, RX, NO_FRAME, block, round_index, final_slot, FINAL,
                         attempt=attempts[RESPONDER])
-                    if session.report:
-                        failed[RESPONDER] = True
-                    else:
-                        add(RESPONDER, RANGE, NO_FRAME, block, round_index, None, attempt=attempts[RESPONDER])
-                        active[RESPONDER] = False
+                    failed[RESPONDER] = True
 
             # REPORT, or the initiator's result after FINAL
             if resp_accepted:

@@ -237,8 +237,15 @@ def test_config_checks():
     assert ranging.config_error(replace(good, slots=2), config)
     assert ranging.config_error(replace(good, report=True), config)
     assert ranging.config_error(replace(good, blk_len=6 * slot - 1), config)
-    assert ranging.config_error(replace(good, reply=ranging.lead_ticks(config) + (64 + 16) * 1024 - 1), config)
-    assert not ranging.config_error(replace(good, reply=ranging.lead_ticks(config) + (64 + 16) * 1024), config)
+    # REPLY holds the arm lead and the end of a receive in the slot before
+    end_bound = ranging.lead_ticks(config) + (64 + ranging.RX_END_CYCLES) * 1024
+    assert ranging.config_error(replace(good, reply=end_bound - 1), config)
+    assert not ranging.config_error(replace(good, reply=end_bound), config)
+    wide_reply, wide_slot = ranging.minimum_slot(config, 700)
+    wide = replace(good, slot_len=wide_slot, blk_len=6 * wide_slot, reply=wide_reply, win_margin=700)
+    margin_bound = ranging.lead_ticks(config) + (64 + 700) * 1024
+    assert ranging.config_error(replace(wide, reply=margin_bound - 1), config)
+    assert not ranging.config_error(replace(wide, reply=margin_bound), config)
     tail = ranging.tail_ticks(config, 24) + 16 * 1024
     assert not ranging.config_error(replace(good, slot_len=-(-(reply + tail) // 1024)), config)
     assert ranging.config_error(replace(good, slot_len=(reply + tail) // 1024 - 1), config)
@@ -303,21 +310,31 @@ def test_retry_limit():
     assert [r.attempt for r in initiator] == [0, 0, 1, 1, 1]
 
 
-def test_lost_resp_without_report_ends_the_responder_at_once():
+def test_lost_resp_without_report_retries_at_both_ends():
     session = ranging.Session(rounds=3, slots=3, retry=2)
     air = {(0, 0): ranging.Air(resp_lost=True)}
     initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
-    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (3, 1, "")]
-    assert kinds(initiator) == [(2, 0, "POLL"), (1, 1, "RESP"), (2, 0, "POLL"), (1, 1, "RESP"),
-                                (2, 0, "POLL"), (1, 1, "RESP"), (3, 14, "")]
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (1, 0, "POLL"), (2, 0, "RESP"),
+                                (1, 0, "FINAL"), (3, 0, "")]
+    assert kinds(initiator) == [(2, 0, "POLL"), (1, 1, "RESP"), (2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"),
+                                (3, 0, "")]
 
 
-def test_lost_final_without_report():
+def test_lost_final_without_report_retries_at_the_responder_only():
     session = ranging.Session(rounds=2, slots=3, retry=1)
     air = {(0, 0): ranging.Air(final_lost=True)}
     initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
     assert kinds(initiator) == [(2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"), (3, 0, "")]
-    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (3, 1, "")]
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (1, 1, "POLL"), (3, 14, "")]
+
+
+def test_collision_without_report_retries_at_both_ends():
+    session = ranging.Session(rounds=2, slots=5, retry=1, cont=True, cslots=2, resp_id=5)
+    air = {(0, 0): ranging.Air(resp_collided=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(responder)[:4] == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (1, 0, "POLL")]
+    assert kinds(initiator)[-1] == (3, 0, "") and initiator[-1].attempt == 1
+    assert kinds(responder)[-1] == (3, 0, "") and responder[-1].attempt == 1
 
 
 def test_lost_final_with_report_retries_at_the_responder_only():

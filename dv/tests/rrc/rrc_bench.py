@@ -220,7 +220,7 @@ class RrcBench:
             "pay_rx_phr_ok", "pay_rx_done", "pay_rx_crc_ok", "pay_rx_len", "pay_rx_rdata",
             "fe_clip_evt", "tx_busy", "tx_done", "tx_late", "tx_status", "tx_ts", "key_rrc_gnt",
             "key_rrc_vld", "key_rrc_dout", "key_rrc_err", "hif_cfg_frm", "hif_cfg_tx",
-            "key_act_block", "pay_txbuf_addr",
+            "key_act_block", "pay_txbuf_addr", "sts_key_err",
         ]:
             getattr(dut, name).value = 0
         dut.key_ready.value = self.key_ready

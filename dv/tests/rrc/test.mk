@@ -1,2 +1,2 @@
 TOPLEVEL = npl_rrc
-COCOTB_TEST_MODULES = test_rrc,test_sched
+COCOTB_TEST_MODULES = test_rrc,test_sched,test_outcomes

@@ -17,6 +17,7 @@ TYPE_RANGE, TYPE_ERR = 3, 5
 CFG_ERR, RETRY_LIMIT = 11, 14
 RX_RESERVE, TX_RESERVE, RANGE_RESERVE = 39, 3, 8
 ARM_LEAD = 64
+RX_END = 640
 
 CIR_TAPS = int(os.environ.get("NPL_CIR_TAPS", "1016"))
 STS_PULSES = CIR_TAPS // 8
@@ -43,7 +44,7 @@ class Session:
         self.blk_index = blk_index
         self.margin = margin
         self.report = report
-        self.reply = LEAD_TICKS + (ARM_LEAD + margin + 100) * TICKS_PER_CYCLE
+        self.reply = LEAD_TICKS + (ARM_LEAD + max(margin, RX_END) + 100) * TICKS_PER_CYCLE
         self.slot_len = (self.reply // TICKS_PER_CYCLE) + margin + tail_cycles(24) + 200
         self.blk_len = rounds * slots * self.slot_len + 1000
         self.blk_start = (now + 5000 * TICKS_PER_CYCLE) & TS_MASK

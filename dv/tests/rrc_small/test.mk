@@ -1,4 +1,4 @@
 TOPLEVEL = npl_rrc
-COCOTB_TEST_MODULES = test_rrc,test_sched
+COCOTB_TEST_MODULES = test_rrc,test_sched,test_outcomes
 BUILD = small
 PYTHONPATH_EXTRA = dv/tests/rrc
