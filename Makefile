@@ -88,18 +88,42 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # in NPL_SIM (without cocotb) in as many folders as it needs, and writes the results of
 # the test PLAIN_NAME.
 # The RTL of rtl/npl_files.f and every checker in dv/checkers are always compiled.
-.PHONY: $(addprefix test-,$(TESTS)) $(addprefix run-,$(TESTS)) bench
+.PHONY: $(addprefix test-,$(TESTS)) $(addprefix run-,$(TESTS)) $(addprefix plan-,$(TESTS)) bench
 .PHONY: test-verilator coverage $(addprefix vtest-,$(VTESTS)) $(addprefix vrun-,$(VTESTS))
+
+# The suite is planned first, so that every test of every folder is one job of a single
+# make, and the jobs start longest first by the times in TEST_TIMES. A job missing from
+# the table starts before all others.
+TEST_TIMES := dv/tests/test_times.txt
 
 test:
 	@rm -f $(addsuffix /counts,$(addprefix $(TEST_ROOT)/,$(TESTS)))
-	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS)) || true
+	@$(MAKE) --no-print-directory -k $(addprefix plan-,$(TESTS)) || true
+	@jobs=$$($(PYTHON) scripts/cocotb_tests.py order $(TEST_TIMES) $(addprefix $(TEST_ROOT)/,$(TESTS))); \
+	[ -z "$$jobs" ] || $(MAKE) --no-print-directory -k $$jobs || true
+	@for name in $(TESTS); do \
+	  run=$(TEST_ROOT)/$$name; \
+	  if [ -f $$run/names ] && [ ! -f $$run/counts ]; then \
+	    $(PYTHON) scripts/cocotb_tests.py count $$run $$(cat $$run/names); \
+	  fi; \
+	done
 	@$(PYTHON) scripts/cocotb_tests.py total $(addprefix $(TEST_ROOT)/,$(TESTS))
 
-# slowest runs of the last make test
-.PHONY: test-times
+$(addprefix plan-,$(TESTS)): plan-%:
+	@$(MAKE) --no-print-directory bench-plan TEST=$*
+
+# job.<folder> runs a whole folder, job.<folder>.<module>.<test> one cocotb test
+job.%:
+	@$(MAKE) --no-print-directory TEST=$(firstword $(subst ., ,$*)) \
+	  $(if $(findstring .,$*),one.$(patsubst $(firstword $(subst ., ,$*)).%,%,$*),bench)
+
+# slowest runs of the last make test, and the times that order the next one
+.PHONY: test-times test-times-save
 test-times:
 	@$(PYTHON) scripts/cocotb_tests.py times $(addprefix $(TEST_ROOT)/,$(TESTS))
+
+test-times-save:
+	@$(PYTHON) scripts/cocotb_tests.py save $(TEST_TIMES) $(addprefix $(TEST_ROOT)/,$(TESTS))
 
 $(addprefix test-,$(TESTS)): test-%:
 	@rm -f $(TEST_ROOT)/$*/counts
@@ -154,9 +178,24 @@ test_path := $(subst $(space),:,$(strip $(ROOT)/$(TEST_SRC) $(ROOT)/dv/tests $(R
 
 bench: bench-$(KIND)$(if $(ON_VERILATOR),-verilator)
 
+# A cocotb folder is planned as one job a test and counted after the last one, any other
+# folder as one job.
+.PHONY: bench-plan
+bench-plan:
+	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)
+	@if [ "$(KIND)" != cocotb ]; then \
+	  echo "job.$(TEST) $(TEST)/$(or $(PLAIN_NAME),pytest)" > $(TEST_RUN)/jobs; \
+	elif ! grep -qsE '^[[:space:]]*module[[:space:]]+$(DUT)\>' $(sim_files); then \
+	  echo "$(TEST): module $(DUT) not found in the sources"; echo "0 1" > $(TEST_RUN)/counts; \
+	else \
+	  echo "test $(TEST) ($(BUILD))"; \
+	  names=$$($(cocotb_names)) || exit 1; \
+	  echo $$names > $(TEST_RUN)/names; \
+	  for name in $$names; do echo "job.$(TEST).$$name $(TEST)/$$name"; done > $(TEST_RUN)/jobs; \
+	fi
+
 # Every cocotb test runs in a simulation of its own, from its own random start state,
-# as a job of its own, so that the tests of one folder share the cores of a parallel
-# make with every other folder.
+# as a job of its own.
 cocotb_names = $(PYTHON) scripts/cocotb_tests.py list $(test_path) $(subst $(comma), ,$(COCOTB_TEST_MODULES))
 cocotb_env = COCOTB_TEST_MODULES='$(COCOTB_TEST_MODULES)' COCOTB_TOPLEVEL=$(TOPLEVEL) \
   COCOTB_TEST_FILTER="^$$(echo $* | sed 's/\./\\./')\b" \
@@ -180,7 +219,7 @@ one.%:
 	seed=$$(printf '%s' "$(TEST)/$*" | cksum | cut -d' ' -f1); \
 	( start=$$(date +%s.%N); cd $$run && $(cocotb_env) \
 	  $(call sim_cocotb,$(TOPLEVEL),$(DUT),$$seed,$(test_params),$(sim_files),$$run/sim.log); \
-	  echo $$? > $$run/rc; echo "$$start $$(date +%s.%N)" > $$run/wall )
+	  echo $$? > $$run/rc; echo "$$start $$(date +%s.%N)" > $$run/wall; times > $$run/cpu )
 endif
 
 bench-plain:
@@ -193,7 +232,7 @@ bench-plain:
 	( start=$$(date +%s.%N); cd $$run && PYTHONPATH=$(test_path) $(test_env) NPL_SEED=$$seed \
 	  NPL_SIM="$(call sim_plain,$(TOPLEVEL),$(DUT),$$seed,$(test_params),$(sim_files))" \
 	  $(PYTHON) $(ROOT)/$(TEST_SRC)/$(DRIVER) > $$run/sim.log 2>&1; echo $$? > $$run/rc; \
-	  echo "$$start $$(date +%s.%N)" > $$run/wall ); \
+	  echo "$$start $$(date +%s.%N)" > $$run/wall; times > $$run/cpu ); \
 	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $(PLAIN_NAME)
 
 ifdef ON_VERILATOR
@@ -268,9 +307,10 @@ endif
 bench-pytest:
 	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)/pytest
 	@echo "test $(TEST) (pytest)"
-	@PYTHONPATH=$(test_path) $(PYTHON) -m pytest -q -p no:cacheprovider \
+	@( start=$$(date +%s.%N); PYTHONPATH=$(test_path) $(PYTHON) -m pytest -q -p no:cacheprovider \
 	  --junitxml=$(TEST_RUN)/pytest/results.xml $(PYTEST_PATHS) > $(TEST_RUN)/pytest/sim.log 2>&1; \
-	echo $$? > $(TEST_RUN)/pytest/rc; \
+	  echo $$? > $(TEST_RUN)/pytest/rc; echo "$$start $$(date +%s.%N)" > $(TEST_RUN)/pytest/wall; \
+	  times > $(TEST_RUN)/pytest/cpu ); \
 	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) pytest
 endif
 

@@ -488,8 +488,19 @@ Simulators and coverage
 ``make test`` runs every testbench on the simulator, and ``make test-verilator``
 runs the same testbenches on Verilator 5.052 through cocotb's Verilator support,
 into ``build/vtest``. ``make vtest-NAME`` runs one folder there. Each cocotb test
-is a simulation and a make job of its own, so ``make -j 8`` spreads the tests of
-one folder over the cores as well.
+is a simulation and a make job of its own.
+
+``make test`` first lists the tests of every folder and then starts all of them
+as the jobs of one make, longest first, by the times in
+``dv/tests/test_times.txt``. A test that the table does not hold starts before
+the others. A plain or pytest folder is one job. A suite run in folders, one
+make per folder, would run the tests of a folder one after another once every
+job slot holds a folder, so that the folder with the most long tests would set
+the wall time. ``make test-times`` prints the slowest runs of the last ``make
+test``, the time of each folder, the sums and the wall time that longest first
+gives on 8 and on 2 cores, from the start and end time and the processor time
+that each run keeps. ``make test-times-save`` writes the times of the last run
+into the table.
 
 A Verilator model is built once for every top, build and source list, in
 ``build/vbuild``, and folders that share one wait for it. The build has
@@ -529,7 +540,6 @@ reason:
      - each case item is one table entry, not a control line or branch
 
 The statistical targets run at reduced counts in ``make test`` and at their full
-counts in ``make acq-target`` and ``make ppm-target``, outside CI. ``make
-test-times`` lists the slowest runs of the last ``make test`` with the sum of all
-runs, from the start and end time that each run keeps. CI runs ``make mutants`` as
-a step of its own after the tests, without the round controller's rows for now.
+counts in ``make acq-target`` and ``make ppm-target``, outside CI. CI runs ``make
+mutants`` as a step of its own after the tests, without the round controller's
+rows for now.

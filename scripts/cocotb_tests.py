@@ -5,8 +5,11 @@
                                              PATH being folders joined by ':'
   cocotb_tests.py count RUN_FOLDER NAME...   sum one testbench, write RUN_FOLDER/counts
   cocotb_tests.py total RUN_FOLDER...        print 'N passed, N failed' over testbenches
-  cocotb_tests.py times RUN_FOLDER...        print the slowest runs, the sum of all runs
-                                             and the span from first start to last end
+  cocotb_tests.py times RUN_FOLDER...        print the slowest runs, the time of each folder,
+                                             the sums and the span from first start to last end
+  cocotb_tests.py save TABLE RUN_FOLDER...   write the time of every run into TABLE
+  cocotb_tests.py order TABLE RUN_FOLDER...  print the jobs planned in the run folders,
+                                             longest first by TABLE
 
 A failure of a test listed in dv/tests/known_failures.txt (folder/module.test and its
 reason) is printed as a known failure and not counted as failed. A line whose name starts
@@ -150,20 +153,100 @@ def total(run_folders):
     return 0 if failed == 0 and passed > 0 else 1
 
 
-def times(run_folders, shown=15):
+def seconds(text):
+    minutes, _, rest = text.rstrip("s").partition("m")
+    return 60 * float(minutes) + float(rest)
+
+
+def read_runs(run_folders):
+    """(name, wall, cpu, start, end) of every timed run; cpu is None where the run kept none."""
     runs = []
     for folder in run_folders:
         for wall in sorted(Path(folder).glob("*/wall")):
             start, end = (float(word) for word in wall.read_text().split())
-            runs.append((end - start, start, end, f"{Path(folder).name}/{wall.parent.name}"))
+            cpu = None
+            cpu_file = wall.parent / "cpu"
+            if cpu_file.exists():
+                # the second line of the shell's times holds user and system time of its children
+                lines = cpu_file.read_text().split("\n")
+                cpu = sum(seconds(word) for word in lines[1].split())
+            runs.append((f"{Path(folder).name}/{wall.parent.name}", end - start, cpu, start, end))
+    return runs
+
+
+def longest_first(durations, cores):
+    finish = [0.0] * cores
+    for duration in sorted(durations, reverse=True):
+        slot = finish.index(min(finish))
+        finish[slot] += duration
+    return max(finish)
+
+
+def times(run_folders, shown=15):
+    runs = read_runs(run_folders)
     if not runs:
         print("no timed runs")
         return 1
-    for seconds, _, _, name in sorted(runs, reverse=True)[:shown]:
-        print(f"{seconds:8.0f} s  {name}")
-    total = sum(run[0] for run in runs)
-    span = max(run[2] for run in runs) - min(run[1] for run in runs)
-    print(f"{len(runs)} runs, {total:.0f} s in all, {span:.0f} s from first start to last end")
+    print(f"{'wall (s)':>9} {'cpu (s)':>8}  run")
+    for name, wall, cpu, _, _ in sorted(runs, key=lambda run: -run[1])[:shown]:
+        print(f"{wall:9.0f} {'' if cpu is None else f'{cpu:8.0f}':>8}  {name}")
+
+    folders = {}
+    for name, wall, cpu, _, _ in runs:
+        entry = folders.setdefault(name.split("/")[0], [0, 0.0, 0.0, 0.0])
+        entry[0] += 1
+        entry[1] += wall
+        entry[2] += wall if cpu is None else cpu
+        entry[3] = max(entry[3], wall)
+    print()
+    print(f"{'folder':18} {'runs':>5} {'wall (s)':>9} {'cpu (s)':>8} {'longest (s)':>12}")
+    for folder, (count, wall, cpu, longest) in sorted(folders.items(), key=lambda item: -item[1][1]):
+        print(f"{folder:18} {count:5d} {wall:9.0f} {cpu:8.0f} {longest:12.0f}")
+
+    wall_sum = sum(run[1] for run in runs)
+    cpu_runs = [run[2] for run in runs if run[2] is not None]
+    span = max(run[4] for run in runs) - min(run[3] for run in runs)
+    print()
+    print(f"{len(runs)} runs, {wall_sum:.0f} s in all, {span:.0f} s from first start to last end")
+    if cpu_runs:
+        print(f"{len(cpu_runs)} runs kept their cpu time, {sum(cpu_runs):.0f} s in all")
+    # one core a run, started longest first
+    walls = [run[1] for run in runs]
+    print(f"longest first from the run times: {longest_first(walls, 8):.0f} s on 8 cores, "
+          f"{longest_first(walls, 2):.0f} s on 2 cores")
+    return 0
+
+
+def read_table(path):
+    table = {}
+    if Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            words = line.split()
+            if len(words) == 2 and not line.startswith("#"):
+                table[words[0]] = float(words[1])
+    return table
+
+
+def save(path, run_folders):
+    table = read_table(path)
+    for name, wall, _, _, _ in read_runs(run_folders):
+        table[name] = wall
+    Path(path).write_text("".join(f"{name} {value:.0f}\n" for name, value in sorted(table.items())))
+    print(f"{path}: {len(table)} runs")
+    return 0
+
+
+def order(path, run_folders):
+    """Jobs of the run folders' job files, those missing from the table first, then the longest."""
+    table = read_table(path)
+    jobs = []
+    for folder in run_folders:
+        job_file = Path(folder, "jobs")
+        if job_file.exists():
+            for line in job_file.read_text().splitlines():
+                target, name = line.split()
+                jobs.append((table.get(name, float("inf")), target))
+    print(" ".join(target for _, target in sorted(jobs, key=lambda job: -job[0])))
     return 0
 
 
@@ -181,6 +264,10 @@ def main(argv):
         return total([first] + rest)
     if command == "times":
         return times([first] + rest)
+    if command == "save":
+        return save(first, rest)
+    if command == "order":
+        return order(first, rest)
     print(__doc__, file=sys.stderr)
     return 2
 
