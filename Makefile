@@ -241,14 +241,23 @@ ifdef ON_VERILATOR
 # the simulator starts them, because a testbench may start its clock before it drives
 # the reset.
 vl_kind := $(if $(filter plain,$(KIND)),plain,cocotb)
-vl_key := $(TOPLEVEL)-$(vl_kind)-$(shell printf '%s' '$(BUILD) $(test_params) $(SOURCES)' | cksum | cut -d' ' -f1)
+
+# The generated code is split into functions of at most 3,000 statements and compiled
+# at -O1. The unrolled taps of the matched filter make single functions of several
+# megabytes, which took over 200 s a file at the default -Os against 19 s at -O1.
+VL_OPT ?= -O1
+vl_flags := --timing --assert --coverage-line --output-split-cfuncs 3000 \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --timescale 1ns/1ps --prefix Vtop -o Vtop
+
+# the key names the build folder, so a change of sources list, parameters or options
+# gives a new build and an edit elsewhere in the Makefile none
+vl_key := $(TOPLEVEL)-$(vl_kind)-$(shell printf '%s' '$(BUILD) $(test_params) $(SOURCES) $(vl_flags) $(VL_OPT)' | cksum | cut -d' ' -f1)
 vl_dir := $(ROOT)/$(VBUILD_ROOT)/$(vl_key)
-vl_inputs := $(filter-out -% +%,$(sim_files)) $(wildcard $(ROOT)/rtl/include/*.vh) $(ROOT)/Makefile \
+vl_inputs := $(filter-out -% +%,$(sim_files)) $(wildcard $(ROOT)/rtl/include/*.vh) \
   $(ROOT)/scripts/vl_zero_inputs.py
 vl_cocotb_lib := $(shell cocotb-config --lib-dir)
-vl_common := --top-module $(TOPLEVEL) --timing --assert --coverage-line \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --timescale 1ns/1ps --prefix Vtop -o Vtop $(test_params) $(sim_files) $(vl_dir)/npl_vl_zero_inputs.sv
+vl_common := --top-module $(TOPLEVEL) $(vl_flags) $(test_params) $(sim_files) $(vl_dir)/npl_vl_zero_inputs.sv
 vl_cocotb := -cc --exe --vpi --public-flat-rw \
   -LDFLAGS "-Wl,-rpath,$(vl_cocotb_lib) -L$(vl_cocotb_lib) -lcocotbvpi_verilator" \
   $(vl_common) $(shell cocotb-config --share)/lib/verilator/verilator.cpp
@@ -263,7 +272,7 @@ $(vl_dir)/Vtop: $(vl_inputs)
 	@echo "verilate $(TOPLEVEL) ($(BUILD), $(vl_kind)) into $(VBUILD_ROOT)/$(vl_key)"
 	@$(PYTHON) scripts/vl_zero_inputs.py $(TOPLEVEL) $(vl_dir)/npl_vl_zero_inputs.sv $(filter-out -% +%,$(sim_files))
 	@verilator -Mdir $(vl_dir) $(vl_$(vl_kind)) > $(vl_dir)/verilate.log 2>&1 \
-	  && $(MAKE) -s -C $(vl_dir) -f Vtop.mk > $(vl_dir)/compile.log 2>&1 \
+	  && $(MAKE) -s -C $(vl_dir) -f Vtop.mk OPT_FAST=$(VL_OPT) > $(vl_dir)/compile.log 2>&1 \
 	  || { tail -n 30 $(vl_dir)/verilate.log $(vl_dir)/compile.log; rm -f $@; exit 1; }
 
 # folders that share a build wait for each other here
@@ -287,7 +296,7 @@ one.%:
 	( start=$$(date +%s.%N); cd $$run && $(cocotb_env) \
 	  PYGPI_PYTHON_BIN='$(COCOTB_PYTHON)' GPI_USERS='$(COCOTB_GPI_USERS)' \
 	  $(vl_dir)/Vtop $(call vl_run,$$seed) > $$run/sim.log 2>&1; \
-	  echo $$? > $$run/rc; echo "$$start $$(date +%s.%N)" > $$run/wall )
+	  echo $$? > $$run/rc; echo "$$start $$(date +%s.%N)" > $$run/wall; times > $$run/cpu )
 
 bench-plain-verilator:
 	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)/$(PLAIN_NAME)
@@ -300,7 +309,7 @@ bench-plain-verilator:
 	( start=$$(date +%s.%N); cd $$run && PYTHONPATH=$(test_path) $(test_env) NPL_SEED=$$seed \
 	  NPL_SIM="$(vl_dir)/Vtop $(call vl_run,$$seed)" \
 	  $(PYTHON) $(ROOT)/$(TEST_SRC)/$(DRIVER) > $$run/sim.log 2>&1; echo $$? > $$run/rc; \
-	  echo "$$start $$(date +%s.%N)" > $$run/wall ); \
+	  echo "$$start $$(date +%s.%N)" > $$run/wall; times > $$run/cpu ); \
 	NPL_SIMULATOR=verilator $(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $(PLAIN_NAME)
 endif
 

@@ -502,8 +502,14 @@ gives on 8 and on 2 cores, from the start and end time and the processor time
 that each run keeps. ``make test-times-save`` writes the times of the last run
 into the table.
 
-A Verilator model is built once for every top, build and source list, in
-``build/vbuild``, and folders that share one wait for it. The build has
+A Verilator model is built once for every top, build, source list and set of
+options, in ``build/vbuild``, and folders that share one wait for it. The
+generated C++ is split into functions of at most 3,000 statements and compiled
+at ``-O1``. The matched filter's 1,024 unrolled taps otherwise give functions of
+several megabytes, and at Verilator's default ``-Os`` one such file took over
+200 s to compile against 19 s at ``-O1``, so that the acquisition and top-level
+builds did not finish in 90 minutes. The compile takes its jobs from the make
+that runs it, so ``make -j2 coverage`` compiles with two jobs at most. The build has
 ``--assert``, so the concurrent properties of the bound checkers are checked,
 ``--timing`` for the delays of the testbench wrappers, and line coverage. Every
 run starts from random state, with ``+verilator+rand+reset+2`` and a seed taken
