@@ -261,7 +261,7 @@ vl_common := --top-module $(TOPLEVEL) $(vl_flags) $(test_params) $(sim_files) $(
 vl_cocotb := -cc --exe --vpi --public-flat-rw \
   -LDFLAGS "-Wl,-rpath,$(vl_cocotb_lib) -L$(vl_cocotb_lib) -lcocotbvpi_verilator" \
   $(vl_common) $(shell cocotb-config --share)/lib/verilator/verilator.cpp
-vl_plain := --binary $(vl_common)
+vl_plain := --main --exe $(vl_common)
 vl_run = +verilator+rand+reset+2 +verilator+seed+$$(( $(1) % 2147483647 + 1 ))
 
 .PHONY: vl-build
