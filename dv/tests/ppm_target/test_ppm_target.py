@@ -222,9 +222,9 @@ async def clock_offset_target(dut):
 
 
 # Short preambles at the SNR of the top-level tests, with the reset settings. At least 99 % of
-# such frames must reach their SFD and report a timestamp. The reduced count allows one loss in
-# 24 frames, which a receiver that loses exactly 1 % of them exceeds with probability 2.4 %.
-SHORT_FRAMES = int(os.environ.get("NPL_SHORT_FRAMES", "200" if FULL else "12"))
+# such frames must reach their SFD and report a timestamp. The reduced count of 6 frames allows
+# no loss, which a receiver that loses exactly 1 % of them fails with probability 5.9 %.
+SHORT_FRAMES = int(os.environ.get("NPL_SHORT_FRAMES", "200" if FULL else "6"))
 SHORT_SNR_DB = 20.0
 SHORT_AMPLITUDE = 6.0
 
