@@ -88,18 +88,42 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # in NPL_SIM (without cocotb) in as many folders as it needs, and writes the results of
 # the test PLAIN_NAME.
 # The RTL of rtl/npl_files.f and every checker in dv/checkers are always compiled.
-.PHONY: $(addprefix test-,$(TESTS)) $(addprefix run-,$(TESTS)) bench
+.PHONY: $(addprefix test-,$(TESTS)) $(addprefix run-,$(TESTS)) $(addprefix plan-,$(TESTS)) bench
 .PHONY: test-verilator coverage $(addprefix vtest-,$(VTESTS)) $(addprefix vrun-,$(VTESTS))
+
+# The suite is planned first, so that every test of every folder is one job of a single
+# make, and the jobs start longest first by the times in TEST_TIMES. A job missing from
+# the table starts before all others.
+TEST_TIMES := dv/tests/test_times.txt
 
 test:
 	@rm -f $(addsuffix /counts,$(addprefix $(TEST_ROOT)/,$(TESTS)))
-	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS)) || true
+	@$(MAKE) --no-print-directory -k $(addprefix plan-,$(TESTS)) || true
+	@jobs=$$($(PYTHON) scripts/cocotb_tests.py order $(TEST_TIMES) $(addprefix $(TEST_ROOT)/,$(TESTS))); \
+	[ -z "$$jobs" ] || $(MAKE) --no-print-directory -k $$jobs || true
+	@for name in $(TESTS); do \
+	  run=$(TEST_ROOT)/$$name; \
+	  if [ -f $$run/names ] && [ ! -f $$run/counts ]; then \
+	    $(PYTHON) scripts/cocotb_tests.py count $$run $$(cat $$run/names); \
+	  fi; \
+	done
 	@$(PYTHON) scripts/cocotb_tests.py total $(addprefix $(TEST_ROOT)/,$(TESTS))
 
-# slowest runs of the last make test
-.PHONY: test-times
+$(addprefix plan-,$(TESTS)): plan-%:
+	@$(MAKE) --no-print-directory bench-plan TEST=$*
+
+# job.<folder> runs a whole folder, job.<folder>.<module>.<test> one cocotb test
+job.%:
+	@$(MAKE) --no-print-directory TEST=$(firstword $(subst ., ,$*)) \
+	  $(if $(findstring .,$*),one.$(patsubst $(firstword $(subst ., ,$*)).%,%,$*),bench)
+
+# slowest runs of the last make test, and the times that order the next one
+.PHONY: test-times test-times-save
 test-times:
 	@$(PYTHON) scripts/cocotb_tests.py times $(addprefix $(TEST_ROOT)/,$(TESTS))
+
+test-times-save:
+	@$(PYTHON) scripts/cocotb_tests.py save $(TEST_TIMES) $(addprefix $(TEST_ROOT)/,$(TESTS))
 
 $(addprefix test-,$(TESTS)): test-%:
 	@rm -f $(TEST_ROOT)/$*/counts
@@ -154,9 +178,24 @@ test_path := $(subst $(space),:,$(strip $(ROOT)/$(TEST_SRC) $(ROOT)/dv/tests $(R
 
 bench: bench-$(KIND)$(if $(ON_VERILATOR),-verilator)
 
+# A cocotb folder is planned as one job a test and counted after the last one, any other
+# folder as one job.
+.PHONY: bench-plan
+bench-plan:
+	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)
+	@if [ "$(KIND)" != cocotb ]; then \
+	  echo "job.$(TEST) $(TEST)/$(or $(PLAIN_NAME),pytest)" > $(TEST_RUN)/jobs; \
+	elif ! grep -qsE '^[[:space:]]*module[[:space:]]+$(DUT)\>' $(sim_files); then \
+	  echo "$(TEST): module $(DUT) not found in the sources"; echo "0 1" > $(TEST_RUN)/counts; \
+	else \
+	  echo "test $(TEST) ($(BUILD))"; \
+	  names=$$($(cocotb_names)) || exit 1; \
+	  echo $$names > $(TEST_RUN)/names; \
+	  for name in $$names; do echo "job.$(TEST).$$name $(TEST)/$$name"; done > $(TEST_RUN)/jobs; \
+	fi
+
 # Every cocotb test runs in a simulation of its own, from its own random start state,
-# as a job of its own, so that the tests of one folder share the cores of a parallel
-# make with every other folder.
+# as a job of its own.
 cocotb_names = $(PYTHON) scripts/cocotb_tests.py list $(test_path) $(subst $(comma), ,$(COCOTB_TEST_MODULES))
 cocotb_env = COCOTB_TEST_MODULES='$(COCOTB_TEST_MODULES)' COCOTB_TOPLEVEL=$(TOPLEVEL) \
   COCOTB_TEST_FILTER="^$$(echo $* | sed 's/\./\\./')\b" \
@@ -180,7 +219,7 @@ one.%:
 	seed=$$(printf '%s' "$(TEST)/$*" | cksum | cut -d' ' -f1); \
 	( start=$$(date +%s.%N); cd $$run && $(cocotb_env) \
 	  $(call sim_cocotb,$(TOPLEVEL),$(DUT),$$seed,$(test_params),$(sim_files),$$run/sim.log); \
-	  echo $$? > $$run/rc; echo "$$start $$(date +%s.%N)" > $$run/wall )
+	  echo $$? > $$run/rc; echo "$$start $$(date +%s.%N)" > $$run/wall; times > $$run/cpu )
 endif
 
 bench-plain:
@@ -193,7 +232,7 @@ bench-plain:
 	( start=$$(date +%s.%N); cd $$run && PYTHONPATH=$(test_path) $(test_env) NPL_SEED=$$seed \
 	  NPL_SIM="$(call sim_plain,$(TOPLEVEL),$(DUT),$$seed,$(test_params),$(sim_files))" \
 	  $(PYTHON) $(ROOT)/$(TEST_SRC)/$(DRIVER) > $$run/sim.log 2>&1; echo $$? > $$run/rc; \
-	  echo "$$start $$(date +%s.%N)" > $$run/wall ); \
+	  echo "$$start $$(date +%s.%N)" > $$run/wall; times > $$run/cpu ); \
 	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $(PLAIN_NAME)
 
 ifdef ON_VERILATOR
@@ -202,18 +241,27 @@ ifdef ON_VERILATOR
 # the simulator starts them, because a testbench may start its clock before it drives
 # the reset.
 vl_kind := $(if $(filter plain,$(KIND)),plain,cocotb)
-vl_key := $(TOPLEVEL)-$(vl_kind)-$(shell printf '%s' '$(BUILD) $(test_params) $(SOURCES)' | cksum | cut -d' ' -f1)
+
+# The generated code is split into functions of at most 3,000 statements and compiled
+# at -O1. The unrolled taps of the matched filter make single functions of several
+# megabytes, which took over 200 s a file at the default -Os against 19 s at -O1.
+VL_OPT ?= -O1
+vl_flags := --timing --assert --coverage-line --output-split-cfuncs 3000 \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --timescale 1ns/1ps --prefix Vtop -o Vtop
+
+# the key names the build folder, so a change of sources list, parameters or options
+# gives a new build and an edit elsewhere in the Makefile none
+vl_key := $(TOPLEVEL)-$(vl_kind)-$(shell printf '%s' '$(BUILD) $(test_params) $(SOURCES) $(vl_flags) $(VL_OPT)' | cksum | cut -d' ' -f1)
 vl_dir := $(ROOT)/$(VBUILD_ROOT)/$(vl_key)
-vl_inputs := $(filter-out -% +%,$(sim_files)) $(wildcard $(ROOT)/rtl/include/*.vh) $(ROOT)/Makefile \
+vl_inputs := $(filter-out -% +%,$(sim_files)) $(wildcard $(ROOT)/rtl/include/*.vh) \
   $(ROOT)/scripts/vl_zero_inputs.py
 vl_cocotb_lib := $(shell cocotb-config --lib-dir)
-vl_common := --top-module $(TOPLEVEL) --timing --assert --coverage-line \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --timescale 1ns/1ps --prefix Vtop -o Vtop $(test_params) $(sim_files) $(vl_dir)/npl_vl_zero_inputs.sv
+vl_common := --top-module $(TOPLEVEL) $(vl_flags) $(test_params) $(sim_files) $(vl_dir)/npl_vl_zero_inputs.sv
 vl_cocotb := -cc --exe --vpi --public-flat-rw \
   -LDFLAGS "-Wl,-rpath,$(vl_cocotb_lib) -L$(vl_cocotb_lib) -lcocotbvpi_verilator" \
   $(vl_common) $(shell cocotb-config --share)/lib/verilator/verilator.cpp
-vl_plain := --binary $(vl_common)
+vl_plain := --main --exe $(vl_common)
 vl_run = +verilator+rand+reset+2 +verilator+seed+$$(( $(1) % 2147483647 + 1 ))
 
 .PHONY: vl-build
@@ -224,7 +272,7 @@ $(vl_dir)/Vtop: $(vl_inputs)
 	@echo "verilate $(TOPLEVEL) ($(BUILD), $(vl_kind)) into $(VBUILD_ROOT)/$(vl_key)"
 	@$(PYTHON) scripts/vl_zero_inputs.py $(TOPLEVEL) $(vl_dir)/npl_vl_zero_inputs.sv $(filter-out -% +%,$(sim_files))
 	@verilator -Mdir $(vl_dir) $(vl_$(vl_kind)) > $(vl_dir)/verilate.log 2>&1 \
-	  && $(MAKE) -s -C $(vl_dir) -f Vtop.mk > $(vl_dir)/compile.log 2>&1 \
+	  && $(MAKE) -s -C $(vl_dir) -f Vtop.mk OPT_FAST=$(VL_OPT) > $(vl_dir)/compile.log 2>&1 \
 	  || { tail -n 30 $(vl_dir)/verilate.log $(vl_dir)/compile.log; rm -f $@; exit 1; }
 
 # folders that share a build wait for each other here
@@ -248,7 +296,7 @@ one.%:
 	( start=$$(date +%s.%N); cd $$run && $(cocotb_env) \
 	  PYGPI_PYTHON_BIN='$(COCOTB_PYTHON)' GPI_USERS='$(COCOTB_GPI_USERS)' \
 	  $(vl_dir)/Vtop $(call vl_run,$$seed) > $$run/sim.log 2>&1; \
-	  echo $$? > $$run/rc; echo "$$start $$(date +%s.%N)" > $$run/wall )
+	  echo $$? > $$run/rc; echo "$$start $$(date +%s.%N)" > $$run/wall; times > $$run/cpu )
 
 bench-plain-verilator:
 	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)/$(PLAIN_NAME)
@@ -261,16 +309,17 @@ bench-plain-verilator:
 	( start=$$(date +%s.%N); cd $$run && PYTHONPATH=$(test_path) $(test_env) NPL_SEED=$$seed \
 	  NPL_SIM="$(vl_dir)/Vtop $(call vl_run,$$seed)" \
 	  $(PYTHON) $(ROOT)/$(TEST_SRC)/$(DRIVER) > $$run/sim.log 2>&1; echo $$? > $$run/rc; \
-	  echo "$$start $$(date +%s.%N)" > $$run/wall ); \
+	  echo "$$start $$(date +%s.%N)" > $$run/wall; times > $$run/cpu ); \
 	NPL_SIMULATOR=verilator $(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $(PLAIN_NAME)
 endif
 
 bench-pytest:
 	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)/pytest
 	@echo "test $(TEST) (pytest)"
-	@PYTHONPATH=$(test_path) $(PYTHON) -m pytest -q -p no:cacheprovider \
+	@( start=$$(date +%s.%N); PYTHONPATH=$(test_path) $(PYTHON) -m pytest -q -p no:cacheprovider \
 	  --junitxml=$(TEST_RUN)/pytest/results.xml $(PYTEST_PATHS) > $(TEST_RUN)/pytest/sim.log 2>&1; \
-	echo $$? > $(TEST_RUN)/pytest/rc; \
+	  echo $$? > $(TEST_RUN)/pytest/rc; echo "$$start $$(date +%s.%N)" > $(TEST_RUN)/pytest/wall; \
+	  times > $(TEST_RUN)/pytest/cpu ); \
 	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) pytest
 endif
 
