@@ -525,11 +525,28 @@ Simulators and coverage
 ``make test`` runs every testbench on the simulator, and ``make test-verilator``
 runs the same testbenches on Verilator 5.052 through cocotb's Verilator support,
 into ``build/vtest``. ``make vtest-NAME`` runs one folder there. Each cocotb test
-is a simulation and a make job of its own, so ``make -j 8`` spreads the tests of
-one folder over the cores as well.
+is a simulation and a make job of its own.
 
-A Verilator model is built once for every top, build and source list, in
-``build/vbuild``, and folders that share one wait for it. The build has
+``make test`` first lists the tests of every folder and then starts all of them
+as the jobs of one make, longest first, by the times in
+``dv/tests/test_times.txt``. A test that the table does not hold starts before
+the others. A plain or pytest folder is one job. A suite run in folders, one
+make per folder, would run the tests of a folder one after another once every
+job slot holds a folder, so that the folder with the most long tests would set
+the wall time. ``make test-times`` prints the slowest runs of the last ``make
+test``, the time of each folder, the sums and the wall time that longest first
+gives on 8 and on 2 cores, from the start and end time and the processor time
+that each run keeps. ``make test-times-save`` writes the times of the last run
+into the table.
+
+A Verilator model is built once for every top, build, source list and set of
+options, in ``build/vbuild``, and folders that share one wait for it. The
+generated C++ is split into functions of at most 3,000 statements and compiled
+at ``-O1``. The matched filter's 1,024 unrolled taps otherwise give functions of
+several megabytes, and at Verilator's default ``-Os`` one such file took over
+200 s to compile against 19 s at ``-O1``, so that the acquisition and top-level
+builds did not finish in 90 minutes. The compile takes its jobs from the make
+that runs it, so ``make -j2 coverage`` compiles with two jobs at most. The build has
 ``--assert``, so the concurrent properties of the bound checkers are checked,
 ``--timing`` for the delays of the testbench wrappers, and line coverage. Every
 run starts from random state, with ``+verilator+rand+reset+2`` and a seed taken
@@ -567,7 +584,5 @@ reason:
 
 The statistical targets run at reduced counts in ``make test`` and at their full
 counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,
-outside CI. ``make
-test-times`` lists the slowest runs of the last ``make test`` with the sum of all
-runs, from the start and end time that each run keeps. CI runs ``make mutants`` as
-a step of its own after the tests, without the round controller's rows for now.
+outside CI. CI runs ``make mutants`` as a step of its own after the tests,
+without the round controller's rows for now.

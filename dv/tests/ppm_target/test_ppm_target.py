@@ -67,9 +67,10 @@ class PlaybackBench:
         self.settings = settings
         self.snr_db = snr_db
         self.amplitude = amplitude
+        self.l_log2 = 2
 
     def frame_config(self):
-        return frame.FrameConfig(k=127, l_log2=2, n_pre=self.preamble, n_sfd=8, n_sts=1, cir_taps=CIR_TAPS,
+        return frame.FrameConfig(k=127, l_log2=self.l_log2, n_pre=self.preamble, n_sfd=8, n_sts=1, cir_taps=CIR_TAPS,
                                  sts_key=self.keys.sts_key, upper96=self.keys.upper96,
                                  sts_counter=self.counter, payload=PAYLOAD)
 
@@ -257,3 +258,35 @@ async def short_preamble_frames(dut):
     # the reduced count of the suite allows no loss, the full count 1 %
     allowed = SHORT_FRAMES // 100 if FULL else 0
     assert len(lost) <= allowed, f"{len(lost)} of {SHORT_FRAMES} frames without a timestamp: {lost}"
+
+
+# Lock with the 1016-sample preamble symbol (K = 127, L = 8) and the reset preamble of 64 symbols at the
+# corner of the offset range. The search takes half-code segments there, and the realigner slips twice
+# as often a symbol as at P = 508.
+LONG_FRAMES = 4
+LONG_SNR_DB = 0.0
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="sec")
+async def long_symbol_lock(dut):
+    """P = 1016 frames at 0 dB per pulse, one end at +40 ppm and the other at -40 ppm: every frame locks,
+    reaches its SFD and reports the clock offset within 0.5 ppm."""
+    bench = PlaybackBench(dut, preamble=64, settings=[], snr_db=LONG_SNR_DB)
+    bench.l_log2 = 3
+    await bench.start()
+    failures = []
+    for trial in range(LONG_FRAMES):
+        tx_ppm, rx_ppm = (PPM_MAX, -PPM_MAX) if trial % 2 == 0 else (-PPM_MAX, PPM_MAX)
+        config = bench.frame_config()
+        i, q = bench.samples(frame.build_chips(config).chips, tx_ppm, rx_ppm)
+        record, stuck = await bench.receive(i, q)
+        if stuck is not None or record.length == 0:
+            failures.append(f"frame {trial}: {'no record' if stuck is not None else record.status_name}")
+            continue
+        true_ppm = (tx_ppm - rx_ppm) / (1 + rx_ppm * 1e-6)
+        estimate = RxRecord(record).ppm_raw * PPM_LSB
+        dut._log.info("frame %d at %+.0f against %+.0f ppm: %s, estimate %+.3f ppm, error %+.3f ppm", trial, tx_ppm,
+                      rx_ppm, record.status_name, estimate, estimate - true_ppm)
+        if abs(estimate - true_ppm) > 0.5:
+            failures.append(f"frame {trial}: clock offset {estimate:+.3f} ppm against {true_ppm:+.3f} ppm")
+    assert not failures, "; ".join(failures)
