@@ -408,9 +408,13 @@ bin, and the strong threshold lies 16 times (12 dB) higher. The floor is taken
 over all symbols read, not the last one alone, because a floor from one symbol
 varies by about 5% and nearly doubles the false alarms at the normal
 threshold. The stored values are 4-bit rails after a shift of QSHIFT, which
-should leave the correlator noise at about 1.4 quantizer steps a rail (QSHIFT
-10 with 8 LSB of converter noise a rail), or about 4 per stored value with one
-segment and 2 with two. The winning window is the code boundary, and the
+should leave the correlator noise of the length-127 code at about 1.4
+quantizer steps a rail (QSHIFT 10 with 8 LSB of converter noise a rail), or
+about 4 per stored value. A segment with fewer pulses takes a smaller shift,
+one bit less for a half code and two less for the length-31 code (three for
+its half code), so that a clean frame at high SNR still fills several steps.
+With the reset QSHIFT a half-code segment of the length-31 code at 20 dB per
+pulse would otherwise store about one step and pass neither test. The winning window is the code boundary, and the
 symbol grid is placed so that it lands on the peak tap (see Peak tap and slip
 delay).
 
@@ -428,8 +432,8 @@ symbols, or by the normal test. The strong floor is at least P / 2, so that a
 lone stored value (at most 98 with 4-bit rails) passes it for no W and no P
 while DTHR is 200 or more.
 
-The normal test takes the floor as at least 2 n P, half of the noise that
-QSHIFT is chosen for, with one segment or two. Under that the
+The normal test takes the floor as at least 2 n P, at most half of the noise
+that QSHIFT is chosen for in every format. Under that the
 stored values are not limited by noise, and the normal test would measure the
 candidate against the quantization alone. This is the case on the STS and data
 symbols of a frame at high SNR. Their pulses, one in every 8 chips, put the

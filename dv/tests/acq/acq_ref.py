@@ -215,9 +215,15 @@ def evaluate(cand, hist, win, nmin, dthr):
     return Evaluation(cand.tap, best_bin, best_energy, found, cand.d_i, cand.d_q, strong)
 
 
-def search(d_cycles, seg_cycles, period, long_code, win=2, cthr=0, shift=5, nmin=8, dthr=240):
+def segment_shift(shift, code_len, long_code):
+    """QSHIFT less one bit per halving of the pulses in a segment against 127, rounded."""
+    cut = (2 if code_len == 31 else 0) + (1 if long_code else 0)
+    return max(shift - cut, 0)
+
+
+def search(d_cycles, seg_cycles, period, long_code, win=2, cthr=0, shift=5, nmin=8, dthr=240, code_len=127):
     """Every evaluation in order, up to and including the first detection."""
-    hist = history(seg_cycles, period, long_code, shift)
+    hist = history(seg_cycles, period, long_code, segment_shift(shift, code_len, long_code))
     evaluations = []
     for cand in stage_one(d_cycles, period, win, cthr):
         if cand is None or cand.edge >= len(hist.symbols):

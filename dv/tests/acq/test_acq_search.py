@@ -149,7 +149,7 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None):
     dut.trk_vld.value = 0
 
     ref = acq_ref.search(d_cycles, seg_cycles, period, long_code, win=cfg["win"], cthr=cfg.get("cthr", 0),
-                         shift=cfg["qshift"], nmin=cfg["nmin"], dthr=cfg["dthr"])
+                         shift=cfg["qshift"], nmin=cfg["nmin"], dthr=cfg["dthr"], code_len=k)
     got = evals[: len(ref)]
     want = [(e.tap, e.bin, e.energy, int(e.found)) for e in ref]
     # the stage-two energy is reported without its low four bits
@@ -198,7 +198,8 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None):
 
 
 SHORT_CFG = {"win": 2, "qshift": 11, "nmin": 4, "dthr": 240, "cthr": 0}
-LONG_CFG = {"win": 3, "qshift": 10, "nmin": 2, "dthr": 240, "cthr": 0}
+# QSHIFT is given for the length-127 code; the half codes and the length-31 code take less
+LONG_CFG = {"win": 3, "qshift": 11, "nmin": 2, "dthr": 240, "cthr": 0}
 
 
 async def search_case(dut, k, log2l, cfg, symbols, amplitude, offset_hz, expect_det, boundary=None, sigma=150,
@@ -227,7 +228,7 @@ async def search_k127_l4(dut):
 @cocotb.test()
 async def search_k31_l16_window4(dut):
     """P = 496 with a four-tap window and the opposite offset."""
-    await search_case(dut, 31, 4, dict(SHORT_CFG, win=4, qshift=10), 24, 160, -150e3, True)
+    await search_case(dut, 31, 4, dict(SHORT_CFG, win=4, qshift=12), 24, 160, -150e3, True)
 
 
 @cocotb.test(skip=CIR_TAPS < 1016)
