@@ -407,14 +407,51 @@ DTHR/16 is the normal threshold in units of the expected noise energy of a
 bin, and the strong threshold lies 16 times (12 dB) higher. The floor is taken
 over all symbols read, not the last one alone, because a floor from one symbol
 varies by about 5% and nearly doubles the false alarms at the normal
-threshold. The stored values are 4-bit rails after a shift of QSHIFT, which
-should leave the correlator noise of the length-127 code at about 1.4
-quantizer steps a rail (QSHIFT 10 with 8 LSB of converter noise a rail), or
-about 4 per stored value. A segment with fewer pulses takes a smaller shift,
-one bit less for a half code and two less for the length-31 code (three for
-its half code), so that a clean frame at high SNR still fills several steps.
-With the reset QSHIFT a half-code segment of the length-31 code at 20 dB per
-pulse would otherwise store about one step and pass neither test. The winning window is the code boundary, and the
+threshold.
+
+The stored values are rounded, half up, after a right shift and clipped to
+-7 to 7 on each rail, and a shift of 0 takes no rounding. The samples reach the
+matched filter in the 10-bit tracker word with the converter's most
+significant bit on top (times 16 for the 6-bit converter), so the figures below
+hold for every converter width at the same noise against full scale. QSHIFT is
+the shift of a whole symbol of the length-127 code. At QSHIFT 10 it leaves the
+correlator noise at about 1.4 quantizer steps a rail with 8 LSB of noise a rail
+at the 6-bit converter, or about 4 per stored value. A segment with fewer
+pulses takes a smaller shift, clipped at 0, so that a clean frame at high SNR
+still fills several steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Segment
+     - Shift
+     - Noise at -15 dB per pulse
+   * - K = 127, P = 508
+     - whole symbol, 127 pulses
+     - QSHIFT
+     - 1.4 steps a rail
+   * - K = 127, P = 1016
+     - half code, 63 or 64 pulses
+     - QSHIFT - 1
+     - 2.0 steps a rail
+   * - K = 31, P = 124, 248 or 496
+     - whole symbol, 31 pulses
+     - QSHIFT - 2
+     - 2.8 steps a rail
+   * - K = 31, P = 992
+     - half code, 15 or 16 pulses
+     - QSHIFT - 2
+     - 2.0 steps a rail
+
+The pulse counts are those of the default codes, whose chips are all nonzero,
+and a loaded code of another weight moves the figures. With a shift of 10 a
+half code of the length-31 code at 20 dB per pulse and the amplitude of the
+top-level tests (about 1,230) would store about one step and pass neither
+test. With 8 it stores about 4.8 steps, and the strong test passes at the
+second stored symbol. The shift is taken when the search starts and held until
+it ends. The length-31 formats do not meet the acquisition figure, see the
+acquisition budget. The winning window is the code boundary, and the
 symbol grid is placed so that it lands on the peak tap (see Peak tap and slip
 delay).
 
@@ -432,8 +469,11 @@ symbols, or by the normal test. The strong floor is at least P / 2, so that a
 lone stored value (at most 98 with 4-bit rails) passes it for no W and no P
 while DTHR is 200 or more.
 
-The normal test takes the floor as at least 2 n P, at most half of the noise
-that QSHIFT is chosen for in every format. Under that the
+The normal test takes the floor as at least 2 n P, where n counts stored
+symbols whether they hold one segment or two. That is 2 per value with one
+segment and 1 with two, about half of the noise energy at -15 dB per pulse of
+the length-127 code with the rounding noise counted (0.49 for P = 508) and less
+in the other formats. Under that the
 stored values are not limited by noise, and the normal test would measure the
 candidate against the quantization alone. This is the case on the STS and data
 symbols of a frame at high SNR. Their pulses, one in every 8 chips, put the

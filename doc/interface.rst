@@ -640,9 +640,9 @@ Acquisition block (unit 2)
      - [7:4]
      - QSHIFT
      - 10
-     - right shift of a segment value of the length-127 code before it is
-       quantized into the history, one less with two segments a symbol and
-       two less for the length-31 code
+     - right shift of a whole-symbol value of the length-127 code before it
+       is quantized into the history, one less for its half codes and two
+       less for the length-31 code, clipped at 0, taken when a search starts
    * - 0
      - [12:8]
      - NMIN

@@ -207,7 +207,7 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - short preambles
      - ``ppm_target.short_preamble_frames``
      - 16-symbol preambles at 20 dB with the reset settings and up to +40
-       against -40 ppm report a timestamp (12 frames, 200 with
+       against -40 ppm report a timestamp (6 frames, 200 with
        ``make ppm-target``)
      - +40 against -40 ppm and the reverse
    * - STS gap

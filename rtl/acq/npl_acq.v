@@ -177,9 +177,9 @@ module npl_acq #(
   wire [NPL_TAP_W:0] sym_len = {4'd0, code_len} << spacing_log2;
   wire long_code = (sym_len >= 11'd512);
 
-  // A segment of a length-31 code or a half code holds fewer pulses, so the stored values
-  // take a smaller shift: one bit less per halving of the pulses, rounded.
-  wire [1:0] shift_cut = {~code_len[NPL_FRM_K_W-1], 1'b0} + {1'b0, long_code};
+  // A segment with fewer pulses takes a smaller shift: one bit less for a half code of the
+  // length-127 code, two less for the length-31 code in either form.
+  wire [1:0] shift_cut = ~code_len[NPL_FRM_K_W-1] ? 2'd2 : {1'b0, long_code};
   wire [NPL_ACQ_QSHIFT_W-1:0] qshift_seg = (qshift > {2'b00, shift_cut}) ? qshift - {2'b00, shift_cut} :
                                            {NPL_ACQ_QSHIFT_W{1'b0}};
 

@@ -73,8 +73,9 @@ module npl_acq_hist (
   reg [NV*VW-1:0] val;
   reg [NPL_ACQ_QSHIFT_W-1:0] qshift_r;
 
+  // the shift is taken when the search starts and held until it ends
   always @(posedge clk) begin
-    qshift_r <= qshift;
+    if (!enable) qshift_r <= qshift;
   end
 
   integer v;

@@ -216,8 +216,8 @@ def evaluate(cand, hist, win, nmin, dthr):
 
 
 def segment_shift(shift, code_len, long_code):
-    """QSHIFT less one bit per halving of the pulses in a segment against 127, rounded."""
-    cut = (2 if code_len == 31 else 0) + (1 if long_code else 0)
+    """QSHIFT less one for a half code of the length-127 code and two for the length-31 code."""
+    cut = 2 if code_len == 31 else (1 if long_code else 0)
     return max(shift - cut, 0)
 
 
