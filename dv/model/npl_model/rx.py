@@ -4,7 +4,9 @@ import numpy as np
 
 from . import codec, frame, pulse, timing
 
-PEAK_TAP = 64
+def peak_tap(period):
+    """Grid tap of the code boundary: P/8 rounded up to a multiple of 8, at most 64."""
+    return min(64, -(-period // 64) * 8)
 
 
 # matched filters
@@ -336,9 +338,10 @@ def receive(samples, config, settings=None):
     peak_first = phase_tap % period + start * period
 
     # preamble cir, first path and timestamp
-    origin = peak_first - PEAK_TAP
+    peak = peak_tap(period)
+    origin = peak_first - peak
     pre = np.array([y[origin + k * period: origin + (k + 1) * period] for k in range(config.n_pre)])
-    _, slope = phase_fit(np.angle(pre[:, PEAK_TAP]))
+    _, slope = phase_fit(np.angle(pre[:, peak]))
     pre = pre * np.exp(-1j * slope * np.arange(config.n_pre))[:, None]
     h_pre = pre.mean(axis=0)
     fp_pre = first_path(h_pre, settings.noise_start % period, settings.noise_log2, settings.noise_factor,
