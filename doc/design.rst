@@ -387,9 +387,10 @@ The branch is then range checked. When the magnitude of the coarse frequency
 exceeds 104 ppm (frequency times RATIO against the limit), the segment angle is
 moved one turn toward zero and the frequency is computed again, once. The
 limit is the 80 ppm of one end at +40 ppm and the other at -40 ppm plus 24 ppm
-for the error of the adjacent-period angle, which was 7 to 11 ppm at 25 dB per
-pulse near 80 ppm. A limit of 88 ppm turned the correct branch of such frames
-to about -65 ppm. A wrong branch lies one segment turn (RATIO/P in frequency,
+for the error of the adjacent-period angle, which at high SNR near 80 ppm is a
+bias of several ppm that the search does not yet remove. A limit of 88 ppm
+turned the correct branch of such frames to about -65 ppm
+(``make test-top_review``, rx_timestamp_slips_fast_tx). A wrong branch lies one segment turn (RATIO/P in frequency,
 151.4 ppm for P = 508 on channel 5) from the true offset. The frequency word
 holds +-150 ppm on channel 5 and wraps beyond, so a wrong branch at true
 offset f is seen at f +- 151.4 less one wrap of 300.4 ppm, and the check
@@ -573,18 +574,19 @@ block, after the latch of the next window, so that window pairs its offset
 with the d it was formed under, or is left out when the correction slipped
 inside it.
 
-Corrections are made only in the fine stage, because a correction slip moves
-the pulse on the grid while a drift slip keeps it in place. One made during
-accumulation would spread the preamble CIR over two taps against the STS
-bank. A correction due at the fine decision lands within about 20 cycles of
+Corrections are made only in the fine stage. Between drift slips the pulse
+sweeps one sample of the grid, and the drift slips keep that range in place,
+while a correction moves it. One made during accumulation would spread the
+preamble CIR over two taps against the STS bank. A correction due at the fine decision lands within about 20 cycles of
 the lock, in the symbol that ACC_SKIP leaves out. From the lock on the
 accumulator runs at the fine rate, whose error moves the pulse by under
 0.001 sample a symbol. With the reset settings the fine stage measures seven
 z_k in two blocks, with the short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0)
-four in one block, and after a strong detection two. A 16-symbol preamble
-after a normal detection at NMIN 4 (about symbol 8 at 25 dB and 80 ppm) is
-locked at about symbol 14.5 with the short-preamble settings and has had its
-correction by then. The sums and a division
+four in one block, and after a strong detection two. The coarse stage takes
+about 2.4 symbols after the detection and the fine stage with the
+short-preamble settings about 6.2, or 4.2 after a strong detection, so a
+16-symbol preamble reaches its SFD only when the detection comes by about
+symbol 6 (symbol 8 after a strong detection). The sums and a division
 in progress are cleared at every coarse step and whenever the receive phase
 is IDLE or SEARCH, and the latch while the realigner is unlocked.
 
