@@ -261,6 +261,10 @@ Streams between units
      - rrc
      - ``tx_done``, ``tx_late``, ``tx_status``, ``tx_ts``
      - end of a transmit arm, its record status and the transmit timestamp
+   * - sts
+     - rrc
+     - ``sts_tx_key_err`` (``sts_key_err`` at the round controller)
+     - key error of the frame in progress, which ends a receive
    * - sts, rrc
      - key
      - ``sts_key_*``, ``rrc_key_*``
@@ -346,6 +350,14 @@ for every tap, a leaky differential sum D = D - D/2^m + y_k conj(y_(k-1)),
 summed coherently over a sliding window of W taps (1 to 4). The window with
 the largest magnitude above a low threshold in each symbol is the candidate.
 
+D is kept in 16 bits a rail, and each rail saturates on its own, which bends
+the angle of D toward the diagonal. With LEAK 3 D settles at 8 products, so
+PROD_SHIFT (reset 12) keeps it clear of saturation up to about 8 LSB a pulse
+at P = 508. At PROD_SHIFT 6 the angle of D at 25 dB per pulse and 80 ppm lay
+up to 0.1 turn off the carrier turn of a symbol, which the coarse step takes
+from it, and at 12 it lies within 0.01 turn (``make test-acq_bound``,
+``test_differential_angle_at_high_snr``).
+
 The second stage reads the stored segments of the candidate window over the
 last 15 complete symbols at most (3 with two segments), and forms two 32-point
 DFTs across them, one of the first tap and one of the sum of the other taps.
@@ -354,31 +366,91 @@ at twice its energy, also competes in every bin, because a pulse that falls on
 one tap would otherwise carry the noise of the other. After the 32 bins the two
 half bins beside the best bin are evaluated too. They recover most of the loss
 of an offset that falls between bins, but the reported bin stays the best of
-the 32. The preamble is declared, once NMIN symbols are stored, when the best
-energy E passes the test::
+the 32. The winning window is the code boundary, and the symbol grid is placed
+so that it lands at the peak-tap register (default 64).
 
-    E x P x 16 > DTHR x W x 127^2 x F
+A stored symbol is a complete symbol of the search, from tap 0 of the grid to
+tap P - 1. A symbol counts when the search saw its first sample. The search
+normally starts inside a symbol, and that partial symbol is written to the
+history but is never counted, read by the DFT or taken into the noise floor.
+When the search starts on tap 0 the first symbol is complete and counts. The
+candidate closed at the boundary that ends stored symbol n is therefore tested
+with n stored symbols, and the tests it takes are fixed by that count when its
+DFT starts, even if the next candidate arrives before the DFT ends. NMIN
+counts the stored symbols since the search started, not those read, so with
+two segments, where 3 symbols are read, the normal test still runs from NMIN
+on. The window taps are taken modulo P within each stored symbol, so a window
+that starts on tap P - 1 reads tap 0 of the same symbol.
 
-where P is the symbol length and F the sum of the quantized energies of every
-stored value of the symbols read (the noise floor). DTHR/16 is thus the
-threshold in units of the expected noise energy of a bin. The noise floor is
-taken over all symbols read, not the last one alone, because a floor from one
-symbol varies by about 5% and nearly doubles the false alarms at this
+With n stored symbols read, F is the sum of the quantized energies of the
+stored values of those symbols outside the candidate window, that is of
+exactly the values that the window does not read (the noise floor). Two tests
+decide on a candidate:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Runs from
+     - Passes when
+   * - normal
+     - NMIN stored symbols
+     - E x (P - W) x 16 > DTHR x W x 127^2 x max(F, 2 n P)
+   * - strong
+     - 2 stored symbols
+     - E x (P - W) > DTHR x W x 127^2 x max(F, P / 2)
+
+A candidate that passes either test is declared, and one that passes the
+strong test is reported to the tracker as strong on ``acq_det_strong``. F /
+(P - W) is the mean energy of a stored value times the values read per tap, so
+DTHR/16 is the normal threshold in units of the expected noise energy of a
+bin, and the strong threshold lies 16 times (12 dB) higher. The floor is taken
+over all symbols read, not the last one alone, because a floor from one symbol
+varies by about 5% and nearly doubles the false alarms at the normal
 threshold. The stored values are 4-bit rails after a shift of QSHIFT, which
-should leave the correlator noise at about 1.4 quantizer steps (QSHIFT 10 with
-8 LSB of converter noise a rail). The winning window is the code boundary, and
-the symbol grid is placed so that it lands on the peak tap (see Peak tap and
-slip delay).
+should leave the correlator noise at about 1.4 quantizer steps a rail (QSHIFT
+10 with 8 LSB of converter noise a rail), or about 4 per stored value with one
+segment and 2 with two. The winning window is the code boundary, and the
+symbol grid is placed so that it lands on the peak tap (see Peak tap and slip
+delay).
 
-Before NMIN symbols are stored, a candidate is tested from the second stored
-symbol on against 16 times the threshold (12 dB over it). Such a strong
-detection lets a frame at high SNR lock inside a 16-symbol preamble, and it is
-passed to the tracker on ``acq_det_strong``. Because the stored values are
-4-bit rails, the test normalizes itself at high SNR: when the noise quantizes
-to zero the floor F holds the preamble's own energy, and E x P x 16 / (W x
-127^2 x F) grows by about P x 8 a stored symbol, so a strong detection needs 2
-to 3 symbols at any SNR where the noise lies under one quantizer step. Once
-NMIN symbols are stored, only the normal test applies.
+The window's own values are left out of F. At high SNR they hold most of the
+stored energy, and a floor that contains the preamble itself held the strong
+test back to the third or fourth stored symbol. Without them the floor of a
+line-of-sight frame at 20 dB per pulse holds only the pulse tails and the
+quantization, and the strong test passes at the second stored symbol, in time
+for a 16-symbol preamble. A path outside the window stays in F. With window
+energy A and energy M outside it per symbol, the strong test needs A / M over
+DTHR x W / (n (P - W)), 0.71 at n = 2 and 0.36 at n = 4 for W = 2 and P = 508,
+so in a channel whose strongest two taps hold under about 40% of the energy a
+frame at high SNR is declared by the strong test only after 4 to 6 stored
+symbols, or by the normal test. The strong floor is at least P / 2, so that a
+lone stored value (at most 98 with 4-bit rails) passes it for no W and no P
+while DTHR is 200 or more.
+
+The normal test takes the floor as at least 2 n P, half of the noise that
+QSHIFT is chosen for, with one segment or two. Under that the
+stored values are not limited by noise, and the normal test would measure the
+candidate against the quantization alone. This is the case on the STS and data
+symbols of a frame at high SNR. Their pulses, one in every 8 chips, put the
+energy on one tap in four when L = 4, and the coded bits leave enough
+structure at a tap over 15 symbols to pass the normal test against a floor over
+all taps. In the model the rest of an aborted frame at 20 dB per pulse (P =
+508) reached 25 to 50 times the bin noise against such a floor. With the least
+floor it stays under 5 (threshold 22.5) and under 50 in the strong test
+(threshold 360), so a receive armed after an abort does not detect on the rest
+of the aborted frame (``make test-acq_bound``, ``test_no_detection_on_data``).
+At -15 dB per pulse the least floor is not reached with one segment. Leaving
+the window out of F then removes the preamble's share of the floor, about
+0.02 dB.
+
+An abort, a soft reset or the end of SEARCH clears the history, the symbol
+count, the floor and any evaluation in progress. The tracker takes
+``acq_det`` only in a cycle whose phase is SEARCH, so an abort or a soft reset
+in the cycle of a declaration wins, and a receive armed again never declares on
+a candidate of the receive before it. F is kept in 24 bits and E in 36 bits, and the two sides of
+the tests in 52 bits. The stored values are bounded, so none of them can wrap,
+whatever the input.
 
 At lock the DFT bin gives the coarse frequency and the adjacent-period angle
 of D refines it. The phase between quarter-code partial sums selects the
@@ -1189,10 +1261,21 @@ records, unless all of these hold at the system time of the command:
 * BLK_LEN is at least ROUNDS x SLOTS x SLOT_LEN, and the distance limits above
   hold;
 * REPLY is at least the lead plus the arm lead plus WIN_MARGIN;
+* REPLY is at least the lead plus the arm lead plus 640 cycles, the end
+  allowance of a receive in the slot before (below);
 * REPLY plus WIN_MARGIN plus the tail of the longest message (FINAL) fits in
   the slot.
 
 Every transmitted frame therefore lies inside its slot by construction.
+
+A receive does not end with the last chip of its frame. The payload decoder
+finishes the frame about 290 cycles later (a FINAL at 0 ppm in
+``make ranging-long``, full_round_report_0ppm), and the sequencer then writes
+the RX record and, after FINAL at the responder, waits for the tag, the time of
+flight, the tag of REPORT and the RANGE record, about 160 cycles with an idle
+AES engine. A transmission in the next slot is armed only after that. The end
+allowance of 640 cycles covers both with room for KDF blocks on the engine, so
+a REPORT or RESP that follows a receive in the slot before is armed in time.
 
 A message is accepted only if its frame ends with status OK, its header names
 the session identifier, the expected message type, the block index [7:0] and
@@ -1258,9 +1341,12 @@ Exchange outcome
 An exchange is in progress (``rrc_sess_active``) from the arm of POLL at the
 initiator, and from the acceptance of POLL at the responder, until the end of
 its attempt. The responder computes the time of flight once FINAL is accepted
-and writes a RANGE record. The initiator writes a RANGE record when REPORT is
-accepted, or after its FINAL transmission when REPORT is not set. Neither end
-retries after FINAL has been sent.
+and writes a RANGE record before it sends REPORT. The initiator writes a RANGE
+record when REPORT is accepted, or after its FINAL transmission when REPORT is
+not set. The initiator never retries after FINAL has been sent. An exchange
+never crosses a block boundary: attempts are made in the following rounds of
+the same block only, and a failure in the last round of a block ends with
+RETRY_LIMIT even when retries are left.
 
 .. list-table::
    :header-rows: 1
@@ -1271,24 +1357,45 @@ retries after FINAL has been sent.
      - RANGE record with STS_FAIL at once, no retry in that block
    * - tag mismatch on FINAL or REPORT
      - RANGE record with AUTH_FAIL at once, no retry in that block
-   * - FINAL receive fails at the responder when REPORT is not set, or
-       REPORT receive fails at the initiator
-     - RANGE record with the status of that receive at once (at the
-       initiator with its Ra and Da), no retry
-   * - any other failure before FINAL (no frame, CRC or PHR error, late,
-       skipped, missed slot, header mismatch, key not ready, collision, soft
-       reset)
+   * - REPORT receive fails at the initiator
+     - RANGE record with the status of that receive at once, no retry
+   * - FINAL receive fails at the responder, and any other failure before
+       FINAL (no frame, CRC or PHR error, late, skipped, missed slot, header
+       mismatch, key not ready, collision, soft reset)
      - retry in the next round; after the last allowed attempt a RANGE record
        with RETRY_LIMIT
+   * - REPORT transmission fails at the responder
+     - its TX or SKIP record only, the RANGE record has already been written
    * - ABORT, ZEROIZE
-     - the armed operation ends with ABORTED, and no RANGE record follows
+     - the exchange of every stopped session ends at once. An armed
+       operation ends with ABORTED, a tag check or time of flight in progress
+       is dropped, and no RANGE record follows
 
-A frame that ends with status OK but is not accepted (header or RESP_ID) counts
-as NO_FRAME in this table. At the responder a POLL is not part of an exchange
-until it is accepted, so a POLL with STS_FAIL is an ordinary failure before
-FINAL. A responder that has written its RANGE record does not listen again in
-that block. Two responders that choose the same contention slot normally make the
-initiator's receive fail, and both retry in the next round with a new draw.
+The checks of a received message are taken in this order: the frame status
+(PHR and CRC), the header fields and, for FINAL at the responder, the RESP_ID,
+then the STS result, then the tag. A frame whose payload checks but which fails
+the header or RESP_ID check is not part of the exchange and counts as NO_FRAME,
+whatever its STS result. A frame with a PHR or CRC error counts as such even
+when its STS check failed, because nothing is taken from it and a garbled frame
+(also one of another session, whose STS never checks) must not end the
+exchange. Its STS_FAIL flag still reaches the host in the RX record. The STS
+check includes the consistency check between the STS and preamble first paths.
+
+The responder retries after a failed FINAL receive because it cannot tell a
+FINAL that was lost from one that was never sent. The initiator may not have
+accepted its RESP, two responders may have collided in a contention slot, or
+the initiator may have accepted the RESP of another responder. So both
+responders of a collision draw again in the next round, and a responder whose
+initiator has already ended keeps listening for POLL in the remaining rounds of
+the block and ends with RETRY_LIMIT. At the responder a POLL is not part of an
+exchange until it is accepted, so a POLL with STS_FAIL is an ordinary failure
+before FINAL. A responder that has written its RANGE record does not listen
+again in that block.
+
+A soft reset ends the armed operation with ABORTED and keeps every session and
+its attempt state. Before FINAL the attempt is then retried. An initiator whose
+REPORT receive is ended by a soft reset writes a RANGE record with ABORTED.
+ABORT and ZEROIZE write no RANGE record.
 
 Round controller structure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1514,7 +1621,7 @@ bits or less on any path:
 Because the range check leaves fewer than 2^31 for the quotient magnitude,
 the negated quotient never overflows, and a true quotient of exactly -2^31
 saturates to the value it already has. Synthesis of the unit alone at the
-slow corner (``make synth-rrc_tof UNITS=rrc_tof``) gives 4,142 cells and meets
+slow corner (``make synth-rrc_tof``) gives 4,142 cells and meets
 16.03 ns with 0.53 ns to spare by the layout estimate and 0.04 ns by the
 static estimate. The longest path is the upper half of the subtraction and
 the magnitude select.
@@ -1566,7 +1673,7 @@ of each other. Within that span the tree gives the earliest session, and the
 lowest index among equal earliest times. Outside it the result is the one of
 the tree as described, which the scheduler must not rely on. Each node takes
 one 40-bit subtraction and a 44-bit select per cycle. Synthesis of the unit
-alone with 8 sessions (``make synth-rrc_pick UNITS=rrc_pick``) gives 1,699
+alone with 8 sessions (``make synth-rrc_pick``) gives 1,699
 cells and 3.9 ns to spare at 16.03 ns by the layout estimate.
 
 AES client
@@ -1662,7 +1769,7 @@ response with the key unit's error (a refused request, or a zeroization with
 the request in flight) ends the request with ``aes_error``. With an idle
 engine a draw takes 19 cycles from start to done and a tag 27
 (``make test-rrc_aes``). STS requests take the engine first and lengthen both. Synthesis of the unit
-alone (``make synth-rrc_aes UNITS=rrc_aes``) gives 2,203 cells and 3.98 ns to
+alone (``make synth-rrc_aes``) gives 2,203 cells and 3.98 ns to
 spare at 16.03 ns by the layout estimate.
 
 The key port answers every granted request exactly once and grants one
@@ -1836,6 +1943,8 @@ Errors and resets
      - lower-priority session skipped, SKIPPED record
    * - keys not ready
      - operation not started, KEY_NOT_READY record
+   * - STS request of a receive refused by the key unit
+     - receive stopped at once, KEY_NOT_READY record
 
 The hardware reset ``rst_n`` is asserted asynchronously and released through
 the two flip-flops of ``npl_rst_sync``. Every unit is reset from the
@@ -1877,25 +1986,45 @@ AES. The engine takes 12 cycles per block. The STS needs one block every 128
 cycles and holds two blocks ahead, so the worst wait behind another client (one
 block) costs nothing. A derivation of six blocks takes under 100 cycles.
 
-Acquisition. At -15 dB per pulse a 127-pulse symbol has 6 dB of correlator SNR,
-less 1 dB for the carrier turning within a symbol at 40 ppm and up to 3.9 dB on
-one tap when a pulse falls halfway between two samples. Differential detection
-alone over 15 symbol pairs reaches 99% only near -13 dB in that sampling phase.
-The confirmation sees 15 stored symbols, and a 40 ppm offset falls almost half
-way between two of the 32 bins, so the coherent energy of the preamble is about
-15 dB over the bin noise in the median and about 12 dB at the 1% point, not the
-16 dB of a 16-symbol estimate. The threshold must also cover more than one bin
-of noise. The candidate is the window with the largest differential sum, which
-is drawn from the same samples, so on noise alone the confirmed energy behaves
-like the largest over all taps and bins: about 13 times the bin noise in the
-median window of 64 symbols and 21 times at 1 window in 1,000. A DTHR of 352
-(22 times the bin noise, 13.4 dB) is therefore only about 1.5 dB under the
-median preamble energy. The split taps, the half bins and the noise floor over
-the stored symbols are what bring detection near 99% at this threshold. The
-target is measured with DTHR 352, QSHIFT 10 and PROD_SHIFT 8. The reset values
-stay at 240, 5 and 6, because with the measured values at reset the top-level
-frames with an early copy (``sts_copy_early_wrong``, ``sts_clean_frame``) were
-lost, even with the strong test before NMIN.
+Acquisition. At -15 dB per pulse a symbol of the default code, whose 127
+chips are all nonzero, has 6 dB of correlator SNR, less 1 dB for the carrier
+turning 0.26 turn within a symbol at 40 ppm and up to 0.9 dB for a pulse
+halfway between two samples, which the two-tap window sums. Differential
+detection alone over 15 symbol pairs reaches 99% only near -13 dB in that
+sampling phase. The DFT reads at most 15 stored symbols, so the normal
+statistic at the last pass of a 16-symbol preamble is about 40 times the bin
+noise in the median and 18 at the 1% point. The candidate is the window with
+the largest differential sum, which is drawn from the same samples, so on noise
+alone the largest normal statistic of a 64-symbol window behaves like the
+largest over many taps and bins: about 13 times the bin noise in the median,
+18 at 1 window in 100 and 22 at 1 in 1,000 (``make acq-bound``). The reset
+threshold of 22.5 (DTHR 360) lies just above that tail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measured by
+     - Detection within 16 symbols, 40 ppm either way
+     - False alarms in 10,000 windows of 64 symbols
+   * - ``make acq-bound`` (model, 4,000 trials)
+     - 99.18% (33 missed)
+     - 3
+   * - ``make acq-target`` (RTL, 4,000 trials)
+     - 99.05% (38 missed)
+     - 9
+
+Both figures are met at the reset values, but neither with margin, and a
+change of DTHR trades one against the other, so this is the bound of the
+method. The margin lies in the 1 dB of the carrier turn within a symbol. A
+stored value built from the quarter sums of its tap, each turned back by the
+stage-one angle of that tap, would recover it, but the angle of D arrives from
+the CIR unit seven cycles after the quarter sums, and that derotation is not
+built. A length-31 code has 31 nonzero chips, 6 dB less, and cannot reach 99%
+at -15 dB within 16 symbols, so the acquisition figure holds for the length-127
+codes of the default format. The figure is for a relative offset of up to
+40 ppm. At 80 ppm, one end at +40 ppm and the other at -40 ppm, the carrier
+turns 0.53 turn in a symbol and costs 4.5 dB, and such frames are detected at
+high SNR by the strong test.
 
 Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
 SNR, so one z_k has a phase error of about 0.2 rad rms. A fit over N
@@ -1903,9 +2032,8 @@ consecutive symbols then has a slope error of
 sqrt(12 x 0.04 / (N (N^2 - 1))) rad a symbol, 0.05 ppm at N = 48 and 0.08 ppm
 at N = 35 for P = 508, against the 0.1 ppm target. Over a 300 us
 reply, 0.1 ppm is 30 ps. The fit counts the fine stage, so with detection 8 to
-10 symbols into a 64-symbol preamble (DTHR 352, QSHIFT 10, PROD_SHIFT 8) it
-takes about 50 symbols. With the reset values detection comes 12 to 31
-symbols in at -10 dB per pulse, and the fit is shorter. A length-31
+10 symbols into a 64-symbol preamble (the reset values DTHR 360, QSHIFT 10,
+PROD_SHIFT 12) it takes about 50 symbols. A length-31
 code has at most 31 pulses a symbol, 6 dB less, which doubles the slope error,
 so the 0.1 ppm figure holds for the length-127 codes of the default format.
 
@@ -1929,10 +2057,12 @@ take about 150 cycles, and the fine estimate then needs one symbol to settle
 and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
 accumulated. With the reset values and a detection that is not strong this
 adds up to about 22 symbols at P = 508. At high SNR the strong test declares
-the preamble after 2 to 3 stored symbols and the fine stage then takes one
-pair with no skip, so a 16-symbol preamble locked about 14 symbols in on the
-clock-offset bench with DTHR 352, QSHIFT 10, PROD_SHIFT 8 and ACC_SKIP = 1
-(``make test-ppm_target``, ``short_preamble_frames``). Because an
+the preamble at the second stored symbol that the preamble fills, and the fine
+stage then takes one pair with no skip. On the clock-offset bench with the reset
+values at 20 dB per pulse, ``acq_det`` came 4.3 symbols into a 16-symbol
+preamble on most frames (5.3 and 6.3 on two of eight), the coarse step 2.4
+symbols later and the lock 12.9 to 14.9 symbols in (``make test-ppm_target``,
+``short_preamble_frames``). Because an
 empty SFD symbol never becomes the reference, the frame is
 still received when accumulation starts as late as the first SFD symbol, with
 the CIR then taken from the +1 symbols of the SFD. A detection later than
