@@ -181,7 +181,8 @@ async def clock_offset_target(dut):
         top = dut.u_b
         for name, signal in (("detection", top.acq_det), ("coarse", top.u_trk.u_est.lock_req),
                              ("lock", top.trk_lock), ("sfd", top.sfd_sfd_det),
-                             ("timeout", top.u_sfd.timed_out), ("evaluation", top.u_acq.u_eval.eval_done),
+                             ("timeout", top.u_sfd.timed_out), ("loss", top.u_sfd.lost),
+                             ("evaluation", top.u_acq.u_eval.eval_done),
                              ("found", top.u_acq.u_eval.found)):
             cocotb.start_soon(trace(bench, name, signal))
     errors = []
