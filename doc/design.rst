@@ -222,12 +222,17 @@ Streams between units
      - ``trk_lock``, ``trk_slip``, ``trk_slip_dir``, ``trk_fill``,
        ``trk_ppm_vld``, ``trk_ppm``
      - lock, slips, samples held in the realigner and the clock offset
+   * - trk
+     - pay
+     - ``trk_slip``, ``trk_slip_dir``, ``trk_drift_rate``
+     - slips and the drift that the realigner adds every cycle (2^-40
+       sample, signed, zero while SLIP_EN is low)
    * - sfd
      - all receive units
      - ``sfd_phase``, ``sfd_mf_mode``, ``sfd_frame_active``
      - receive phase and matched-filter mode
    * - sfd
-     - cir, trk
+     - cir, trk, pay
      - ``sfd_commit_vld``, ``sfd_commit``, ``sfd_zk_*``
      - symbol commit decisions and the per-symbol peak-window sums
    * - sfd
@@ -759,6 +764,57 @@ the decoder is done, which is usually inside a marked symbol, and the next
 frame enters DATA several cycles ahead of its first mark, so a symbol left open
 would take those cycles as a data symbol and shift every soft bit by one.
 
+Rake position
+^^^^^^^^^^^^^
+
+The realigner keeps the tap grid on the transmitter's chips by dropping or
+repeating a sample whenever its drift reaches half a chip, so between two
+slips the sampling phase moves by a whole chip against the grid. The preamble
+CIR, and with it the rake weights, holds the mean sampling phase of the
+committed symbols. Fixed finger lags would therefore meet the data up to one
+chip away from that phase, and for a single path the rake sum falls to 0.91,
+0.68, 0.38 and 0.09 of its size at 1/4, 1/2, 3/4 and 1 chip. The rake instead
+moves its capture lags with the sampling phase of the data.
+
+The payload codec rebuilds the realigner's drift r from the tracker's
+streams. It adds ``trk_drift_rate`` in every cycle, adds one sample for every
+dropped sample and subtracts one for every repeated sample, so that a
+positive rate, which makes the realigner repeat samples, and the slips it
+causes cancel. The sum is kept in units of 2^-40 sample, modulo 256 samples.
+Only differences of r are used, so its start value does not matter. For
+every symbol committed to the preamble bank (``sfd_commit_vld`` with
+``sfd_commit``) the codec adds r to a sum, and when the STS phase begins it
+divides the sum by the count, one quotient bit a cycle, to get the phase c
+of the CIR. The division takes 26 cycles and ends long before DATA.
+
+At lag 0 of every data symbol the rake takes its position p = c - r, rounded
+to 1/64 chip, and splits it into a whole offset o = floor(p) and a fraction
+a = p - o in [0, 63/64]. Every finger captures the matched-filter outputs at
+its lag plus o and plus o + 1, modulo 128, and two rake sums S0 and S1 are
+formed from them with the same weights. The soft value is::
+
+    y = S0 + a (S1 - S0)
+
+rounded, shifted right by SHIFT and clipped as before. A soft bit leaves the
+rake 24 cycles after the last lag of its symbol.
+
+The position is sampled when the symbol's lag-0 mark reaches the rake. At that
+time the samples leaving the realigner lie about 150 chips past the start of
+the symbol, near the middle of the matched-filter windows of fingers around
+the peak tap. A slip that falls inside those windows therefore moves the
+fingers of its symbol either too early or too late, so one soft bit per slip
+loses up to about half its size. At 80 ppm relative offset the drift reaches
+one chip in 98 data symbols. A finger lag within one chip of either end of
+the symbol takes a matched-filter output of the neighbouring window, so
+fingers are valid from lag 1 to lag 125.
+
+TRACK (payload codec word 1) is sampled when a frame enters DATA and holds
+for the frame. With TRACK low, or when no symbol was committed, o and a are
+zero and the rake is the fixed rake. With SLIP_EN low the rate and the slips
+are zero, so the position stays at zero as well. The sum, the count and c
+are cleared while the receive is in IDLE or SEARCH, on an abort and on a
+soft reset. Nothing is carried from one frame to the next.
+
 A data symbol holds 16 pulses, so a coded bit has 12 dB more energy than a
 pulse, and at -10 dB per pulse it has 2 dB. The energy bound below is the
 frame error rate of antipodal coded bits of that energy in white noise,
@@ -788,18 +844,6 @@ before the data are counted apart. With its default of 4 frames at each of
      - 0
      - 0
      - 0 of 400
-
-The RTL still falls short of the model at -10 dB, where it also loses PHRs
-near the start of the data. One known loss is that it keeps its rake fingers
-and weights from the preamble CIR for the whole frame, while the realigner
-slips one sample whenever the drift since lock reaches half a chip. The
-sampling phase therefore moves by up to one chip against the CIR from which
-the weights were taken. For a single path the rake sum falls to 0.91, 0.68,
-0.38 and 0.09 of its size at an offset of 1/4, 1/2, 3/4 and 1 chip. At 40 ppm
-the drift is one chip in 195 data symbols, and a frame with the 16-byte payload
-of the test has 344 of them, so the offset sweeps the whole range at least once
-and the loss in coded-bit SNR, averaged over the sampling phase of the CIR,
-is 1.7 dB.
 
 The model derotates with its frequency estimate and resamples the data onto
 the transmitter's chip grid. Its residual frequency error turns the phase

@@ -963,6 +963,12 @@ Payload codec block (unit 7)
      - SHIFT
      - 16
      - right shift of the rake sum before the soft bit is clipped
+   * - 1
+     - [8]
+     - TRACK
+     - 1
+     - rake follows the sampling phase of the data (sampled when a frame
+       enters DATA)
 
 .. list-table::
    :header-rows: 1

@@ -235,6 +235,15 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - the 10 ns early copy with a wrong STS at +40 against -40 ppm and the
        reverse raises STS_FAIL
      - both signs
+   * - rake position
+     - ``pay.test_rake_follows_drift``, ``pay.test_rake_track_off``
+     - data that moves two to three chips against the preamble CIR, with
+       the realigner's slips, decodes, and the rake offset and fraction lie
+       within 2/64 chip of the drift computed in Python from the committed
+       symbols, on every symbol not within two cycles of a slip; with TRACK
+       low the rake does not move
+     - both signs of the drift, skipped symbols in the preamble, slips in the
+       data
    * - data frame errors
      - ``data_fer``
      - RTL and model frame error rates on the same samples agree within a

@@ -21,7 +21,7 @@ module npl_pay_chk (
     input logic       tb_active
 );
 
-  localparam int SOFT_LATENCY = 21;
+  localparam int SOFT_LATENCY = 24;
   localparam int SYMBOL_CYCLES = 16;
 
   logic phr_seen;

@@ -7,8 +7,13 @@ localparam NPL_PAY_CFG_SHIFT_LSB = 32;
 localparam NPL_PAY_CFG_SHIFT_W = 5;
 localparam [NPL_PAY_CFG_SHIFT_W-1:0] NPL_PAY_SHIFT_RESET = 5'd16;
 
+// config word 1: rake follows the sampling phase of the data
+localparam NPL_PAY_CFG_TRACK = 40;
+
 localparam [NPL_CFG_BITS-1:0] NPL_PAY_CFG_RESET = {
-  {(NPL_CFG_BITS - NPL_PAY_CFG_SHIFT_LSB - NPL_PAY_CFG_SHIFT_W) {1'b0}},
+  {(NPL_CFG_BITS - NPL_PAY_CFG_TRACK - 1) {1'b0}},
+  1'b1,
+  {(NPL_PAY_CFG_TRACK - NPL_PAY_CFG_SHIFT_LSB - NPL_PAY_CFG_SHIFT_W) {1'b0}},
   NPL_PAY_SHIFT_RESET,
   {NPL_PAY_CFG_SHIFT_LSB{1'b0}}
 };

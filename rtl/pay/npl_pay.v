@@ -15,6 +15,11 @@ module npl_pay (
     input  wire [     31:0] rrc_msg_rdata,
     input  wire [      2:0] sfd_phase,
     input  wire             sfd_data_sym,
+    input  wire             sfd_commit_vld,
+    input  wire             sfd_commit,
+    input  wire             trk_slip,
+    input  wire             trk_slip_dir,
+    input  wire [     41:0] trk_drift_rate,
     input  wire             acq_mf_vld,
     input  wire [ 8*18-1:0] acq_mf_i,
     input  wire [ 8*18-1:0] acq_mf_q,
@@ -112,6 +117,25 @@ module npl_pay (
     mf_q_s1   <= lane4 ? {acq_mf_q[HALF_W-1:0], hold_q} : acq_mf_q;
   end
 
+  // position of the data against the preamble cir
+  wire [6:0] rake_offset;
+  wire [5:0] rake_fraction;
+
+  npl_pay_pos u_pos (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .phase     (sfd_phase),
+      .track     (cfg[NPL_PAY_CFG_TRACK]),
+      .commit_vld(sfd_commit_vld),
+      .commit    (sfd_commit),
+      .slip      (trk_slip),
+      .slip_dir  (trk_slip_dir),
+      .drift_rate(trk_drift_rate),
+      .offset    (rake_offset),
+      .fraction  (rake_fraction)
+  );
+
   // the preamble run gives one set of fingers a frame, which may come in the DATA phase
   npl_pay_rake u_rake (
       .clk       (clk),
@@ -129,6 +153,8 @@ module npl_pay (
       .rake_wi   (fp_rake_wi),
       .rake_wq   (fp_rake_wq),
       .shift     (cfg[NPL_PAY_CFG_SHIFT_LSB+:NPL_PAY_CFG_SHIFT_W]),
+      .offset    (rake_offset),
+      .fraction  (rake_fraction),
       .soft_vld  (soft_vld),
       .soft_value(soft_value)
   );

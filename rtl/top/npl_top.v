@@ -73,6 +73,7 @@ module npl_top #(
   wire [NPL_TAP_W-1:0]                       trk_tap;
   wire                                       trk_slip;
   wire                                       trk_slip_dir;
+  wire [41:0]                                trk_drift_rate;
   wire [6:0]                                 trk_fill;
   wire                                       trk_lock;
   wire                                       trk_ppm_vld;
@@ -306,6 +307,7 @@ module npl_top #(
       .trk_tap        (trk_tap),
       .trk_slip       (trk_slip),
       .trk_slip_dir   (trk_slip_dir),
+      .trk_drift_rate (trk_drift_rate),
       .trk_fill       (trk_fill),
       .trk_lock       (trk_lock),
       .trk_ppm_vld    (trk_ppm_vld),
@@ -539,6 +541,11 @@ module npl_top #(
       .rrc_msg_rdata   (rrc_msg_rdata),
       .sfd_phase       (sfd_phase),
       .sfd_data_sym    (sfd_data_sym),
+      .sfd_commit_vld  (sfd_commit_vld),
+      .sfd_commit      (sfd_commit),
+      .trk_slip        (trk_slip),
+      .trk_slip_dir    (trk_slip_dir),
+      .trk_drift_rate  (trk_drift_rate),
       .acq_mf_vld      (acq_mf_vld),
       .acq_mf_i        (acq_mf_i),
       .acq_mf_q        (acq_mf_q),

@@ -29,6 +29,7 @@ module npl_trk (
     trk_tap,
     trk_slip,
     trk_slip_dir,
+    trk_drift_rate,
     trk_fill,
     trk_lock,
     trk_ppm_vld,
@@ -73,6 +74,7 @@ module npl_trk (
   output wire [NPL_TAP_W-1:0] trk_tap;
   output wire trk_slip;
   output wire trk_slip_dir;
+  output wire [41:0] trk_drift_rate;
   output wire [6:0] trk_fill;
   output wire trk_lock;
   output wire trk_ppm_vld;
@@ -245,6 +247,7 @@ module npl_trk (
   );
 
   assign trk_fill = fill;
+  assign trk_drift_rate = slip_en ? drift_rate : {DRIFT_W{1'b0}};
 
   // crystal trim
   npl_trk_trim u_trim (

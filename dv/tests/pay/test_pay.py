@@ -6,6 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from codec_ref import frame_bits
+from npl_model import pulse
 
 PH_IDLE = 0
 PH_DATA = 6
@@ -26,7 +27,8 @@ async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
     for name in ("srst", "rrc_abort", "tx_pay_start", "tx_pay_rd", "hif_txbuf_rdata", "sfd_data_sym",
                  "acq_mf_vld", "acq_mf_i", "acq_mf_q", "acq_mf_tap", "fp_rake_vld", "fp_rake_n",
-                 "fp_rake_tap", "fp_rake_wi", "fp_rake_wq", "rrc_pay_raddr", "rrc_msg_sel", "rrc_msg_len", "rrc_msg_rdata"):
+                 "fp_rake_tap", "fp_rake_wi", "fp_rake_wq", "rrc_pay_raddr", "rrc_msg_sel", "rrc_msg_len", "rrc_msg_rdata", "sfd_commit_vld",
+                 "sfd_commit", "trk_slip", "trk_slip_dir", "trk_drift_rate"):
         getattr(dut, name).value = 0
     dut.sfd_phase.value = PH_IDLE
     dut.cfg.value = SHIFT << 32
@@ -317,3 +319,182 @@ async def test_reset_mid_traffic(dut):
     result = await receive(dut, coded, channel)
     assert result["done"] == 1
     assert (await read_buffer(dut))[:len(payload)] == payload
+
+
+# rake position
+
+PH_SEARCH = 1
+PH_LOCK = 2
+PH_ACCUM = 3
+PH_STS = 4
+PH_GAP = 5
+TRACK = 1 << 40
+HALF = 1 << 39
+ONE = 1 << 40
+PREAMBLE_CYCLES = 64
+
+
+class Realigner:
+    """The realigner's drift rule, cycle by cycle, with its slips one cycle late."""
+
+    def __init__(self, rate):
+        self.rate = rate
+        self.drift = 0
+        self.pending = None
+
+    def step(self):
+        slip = self.pending
+        self.pending = None
+        self.drift += self.rate
+        if self.drift >= HALF:
+            self.drift -= ONE
+            self.pending = 0
+        elif self.drift <= -HALF:
+            self.drift += ONE
+            self.pending = 1
+        return slip
+
+    def reported(self):
+        """The drift as the slips seen so far give it."""
+        late = {None: 0, 0: ONE, 1: -ONE}[self.pending]
+        return self.drift + late
+
+
+class PathChannel:
+    """Paths at fractional lags through the reference pulse; the data sits p chips from the cir."""
+
+    def __init__(self, rng, position, amplitude=3000.0):
+        self.paths = [(position, 1.0 + 0.0j), (position + rng.uniform(2.0, 5.0),
+                                                0.5 * np.exp(2j * np.pi * rng.uniform()))]
+        self.amplitude = amplitude
+        self.rng = rng
+        first = int(np.floor(position)) - 2
+        self.lags = list(range(first, first + 12))
+        h = self.response(np.array(self.lags, dtype=float), 0.0)
+        scale = 100 / np.max(np.abs(h))
+        self.weights = [(int(round(scale * v.real)), int(round(-scale * v.imag))) for v in h]
+
+    def response(self, lags, shift):
+        total = np.zeros(len(lags), dtype=complex)
+        for delay, gain in self.paths:
+            total += gain * pulse.shape(lags - delay - shift)
+        return total
+
+    def symbol(self, coded_bit, shift, noise):
+        values = (1 - 2 * coded_bit) * self.amplitude * self.response(np.arange(128, dtype=float), shift)
+        values += noise * (self.rng.standard_normal(128) + 1j * self.rng.standard_normal(128))
+        return np.round(values.real).astype(int), np.round(values.imag).astype(int)
+
+
+async def drive_cycle(dut, realigner, phase, commit=None, word=None, mark=0):
+    await FallingEdge(dut.clk)
+    slip = realigner.step()
+    dut.trk_drift_rate.value = realigner.rate & ((1 << 42) - 1)
+    dut.trk_slip.value = int(slip is not None)
+    dut.trk_slip_dir.value = int(slip or 0)
+    dut.sfd_phase.value = phase
+    dut.sfd_commit_vld.value = int(commit is not None)
+    dut.sfd_commit.value = int(bool(commit))
+    if word is None:
+        dut.acq_mf_vld.value = 0
+        dut.sfd_data_sym.value = 0
+    else:
+        step, real, imag = word
+        dut.acq_mf_vld.value = 1
+        dut.acq_mf_tap.value = 8 * step
+        dut.sfd_data_sym.value = mark
+        dut.acq_mf_i.value = pack(real[8 * step:8 * step + 8], MF_W)
+        dut.acq_mf_q.value = pack(imag[8 * step:8 * step + 8], MF_W)
+    return slip
+
+
+async def receive_drifting(dut, payload, rate, track, noise, rng):
+    """One frame whose data moves against the preamble cir as the realigner's drift says.
+
+    Returns the decode result, the largest error of the rake position against the drift, and
+    the number of symbols compared."""
+    dut.cfg.value = (SHIFT << 32) | (TRACK if track else 0)
+    realigner = Realigner(rate)
+    realigner.drift = int(rng.integers(-HALF + 1, HALF))
+    channel = PathChannel(rng, 40.0 + rng.uniform())
+    await load_fingers(dut, channel)
+    for _ in range(8):
+        await drive_cycle(dut, realigner, PH_SEARCH)
+    for _ in range(20):
+        await drive_cycle(dut, realigner, PH_LOCK)
+
+    # a preamble of committed and skipped symbols
+    committed = []
+    for symbol in range(24):
+        for cycle in range(PREAMBLE_CYCLES):
+            commit = None
+            if cycle == PREAMBLE_CYCLES - 1:
+                commit = symbol % 5 != 2
+                if commit:
+                    committed.append(realigner.reported())
+            await drive_cycle(dut, realigner, PH_ACCUM, commit)
+    centre = sum(committed) / len(committed)
+    for _ in range(120):
+        await drive_cycle(dut, realigner, PH_STS)
+    for _ in range(40):
+        await drive_cycle(dut, realigner, PH_GAP)
+
+    coded = frame_bits(payload)
+    result = {"phr": None, "done": None}
+    worst = 0.0
+    compared = 0
+    slip_age = 99
+    for index in range(len(coded) + 40):
+        shift = (centre - realigner.drift) / ONE
+        real, imag = channel.symbol(coded[index] if index < len(coded) else 0, shift, noise)
+        for step in range(SYMBOL_CYCLES):
+            slip = await drive_cycle(dut, realigner, PH_DATA, word=(step, real, imag), mark=int(index < len(coded)))
+            slip_age = 0 if slip is not None else slip_age + 1
+            await ReadOnly()
+            if step == 0 and index < len(coded) and slip_age > 2:
+                position = int(dut.rake_offset.value)
+                position = (position - 128 if position >= 64 else position) + int(dut.rake_fraction.value) / 64
+                expected = (centre - realigner.reported()) / ONE if track else 0.0
+                worst = max(worst, abs(position - expected))
+                compared += 1
+            if int(dut.pay_rx_phr_vld.value):
+                result["phr"] = (int(dut.pay_rx_phr.value), int(dut.pay_rx_phr_ok.value))
+            if int(dut.pay_rx_done.value):
+                result["done"] = int(dut.pay_rx_crc_ok.value)
+        if result["done"] is not None:
+            break
+    await drive_cycle(dut, realigner, PH_IDLE)
+    dut.trk_drift_rate.value = 0
+    dut.trk_slip.value = 0
+    await FallingEdge(dut.clk)
+    return result, worst, compared
+
+
+@cocotb.test()
+async def test_rake_follows_drift(dut):
+    """Data that moves two to three chips against the preamble cir over the frame, with the
+    realigner's slips, at both signs of the drift."""
+    await start(dut)
+    rng = np.random.default_rng(random.getrandbits(32))
+    payload = bytes(random.getrandbits(8) for _ in range(20))
+    for sign in (1, -1):
+        rate = sign * int(rng.integers(5 * 10**8, 7 * 10**8))
+        result, worst, compared = await receive_drifting(dut, payload, rate, True, 400.0, rng)
+        dut._log.info("rate %+d: position within %.4f chip of the drift on %d symbols, result %s",
+                      rate, worst, compared, result)
+        assert compared > 300
+        assert worst <= 2 / 64, f"rake position {worst:.4f} chip from the drift"
+        assert result["phr"] == (len(payload), 1), result
+        assert result["done"] == 1, result
+        assert (await read_buffer(dut))[:len(payload)] == payload
+
+
+@cocotb.test()
+async def test_rake_track_off(dut):
+    """With TRACK low the rake keeps its lags, whatever the drift."""
+    await start(dut)
+    rng = np.random.default_rng(random.getrandbits(32))
+    payload = bytes(random.getrandbits(8) for _ in range(6))
+    result, worst, compared = await receive_drifting(dut, payload, 6 * 10**8, False, 0.0, rng)
+    assert compared > 100
+    assert worst == 0.0, f"rake moved by {worst:.4f} chip with TRACK low"
