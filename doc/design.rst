@@ -553,9 +553,16 @@ a bank is 128 f + phi ticks, and the first-path power is p[f].
 The preamble run keeps its first-path tap f. The STS run of the same frame
 first asks whether the STS bank holds a path at f, that is whether p[f] or
 \|h[f] + h[f+1]\|^2 / 2 exceeds PRESENT x noise (PRESENT is an fp register).
-If it does, the run takes f as its first-path tap, skipping steps 4 and 5, and
-reports the STS bank there (power, fraction by step 6, peak and noise floor),
-so the STS check compares the two banks on the path that the timestamp uses.
+If it does, the run takes the strongest of the taps f - 1, f and f + 1 (the
+lower tap on a tie) as its first-path tap, skipping steps 4 and 5, and reports
+the STS bank there (power, fraction by step 6, peak and noise floor), so the
+STS check compares the two banks on the path that the timestamp uses. The
+neighbours are taken because the realigner's drift moves the sampling phase
+of the STS by up to one chip against the mean phase of the committed preamble
+symbols. At 80 ppm relative offset a path 0.35 chip before tap f in the
+preamble bank lay 0.8 chip before it in the STS bank, so p[f] held a tenth of
+the STS peak and the ratio test failed a genuine frame
+(``make test-top_review``, ``rx_timestamp_slips_slow_tx``).
 If it does not, or when no tap is kept, the run applies the whole rule to the
 STS bank. The tap is kept until the STS run ends, and an abort or a soft reset
 drops it.
@@ -570,7 +577,7 @@ phase and the phases one step either side, clipped to [-64, 63], and takes the
 lower phase on a tie. The testbench checks this search bit for bit. On noisy
 channels it lands on the exhaustive maximum of the integer energy for about
 99 % of runs and within 3 units for the rest. An STS run at a kept tap reads
-the rows from two taps before it to five rows after it, and one that finds no
+the rows from three taps before it to five rows after it, and one that finds no
 path there makes a second pass with the rule.
 
 ``rrc_abort`` stops a run as the soft reset does. The unit is idle in the next

@@ -336,9 +336,29 @@ module npl_fp #(
   wire keep_present = {4'd0, buf_pow[edge_hit_tap[BUF_W-1:0]]} > present_tap ||
                       {3'd0, keep_pair} > {present_tap, 1'b0};
 
+  // The STS may be sampled up to a chip away from the preamble CIR at a high relative offset, so a
+  // present path is placed on the strongest of the kept tap and its two neighbours, the lower on a tie.
+  wire [NPL_TAP_W-1:0] keep_prev = edge_hit_tap - 1'b1;
+  reg [NPL_TAP_W-1:0] keep_best;
+  reg [POW_W-1:0] keep_best_pow;
+
+  always @(*) begin
+    keep_best = edge_hit_tap;
+    keep_best_pow = buf_pow[edge_hit_tap[BUF_W-1:0]];
+    if (edge_hit_tap != {NPL_TAP_W{1'b0}} && buf_pow[keep_prev[BUF_W-1:0]] >= keep_best_pow) begin
+      keep_best = keep_prev;
+      keep_best_pow = buf_pow[keep_prev[BUF_W-1:0]];
+    end
+    if (keep_next < CIR_TAPS[NPL_TAP_W:0] && buf_pow[keep_next[BUF_W-1:0]] > keep_best_pow) begin
+      keep_best = keep_next[NPL_TAP_W-1:0];
+      keep_best_pow = buf_pow[keep_next[BUF_W-1:0]];
+    end
+  end
+
   // control
   wire [NPL_TAP_W:0] edge_lo_n = (peak_tap > {2'd0, cfg_win}) ? peak_tap - {2'd0, cfg_win} : {NPL_TAP_W + 1{1'b0}};
-  wire [NPL_TAP_W-1:0] edge_start = (edge_lo > 10'd2) ? edge_lo - 10'd2 : 10'd0;
+  wire [NPL_TAP_W-1:0] edge_back = at_keep ? 10'd3 : 10'd2;
+  wire [NPL_TAP_W-1:0] edge_start = (edge_lo > edge_back) ? edge_lo - edge_back : 10'd0;
   wire [ROW_W:0] peak_stop = {1'b0, peak_tap[NPL_TAP_W-1:3]} + {1'b0, TAIL_ROWS};
   wire [ROW_W:0] found_stop = {1'b0, edge_hit_tap[NPL_TAP_W-1:3]} + {1'b0, TAIL_ROWS};
   wire [ROW_W:0] stop_row = found ? found_stop : peak_stop;
@@ -520,7 +540,7 @@ module npl_fp #(
             end else if (at_keep && !anchored) begin
               // a path that the STS bank does not hold at the kept tap sends the run back to its own search
               if (keep_present) begin
-                first_tap <= edge_hit_tap;
+                first_tap <= keep_best;
                 anchored  <= 1'b1;
               end else begin
                 at_keep <= 1'b0;

@@ -69,7 +69,9 @@ class Reference:
         self.thr = max((nf * self.noise) >> 4, (pf * self.peak) >> 8)
         if bank and keep_tap is not None and self.present(keep_tap):
             # an STS run after the preamble run of its frame measures its bank at the preamble first path
-            self.edge = self.tap = keep_tap
+            self.edge = keep_tap
+            near = [t for t in (keep_tap - 1, keep_tap, keep_tap + 1) if 0 <= t < CIR_TAPS]
+            self.tap = max(near, key=lambda t: (p[t], -t))
         else:
             self.edge = self.leading_edge(max(self.peak_tap - cfg["WIN"], 0))
             self.tap = rx.anchor(p, self.edge)
