@@ -726,7 +726,7 @@ rates below were measured on the RTL of the first-path unit and the check
      - not applicable
      - not applicable
    * - genuine, first path 10 dB under the strongest
-     - 15 %
+     - 13 %
      - not applicable
      - not applicable
    * - copy 10 ns early with a wrong STS, 0 dB
@@ -738,9 +738,9 @@ rates below were measured on the RTL of the first-path unit and the check
      - 99 %
      - 4 %
    * - copy at -10 dB
-     - 79 %
+     - 78 %
      - 81 %
-     - 4 %
+     - 5 %
    * - copy at -14 dB
      - 30 %
      - 24 %
