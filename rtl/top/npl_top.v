@@ -75,6 +75,7 @@ module npl_top #(
   wire                                       trk_slip_dir;
   wire [41:0]                                trk_drift_rate;
   wire [6:0]                                 trk_fill;
+  wire [NPL_TAP_W-1:0]                       trk_peak_tap;
   wire                                       trk_lock;
   wire                                       trk_ppm_vld;
   wire [NPL_PPM_W-1:0]                       trk_ppm;
@@ -123,6 +124,11 @@ module npl_top #(
   wire [NPL_ZK_W-1:0]                        sfd_zk_i;
   wire [NPL_ZK_W-1:0]                        sfd_zk_q;
   wire                                       sfd_zk_commit;
+  wire [NPL_ZK_W-1:0]                        sfd_zk_diff_i;
+  wire [NPL_ZK_W-1:0]                        sfd_zk_diff_q;
+  wire [NPL_ZK_W-1:0]                        sfd_zk_noise_i;
+  wire [NPL_ZK_W-1:0]                        sfd_zk_noise_q;
+  wire                                       sfd_zk_split;
   wire                                       sfd_sfd_det;
   wire                                       sfd_fp_start;
   wire                                       sfd_fp_bank;
@@ -300,6 +306,11 @@ module npl_top #(
       .sfd_zk_i       (sfd_zk_i),
       .sfd_zk_q       (sfd_zk_q),
       .sfd_zk_commit  (sfd_zk_commit),
+      .sfd_zk_diff_i  (sfd_zk_diff_i),
+      .sfd_zk_diff_q  (sfd_zk_diff_q),
+      .sfd_zk_noise_i (sfd_zk_noise_i),
+      .sfd_zk_noise_q (sfd_zk_noise_q),
+      .sfd_zk_split   (sfd_zk_split),
       .sfd_sfd_det    (sfd_sfd_det),
       .trk_vld        (trk_vld),
       .trk_i          (trk_i),
@@ -309,6 +320,7 @@ module npl_top #(
       .trk_slip_dir   (trk_slip_dir),
       .trk_drift_rate (trk_drift_rate),
       .trk_fill       (trk_fill),
+      .trk_peak_tap   (trk_peak_tap),
       .trk_lock       (trk_lock),
       .trk_ppm_vld    (trk_ppm_vld),
       .trk_ppm        (trk_ppm),
@@ -414,6 +426,7 @@ module npl_top #(
       .trk_slip         (trk_slip),
       .trk_slip_dir     (trk_slip_dir),
       .trk_fill         (trk_fill),
+      .trk_peak_tap     (trk_peak_tap),
       .trk_ppm_vld      (trk_ppm_vld),
       .trk_ppm          (trk_ppm),
       .fp_done          (fp_done),
@@ -435,6 +448,11 @@ module npl_top #(
       .sfd_zk_i         (sfd_zk_i),
       .sfd_zk_q         (sfd_zk_q),
       .sfd_zk_commit    (sfd_zk_commit),
+      .sfd_zk_diff_i    (sfd_zk_diff_i),
+      .sfd_zk_diff_q    (sfd_zk_diff_q),
+      .sfd_zk_noise_i   (sfd_zk_noise_i),
+      .sfd_zk_noise_q   (sfd_zk_noise_q),
+      .sfd_zk_split     (sfd_zk_split),
       .sfd_sfd_det      (sfd_sfd_det),
       .sfd_fp_start     (sfd_fp_start),
       .sfd_fp_bank      (sfd_fp_bank),
@@ -653,6 +671,7 @@ module npl_top #(
       .tx_status          (tx_status),
       .tx_ts              (tx_ts),
       .key_ready          (key_ready),
+      .sts_key_err        (sts_tx_key_err),
       .key_act_block      (key_act_block),
       .key_rrc_gnt        (key_rrc_gnt),
       .key_rrc_vld        (key_rrc_vld),
