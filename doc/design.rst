@@ -1053,8 +1053,8 @@ one chip in 98 data symbols. A finger lag within one chip of either end of
 the symbol takes a matched-filter output of the neighbouring window, so
 fingers are valid from lag 1 to lag 125.
 
-TRACK (payload codec word 1) is sampled when a frame enters DATA and holds
-for the frame. With TRACK low, or when no symbol was committed, o and a are
+TRACK (payload codec word 1) is sampled when a frame enters the STS phase and
+holds for the frame. With TRACK low, or when no symbol was committed, o and a are
 zero and the rake is the fixed rake. With SLIP_EN low the rate and the slips
 are zero, so the position stays at zero as well. The sum, the count and c
 are cleared while the receive is in IDLE or SEARCH, on an abort and on a

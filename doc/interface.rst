@@ -961,7 +961,7 @@ Payload codec block (unit 7)
      - TRACK
      - 1
      - rake follows the sampling phase of the data (sampled when a frame
-       enters DATA)
+       enters the STS phase)
 
 .. list-table::
    :header-rows: 1

@@ -9,8 +9,8 @@ module npl_pay_pos (
     input  wire        slip,
     input  wire        slip_dir,
     input  wire [41:0] drift_rate,
-    output wire [ 6:0] offset,
-    output wire [ 5:0] fraction
+    output reg  [ 6:0] offset,
+    output reg  [ 5:0] fraction
 );
 
   `include "npl_defs.vh"
@@ -124,27 +124,25 @@ module npl_pay_pos (
   // Position of the data against the finger lags, rounded to 1/64 chip before it is split, so
   // that the fraction always lies in [0, 63].
   reg                 track_q;
-  reg                 data_q;
-  wire                data_now = (phase == NPL_PH_DATA);
   wire [   POS_W-1:0] phase_now = phase_q[FRACTION_LSB+:POS_W] + phase_q[FRACTION_LSB-1];
   wire [   POS_W-1:0] position = centre_q - phase_now;
-  wire                data_rise = data_now && !data_q;
-  wire                use_position = (data_rise ? track : track_q) && centre_vld_q;
+  wire                use_position = track_q && centre_vld_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_q <= 1'b0;
-      data_q  <= 1'b0;
-    end else if (clear) begin
-      track_q <= 1'b0;
-      data_q  <= 1'b0;
-    end else begin
-      data_q <= data_now;
-      if (data_rise) track_q <= track;
-    end
+    if (!rst_n) track_q <= 1'b0;
+    else if (clear || idle) track_q <= 1'b0;
+    else if (sts_now && !sts_q) track_q <= track;
   end
 
-  assign offset   = use_position ? position[POS_W-1:6] : 7'd0;
-  assign fraction = use_position ? position[5:0] : 6'd0;
+  // registered to keep the subtraction off the capture path of the rake
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset   <= 7'd0;
+      fraction <= 6'd0;
+    end else begin
+      offset   <= use_position ? position[POS_W-1:6] : 7'd0;
+      fraction <= use_position ? position[5:0] : 6'd0;
+    end
+  end
 
 endmodule

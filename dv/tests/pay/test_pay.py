@@ -451,7 +451,7 @@ async def receive_drifting(dut, payload, rate, track, noise, rng):
             slip = await drive_cycle(dut, realigner, PH_DATA, word=(step, real, imag), mark=int(index < len(coded)))
             slip_age = 0 if slip is not None else slip_age + 1
             await ReadOnly()
-            if step == 0 and index < len(coded) and slip_age > 2:
+            if step == 0 and index < len(coded) and slip_age > 3:
                 position = int(dut.rake_offset.value)
                 position = (position - 128 if position >= 64 else position) + int(dut.rake_fraction.value) / 64
                 expected = (centre - realigner.reported()) / ONE if track else 0.0
