@@ -1009,6 +1009,41 @@ the decoder is done, which is usually inside a marked symbol, and the next
 frame enters DATA several cycles ahead of its first mark, so a symbol left open
 would take those cycles as a data symbol and shift every soft bit by one.
 
+A data symbol holds 16 pulses, so a coded bit has 12 dB more energy than a
+pulse, and at -10 dB per pulse it has 2 dB. The energy bound below is the
+frame error rate of antipodal coded bits of that energy in white noise,
+decoded by the model, on 400 frames. ``make test-data_fer`` plays
+the same samples into the RTL and into the floating-point receiver of the
+model, over the SNR points and frame counts that its environment sets
+(``NPL_DATA_FER_SNR``, ``NPL_DATA_FER_FRAMES``, ``NPL_DATA_FER_PPM``), with
+the clock offset drawn from +/-40 ppm and a 64-symbol preamble. Frames lost
+before the data are counted apart. With its default of 4 frames at each of
+-10 and -4 dB it gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR per pulse
+     - Frames
+     - RTL errors
+     - Model errors
+     - Energy bound
+   * - -10 dB
+     - 4
+     - 2
+     - 0
+     - 0 of 400
+   * - -4 dB
+     - 4
+     - 0
+     - 0
+     - 0 of 400
+
+The model derotates with its frequency estimate and resamples the data onto
+the transmitter's chip grid. Its residual frequency error turns the phase
+over the payload, and the demodulator has no phase tracking, so the last
+symbols of a frame lose much of their energy at -10 dB per pulse.
+
 Rake position
 ^^^^^^^^^^^^^
 
@@ -1059,41 +1094,6 @@ zero and the rake is the fixed rake. With SLIP_EN low the rate and the slips
 are zero, so the position stays at zero as well. The sum, the count and c
 are cleared while the receive is in IDLE or SEARCH, on an abort and on a
 soft reset. Nothing is carried from one frame to the next.
-
-A data symbol holds 16 pulses, so a coded bit has 12 dB more energy than a
-pulse, and at -10 dB per pulse it has 2 dB. The energy bound below is the
-frame error rate of antipodal coded bits of that energy in white noise,
-decoded by the model, on 400 frames. ``make test-data_fer`` plays
-the same samples into the RTL and into the floating-point receiver of the
-model, over the SNR points and frame counts that its environment sets
-(``NPL_DATA_FER_SNR``, ``NPL_DATA_FER_FRAMES``, ``NPL_DATA_FER_PPM``), with
-the clock offset drawn from +/-40 ppm and a 64-symbol preamble. Frames lost
-before the data are counted apart. With its default of 4 frames at each of
--10 and -4 dB it gave:
-
-.. list-table::
-   :header-rows: 1
-
-   * - SNR per pulse
-     - Frames
-     - RTL errors
-     - Model errors
-     - Energy bound
-   * - -10 dB
-     - 4
-     - 2
-     - 0
-     - 0 of 400
-   * - -4 dB
-     - 4
-     - 0
-     - 0
-     - 0 of 400
-
-The model derotates with its frequency estimate and resamples the data onto
-the transmitter's chip grid. Its residual frequency error turns the phase
-over the payload, and the demodulator has no phase tracking, so the last
-symbols of a frame lose much of their energy at -10 dB per pulse.
 
 Transmit path
 -------------
