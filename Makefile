@@ -345,12 +345,14 @@ clean:
 ranging-long:
 	@NPL_RANGING_LONG=1 $(MAKE) --no-print-directory test-top_ranging
 
-# formal: bounded proofs of the round controller with the result FIFO at two sessions
+# formal: bounded proofs of the round controller with the result FIFO and of its scheduler,
+# at two sessions, the four tasks on FORMAL_JOBS processes
+FORMAL_JOBS ?= 2
 .PHONY: formal
 formal:
 	@rm -rf build/formal && mkdir -p build/formal
-	@echo "formal npl_rrc (SESSIONS 2)"
+	@echo "formal npl_rrc and npl_rrc_sched (SESSIONS 2)"
 	@cp formal/npl_rrc.sby build/formal/
-	@cd build/formal && TMPDIR=/tmp sby -f npl_rrc.sby > npl_rrc.log 2>&1 \
+	@cd build/formal && TMPDIR=/tmp sby -j $(FORMAL_JOBS) -f npl_rrc.sby > npl_rrc.log 2>&1 \
 	  || { tail -n 20 npl_rrc.log; exit 1; }
 	@grep -E 'summary|DONE' build/formal/npl_rrc.log

@@ -461,26 +461,74 @@ here. The tests compute the weights from the recorded intervals.
 Formal proofs
 -------------
 
-``make formal`` runs a bounded proof on ``npl_rrc`` with ``npl_hif_fifo`` at
-SESSIONS = 2, to the depth given in ``formal/npl_rrc.sby`` (20 cycles). It
-proves that every armed receive ends in exactly one RX record, that the
-receiver is on only inside a receive, and that no transmission is armed while
-another runs or while the receiver is on. The wrapper drives the radio, key and
-host inputs freely under the assumptions of the interface manual: results only
-while a receive runs, ``sfd_rx_end`` only after a detection, ``tx_done`` or
-``tx_late`` once for each armed transmission, one key response for each grant,
-the soft reset 16 cycles long, a session table that holds still while a session
-is active, and one SESS_START. The covers of task ``reach`` find a scheduled
-initiator transmission and the RX record of a scheduled receive, both at cycle
-18, so both properties meet scheduled operations within the depth. ``make
-formal`` runs both tasks.
+``make formal`` runs four bounded tasks of ``formal/npl_rrc.sby`` at
+SESSIONS = 2, two at a time (``FORMAL_JOBS``). An undecided task fails the
+target.
 
-The slot property (a scheduled initiator's RMARKER on the chip of a grid point
-REPLY ticks after a slot start, every chip of the frame inside that slot, one
-frame a slot) runs in simulation only, as concurrent assertions in the bound
-checkers, with the rule that no counter value is served twice under one key.
-Its immediate form failed in the bounded proof with traces whose guard is low
-at every step, which was not resolved, so it is not part of the proof.
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Design
+     - Depth
+     - Checks
+   * - prove
+     - ``npl_rrc`` with ``npl_hif_fifo``
+     - 20
+     - every armed receive ends in exactly one RX record, the receiver is on
+       only inside a receive, no transmission is armed while another runs or
+       while the receiver is on, and a scheduled transmission is armed at the
+       RMARKER time that the scheduler handed over
+   * - reach
+     - as prove
+     - 20
+     - covers: a scheduled initiator transmission and the RX record of a
+       scheduled receive, both reached at cycle 18
+   * - slot
+     - ``npl_rrc_sched`` with ``npl_rrc_pick``
+     - 34
+     - every transmission that the scheduler hands over lies inside its own
+       slot: the frame from RMARKER less the lead to RMARKER plus the tail of
+       its message falls between the slot start and the slot end
+   * - slot_reach
+     - as slot
+     - 34
+     - covers: an initiator transmission (reached at cycle 15) and a responder
+       transmission after an anchor (cycle 32)
+
+The wrapper of prove drives the radio, key and host inputs freely under the
+assumptions of the interface manual: results only while a receive runs,
+``sfd_rx_end`` only after a detection, ``tx_done`` or ``tx_late`` once for
+each armed transmission, one key response for each grant, the soft reset 16
+cycles long, a session table that holds still while a session is active, one
+SESS_START, and ``sts_key_err`` free.
+
+The wrapper of slot replaces the sequencer, the exchange and the AES client by
+free inputs with their handshakes: the sequencer is busy from the cycle after a
+hand-over, an outcome comes once for each scheduled operation, an anchor only
+for a responder's POLL receive and before its outcome, and a draw result only
+for a draw request. Anchor times and draw values are free. The system time
+advances by any number of cycles a step, so the later slots of a round are
+reached within the depth, because the property depends on the planned times
+only. The wrapper computes the slot start from the session words as the design
+manual defines it, (b - BLK_INDEX) BLK_LEN + (r SLOTS + k) SLOT_LEN cycles
+after BLK_START, and moves it at every anchor by RX(POLL) - REPLY less the
+start of the POLL's slot.
+
+With free lengths neither solver decided the first step that holds a
+transmission within several minutes, so slot fixes the
+frame format (K 127, L 4, 16 preamble and 8 SFD symbols, one STS symbol),
+ROUNDS 2, SLOTS 5, CSLOTS 2, BLK_LEN 102,560, SLOT_LEN 10,156, REPLY 2,268
+cycles and WIN_MARGIN 32 for both sessions, and takes the lead and the STS
+part of the tail from the scheduler. Block start and index, role, hopping,
+contention, REPORT, retry limit, drift shift, the system time and all events
+stay free. The arithmetic of the SESS_START checks with free lengths is
+covered by the unit tests (``session_refused``) and not by the proof. Depth 34
+reaches the POLL of the initiator and the RESP of the responder after its
+anchor, with retries, hopping draws, contention draws and both sessions in
+play. FINAL and REPORT need about 42 cycles and are not reached, so their
+transmissions are checked in simulation only, by the concurrent assertions of
+the bound checkers.
 
 Simulators and coverage
 -----------------------

@@ -1,19 +1,28 @@
 # make formal copies this file to build/formal and runs it there, so paths start from that folder
 [tasks]
-prove
-reach
+prove rrc
+reach rrc
+slot sched
+slot_reach sched
 
 [options]
 prove: mode bmc
 reach: mode cover
-depth 20
+rrc: depth 20
+slot: mode bmc
+slot_reach: mode cover
+sched: depth 34
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+reach: smtbmc yices
+sched: smtbmc yices
 
 [script]
-read_slang --top npl_rrc_formal -I include npl_rrc_tof.v npl_rrc_pick.v npl_rrc_aes.v npl_rrc_seq.v npl_rrc_sched.v npl_rrc_xchg.v npl_rrc.v npl_hif_fifo.v npl_ram_sp.v npl_ram_sp_tiles.v npl_ram_sp_macro.v npl_rrc_formal.sv
-prep -top npl_rrc_formal
+rrc: read_slang --top npl_rrc_formal -I include npl_rrc_tof.v npl_rrc_pick.v npl_rrc_aes.v npl_rrc_seq.v npl_rrc_sched.v npl_rrc_xchg.v npl_rrc.v npl_hif_fifo.v npl_ram_sp.v npl_ram_sp_tiles.v npl_ram_sp_macro.v npl_rrc_formal.sv
+rrc: prep -top npl_rrc_formal
+sched: read_slang --top npl_rrc_sched_formal -I include npl_rrc_pick.v npl_rrc_sched.v npl_rrc_sched_formal.sv
+sched: prep -top npl_rrc_sched_formal
 
 [files]
 ../../rtl/rrc/npl_rrc_tof.v
@@ -29,3 +38,4 @@ prep -top npl_rrc_formal
 ../../rtl/common/npl_ram_sp_macro.v
 include/ ../../rtl/include/
 ../../formal/npl_rrc_formal.sv
+../../formal/npl_rrc_sched_formal.sv

@@ -329,6 +329,28 @@ module npl_rrc_formal (
     end
   end
 
+  // property: a scheduled transmission goes out at the time the scheduler planned, which
+  // the scheduler's own proof places inside its slot
+  logic        sched_op_q;
+  logic [39:0] sched_time_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_op_q <= 1'b0;
+      sched_time_q <= '0;
+    end else if (u_rrc.sch_go) begin
+      sched_op_q <= 1'b1;
+      sched_time_q <= u_rrc.sch_tx_time;
+    end else if (u_rrc.arm_go) begin
+      sched_op_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (rrc_tx_arm && sched_op_q) assert (!rrc_tx_immediate && rrc_tx_time == sched_time_q);
+    end
+  end
+
   // scheduled initiator transmissions and scheduled receives, for the covers
   logic [511:0] sess_run;
   logic [  2:0] sts_sess_q;
