@@ -220,8 +220,9 @@ Streams between units
    * - trk
      - sfd
      - ``trk_lock``, ``trk_slip``, ``trk_slip_dir``, ``trk_fill``,
-       ``trk_ppm_vld``, ``trk_ppm``
-     - lock, slips, samples held in the realigner and the clock offset
+       ``trk_peak_tap``, ``trk_ppm_vld``, ``trk_ppm``
+     - lock, slips, samples held in the realigner, peak tap of the grid and
+       the clock offset
    * - sfd
      - all receive units
      - ``sfd_phase``, ``sfd_mf_mode``, ``sfd_frame_active``
@@ -229,7 +230,9 @@ Streams between units
    * - sfd
      - cir, trk
      - ``sfd_commit_vld``, ``sfd_commit``, ``sfd_zk_*``
-     - symbol commit decisions and the per-symbol peak-window sums
+     - symbol commit decisions, and with each z_k the difference of the
+       later and earlier half of the peak window, the last noise-window sum
+       and whether the window has two halves
    * - sfd
      - fp, pay, rrc
      - ``sfd_sfd_det``, ``sfd_fp_start``, ``sfd_fp_bank``, ``sfd_data_sym``,
@@ -347,6 +350,14 @@ for every tap, a leaky differential sum D = D - D/2^m + y_k conj(y_(k-1)),
 summed coherently over a sliding window of W taps (1 to 4). The window with
 the largest magnitude above a low threshold in each symbol is the candidate.
 
+D is kept in 16 bits a rail, and each rail saturates on its own, which bends
+the angle of D toward the diagonal. With LEAK 3 D settles at 8 products, so
+PROD_SHIFT (reset 12) keeps it clear of saturation up to about 8 LSB a pulse
+at P = 508. At PROD_SHIFT 6 the angle of D at 25 dB per pulse and 80 ppm lay
+up to 0.1 turn off the carrier turn of a symbol, which the coarse step takes
+from it, and at 12 it lies within 0.01 turn (``make test-acq_bound``,
+``test_differential_angle_at_high_snr``).
+
 The second stage reads the stored segments of the candidate window over the
 last 15 complete symbols at most (3 with two segments), and forms two 32-point
 DFTs across them, one of the first tap and one of the sum of the other taps.
@@ -355,44 +366,113 @@ at twice its energy, also competes in every bin, because a pulse that falls on
 one tap would otherwise carry the noise of the other. After the 32 bins the two
 half bins beside the best bin are evaluated too. They recover most of the loss
 of an offset that falls between bins, but the reported bin stays the best of
-the 32. The preamble is declared, once NMIN symbols are stored, when the best
-energy E passes the test::
+the 32. The winning window is the code boundary, and the symbol grid is placed
+so that it lands at the peak-tap register (default 64).
 
-    E x P x 16 > DTHR x W x 127^2 x F
+A stored symbol is a complete symbol of the search, from tap 0 of the grid to
+tap P - 1. A symbol counts when the search saw its first sample. The search
+normally starts inside a symbol, and that partial symbol is written to the
+history but is never counted, read by the DFT or taken into the noise floor.
+When the search starts on tap 0 the first symbol is complete and counts. The
+candidate closed at the boundary that ends stored symbol n is therefore tested
+with n stored symbols, and the tests it takes are fixed by that count when its
+DFT starts, even if the next candidate arrives before the DFT ends. NMIN
+counts the stored symbols since the search started, not those read, so with
+two segments, where 3 symbols are read, the normal test still runs from NMIN
+on. The window taps are taken modulo P within each stored symbol, so a window
+that starts on tap P - 1 reads tap 0 of the same symbol.
 
-where P is the symbol length and F the sum of the quantized energies of every
-stored value of the symbols read (the noise floor). DTHR/16 is thus the
-threshold in units of the expected noise energy of a bin. The noise floor is
-taken over all symbols read, not the last one alone, because a floor from one
-symbol varies by about 5% and nearly doubles the false alarms at this
+With n stored symbols read, F is the sum of the quantized energies of the
+stored values of those symbols outside the candidate window, that is of
+exactly the values that the window does not read (the noise floor). Two tests
+decide on a candidate:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Runs from
+     - Passes when
+   * - normal
+     - NMIN stored symbols
+     - E x (P - W) x 16 > DTHR x W x 127^2 x max(F, 2 n P)
+   * - strong
+     - 2 stored symbols
+     - E x (P - W) > DTHR x W x 127^2 x max(F, P / 2)
+
+A candidate that passes either test is declared, and one that passes the
+strong test is reported to the tracker as strong on ``acq_det_strong``. F /
+(P - W) is the mean energy of a stored value times the values read per tap, so
+DTHR/16 is the normal threshold in units of the expected noise energy of a
+bin, and the strong threshold lies 16 times (12 dB) higher. The floor is taken
+over all symbols read, not the last one alone, because a floor from one symbol
+varies by about 5% and nearly doubles the false alarms at the normal
 threshold. The stored values are 4-bit rails after a shift of QSHIFT, which
-should leave the correlator noise at about 1.4 quantizer steps (QSHIFT 10 with
-8 LSB of converter noise a rail). The winning window is the code boundary, and
-the symbol grid is placed so that it lands at the peak-tap register
-(default 64).
+should leave the correlator noise at about 1.4 quantizer steps a rail (QSHIFT
+10 with 8 LSB of converter noise a rail), or about 4 per stored value with one
+segment and 2 with two. The winning window is the code boundary, and the
+symbol grid is placed so that it lands on the peak tap (see Peak tap and slip
+delay).
 
-Before NMIN symbols are stored, a candidate is tested from the second stored
-symbol on against 16 times the threshold (12 dB over it). Such a strong
-detection lets a frame at high SNR lock inside a 16-symbol preamble, and it is
-passed to the tracker on ``acq_det_strong``. Because the stored values are
-4-bit rails, the test normalizes itself at high SNR: when the noise quantizes
-to zero the floor F holds the preamble's own energy, and E x P x 16 / (W x
-127^2 x F) grows by about P x 8 a stored symbol, so a strong detection needs 2
-to 3 symbols at any SNR where the noise lies under one quantizer step. Once
-NMIN symbols are stored, only the normal test applies.
+The window's own values are left out of F. At high SNR they hold most of the
+stored energy, and a floor that contains the preamble itself held the strong
+test back to the third or fourth stored symbol. Without them the floor of a
+line-of-sight frame at 20 dB per pulse holds only the pulse tails and the
+quantization, and the strong test passes at the second stored symbol, in time
+for a 16-symbol preamble. A path outside the window stays in F. With window
+energy A and energy M outside it per symbol, the strong test needs A / M over
+DTHR x W / (n (P - W)), 0.71 at n = 2 and 0.36 at n = 4 for W = 2 and P = 508,
+so in a channel whose strongest two taps hold under about 40% of the energy a
+frame at high SNR is declared by the strong test only after 4 to 6 stored
+symbols, or by the normal test. The strong floor is at least P / 2, so that a
+lone stored value (at most 98 with 4-bit rails) passes it for no W and no P
+while DTHR is 200 or more.
+
+The normal test takes the floor as at least 2 n P, half of the noise that
+QSHIFT is chosen for, with one segment or two. Under that the
+stored values are not limited by noise, and the normal test would measure the
+candidate against the quantization alone. This is the case on the STS and data
+symbols of a frame at high SNR. Their pulses, one in every 8 chips, put the
+energy on one tap in four when L = 4, and the coded bits leave enough
+structure at a tap over 15 symbols to pass the normal test against a floor over
+all taps. In the model the rest of an aborted frame at 20 dB per pulse (P =
+508) reached 25 to 50 times the bin noise against such a floor. With the least
+floor it stays under 5 (threshold 22.5) and under 50 in the strong test
+(threshold 360), so a receive armed after an abort does not detect on the rest
+of the aborted frame (``make test-acq_bound``, ``test_no_detection_on_data``).
+At -15 dB per pulse the least floor is not reached with one segment. Leaving
+the window out of F then removes the preamble's share of the floor, about
+0.02 dB.
+
+An abort, a soft reset or the end of SEARCH clears the history, the symbol
+count, the floor and any evaluation in progress. The tracker takes
+``acq_det`` only in a cycle whose phase is SEARCH, so an abort or a soft reset
+in the cycle of a declaration wins, and a receive armed again never declares on
+a candidate of the receive before it. F is kept in 24 bits and E in 36 bits, and the two sides of
+the tests in 52 bits. The stored values are bounded, so none of them can wrap,
+whatever the input.
 
 At lock the DFT bin gives the coarse frequency and the adjacent-period angle
 of D refines it. The phase between quarter-code partial sums selects the
 branch, because at 80 ppm both the bin and the adjacent-period angle can wrap.
-The branch is then range checked. When the coarse frequency lies beyond
-88 ppm, the segment angle is moved one turn toward zero and the frequency is
-computed again, once. A wrong branch lies one segment turn (about 152 ppm for
-P = 508) from the true offset, so the check catches every wrong branch of a
-frame whose true offset is under 64 ppm. Between 64 and 80 ppm it cannot tell
-the two branches apart and keeps the quarter-sum decision.
+The branch is then range checked. When the magnitude of the coarse frequency
+exceeds 104 ppm (frequency times RATIO against the limit), the segment angle is
+moved one turn toward zero and the frequency is computed again, once. The
+limit is the 80 ppm of one end at +40 ppm and the other at -40 ppm plus 24 ppm
+for the error of the adjacent-period angle, which was 7 to 11 ppm at 25 dB per
+pulse near 80 ppm. A limit of 88 ppm turned the correct branch of such frames
+to about -65 ppm. A wrong branch lies one segment turn (RATIO/P in frequency,
+151.4 ppm for P = 508 on channel 5) from the true offset. The frequency word
+holds +-150 ppm on channel 5 and wraps beyond, so a wrong branch at true
+offset f is seen at f +- 151.4 less one wrap of 300.4 ppm, and the check
+catches it only for true offsets under 45 ppm. Above that the branch rests on
+the quarter sums. On another channel the turn scales with RATIO (123 ppm on
+channel 9 at P = 508) and the caught range shrinks accordingly.
 The fine estimate is the angle of z_k conj(z_(k-D)) over symbols D apart (D is
 4 or 8). After a strong detection the fine stage skips no symbol and takes a single
-pair over D. The symbols formed partly at the old frequency are dropped in
+pair over D = 2, whatever FINE_D8 says, so that the lock comes two symbols
+earlier. Its range of 37.8 ppm covers the coarse error at the SNR of a strong
+detection. The symbols formed partly at the old frequency are dropped in
 either case, because every z_k within P/8 + 12 cycles of an oscillator change
 is dropped.
 
@@ -402,34 +482,188 @@ is dropped.
    * - Frame format
      - Segment (samples)
      - One segment turn
-     - Limit
+     - Wrong branch caught below
    * - P = 508 (K = 127, L = 4)
      - 508
-     - 152 ppm
-     - 88 ppm
+     - 151 ppm
+     - 45 ppm
    * - P = 1016 (K = 127, L = 8)
      - 508 (half code)
-     - 152 ppm
-     - 88 ppm
+     - 151 ppm
+     - 45 ppm
    * - P = 496 (K = 31, L = 16)
      - 496
-     - 156 ppm
-     - 88 ppm
+     - 155 ppm
+     - 41 ppm
    * - P = 124 (K = 31, L = 4)
      - 124
-     - 624 ppm
-     - 88 ppm
-
-The range check cannot catch a wrong branch that lands inside the limit. With
-one segment turn of 152 ppm this happens for true offsets between 64 and
-88 ppm in magnitude, which includes the 80 ppm of one end at +40 ppm and the
-other at -40 ppm, and there the branch rests on the quarter sums of a single
-pass alone.
+     - 620 ppm
+     - not needed, one turn exceeds the range
 
 At lock the realigner shifts the sample stream so that every symbol
 starts on lane 0, or on lanes 0 and 4 in turn when P/4 is odd, and from then on
-it drops or repeats one sample whenever the drift reaches half a chip. Each
-slip is counted for the timestamp.
+it drops or repeats one sample whenever its drift accumulator d leaves the
+interval [-1/2, +1/2) of a chip: a sample is repeated when d >= +1/2 and
+dropped when d < -1/2, and d moves by one chip the other way. The half-open
+rule keeps a d of exactly one half from slipping back and forth at zero
+drift. Each slip is counted for the timestamp. The drift accumulator runs at
+the coarse and then the fine frequency, and the timing loop below keeps it
+equal to minus the offset of the pulse from the centre of the peak window.
+
+Peak tap and slip delay
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker derives the peak tap from the frame format as P/8 rounded up to
+a multiple of 8, at most 64, and sends it to the SFD unit
+(``trk_peak_tap``). The SFD unit sums its peak window (ZK_WIN taps from the
+peak tap) and its noise window (half a symbol later) there. Every slip of
+the realigner is counted for the symbol whose correlation window at the peak
+tap it enters before the middle, so the SFD unit delays ``trk_slip`` and
+``trk_slip_dir`` together by
+
+    SLIP_DELAY = floor((P - 2 L) / 16) + 4 + peak tap / 8
+
+cycles, counted from the slip at the realigner output to the beat that
+starts a symbol (tap 0) at the first stage of the SFD unit. A slip that comes
+out of the delay in the cycle of that beat counts for the next symbol. The
+first term is half the window of (K - 1) L chips less half a chip spacing, 4
+cycles are the latency from the realigner to the SFD unit, and the last term
+moves the reference from tap 0 to the peak tap. Both values are taken while
+the receiver is idle and held from the arm to the end of the receive, so a
+frame-format write during a receive takes effect at the next one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame format
+     - Peak tap
+     - SLIP_DELAY (cycles)
+     - Leading-edge room before the peak
+   * - P = 124 (K = 31, L = 4)
+     - 16
+     - 13
+     - 16 taps
+   * - P = 248 (K = 31, L = 8)
+     - 32
+     - 22
+     - 32 taps
+   * - P = 496 (K = 31, L = 16)
+     - 64
+     - 41
+     - 64 taps
+   * - P = 508 (K = 127, L = 4)
+     - 64
+     - 43
+     - 64 taps
+   * - P = 1016 (K = 127, L = 8)
+     - 64
+     - 74
+     - 64 taps
+
+These are the supported formats. A first path more than the room before the
+peak ahead of the strongest path wraps to the end of the symbol. The slip
+delay line is 128 cycles deep. The realignment at lock raises no
+``trk_slip``. The slip count starts at zero with the first accumulated beat.
+At that beat the line drops the slips that left the realigner more than six
+cycles earlier, because the grid of that beat already holds them through
+``trk_fill``. Counting them again put a whole sample of error on the
+timestamp whenever a slip came in the last SLIP_DELAY cycles before the
+accumulation. This also drops the slips of an earlier receive.
+
+Sample timing
+~~~~~~~~~~~~~
+
+The acquisition gives the code boundary to a tap, so at the coarse step the
+pulse can lie up to half a sample either side of the peak tap, and at 80 ppm
+it drifts 0.041 samples a symbol (P = 508) while the acquisition and the
+coarse stage run. With the drift accumulator started from zero the pulse
+could reach almost a sample from the centre of the peak window before the
+first slip, where the energy of a two-tap window is 7 dB down (2 dB at half a
+sample). That classified preamble and SFD symbols 0 and lost frames at +40
+against -40 ppm. The tracker therefore measures the offset of the pulse from
+the window centre during the fine stage and corrects the accumulator before
+the lock. The centre of an even window lies between taps
+peak + ZK_WIN/2 - 1 and peak + ZK_WIN/2, and that of an odd window on its
+middle tap. The peak tap is the first tap of the acquisition's best window of
+WIN taps, so with WIN = ZK_WIN = 2 (the reset values) the pulse starts within
+half a sample of the window centre.
+
+With every z_k the SFD unit sends dz, the later half of the peak window less
+its earlier half (the middle tap of an odd window in neither), the sum n of
+the noise window that closed last, and ``sfd_zk_split``, which is high when
+ZK_WIN is 2 or more. The realigner latches its accumulator d when the grid
+sample half a symbol after the peak tap leaves it, the middle of the window
+of the next z_k, and flags a window that a slip entered between two passes
+of the peak tap.
+
+Every z_k that the fine stage takes after ZK_SKIP, up to the one that
+completes the fine estimate, is measured, unless its window took a slip or
+``sfd_zk_split`` is low. A block closes after four measured z_k, and the
+fine decision closes a block of two or three. The z_k that completes the
+fine estimate is not measured. z, dz and n are shifted right so that the
+larger rail of the block's first z keeps 12 bits, and saturated to 16 bits.
+For each measured z_k the tracker adds, on its shared multiplier:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Term
+     - Width
+   * - S_p
+     - Re(z conj(dz))
+     - 36 bits, signed
+   * - S_z
+     - \|z\|^2
+     - 36 bits
+   * - S_e
+     - \|z\|^2 - \|n\|^2
+     - 36 bits, signed
+   * - S_w
+     - (\|z\|^2 - \|n\|^2) d, d in 2^-8 sample
+     - 46 bits, signed
+
+The ratio Re(z conj(dz)) / \|z\|^2 is 1.82 x for the reference pulse and a
+two-tap window, within 2 % up to one sample and 4 % at 1.2 samples, and it is
+monotonic up to 1.5 samples, so G = 35/64 sample turns it into the offset.
+The accumulator should hold minus the offset, and at the end of a block the
+correction
+
+    c = -g (G S_p + S_w) / S_e
+
+in 2^-8 sample is formed by a long division of magnitudes at one bit a cycle
+(10 quotient bits, a quotient of 2 samples or more taken as 1023) beside the
+sequencer, and clipped to one sample either way. Both terms carry the weights
+of the signal energy, and the noise-window energy removes the noise bias of
+\|z\|^2. A block with S_e at most S_z / 8, or negative, makes no correction.
+The gain g is 1 for the first block when its signal is at least 6 dB over the
+window noise (5 S_e >= 4 S_z), 1/2 for a weaker first block, and 1/4 for a
+second block. c is added to d in the drift adder in the cycle after the
+division. A d outside [-1/2, +1/2) then slips once or twice, on every second
+input word. A correction lands about 25 cycles after the z_k that closed its
+block, after the latch of the next window, so that window pairs its offset
+with the d it was formed under, or is left out when the correction slipped
+inside it.
+
+Corrections are made only in the fine stage, because a correction slip moves
+the pulse on the grid while a drift slip keeps it in place. One made during
+accumulation would spread the preamble CIR over two taps against the STS
+bank. A correction due at the fine decision lands within about 20 cycles of
+the lock, in the symbol that ACC_SKIP leaves out. From the lock on the
+accumulator runs at the fine rate, whose error moves the pulse by under
+0.001 sample a symbol. With the reset settings the fine stage measures seven
+z_k in two blocks, with the short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0)
+four in one block, and after a strong detection two. A 16-symbol preamble
+after a normal detection at NMIN 4 (about symbol 8 at 25 dB and 80 ppm) is
+locked at about symbol 14.5 with the short-preamble settings and has had its
+correction by then. The sums and a division
+in progress are cleared at every coarse step and whenever the receive phase
+is IDLE or SEARCH, and the latch while the realigner is unlocked.
+
+With ZK_WIN = 1 there is no correction, and the +40 against -40 ppm corner
+then loses frames as before. With ZK_WIN 3 or 4 the ratio has a slope of
+1.82 and 2.49 per sample at the centre and saturates near 1 beyond half a
+sample, so the correction is too small for a large offset.
 
 During accumulation each symbol is classified from z_k against the CIR phase
 reference and only +1 symbols are committed to the preamble bank. The first
@@ -1750,25 +1984,45 @@ AES. The engine takes 12 cycles per block. The STS needs one block every 128
 cycles and holds two blocks ahead, so the worst wait behind another client (one
 block) costs nothing. A derivation of six blocks takes under 100 cycles.
 
-Acquisition. At -15 dB per pulse a 127-pulse symbol has 6 dB of correlator SNR,
-less 1 dB for the carrier turning within a symbol at 40 ppm and up to 3.9 dB on
-one tap when a pulse falls halfway between two samples. Differential detection
-alone over 15 symbol pairs reaches 99% only near -13 dB in that sampling phase.
-The confirmation sees 15 stored symbols, and a 40 ppm offset falls almost half
-way between two of the 32 bins, so the coherent energy of the preamble is about
-15 dB over the bin noise in the median and about 12 dB at the 1% point, not the
-16 dB of a 16-symbol estimate. The threshold must also cover more than one bin
-of noise. The candidate is the window with the largest differential sum, which
-is drawn from the same samples, so on noise alone the confirmed energy behaves
-like the largest over all taps and bins: about 13 times the bin noise in the
-median window of 64 symbols and 21 times at 1 window in 1,000. A DTHR of 352
-(22 times the bin noise, 13.4 dB) is therefore only about 1.5 dB under the
-median preamble energy. The split taps, the half bins and the noise floor over
-the stored symbols are what bring detection near 99% at this threshold. The
-target is measured with DTHR 352, QSHIFT 10 and PROD_SHIFT 8. The reset values
-stay at 240, 5 and 6, because with the measured values at reset the top-level
-frames with an early copy (``sts_copy_early_wrong``, ``sts_clean_frame``) were
-lost, even with the strong test before NMIN.
+Acquisition. At -15 dB per pulse a symbol of the default code, whose 127
+chips are all nonzero, has 6 dB of correlator SNR, less 1 dB for the carrier
+turning 0.26 turn within a symbol at 40 ppm and up to 0.9 dB for a pulse
+halfway between two samples, which the two-tap window sums. Differential
+detection alone over 15 symbol pairs reaches 99% only near -13 dB in that
+sampling phase. The DFT reads at most 15 stored symbols, so the normal
+statistic at the last pass of a 16-symbol preamble is about 40 times the bin
+noise in the median and 18 at the 1% point. The candidate is the window with
+the largest differential sum, which is drawn from the same samples, so on noise
+alone the largest normal statistic of a 64-symbol window behaves like the
+largest over many taps and bins: about 13 times the bin noise in the median,
+18 at 1 window in 100 and 22 at 1 in 1,000 (``make acq-bound``). The reset
+threshold of 22.5 (DTHR 360) lies just above that tail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measured by
+     - Detection within 16 symbols, 40 ppm either way
+     - False alarms in 10,000 windows of 64 symbols
+   * - ``make acq-bound`` (model, 4,000 trials)
+     - 99.18% (33 missed)
+     - 3
+   * - ``make acq-target`` (RTL, 4,000 trials)
+     - 99.05% (38 missed)
+     - 9
+
+Both figures are met at the reset values, but neither with margin, and a
+change of DTHR trades one against the other, so this is the bound of the
+method. The margin lies in the 1 dB of the carrier turn within a symbol. A
+stored value built from the quarter sums of its tap, each turned back by the
+stage-one angle of that tap, would recover it, but the angle of D arrives from
+the CIR unit seven cycles after the quarter sums, and that derotation is not
+built. A length-31 code has 31 nonzero chips, 6 dB less, and cannot reach 99%
+at -15 dB within 16 symbols, so the acquisition figure holds for the length-127
+codes of the default format. The figure is for a relative offset of up to
+40 ppm. At 80 ppm, one end at +40 ppm and the other at -40 ppm, the carrier
+turns 0.53 turn in a symbol and costs 4.5 dB, and such frames are detected at
+high SNR by the strong test.
 
 Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
 SNR, so one z_k has a phase error of about 0.2 rad rms. A fit over N
@@ -1776,9 +2030,8 @@ consecutive symbols then has a slope error of
 sqrt(12 x 0.04 / (N (N^2 - 1))) rad a symbol, 0.05 ppm at N = 48 and 0.08 ppm
 at N = 35 for P = 508, against the 0.1 ppm target. Over a 300 us
 reply, 0.1 ppm is 30 ps. The fit counts the fine stage, so with detection 8 to
-10 symbols into a 64-symbol preamble (DTHR 352, QSHIFT 10, PROD_SHIFT 8) it
-takes about 50 symbols. With the reset values detection comes 12 to 31
-symbols in at -10 dB per pulse, and the fit is shorter. A length-31
+10 symbols into a 64-symbol preamble (the reset values DTHR 360, QSHIFT 10,
+PROD_SHIFT 12) it takes about 50 symbols. A length-31
 code has at most 31 pulses a symbol, 6 dB less, which doubles the slope error,
 so the 0.1 ppm figure holds for the length-127 codes of the default format.
 
@@ -1802,10 +2055,12 @@ take about 150 cycles, and the fine estimate then needs one symbol to settle
 and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
 accumulated. With the reset values and a detection that is not strong this
 adds up to about 22 symbols at P = 508. At high SNR the strong test declares
-the preamble after 2 to 3 stored symbols and the fine stage then takes one
-pair with no skip, so a 16-symbol preamble locked about 14 symbols in on the
-clock-offset bench with DTHR 352, QSHIFT 10, PROD_SHIFT 8 and ACC_SKIP = 1
-(``make test-ppm_target``, ``short_preamble_frames``). Because an
+the preamble at the second stored symbol that the preamble fills, and the fine
+stage then takes one pair with no skip. On the clock-offset bench with the reset
+values at 20 dB per pulse, ``acq_det`` came 4.3 symbols into a 16-symbol
+preamble on most frames (5.3 and 6.3 on two of eight), the coarse step 2.4
+symbols later and the lock 12.9 to 14.9 symbols in (``make test-ppm_target``,
+``short_preamble_frames``). Because an
 empty SFD symbol never becomes the reference, the frame is
 still received when accumulation starts as late as the first SFD symbol, with
 the CIR then taken from the +1 symbols of the SFD. A detection later than
