@@ -90,6 +90,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # The RTL of rtl/npl_files.f and every checker in dv/checkers are always compiled.
 .PHONY: $(addprefix test-,$(TESTS)) $(addprefix run-,$(TESTS)) $(addprefix plan-,$(TESTS)) bench
 .PHONY: test-verilator coverage $(addprefix vtest-,$(VTESTS)) $(addprefix vrun-,$(VTESTS))
+.PHONY: $(addprefix vbuild-,$(VTESTS))
 
 # The suite is planned first, so that every test of every folder is one job of a single
 # make, and the jobs start longest first by the times in TEST_TIMES. A job missing from
@@ -135,8 +136,14 @@ $(addprefix run-,$(TESTS)): run-%:
 
 # Verilator: one build per top, parameter set and source list, shared by the folders
 # that agree on them, and one run of it per cocotb test
+# Every model is built first, one folder for each build key, so that no job slot waits
+# on the lock of a build that another folder is compiling.
 test-verilator:
 	@rm -f $(addsuffix /counts,$(addprefix $(VTEST_ROOT)/,$(VTESTS)))
+	@builds=$$(for name in $(VTESTS); do \
+	    echo "$$($(MAKE) -s --no-print-directory TEST=$$name ON_VERILATOR=1 vl-key) $$name"; \
+	  done | sort -u -k1,1 | awk '{ print "vbuild-" $$2 }'); \
+	$(MAKE) --no-print-directory -k $$builds || true
 	@$(MAKE) --no-print-directory -k $(addprefix vrun-,$(VTESTS)) || true
 	@$(PYTHON) scripts/cocotb_tests.py total $(addprefix $(VTEST_ROOT)/,$(VTESTS))
 
@@ -144,6 +151,9 @@ $(addprefix vtest-,$(VTESTS)): vtest-%:
 	@rm -f $(VTEST_ROOT)/$*/counts
 	@$(MAKE) --no-print-directory vrun-$* || true
 	@$(PYTHON) scripts/cocotb_tests.py total $(VTEST_ROOT)/$*
+
+$(addprefix vbuild-,$(VTESTS)): vbuild-%:
+	@$(MAKE) --no-print-directory TEST=$* ON_VERILATOR=1 vl-build-shared
 
 $(addprefix vrun-,$(VTESTS)): vrun-%:
 	@$(MAKE) --no-print-directory bench TEST=$* ON_VERILATOR=1
@@ -250,27 +260,38 @@ vl_flags := --timing --assert --coverage-line --output-split-cfuncs 3000 \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps --prefix Vtop -o Vtop
 
+# Modules whose nets stay private. No test reads inside the lanes of the matched filter,
+# and its 1,024 public tap copies would keep Verilator from folding them.
+VL_PRIVATE := npl_acq_mf_lane
+
 # the key names the build folder, so a change of sources list, parameters or options
 # gives a new build and an edit elsewhere in the Makefile none
-vl_key := $(TOPLEVEL)-$(vl_kind)-$(shell printf '%s' '$(BUILD) $(test_params) $(SOURCES) $(vl_flags) $(VL_OPT)' | cksum | cut -d' ' -f1)
+vl_key := $(TOPLEVEL)-$(vl_kind)-$(shell printf '%s' '$(BUILD) $(test_params) $(SOURCES) $(vl_flags) $(VL_OPT) $(VL_PRIVATE)' | cksum | cut -d' ' -f1)
 vl_dir := $(ROOT)/$(VBUILD_ROOT)/$(vl_key)
 vl_inputs := $(filter-out -% +%,$(sim_files)) $(wildcard $(ROOT)/rtl/include/*.vh) \
-  $(ROOT)/scripts/vl_zero_inputs.py
+  $(ROOT)/scripts/vl_zero_inputs.py $(ROOT)/scripts/vl_config.py $(ROOT)/scripts/coverage_exclusions.txt
 vl_cocotb_lib := $(shell cocotb-config --lib-dir)
-vl_common := --top-module $(TOPLEVEL) $(vl_flags) $(test_params) $(sim_files) $(vl_dir)/npl_vl_zero_inputs.sv
-vl_cocotb := -cc --exe --vpi --public-flat-rw \
+vl_common := --top-module $(TOPLEVEL) $(vl_flags) $(vl_dir)/npl_vl.vlt $(test_params) $(sim_files) \
+  $(vl_dir)/npl_vl_zero_inputs.sv
+vl_cocotb := -cc --exe --vpi \
   -LDFLAGS "-Wl,-rpath,$(vl_cocotb_lib) -L$(vl_cocotb_lib) -lcocotbvpi_verilator" \
   $(vl_common) $(shell cocotb-config --share)/lib/verilator/verilator.cpp
 vl_plain := --main --exe $(vl_common)
 vl_run = +verilator+rand+reset+2 +verilator+seed+$$(( $(1) % 2147483647 + 1 ))
 
-.PHONY: vl-build
+.PHONY: vl-build vl-build-shared vl-key
 vl-build: $(vl_dir)/Vtop
+
+vl-key:
+	@echo $(vl_key)
 
 $(vl_dir)/Vtop: $(vl_inputs)
 	@rm -rf $(vl_dir) && mkdir -p $(vl_dir)
 	@echo "verilate $(TOPLEVEL) ($(BUILD), $(vl_kind)) into $(VBUILD_ROOT)/$(vl_key)"
 	@$(PYTHON) scripts/vl_zero_inputs.py $(TOPLEVEL) $(vl_dir)/npl_vl_zero_inputs.sv $(filter-out -% +%,$(sim_files))
+	@$(PYTHON) scripts/vl_config.py $(vl_dir)/npl_vl.vlt \
+	  $(if $(filter cocotb,$(vl_kind)),--public-except $(subst $(space),$(comma),$(VL_PRIVATE))) \
+	  $(filter-out -% +%,$(sim_files))
 	@verilator -Mdir $(vl_dir) $(vl_$(vl_kind)) > $(vl_dir)/verilate.log 2>&1 \
 	  && $(MAKE) -s -C $(vl_dir) -f Vtop.mk OPT_FAST=$(VL_OPT) > $(vl_dir)/compile.log 2>&1 \
 	  || { tail -n 30 $(vl_dir)/verilate.log $(vl_dir)/compile.log; rm -f $@; exit 1; }
@@ -278,6 +299,9 @@ $(vl_dir)/Vtop: $(vl_inputs)
 # folders that share a build wait for each other here
 vl_build = mkdir -p $(ROOT)/$(VBUILD_ROOT) && flock $(vl_dir).lock \
   $(MAKE) --no-print-directory TEST=$(TEST) ON_VERILATOR=1 vl-build
+
+vl-build-shared:
+	@$(vl_build)
 
 bench-cocotb-verilator:
 	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)
