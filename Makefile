@@ -349,7 +349,8 @@ endif
 
 # synth: the default build at the slow corner, whole or unit by unit, into build/syn
 SYN_ROOT := build/syn
-UNITS := fe trk acq cir sfd fp sts pay tx rrc key hif
+UNITS := fe trk acq cir sfd fp sts pay tx rrc key hif \
+  rrc_seq rrc_sched rrc_pick rrc_xchg rrc_tof rrc_aes
 
 .PHONY: synth synth-units $(addprefix synth-,$(UNITS))
 
@@ -387,6 +388,11 @@ pnr: synth-$(PNR_UNIT)
 .PHONY: acq-target
 acq-target:
 	@NPL_ACQ_TARGET_FULL=1 $(MAKE) --no-print-directory test-acq_target
+
+# acquisition statistic in the model at the full count, outside the suite
+.PHONY: acq-bound
+acq-bound:
+	@NPL_ACQ_BOUND_FULL=1 $(MAKE) --no-print-directory test-acq_bound
 
 # data frame error rate over three SNR points and more frames, outside the suite
 .PHONY: data-fer

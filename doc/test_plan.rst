@@ -153,14 +153,51 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - coarse branch
      - ``trk.coarse_branch_range_check``, ``_negative``,
        ``coarse_branch_at_80ppm_kept``
-     - quarter sums one segment turn off are moved back, an 80 ppm branch is
-       kept
+     - quarter sums one segment turn off are moved back beyond 104 ppm, an
+       80 ppm branch is kept
      - both signs
+   * - sample timing
+     - ``trk.timing_loop_late_pulse``, ``timing_loop_early_pulse``,
+       ``timing_loop_weak_block``
+     - window halves that put the pulse 0.75 sample late and 0.3 sample early:
+       the first correction against the arithmetic of the design manual, one
+       drop for the late pulse and none for the early one, no correction from
+       a block whose noise window holds the peak-window energy
+     - a correction that slips, one that does not, a weak block
+   * - long symbols at the offset corner
+     - ``ppm_target.long_symbol_lock``,
+       ``top_review.rx_long_symbols_fast_tx``, ``_slow_tx``
+     - P = 1016 frames at +40 against -40 ppm and the reverse lock, reach
+       their SFD and report the clock offset within 0.5 ppm (playback bench,
+       0 dB per pulse), and at the top level at 25 dB end OK with the
+       timestamp within 10 cm
+     - both signs, two sub-chip starts
    * - strong detection
-     - ``acq.strong_detection_before_nmin``
+     - ``acq.strong_detection_before_nmin``,
+       ``acq_bound.test_strong_detection_at_high_snr``
      - a preamble far over the threshold is declared before NMIN, every
-       evaluation against the integer reference
+       evaluation against the integer reference, and in the model a 16-symbol
+       preamble at 20 dB passes the strong test at its second full pass
      - noise under one quantizer step
+   * - second-stage rules
+     - ``acq.boundary_on_last_tap``, ``acq.search_starts_on_tap_zero``,
+       ``acq.lone_symbol_not_declared``
+     - a window that wraps from tap P - 1 to tap 0, a search whose first
+       symbol is complete, and one stored symbol far over the noise that
+       passes neither test, every evaluation against the integer reference
+     - P = 508
+   * - acquisition bound
+     - ``acq_bound.test_acquisition_target_in_model``
+     - detection and false alarms of the search in the model at the reset
+       settings of the register header (200 trials and 400 windows, 4,000 and
+       10,000 with ``make acq-bound``)
+     - both offset signs
+   * - no detection on data symbols
+     - ``acq_bound.test_no_detection_on_data``, ``top.abort_during_sts``
+     - the STS, gap and data symbols of a frame at 20 dB stay under half of
+       either threshold in the model, and a receive armed after an abort
+       receives the next frame
+     - two payloads
    * - loss of signal
      - ``sfd.loss_of_signal``
      - no loss inside a block that holds the preamble, SEARCH within 32
@@ -170,7 +207,7 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - short preambles
      - ``ppm_target.short_preamble_frames``
      - 16-symbol preambles at 20 dB with the reset settings and up to +40
-       against -40 ppm report a timestamp (24 frames, 200 with
+       against -40 ppm report a timestamp (12 frames, 200 with
        ``make ppm-target``)
      - +40 against -40 ppm and the reverse
    * - STS gap
@@ -546,6 +583,6 @@ reason:
      - each case item is one table entry, not a control line or branch
 
 The statistical targets run at reduced counts in ``make test`` and at their full
-counts in ``make acq-target`` and ``make ppm-target``, outside CI. CI runs ``make
-mutants`` as a step of its own after the tests, without the round controller's
-rows for now.
+counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,
+outside CI. CI runs ``make mutants`` as a step of its own after the tests,
+without the round controller's rows for now.
