@@ -540,21 +540,36 @@ that each run keeps. ``make test-times-save`` writes the times of the last run
 into the table.
 
 A Verilator model is built once for every top, build, source list and set of
-options, in ``build/vbuild``, and folders that share one wait for it. The
-generated C++ is split into functions of at most 3,000 statements and compiled
-at ``-O1``. The matched filter's 1,024 unrolled taps otherwise give functions of
-several megabytes, and at Verilator's default ``-Os`` one such file took over
-200 s to compile against 19 s at ``-O1``, so that the acquisition and top-level
-builds did not finish in 90 minutes. The compile takes its jobs from the make
-that runs it, so ``make -j2 coverage`` compiles with two jobs at most. The build has
+options, in ``build/vbuild``. ``make test-verilator`` builds every model first,
+with one folder for each, and then runs the folders. The compile takes its jobs
+from the make that runs it, so ``make -j2 coverage`` compiles with two jobs at
+most.
+
+The acquisition and top-level builds had not finished after 90 minutes. The
+matched filter holds 8 lanes of 128 taps, and each tap is an unrolled copy of a
+spacing select and a ternary product, so the generated C++ held single functions
+of several megabytes with over 13,000 coverage points. Three measures bring the
+acquisition build to about 2.5 minutes of one core:
+
+* The C++ is split into functions of at most 3,000 statements and compiled at
+  ``-O1``. At Verilator's default ``-Os`` one such file took over 200 s against
+  19 s at ``-O1``.
+* Every module is made public for cocotb except ``npl_acq_mf_lane``
+  (``VL_PRIVATE``), whose nets no test reads, so that Verilator can fold the tap
+  copies.
+* The files that ``scripts/coverage_exclusions.txt`` excludes whole get no
+  coverage counters in the build (``scripts/vl_config.py`` writes the control
+  file).
+
+The build has
 ``--assert``, so the concurrent properties of the bound checkers are checked,
 ``--timing`` for the delays of the testbench wrappers, and line coverage. Every
 run starts from random state, with ``+verilator+rand+reset+2`` and a seed taken
 from the same checksum of folder and test name as the simulator's seed.
 Verilator draws the top's inputs as well, which the simulator starts at zero, so
 the build binds a module into the top that clears them at time 0, before the
-test's first writes. The plain testbench of ``acq_target`` gets a ``--binary``
-build as the simulator command of its driver. The folders ``model`` and
+test's first writes. The plain testbench of ``acq_target`` gets a build with
+Verilator's own main as the simulator command of its driver. The folders ``model`` and
 ``regs_h`` hold pytest tests without a simulation and are not run there.
 
 Verilator does not check the property operators ``or``, ``within`` and
@@ -581,6 +596,12 @@ reason:
        ``npl_fp_pulse.v``, ``npl_sfd_recip.v``, ``npl_trk_recip.v``,
        ``npl_trk_sincos.v``, ``npl_trk_tan.v``)
      - each case item is one table entry, not a control line or branch
+   * - ``npl_acq_mf_lane.v``
+     - The 128 taps of each of the 8 lanes unroll one spacing select and one
+       ternary product into 1,024 copies, whose counters held the acquisition
+       and top-level builds for hours. All four spacings and the three
+       coefficient values run in ``acq/test_acq_mf``, which compares every lane
+       output with the model.
 
 The statistical targets run at reduced counts in ``make test`` and at their full
 counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,
