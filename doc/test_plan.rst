@@ -598,8 +598,9 @@ reason:
      - each case item is one table entry, not a control line or branch
    * - ``npl_acq_mf_lane.v``
      - The 128 taps of each of the 8 lanes unroll one spacing select and one
-       ternary product into 1,024 copies, whose counters held the acquisition
-       and top-level builds for hours. All four spacings and the three
+       ternary product into 1,024 copies, whose counters were over 13,000
+       coverage points and much of the build time of every model that holds
+       the unit. All four spacings and the three
        coefficient values run in ``acq/test_acq_mf``, which compares every lane
        output with the model.
 
