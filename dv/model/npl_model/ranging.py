@@ -461,7 +461,8 @@ def block_rounds(session, keys, first_block, blocks):
 @dataclass
 class Air:
     """Frames of one round that never arrive, a POLL receive that the responder could not arm,
-    and a RESP that collides with a second responder."""
+    a RESP that collides with a second responder, and a round in which the key unit refuses
+    every STS request of the session (KEY_NOT_READY at both ends)."""
 
     poll_lost: bool = False
     poll_skipped: bool = False
@@ -469,6 +470,7 @@ class Air:
     final_lost: bool = False
     report_lost: bool = False
     resp_collided: bool = False
+    no_keys: bool = False
 
 
 def exchange_records(session, keys, first_block, blocks, air=None):
@@ -507,12 +509,18 @@ def exchange_records(session, keys, first_block, blocks, air=None):
             failed = {INITIATOR: False, RESPONDER: False}
 
             # POLL
-            poll_sent = active[INITIATOR]
+            poll_sent = active[INITIATOR] and not on_air.no_keys
             if poll_sent:
                 add(INITIATOR, TX, OK, block, round_index, 0, POLL, attempt=attempts[INITIATOR])
+            elif active[INITIATOR]:
+                add(INITIATOR, TX, KEY_NOT_READY, block, round_index, 0, POLL, attempt=attempts[INITIATOR])
+                failed[INITIATOR] = True
             poll_heard = False
             if active[RESPONDER]:
-                if on_air.poll_skipped:
+                if on_air.no_keys:
+                    add(RESPONDER, RX, KEY_NOT_READY, block, round_index, 0, POLL, attempt=attempts[RESPONDER])
+                    failed[RESPONDER] = True
+                elif on_air.poll_skipped:
                     ends[RESPONDER].append(Expected(SKIP, SKIPPED, s, block, round_index, 0,
                                                     attempt=attempts[RESPONDER]))
                     failed[RESPONDER] = True

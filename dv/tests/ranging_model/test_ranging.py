@@ -336,6 +336,24 @@ def test_lost_report():
     assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 0, "FINAL"), (3, 0, ""), (2, 0, "REPORT")]
 
 
+def test_refused_keys_fail_the_attempt_at_both_ends():
+    session = ranging.Session(rounds=2, slots=3, retry=1)
+    air = {(0, 0): ranging.Air(no_keys=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(initiator) == [(2, 7, "POLL"), (2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"), (3, 0, "")]
+    assert kinds(responder) == [(1, 7, "POLL"), (1, 0, "POLL"), (2, 0, "RESP"), (1, 0, "FINAL"), (3, 0, "")]
+    assert [r.length for r in (initiator[0], responder[0])] == [0, 0]
+    assert initiator[-1].attempt == responder[-1].attempt == 1
+
+
+def test_refused_keys_on_the_last_attempt():
+    session = ranging.Session(rounds=1, slots=3, retry=0)
+    air = {(0, 0): ranging.Air(no_keys=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(initiator) == [(2, 7, "POLL"), (3, 14, "")]
+    assert kinds(responder) == [(1, 7, "POLL"), (3, 14, "")]
+
+
 def test_collision_with_report_retries_at_both_ends():
     session = ranging.Session(rounds=2, slots=6, retry=1, report=True, cont=True, cslots=2, resp_id=5)
     air = {(0, 0): ranging.Air(resp_collided=True)}
