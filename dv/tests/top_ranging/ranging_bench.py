@@ -54,6 +54,9 @@ class RangingBench(scenarios.Bench):
         self.start_time = {}
         self.keys = {}
         self.cycles = 0
+        self.muted = []
+        for receiver in "ab":
+            self.filter_link(receiver)
 
     def device(self, side):
         return self.a if side == "a" else self.b
@@ -64,6 +67,33 @@ class RangingBench(scenarios.Bench):
     @property
     def channel_delay_s(self):
         return LINE_DELAY_S + self.link_ab.first_path_delay_s
+
+    # lost frames
+
+    def filter_link(self, receiver):
+        link = self.radio.link[receiver]
+        sender = "b" if receiver == "a" else "a"
+        push = link.push
+
+        def filtered(times, chips):
+            if not self.is_muted(sender):
+                push(times, chips)
+
+        link.push = filtered
+
+    def mute(self, sender, first, last):
+        """Chips that sender puts out while its system time lies in [first, last] never arrive."""
+        self.muted.append((sender, first & timing.TS_MASK, last & timing.TS_MASK))
+
+    def is_muted(self, sender):
+        if not self.muted:
+            return False
+        try:
+            now = self.device(sender).systime
+        except ValueError:
+            return False
+        return any(side == sender and timing.ts_diff(now, first) >= 0 and timing.ts_diff(last, now) >= 0
+                   for side, first, last in self.muted)
 
     # bring-up
 
@@ -206,6 +236,12 @@ class RangingBench(scenarios.Bench):
             if done(self):
                 return
             if self.cycles > self.max_cycles:
+                for side in "ab":
+                    LOG.info("%s windows: %s", side, " ".join(
+                        f"{w.opened:#x}-{w.closed:#x}" if w.closed is not None else f"{w.opened:#x}-"
+                        for w in self.windows[side]))
+                    LOG.info("%s frames sent at: %s", side, " ".join(f"{s.rmarker_systime:#x}" for s in self.sent[side]))
+                    LOG.info("%s records: %s", side, " | ".join(str(r) for _, r in self.records[side]))
                 summary = "; ".join(f"{side}: " + " ".join(str(r) for _, r in self.records[side][-8:]) for side in "ab")
                 state = []
                 for side in "ab":
@@ -219,6 +255,36 @@ class RangingBench(scenarios.Bench):
 
     def session_records(self, side, index):
         return [r for _, r in self.records[side] if r.session == index]
+
+    def frame_sent_at(self, side, stamp):
+        """The frame on the air whose RMARKER gives the TX timestamp stamp."""
+        for sent in self.sent[side]:
+            if timing.tx_timestamp(sent.rmarker_systime) == stamp:
+                return sent
+        return None
+
+    async def command_at(self, side, systime, *bits):
+        """CTRL write whose access phase is the cycle in which sfd_systime equals systime."""
+        device = self.device(side)
+        while True:
+            await RisingEdge(device.clock)
+            await ReadOnly()
+            now = device.systime
+            if timing.ts_diff(now, (systime - 2 * ranging.TICKS_PER_CYCLE) & timing.TS_MASK) >= 0:
+                break
+        assert now == (systime - 2 * ranging.TICKS_PER_CYCLE) & timing.TS_MASK, (
+            f"{side}: command at {systime:#x} asked for too late (now {now:#x})")
+        value = 0
+        for bit in bits:
+            value |= 1 << bit
+        task = cocotb.start_soon(device.apb.write(DEFS.REG_CTRL, value))
+        await RisingEdge(device.clock)
+        await RisingEdge(device.clock)
+        await ReadOnly()
+        access = device.systime
+        assert int(getattr(self.dut, f"penable_{side}").value) == 1 and access == systime, (
+            f"{side}: command access phase at {access:#x}, wanted {systime:#x}")
+        await task
 
     def tx_records(self, side):
         return [r for _, r in self.records[side] if r.type == DEFS.RTYPE_TX and r.status == DEFS.ST_OK]
@@ -298,8 +364,9 @@ class ExchangeCheck:
     """Compares the records of one session at both ends with the model, value by value."""
 
     def __init__(self, bench, session, keys, init_side, resp_index=None, first_block=None, blocks=1, air=None,
-                 attempt_base=0):
+                 attempt_base=0, after=None):
         first_block = session.blk_index if first_block is None else first_block
+        self.after = after or {"a": 0, "b": 0}
         self.bench = bench
         self.session = session
         self.keys = keys
@@ -317,17 +384,30 @@ class ExchangeCheck:
     def index(self, side):
         return self.session.index if side == self.init_side else self.resp_index
 
+    def seen(self, side):
+        """The session's records at one end, from the first one of this check."""
+        return self.bench.session_records(side, self.index(side))[self.after[side]:]
+
     def complete(self, bench):
-        return all(len(bench.session_records(side, self.index(side))) >= len(self.expected[side]) for side in "ab")
+        return all(len(self.seen(side)) >= len(self.expected[side]) for side in "ab")
 
     def kinds(self, side):
         return " ".join(f"{e.type}/{e.status}" for e in self.expected[side])
 
+    def log_records(self):
+        for side in "ab":
+            LOG.info("%s session %d records: %s", side, self.index(side), " | ".join(str(r) for r in self.seen(side)))
+            LOG.info("%s model: %s", side, " | ".join(e.describe() for e in self.expected[side]))
+            LOG.info("%s windows: %s", side, " ".join(f"{w.opened:#x}-{w.closed:#x}" if w.closed is not None
+                                                      else f"{w.opened:#x}-" for w in self.bench.windows[side]))
+            LOG.info("%s frames sent at: %s", side, " ".join(f"{s.rmarker_systime:#x}" for s in self.bench.sent[side]))
+
     def check_sequence(self):
         """The first records of each end against the model; a session runs on into later blocks."""
+        self.log_records()
         for side in "ab":
             expected = self.expected[side]
-            seen = self.bench.session_records(side, self.index(side))[:len(expected)]
+            seen = self.seen(side)[:len(expected)]
             listing = " | ".join(str(r) for r in seen)
             assert len(seen) == len(expected), (
                 f"{side} session {self.index(side)}: {len(seen)} records, the model expects {len(expected)} "
@@ -345,28 +425,21 @@ class ExchangeCheck:
     def check_values(self):
         """Transmitted chips, timestamps, payloads and RANGE words, in the order they were written."""
         self.check_sequence()
-        sent_index = {side: {} for side in "ab"}
-        for side in "ab":
-            count = 0
-            for _, record in self.bench.records[side]:
-                if record.type == DEFS.RTYPE_TX and record.status == DEFS.ST_OK:
-                    sent_index[side][id(record)] = count
-                    count += 1
 
         # timestamps first, because FINAL and REPORT bytes depend on them
         for side in "ab":
-            seen = self.bench.session_records(side, self.index(side))
+            seen = self.seen(side)
             for record, want in zip(seen, self.expected[side]):
                 if want.message and record.status == DEFS.ST_OK and record.type in (DEFS.RTYPE_TX, DEFS.RTYPE_RX):
                     stamp = tx_timestamp(record) if record.type == DEFS.RTYPE_TX else RxRecord(record).timestamp
                     self.stamps[(side, want.block, want.round_index, want.message)] = stamp
 
         for side in "ab":
-            seen = self.bench.session_records(side, self.index(side))
+            seen = self.seen(side)
             flags = {}
             for record, want in zip(seen, self.expected[side]):
                 if record.type == DEFS.RTYPE_TX and record.status == DEFS.ST_OK:
-                    self.check_tx(side, record, want, sent_index[side][id(record)])
+                    self.check_tx(side, record, want)
                 elif record.type == DEFS.RTYPE_RX and record.status == DEFS.ST_OK:
                     self.check_rx(side, record, want)
                     rx = RxRecord(record)
@@ -387,9 +460,10 @@ class ExchangeCheck:
             responder = side == self.resp_side
             anchor = self.bench.start_time.get(side)
             last_poll = None
-            seen = self.bench.session_records(side, self.index(side))
+            seen = self.seen(side)
             for record, want in zip(seen, self.expected[side]):
-                if want.type != DEFS.RTYPE_RX or want.message is None:
+                # a receive refused for its keys opens no window
+                if want.type != DEFS.RTYPE_RX or want.message is None or record.status == DEFS.ST_KEY_NOT_READY:
                     continue
                 if responder and want.message == ranging.POLL:
                     if last_poll is None:
@@ -472,13 +546,12 @@ class ExchangeCheck:
         poll_rx = self.stamp(side, want.block, want.round_index, ranging.POLL)
         return (poll_rx + want.slot * session.slot_ticks) & timing.TS_MASK
 
-    def check_tx(self, side, record, want, order):
-        sent = self.bench.sent[side]
-        assert order < len(sent), f"{side}: TX record {record} without a frame on the air"
-        on_air = sent[order]
+    def check_tx(self, side, record, want):
         stamp = tx_timestamp(record)
-        assert stamp == timing.tx_timestamp(on_air.rmarker_systime), (
-            f"{side}: TX timestamp {stamp:#x}, RMARKER sent at {on_air.rmarker_systime:#x}")
+        on_air = self.bench.frame_sent_at(side, stamp)
+        assert on_air is not None, (
+            f"{side}: TX record {record} without a frame on the air whose RMARKER gives its timestamp "
+            f"(RMARKERs at {[hex(s.rmarker_systime) for s in self.bench.sent[side]]})")
         programmed = self.programmed_time(side, want)
         assert stamp == timing.tx_timestamp(programmed), (
             f"{side}: {want.describe()} sent at {stamp:#x}, the schedule puts its RMARKER at {programmed:#x}")
@@ -501,15 +574,8 @@ class ExchangeCheck:
                 f"({timing.ticks_to_m(error):.3f} m) from the true arrival")
 
     def partner_frame(self, other, want):
-        order = 0
-        for _, record in self.bench.records[other]:
-            if record.type == DEFS.RTYPE_TX and record.status == DEFS.ST_OK:
-                if record.session == self.index(other):
-                    stamp = tx_timestamp(record)
-                    if self.stamps.get((other, want.block, want.round_index, want.message)) == stamp:
-                        return self.bench.sent[other][order] if order < len(self.bench.sent[other]) else None
-                order += 1
-        return None
+        stamp = self.stamps.get((other, want.block, want.round_index, want.message))
+        return None if stamp is None else self.bench.frame_sent_at(other, stamp)
 
     def check_range(self, side, record, want, flags):
         words = record.words

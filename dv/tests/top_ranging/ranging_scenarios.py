@@ -1,5 +1,6 @@
 import random
 
+import cocotb
 from cocotb.triggers import ClockCycles
 
 from common import scenarios
@@ -264,9 +265,12 @@ async def tampered_final(dut):
 
 
 async def responder_drift(dut, blocks=5, margin_cycles=8):
-    """+40 against -40 ppm over blocks whose drift passes the window margin; re-anchoring keeps b on a."""
+    """+40 against -40 ppm over blocks whose drift passes the window margin; re-anchoring keeps b on a.
+
+    Widening is off (DRIFT 0), because at the usual shift of 13 it covers 122 ppm on its own
+    and the test would pass without re-anchoring."""
     bench = RangingBench(dut, 40.0, -40.0)
-    session = plain_session(bench.frame, margin_cycles=margin_cycles)
+    session = plain_session(bench.frame, margin_cycles=margin_cycles, drift=0)
     drift_cycles = 80e-6 * session.blk_len
     assert blocks * drift_cycles > margin_cycles, "drift too small to need re-anchoring"
     bench.max_cycles = cycles_of(session, blocks) + 6000
@@ -453,3 +457,225 @@ async def host_armed_exchange(dut, ppm_a=0.0, ppm_b=0.0, reply_cycles=7000):
     check = ExchangeCheck(bench, session, key_epochs(session), "a")
     check.check_tof("b", tof, parsed.ra, rb, parsed.da, db)
     return tof
+
+
+async def abort_at_scheduled_arm(dut, offsets=(-3, -2, -1, 0, 1, 2), stay_stopped=True):
+    """ABORT at both ends around the cycle in which each hands its POLL operation to the sequencer.
+
+    The session is started again for every offset, each time at the next block index so that
+    no counter comes back. The hand-over is 64 cycles before the frame or window, and a command
+    whose access phase is that cycle or later finds the operation armed."""
+    bench = RangingBench(dut)
+    first = plain_session(bench.frame, drift=0)
+    bench.max_cycles = 2 * first.slot_len + 2000 * len(offsets)
+    await bench.bring_up({first.index: first.ident})
+    lead = ranging.lead_ticks(bench.frame)
+    arm_lead = ranging.ARM_LEAD_CYCLES * ranging.TICKS_PER_CYCLE
+    outcomes = []
+    for block, offset in enumerate(offsets):
+        initiator = plain_session(bench.frame, drift=0, blk_index=block)
+        responder = initiator.peer()
+        before = {side: len(bench.session_records(side, 0)) for side in "ab"}
+        frames = {side: len(bench.radio.transmissions(side)) for side in "ab"}
+        windows = len(bench.windows["b"])
+        await bench.start_sessions([initiator], [responder], lead_cycles=400)
+
+        # the POLL frame of a starts lead ticks before its RMARKER, b's window M cycles earlier
+        poll = ranging.rmarker_time(initiator, block, 0, 0)
+        arm = {"a": poll - lead - arm_lead,
+               "b": poll - lead - initiator.win_margin * ranging.TICKS_PER_CYCLE - arm_lead}
+        tasks = [cocotb.start_soon(bench.command_at(side, arm[side] + offset * ranging.TICKS_PER_CYCLE,
+                                                    DEFS.CMD_ABORT)) for side in "ab"]
+        for task in tasks:
+            await task
+        await ClockCycles(bench.a.clock, 600)
+        await bench.run(lambda b: True)
+
+        for side, kind in (("a", DEFS.RTYPE_TX), ("b", DEFS.RTYPE_RX)):
+            records = bench.session_records(side, 0)[before[side]:]
+            outcomes.append((side, offset, [str(r) for r in records]))
+            assert len(bench.radio.transmissions(side)) == frames[side], f"{side}: a frame went out after the abort"
+            if offset < 0:
+                assert not records, f"{side}: abort {offset} cycles before the arm, records {outcomes[-1][2]}"
+            else:
+                assert len(records) == 1, f"{side}: abort {offset} cycles after the arm, records {outcomes[-1][2]}"
+            for record in records:
+                assert (record.type, record.status, record.length) == (kind, DEFS.ST_ABORTED, 0), (
+                    f"{side}: abort {offset} cycles after the arm gave {record}")
+        assert len(bench.windows["b"]) == windows, "b opened its POLL window after the abort"
+
+    # the stopped sessions stay silent through their RESP slot, and every reservation is back
+    if stay_stopped:
+        await ClockCycles(bench.a.clock, first.slot_len + 256)
+        await bench.run(lambda b: True)
+    for side in "ab":
+        late = [str(r) for r in bench.session_records(side, 0)[sum(len(o[2]) for o in outcomes if o[0] == side):]]
+        assert not late, f"{side}: records after the session was stopped: {late}"
+        level = await bench.device(side).apb.read(DEFS.REG_FIFO_LEVEL)
+        free = (level >> DEFS.FIFO_FREE_LSB) & ((1 << DEFS.FIFO_LEVEL_W) - 1)
+        assert free == 512, f"{side}: {free} words free after the aborts, FIFO_LEVEL {level:#x}"
+    for side, offset, records in outcomes:
+        bench.dut._log.info("%s abort %+d cycles from the arm: %s", side, offset, records or "no record")
+
+
+async def lost_frame(dut, message):
+    """FINAL or REPORT never arrives: the model's outcome row for that receive at both ends."""
+    report = message == ranging.REPORT
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame, report=report)
+    bench.max_cycles = cycles_of(session) + 6000
+    await bench.bring_up({session.index: session.ident})
+    await bench.start_sessions([session], [session.peer()])
+    sender = "a" if message == ranging.FINAL else "b"
+    slot = ranging.slot_start(session, 0, 0, ranging.message_slot(session, message))
+    bench.mute(sender, slot, slot + session.slot_ticks)
+    air = {(0, 0): ranging.Air(final_lost=message == ranging.FINAL, report_lost=report)}
+    check = ExchangeCheck(bench, session, key_epochs(session), "a", air=air)
+    await bench.run(check.complete)
+    await ClockCycles(bench.a.clock, 512)
+    await bench.run(lambda b: True)
+    check.check_values()
+    assert len(bench.sent[sender]) == 2, f"{sender}: {len(bench.sent[sender])} frames sent"
+
+
+async def stop_sessions(bench):
+    for side in "ab":
+        await bench.device(side).command(DEFS.CMD_ABORT)
+
+
+def restarted(session, blk_index=0):
+    """The same table entry with block blk_index placed afresh by start_sessions."""
+    session.blk_start = 0
+    session.blk_index = blk_index
+    return session
+
+
+async def restarted_session(dut):
+    """A session started again over block indices already used gets no STS counter until new keys."""
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame, gap_slots=1)
+    bench.max_cycles = 3 * cycles_of(session) + 12000
+    await bench.bring_up({session.index: session.ident})
+    await bench.start_sessions([session], [session.peer()])
+    first = ExchangeCheck(bench, session, key_epochs(session), "a")
+    await bench.run(first.complete)
+    first.check_values()
+    await stop_sessions(bench)
+
+    # block 0 again under the same key set: both ends refused, nothing on the air
+    frames = {side: len(bench.radio.transmissions(side)) for side in "ab"}
+    counts = {side: len(bench.session_records(side, session.index)) for side in "ab"}
+    await bench.start_sessions([restarted(session)], [session.peer()])
+    again = ExchangeCheck(bench, session, key_epochs(session), "a", air={(0, 0): ranging.Air(no_keys=True)},
+                          after=counts)
+    await bench.run(again.complete, poll_cycles=64)
+    again.check_values()
+    await stop_sessions(bench)
+    assert {side: len(bench.radio.transmissions(side)) for side in "ab"} == frames, "a refused operation sent chips"
+
+    # a new key set makes block 0 usable again, with its counters from zero
+    new_epoch = EPOCH + 1
+    for side in "ab":
+        await derive_running(bench.device(side), session.index, new_epoch, act_block=0)
+    counts = {side: len(bench.session_records(side, session.index)) for side in "ab"}
+    await bench.start_sessions([restarted(session)], [session.peer()])
+    fresh = ExchangeCheck(bench, session, key_epochs(session, changes=[(0, new_epoch)]), "a", after=counts)
+    await bench.run(fresh.complete)
+    await ClockCycles(bench.a.clock, 512)
+    await bench.run(lambda b: True)
+    fresh.check_values()
+
+
+async def trim_update_held(dut):
+    """The tracker's own trim update from a received frame waits for the end of the exchange."""
+    bench = RangingBench(dut, 40.0, -40.0)
+    session = plain_session(bench.frame)
+    bench.max_cycles = cycles_of(session) + 6000
+    await bench.bring_up({session.index: session.ident})
+    word = TRK.TRK_TRIM_VALUE_LSB // 32
+    for side in "ab":
+        device = bench.device(side)
+        old = await device.apb.read(unit_config(DEFS.UNIT_TRK, word))
+        await device.write_unit(DEFS.UNIT_TRK, word, old | 1 << (TRK.TRK_TRIM_AUTO % 32))
+        gain_word = TRK.TRK_TRIM_GAIN_LSB // 32
+        old = await device.apb.read(unit_config(DEFS.UNIT_TRK, gain_word))
+        shift = TRK.TRK_TRIM_GAIN_LSB % 32
+        await device.write_unit(DEFS.UNIT_TRK, gain_word, old & ~(0xFFFF << shift) | 0x0100 << shift)
+    await bench.start_sessions([session], [session.peer()])
+    check = ExchangeCheck(bench, session, key_epochs(session), "a")
+    await bench.run(check.complete)
+    await ClockCycles(bench.a.clock, 512)
+    await bench.run(lambda b: True)
+    check.check_values()
+
+    # a is in its exchange from the POLL arm to the end of FINAL, b from the POLL to its RANGE
+    final_end = (check.stamp("a", 0, 0, ranging.FINAL)
+                 + ranging.tail_ticks(bench.frame, ranging.MESSAGE_BYTES[ranging.FINAL]))
+    poll_arm = (ranging.rmarker_time(session, 0, 0, 0) - ranging.lead_ticks(bench.frame)
+                - ranging.ARM_LEAD_CYCLES * ranging.TICKS_PER_CYCLE)
+    resp_start = check.stamp("b", 0, 0, ranging.RESP) - ranging.lead_ticks(bench.frame)
+    final_rx_end = (check.stamp("b", 0, 0, ranging.FINAL)
+                    + ranging.tail_ticks(bench.frame, ranging.MESSAGE_BYTES[ranging.FINAL]))
+    for side, first, last in (("a", poll_arm, final_end), ("b", resp_start, final_rx_end)):
+        changes = [(t, code) for t, code in bench.trim[side] if timing.ts_diff(t, bench.start_time[side]) > 0]
+        inside = [(hex(t), code) for t, code in changes if timing.ts_diff(t, first) >= 0
+                  and timing.ts_diff(last, t) >= 0]
+        assert not inside, f"{side}: trim changed during the exchange: {inside}"
+    after = [(t, code) for t, code in bench.trim["a"] if timing.ts_diff(t, final_end) > 0]
+    assert after, f"a: the RESP at -80 ppm never moved the trim code: {bench.trim['a']}"
+    assert timing.ts_diff(after[0][0], final_end) < 400 * ranging.TICKS_PER_CYCLE, (
+        f"a: trim changed at {after[0][0]:#x}, long after the exchange ended at {final_end:#x}")
+
+
+def resp_id_drawing(ident, cslots, wanted, block=0, round_index=0):
+    """A responder identifier whose contention draw in the given round is slot `wanted`."""
+    keys = crypto.kdf(scenarios.ROOT_KEY, ident, EPOCH)
+    for resp_id in range(0x5E55_0000, 0x5E55_0100):
+        if ranging.contention_slot(keys.cont_key, resp_id, block, round_index, cslots) == wanted:
+            return resp_id
+    raise AssertionError(f"no identifier draws contention slot {wanted}")
+
+
+async def contention_exchange(dut, ppm_a, ppm_b, cslots=2):
+    """One round with a contention phase whose draw puts RESP in the last slot, so that the
+    initiator's first contention receive finds nothing and it moves on."""
+    ident = 0x20
+    resp_id = resp_id_drawing(ident, cslots, cslots - 1)
+    return await exchange(dut, ppm_a, ppm_b, ident=ident, cont=True, cslots=cslots, resp_id=resp_id)
+
+
+def hopping_to_round(rounds, wanted, block=1):
+    """A session identifier whose hopping draw for the block is round `wanted`."""
+    for ident in range(0x30, 0x130):
+        keys = crypto.kdf(scenarios.ROOT_KEY, ident & 0xFF, EPOCH)
+        if ranging.hop_round(keys.hop_key, block, rounds) == wanted:
+            return ident & 0xFF
+    raise AssertionError(f"no identifier draws round {wanted}")
+
+
+async def hopping_drawn_round(dut, rounds=2):
+    """Block 0 fails on an empty channel, and both ends meet in block 1 on the drawn round.
+
+    Nothing reaches either end in block 0, so its receive windows stay short and the block
+    simulates quickly. The test ends with the POLL of block 1, which b receives only if it
+    draws the round that a draws."""
+    bench = RangingBench(dut)
+    ident = hopping_to_round(rounds, rounds - 1)
+    session = plain_session(bench.frame, ident=ident, rounds=rounds, hop=True)
+    bench.max_cycles = cycles_of(session) + rounds * session.slots * session.slot_len + 6000
+    await bench.bring_up({session.index: ident})
+    await bench.start_sessions([session], [session.peer()])
+    block_end = ranging.block_start(session, 1)
+    for sender in "ab":
+        bench.mute(sender, ranging.block_start(session, 0), block_end)
+    keys = key_epochs(session)
+    drawn = ranging.block_rounds(session, keys, 0, 2)
+    assert drawn == {0: 0, 1: rounds - 1}, f"model draws {drawn}"
+    check = ExchangeCheck(bench, session, keys, "a", blocks=2, air={(0, 0): ranging.Air(poll_lost=True)})
+    for side in "ab":
+        polls = [i for i, e in enumerate(check.expected[side]) if e.block == 1 and e.message == ranging.POLL]
+        check.expected[side] = check.expected[side][:polls[0] + 1]
+    await bench.run(check.complete)
+    await ClockCycles(bench.a.clock, 64)
+    await bench.run(lambda b: True)
+    check.check_values()

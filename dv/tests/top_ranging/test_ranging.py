@@ -2,10 +2,30 @@ import cocotb
 
 import ranging_scenarios as scenarios
 
-# one exchange takes about 26,000 cycles, 0.42 ms of simulated time
-TIMEOUT_MS = 1.2
+# one exchange takes about 29,000 cycles, 0.46 ms of simulated time
+ROUND_MS = 1.5
 
 
-@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
 async def full_round_0ppm(dut):
     await scenarios.exchange(dut, 0.0, 0.0)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def full_round_40ppm_contention(dut):
+    await scenarios.contention_exchange(dut, 40.0, -40.0)
+
+
+@cocotb.test(timeout_time=2 * ROUND_MS, timeout_unit="ms")
+async def hopping_drawn_round(dut):
+    await scenarios.hopping_drawn_round(dut)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def final_ra_changed_rejected(dut):
+    await scenarios.tampered_final(dut)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def abort_at_scheduled_arm(dut):
+    await scenarios.abort_at_scheduled_arm(dut, stay_stopped=False)

@@ -1,6 +1,7 @@
 import cocotb
 
 import ranging_scenarios as scenarios
+from npl_model import ranging
 
 # simulated-time limits, a little over the cycle watchdog of each run
 ROUND_MS = 1.5
@@ -90,3 +91,28 @@ async def host_armed_exchange_0ppm(dut):
 @cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
 async def host_armed_exchange_40ppm(dut):
     await scenarios.host_armed_exchange(dut, 40.0, -40.0)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def abort_at_scheduled_arm(dut):
+    await scenarios.abort_at_scheduled_arm(dut)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def lost_final(dut):
+    await scenarios.lost_frame(dut, ranging.FINAL)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def lost_report(dut):
+    await scenarios.lost_frame(dut, ranging.REPORT)
+
+
+@cocotb.test(timeout_time=2 * BLOCK_MS, timeout_unit="ms")
+async def restarted_session_one_key_set(dut):
+    await scenarios.restarted_session(dut)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def trim_update_held_40ppm(dut):
+    await scenarios.trim_update_held(dut)
