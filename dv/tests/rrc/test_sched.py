@@ -88,10 +88,27 @@ async def run_until(bench, done, limit):
     raise AssertionError(f"condition not reached in {limit} cycles: {bench.records}")
 
 
+def wrap_time(bench, cycles):
+    """Start the bench's system time so that it wraps through 2^40 the given cycles after start."""
+    bench.time0 = ((1 << 40) - (cycles + bench.cycle + 1) * TICKS_PER_CYCLE) & TS_MASK
+
+
 @cocotb.test()
 async def initiator_slot_timing_and_retry(dut):
     """POLL times and counters per round, RESP windows, retry and RETRY_LIMIT."""
+    await initiator_slot_timing(dut)
+
+
+@cocotb.test()
+async def initiator_rounds_across_time_wrap(dut):
+    """As above, with the system time wrapping between the two rounds of the first block."""
+    await initiator_slot_timing(dut, wrap=lambda session: 5000 + 3 * session.slot_len - 200)
+
+
+async def initiator_slot_timing(dut, wrap=None):
     bench = RrcBench(dut, watchdog=400000)
+    if wrap is not None:
+        wrap_time(bench, wrap(Session(0)))
     await bench.start()
     session = Session(bench.now)
     configure(bench, session)
@@ -209,7 +226,19 @@ def le32(value):
 @cocotb.test()
 async def initiator_exchange_without_report(dut):
     """POLL, an accepted RESP, FINAL with Ra, Da, RESP_ID and its tag, then RANGE OK."""
+    await initiator_exchange(dut)
+
+
+@cocotb.test()
+async def initiator_exchange_across_time_wrap(dut):
+    """As above, with the system time wrapping between POLL and RESP, so that Ra spans it."""
+    await initiator_exchange(dut, wrap=lambda session: 5000 + session.slot_len + 100)
+
+
+async def initiator_exchange(dut, wrap=None):
     bench = RrcBench(dut, watchdog=400000)
+    if wrap is not None:
+        wrap_time(bench, wrap(Session(0)))
     await bench.start()
     session = Session(bench.now, retry=0, rounds=1)
     key = bytes(range(16))
