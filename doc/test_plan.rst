@@ -371,9 +371,8 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        top-level checker on ideal traces with corrupted records
      - every outcome row of the exchange, REPORT on and off, contention
    * - DS-TWR
-     - ``top_ranging.full_round_0ppm``,
-       ``top_ranging.full_round_report_0ppm``,
-       ``top_ranging.full_round_40ppm``
+     - ``top_ranging.full_round_0ppm``, ``full_round_40ppm``,
+       ``full_round_report_0ppm``, ``full_round_report_40ppm``
      - every record of both ends against the model, transmitted chips against
        the model frame (header, intervals, tag, STS counter), TX timestamps on
        the schedule, RX timestamps within 10 cm of the true arrival, receive
@@ -387,9 +386,18 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        overrun
      - REPORT on some sessions
    * - hopping
-     - ``top_ranging.hopping_rounds``
-     - both ends use the model's drawn round in every block
+     - ``top_ranging.hopping_drawn_round``, ``hopping_rounds``
+     - both ends use the model's drawn round in every block. The short test
+       lets block 0 fail on a silent channel and ends with the POLL of block 1
+       on round 1
      - a block on a round other than 0
+   * - contention
+     - ``top_ranging.full_round_0ppm_contention``,
+       ``full_round_40ppm_contention``
+     - the responder's draw puts RESP in the second contention slot, the
+       initiator's first contention receive ends as NO_FRAME and the second
+       is accepted
+     - a contention receive that finds nothing
    * - contention
      - ``top_ranging.two_responders_one_slot``
      - b and the model's own responder draw one slot in round 0, the
@@ -402,30 +410,60 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        uses the new keys with the block field restarted and passes the STS
        check
      - derivation in the slot before the last
+   * - restart
+     - ``top_ranging.restarted_session_one_key_set``
+     - after an exchange in block 0 both ends are stopped and started again
+       on block 0 under the same key set, and both write KEY_NOT_READY and
+       RETRY_LIMIT with nothing on the air. After a new derivation the same
+       restart passes with counters from zero under the new keys
+     - restart over used block indices
    * - skipped round
      - ``top_ranging.skipped_round_then_sts_pass``
      - b's host transmission holds the radio over the POLL window, b writes
        SKIPPED, round 1 passes with counters from position
      - SKIP record
    * - message tags
-     - ``top_ranging.final_ra_changed_rejected``
+     - ``top_ranging.final_ra_changed_rejected_contention``,
+       ``final_ra_changed_rejected``
      - the model's initiator sends a FINAL with Ra changed and the CRC
-       recomputed, b writes RANGE with AUTH_FAIL and no time of flight
-     - tag mismatch in FINAL
+       recomputed, b writes RANGE with AUTH_FAIL and no time of flight. In the
+       first b answers in the contention slot that the model draws for its
+       RESP_ID
+     - tag mismatch in FINAL, RESP in the last contention slot
+   * - lost frames
+     - ``top_ranging.lost_final``, ``lost_report``
+     - FINAL or REPORT removed from the channel: without REPORT the
+       initiator writes RANGE OK and the responder RANGE NO_FRAME, and a lost
+       REPORT gives the initiator RANGE NO_FRAME with its Ra and Da while the
+       responder has its ToF
+     - each outcome row of a receive after FINAL
    * - drift
      - ``top_ranging.responder_drift_reanchor``
-     - +40 against -40 ppm over five blocks with an 8-cycle window margin,
-       which the drift passes after four blocks without re-anchoring
-     - window widening
+     - +40 against -40 ppm over five blocks with an 8-cycle window margin and
+       DRIFT 0, so that without re-anchoring the schedules part by more than
+       the margin after four blocks
+     - re-anchoring on every POLL
    * - crystal trim
-     - ``top_ranging.trim_held_during_exchange``
-     - TRIM_LOAD after POLL changes ``xtal_trim`` only after FINAL
-     - TRIM_LOAD inside an exchange
+     - ``top_ranging.trim_held_during_exchange``,
+       ``trim_update_held_40ppm``
+     - TRIM_LOAD after POLL changes ``xtal_trim`` only after FINAL. With
+       TRIM_AUTO at +40 against -40 ppm the code of neither end changes during
+       its exchange, and a's changes within 400 cycles of the end of FINAL
+     - TRIM_LOAD and the tracker's update inside an exchange
    * - aborts
      - ``top_ranging.host_abort_during_exchange``
      - ABORT while a receives RESP gives one ABORTED record and no more, b
        ends with RANGE of status NO_FRAME
      - abort in a scheduled receive
+   * - aborts
+     - ``top_ranging.abort_at_scheduled_arm``
+     - ABORT at both ends with its access phase 3 cycles before to 2 cycles
+       after the cycle in which the scheduler hands POLL to the sequencer
+       (64 cycles before the frame or window). Before it the session stops
+       with no record, from it on the operation ends in one ABORTED record.
+       Nothing is sent, no window opens, and every reservation is returned.
+       The long run also waits through the RESP slot for silence
+     - abort in the arm cycle, one cycle before and after
    * - retries
      - ``top_ranging.retry_limit_reached``
      - no responder, POLL in rounds 0 and 1, RANGE with RETRY_LIMIT
@@ -435,10 +473,21 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - REPORT, hopping, rounds, retries, margin, drift shift and BLK_INDEX
        drawn on fixed seeds, two blocks, every record checked
      - nonzero BLK_INDEX
+   * - time wrap
+     - ``rrc.initiator_rounds_across_time_wrap``,
+       ``rrc.initiator_exchange_across_time_wrap``
+     - the scheduled rounds and the exchange of the unit bench with the
+       system time wrapping through 2^40 between two rounds and between POLL
+       and RESP (Ra spans the wrap). The top level cannot reach the wrap,
+       which comes 17.2 s after reset
+     - schedule times and intervals across the wrap
 
-Only ``top_ranging.full_round_0ppm`` runs in ``make test``, because one
-exchange takes about 29,000 cycles and the two instances simulate at about
-150 cycles a second. The other ranging tests run with ``make ranging-long``.
+Ranging runs
+------------
+
+The two instances simulate at about 120 to 260 cycles a second, slower while
+a receiver is busy, and one exchange takes about 29,000 cycles. ``make test``
+therefore runs a reduced set, and ``make ranging-long`` runs the rest.
 
 Time-of-flight tolerance
 ------------------------

@@ -1,4 +1,6 @@
 import logging
+import os
+from dataclasses import replace
 
 import cocotb
 import numpy as np
@@ -17,6 +19,10 @@ TS_TOLERANCE_TICKS = scenarios.TS_TOLERANCE_TICKS
 RX_FLAG_BITS = (DEFS.RX_FLAG_NLOS, DEFS.RX_FLAG_MPATH, DEFS.RX_FLAG_CLIP)
 LOG = logging.getLogger("cocotb.ranging")
 FAILED_RX = (DEFS.ST_NO_FRAME, DEFS.ST_SFD_TIMEOUT, DEFS.ST_CRC_ERROR, DEFS.ST_STS_FAIL, DEFS.ST_PHR_ERROR)
+
+# The requirements' 16-symbol preamble; a longer one separates a scheduling fault from a
+# frame that the receiver loses.
+PREAMBLE_SYMBOLS = int(os.environ.get("NPL_RANGING_NPRE", "16"))
 
 
 class Sent:
@@ -55,11 +61,15 @@ class RangingBench(scenarios.Bench):
         self.keys = {}
         self.cycles = 0
         self.muted = []
+        self.checks = []
         for receiver in "ab":
             self.filter_link(receiver)
 
     def device(self, side):
         return self.a if side == "a" else self.b
+
+    def frame_config(self, payload=b"nopal frame", counter=0x10, n_sts=1, key=None):
+        return replace(super().frame_config(payload, counter, n_sts, key), n_pre=PREAMBLE_SYMBOLS)
 
     def link_to(self, side):
         return self.link_ba if side == "a" else self.link_ab
@@ -233,6 +243,13 @@ class RangingBench(scenarios.Bench):
                 await self.pump(side, words_per_poll, pop_gap_cycles)
             if hook is not None:
                 await hook(self)
+            for check in self.checks:
+                fault = check.prefix_fault()
+                if fault is not None:
+                    check.log_records()
+                    for side in "ab":
+                        await self.log_status(side)
+                    raise AssertionError(fault)
             if done(self):
                 return
             if self.cycles > self.max_cycles:
@@ -242,6 +259,7 @@ class RangingBench(scenarios.Bench):
                         for w in self.windows[side]))
                     LOG.info("%s frames sent at: %s", side, " ".join(f"{s.rmarker_systime:#x}" for s in self.sent[side]))
                     LOG.info("%s records: %s", side, " | ".join(str(r) for _, r in self.records[side]))
+                    await self.log_status(side)
                 summary = "; ".join(f"{side}: " + " ".join(str(r) for _, r in self.records[side][-8:]) for side in "ab")
                 state = []
                 for side in "ab":
@@ -252,6 +270,19 @@ class RangingBench(scenarios.Bench):
                                  f"{words[1]:#010x} sfd status {phase:#010x}")
                 raise AssertionError(f"watchdog: {self.cycles} cycles without the expected records ({summary}); "
                                      + "; ".join(state))
+
+    async def log_status(self, side):
+        """Unit status words that tell why a receive ended as it did."""
+        device = self.device(side)
+        words = {}
+        for name, unit, count in (("acq", DEFS.UNIT_ACQ, 4), ("trk", DEFS.UNIT_TRK, 4), ("sfd", DEFS.UNIT_SFD, 4),
+                                  ("sts", DEFS.UNIT_STS, 3), ("pay", DEFS.UNIT_PAY, 3), ("key", DEFS.UNIT_KEY, 4),
+                                  ("rrc", DEFS.UNIT_RRC, 4)):
+            values = []
+            for word in range(count):
+                values.append(f"{await device.read_status(unit, word):08x}")
+            words[name] = " ".join(values)
+        LOG.info("%s status at %#x: %s", side, device.systime, "; ".join(f"{k} {v}" for k, v in words.items()))
 
     def session_records(self, side, index):
         return [r for _, r in self.records[side] if r.session == index]
@@ -332,9 +363,13 @@ async def derive_running(device, index, epoch, act_block, timeout_cycles=3000):
 
 def plain_session(frame_config, index=0, ident=None, margin_cycles=32, rounds=1, report=False, cont=False,
                   cslots=0, hop=False, retry=0, drift=13, resp_id=0x5E55_0000, blocks_apart=None, gap_slots=0,
-                  blk_index=0):
-    """An initiator entry whose slots just hold a FINAL with the given window margin."""
+                  blk_index=0, turnaround_cycles=0):
+    """An initiator entry whose slots just hold a FINAL with the given window margin.
+
+    turnaround_cycles lengthens every slot past the end of its frame, for a transmission
+    that follows a received FINAL (REPORT, or the next session's POLL)."""
     reply, slot_len = ranging.minimum_slot(frame_config, margin_cycles, drift_cycles=16)
+    slot_len += turnaround_cycles
     session = ranging.Session(index=index, ident=index + 0x20 if ident is None else ident, report=report,
                               cont=cont, cslots=cslots, hop=hop, retry=retry, drift=drift, resp_id=resp_id + index,
                               rounds=rounds, slot_len=slot_len, reply=reply, win_margin=margin_cycles,
@@ -380,6 +415,7 @@ class ExchangeCheck:
                                  ranging.exchange_records(session, keys, first_block, blocks, air)))
         self.stamps = {}
         self.tofs = []
+        bench.checks.append(self)
 
     def index(self, side):
         return self.session.index if side == self.init_side else self.resp_index
@@ -401,6 +437,14 @@ class ExchangeCheck:
             LOG.info("%s windows: %s", side, " ".join(f"{w.opened:#x}-{w.closed:#x}" if w.closed is not None
                                                       else f"{w.opened:#x}-" for w in self.bench.windows[side]))
             LOG.info("%s frames sent at: %s", side, " ".join(f"{s.rmarker_systime:#x}" for s in self.bench.sent[side]))
+
+    def prefix_fault(self):
+        """Types and statuses of the records so far, so that a long run stops at its first fault."""
+        for side in "ab":
+            for record, want in zip(self.seen(side), self.expected[side]):
+                if record.type != want.type or (want.status is not None and record.status != want.status):
+                    return f"{side}: record {record}, the model expects {want.describe()}"
+        return None
 
     def check_sequence(self):
         """The first records of each end against the model; a session runs on into later blocks."""

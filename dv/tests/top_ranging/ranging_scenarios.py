@@ -12,6 +12,10 @@ from ranging_bench import EPOCH, ExchangeCheck, RangingBench, derive_running, ke
 
 TRK = Defs(("npl_defs.vh", "npl_trk_regs.vh"))
 
+# A transmission right after a received FINAL needs the receive to have ended, which takes
+# about 290 cycles after the last chip, and its own arm 64 cycles before the frame.
+TURNAROUND_CYCLES = 512
+
 
 def cycles_of(session, blocks=1, extra_slots=0):
     return blocks * session.blk_len + extra_slots * session.slot_len
@@ -38,7 +42,8 @@ async def eight_sessions(dut, blocks=2):
     bench = RangingBench(dut)
     sessions = []
     for index in range(8):
-        session = plain_session(bench.frame, index=index, ident=0x40 + index, report=index % 3 == 0)
+        session = plain_session(bench.frame, index=index, ident=0x40 + index, report=index % 3 == 0,
+                                turnaround_cycles=TURNAROUND_CYCLES)
         sessions.append(session)
     round_ticks = max(s.slots * s.slot_ticks for s in sessions)
     block_cycles = 8 * round_ticks // ranging.TICKS_PER_CYCLE
@@ -115,7 +120,8 @@ async def two_responders(dut, cslots=2):
     REPORT is set, because without it a responder whose FINAL receive fails ends its attempt
     at once and does not retry."""
     bench = RangingBench(dut)
-    session = plain_session(bench.frame, rounds=2, retry=1, cont=True, cslots=cslots, report=True)
+    session = plain_session(bench.frame, rounds=2, retry=1, cont=True, cslots=cslots, report=True,
+                            turnaround_cycles=TURNAROUND_CYCLES)
     keys = key_epochs(session)
     mine, other, collided, separate = contention_identifiers(keys.keys(0), cslots)
     session.resp_id = mine
@@ -206,14 +212,23 @@ async def skipped_round(dut):
     check.check_values()
 
 
-async def tampered_final(dut):
-    """The model plays the initiator; its FINAL carries a changed Ra under the old tag and a fresh CRC."""
+async def tampered_final(dut, cslots=0):
+    """The model plays the initiator; its FINAL carries a changed Ra under the old tag and a fresh CRC.
+
+    With contention slots b must send RESP in the slot that the model draws for its RESP_ID,
+    which is the last one here."""
     bench = RangingBench(dut)
-    session = plain_session(bench.frame)
+    if cslots:
+        ident = 0x20
+        session = plain_session(bench.frame, ident=ident, cont=True, cslots=cslots,
+                                resp_id=resp_id_drawing(ident, cslots, cslots - 1))
+    else:
+        session = plain_session(bench.frame)
     bench.max_cycles = cycles_of(session) + 6000
     await bench.bring_up({0: session.ident})
     responder = session.peer()
     await bench.start_sessions([], [responder])
+    session.blk_start = responder.blk_start
     keys = key_epochs(session)
     block_keys = keys.keys(0)
     period_b = bench.radio.b.period_s
@@ -229,6 +244,11 @@ async def tampered_final(dut):
     bench.inject("b", poll.chips, poll_rmarker_s - poll.rmarker * timing.CHIP_S, 0.0)
 
     # b answers; the virtual initiator times its FINAL from that RESP
+    await bench.run(lambda b: len(b.sent["b"]) >= 1 or b.session_records("b", 0))
+    first = bench.session_records("b", 0)
+    if first and (first[0].type, first[0].status) != (DEFS.RTYPE_RX, DEFS.ST_OK):
+        await bench.log_status("b")
+        raise AssertionError(f"b did not accept the POLL: {first[0]}")
     await bench.run(lambda b: len(b.sent["b"]) >= 1)
     resp = bench.sent["b"][0]
     resp_rx_s = resp.rmarker_s + bench.channel_delay_s
@@ -247,6 +267,10 @@ async def tampered_final(dut):
     records = bench.session_records("b", 0)
     kinds = [(r.type, r.status) for r in records]
     assert kinds[:2] == [(DEFS.RTYPE_RX, DEFS.ST_OK), (DEFS.RTYPE_TX, DEFS.ST_OK)], f"records {kinds}"
+    resp_slot = ranging.message_slot(session, ranging.RESP, cslots - 1 if cslots else 0)
+    programmed = RxRecord(records[0]).timestamp + resp_slot * session.slot_ticks
+    assert tx_timestamp(records[1]) == timing.tx_timestamp(programmed), (
+        f"RESP sent at {tx_timestamp(records[1]):#x}, slot {resp_slot} after the POLL puts it at {programmed:#x}")
     final_record = records[2]
     assert final_record.type == DEFS.RTYPE_RX, f"third record {final_record}"
     if final_record.length:
@@ -381,7 +405,7 @@ async def random_configuration(dut, seed):
     blocks = 2
     await exchange(dut, report=report, blocks=blocks, seed=seed, rounds=rounds, hop=hop, retry=rng.randint(0, 2),
                    ident=rng.randrange(256), margin_cycles=rng.choice([16, 32, 64]), blk_index=rng.randrange(1 << 15),
-                   drift=rng.choice([0, 11, 13]))
+                   drift=rng.choice([0, 11, 13]), turnaround_cycles=TURNAROUND_CYCLES if report else 0)
 
 
 async def host_armed_exchange(dut, ppm_a=0.0, ppm_b=0.0, reply_cycles=7000):
@@ -522,7 +546,7 @@ async def lost_frame(dut, message):
     """FINAL or REPORT never arrives: the model's outcome row for that receive at both ends."""
     report = message == ranging.REPORT
     bench = RangingBench(dut)
-    session = plain_session(bench.frame, report=report)
+    session = plain_session(bench.frame, report=report, turnaround_cycles=TURNAROUND_CYCLES if report else 0)
     bench.max_cycles = cycles_of(session) + 6000
     await bench.bring_up({session.index: session.ident})
     await bench.start_sessions([session], [session.peer()])
@@ -653,27 +677,30 @@ def hopping_to_round(rounds, wanted, block=1):
     raise AssertionError(f"no identifier draws round {wanted}")
 
 
-async def hopping_drawn_round(dut, rounds=2):
+async def hopping_drawn_round(dut, rounds=2, anchored=False):
     """Block 0 fails on an empty channel, and both ends meet in block 1 on the drawn round.
 
     Nothing reaches either end in block 0, so its receive windows stay short and the block
     simulates quickly. The test ends with the POLL of block 1, which b receives only if it
-    draws the round that a draws."""
+    draws the round that a draws. When anchored, only that POLL gets through in block 1, b
+    anchors on it in round 1, and the test ends with the POLL of block 2 on round 0."""
     bench = RangingBench(dut)
     ident = hopping_to_round(rounds, rounds - 1)
     session = plain_session(bench.frame, ident=ident, rounds=rounds, hop=True)
-    bench.max_cycles = cycles_of(session) + rounds * session.slots * session.slot_len + 6000
+    blocks = 3 if anchored else 2
+    bench.max_cycles = blocks * cycles_of(session) + 6000
     await bench.bring_up({session.index: ident})
     await bench.start_sessions([session], [session.peer()])
-    block_end = ranging.block_start(session, 1)
-    for sender in "ab":
-        bench.mute(sender, ranging.block_start(session, 0), block_end)
+    bench.mute("a", ranging.block_start(session, 0), ranging.block_start(session, 1))
+    bench.mute("b", ranging.block_start(session, 0), ranging.block_start(session, blocks - 1))
     keys = key_epochs(session)
-    drawn = ranging.block_rounds(session, keys, 0, 2)
-    assert drawn == {0: 0, 1: rounds - 1}, f"model draws {drawn}"
-    check = ExchangeCheck(bench, session, keys, "a", blocks=2, air={(0, 0): ranging.Air(poll_lost=True)})
+    drawn = ranging.block_rounds(session, keys, 0, blocks)
+    wanted = {0: 0, 1: rounds - 1, 2: 0}
+    assert drawn == {block: wanted[block] for block in range(blocks)}, f"model draws {drawn}"
+    air = {(0, 0): ranging.Air(poll_lost=True), (1, rounds - 1): ranging.Air(resp_lost=True)}
+    check = ExchangeCheck(bench, session, keys, "a", blocks=blocks, air=air)
     for side in "ab":
-        polls = [i for i, e in enumerate(check.expected[side]) if e.block == 1 and e.message == ranging.POLL]
+        polls = [i for i, e in enumerate(check.expected[side]) if e.block == blocks - 1 and e.message == ranging.POLL]
         check.expected[side] = check.expected[side][:polls[0] + 1]
     await bench.run(check.complete)
     await ClockCycles(bench.a.clock, 64)

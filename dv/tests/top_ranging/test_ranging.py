@@ -12,8 +12,8 @@ async def full_round_0ppm(dut):
 
 
 @cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
-async def full_round_40ppm_contention(dut):
-    await scenarios.contention_exchange(dut, 40.0, -40.0)
+async def full_round_40ppm(dut):
+    await scenarios.exchange(dut, 40.0, -40.0)
 
 
 @cocotb.test(timeout_time=2 * ROUND_MS, timeout_unit="ms")
@@ -22,8 +22,8 @@ async def hopping_drawn_round(dut):
 
 
 @cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
-async def final_ra_changed_rejected(dut):
-    await scenarios.tampered_final(dut)
+async def final_ra_changed_rejected_contention(dut):
+    await scenarios.tampered_final(dut, cslots=2)
 
 
 @cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")

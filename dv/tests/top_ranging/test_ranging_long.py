@@ -14,8 +14,18 @@ async def full_round_report_0ppm(dut):
 
 
 @cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
-async def full_round_40ppm(dut):
+async def full_round_report_40ppm(dut):
     await scenarios.exchange(dut, 40.0, -40.0, report=True)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def full_round_40ppm_contention(dut):
+    await scenarios.contention_exchange(dut, 40.0, -40.0)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def full_round_0ppm_contention(dut):
+    await scenarios.contention_exchange(dut, 0.0, 0.0)
 
 
 @cocotb.test(timeout_time=8 * BLOCK_MS, timeout_unit="ms")
@@ -116,3 +126,8 @@ async def restarted_session_one_key_set(dut):
 @cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
 async def trim_update_held_40ppm(dut):
     await scenarios.trim_update_held(dut)
+
+
+@cocotb.test(timeout_time=3 * BLOCK_MS, timeout_unit="ms")
+async def hopping_after_anchor(dut):
+    await scenarios.hopping_drawn_round(dut, anchored=True)
