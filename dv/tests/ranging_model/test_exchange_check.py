@@ -25,6 +25,7 @@ class TraceBench:
         self.start_time = {"a": 0, "b": OFFSET_TICKS}
         self.session = session
         self.keys = keys
+        self.checks = []
         self.check = ExchangeCheck(self, session, keys, "a", blocks=blocks, air=air)
         self.stamps = {}
         self.build()
@@ -38,6 +39,9 @@ class TraceBench:
 
     def session_records(self, side, index):
         return [r for _, r in self.records[side] if r.session == index]
+
+    def frame_sent_at(self, side, stamp):
+        return next((sent for sent in self.sent[side] if timing.tx_timestamp(sent.rmarker_systime) == stamp), None)
 
     def times(self, block, round_index):
         """Timestamps of one round, a in its own time base and b offset from it."""
@@ -102,10 +106,15 @@ class TraceBench:
         responder = side == "b"
         info = ranging.range_info(want.block, want.round_index, int(responder), want.attempt)
         if want.status != ranging.OK:
-            if responder or want.status == ranging.RETRY_LIMIT:
-                return [0, 0, 0, 0, 0, info, self.session.resp_id]
+            done = {(e.type, e.message) for e in check.expected[side]
+                    if (e.block, e.round_index) == (want.block, want.round_index) and e.status == ranging.OK}
+            if responder:
+                db = ranging.interval(stamps[("b", 2)], stamps[("b", 1)]) if (ranging.TX, ranging.RESP) in done else 0
+                return [0, 0, 0, 0, db, info, self.session.resp_id]
+            if (ranging.RX, ranging.RESP) not in done:
+                return [0, 0, 0, 0, 0, info, 0]
             ra = ranging.interval(stamps[("a", 2)], stamps[("a", 1)])
-            da = ranging.interval(stamps[("a", 3)], stamps[("a", 2)])
+            da = ranging.interval(stamps[("a", 3)], stamps[("a", 2)]) if (ranging.TX, ranging.FINAL) in done else 0
             return [0, ra, 0, da, 0, info, self.session.resp_id]
         ra = ranging.interval(stamps[("a", 2)], stamps[("a", 1)])
         da = ranging.interval(stamps[("a", 3)], stamps[("a", 2)])

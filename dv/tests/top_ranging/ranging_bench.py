@@ -363,13 +363,9 @@ async def derive_running(device, index, epoch, act_block, timeout_cycles=3000):
 
 def plain_session(frame_config, index=0, ident=None, margin_cycles=32, rounds=1, report=False, cont=False,
                   cslots=0, hop=False, retry=0, drift=13, resp_id=0x5E55_0000, blocks_apart=None, gap_slots=0,
-                  blk_index=0, turnaround_cycles=0):
-    """An initiator entry whose slots just hold a FINAL with the given window margin.
-
-    turnaround_cycles lengthens every slot past the end of its frame, for a transmission
-    that follows a received FINAL (REPORT, or the next session's POLL)."""
+                  blk_index=0):
+    """An initiator entry whose slots just hold a FINAL with the given window margin."""
     reply, slot_len = ranging.minimum_slot(frame_config, margin_cycles, drift_cycles=16)
-    slot_len += turnaround_cycles
     session = ranging.Session(index=index, ident=index + 0x20 if ident is None else ident, report=report,
                               cont=cont, cslots=cslots, hop=hop, retry=retry, drift=drift, resp_id=resp_id + index,
                               rounds=rounds, slot_len=slot_len, reply=reply, win_margin=margin_cycles,
@@ -629,10 +625,12 @@ class ExchangeCheck:
         if want.status != DEFS.ST_OK:
             assert (words[5] & ranging.RANGE_INFO_FIXED) == (info & ranging.RANGE_INFO_FIXED), (
                 f"{side}: RANGE word 5 {words[5]:#010x}, the model expects {info:#010x}")
-            if not responder and want.status != ranging.RETRY_LIMIT:
-                ra, da = self.initiator_intervals(want.block, want.round_index)
-                assert (words[1], words[3]) == (ra, da), (
-                    f"{side}: RANGE {record} after a failed REPORT, Ra and Da from the model {ra:#x} {da:#x}")
+            expected = self.failed_range_words(side, want)
+            names = ["ToF", "Ra", "Rb", "Da", "Db", None, "peer RESP_ID"]
+            for name, got, value in zip(names, words, expected):
+                if name is not None:
+                    assert got == value, (
+                        f"{side}: RANGE {name} {got:#x} of a failed attempt, the model gives {value:#x} ({record})")
             return
         ra, da = self.initiator_intervals(want.block, want.round_index)
         if responder:
@@ -646,6 +644,26 @@ class ExchangeCheck:
         names = ["ToF", "Ra", "Rb", "Da", "Db", "exchange word", "peer RESP_ID"]
         for name, got, value in zip(names, words, expected):
             assert got == value, f"{side}: RANGE {name} {got:#x}, the model gives {value:#x} (record {record})"
+
+    def failed_range_words(self, side, want):
+        """Only the intervals that this end measured itself in the attempt that ended."""
+        done = {(e.type, e.message) for e in self.expected[side]
+                if (e.block, e.round_index) == (want.block, want.round_index) and e.status == DEFS.ST_OK}
+        block, round_index = want.block, want.round_index
+        if side == self.resp_side:
+            db = 0
+            if (DEFS.RTYPE_TX, ranging.RESP) in done:
+                db = ranging.interval(self.stamp(side, block, round_index, ranging.RESP),
+                                      self.stamp(side, block, round_index, ranging.POLL))
+            return [0, 0, 0, 0, db, None, self.session.resp_id]
+        ra = da = peer = 0
+        if (DEFS.RTYPE_RX, ranging.RESP) in done:
+            resp_rx = self.stamp(side, block, round_index, ranging.RESP)
+            ra = ranging.interval(resp_rx, self.stamp(side, block, round_index, ranging.POLL))
+            peer = self.session.resp_id
+            if (DEFS.RTYPE_TX, ranging.FINAL) in done:
+                da = ranging.interval(self.stamp(side, block, round_index, ranging.FINAL), resp_rx)
+        return [0, ra, 0, da, 0, None, peer]
 
     def check_tof(self, side, tof, ra, rb, da, db):
         true_ticks = ranging.true_tof_ticks(self.bench.channel_delay_s)

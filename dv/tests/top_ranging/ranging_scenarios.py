@@ -12,10 +12,6 @@ from ranging_bench import EPOCH, ExchangeCheck, RangingBench, derive_running, ke
 
 TRK = Defs(("npl_defs.vh", "npl_trk_regs.vh"))
 
-# A transmission right after a received FINAL needs the receive to have ended, which takes
-# about 290 cycles after the last chip, and its own arm 64 cycles before the frame.
-TURNAROUND_CYCLES = 512
-
 
 def cycles_of(session, blocks=1, extra_slots=0):
     return blocks * session.blk_len + extra_slots * session.slot_len
@@ -42,8 +38,7 @@ async def eight_sessions(dut, blocks=2):
     bench = RangingBench(dut)
     sessions = []
     for index in range(8):
-        session = plain_session(bench.frame, index=index, ident=0x40 + index, report=index % 3 == 0,
-                                turnaround_cycles=TURNAROUND_CYCLES)
+        session = plain_session(bench.frame, index=index, ident=0x40 + index, report=index % 3 == 0)
         sessions.append(session)
     round_ticks = max(s.slots * s.slot_ticks for s in sessions)
     block_cycles = 8 * round_ticks // ranging.TICKS_PER_CYCLE
@@ -120,8 +115,7 @@ async def two_responders(dut, cslots=2):
     REPORT is set, because without it a responder whose FINAL receive fails ends its attempt
     at once and does not retry."""
     bench = RangingBench(dut)
-    session = plain_session(bench.frame, rounds=2, retry=1, cont=True, cslots=cslots, report=True,
-                            turnaround_cycles=TURNAROUND_CYCLES)
+    session = plain_session(bench.frame, rounds=2, retry=1, cont=True, cslots=cslots, report=True)
     keys = key_epochs(session)
     mine, other, collided, separate = contention_identifiers(keys.keys(0), cslots)
     session.resp_id = mine
@@ -366,10 +360,10 @@ async def host_abort(dut):
     assert aborted, "a's receive window was never open while b answered"
     a_kinds = [(r.type, r.status) for r in bench.session_records("a", 0)]
     assert a_kinds == [(DEFS.RTYPE_TX, DEFS.ST_OK), (DEFS.RTYPE_RX, DEFS.ST_ABORTED)], f"a records {a_kinds}"
-    # without REPORT a failed FINAL receive ends b's attempt at once with its status
+    # b retries a failed FINAL receive, and with one round that is the last attempt
     b_kinds = [(r.type, r.status) for r in bench.session_records("b", 0)][:4]
     assert b_kinds == [(DEFS.RTYPE_RX, DEFS.ST_OK), (DEFS.RTYPE_TX, DEFS.ST_OK), (DEFS.RTYPE_RX, DEFS.ST_NO_FRAME),
-                       (DEFS.RTYPE_RANGE, DEFS.ST_NO_FRAME)], f"b records {b_kinds}"
+                       (DEFS.RTYPE_RANGE, DEFS.ST_RETRY_LIMIT)], f"b records {b_kinds}"
     assert not int(bench.dut.tx_active_a.value)
 
 
@@ -405,7 +399,7 @@ async def random_configuration(dut, seed):
     blocks = 2
     await exchange(dut, report=report, blocks=blocks, seed=seed, rounds=rounds, hop=hop, retry=rng.randint(0, 2),
                    ident=rng.randrange(256), margin_cycles=rng.choice([16, 32, 64]), blk_index=rng.randrange(1 << 15),
-                   drift=rng.choice([0, 11, 13]), turnaround_cycles=TURNAROUND_CYCLES if report else 0)
+                   drift=rng.choice([0, 11, 13]))
 
 
 async def host_armed_exchange(dut, ppm_a=0.0, ppm_b=0.0, reply_cycles=7000):
@@ -546,7 +540,7 @@ async def lost_frame(dut, message):
     """FINAL or REPORT never arrives: the model's outcome row for that receive at both ends."""
     report = message == ranging.REPORT
     bench = RangingBench(dut)
-    session = plain_session(bench.frame, report=report, turnaround_cycles=TURNAROUND_CYCLES if report else 0)
+    session = plain_session(bench.frame, report=report)
     bench.max_cycles = cycles_of(session) + 6000
     await bench.bring_up({session.index: session.ident})
     await bench.start_sessions([session], [session.peer()])
