@@ -376,7 +376,8 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - every record of both ends against the model, transmitted chips against
        the model frame (header, intervals, tag, STS counter), TX timestamps on
        the schedule, RX timestamps within 10 cm of the true arrival, receive
-       windows within 2 cycles of the model, RANGE words from the timestamps,
+       windows within 2 cycles of the model, RANGE words from the timestamps
+       (in a failed attempt only the intervals that the end measured itself),
        ToF against the channel delay within the tolerance below
      - 0 ppm, +40 against -40 ppm, REPORT on and off
    * - interleaved sessions
@@ -432,10 +433,11 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - tag mismatch in FINAL, RESP in the last contention slot
    * - lost frames
      - ``top_ranging.lost_final``, ``lost_report``
-     - FINAL or REPORT removed from the channel: without REPORT the
-       initiator writes RANGE OK and the responder RANGE NO_FRAME, and a lost
-       REPORT gives the initiator RANGE NO_FRAME with its Ra and Da while the
-       responder has its ToF
+     - FINAL or REPORT removed from the channel. Without REPORT the
+       initiator writes RANGE OK, and the responder retries its failed FINAL
+       receive and, with one round, ends with RETRY_LIMIT and its own Db. A
+       lost REPORT gives the initiator RANGE NO_FRAME with its Ra and Da while
+       the responder has its ToF
      - each outcome row of a receive after FINAL
    * - drift
      - ``top_ranging.responder_drift_reanchor``
@@ -453,7 +455,7 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - aborts
      - ``top_ranging.host_abort_during_exchange``
      - ABORT while a receives RESP gives one ABORTED record and no more, b
-       ends with RANGE of status NO_FRAME
+       retries its failed FINAL receive and ends with RETRY_LIMIT
      - abort in a scheduled receive
    * - aborts
      - ``top_ranging.abort_at_scheduled_arm``
@@ -486,8 +488,47 @@ Ranging runs
 ------------
 
 The two instances simulate at about 120 to 260 cycles a second, slower while
-a receiver is busy, and one exchange takes about 29,000 cycles. ``make test``
-therefore runs a reduced set, and ``make ranging-long`` runs the rest.
+a receiver is busy, and one exchange takes about 30,000 cycles. ``make test``
+therefore runs a reduced set (``test_ranging.py``) that covers the plain round
+at both offsets, contention, hopping, the FINAL tag and an abort, and ``make
+ranging-long`` runs the rest (``test_ranging_long.py``). The times below are
+single runs on the shared machine at a load of about 14.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run by
+     - Simulated time (ms)
+     - Run time (s)
+   * - ``full_round_0ppm``
+     - ``make test``
+     - 0.53
+     - 184
+   * - ``full_round_40ppm``
+     - ``make test``
+     - TBD
+     - TBD
+   * - ``final_ra_changed_rejected_contention``
+     - ``make test``
+     - 0.65
+     - 202
+   * - ``hopping_drawn_round``
+     - ``make test``
+     - TBD
+     - TBD
+   * - ``abort_at_scheduled_arm``
+     - ``make test``
+     - 0.14
+     - 34
+   * - ``full_round_report_0ppm``
+     - ``make ranging-long``
+     - 0.66
+     - 239
+
+``NPL_RANGING_NPRE`` sets the preamble length of the ranging tests (16 by
+default, as the requirements ask). A longer preamble separates a scheduling
+fault from a frame that the receiver loses.
 
 Time-of-flight tolerance
 ------------------------

@@ -120,6 +120,9 @@ async def initiator_slot_timing(dut, wrap=None):
     await bench.cycles(200)
 
     polls = [(7, 0), (7, 1), (8, 0)]
+    if wrap is not None:
+        times = [time for _, _, time in bench.tx_arms[:3]]
+        assert times[0] > times[1], f"no wrap between the rounds: {[hex(t) for t in times]}"
     for (cycle, immediate, time), (block, rnd) in zip(bench.tx_arms, polls):
         expect = (session.slot_start(block, rnd, 0) + session.reply) & TS_MASK
         assert not immediate
@@ -255,6 +258,8 @@ async def initiator_exchange(dut, wrap=None):
     e_final = (session.slot_start(block, rnd, 2) + session.reply) & TS_MASK
     tx_poll = e_poll & ~0x7F
     rx_resp = (e_resp + 3456) & TS_MASK
+    if wrap is not None:
+        assert rx_resp < tx_poll, f"no wrap between POLL {tx_poll:#x} and RESP {rx_resp:#x}"
     resp = bytes([2, session.ident, block & 0xFF, rnd]) + le32(session.resp_id)
     bench.frames.append(message_frame(bench, resp, rx_resp))
 
