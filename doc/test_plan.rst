@@ -153,14 +153,51 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - coarse branch
      - ``trk.coarse_branch_range_check``, ``_negative``,
        ``coarse_branch_at_80ppm_kept``
-     - quarter sums one segment turn off are moved back, an 80 ppm branch is
-       kept
+     - quarter sums one segment turn off are moved back beyond 104 ppm, an
+       80 ppm branch is kept
      - both signs
+   * - sample timing
+     - ``trk.timing_loop_late_pulse``, ``timing_loop_early_pulse``,
+       ``timing_loop_weak_block``
+     - window halves that put the pulse 0.75 sample late and 0.3 sample early:
+       the first correction against the arithmetic of the design manual, one
+       drop for the late pulse and none for the early one, no correction from
+       a block whose noise window holds the peak-window energy
+     - a correction that slips, one that does not, a weak block
+   * - long symbols at the offset corner
+     - ``ppm_target.long_symbol_lock``,
+       ``top_review.rx_long_symbols_fast_tx``, ``_slow_tx``
+     - P = 1016 frames at +40 against -40 ppm and the reverse lock, reach
+       their SFD and report the clock offset within 0.5 ppm (playback bench,
+       0 dB per pulse), and at the top level at 25 dB end OK with the
+       timestamp within 10 cm
+     - both signs, two sub-chip starts
    * - strong detection
-     - ``acq.strong_detection_before_nmin``
+     - ``acq.strong_detection_before_nmin``,
+       ``acq_bound.test_strong_detection_at_high_snr``
      - a preamble far over the threshold is declared before NMIN, every
-       evaluation against the integer reference
+       evaluation against the integer reference, and in the model a 16-symbol
+       preamble at 20 dB passes the strong test at its second full pass
      - noise under one quantizer step
+   * - second-stage rules
+     - ``acq.boundary_on_last_tap``, ``acq.search_starts_on_tap_zero``,
+       ``acq.lone_symbol_not_declared``
+     - a window that wraps from tap P - 1 to tap 0, a search whose first
+       symbol is complete, and one stored symbol far over the noise that
+       passes neither test, every evaluation against the integer reference
+     - P = 508
+   * - acquisition bound
+     - ``acq_bound.test_acquisition_target_in_model``
+     - detection and false alarms of the search in the model at the reset
+       settings of the register header (200 trials and 400 windows, 4,000 and
+       10,000 with ``make acq-bound``)
+     - both offset signs
+   * - no detection on data symbols
+     - ``acq_bound.test_no_detection_on_data``, ``top.abort_during_sts``
+     - the STS, gap and data symbols of a frame at 20 dB stay under half of
+       either threshold in the model, and a receive armed after an abort
+       receives the next frame
+     - two payloads
    * - loss of signal
      - ``sfd.loss_of_signal``
      - no loss inside a block that holds the preamble, SEARCH within 32
@@ -170,7 +207,7 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - short preambles
      - ``ppm_target.short_preamble_frames``
      - 16-symbol preambles at 20 dB with the reset settings and up to +40
-       against -40 ppm report a timestamp (24 frames, 200 with
+       against -40 ppm report a timestamp (12 frames, 200 with
        ``make ppm-target``)
      - +40 against -40 ppm and the reverse
    * - STS gap
@@ -578,11 +615,28 @@ Simulators and coverage
 ``make test`` runs every testbench on the simulator, and ``make test-verilator``
 runs the same testbenches on Verilator 5.052 through cocotb's Verilator support,
 into ``build/vtest``. ``make vtest-NAME`` runs one folder there. Each cocotb test
-is a simulation and a make job of its own, so ``make -j 8`` spreads the tests of
-one folder over the cores as well.
+is a simulation and a make job of its own.
 
-A Verilator model is built once for every top, build and source list, in
-``build/vbuild``, and folders that share one wait for it. The build has
+``make test`` first lists the tests of every folder and then starts all of them
+as the jobs of one make, longest first, by the times in
+``dv/tests/test_times.txt``. A test that the table does not hold starts before
+the others. A plain or pytest folder is one job. A suite run in folders, one
+make per folder, would run the tests of a folder one after another once every
+job slot holds a folder, so that the folder with the most long tests would set
+the wall time. ``make test-times`` prints the slowest runs of the last ``make
+test``, the time of each folder, the sums and the wall time that longest first
+gives on 8 and on 2 cores, from the start and end time and the processor time
+that each run keeps. ``make test-times-save`` writes the times of the last run
+into the table.
+
+A Verilator model is built once for every top, build, source list and set of
+options, in ``build/vbuild``, and folders that share one wait for it. The
+generated C++ is split into functions of at most 3,000 statements and compiled
+at ``-O1``. The matched filter's 1,024 unrolled taps otherwise give functions of
+several megabytes, and at Verilator's default ``-Os`` one such file took over
+200 s to compile against 19 s at ``-O1``, so that the acquisition and top-level
+builds did not finish in 90 minutes. The compile takes its jobs from the make
+that runs it, so ``make -j2 coverage`` compiles with two jobs at most. The build has
 ``--assert``, so the concurrent properties of the bound checkers are checked,
 ``--timing`` for the delays of the testbench wrappers, and line coverage. Every
 run starts from random state, with ``+verilator+rand+reset+2`` and a seed taken
@@ -619,7 +673,6 @@ reason:
      - each case item is one table entry, not a control line or branch
 
 The statistical targets run at reduced counts in ``make test`` and at their full
-counts in ``make acq-target`` and ``make ppm-target``, outside CI. ``make
-test-times`` lists the slowest runs of the last ``make test`` with the sum of all
-runs, from the start and end time that each run keeps. CI runs ``make mutants`` as
-a step of its own after the tests, without the round controller's rows for now.
+counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,
+outside CI. CI runs ``make mutants`` as a step of its own after the tests,
+without the round controller's rows for now.
