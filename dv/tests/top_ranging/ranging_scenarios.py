@@ -1,5 +1,6 @@
 import random
 
+import cocotb
 from cocotb.triggers import ClockCycles
 
 from common import scenarios
@@ -205,14 +206,23 @@ async def skipped_round(dut):
     check.check_values()
 
 
-async def tampered_final(dut):
-    """The model plays the initiator; its FINAL carries a changed Ra under the old tag and a fresh CRC."""
+async def tampered_final(dut, cslots=0):
+    """The model plays the initiator; its FINAL carries a changed Ra under the old tag and a fresh CRC.
+
+    With contention slots b must send RESP in the slot that the model draws for its RESP_ID,
+    which is the last one here."""
     bench = RangingBench(dut)
-    session = plain_session(bench.frame)
+    if cslots:
+        ident = 0x20
+        session = plain_session(bench.frame, ident=ident, cont=True, cslots=cslots,
+                                resp_id=resp_id_drawing(ident, cslots, cslots - 1))
+    else:
+        session = plain_session(bench.frame)
     bench.max_cycles = cycles_of(session) + 6000
     await bench.bring_up({0: session.ident})
     responder = session.peer()
     await bench.start_sessions([], [responder])
+    session.blk_start = responder.blk_start
     keys = key_epochs(session)
     block_keys = keys.keys(0)
     period_b = bench.radio.b.period_s
@@ -228,6 +238,11 @@ async def tampered_final(dut):
     bench.inject("b", poll.chips, poll_rmarker_s - poll.rmarker * timing.CHIP_S, 0.0)
 
     # b answers; the virtual initiator times its FINAL from that RESP
+    await bench.run(lambda b: len(b.sent["b"]) >= 1 or b.session_records("b", 0))
+    first = bench.session_records("b", 0)
+    if first and (first[0].type, first[0].status) != (DEFS.RTYPE_RX, DEFS.ST_OK):
+        await bench.log_status("b")
+        raise AssertionError(f"b did not accept the POLL: {first[0]}")
     await bench.run(lambda b: len(b.sent["b"]) >= 1)
     resp = bench.sent["b"][0]
     resp_rx_s = resp.rmarker_s + bench.channel_delay_s
@@ -246,6 +261,10 @@ async def tampered_final(dut):
     records = bench.session_records("b", 0)
     kinds = [(r.type, r.status) for r in records]
     assert kinds[:2] == [(DEFS.RTYPE_RX, DEFS.ST_OK), (DEFS.RTYPE_TX, DEFS.ST_OK)], f"records {kinds}"
+    resp_slot = ranging.message_slot(session, ranging.RESP, cslots - 1 if cslots else 0)
+    programmed = RxRecord(records[0]).timestamp + resp_slot * session.slot_ticks
+    assert tx_timestamp(records[1]) == timing.tx_timestamp(programmed), (
+        f"RESP sent at {tx_timestamp(records[1]):#x}, slot {resp_slot} after the POLL puts it at {programmed:#x}")
     final_record = records[2]
     assert final_record.type == DEFS.RTYPE_RX, f"third record {final_record}"
     if final_record.length:
@@ -264,9 +283,12 @@ async def tampered_final(dut):
 
 
 async def responder_drift(dut, blocks=5, margin_cycles=8):
-    """+40 against -40 ppm over blocks whose drift passes the window margin; re-anchoring keeps b on a."""
+    """+40 against -40 ppm over blocks whose drift passes the window margin; re-anchoring keeps b on a.
+
+    Widening is off (DRIFT 0), because at the usual shift of 13 it covers 122 ppm on its own
+    and the test would pass without re-anchoring."""
     bench = RangingBench(dut, 40.0, -40.0)
-    session = plain_session(bench.frame, margin_cycles=margin_cycles)
+    session = plain_session(bench.frame, margin_cycles=margin_cycles, drift=0)
     drift_cycles = 80e-6 * session.blk_len
     assert blocks * drift_cycles > margin_cycles, "drift too small to need re-anchoring"
     bench.max_cycles = cycles_of(session, blocks) + 6000
@@ -338,10 +360,10 @@ async def host_abort(dut):
     assert aborted, "a's receive window was never open while b answered"
     a_kinds = [(r.type, r.status) for r in bench.session_records("a", 0)]
     assert a_kinds == [(DEFS.RTYPE_TX, DEFS.ST_OK), (DEFS.RTYPE_RX, DEFS.ST_ABORTED)], f"a records {a_kinds}"
-    # without REPORT a failed FINAL receive ends b's attempt at once with its status
+    # b retries a failed FINAL receive, and with one round that is the last attempt
     b_kinds = [(r.type, r.status) for r in bench.session_records("b", 0)][:4]
     assert b_kinds == [(DEFS.RTYPE_RX, DEFS.ST_OK), (DEFS.RTYPE_TX, DEFS.ST_OK), (DEFS.RTYPE_RX, DEFS.ST_NO_FRAME),
-                       (DEFS.RTYPE_RANGE, DEFS.ST_NO_FRAME)], f"b records {b_kinds}"
+                       (DEFS.RTYPE_RANGE, DEFS.ST_RETRY_LIMIT)], f"b records {b_kinds}"
     assert not int(bench.dut.tx_active_a.value)
 
 
@@ -453,3 +475,228 @@ async def host_armed_exchange(dut, ppm_a=0.0, ppm_b=0.0, reply_cycles=7000):
     check = ExchangeCheck(bench, session, key_epochs(session), "a")
     check.check_tof("b", tof, parsed.ra, rb, parsed.da, db)
     return tof
+
+
+async def abort_at_scheduled_arm(dut, offsets=(-3, -2, -1, 0, 1, 2), stay_stopped=True):
+    """ABORT at both ends around the cycle in which each hands its POLL operation to the sequencer.
+
+    The session is started again for every offset, each time at the next block index so that
+    no counter comes back. The hand-over is 64 cycles before the frame or window, and a command
+    whose access phase is that cycle or later finds the operation armed."""
+    bench = RangingBench(dut)
+    first = plain_session(bench.frame, drift=0)
+    bench.max_cycles = 2 * first.slot_len + 2000 * len(offsets)
+    await bench.bring_up({first.index: first.ident})
+    lead = ranging.lead_ticks(bench.frame)
+    arm_lead = ranging.ARM_LEAD_CYCLES * ranging.TICKS_PER_CYCLE
+    outcomes = []
+    for block, offset in enumerate(offsets):
+        initiator = plain_session(bench.frame, drift=0, blk_index=block)
+        responder = initiator.peer()
+        before = {side: len(bench.session_records(side, 0)) for side in "ab"}
+        frames = {side: len(bench.radio.transmissions(side)) for side in "ab"}
+        windows = len(bench.windows["b"])
+        await bench.start_sessions([initiator], [responder], lead_cycles=400)
+
+        # the POLL frame of a starts lead ticks before its RMARKER, b's window M cycles earlier
+        poll = ranging.rmarker_time(initiator, block, 0, 0)
+        arm = {"a": poll - lead - arm_lead,
+               "b": poll - lead - initiator.win_margin * ranging.TICKS_PER_CYCLE - arm_lead}
+        tasks = [cocotb.start_soon(bench.command_at(side, arm[side] + offset * ranging.TICKS_PER_CYCLE,
+                                                    DEFS.CMD_ABORT)) for side in "ab"]
+        for task in tasks:
+            await task
+        await ClockCycles(bench.a.clock, 600)
+        await bench.run(lambda b: True)
+
+        for side, kind in (("a", DEFS.RTYPE_TX), ("b", DEFS.RTYPE_RX)):
+            records = bench.session_records(side, 0)[before[side]:]
+            outcomes.append((side, offset, [str(r) for r in records]))
+            assert len(bench.radio.transmissions(side)) == frames[side], f"{side}: a frame went out after the abort"
+            if offset < 0:
+                assert not records, f"{side}: abort {offset} cycles before the arm, records {outcomes[-1][2]}"
+            else:
+                assert len(records) == 1, f"{side}: abort {offset} cycles after the arm, records {outcomes[-1][2]}"
+            for record in records:
+                assert (record.type, record.status, record.length) == (kind, DEFS.ST_ABORTED, 0), (
+                    f"{side}: abort {offset} cycles after the arm gave {record}")
+        assert len(bench.windows["b"]) == windows, "b opened its POLL window after the abort"
+
+    # the stopped sessions stay silent through their RESP slot, and every reservation is back
+    if stay_stopped:
+        await ClockCycles(bench.a.clock, first.slot_len + 256)
+        await bench.run(lambda b: True)
+    for side in "ab":
+        late = [str(r) for r in bench.session_records(side, 0)[sum(len(o[2]) for o in outcomes if o[0] == side):]]
+        assert not late, f"{side}: records after the session was stopped: {late}"
+        level = await bench.device(side).apb.read(DEFS.REG_FIFO_LEVEL)
+        free = (level >> DEFS.FIFO_FREE_LSB) & ((1 << DEFS.FIFO_LEVEL_W) - 1)
+        assert free == 512, f"{side}: {free} words free after the aborts, FIFO_LEVEL {level:#x}"
+    for side, offset, records in outcomes:
+        bench.dut._log.info("%s abort %+d cycles from the arm: %s", side, offset, records or "no record")
+
+
+async def lost_frame(dut, message):
+    """FINAL or REPORT never arrives: the model's outcome row for that receive at both ends."""
+    report = message == ranging.REPORT
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame, report=report)
+    bench.max_cycles = cycles_of(session) + 6000
+    await bench.bring_up({session.index: session.ident})
+    await bench.start_sessions([session], [session.peer()])
+    sender = "a" if message == ranging.FINAL else "b"
+    slot = ranging.slot_start(session, 0, 0, ranging.message_slot(session, message))
+    bench.mute(sender, slot, slot + session.slot_ticks)
+    air = {(0, 0): ranging.Air(final_lost=message == ranging.FINAL, report_lost=report)}
+    check = ExchangeCheck(bench, session, key_epochs(session), "a", air=air)
+    await bench.run(check.complete)
+    await ClockCycles(bench.a.clock, 512)
+    await bench.run(lambda b: True)
+    check.check_values()
+    assert len(bench.sent[sender]) == 2, f"{sender}: {len(bench.sent[sender])} frames sent"
+
+
+async def stop_sessions(bench):
+    for side in "ab":
+        await bench.device(side).command(DEFS.CMD_ABORT)
+
+
+def restarted(session, blk_index=0):
+    """The same table entry with block blk_index placed afresh by start_sessions."""
+    session.blk_start = 0
+    session.blk_index = blk_index
+    return session
+
+
+async def restarted_session(dut):
+    """A session started again over block indices already used gets no STS counter until new keys."""
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame, gap_slots=1)
+    bench.max_cycles = 3 * cycles_of(session) + 12000
+    await bench.bring_up({session.index: session.ident})
+    await bench.start_sessions([session], [session.peer()])
+    first = ExchangeCheck(bench, session, key_epochs(session), "a")
+    await bench.run(first.complete)
+    first.check_values()
+    await stop_sessions(bench)
+
+    # block 0 again under the same key set: both ends refused, nothing on the air
+    frames = {side: len(bench.radio.transmissions(side)) for side in "ab"}
+    counts = {side: len(bench.session_records(side, session.index)) for side in "ab"}
+    await bench.start_sessions([restarted(session)], [session.peer()])
+    again = ExchangeCheck(bench, session, key_epochs(session), "a", air={(0, 0): ranging.Air(no_keys=True)},
+                          after=counts)
+    await bench.run(again.complete, poll_cycles=64)
+    again.check_values()
+    await stop_sessions(bench)
+    assert {side: len(bench.radio.transmissions(side)) for side in "ab"} == frames, "a refused operation sent chips"
+
+    # a new key set makes block 0 usable again, with its counters from zero
+    new_epoch = EPOCH + 1
+    for side in "ab":
+        await derive_running(bench.device(side), session.index, new_epoch, act_block=0)
+    counts = {side: len(bench.session_records(side, session.index)) for side in "ab"}
+    await bench.start_sessions([restarted(session)], [session.peer()])
+    fresh = ExchangeCheck(bench, session, key_epochs(session, changes=[(0, new_epoch)]), "a", after=counts)
+    await bench.run(fresh.complete)
+    await ClockCycles(bench.a.clock, 512)
+    await bench.run(lambda b: True)
+    fresh.check_values()
+
+
+async def trim_update_held(dut):
+    """The tracker's own trim update from a received frame waits for the end of the exchange."""
+    bench = RangingBench(dut, 40.0, -40.0)
+    session = plain_session(bench.frame)
+    bench.max_cycles = cycles_of(session) + 6000
+    await bench.bring_up({session.index: session.ident})
+    word = TRK.TRK_TRIM_VALUE_LSB // 32
+    for side in "ab":
+        device = bench.device(side)
+        old = await device.apb.read(unit_config(DEFS.UNIT_TRK, word))
+        await device.write_unit(DEFS.UNIT_TRK, word, old | 1 << (TRK.TRK_TRIM_AUTO % 32))
+        gain_word = TRK.TRK_TRIM_GAIN_LSB // 32
+        old = await device.apb.read(unit_config(DEFS.UNIT_TRK, gain_word))
+        shift = TRK.TRK_TRIM_GAIN_LSB % 32
+        await device.write_unit(DEFS.UNIT_TRK, gain_word, old & ~(0xFFFF << shift) | 0x0100 << shift)
+    await bench.start_sessions([session], [session.peer()])
+    check = ExchangeCheck(bench, session, key_epochs(session), "a")
+    await bench.run(check.complete)
+    await ClockCycles(bench.a.clock, 512)
+    await bench.run(lambda b: True)
+    check.check_values()
+
+    # a is in its exchange from the POLL arm to the end of FINAL, b from the POLL to its RANGE
+    final_end = (check.stamp("a", 0, 0, ranging.FINAL)
+                 + ranging.tail_ticks(bench.frame, ranging.MESSAGE_BYTES[ranging.FINAL]))
+    poll_arm = (ranging.rmarker_time(session, 0, 0, 0) - ranging.lead_ticks(bench.frame)
+                - ranging.ARM_LEAD_CYCLES * ranging.TICKS_PER_CYCLE)
+    resp_start = check.stamp("b", 0, 0, ranging.RESP) - ranging.lead_ticks(bench.frame)
+    final_rx_end = (check.stamp("b", 0, 0, ranging.FINAL)
+                    + ranging.tail_ticks(bench.frame, ranging.MESSAGE_BYTES[ranging.FINAL]))
+    for side, first, last in (("a", poll_arm, final_end), ("b", resp_start, final_rx_end)):
+        changes = [(t, code) for t, code in bench.trim[side] if timing.ts_diff(t, bench.start_time[side]) > 0]
+        inside = [(hex(t), code) for t, code in changes if timing.ts_diff(t, first) >= 0
+                  and timing.ts_diff(last, t) >= 0]
+        assert not inside, f"{side}: trim changed during the exchange: {inside}"
+    after = [(t, code) for t, code in bench.trim["a"] if timing.ts_diff(t, final_end) > 0]
+    assert after, f"a: the RESP at -80 ppm never moved the trim code: {bench.trim['a']}"
+    assert timing.ts_diff(after[0][0], final_end) < 400 * ranging.TICKS_PER_CYCLE, (
+        f"a: trim changed at {after[0][0]:#x}, long after the exchange ended at {final_end:#x}")
+
+
+def resp_id_drawing(ident, cslots, wanted, block=0, round_index=0):
+    """A responder identifier whose contention draw in the given round is slot `wanted`."""
+    keys = crypto.kdf(scenarios.ROOT_KEY, ident, EPOCH)
+    for resp_id in range(0x5E55_0000, 0x5E55_0100):
+        if ranging.contention_slot(keys.cont_key, resp_id, block, round_index, cslots) == wanted:
+            return resp_id
+    raise AssertionError(f"no identifier draws contention slot {wanted}")
+
+
+async def contention_exchange(dut, ppm_a, ppm_b, cslots=2):
+    """One round with a contention phase whose draw puts RESP in the last slot, so that the
+    initiator's first contention receive finds nothing and it moves on."""
+    ident = 0x20
+    resp_id = resp_id_drawing(ident, cslots, cslots - 1)
+    return await exchange(dut, ppm_a, ppm_b, ident=ident, cont=True, cslots=cslots, resp_id=resp_id)
+
+
+def hopping_to_round(rounds, wanted, block=1):
+    """A session identifier whose hopping draw for the block is round `wanted`."""
+    for ident in range(0x30, 0x130):
+        keys = crypto.kdf(scenarios.ROOT_KEY, ident & 0xFF, EPOCH)
+        if ranging.hop_round(keys.hop_key, block, rounds) == wanted:
+            return ident & 0xFF
+    raise AssertionError(f"no identifier draws round {wanted}")
+
+
+async def hopping_drawn_round(dut, rounds=2, anchored=False):
+    """Block 0 fails on an empty channel, and both ends meet in block 1 on the drawn round.
+
+    Nothing reaches either end in block 0, so its receive windows stay short and the block
+    simulates quickly. The test ends with the POLL of block 1, which b receives only if it
+    draws the round that a draws. When anchored, only that POLL gets through in block 1, b
+    anchors on it in round 1, and the test ends with the POLL of block 2 on round 0."""
+    bench = RangingBench(dut)
+    ident = hopping_to_round(rounds, rounds - 1)
+    session = plain_session(bench.frame, ident=ident, rounds=rounds, hop=True)
+    blocks = 3 if anchored else 2
+    bench.max_cycles = blocks * cycles_of(session) + 6000
+    await bench.bring_up({session.index: ident})
+    await bench.start_sessions([session], [session.peer()])
+    bench.mute("a", ranging.block_start(session, 0), ranging.block_start(session, 1))
+    bench.mute("b", ranging.block_start(session, 0), ranging.block_start(session, blocks - 1))
+    keys = key_epochs(session)
+    drawn = ranging.block_rounds(session, keys, 0, blocks)
+    wanted = {0: 0, 1: rounds - 1, 2: 0}
+    assert drawn == {block: wanted[block] for block in range(blocks)}, f"model draws {drawn}"
+    air = {(0, 0): ranging.Air(poll_lost=True), (1, rounds - 1): ranging.Air(resp_lost=True)}
+    check = ExchangeCheck(bench, session, keys, "a", blocks=blocks, air=air)
+    for side in "ab":
+        polls = [i for i, e in enumerate(check.expected[side]) if e.block == blocks - 1 and e.message == ranging.POLL]
+        check.expected[side] = check.expected[side][:polls[0] + 1]
+    await bench.run(check.complete)
+    await ClockCycles(bench.a.clock, 64)
+    await bench.run(lambda b: True)
+    check.check_values()
