@@ -325,6 +325,11 @@ data-fer:
 ppm-target:
 	@NPL_PPM_TARGET_FULL=1 $(MAKE) --no-print-directory test-ppm_target
 
+# receive-front tests at their full counts, outside the suite
+.PHONY: rxfront-full
+rxfront-full:
+	@NPL_RXFRONT_FULL=1 $(MAKE) --no-print-directory test-top_rxfront
+
 # mutants: every row of dv/mutants/mutants.tsv in a copy of its own under build/mutants,
 # less the rows of the units in MUTANTS_SKIP (comma-separated)
 MUTANTS_SKIP ?=
