@@ -160,8 +160,9 @@ async def abort_in_sts_then_next_frame(dut):
     record = await bench.rx_record()
     assert record.status == DEFS.ST_ABORTED, f"record {record}, expected ABORTED"
 
-    # re-armed over the data symbols of the aborted frame
-    following = bench.frame_config(n_pre=64, n_sts=1)
+    # re-armed over the data symbols of the aborted frame, with the same format because the
+    # frame-format block refuses writes while a receive is armed
+    following = bench.frame_config(n_pre=64, n_sts=4)
     second = bench.stimulus(following, 0.0, 0.0)
     window = first.cycles + second.cycles + 2048
     await bench.device.arm_rx(SESSION, following.sts_counter, window)
