@@ -50,15 +50,16 @@ async def short_preamble_reset_defaults(dut):
 
 # frames at +40 against -40 ppm over the preamble lengths
 
+# The suite takes two lengths at each sign, the full run every length at both signs.
 SLIP_LENGTHS = [16, 24, 40, 64]
 SLIP_FRACTIONS = [0.0, 0.25, 0.5, 0.75] if FULL else [None]
 
 
-async def slips(dut, tx_ppm, rx_ppm):
+async def slips(dut, tx_ppm, rx_ppm, lengths):
     bench = Playback(dut)
     await bench.start(bench.frame_config())
     faults = []
-    for n_pre in SLIP_LENGTHS:
+    for n_pre in SLIP_LENGTHS if FULL else lengths:
         for fraction in SLIP_FRACTIONS:
             config = bench.frame_config(n_pre=n_pre)
             await bench.device.program_frame(config)
@@ -71,12 +72,12 @@ async def slips(dut, tx_ppm, rx_ppm):
 
 @cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
 async def slips_fast_tx(dut):
-    await slips(dut, PPM_MAX, -PPM_MAX)
+    await slips(dut, PPM_MAX, -PPM_MAX, [16, 40])
 
 
 @cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
 async def slips_slow_tx(dut):
-    await slips(dut, -PPM_MAX, PPM_MAX)
+    await slips(dut, -PPM_MAX, PPM_MAX, [24, 64])
 
 
 # the frame format alone
