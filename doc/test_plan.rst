@@ -440,6 +440,66 @@ Only ``top_ranging.full_round_0ppm`` runs in ``make test``, because one
 exchange takes about 29,000 cycles and the two instances simulate at about
 150 cycles a second. The other ranging tests run with ``make ranging-long``.
 
+Receive front
+-------------
+
+The folder ``top_rxfront`` plays frames of the frame model into one ``npl_top``
+from the sample memory of the clock-offset testbench (``npl_ppm_target_tb``),
+so that no Python runs while a frame plays. The frames pass through the channel
+model and are sampled on the receiver's own clock at 20 dB per pulse and
+amplitude 6, as in the two-instance tests. The host writes the frame-format
+block, the code, SFD and STS tables, the root key and the session keys, and
+never a register of the acquisition, tracker, SFD or first-path blocks, so
+every test runs at the reset settings. A frame counts as received when its RX
+record has status OK, the payload of the frame model and a timestamp within 10
+cm of the true arrival. The true arrival is the system time of the cycle that
+carries sample 0 of the playback, plus the first-path arrival of the RMARKER in
+receiver chips from the channel model. A lost frame is logged with the status
+words of the acquisition, tracker and SFD blocks and, in the 16-symbol test,
+with the result of the model receiver on the same samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Test
+     - Frames
+     - Passes when
+   * - ``short_preamble_reset_defaults``
+     - 16-symbol preambles, P = 508, ends at +40 against -40 ppm, the reverse
+       and random pairs within 40 ppm
+     - at most the allowed number of frames lack a timestamp within 10 cm
+   * - ``slips_fast_tx``, ``slips_slow_tx``
+     - preambles of 16, 24, 40 and 64 symbols at +40 against -40 ppm and the
+       reverse, at a random sub-chip start (four starts each in the full run)
+     - every frame is received
+   * - ``format_only_k127_l4``, ``format_only_k127_l8``,
+       ``format_only_k31_l16``, ``format_only_k31_l32``
+     - 32-symbol preambles of each format at +40 against -40 ppm or the
+       reverse, the host programming the frame format alone, so that the peak
+       tap and the slip delay must follow from it
+     - every frame is received and its clock offset lies within 2 ppm of the
+       true one, which rules out a lock on a wrong coarse branch
+   * - ``abort_in_sts_then_next_frame``
+     - ABORT while the STS of a 64-symbol frame comes in, a receive armed at
+       once, then a second 64-symbol frame in the same window
+     - the aborted receive ends in one ABORTED record, the receive phase,
+       read every 48 cycles, never leaves IDLE or SEARCH over the data
+       symbols of the aborted frame, and the second frame is received
+
+``make test`` runs 8 frames of 16 symbols, the 16- and 40-symbol frames at +40
+against -40 ppm and the 24- and 64-symbol frames at the reverse, two frames of
+the P = 1016 format (one of each sign, which is the lock test at +40 against
+-40 ppm with P = 1016) and one of each other format. ``make rxfront-full`` runs
+300 frames of 16 symbols, every length at both signs with four sub-chip
+starts, and eight frames of each format.
+
+The full run holds the 16-symbol test to the requirement itself, at most 3 of
+300 frames without a timestamp. The reduced count of the suite allows the
+largest number of losses that a receiver losing exactly 1 % of its frames
+exceeds with a probability under 1 %, from the binomial distribution, which is
+1 of 8 frames. The clock-offset target is measured by ``ppm_target``, not here.
+
 Time-of-flight tolerance
 ------------------------
 
