@@ -14,7 +14,7 @@ from npl_model.headers import DEFS, Defs
 
 FULL = os.environ.get("NPL_RXFRONT_FULL", "") == "1"
 
-REGS = Defs(("npl_defs.vh", "npl_regs.vh", "npl_rec.vh", "npl_sfd_regs.vh", "npl_trk_regs.vh", "npl_acq_regs.vh"))
+REGS = Defs(("npl_defs.vh", "npl_sfd_regs.vh"))
 
 LANES = 8
 DEPTH = 16384
@@ -32,14 +32,14 @@ FORMATS = [(127, 2), (127, 3), (31, 4), (31, 5)]
 
 
 def allowed_losses(frames, loss_rate, risk):
-    """Largest loss count that a receiver losing exactly loss_rate of its frames exceeds with
-    probability under risk."""
+    """Largest loss count that a receiver losing exactly loss_rate of its frames exceeds with a
+    probability of at most risk."""
     return int(stats.binom.ppf(1.0 - risk, frames, loss_rate))
 
 
 def offset_pair(index, gen):
-    """Ends at +40 against -40 ppm and the reverse on alternate frames, every fourth frame and
-    the one after it drawn at random inside the range."""
+    """Transmitter and receiver offsets: +40 against -40 ppm and the reverse for the first two
+    frames of every four, random pairs within 40 ppm for the other two."""
     if index % 4 < 2:
         return (PPM_MAX, -PPM_MAX) if index % 2 == 0 else (-PPM_MAX, PPM_MAX)
     return float(gen.uniform(-PPM_MAX, PPM_MAX)), float(gen.uniform(-PPM_MAX, PPM_MAX))
