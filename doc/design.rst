@@ -223,12 +223,17 @@ Streams between units
        ``trk_peak_tap``, ``trk_ppm_vld``, ``trk_ppm``
      - lock, slips, samples held in the realigner, peak tap of the grid and
        the clock offset
+   * - trk
+     - pay
+     - ``trk_slip``, ``trk_slip_dir``, ``trk_drift_rate``
+     - slips and the drift that the realigner adds every cycle (2^-40
+       sample, signed, zero while SLIP_EN is low)
    * - sfd
      - all receive units
      - ``sfd_phase``, ``sfd_mf_mode``, ``sfd_frame_active``
      - receive phase and matched-filter mode
    * - sfd
-     - cir, trk
+     - cir, trk, pay
      - ``sfd_commit_vld``, ``sfd_commit``, ``sfd_zk_*``
      - symbol commit decisions, and with each z_k the difference of the
        later and earlier half of the peak window, the last noise-window sum
@@ -780,9 +785,16 @@ a bank is 128 f + phi ticks, and the first-path power is p[f].
 The preamble run keeps its first-path tap f. The STS run of the same frame
 first asks whether the STS bank holds a path at f, that is whether p[f] or
 \|h[f] + h[f+1]\|^2 / 2 exceeds PRESENT x noise (PRESENT is an fp register).
-If it does, the run takes f as its first-path tap, skipping steps 4 and 5, and
-reports the STS bank there (power, fraction by step 6, peak and noise floor),
-so the STS check compares the two banks on the path that the timestamp uses.
+If it does, the run takes the strongest of the taps f - 1, f and f + 1 (the
+lower tap on a tie) as its first-path tap, skipping steps 4 and 5, and reports
+the STS bank there (power, fraction by step 6, peak and noise floor), so the
+STS check compares the two banks on the path that the timestamp uses. The
+neighbours are taken because the realigner's drift moves the sampling phase
+of the STS by up to one chip against the mean phase of the committed preamble
+symbols. At 80 ppm relative offset a path 0.35 chip before tap f in the
+preamble bank lay 0.8 chip before it in the STS bank, so p[f] held a tenth of
+the STS peak and the ratio test failed a genuine frame
+(``make test-top_review``, ``rx_timestamp_slips_slow_tx``).
 If it does not, or when no tap is kept, the run applies the whole rule to the
 STS bank. The tap is kept until the STS run ends, and an abort or a soft reset
 drops it.
@@ -797,7 +809,7 @@ phase and the phases one step either side, clipped to [-64, 63], and takes the
 lower phase on a tie. The testbench checks this search bit for bit. On noisy
 channels it lands on the exhaustive maximum of the integer energy for about
 99 % of runs and within 3 units for the rest. An STS run at a kept tap reads
-the rows from two taps before it to five rows after it, and one that finds no
+the rows from three taps before it to five rows after it, and one that finds no
 path there makes a second pass with the rule.
 
 ``rrc_abort`` stops a run as the soft reset does. The unit is idle in the next
@@ -946,7 +958,7 @@ rates below were measured on the RTL of the first-path unit and the check
      - not applicable
      - not applicable
    * - genuine, first path 10 dB under the strongest
-     - 15 %
+     - 13 %
      - not applicable
      - not applicable
    * - copy 10 ns early with a wrong STS, 0 dB
@@ -958,9 +970,9 @@ rates below were measured on the RTL of the first-path unit and the check
      - 99 %
      - 4 %
    * - copy at -10 dB
-     - 79 %
+     - 78 %
      - 81 %
-     - 4 %
+     - 5 %
    * - copy at -14 dB
      - 30 %
      - 24 %
@@ -991,6 +1003,57 @@ the decoder is done, which is usually inside a marked symbol, and the next
 frame enters DATA several cycles ahead of its first mark, so a symbol left open
 would take those cycles as a data symbol and shift every soft bit by one.
 
+Rake position
+^^^^^^^^^^^^^
+
+The realigner keeps the tap grid on the transmitter's chips by dropping or
+repeating a sample whenever its drift reaches half a chip, so between two
+slips the sampling phase moves by a whole chip against the grid. The preamble
+CIR, and with it the rake weights, holds the mean sampling phase of the
+committed symbols. Fixed finger lags would therefore meet the data up to one
+chip away from that phase, and for a single path the rake sum falls to 0.91,
+0.68, 0.38 and 0.09 of its size at 1/4, 1/2, 3/4 and 1 chip. The rake instead
+moves its capture lags with the sampling phase of the data.
+
+The payload codec rebuilds the realigner's drift r from the tracker's
+streams. It adds ``trk_drift_rate`` in every cycle, adds one sample for every
+dropped sample and subtracts one for every repeated sample, so that a
+positive rate, which makes the realigner repeat samples, and the slips it
+causes cancel. The sum is kept in units of 2^-40 sample, modulo 256 samples.
+Only differences of r are used, so its start value does not matter. For
+every symbol committed to the preamble bank (``sfd_commit_vld`` with
+``sfd_commit``) the codec adds r to a sum, and when the STS phase begins it
+divides the sum by the count, one quotient bit a cycle, to get the phase c
+of the CIR. The division takes 26 cycles and ends long before DATA.
+
+At lag 0 of every data symbol the rake takes its position p = c - r, rounded
+to 1/64 chip, and splits it into a whole offset o = floor(p) and a fraction
+a = p - o in [0, 63/64]. Every finger captures the matched-filter outputs at
+its lag plus o and plus o + 1, modulo 128, and two rake sums S0 and S1 are
+formed from them with the same weights. The soft value is::
+
+    y = S0 + a (S1 - S0)
+
+rounded, shifted right by SHIFT and clipped as before. A soft bit leaves the
+rake 24 cycles after the last lag of its symbol.
+
+The position is sampled when the symbol's lag-0 mark reaches the rake. At that
+time the samples leaving the realigner lie about 150 chips past the start of
+the symbol, near the middle of the matched-filter windows of fingers around
+the peak tap. A slip that falls inside those windows therefore moves the
+fingers of its symbol either too early or too late, so one soft bit per slip
+loses up to about half its size. At 80 ppm relative offset the drift reaches
+one chip in 98 data symbols. A finger lag within one chip of either end of
+the symbol takes a matched-filter output of the neighbouring window, so
+fingers are valid from lag 1 to lag 125.
+
+TRACK (payload codec word 1) is sampled when a frame enters DATA and holds
+for the frame. With TRACK low, or when no symbol was committed, o and a are
+zero and the rake is the fixed rake. With SLIP_EN low the rate and the slips
+are zero, so the position stays at zero as well. The sum, the count and c
+are cleared while the receive is in IDLE or SEARCH, on an abort and on a
+soft reset. Nothing is carried from one frame to the next.
+
 A data symbol holds 16 pulses, so a coded bit has 12 dB more energy than a
 pulse, and at -10 dB per pulse it has 2 dB. The energy bound below is the
 frame error rate of antipodal coded bits of that energy in white noise,
@@ -1020,18 +1083,6 @@ before the data are counted apart. With its default of 4 frames at each of
      - 0
      - 0
      - 0 of 400
-
-The RTL still falls short of the model at -10 dB, where it also loses PHRs
-near the start of the data. One known loss is that it keeps its rake fingers
-and weights from the preamble CIR for the whole frame, while the realigner
-slips one sample whenever the drift since lock reaches half a chip. The
-sampling phase therefore moves by up to one chip against the CIR from which
-the weights were taken. For a single path the rake sum falls to 0.91, 0.68,
-0.38 and 0.09 of its size at an offset of 1/4, 1/2, 3/4 and 1 chip. At 40 ppm
-the drift is one chip in 195 data symbols, and a frame with the 16-byte payload
-of the test has 344 of them, so the offset sweeps the whole range at least once
-and the loss in coded-bit SNR, averaged over the sampling phase of the CIR,
-is 1.7 dB.
 
 The model derotates with its frequency estimate and resamples the data onto
 the transmitter's chip grid. Its residual frequency error turns the phase
