@@ -9,7 +9,8 @@ from npl_model.headers import DEFS
 from rxfront import (FULL, FORMATS, PPM_MAX, LONGEST_DATA_CYCLES, Playback, allowed_losses, frame_faults,
                      offset_pair)
 
-TIMEOUT_S = 3000
+# simulated time, with room for every frame of a full run to end on its longest PHR
+TIMEOUT_MS = 400 if FULL else 40
 
 # 16-symbol preambles
 #
@@ -22,7 +23,7 @@ SHORT_LOSS = 0.01
 SHORT_RISK = 0.01
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def short_preamble_reset_defaults(dut):
     """16-symbol preambles at 20 dB per pulse with the reset settings, ends up to +40 against
     -40 ppm."""
@@ -70,12 +71,12 @@ async def slips(dut, tx_ppm, rx_ppm, lengths):
     assert not faults, "; ".join(faults)
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def slips_fast_tx(dut):
     await slips(dut, PPM_MAX, -PPM_MAX, [16, 40])
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def slips_slow_tx(dut):
     await slips(dut, -PPM_MAX, PPM_MAX, [24, 64])
 
@@ -107,22 +108,22 @@ async def format_only(dut, k, l_log2, frames, first=0):
     assert not faults, "; ".join(faults)
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def format_only_k127_l4(dut):
     await format_only(dut, *FORMATS[0], 8 if FULL else 1)
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def format_only_k127_l8(dut):
     await format_only(dut, *FORMATS[1], 8 if FULL else 2)
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def format_only_k31_l16(dut):
     await format_only(dut, *FORMATS[2], 8 if FULL else 1, first=1)
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def format_only_k31_l32(dut):
     await format_only(dut, *FORMATS[3], 8 if FULL else 1)
 
@@ -143,7 +144,7 @@ async def wait_phase(bench, phase, max_cycles):
     raise AssertionError(f"receive phase {phase} not reached within {max_cycles} cycles")
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def abort_in_sts_then_next_frame(dut):
     """ABORT while the STS of a 64-symbol frame comes in, a new receive armed at once over the
     data symbols of that frame and the next frame."""
