@@ -372,7 +372,7 @@ one tap would otherwise carry the noise of the other. After the 32 bins the two
 half bins beside the best bin are evaluated too. They recover most of the loss
 of an offset that falls between bins, but the reported bin stays the best of
 the 32. The winning window is the code boundary, and the symbol grid is placed
-so that it lands at the peak-tap register (default 64).
+so that it lands on the peak tap (see Peak tap and slip delay).
 
 A stored symbol is a complete symbol of the search, from tap 0 of the grid to
 tap P - 1. A symbol counts when the search saw its first sample. The search
