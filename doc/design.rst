@@ -1063,8 +1063,10 @@ the same samples into the RTL and into the floating-point receiver of the
 model, over the SNR points and frame counts that its environment sets
 (``NPL_DATA_FER_SNR``, ``NPL_DATA_FER_FRAMES``, ``NPL_DATA_FER_PPM``), with
 the clock offset drawn from +/-40 ppm and a 64-symbol preamble. Frames lost
-before the data are counted apart. With its default of 4 frames at each of
--10 and -4 dB it gave:
+before the data are counted apart. With the rake following the sampling
+phase (TRACK set), 8 frames at -10 dB and 4 at each of -4 and +2 dB
+(``NPL_DATA_FER_FRAMES`` and ``NPL_DATA_FER_SNR`` set so, ``make
+test-data_fer``) gave:
 
 .. list-table::
    :header-rows: 1
@@ -1073,17 +1075,33 @@ before the data are counted apart. With its default of 4 frames at each of
      - Frames
      - RTL errors
      - Model errors
+     - Lost before the data
      - Energy bound
    * - -10 dB
-     - 4
-     - 2
+     - 8
+     - 1
+     - 1
      - 0
      - 0 of 400
    * - -4 dB
      - 4
      - 0
      - 0
+     - 0
      - 0 of 400
+   * - +2 dB
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0 of 400
+
+The RTL and the model lost different frames at -10 dB. With the fixed rake the
+same bench had lost 2 of the first 4 frames at -10 dB against none for the
+model. The PHR is the first 44 data symbols, where the fixed lags met the
+data at the sampling phase reached since the centre of the committed symbols,
+up to a chip away from the CIR at 40 ppm, and a block that short cannot
+average that loss over a sweep as the payload does.
 
 The model derotates with its frequency estimate and resamples the data onto
 the transmitter's chip grid. Its residual frequency error turns the phase
