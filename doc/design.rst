@@ -1779,6 +1779,77 @@ taken by the next request. A flush takes priority over a start in the same
 cycle, and the round controller asserts it on an abort, a zeroization and a
 soft reset.
 
+Timing
+^^^^^^
+
+Each unit of the round controller is synthesized alone at the slow corner
+against 16.03 ns, default build (8 sessions), with a fifth of the period at
+its ports (``make synth-<unit>``, ``syn/npl_unit.sdc``). Every unit meets the
+clock by the layout estimate, which is the figure that must be positive. The
+static estimate times ideal clocks and unsized cells and is given for
+reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Make target
+     - Cells
+     - Registers
+     - Slack (ns)
+     - Static slack (ns)
+   * - ``npl_rrc_seq``
+     - ``make synth-rrc_seq``
+     - 4,091
+     - 912
+     - 0.91
+     - -0.18
+   * - ``npl_rrc_sched``
+     - ``make synth-rrc_sched``
+     - 28,590
+     - 4,713
+     - 0.01
+     - -1.67
+   * - ``npl_rrc_pick``
+     - ``make synth-rrc_pick``
+     - 1,699
+     - 300
+     - 3.92
+     - 5.78
+   * - ``npl_rrc_xchg``
+     - ``make synth-rrc_xchg``
+     - 18,859
+     - 3,834
+     - 0.08
+     - -0.48
+   * - ``npl_rrc_tof``
+     - ``make synth-rrc_tof``
+     - 4,142
+     - 627
+     - 0.53
+     - 0.04
+   * - ``npl_rrc_aes``
+     - ``make synth-rrc_aes``
+     - 2,203
+     - 419
+     - 3.98
+     - 3.30
+   * - ``npl_rrc`` (all of the above)
+     - ``make synth-rrc``
+     - 55,348
+     - 10,083
+     - 0.06
+     - -2.00
+
+The small slacks of the scheduler, the exchange and the whole block are not a
+shortage. Synthesis builds each path just fast enough for the clock and spends
+the rest on area, and it reports that a build for speed would leave about
+5.5 ns on the scheduler and 8.6 ns on the exchange. The longest paths are the
+SESS_START check of the scheduler (two chained products of the session words
+into the comparison that sets the refusal), the window arithmetic of its
+planner, the interval subtractions of the exchange and the key-block compare
+of the sequencer. None of them needed a pipeline stage or a serial form.
+
 Keys and counters
 -----------------
 

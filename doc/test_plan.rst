@@ -58,6 +58,22 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        RETRY_LIMIT), POLL window widened by the time since the anchor
      - initiator and responder, REPORT on and off, round limit before the
        retry limit
+   * - exchange outcomes
+     - ``rrc``, ``rrc_small``
+     - a contention responder retries after a FINAL for another responder and
+       after a lost FINAL, with a new draw and its RESP after the new anchor;
+       a FINAL with STS_FAIL ends the exchange only when it names this
+       responder; AUTH_FAIL of a REPORT with no ToF; the words of failed
+       RANGE records (Ra, Da, Db and the flags of the ending attempt) from
+       the session words and frame times
+     - FINAL transmission late, REPORT tag altered, STS_FAIL with the own and
+       another RESP_ID
+   * - refused STS key on a receive
+     - ``rrc``, ``rrc_small``
+     - RX record KEY_NOT_READY with LEN 0, one ``rrc_abort`` pulse, no abort
+       count, reservation released, receiver off within two cycles
+     - refusal before the window opens, inside an open window, and the flag
+       of the operation before in the cycle after ``rrc_sts_arm``
    * - key activation block
      - ``key``
      - a pending set becomes active at the first scheduled boundary whose
