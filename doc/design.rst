@@ -223,12 +223,17 @@ Streams between units
        ``trk_peak_tap``, ``trk_ppm_vld``, ``trk_ppm``
      - lock, slips, samples held in the realigner, peak tap of the grid and
        the clock offset
+   * - trk
+     - pay
+     - ``trk_slip``, ``trk_slip_dir``, ``trk_drift_rate``
+     - slips and the drift that the realigner adds every cycle (2^-40
+       sample, signed, zero while SLIP_EN is low)
    * - sfd
      - all receive units
      - ``sfd_phase``, ``sfd_mf_mode``, ``sfd_frame_active``
      - receive phase and matched-filter mode
    * - sfd
-     - cir, trk
+     - cir, trk, pay
      - ``sfd_commit_vld``, ``sfd_commit``, ``sfd_zk_*``
      - symbol commit decisions, and with each z_k the difference of the
        later and earlier half of the peak window, the last noise-window sum
@@ -367,7 +372,7 @@ one tap would otherwise carry the noise of the other. After the 32 bins the two
 half bins beside the best bin are evaluated too. They recover most of the loss
 of an offset that falls between bins, but the reported bin stays the best of
 the 32. The winning window is the code boundary, and the symbol grid is placed
-so that it lands at the peak-tap register (default 64).
+so that it lands on the peak tap (see Peak tap and slip delay).
 
 A stored symbol is a complete symbol of the search, from tap 0 of the grid to
 tap P - 1. A symbol counts when the search saw its first sample. The search
@@ -407,10 +412,51 @@ DTHR/16 is the normal threshold in units of the expected noise energy of a
 bin, and the strong threshold lies 16 times (12 dB) higher. The floor is taken
 over all symbols read, not the last one alone, because a floor from one symbol
 varies by about 5% and nearly doubles the false alarms at the normal
-threshold. The stored values are 4-bit rails after a shift of QSHIFT, which
-should leave the correlator noise at about 1.4 quantizer steps a rail (QSHIFT
-10 with 8 LSB of converter noise a rail), or about 4 per stored value with one
-segment and 2 with two. The winning window is the code boundary, and the
+threshold.
+
+The stored values are rounded, half up, after a right shift and clipped to
+-7 to 7 on each rail, and a shift of 0 takes no rounding. The samples reach the
+matched filter in the 10-bit tracker word with the converter's most
+significant bit on top (times 16 for the 6-bit converter), so the figures below
+hold for every converter width at the same noise against full scale. QSHIFT is
+the shift of a whole symbol of the length-127 code. At QSHIFT 10 it leaves the
+correlator noise at about 1.4 quantizer steps a rail with 8 LSB of noise a rail
+at the 6-bit converter, or about 4 per stored value. A segment with fewer
+pulses takes a smaller shift, clipped at 0, so that a clean frame at high SNR
+still fills several steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Segment
+     - Shift
+     - Noise at -15 dB per pulse
+   * - K = 127, P = 508
+     - whole symbol, 127 pulses
+     - QSHIFT
+     - 1.4 steps a rail
+   * - K = 127, P = 1016
+     - half code, 63 or 64 pulses
+     - QSHIFT - 1
+     - 2.0 steps a rail
+   * - K = 31, P = 124, 248 or 496
+     - whole symbol, 31 pulses
+     - QSHIFT - 2
+     - 2.8 steps a rail
+   * - K = 31, P = 992
+     - half code, 15 or 16 pulses
+     - QSHIFT - 2
+     - 2.0 steps a rail
+
+The pulse counts are those of the default codes, whose chips are all nonzero,
+and a loaded code of another weight moves the figures. With a shift of 10 a
+half code of the length-31 code at 20 dB per pulse and the amplitude of the
+top-level tests (about 1,230) would store about one step and pass neither
+test. With 8 it stores about 4.8 steps, and the strong test passes at the
+second stored symbol. The shift is taken when the search starts and held until
+it ends. The length-31 formats do not meet the acquisition figure, see the
+acquisition budget. The winning window is the code boundary, and the
 symbol grid is placed so that it lands on the peak tap (see Peak tap and slip
 delay).
 
@@ -428,8 +474,11 @@ symbols, or by the normal test. The strong floor is at least P / 2, so that a
 lone stored value (at most 98 with 4-bit rails) passes it for no W and no P
 while DTHR is 200 or more.
 
-The normal test takes the floor as at least 2 n P, half of the noise that
-QSHIFT is chosen for, with one segment or two. Under that the
+The normal test takes the floor as at least 2 n P, where n counts stored
+symbols whether they hold one segment or two. That is 2 per value with one
+segment and 1 with two, about half of the noise energy at -15 dB per pulse of
+the length-127 code with the rounding noise counted (0.49 for P = 508) and less
+in the other formats. Under that the
 stored values are not limited by noise, and the normal test would measure the
 candidate against the quantization alone. This is the case on the STS and data
 symbols of a frame at high SNR. Their pulses, one in every 8 chips, put the
@@ -459,9 +508,10 @@ The branch is then range checked. When the magnitude of the coarse frequency
 exceeds 104 ppm (frequency times RATIO against the limit), the segment angle is
 moved one turn toward zero and the frequency is computed again, once. The
 limit is the 80 ppm of one end at +40 ppm and the other at -40 ppm plus 24 ppm
-for the error of the adjacent-period angle, which was 7 to 11 ppm at 25 dB per
-pulse near 80 ppm. A limit of 88 ppm turned the correct branch of such frames
-to about -65 ppm. A wrong branch lies one segment turn (RATIO/P in frequency,
+for the error of the adjacent-period angle, which at high SNR near 80 ppm is a
+bias of several ppm that the search does not yet remove. A limit of 88 ppm
+turned the correct branch of such frames to about -65 ppm
+(``make test-top_review``, rx_timestamp_slips_fast_tx). A wrong branch lies one segment turn (RATIO/P in frequency,
 151.4 ppm for P = 508 on channel 5) from the true offset. The frequency word
 holds +-150 ppm on channel 5 and wraps beyond, so a wrong branch at true
 offset f is seen at f +- 151.4 less one wrap of 300.4 ppm, and the check
@@ -645,18 +695,19 @@ block, after the latch of the next window, so that window pairs its offset
 with the d it was formed under, or is left out when the correction slipped
 inside it.
 
-Corrections are made only in the fine stage, because a correction slip moves
-the pulse on the grid while a drift slip keeps it in place. One made during
-accumulation would spread the preamble CIR over two taps against the STS
-bank. A correction due at the fine decision lands within about 20 cycles of
+Corrections are made only in the fine stage. Between drift slips the pulse
+sweeps one sample of the grid, and the drift slips keep that range in place,
+while a correction moves it. One made during accumulation would spread the
+preamble CIR over two taps against the STS bank. A correction due at the fine decision lands within about 20 cycles of
 the lock, in the symbol that ACC_SKIP leaves out. From the lock on the
 accumulator runs at the fine rate, whose error moves the pulse by under
 0.001 sample a symbol. With the reset settings the fine stage measures seven
 z_k in two blocks, with the short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0)
-four in one block, and after a strong detection two. A 16-symbol preamble
-after a normal detection at NMIN 4 (about symbol 8 at 25 dB and 80 ppm) is
-locked at about symbol 14.5 with the short-preamble settings and has had its
-correction by then. The sums and a division
+four in one block, and after a strong detection two. The coarse stage takes
+about 2.4 symbols after the detection and the fine stage with the
+short-preamble settings about 6.2, or 4.2 after a strong detection, so a
+16-symbol preamble reaches its SFD only when the detection comes by about
+symbol 6 (symbol 8 after a strong detection). The sums and a division
 in progress are cleared at every coarse step and whenever the receive phase
 is IDLE or SEARCH, and the latch while the realigner is unlocked.
 
@@ -786,9 +837,16 @@ a bank is 128 f + phi ticks, and the first-path power is p[f].
 The preamble run keeps its first-path tap f. The STS run of the same frame
 first asks whether the STS bank holds a path at f, that is whether p[f] or
 \|h[f] + h[f+1]\|^2 / 2 exceeds PRESENT x noise (PRESENT is an fp register).
-If it does, the run takes f as its first-path tap, skipping steps 4 and 5, and
-reports the STS bank there (power, fraction by step 6, peak and noise floor),
-so the STS check compares the two banks on the path that the timestamp uses.
+If it does, the run takes the strongest of the taps f - 1, f and f + 1 (the
+lower tap on a tie) as its first-path tap, skipping steps 4 and 5, and reports
+the STS bank there (power, fraction by step 6, peak and noise floor), so the
+STS check compares the two banks on the path that the timestamp uses. The
+neighbours are taken because the realigner's drift moves the sampling phase
+of the STS by up to one chip against the mean phase of the committed preamble
+symbols. At 80 ppm relative offset a path 0.35 chip before tap f in the
+preamble bank lay 0.8 chip before it in the STS bank, so p[f] held a tenth of
+the STS peak and the ratio test failed a genuine frame
+(``make test-top_review``, ``rx_timestamp_slips_slow_tx``).
 If it does not, or when no tap is kept, the run applies the whole rule to the
 STS bank. The tap is kept until the STS run ends, and an abort or a soft reset
 drops it.
@@ -803,7 +861,7 @@ phase and the phases one step either side, clipped to [-64, 63], and takes the
 lower phase on a tie. The testbench checks this search bit for bit. On noisy
 channels it lands on the exhaustive maximum of the integer energy for about
 99 % of runs and within 3 units for the rest. An STS run at a kept tap reads
-the rows from two taps before it to five rows after it, and one that finds no
+the rows from three taps before it to five rows after it, and one that finds no
 path there makes a second pass with the rule.
 
 ``rrc_abort`` stops a run as the soft reset does. The unit is idle in the next
@@ -952,7 +1010,7 @@ rates below were measured on the RTL of the first-path unit and the check
      - not applicable
      - not applicable
    * - genuine, first path 10 dB under the strongest
-     - 15 %
+     - 13 %
      - not applicable
      - not applicable
    * - copy 10 ns early with a wrong STS, 0 dB
@@ -964,9 +1022,9 @@ rates below were measured on the RTL of the first-path unit and the check
      - 99 %
      - 4 %
    * - copy at -10 dB
-     - 79 %
+     - 78 %
      - 81 %
-     - 4 %
+     - 5 %
    * - copy at -14 dB
      - 30 %
      - 24 %
@@ -1027,22 +1085,61 @@ before the data are counted apart. With its default of 4 frames at each of
      - 0
      - 0 of 400
 
-The RTL still falls short of the model at -10 dB, where it also loses PHRs
-near the start of the data. One known loss is that it keeps its rake fingers
-and weights from the preamble CIR for the whole frame, while the realigner
-slips one sample whenever the drift since lock reaches half a chip. The
-sampling phase therefore moves by up to one chip against the CIR from which
-the weights were taken. For a single path the rake sum falls to 0.91, 0.68,
-0.38 and 0.09 of its size at an offset of 1/4, 1/2, 3/4 and 1 chip. At 40 ppm
-the drift is one chip in 195 data symbols, and a frame with the 16-byte payload
-of the test has 344 of them, so the offset sweeps the whole range at least once
-and the loss in coded-bit SNR, averaged over the sampling phase of the CIR,
-is 1.7 dB.
-
 The model derotates with its frequency estimate and resamples the data onto
 the transmitter's chip grid. Its residual frequency error turns the phase
 over the payload, and the demodulator has no phase tracking, so the last
 symbols of a frame lose much of their energy at -10 dB per pulse.
+
+Rake position
+^^^^^^^^^^^^^
+
+The realigner keeps the tap grid on the transmitter's chips by dropping or
+repeating a sample whenever its drift reaches half a chip, so between two
+slips the sampling phase moves by a whole chip against the grid. The preamble
+CIR, and with it the rake weights, holds the mean sampling phase of the
+committed symbols. Fixed finger lags would therefore meet the data up to one
+chip away from that phase, and for a single path the rake sum falls to 0.91,
+0.68, 0.38 and 0.09 of its size at 1/4, 1/2, 3/4 and 1 chip. The rake instead
+moves its capture lags with the sampling phase of the data.
+
+The payload codec rebuilds the realigner's drift r from the tracker's
+streams. It adds ``trk_drift_rate`` in every cycle, adds one sample for every
+dropped sample and subtracts one for every repeated sample, so that a
+positive rate, which makes the realigner repeat samples, and the slips it
+causes cancel. The sum is kept in units of 2^-40 sample, modulo 256 samples.
+Only differences of r are used, so its start value does not matter. For
+every symbol committed to the preamble bank (``sfd_commit_vld`` with
+``sfd_commit``) the codec adds r to a sum, and when the STS phase begins it
+divides the sum by the count, one quotient bit a cycle, to get the phase c
+of the CIR. The division takes 26 cycles and ends long before DATA.
+
+At lag 0 of every data symbol the rake takes its position p = c - r, rounded
+to 1/64 chip, and splits it into a whole offset o = floor(p) and a fraction
+a = p - o in [0, 63/64]. Every finger captures the matched-filter outputs at
+its lag plus o and plus o + 1, modulo 128, and two rake sums S0 and S1 are
+formed from them with the same weights. The soft value is::
+
+    y = S0 + a (S1 - S0)
+
+rounded, shifted right by SHIFT and clipped as before. A soft bit leaves the
+rake 24 cycles after the last lag of its symbol.
+
+The position is sampled when the symbol's lag-0 mark reaches the rake. At that
+time the samples leaving the realigner lie about 150 chips past the start of
+the symbol, near the middle of the matched-filter windows of fingers around
+the peak tap. A slip that falls inside those windows therefore moves the
+fingers of its symbol either too early or too late, so one soft bit per slip
+loses up to about half its size. At 80 ppm relative offset the drift reaches
+one chip in 98 data symbols. A finger lag within one chip of either end of
+the symbol takes a matched-filter output of the neighbouring window, so
+fingers are valid from lag 1 to lag 125.
+
+TRACK (payload codec word 1) is sampled when a frame enters the STS phase and
+holds for the frame. With TRACK low, or when no symbol was committed, o and a are
+zero and the rake is the fixed rake. With SLIP_EN low the rate and the slips
+are zero, so the position stays at zero as well. The sum, the count and c
+are cleared while the receive is in IDLE or SEARCH, on an abort and on a
+soft reset. Nothing is carried from one frame to the next.
 
 Transmit path
 -------------
@@ -2127,11 +2224,11 @@ and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
 accumulated. With the reset values and a detection that is not strong this
 adds up to about 22 symbols at P = 508. At high SNR the strong test declares
 the preamble at the second stored symbol that the preamble fills, and the fine
-stage then takes one pair with no skip. On the clock-offset bench with the reset
-values at 20 dB per pulse, ``acq_det`` came 4.3 symbols into a 16-symbol
-preamble on most frames (5.3 and 6.3 on two of eight), the coarse step 2.4
-symbols later and the lock 12.9 to 14.9 symbols in (``make test-ppm_target``,
-``short_preamble_frames``). Because an
+stage then takes one pair over D = 2 with no skip. On the clock-offset bench
+with the reset values at 20 dB per pulse, ``acq_det`` came 4.3 or 5.3 symbols
+into a 16-symbol preamble, the coarse step 2.4 symbols later and the lock 10.9
+to 11.9 symbols in, and all 6 frames reported a timestamp (``make
+test-ppm_target``, ``short_preamble_frames``). Because an
 empty SFD symbol never becomes the reference, the frame is
 still received when accumulation starts as late as the first SFD symbol, with
 the CIR then taken from the +1 symbols of the SFD. A detection later than

@@ -177,6 +177,12 @@ module npl_acq #(
   wire [NPL_TAP_W:0] sym_len = {4'd0, code_len} << spacing_log2;
   wire long_code = (sym_len >= 11'd512);
 
+  // A segment with fewer pulses takes a smaller shift: one bit less for a half code of the
+  // length-127 code, two less for the length-31 code in either form.
+  wire [1:0] shift_cut = ~code_len[NPL_FRM_K_W-1] ? 2'd2 : {1'b0, long_code};
+  wire [NPL_ACQ_QSHIFT_W-1:0] qshift_seg = (qshift > {2'b00, shift_cut}) ? qshift - {2'b00, shift_cut} :
+                                           {NPL_ACQ_QSHIFT_W{1'b0}};
+
   // stage one
   wire cand_vld;
   wire [NPL_TAP_W-1:0] cand_tap;
@@ -219,7 +225,7 @@ module npl_acq #(
       .enable   (searching),
       .period   (sym_len),
       .long_code(long_code),
-      .qshift   (qshift),
+      .qshift   (qshift_seg),
       .seg_vld  (pre_vld),
       .seg_tap  (acq_mf_tap),
       .seg_i    (acq_seg_i),

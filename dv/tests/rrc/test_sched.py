@@ -89,10 +89,27 @@ async def run_until(bench, done, limit):
     raise AssertionError(f"condition not reached in {limit} cycles: {bench.records}")
 
 
+def wrap_time(bench, cycles):
+    """Start the bench's system time so that it wraps through 2^40 the given cycles after start."""
+    bench.time0 = ((1 << 40) - (cycles + bench.cycle + 1) * TICKS_PER_CYCLE) & TS_MASK
+
+
 @cocotb.test()
 async def initiator_slot_timing_and_retry(dut):
     """POLL times and counters per round, RESP windows, retry and RETRY_LIMIT."""
+    await initiator_slot_timing(dut)
+
+
+@cocotb.test()
+async def initiator_rounds_across_time_wrap(dut):
+    """As above, with the system time wrapping between the two rounds of the first block."""
+    await initiator_slot_timing(dut, wrap=lambda session: 5000 + 3 * session.slot_len - 200)
+
+
+async def initiator_slot_timing(dut, wrap=None):
     bench = RrcBench(dut, watchdog=400000)
+    if wrap is not None:
+        wrap_time(bench, wrap(Session(0)))
     await bench.start()
     session = Session(bench.now)
     configure(bench, session)
@@ -103,6 +120,9 @@ async def initiator_slot_timing_and_retry(dut):
     await bench.cycles(200)
 
     polls = [(7, 0), (7, 1), (8, 0)]
+    if wrap is not None:
+        times = [time for _, _, time in bench.tx_arms[:3]]
+        assert times[0] > times[1], f"no wrap between the rounds: {[hex(t) for t in times]}"
     for (cycle, immediate, time), (block, rnd) in zip(bench.tx_arms, polls):
         expect = (session.slot_start(block, rnd, 0) + session.reply) & TS_MASK
         assert not immediate
@@ -210,7 +230,19 @@ def le32(value):
 @cocotb.test()
 async def initiator_exchange_without_report(dut):
     """POLL, an accepted RESP, FINAL with Ra, Da, RESP_ID and its tag, then RANGE OK."""
+    await initiator_exchange(dut)
+
+
+@cocotb.test()
+async def initiator_exchange_across_time_wrap(dut):
+    """As above, with the system time wrapping between POLL and RESP, so that Ra spans it."""
+    await initiator_exchange(dut, wrap=lambda session: 5000 + session.slot_len + 100)
+
+
+async def initiator_exchange(dut, wrap=None):
     bench = RrcBench(dut, watchdog=400000)
+    if wrap is not None:
+        wrap_time(bench, wrap(Session(0)))
     await bench.start()
     session = Session(bench.now, retry=0, rounds=1)
     key = bytes(range(16))
@@ -226,6 +258,8 @@ async def initiator_exchange_without_report(dut):
     e_final = (session.slot_start(block, rnd, 2) + session.reply) & TS_MASK
     tx_poll = e_poll & ~0x7F
     rx_resp = (e_resp + 3456) & TS_MASK
+    if wrap is not None:
+        assert rx_resp < tx_poll, f"no wrap between POLL {tx_poll:#x} and RESP {rx_resp:#x}"
     resp = bytes([2, session.ident, block & 0xFF, rnd]) + le32(session.resp_id)
     bench.frames.append(message_frame(bench, resp, rx_resp))
 
