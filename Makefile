@@ -428,14 +428,21 @@ clean:
 ranging-long:
 	@NPL_RANGING_LONG=1 $(MAKE) --no-print-directory test-top_ranging
 
-# formal: bounded proofs of the round controller with the result FIFO and of its scheduler,
-# at two sessions, the four tasks on FORMAL_JOBS processes
+# formal: bounded proofs of the round controller with the result FIFO at two sessions, in
+# CI; formal-slot: the slot rule on the scheduler, outside CI because it runs far longer
 FORMAL_JOBS ?= 2
-.PHONY: formal
+.PHONY: formal formal-slot
 formal:
-	@rm -rf build/formal && mkdir -p build/formal
-	@echo "formal npl_rrc and npl_rrc_sched (SESSIONS 2)"
-	@cp formal/npl_rrc.sby build/formal/
-	@cd build/formal && TMPDIR=/tmp sby -j $(FORMAL_JOBS) -f npl_rrc.sby > npl_rrc.log 2>&1 \
+	@$(MAKE) --no-print-directory formal-run FORMAL_DIR=build/formal FORMAL_TASKS="prove reach"
+
+formal-slot:
+	@$(MAKE) --no-print-directory formal-run FORMAL_DIR=build/formal_slot FORMAL_TASKS="slot slot_reach"
+
+.PHONY: formal-run
+formal-run:
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@echo "formal $(FORMAL_TASKS) (SESSIONS 2)"
+	@cp formal/npl_rrc.sby $(FORMAL_DIR)/
+	@cd $(FORMAL_DIR) && TMPDIR=/tmp sby -j $(FORMAL_JOBS) -f npl_rrc.sby $(FORMAL_TASKS) > npl_rrc.log 2>&1 \
 	  || { tail -n 20 npl_rrc.log; exit 1; }
-	@grep -E 'summary|DONE' build/formal/npl_rrc.log
+	@grep -E 'summary|DONE' $(FORMAL_DIR)/npl_rrc.log

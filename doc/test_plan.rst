@@ -673,9 +673,12 @@ here. The tests compute the weights from the recorded intervals.
 Formal proofs
 -------------
 
-``make formal`` runs four bounded tasks of ``formal/npl_rrc.sby`` at
-SESSIONS = 2, two at a time (``FORMAL_JOBS``). An undecided task fails the
-target.
+``formal/npl_rrc.sby`` holds four bounded tasks at SESSIONS = 2. ``make
+formal`` runs prove and reach, two at a time (``FORMAL_JOBS``), and is the
+target for CI: it passed in 317 s of wall time (139 s and 73 s of processor
+time) on a machine with a load of about 20. ``make formal-slot`` runs slot and
+slot_reach, which take far longer (below), so they stay outside CI. An
+undecided task fails its target.
 
 .. list-table::
    :header-rows: 1
@@ -740,7 +743,10 @@ reaches the POLL of the initiator and the RESP of the responder after its
 anchor, with retries, hopping draws, contention draws and both sessions in
 play. FINAL and REPORT need about 42 cycles and are not reached, so their
 transmissions are checked in simulation only, by the concurrent assertions of
-the bound checkers.
+the bound checkers. slot_reach reached both covers in about 5 minutes. The
+slot task had checked 30 steps without a failure after 16 minutes and has not
+yet completed its 34 steps in one run, so ``make formal-slot`` is not a
+passing target yet.
 
 Simulators and coverage
 -----------------------

@@ -1,4 +1,4 @@
-# make formal copies this file to build/formal and runs it there, so paths start from that folder
+# make formal and make formal-slot copy this file to a folder two levels under the repository and run it there, so paths start from that folder
 [tasks]
 prove rrc
 reach rrc

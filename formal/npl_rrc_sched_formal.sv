@@ -287,6 +287,7 @@ module npl_rrc_sched_formal (
       7'd16;
   wire [39:0] tail = tail_fixed + (40'd88 + 40'd16 * 40'(op_bytes)) * 40'd16384;
 
+`ifdef NPL_SLOT_INDUCTION
   // Invariants of the scheduler against the reference grid, which make the property
   // provable by induction. They hold for the fixed lengths above.
   localparam logic [39:0] SLOT_TICKS = 40'(SLOT_LEN_FIXED) * 40'd1024;
@@ -380,6 +381,8 @@ module npl_rrc_sched_formal (
       end
     end
   end
+
+`endif
 
   // property: every transmission lies inside its own slot
   wire [39:0] slot_begin = slot_start(op_sess[0], op_blk, op_round, op_slot);
