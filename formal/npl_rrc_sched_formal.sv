@@ -321,6 +321,11 @@ module npl_rrc_sched_formal (
     if (rst_n) begin
       assert (pl_sess < 3'd2 && held_sess < 3'd2 && u_sched.op_sess < 3'd2 && !u_sched.stale_q);
       assert ((u_sched.start_q & u_sched.run_q) == '0);
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (u_sched.start_q[s]) assert (!u_sched.need_q[s] && !(held && held_sched && held_sess == s));
+      end
+      if (u_sched.pl_state == 4'd9) assert (!(held && held_sched && held_sess == pl_sess));
+      if (u_sched.pl_state != PL_IDLE) assert (!u_sched.need_q[pl_sess[0]] && !u_sched.plan_q[pl_sess[0]]);
       if (u_sched.pl_state == 4'd9) assert (!u_sched.run_q[pl_sess[0]]);
       if (u_sched.pl_state != PL_IDLE && u_sched.pl_state != 4'd1 && u_sched.pl_state != 4'd9) begin
         assert (u_sched.run_q[pl_sess[0]] && u_sched.pl_state <= PL_HOP);
