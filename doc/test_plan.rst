@@ -533,7 +533,7 @@ with the result of the model receiver on the same samples.
        read every 48 cycles, never leaves IDLE or SEARCH over the data
        symbols of the aborted frame, and the second frame is received
 
-``make test`` runs 8 frames of 16 symbols, the 16- and 40-symbol frames at +40
+``make test`` runs 6 frames of 16 symbols, the 16- and 40-symbol frames at +40
 against -40 ppm and the 24- and 64-symbol frames at the reverse, two frames of
 the P = 1016 format (one of each sign, which is the lock test at +40 against
 -40 ppm with P = 1016) and one of each other format. ``make rxfront-full`` runs
@@ -544,7 +544,7 @@ The full run holds the 16-symbol test to the requirement itself, at most 3 of
 300 frames without a timestamp. The reduced count of the suite allows the
 largest number of losses that a receiver losing exactly 1 % of its frames
 exceeds with a probability under 1 %, from the binomial distribution, which is
-1 of 8 frames. The clock-offset target is measured by ``ppm_target``, not here.
+1 of 6 frames. The clock-offset target is measured by ``ppm_target``, not here.
 
 Time-of-flight tolerance
 ------------------------

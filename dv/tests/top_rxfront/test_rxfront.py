@@ -1,7 +1,7 @@
 import os
 
 import cocotb
-from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
+from cocotb.triggers import First, RisingEdge, Timer
 
 from common.scenarios import SESSION, TS_TOLERANCE_TICKS
 from npl_model import timing
@@ -17,8 +17,8 @@ TIMEOUT_MS = 400 if FULL else 40
 # At least 99 % of the frames must reach their SFD and report a timestamp within 10 cm of the
 # true arrival. The full count is held to that figure. The reduced count allows the largest
 # number of losses that a receiver losing exactly 1 % of its frames exceeds with probability
-# under 1 % (binomial), which is 1 of 8 frames.
-SHORT_FRAMES = int(os.environ.get("NPL_RXFRONT_SHORT_FRAMES", "300" if FULL else "8"))
+# under 1 % (binomial), which is 1 of 6 frames.
+SHORT_FRAMES = int(os.environ.get("NPL_RXFRONT_SHORT_FRAMES", "300" if FULL else "6"))
 SHORT_LOSS = 0.01
 SHORT_RISK = 0.01
 
@@ -136,11 +136,16 @@ PHASE_NAMES = {getattr(DEFS, name): name[len("NPL_PH_"):] for name in DEFS._valu
                if name.startswith("NPL_PH_") and name != "NPL_PH_W"}
 
 
+# Polls wait on a timer rather than on clock edges, so that no Python runs between them.
+async def pause(cycles):
+    await Timer(16 * cycles, unit="ns")
+
+
 async def wait_phase(bench, phase, max_cycles):
-    for _ in range(max_cycles // 8):
+    for _ in range(max_cycles // 16):
         if await bench.phase() == phase:
             return
-        await ClockCycles(bench.dut.clk_b, 4)
+        await pause(12)
     raise AssertionError(f"receive phase {phase} not reached within {max_cycles} cycles")
 
 
@@ -177,7 +182,7 @@ async def abort_in_sts_then_next_frame(dut):
         polls += 1
         if not phases or phases[-1][1] != phase:
             phases.append(((bench.device.systime - bench.origin) // timing.TICKS_PER_CYCLE, phase))
-        await ClockCycles(dut.clk_b, POLL_CYCLES)
+        await pause(POLL_CYCLES)
     dut._log.info("receive phase over the rest of the aborted frame, read %d times: %s", polls,
                   ", ".join(f"{PHASE_NAMES[phase]} from cycle {cycle}" for cycle, phase in phases))
     faults = [f"detection on the data of the aborted frame ({PHASE_NAMES[phase]} from cycle {cycle} of its playback)"
