@@ -412,14 +412,53 @@ DTHR/16 is the normal threshold in units of the expected noise energy of a
 bin, and the strong threshold lies 16 times (12 dB) higher. The floor is taken
 over all symbols read, not the last one alone, because a floor from one symbol
 varies by about 5% and nearly doubles the false alarms at the normal
-threshold. The stored values are 4-bit rails after a shift of QSHIFT, which
-should leave the correlator noise of the length-127 code at about 1.4
-quantizer steps a rail (QSHIFT 10 with 8 LSB of converter noise a rail), or
-about 4 per stored value. A segment with fewer pulses takes a smaller shift,
-one bit less for a half code and two less for the length-31 code (three for
-its half code), so that a clean frame at high SNR still fills several steps.
-With the reset QSHIFT a half-code segment of the length-31 code at 20 dB per
-pulse would otherwise store about one step and pass neither test.
+threshold.
+
+The stored values are rounded, half up, after a right shift and clipped to
+-7 to 7 on each rail, and a shift of 0 takes no rounding. The samples reach the
+matched filter in the 10-bit tracker word with the converter's most
+significant bit on top (times 16 for the 6-bit converter), so the figures below
+hold for every converter width at the same noise against full scale. QSHIFT is
+the shift of a whole symbol of the length-127 code. At QSHIFT 10 it leaves the
+correlator noise at about 1.4 quantizer steps a rail with 8 LSB of noise a rail
+at the 6-bit converter, or about 4 per stored value. A segment with fewer
+pulses takes a smaller shift, clipped at 0, so that a clean frame at high SNR
+still fills several steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Segment
+     - Shift
+     - Noise at -15 dB per pulse
+   * - K = 127, P = 508
+     - whole symbol, 127 pulses
+     - QSHIFT
+     - 1.4 steps a rail
+   * - K = 127, P = 1016
+     - half code, 63 or 64 pulses
+     - QSHIFT - 1
+     - 2.0 steps a rail
+   * - K = 31, P = 124, 248 or 496
+     - whole symbol, 31 pulses
+     - QSHIFT - 2
+     - 2.8 steps a rail
+   * - K = 31, P = 992
+     - half code, 15 or 16 pulses
+     - QSHIFT - 2
+     - 2.0 steps a rail
+
+The pulse counts are those of the default codes, whose chips are all nonzero,
+and a loaded code of another weight moves the figures. With a shift of 10 a
+half code of the length-31 code at 20 dB per pulse and the amplitude of the
+top-level tests (about 1,230) would store about one step and pass neither
+test. With 8 it stores about 4.8 steps, and the strong test passes at the
+second stored symbol. The shift is taken when the search starts and held until
+it ends. The length-31 formats do not meet the acquisition figure, see the
+acquisition budget. The winning window is the code boundary, and the
+symbol grid is placed so that it lands on the peak tap (see Peak tap and slip
+delay).
 
 The window's own values are left out of F. At high SNR they hold most of the
 stored energy, and a floor that contains the preamble itself held the strong
@@ -435,8 +474,11 @@ symbols, or by the normal test. The strong floor is at least P / 2, so that a
 lone stored value (at most 98 with 4-bit rails) passes it for no W and no P
 while DTHR is 200 or more.
 
-The normal test takes the floor as at least 2 n P, at most half of the noise
-that QSHIFT is chosen for in every format. Under that the
+The normal test takes the floor as at least 2 n P, where n counts stored
+symbols whether they hold one segment or two. That is 2 per value with one
+segment and 1 with two, about half of the noise energy at -15 dB per pulse of
+the length-127 code with the rounding noise counted (0.49 for P = 508) and less
+in the other formats. Under that the
 stored values are not limited by noise, and the normal test would measure the
 candidate against the quantization alone. This is the case on the STS and data
 symbols of a frame at high SNR. Their pulses, one in every 8 chips, put the
@@ -1013,6 +1055,41 @@ the decoder is done, which is usually inside a marked symbol, and the next
 frame enters DATA several cycles ahead of its first mark, so a symbol left open
 would take those cycles as a data symbol and shift every soft bit by one.
 
+A data symbol holds 16 pulses, so a coded bit has 12 dB more energy than a
+pulse, and at -10 dB per pulse it has 2 dB. The energy bound below is the
+frame error rate of antipodal coded bits of that energy in white noise,
+decoded by the model, on 400 frames. ``make test-data_fer`` plays
+the same samples into the RTL and into the floating-point receiver of the
+model, over the SNR points and frame counts that its environment sets
+(``NPL_DATA_FER_SNR``, ``NPL_DATA_FER_FRAMES``, ``NPL_DATA_FER_PPM``), with
+the clock offset drawn from +/-40 ppm and a 64-symbol preamble. Frames lost
+before the data are counted apart. With its default of 4 frames at each of
+-10 and -4 dB it gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR per pulse
+     - Frames
+     - RTL errors
+     - Model errors
+     - Energy bound
+   * - -10 dB
+     - 4
+     - 2
+     - 0
+     - 0 of 400
+   * - -4 dB
+     - 4
+     - 0
+     - 0
+     - 0 of 400
+
+The model derotates with its frequency estimate and resamples the data onto
+the transmitter's chip grid. Its residual frequency error turns the phase
+over the payload, and the demodulator has no phase tracking, so the last
+symbols of a frame lose much of their energy at -10 dB per pulse.
+
 Rake position
 ^^^^^^^^^^^^^
 
@@ -1057,47 +1134,12 @@ one chip in 98 data symbols. A finger lag within one chip of either end of
 the symbol takes a matched-filter output of the neighbouring window, so
 fingers are valid from lag 1 to lag 125.
 
-TRACK (payload codec word 1) is sampled when a frame enters DATA and holds
-for the frame. With TRACK low, or when no symbol was committed, o and a are
+TRACK (payload codec word 1) is sampled when a frame enters the STS phase and
+holds for the frame. With TRACK low, or when no symbol was committed, o and a are
 zero and the rake is the fixed rake. With SLIP_EN low the rate and the slips
 are zero, so the position stays at zero as well. The sum, the count and c
 are cleared while the receive is in IDLE or SEARCH, on an abort and on a
 soft reset. Nothing is carried from one frame to the next.
-
-A data symbol holds 16 pulses, so a coded bit has 12 dB more energy than a
-pulse, and at -10 dB per pulse it has 2 dB. The energy bound below is the
-frame error rate of antipodal coded bits of that energy in white noise,
-decoded by the model, on 400 frames. ``make test-data_fer`` plays
-the same samples into the RTL and into the floating-point receiver of the
-model, over the SNR points and frame counts that its environment sets
-(``NPL_DATA_FER_SNR``, ``NPL_DATA_FER_FRAMES``, ``NPL_DATA_FER_PPM``), with
-the clock offset drawn from +/-40 ppm and a 64-symbol preamble. Frames lost
-before the data are counted apart. With its default of 4 frames at each of
--10 and -4 dB it gave:
-
-.. list-table::
-   :header-rows: 1
-
-   * - SNR per pulse
-     - Frames
-     - RTL errors
-     - Model errors
-     - Energy bound
-   * - -10 dB
-     - 4
-     - 2
-     - 0
-     - 0 of 400
-   * - -4 dB
-     - 4
-     - 0
-     - 0
-     - 0 of 400
-
-The model derotates with its frequency estimate and resamples the data onto
-the transmitter's chip grid. Its residual frequency error turns the phase
-over the payload, and the demodulator has no phase tracking, so the last
-symbols of a frame lose much of their energy at -10 dB per pulse.
 
 Transmit path
 -------------
@@ -2111,11 +2153,11 @@ and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
 accumulated. With the reset values and a detection that is not strong this
 adds up to about 22 symbols at P = 508. At high SNR the strong test declares
 the preamble at the second stored symbol that the preamble fills, and the fine
-stage then takes one pair with no skip. On the clock-offset bench with the reset
-values at 20 dB per pulse, ``acq_det`` came 4.3 symbols into a 16-symbol
-preamble on most frames (5.3 and 6.3 on two of eight), the coarse step 2.4
-symbols later and the lock 12.9 to 14.9 symbols in (``make test-ppm_target``,
-``short_preamble_frames``). Because an
+stage then takes one pair over D = 2 with no skip. On the clock-offset bench
+with the reset values at 20 dB per pulse, ``acq_det`` came 4.3 or 5.3 symbols
+into a 16-symbol preamble, the coarse step 2.4 symbols later and the lock 10.9
+to 11.9 symbols in, and all 6 frames reported a timestamp (``make
+test-ppm_target``, ``short_preamble_frames``). Because an
 empty SFD symbol never becomes the reference, the frame is
 still received when accumulation starts as late as the first SFD symbol, with
 the CIR then taken from the +1 symbols of the SFD. A detection later than

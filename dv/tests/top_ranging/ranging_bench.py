@@ -1,4 +1,6 @@
 import logging
+import os
+from dataclasses import replace
 
 import cocotb
 import numpy as np
@@ -17,6 +19,10 @@ TS_TOLERANCE_TICKS = scenarios.TS_TOLERANCE_TICKS
 RX_FLAG_BITS = (DEFS.RX_FLAG_NLOS, DEFS.RX_FLAG_MPATH, DEFS.RX_FLAG_CLIP)
 LOG = logging.getLogger("cocotb.ranging")
 FAILED_RX = (DEFS.ST_NO_FRAME, DEFS.ST_SFD_TIMEOUT, DEFS.ST_CRC_ERROR, DEFS.ST_STS_FAIL, DEFS.ST_PHR_ERROR)
+
+# The requirements' 16-symbol preamble; a longer one separates a scheduling fault from a
+# frame that the receiver loses.
+PREAMBLE_SYMBOLS = int(os.environ.get("NPL_RANGING_NPRE", "16"))
 
 
 class Sent:
@@ -54,9 +60,16 @@ class RangingBench(scenarios.Bench):
         self.start_time = {}
         self.keys = {}
         self.cycles = 0
+        self.muted = []
+        self.checks = []
+        for receiver in "ab":
+            self.filter_link(receiver)
 
     def device(self, side):
         return self.a if side == "a" else self.b
+
+    def frame_config(self, payload=b"nopal frame", counter=0x10, n_sts=1, key=None):
+        return replace(super().frame_config(payload, counter, n_sts, key), n_pre=PREAMBLE_SYMBOLS)
 
     def link_to(self, side):
         return self.link_ba if side == "a" else self.link_ab
@@ -64,6 +77,33 @@ class RangingBench(scenarios.Bench):
     @property
     def channel_delay_s(self):
         return LINE_DELAY_S + self.link_ab.first_path_delay_s
+
+    # lost frames
+
+    def filter_link(self, receiver):
+        link = self.radio.link[receiver]
+        sender = "b" if receiver == "a" else "a"
+        push = link.push
+
+        def filtered(times, chips):
+            if not self.is_muted(sender):
+                push(times, chips)
+
+        link.push = filtered
+
+    def mute(self, sender, first, last):
+        """Chips that sender puts out while its system time lies in [first, last] never arrive."""
+        self.muted.append((sender, first & timing.TS_MASK, last & timing.TS_MASK))
+
+    def is_muted(self, sender):
+        if not self.muted:
+            return False
+        try:
+            now = self.device(sender).systime
+        except ValueError:
+            return False
+        return any(side == sender and timing.ts_diff(now, first) >= 0 and timing.ts_diff(last, now) >= 0
+                   for side, first, last in self.muted)
 
     # bring-up
 
@@ -203,9 +243,23 @@ class RangingBench(scenarios.Bench):
                 await self.pump(side, words_per_poll, pop_gap_cycles)
             if hook is not None:
                 await hook(self)
+            for check in self.checks:
+                fault = check.prefix_fault()
+                if fault is not None:
+                    check.log_records()
+                    for side in "ab":
+                        await self.log_status(side)
+                    raise AssertionError(fault)
             if done(self):
                 return
             if self.cycles > self.max_cycles:
+                for side in "ab":
+                    LOG.info("%s windows: %s", side, " ".join(
+                        f"{w.opened:#x}-{w.closed:#x}" if w.closed is not None else f"{w.opened:#x}-"
+                        for w in self.windows[side]))
+                    LOG.info("%s frames sent at: %s", side, " ".join(f"{s.rmarker_systime:#x}" for s in self.sent[side]))
+                    LOG.info("%s records: %s", side, " | ".join(str(r) for _, r in self.records[side]))
+                    await self.log_status(side)
                 summary = "; ".join(f"{side}: " + " ".join(str(r) for _, r in self.records[side][-8:]) for side in "ab")
                 state = []
                 for side in "ab":
@@ -217,8 +271,51 @@ class RangingBench(scenarios.Bench):
                 raise AssertionError(f"watchdog: {self.cycles} cycles without the expected records ({summary}); "
                                      + "; ".join(state))
 
+    async def log_status(self, side):
+        """Unit status words that tell why a receive ended as it did."""
+        device = self.device(side)
+        words = {}
+        for name, unit, count in (("acq", DEFS.UNIT_ACQ, 4), ("trk", DEFS.UNIT_TRK, 4), ("sfd", DEFS.UNIT_SFD, 4),
+                                  ("sts", DEFS.UNIT_STS, 3), ("pay", DEFS.UNIT_PAY, 3), ("key", DEFS.UNIT_KEY, 4),
+                                  ("rrc", DEFS.UNIT_RRC, 4)):
+            values = []
+            for word in range(count):
+                values.append(f"{await device.read_status(unit, word):08x}")
+            words[name] = " ".join(values)
+        LOG.info("%s status at %#x: %s", side, device.systime, "; ".join(f"{k} {v}" for k, v in words.items()))
+
     def session_records(self, side, index):
         return [r for _, r in self.records[side] if r.session == index]
+
+    def frame_sent_at(self, side, stamp):
+        """The frame on the air whose RMARKER gives the TX timestamp stamp."""
+        for sent in self.sent[side]:
+            if timing.tx_timestamp(sent.rmarker_systime) == stamp:
+                return sent
+        return None
+
+    async def command_at(self, side, systime, *bits):
+        """CTRL write whose access phase is the cycle in which sfd_systime equals systime."""
+        device = self.device(side)
+        while True:
+            await RisingEdge(device.clock)
+            await ReadOnly()
+            now = device.systime
+            if timing.ts_diff(now, (systime - 2 * ranging.TICKS_PER_CYCLE) & timing.TS_MASK) >= 0:
+                break
+        assert now == (systime - 2 * ranging.TICKS_PER_CYCLE) & timing.TS_MASK, (
+            f"{side}: command at {systime:#x} asked for too late (now {now:#x})")
+        value = 0
+        for bit in bits:
+            value |= 1 << bit
+        task = cocotb.start_soon(device.apb.write(DEFS.REG_CTRL, value))
+        await RisingEdge(device.clock)
+        await RisingEdge(device.clock)
+        await ReadOnly()
+        access = device.systime
+        assert int(getattr(self.dut, f"penable_{side}").value) == 1 and access == systime, (
+            f"{side}: command access phase at {access:#x}, wanted {systime:#x}")
+        await task
 
     def tx_records(self, side):
         return [r for _, r in self.records[side] if r.type == DEFS.RTYPE_TX and r.status == DEFS.ST_OK]
@@ -298,8 +395,9 @@ class ExchangeCheck:
     """Compares the records of one session at both ends with the model, value by value."""
 
     def __init__(self, bench, session, keys, init_side, resp_index=None, first_block=None, blocks=1, air=None,
-                 attempt_base=0):
+                 attempt_base=0, after=None):
         first_block = session.blk_index if first_block is None else first_block
+        self.after = after or {"a": 0, "b": 0}
         self.bench = bench
         self.session = session
         self.keys = keys
@@ -313,21 +411,43 @@ class ExchangeCheck:
                                  ranging.exchange_records(session, keys, first_block, blocks, air)))
         self.stamps = {}
         self.tofs = []
+        bench.checks.append(self)
 
     def index(self, side):
         return self.session.index if side == self.init_side else self.resp_index
 
+    def seen(self, side):
+        """The session's records at one end, from the first one of this check."""
+        return self.bench.session_records(side, self.index(side))[self.after[side]:]
+
     def complete(self, bench):
-        return all(len(bench.session_records(side, self.index(side))) >= len(self.expected[side]) for side in "ab")
+        return all(len(self.seen(side)) >= len(self.expected[side]) for side in "ab")
 
     def kinds(self, side):
         return " ".join(f"{e.type}/{e.status}" for e in self.expected[side])
 
+    def log_records(self):
+        for side in "ab":
+            LOG.info("%s session %d records: %s", side, self.index(side), " | ".join(str(r) for r in self.seen(side)))
+            LOG.info("%s model: %s", side, " | ".join(e.describe() for e in self.expected[side]))
+            LOG.info("%s windows: %s", side, " ".join(f"{w.opened:#x}-{w.closed:#x}" if w.closed is not None
+                                                      else f"{w.opened:#x}-" for w in self.bench.windows[side]))
+            LOG.info("%s frames sent at: %s", side, " ".join(f"{s.rmarker_systime:#x}" for s in self.bench.sent[side]))
+
+    def prefix_fault(self):
+        """Types and statuses of the records so far, so that a long run stops at its first fault."""
+        for side in "ab":
+            for record, want in zip(self.seen(side), self.expected[side]):
+                if record.type != want.type or (want.status is not None and record.status != want.status):
+                    return f"{side}: record {record}, the model expects {want.describe()}"
+        return None
+
     def check_sequence(self):
         """The first records of each end against the model; a session runs on into later blocks."""
+        self.log_records()
         for side in "ab":
             expected = self.expected[side]
-            seen = self.bench.session_records(side, self.index(side))[:len(expected)]
+            seen = self.seen(side)[:len(expected)]
             listing = " | ".join(str(r) for r in seen)
             assert len(seen) == len(expected), (
                 f"{side} session {self.index(side)}: {len(seen)} records, the model expects {len(expected)} "
@@ -345,28 +465,21 @@ class ExchangeCheck:
     def check_values(self):
         """Transmitted chips, timestamps, payloads and RANGE words, in the order they were written."""
         self.check_sequence()
-        sent_index = {side: {} for side in "ab"}
-        for side in "ab":
-            count = 0
-            for _, record in self.bench.records[side]:
-                if record.type == DEFS.RTYPE_TX and record.status == DEFS.ST_OK:
-                    sent_index[side][id(record)] = count
-                    count += 1
 
         # timestamps first, because FINAL and REPORT bytes depend on them
         for side in "ab":
-            seen = self.bench.session_records(side, self.index(side))
+            seen = self.seen(side)
             for record, want in zip(seen, self.expected[side]):
                 if want.message and record.status == DEFS.ST_OK and record.type in (DEFS.RTYPE_TX, DEFS.RTYPE_RX):
                     stamp = tx_timestamp(record) if record.type == DEFS.RTYPE_TX else RxRecord(record).timestamp
                     self.stamps[(side, want.block, want.round_index, want.message)] = stamp
 
         for side in "ab":
-            seen = self.bench.session_records(side, self.index(side))
+            seen = self.seen(side)
             flags = {}
             for record, want in zip(seen, self.expected[side]):
                 if record.type == DEFS.RTYPE_TX and record.status == DEFS.ST_OK:
-                    self.check_tx(side, record, want, sent_index[side][id(record)])
+                    self.check_tx(side, record, want)
                 elif record.type == DEFS.RTYPE_RX and record.status == DEFS.ST_OK:
                     self.check_rx(side, record, want)
                     rx = RxRecord(record)
@@ -387,9 +500,10 @@ class ExchangeCheck:
             responder = side == self.resp_side
             anchor = self.bench.start_time.get(side)
             last_poll = None
-            seen = self.bench.session_records(side, self.index(side))
+            seen = self.seen(side)
             for record, want in zip(seen, self.expected[side]):
-                if want.type != DEFS.RTYPE_RX or want.message is None:
+                # a receive refused for its keys opens no window
+                if want.type != DEFS.RTYPE_RX or want.message is None or record.status == DEFS.ST_KEY_NOT_READY:
                     continue
                 if responder and want.message == ranging.POLL:
                     if last_poll is None:
@@ -472,13 +586,12 @@ class ExchangeCheck:
         poll_rx = self.stamp(side, want.block, want.round_index, ranging.POLL)
         return (poll_rx + want.slot * session.slot_ticks) & timing.TS_MASK
 
-    def check_tx(self, side, record, want, order):
-        sent = self.bench.sent[side]
-        assert order < len(sent), f"{side}: TX record {record} without a frame on the air"
-        on_air = sent[order]
+    def check_tx(self, side, record, want):
         stamp = tx_timestamp(record)
-        assert stamp == timing.tx_timestamp(on_air.rmarker_systime), (
-            f"{side}: TX timestamp {stamp:#x}, RMARKER sent at {on_air.rmarker_systime:#x}")
+        on_air = self.bench.frame_sent_at(side, stamp)
+        assert on_air is not None, (
+            f"{side}: TX record {record} without a frame on the air whose RMARKER gives its timestamp "
+            f"(RMARKERs at {[hex(s.rmarker_systime) for s in self.bench.sent[side]]})")
         programmed = self.programmed_time(side, want)
         assert stamp == timing.tx_timestamp(programmed), (
             f"{side}: {want.describe()} sent at {stamp:#x}, the schedule puts its RMARKER at {programmed:#x}")
@@ -501,15 +614,8 @@ class ExchangeCheck:
                 f"({timing.ticks_to_m(error):.3f} m) from the true arrival")
 
     def partner_frame(self, other, want):
-        order = 0
-        for _, record in self.bench.records[other]:
-            if record.type == DEFS.RTYPE_TX and record.status == DEFS.ST_OK:
-                if record.session == self.index(other):
-                    stamp = tx_timestamp(record)
-                    if self.stamps.get((other, want.block, want.round_index, want.message)) == stamp:
-                        return self.bench.sent[other][order] if order < len(self.bench.sent[other]) else None
-                order += 1
-        return None
+        stamp = self.stamps.get((other, want.block, want.round_index, want.message))
+        return None if stamp is None else self.bench.frame_sent_at(other, stamp)
 
     def check_range(self, side, record, want, flags):
         words = record.words
@@ -519,10 +625,12 @@ class ExchangeCheck:
         if want.status != DEFS.ST_OK:
             assert (words[5] & ranging.RANGE_INFO_FIXED) == (info & ranging.RANGE_INFO_FIXED), (
                 f"{side}: RANGE word 5 {words[5]:#010x}, the model expects {info:#010x}")
-            if not responder and want.status != ranging.RETRY_LIMIT:
-                ra, da = self.initiator_intervals(want.block, want.round_index)
-                assert (words[1], words[3]) == (ra, da), (
-                    f"{side}: RANGE {record} after a failed REPORT, Ra and Da from the model {ra:#x} {da:#x}")
+            expected = self.failed_range_words(side, want)
+            names = ["ToF", "Ra", "Rb", "Da", "Db", None, "peer RESP_ID"]
+            for name, got, value in zip(names, words, expected):
+                if name is not None:
+                    assert got == value, (
+                        f"{side}: RANGE {name} {got:#x} of a failed attempt, the model gives {value:#x} ({record})")
             return
         ra, da = self.initiator_intervals(want.block, want.round_index)
         if responder:
@@ -536,6 +644,26 @@ class ExchangeCheck:
         names = ["ToF", "Ra", "Rb", "Da", "Db", "exchange word", "peer RESP_ID"]
         for name, got, value in zip(names, words, expected):
             assert got == value, f"{side}: RANGE {name} {got:#x}, the model gives {value:#x} (record {record})"
+
+    def failed_range_words(self, side, want):
+        """Only the intervals that this end measured itself in the attempt that ended."""
+        done = {(e.type, e.message) for e in self.expected[side]
+                if (e.block, e.round_index) == (want.block, want.round_index) and e.status == DEFS.ST_OK}
+        block, round_index = want.block, want.round_index
+        if side == self.resp_side:
+            db = 0
+            if (DEFS.RTYPE_TX, ranging.RESP) in done:
+                db = ranging.interval(self.stamp(side, block, round_index, ranging.RESP),
+                                      self.stamp(side, block, round_index, ranging.POLL))
+            return [0, 0, 0, 0, db, None, self.session.resp_id]
+        ra = da = peer = 0
+        if (DEFS.RTYPE_RX, ranging.RESP) in done:
+            resp_rx = self.stamp(side, block, round_index, ranging.RESP)
+            ra = ranging.interval(resp_rx, self.stamp(side, block, round_index, ranging.POLL))
+            peer = self.session.resp_id
+            if (DEFS.RTYPE_TX, ranging.FINAL) in done:
+                da = ranging.interval(self.stamp(side, block, round_index, ranging.FINAL), resp_rx)
+        return [0, ra, 0, da, 0, None, peer]
 
     def check_tof(self, side, tof, ra, rb, da, db):
         true_ticks = ranging.true_tof_ticks(self.bench.channel_delay_s)

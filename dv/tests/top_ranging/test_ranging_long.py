@@ -1,6 +1,7 @@
 import cocotb
 
 import ranging_scenarios as scenarios
+from npl_model import ranging
 
 # simulated-time limits, a little over the cycle watchdog of each run
 ROUND_MS = 1.5
@@ -13,8 +14,18 @@ async def full_round_report_0ppm(dut):
 
 
 @cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
-async def full_round_40ppm(dut):
+async def full_round_report_40ppm(dut):
     await scenarios.exchange(dut, 40.0, -40.0, report=True)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def full_round_40ppm_contention(dut):
+    await scenarios.contention_exchange(dut, 40.0, -40.0)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def full_round_0ppm_contention(dut):
+    await scenarios.contention_exchange(dut, 0.0, 0.0)
 
 
 @cocotb.test(timeout_time=8 * BLOCK_MS, timeout_unit="ms")
@@ -90,3 +101,33 @@ async def host_armed_exchange_0ppm(dut):
 @cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
 async def host_armed_exchange_40ppm(dut):
     await scenarios.host_armed_exchange(dut, 40.0, -40.0)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def abort_at_scheduled_arm(dut):
+    await scenarios.abort_at_scheduled_arm(dut)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def lost_final(dut):
+    await scenarios.lost_frame(dut, ranging.FINAL)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def lost_report(dut):
+    await scenarios.lost_frame(dut, ranging.REPORT)
+
+
+@cocotb.test(timeout_time=2 * BLOCK_MS, timeout_unit="ms")
+async def restarted_session_one_key_set(dut):
+    await scenarios.restarted_session(dut)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def trim_update_held_40ppm(dut):
+    await scenarios.trim_update_held(dut)
+
+
+@cocotb.test(timeout_time=3 * BLOCK_MS, timeout_unit="ms")
+async def hopping_after_anchor(dut):
+    await scenarios.hopping_drawn_round(dut, anchored=True)
