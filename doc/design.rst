@@ -2058,7 +2058,7 @@ and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
 accumulated. With the reset values and a detection that is not strong this
 adds up to about 22 symbols at P = 508. At high SNR the strong test declares
 the preamble at the second stored symbol that the preamble fills, and the fine
-stage then takes one pair with no skip. On the clock-offset bench with the reset
+stage then takes one pair over D = 2 with no skip. On the clock-offset bench with the reset
 values at 20 dB per pulse, ``acq_det`` came 4.3 symbols into a 16-symbol
 preamble on most frames (5.3 and 6.3 on two of eight), the coarse step 2.4
 symbols later and the lock 12.9 to 14.9 symbols in (``make test-ppm_target``,
