@@ -627,16 +627,26 @@ For each measured z_k the tracker adds, on its shared multiplier:
 The ratio Re(z conj(dz)) / \|z\|^2 is 1.82 x for the reference pulse and a
 two-tap window, within 2 % up to one sample and 4 % at 1.2 samples, and it is
 monotonic up to 1.5 samples, so G = 35/64 sample turns it into the offset.
-The accumulator should hold minus the offset, and at the end of a block the
-correction
+The accumulator should hold minus the offset from the target x_t, and at the
+end of a block the correction
 
-    c = -g (G S_p + S_w) / S_e
+    c = -g ((G S_p + S_w) / S_e - x_t)
 
 in 2^-8 sample is formed by a long division of magnitudes at one bit a cycle
 (10 quotient bits, a quotient of 2 samples or more taken as 1023) beside the
 sequencer, and clipped to one sample either way. Both terms carry the weights
 of the signal energy, and the noise-window energy removes the noise bias of
 \|z\|^2. A block with S_e at most S_z / 8, or negative, makes no correction.
+The target x_t is a quarter sample before the window centre, toward the peak
+tap. Between drift slips the pulse sweeps one sample of the grid, so the
+preamble CIR holds its average position while the one-symbol STS bank holds
+the position of its own moment. A target on the window centre put the average
+halfway between two taps, and the STS bank then often held the path on the
+other tap, about 8 dB under its peak at the preamble's tap, which failed the
+STS power-ratio test of genuine frames at 80 ppm. With the quarter-sample
+target the pulse sweeps from 0.75 sample early to 0.25 sample late, where a
+two-tap window loses at most 4.7 dB.
+
 The gain g is 1 for the first block when its signal is at least 6 dB over the
 window noise (5 S_e >= 4 S_z), 1/2 for a weaker first block, and 1/4 for a
 second block. c is added to d in the drift adder in the cycle after the
@@ -649,8 +659,9 @@ inside it.
 Corrections are made only in the fine stage. Between drift slips the pulse
 sweeps one sample of the grid, and the drift slips keep that range in place,
 while a correction moves it. One made during accumulation would spread the
-preamble CIR over two taps against the STS bank. A correction due at the fine decision lands within about 20 cycles of
-the lock, in the symbol that ACC_SKIP leaves out. From the lock on the
+preamble CIR over two taps against the STS bank. The fine decision waits for the correction of the block it closes,
+about 12 cycles, so that every correction slips before the lock and none falls
+inside a committed symbol, where it would smear that symbol over two taps. From the lock on the
 accumulator runs at the fine rate, whose error moves the pulse by under
 0.001 sample a symbol. With the reset settings the fine stage measures seven
 z_k in two blocks, with the short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0)

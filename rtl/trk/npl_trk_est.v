@@ -120,6 +120,7 @@ module npl_trk_est (
   localparam [5:0] ST_OFF_N3 = 6'd35;
   localparam [5:0] ST_OFF_BLOCK = 6'd36;
   localparam [5:0] ST_OFF_W = 6'd37;
+  localparam [5:0] ST_OFF_HOLD = 6'd38;
 
   integer k;
 
@@ -347,8 +348,12 @@ module npl_trk_est (
   wire [OFF_REM_W-1:0] off_trial = {{(OFF_REM_W - OFF_S_W) {1'b0}}, off_den} << off_step;
   wire off_take = off_rem >= off_trial;
 
-  // c = -g (G Sp + Sw) / Se in 2^-8 sample, g of 1, 1/2 or 1/4, clipped to one sample
-  wire signed [OFF_D_W+1:0] off_c_full = div_neg_x ? $signed({4'd0, off_quo}) : -$signed({4'd0, off_quo});
+  // c = -g ((G Sp + Sw) / Se - x_t) in 2^-8 sample, g of 1, 1/2 or 1/4, clipped to one sample. The target
+  // x_t holds the pulse a quarter sample from the window centre toward the peak tap, so that the preamble
+  // first path lies near a tap and not between two, where the STS bank taken at another point of the
+  // drift can hold it on the other tap.
+  localparam signed [OFF_D_W+1:0] OFF_TARGET = -14'sd64;
+  wire signed [OFF_D_W+1:0] off_c_full = (div_neg_x ? $signed({4'd0, off_quo}) : -$signed({4'd0, off_quo})) + OFF_TARGET;
   wire signed [OFF_D_W+1:0] off_c_gain = off_c_full >>> div_gain;
   wire signed [OFF_D_W+1:0] off_limit_wide = {{(OFF_D_W - 8) {1'b0}}, OFF_LIMIT};
   wire signed [9:0] off_c = (off_c_gain > off_limit_wide) ? $signed(OFF_LIMIT) :
@@ -929,14 +934,22 @@ module npl_trk_est (
             off_step  <= 4'd9;
           end
           if (off_decide) begin
+            state <= ST_OFF_HOLD;
+          end else begin
+            state <= off_then_fit ? ST_FIT_ADD : ST_IDLE;
+          end
+        end
+
+        // The lock waits for the correction of a block that the fine decision closed, so that its slips come
+        // before the accumulation and not inside a committed symbol.
+        ST_OFF_HOLD: begin
+          if (!div_run && !div_done) begin
             off_decide <= 1'b0;
             mul_a      <= {{(MUL_A_W - ANG_W - 20) {off_fine_mean[ANG_W+3]}}, off_fine_mean, 16'd0};
             mul_b      <= recip_b;
             mul_shift  <= fine_shift;
             resume     <= ST_FINE_SET;
             state      <= ST_WAIT;
-          end else begin
-            state <= off_then_fit ? ST_FIT_ADD : ST_IDLE;
           end
         end
 

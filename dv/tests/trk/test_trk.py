@@ -493,7 +493,8 @@ def timing_model(block, first=True):
     num = 140 * sum_p
     quotient = 1023 if abs(num) >= sum_e << 10 else abs(num) // sum_e
     x = -quotient if num < 0 else quotient
-    full = -x
+    # the loop holds the pulse a quarter sample early in the window
+    full = -x - 64
     c = full if first else full >> 2
     return max(-256, min(256, c))
 
@@ -532,8 +533,8 @@ async def timing_run(dut, offset, noise=0.0):
 
 @cocotb.test()
 async def timing_loop_late_pulse(dut):
-    """A pulse 0.75 sample late in the peak window: the first block moves d to minus the offset, which
-    drops one sample at once."""
+    """A pulse 0.75 sample late in the peak window: the first block moves d a sample below the quarter-sample
+    target, which drops one sample at once."""
     bench, expected, count, last, slips = await timing_run(dut, 0.75)
     assert expected is not None and count >= 1, "no correction"
     assert abs(last - (expected >> 2)) <= 1, f"correction {last} (2^-6 sample), expected {expected >> 2}"
@@ -542,7 +543,7 @@ async def timing_loop_late_pulse(dut):
 
 @cocotb.test()
 async def timing_loop_early_pulse(dut):
-    """A pulse 0.3 sample early: d moves to +0.3 and no slip is needed."""
+    """A pulse 0.3 sample early, near the quarter-sample target: d moves to +0.05 and no slip is needed."""
     bench, expected, count, last, slips = await timing_run(dut, -0.3)
     assert expected is not None and count >= 1, "no correction"
     assert abs(last - (expected >> 2)) <= 1, f"correction {last} (2^-6 sample), expected {expected >> 2}"
