@@ -676,16 +676,26 @@ For each measured z_k the tracker adds, on its shared multiplier:
 The ratio Re(z conj(dz)) / \|z\|^2 is 1.82 x for the reference pulse and a
 two-tap window, within 2 % up to one sample and 4 % at 1.2 samples, and it is
 monotonic up to 1.5 samples, so G = 35/64 sample turns it into the offset.
-The accumulator should hold minus the offset, and at the end of a block the
-correction
+The accumulator should hold minus the offset from the target x_t, and at the
+end of a block the correction
 
-    c = -g (G S_p + S_w) / S_e
+    c = -g ((G S_p + S_w) / S_e - x_t)
 
 in 2^-8 sample is formed by a long division of magnitudes at one bit a cycle
 (10 quotient bits, a quotient of 2 samples or more taken as 1023) beside the
 sequencer, and clipped to one sample either way. Both terms carry the weights
 of the signal energy, and the noise-window energy removes the noise bias of
 \|z\|^2. A block with S_e at most S_z / 8, or negative, makes no correction.
+The target x_t is a quarter sample before the window centre, toward the peak
+tap. Between drift slips the pulse sweeps one sample of the grid, so the
+preamble CIR holds its average position while the one-symbol STS bank holds
+the position of its own moment. A target on the window centre put the average
+halfway between two taps, and the STS bank then often held the path on the
+other tap, about 8 dB under its peak at the preamble's tap, which failed the
+STS power-ratio test of genuine frames at 80 ppm. With the quarter-sample
+target the pulse sweeps from 0.75 sample early to 0.25 sample late, where a
+two-tap window loses at most 4.7 dB.
+
 The gain g is 1 for the first block when its signal is at least 6 dB over the
 window noise (5 S_e >= 4 S_z), 1/2 for a weaker first block, and 1/4 for a
 second block. c is added to d in the drift adder in the cycle after the
@@ -698,8 +708,9 @@ inside it.
 Corrections are made only in the fine stage. Between drift slips the pulse
 sweeps one sample of the grid, and the drift slips keep that range in place,
 while a correction moves it. One made during accumulation would spread the
-preamble CIR over two taps against the STS bank. A correction due at the fine decision lands within about 20 cycles of
-the lock, in the symbol that ACC_SKIP leaves out. From the lock on the
+preamble CIR over two taps against the STS bank. The fine decision waits for the correction of the block it closes,
+about 12 cycles, so that every correction slips before the lock and none falls
+inside a committed symbol, where it would smear that symbol over two taps. From the lock on the
 accumulator runs at the fine rate, whose error moves the pulse by under
 0.001 sample a symbol. With the reset settings the fine stage measures seven
 z_k in two blocks, with the short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0)
@@ -1893,6 +1904,77 @@ the stale response has arrived and been dropped, so a late response is never
 taken by the next request. A flush takes priority over a start in the same
 cycle, and the round controller asserts it on an abort, a zeroization and a
 soft reset.
+
+Timing
+^^^^^^
+
+Each unit of the round controller is synthesized alone at the slow corner
+against 16.03 ns, default build (8 sessions), with a fifth of the period at
+its ports (``make synth-<unit>``, ``syn/npl_unit.sdc``). Every unit meets the
+clock by the layout estimate, which is the figure that must be positive. The
+static estimate times ideal clocks and unsized cells and is given for
+reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Make target
+     - Cells
+     - Registers
+     - Slack (ns)
+     - Static slack (ns)
+   * - ``npl_rrc_seq``
+     - ``make synth-rrc_seq``
+     - 4,091
+     - 912
+     - 0.91
+     - -0.18
+   * - ``npl_rrc_sched``
+     - ``make synth-rrc_sched``
+     - 28,590
+     - 4,713
+     - 0.01
+     - -1.67
+   * - ``npl_rrc_pick``
+     - ``make synth-rrc_pick``
+     - 1,699
+     - 300
+     - 3.92
+     - 5.78
+   * - ``npl_rrc_xchg``
+     - ``make synth-rrc_xchg``
+     - 18,859
+     - 3,834
+     - 0.08
+     - -0.48
+   * - ``npl_rrc_tof``
+     - ``make synth-rrc_tof``
+     - 4,142
+     - 627
+     - 0.53
+     - 0.04
+   * - ``npl_rrc_aes``
+     - ``make synth-rrc_aes``
+     - 2,203
+     - 419
+     - 3.98
+     - 3.30
+   * - ``npl_rrc`` (all of the above)
+     - ``make synth-rrc``
+     - 55,348
+     - 10,083
+     - 0.06
+     - -2.00
+
+The small slacks of the scheduler, the exchange and the whole block are not a
+shortage. Synthesis builds each path just fast enough for the clock and spends
+the rest on area, and it reports that a build for speed would leave about
+5.5 ns on the scheduler and 8.6 ns on the exchange. The longest paths are the
+SESS_START check of the scheduler (two chained products of the session words
+into the comparison that sets the refusal), the window arithmetic of its
+planner, the interval subtractions of the exchange and the key-block compare
+of the sequencer. None of them needed a pipeline stage or a serial form.
 
 Keys and counters
 -----------------
