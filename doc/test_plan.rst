@@ -424,10 +424,12 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        overrun
      - REPORT on some sessions
    * - hopping
-     - ``top_ranging.hopping_drawn_round``, ``hopping_rounds``
+     - ``top_ranging.hopping_drawn_round``, ``hopping_after_anchor``,
+       ``hopping_rounds``
      - both ends use the model's drawn round in every block. The short test
        lets block 0 fail on a silent channel and ends with the POLL of block 1
-       on round 1
+       on round 1. In the second only that POLL reaches b in block 1, so b
+       anchors on round 1 and must find the POLL of block 2 on round 0
      - a block on a round other than 0
    * - contention
      - ``top_ranging.full_round_0ppm_contention``,
@@ -529,7 +531,7 @@ a receiver is busy, and one exchange takes about 30,000 cycles. ``make test``
 therefore runs a reduced set (``test_ranging.py``) that covers the plain round
 at both offsets, contention, hopping, the FINAL tag and an abort, and ``make
 ranging-long`` runs the rest (``test_ranging_long.py``). The times below are
-single runs on the shared machine at a load of about 14.
+single runs on the shared machine at a load of 14 to 20.
 
 .. list-table::
    :header-rows: 1
@@ -544,16 +546,16 @@ single runs on the shared machine at a load of about 14.
      - 184
    * - ``full_round_40ppm``
      - ``make test``
-     - TBD
-     - TBD
+     - 0.29 (to its failure)
+     - 170
    * - ``final_ra_changed_rejected_contention``
      - ``make test``
      - 0.65
      - 202
    * - ``hopping_drawn_round``
      - ``make test``
-     - TBD
-     - TBD
+     - 1.58
+     - 445
    * - ``abort_at_scheduled_arm``
      - ``make test``
      - 0.14
@@ -562,6 +564,22 @@ single runs on the shared machine at a load of about 14.
      - ``make ranging-long``
      - 0.66
      - 239
+   * - ``lost_final``
+     - ``make ranging-long``
+     - 0.53
+     - 292
+   * - ``lost_report``
+     - ``make ranging-long``
+     - 0.66
+     - 354
+   * - ``restarted_session_one_key_set``
+     - ``make ranging-long``
+     - 1.08
+     - 953
+
+Every other test of ``test_ranging_long.py`` runs in ``make ranging-long``. A
+block of the eight-session test holds eight rounds, so that test alone
+simulates about 0.65 million cycles.
 
 ``NPL_RANGING_NPRE`` sets the preamble length of the ranging tests (16 by
 default, as the requirements ask). A longer preamble separates a scheduling
