@@ -20,8 +20,8 @@ RX_FLAG_BITS = (DEFS.RX_FLAG_NLOS, DEFS.RX_FLAG_MPATH, DEFS.RX_FLAG_CLIP)
 LOG = logging.getLogger("cocotb.ranging")
 FAILED_RX = (DEFS.ST_NO_FRAME, DEFS.ST_SFD_TIMEOUT, DEFS.ST_CRC_ERROR, DEFS.ST_STS_FAIL, DEFS.ST_PHR_ERROR)
 
-# The requirements' 16-symbol preamble; a longer one separates a scheduling fault from a
-# frame that the receiver loses.
+# a longer preamble than the usual 16 symbols tells a scheduling fault from a frame that the
+# receiver loses
 PREAMBLE_SYMBOLS = int(os.environ.get("NPL_RANGING_NPRE", "16"))
 
 

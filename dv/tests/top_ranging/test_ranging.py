@@ -2,7 +2,7 @@ import cocotb
 
 import ranging_scenarios as scenarios
 
-# one exchange takes about 29,000 cycles, 0.46 ms of simulated time
+# one exchange takes about 30,000 cycles, 0.5 ms of simulated time
 ROUND_MS = 1.5
 
 
