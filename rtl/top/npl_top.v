@@ -73,6 +73,7 @@ module npl_top #(
   wire [NPL_TAP_W-1:0]                       trk_tap;
   wire                                       trk_slip;
   wire                                       trk_slip_dir;
+  wire [41:0]                                trk_drift_rate;
   wire [6:0]                                 trk_fill;
   wire [NPL_TAP_W-1:0]                       trk_peak_tap;
   wire                                       trk_lock;
@@ -317,6 +318,7 @@ module npl_top #(
       .trk_tap        (trk_tap),
       .trk_slip       (trk_slip),
       .trk_slip_dir   (trk_slip_dir),
+      .trk_drift_rate (trk_drift_rate),
       .trk_fill       (trk_fill),
       .trk_peak_tap   (trk_peak_tap),
       .trk_lock       (trk_lock),
@@ -557,6 +559,11 @@ module npl_top #(
       .rrc_msg_rdata   (rrc_msg_rdata),
       .sfd_phase       (sfd_phase),
       .sfd_data_sym    (sfd_data_sym),
+      .sfd_commit_vld  (sfd_commit_vld),
+      .sfd_commit      (sfd_commit),
+      .trk_slip        (trk_slip),
+      .trk_slip_dir    (trk_slip_dir),
+      .trk_drift_rate  (trk_drift_rate),
       .acq_mf_vld      (acq_mf_vld),
       .acq_mf_i        (acq_mf_i),
       .acq_mf_q        (acq_mf_q),
