@@ -555,8 +555,8 @@ single runs on the shared machine at a load of 14 to 20.
      - 184
    * - ``full_round_40ppm``
      - ``make test``
-     - 0.29 (to its failure)
-     - 170
+     - 0.53
+     - 225
    * - ``final_ra_changed_rejected_contention``
      - ``make test``
      - 0.65
@@ -567,8 +567,8 @@ single runs on the shared machine at a load of 14 to 20.
      - 445
    * - ``abort_at_scheduled_arm``
      - ``make test``
-     - 0.14
-     - 34
+     - 0.19
+     - 31
    * - ``full_round_report_0ppm``
      - ``make ranging-long``
      - 0.66
@@ -585,10 +585,16 @@ single runs on the shared machine at a load of 14 to 20.
      - ``make ranging-long``
      - 1.08
      - 953
+   * - ``eight_sessions_slow_host``
+     - ``make ranging-long``
+     - 10.35
+     - 5,699
 
 Every other test of ``test_ranging_long.py`` runs in ``make ranging-long``. A
 block of the eight-session test holds eight rounds, so that test alone
-simulates about 0.65 million cycles.
+simulates about 0.65 million cycles. The reduced set takes about 15 minutes of
+one core, over the 10 minutes aimed at, because hopping needs a whole block of
+two rounds before the drawn round shows.
 
 ``NPL_RANGING_NPRE`` sets the preamble length of the ranging tests (16 by
 default, as the requirements ask). A longer preamble separates a scheduling
