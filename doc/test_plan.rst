@@ -592,7 +592,7 @@ single runs on the shared machine at a load of 14 to 20.
 
 Every other test of ``test_ranging_long.py`` runs in ``make ranging-long``. A
 block of the eight-session test holds eight rounds, so that test alone
-simulates about 0.65 million cycles. The reduced set takes about 15 minutes of
+simulates about 0.65 million cycles. The reduced set takes about 18 minutes of
 one core, over the 10 minutes aimed at, because hopping needs a whole block of
 two rounds before the drawn round shows.
 
