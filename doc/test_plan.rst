@@ -540,7 +540,7 @@ a receiver is busy, and one exchange takes about 30,000 cycles. ``make test``
 therefore runs a reduced set (``test_ranging.py``) that covers the plain round
 at both offsets, contention, hopping, the FINAL tag and an abort, and ``make
 ranging-long`` runs the rest (``test_ranging_long.py``). The times below are
-single runs on the shared machine at a load of 14 to 20.
+single runs on the shared machine at a load of 14 to 22.
 
 .. list-table::
    :header-rows: 1
@@ -552,19 +552,19 @@ single runs on the shared machine at a load of 14 to 20.
    * - ``full_round_0ppm``
      - ``make test``
      - 0.53
-     - 184
+     - 255
    * - ``full_round_40ppm``
      - ``make test``
      - 0.53
-     - 225
+     - 325
    * - ``final_ra_changed_rejected_contention``
      - ``make test``
-     - 0.65
-     - 202
+     - 0.68
+     - 244
    * - ``hopping_drawn_round``
      - ``make test``
      - 1.58
-     - 445
+     - 475
    * - ``abort_at_scheduled_arm``
      - ``make test``
      - 0.19
@@ -592,7 +592,7 @@ single runs on the shared machine at a load of 14 to 20.
 
 Every other test of ``test_ranging_long.py`` runs in ``make ranging-long``. A
 block of the eight-session test holds eight rounds, so that test alone
-simulates about 0.65 million cycles. The reduced set takes about 18 minutes of
+simulates about 0.65 million cycles. The reduced set takes about 22 minutes of
 one core, over the 10 minutes aimed at, because hopping needs a whole block of
 two rounds before the drawn round shows.
 
