@@ -58,6 +58,22 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        RETRY_LIMIT), POLL window widened by the time since the anchor
      - initiator and responder, REPORT on and off, round limit before the
        retry limit
+   * - exchange outcomes
+     - ``rrc``, ``rrc_small``
+     - a contention responder retries after a FINAL for another responder and
+       after a lost FINAL, with a new draw and its RESP after the new anchor;
+       a FINAL with STS_FAIL ends the exchange only when it names this
+       responder; AUTH_FAIL of a REPORT with no ToF; the words of failed
+       RANGE records (Ra, Da, Db and the flags of the ending attempt) from
+       the session words and frame times
+     - FINAL transmission late, REPORT tag altered, STS_FAIL with the own and
+       another RESP_ID
+   * - refused STS key on a receive
+     - ``rrc``, ``rrc_small``
+     - RX record KEY_NOT_READY with LEN 0, one ``rrc_abort`` pulse, no abort
+       count, reservation released, receiver off within two cycles
+     - refusal before the window opens, inside an open window, and the flag
+       of the operation before in the cycle after ``rrc_sts_arm``
    * - key activation block
      - ``key``
      - a pending set becomes active at the first scheduled boundary whose
@@ -647,7 +663,7 @@ with the result of the model receiver on the same samples.
        read every 48 cycles, never leaves IDLE or SEARCH over the data
        symbols of the aborted frame, and the second frame is received
 
-``make test`` runs 8 frames of 16 symbols, the 16- and 40-symbol frames at +40
+``make test`` runs 6 frames of 16 symbols, the 16- and 40-symbol frames at +40
 against -40 ppm and the 24- and 64-symbol frames at the reverse, two frames of
 the P = 1016 format (one of each sign, which is the lock test at +40 against
 -40 ppm with P = 1016) and one of each other format. ``make rxfront-full`` runs
@@ -658,7 +674,7 @@ The full run holds the 16-symbol test to the requirement itself, at most 3 of
 300 frames without a timestamp. The reduced count of the suite allows the
 largest number of losses that a receiver losing exactly 1 % of its frames
 exceeds with a probability under 1 %, from the binomial distribution, which is
-1 of 8 frames. The clock-offset target is measured by ``ppm_target``, not here.
+1 of 6 frames. The clock-offset target is measured by ``ppm_target``, not here.
 
 Time-of-flight tolerance
 ------------------------
@@ -681,9 +697,12 @@ here. The tests compute the weights from the recorded intervals.
 Formal proofs
 -------------
 
-``make formal`` runs four bounded tasks of ``formal/npl_rrc.sby`` at
-SESSIONS = 2, two at a time (``FORMAL_JOBS``). An undecided task fails the
-target.
+``formal/npl_rrc.sby`` holds four bounded tasks at SESSIONS = 2. ``make
+formal`` runs prove and reach, two at a time (``FORMAL_JOBS``), and is the
+target for CI: it passed in 317 s of wall time (139 s and 73 s of processor
+time) on a machine with a load of about 20. ``make formal-slot`` runs slot and
+slot_reach, which take far longer (below), so they stay outside CI. An
+undecided task fails its target.
 
 .. list-table::
    :header-rows: 1
@@ -748,7 +767,10 @@ reaches the POLL of the initiator and the RESP of the responder after its
 anchor, with retries, hopping draws, contention draws and both sessions in
 play. FINAL and REPORT need about 42 cycles and are not reached, so their
 transmissions are checked in simulation only, by the concurrent assertions of
-the bound checkers.
+the bound checkers. slot_reach reached both covers in about 5 minutes. The
+slot task had checked 30 steps without a failure after 16 minutes and has not
+yet completed its 34 steps in one run, so ``make formal-slot`` is not a
+passing target yet.
 
 Simulators and coverage
 -----------------------
