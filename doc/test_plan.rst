@@ -605,6 +605,18 @@ single runs on the shared machine at a load of 14 to 22.
      - ``make ranging-long``
      - 10.35
      - 5,699
+   * - ``host_abort_during_exchange``
+     - ``make ranging-long``
+     - 0.72
+     - 283
+   * - ``trim_held_during_exchange``
+     - ``make ranging-long``
+     - 0.52
+     - 285
+   * - ``full_round_40ppm_contention``
+     - ``make ranging-long``
+     - 0.69
+     - 334
 
 Every other test of ``test_ranging_long.py`` runs in ``make ranging-long``. A
 block of the eight-session test holds eight rounds, so that test alone
