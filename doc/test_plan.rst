@@ -617,6 +617,10 @@ single runs on the shared machine at a load of 14 to 22.
      - ``make ranging-long``
      - 0.69
      - 334
+   * - ``trim_update_held_40ppm``
+     - ``make ranging-long``
+     - 0.53
+     - 208
 
 Every other test of ``test_ranging_long.py`` runs in ``make ranging-long``. A
 block of the eight-session test holds eight rounds, so that test alone
