@@ -640,7 +640,9 @@ Acquisition block (unit 2)
      - [7:4]
      - QSHIFT
      - 10
-     - right shift of a segment value before it is quantized into the history
+     - right shift of a whole-symbol value of the length-127 code before it
+       is quantized into the history, one less for its half codes and two
+       less for the length-31 code, clipped at 0, taken when a search starts
    * - 0
      - [12:8]
      - NMIN
@@ -956,6 +958,12 @@ Payload codec block (unit 7)
      - SHIFT
      - 16
      - right shift of the rake sum before the soft bit is clipped
+   * - 1
+     - [8]
+     - TRACK
+     - 1
+     - rake follows the sampling phase of the data (sampled when a frame
+       enters the STS phase)
 
 .. list-table::
    :header-rows: 1

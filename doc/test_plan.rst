@@ -207,7 +207,7 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - short preambles
      - ``ppm_target.short_preamble_frames``
      - 16-symbol preambles at 20 dB with the reset settings and up to +40
-       against -40 ppm report a timestamp (12 frames, 200 with
+       against -40 ppm report a timestamp (6 frames, 200 with
        ``make ppm-target``)
      - +40 against -40 ppm and the reverse
    * - STS gap
@@ -272,6 +272,15 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - the 10 ns early copy with a wrong STS at +40 against -40 ppm and the
        reverse raises STS_FAIL
      - both signs
+   * - rake position
+     - ``pay.test_rake_follows_drift``, ``pay.test_rake_track_off``
+     - data that moves two to three chips against the preamble CIR, with
+       the realigner's slips, decodes, and the rake offset and fraction lie
+       within 2/64 chip of the drift computed in Python from the committed
+       symbols, on every symbol not within two cycles of a slip; with TRACK
+       low the rake does not move
+     - both signs of the drift, skipped symbols in the preamble, slips in the
+       data
    * - data frame errors
      - ``data_fer``
      - RTL and model frame error rates on the same samples agree within a
@@ -408,13 +417,13 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        top-level checker on ideal traces with corrupted records
      - every outcome row of the exchange, REPORT on and off, contention
    * - DS-TWR
-     - ``top_ranging.full_round_0ppm``,
-       ``top_ranging.full_round_report_0ppm``,
-       ``top_ranging.full_round_40ppm``
+     - ``top_ranging.full_round_0ppm``, ``full_round_40ppm``,
+       ``full_round_report_0ppm``, ``full_round_report_40ppm``
      - every record of both ends against the model, transmitted chips against
        the model frame (header, intervals, tag, STS counter), TX timestamps on
        the schedule, RX timestamps within 10 cm of the true arrival, receive
-       windows within 2 cycles of the model, RANGE words from the timestamps,
+       windows within 2 cycles of the model, RANGE words from the timestamps
+       (in a failed attempt only the intervals that the end measured itself),
        ToF against the channel delay within the tolerance below
      - 0 ppm, +40 against -40 ppm, REPORT on and off
    * - interleaved sessions
@@ -424,9 +433,18 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        overrun
      - REPORT on some sessions
    * - hopping
-     - ``top_ranging.hopping_rounds``
-     - both ends use the model's drawn round in every block
+     - ``top_ranging.hopping_drawn_round``, ``hopping_rounds``
+     - both ends use the model's drawn round in every block. The short test
+       lets block 0 fail on a silent channel and ends with the POLL of block 1
+       on round 1
      - a block on a round other than 0
+   * - contention
+     - ``top_ranging.full_round_0ppm_contention``,
+       ``full_round_40ppm_contention``
+     - the responder's draw puts RESP in the second contention slot, the
+       initiator's first contention receive ends as NO_FRAME and the second
+       is accepted
+     - a contention receive that finds nothing
    * - contention
      - ``top_ranging.two_responders_one_slot``
      - b and the model's own responder draw one slot in round 0, the
@@ -439,30 +457,61 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        uses the new keys with the block field restarted and passes the STS
        check
      - derivation in the slot before the last
+   * - restart
+     - ``top_ranging.restarted_session_one_key_set``
+     - after an exchange in block 0 both ends are stopped and started again
+       on block 0 under the same key set, and both write KEY_NOT_READY and
+       RETRY_LIMIT with nothing on the air. After a new derivation the same
+       restart passes with counters from zero under the new keys
+     - restart over used block indices
    * - skipped round
      - ``top_ranging.skipped_round_then_sts_pass``
      - b's host transmission holds the radio over the POLL window, b writes
        SKIPPED, round 1 passes with counters from position
      - SKIP record
    * - message tags
-     - ``top_ranging.final_ra_changed_rejected``
+     - ``top_ranging.final_ra_changed_rejected_contention``,
+       ``final_ra_changed_rejected``
      - the model's initiator sends a FINAL with Ra changed and the CRC
-       recomputed, b writes RANGE with AUTH_FAIL and no time of flight
-     - tag mismatch in FINAL
+       recomputed, b writes RANGE with AUTH_FAIL and no time of flight. In the
+       first b answers in the contention slot that the model draws for its
+       RESP_ID
+     - tag mismatch in FINAL, RESP in the last contention slot
+   * - lost frames
+     - ``top_ranging.lost_final``, ``lost_report``
+     - FINAL or REPORT removed from the channel. Without REPORT the
+       initiator writes RANGE OK, and the responder retries its failed FINAL
+       receive and, with one round, ends with RETRY_LIMIT and its own Db. A
+       lost REPORT gives the initiator RANGE NO_FRAME with its Ra and Da while
+       the responder has its ToF
+     - each outcome row of a receive after FINAL
    * - drift
      - ``top_ranging.responder_drift_reanchor``
-     - +40 against -40 ppm over five blocks with an 8-cycle window margin,
-       which the drift passes after four blocks without re-anchoring
-     - window widening
+     - +40 against -40 ppm over five blocks with an 8-cycle window margin and
+       DRIFT 0, so that without re-anchoring the schedules part by more than
+       the margin after four blocks
+     - re-anchoring on every POLL
    * - crystal trim
-     - ``top_ranging.trim_held_during_exchange``
-     - TRIM_LOAD after POLL changes ``xtal_trim`` only after FINAL
-     - TRIM_LOAD inside an exchange
+     - ``top_ranging.trim_held_during_exchange``,
+       ``trim_update_held_40ppm``
+     - TRIM_LOAD after POLL changes ``xtal_trim`` only after FINAL. With
+       TRIM_AUTO at +40 against -40 ppm the code of neither end changes during
+       its exchange, and a's changes within 400 cycles of the end of FINAL
+     - TRIM_LOAD and the tracker's update inside an exchange
    * - aborts
      - ``top_ranging.host_abort_during_exchange``
      - ABORT while a receives RESP gives one ABORTED record and no more, b
-       ends with RANGE of status NO_FRAME
+       retries its failed FINAL receive and ends with RETRY_LIMIT
      - abort in a scheduled receive
+   * - aborts
+     - ``top_ranging.abort_at_scheduled_arm``
+     - ABORT at both ends with its access phase 3 cycles before to 2 cycles
+       after the cycle in which the scheduler hands POLL to the sequencer
+       (64 cycles before the frame or window). Before it the session stops
+       with no record, from it on the operation ends in one ABORTED record.
+       Nothing is sent, no window opens, and every reservation is returned.
+       The long run also waits through the RESP slot for silence
+     - abort in the arm cycle, one cycle before and after
    * - retries
      - ``top_ranging.retry_limit_reached``
      - no responder, POLL in rounds 0 and 1, RANGE with RETRY_LIMIT
@@ -472,10 +521,120 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - REPORT, hopping, rounds, retries, margin, drift shift and BLK_INDEX
        drawn on fixed seeds, two blocks, every record checked
      - nonzero BLK_INDEX
+   * - time wrap
+     - ``rrc.initiator_rounds_across_time_wrap``,
+       ``rrc.initiator_exchange_across_time_wrap``
+     - the scheduled rounds and the exchange of the unit bench with the
+       system time wrapping through 2^40 between two rounds and between POLL
+       and RESP (Ra spans the wrap). The top level cannot reach the wrap,
+       which comes 17.2 s after reset
+     - schedule times and intervals across the wrap
 
-Only ``top_ranging.full_round_0ppm`` runs in ``make test``, because one
-exchange takes about 29,000 cycles and the two instances simulate at about
-150 cycles a second. The other ranging tests run with ``make ranging-long``.
+Ranging runs
+------------
+
+The two instances simulate at about 120 to 260 cycles a second, slower while
+a receiver is busy, and one exchange takes about 30,000 cycles. ``make test``
+therefore runs a reduced set (``test_ranging.py``) that covers the plain round
+at both offsets, contention, hopping, the FINAL tag and an abort, and ``make
+ranging-long`` runs the rest (``test_ranging_long.py``). The times below are
+single runs on the shared machine at a load of about 14.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run by
+     - Simulated time (ms)
+     - Run time (s)
+   * - ``full_round_0ppm``
+     - ``make test``
+     - 0.53
+     - 184
+   * - ``full_round_40ppm``
+     - ``make test``
+     - TBD
+     - TBD
+   * - ``final_ra_changed_rejected_contention``
+     - ``make test``
+     - 0.65
+     - 202
+   * - ``hopping_drawn_round``
+     - ``make test``
+     - TBD
+     - TBD
+   * - ``abort_at_scheduled_arm``
+     - ``make test``
+     - 0.14
+     - 34
+   * - ``full_round_report_0ppm``
+     - ``make ranging-long``
+     - 0.66
+     - 239
+
+``NPL_RANGING_NPRE`` sets the preamble length of the ranging tests (16 by
+default, as the requirements ask). A longer preamble separates a scheduling
+fault from a frame that the receiver loses.
+
+Receive front
+-------------
+
+The folder ``top_rxfront`` plays frames of the frame model into one ``npl_top``
+from the sample memory of the clock-offset testbench (``npl_ppm_target_tb``),
+so that no Python runs while a frame plays. The frames pass through the channel
+model and are sampled on the receiver's own clock at 20 dB per pulse and
+amplitude 6, as in the two-instance tests. The host writes the frame-format
+block, the code, SFD and STS tables, the root key and the session keys, and
+never a register of the acquisition, tracker, SFD or first-path blocks, so
+every test runs at the reset settings. A frame counts as received when its RX
+record has status OK, the payload of the frame model and a timestamp within 10
+cm of the true arrival. The true arrival is the system time of the cycle that
+carries sample 0 of the playback, plus the first-path arrival of the RMARKER in
+receiver chips from the channel model. A lost frame is logged with the status
+words of the acquisition, tracker and SFD blocks and, in the 16-symbol test,
+with the result of the model receiver on the same samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Test
+     - Frames
+     - Passes when
+   * - ``short_preamble_reset_defaults``
+     - 16-symbol preambles, P = 508, ends at +40 against -40 ppm, the reverse
+       and random pairs within 40 ppm
+     - at most the allowed number of frames lack a timestamp within 10 cm
+   * - ``slips_fast_tx``, ``slips_slow_tx``
+     - preambles of 16, 24, 40 and 64 symbols at +40 against -40 ppm and the
+       reverse, at a random sub-chip start (four starts each in the full run)
+     - every frame is received
+   * - ``format_only_k127_l4``, ``format_only_k127_l8``,
+       ``format_only_k31_l16``, ``format_only_k31_l32``
+     - 32-symbol preambles of each format at +40 against -40 ppm or the
+       reverse, the host programming the frame format alone, so that the peak
+       tap and the slip delay must follow from it
+     - every frame is received and its clock offset lies within 2 ppm of the
+       true one, which rules out a lock on a wrong coarse branch
+   * - ``abort_in_sts_then_next_frame``
+     - ABORT while the STS of a 64-symbol frame comes in, a receive armed at
+       once, then a second 64-symbol frame in the same window
+     - the aborted receive ends in one ABORTED record, the receive phase,
+       read every 48 cycles, never leaves IDLE or SEARCH over the data
+       symbols of the aborted frame, and the second frame is received
+
+``make test`` runs 8 frames of 16 symbols, the 16- and 40-symbol frames at +40
+against -40 ppm and the 24- and 64-symbol frames at the reverse, two frames of
+the P = 1016 format (one of each sign, which is the lock test at +40 against
+-40 ppm with P = 1016) and one of each other format. ``make rxfront-full`` runs
+300 frames of 16 symbols, every length at both signs with four sub-chip
+starts, and eight frames of each format.
+
+The full run holds the 16-symbol test to the requirement itself, at most 3 of
+300 frames without a timestamp. The reduced count of the suite allows the
+largest number of losses that a receiver losing exactly 1 % of its frames
+exceeds with a probability under 1 %, from the binomial distribution, which is
+1 of 8 frames. The clock-offset target is measured by ``ppm_target``, not here.
 
 Time-of-flight tolerance
 ------------------------
@@ -498,26 +657,74 @@ here. The tests compute the weights from the recorded intervals.
 Formal proofs
 -------------
 
-``make formal`` runs a bounded proof on ``npl_rrc`` with ``npl_hif_fifo`` at
-SESSIONS = 2, to the depth given in ``formal/npl_rrc.sby`` (20 cycles). It
-proves that every armed receive ends in exactly one RX record, that the
-receiver is on only inside a receive, and that no transmission is armed while
-another runs or while the receiver is on. The wrapper drives the radio, key and
-host inputs freely under the assumptions of the interface manual: results only
-while a receive runs, ``sfd_rx_end`` only after a detection, ``tx_done`` or
-``tx_late`` once for each armed transmission, one key response for each grant,
-the soft reset 16 cycles long, a session table that holds still while a session
-is active, and one SESS_START. The covers of task ``reach`` find a scheduled
-initiator transmission and the RX record of a scheduled receive, both at cycle
-18, so both properties meet scheduled operations within the depth. ``make
-formal`` runs both tasks.
+``make formal`` runs four bounded tasks of ``formal/npl_rrc.sby`` at
+SESSIONS = 2, two at a time (``FORMAL_JOBS``). An undecided task fails the
+target.
 
-The slot property (a scheduled initiator's RMARKER on the chip of a grid point
-REPLY ticks after a slot start, every chip of the frame inside that slot, one
-frame a slot) runs in simulation only, as concurrent assertions in the bound
-checkers, with the rule that no counter value is served twice under one key.
-Its immediate form failed in the bounded proof with traces whose guard is low
-at every step, which was not resolved, so it is not part of the proof.
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Design
+     - Depth
+     - Checks
+   * - prove
+     - ``npl_rrc`` with ``npl_hif_fifo``
+     - 20
+     - every armed receive ends in exactly one RX record, the receiver is on
+       only inside a receive, no transmission is armed while another runs or
+       while the receiver is on, and a scheduled transmission is armed at the
+       RMARKER time that the scheduler handed over
+   * - reach
+     - as prove
+     - 20
+     - covers: a scheduled initiator transmission and the RX record of a
+       scheduled receive, both reached at cycle 18
+   * - slot
+     - ``npl_rrc_sched`` with ``npl_rrc_pick``
+     - 34
+     - every transmission that the scheduler hands over lies inside its own
+       slot: the frame from RMARKER less the lead to RMARKER plus the tail of
+       its message falls between the slot start and the slot end
+   * - slot_reach
+     - as slot
+     - 34
+     - covers: an initiator transmission (reached at cycle 15) and a responder
+       transmission after an anchor (cycle 32)
+
+The wrapper of prove drives the radio, key and host inputs freely under the
+assumptions of the interface manual: results only while a receive runs,
+``sfd_rx_end`` only after a detection, ``tx_done`` or ``tx_late`` once for
+each armed transmission, one key response for each grant, the soft reset 16
+cycles long, a session table that holds still while a session is active, one
+SESS_START, and ``sts_key_err`` free.
+
+The wrapper of slot replaces the sequencer, the exchange and the AES client by
+free inputs with their handshakes: the sequencer is busy from the cycle after a
+hand-over, an outcome comes once for each scheduled operation, an anchor only
+for a responder's POLL receive and before its outcome, and a draw result only
+for a draw request. Anchor times and draw values are free. The system time
+advances by any number of cycles a step, so the later slots of a round are
+reached within the depth, because the property depends on the planned times
+only. The wrapper computes the slot start from the session words as the design
+manual defines it, (b - BLK_INDEX) BLK_LEN + (r SLOTS + k) SLOT_LEN cycles
+after BLK_START, and moves it at every anchor by RX(POLL) - REPLY less the
+start of the POLL's slot.
+
+With free lengths neither solver decided the first step that holds a
+transmission within several minutes, so slot fixes the
+frame format (K 127, L 4, 16 preamble and 8 SFD symbols, one STS symbol),
+ROUNDS 2, SLOTS 5, CSLOTS 2, BLK_LEN 102,560, SLOT_LEN 10,156, REPLY 2,268
+cycles and WIN_MARGIN 32 for both sessions, and takes the lead and the STS
+part of the tail from the scheduler. Block start and index, role, hopping,
+contention, REPORT, retry limit, drift shift, the system time and all events
+stay free. The arithmetic of the SESS_START checks with free lengths is
+covered by the unit tests (``session_refused``) and not by the proof. Depth 34
+reaches the POLL of the initiator and the RESP of the responder after its
+anchor, with retries, hopping draws, contention draws and both sessions in
+play. FINAL and REPORT need about 42 cycles and are not reached, so their
+transmissions are checked in simulation only, by the concurrent assertions of
+the bound checkers.
 
 Simulators and coverage
 -----------------------
@@ -540,21 +747,36 @@ that each run keeps. ``make test-times-save`` writes the times of the last run
 into the table.
 
 A Verilator model is built once for every top, build, source list and set of
-options, in ``build/vbuild``, and folders that share one wait for it. The
-generated C++ is split into functions of at most 3,000 statements and compiled
-at ``-O1``. The matched filter's 1,024 unrolled taps otherwise give functions of
-several megabytes, and at Verilator's default ``-Os`` one such file took over
-200 s to compile against 19 s at ``-O1``, so that the acquisition and top-level
-builds did not finish in 90 minutes. The compile takes its jobs from the make
-that runs it, so ``make -j2 coverage`` compiles with two jobs at most. The build has
+options, in ``build/vbuild``. ``make test-verilator`` builds every model first,
+with one folder for each, and then runs the folders. The compile takes its jobs
+from the make that runs it, so ``make -j2 coverage`` compiles with two jobs at
+most.
+
+The acquisition and top-level builds had not finished after 90 minutes. The
+matched filter holds 8 lanes of 128 taps, and each tap is an unrolled copy of a
+spacing select and a ternary product, so the generated C++ held single functions
+of several megabytes with over 13,000 coverage points. Three measures bring the
+acquisition build to about 2.5 minutes of one core:
+
+* The C++ is split into functions of at most 3,000 statements and compiled at
+  ``-O1``. At Verilator's default ``-Os`` one such file took over 200 s against
+  19 s at ``-O1``.
+* Every module is made public for cocotb except ``npl_acq_mf_lane``
+  (``VL_PRIVATE``), whose nets no test reads, so that Verilator can fold the tap
+  copies.
+* The files that ``scripts/coverage_exclusions.txt`` excludes whole get no
+  coverage counters in the build (``scripts/vl_config.py`` writes the control
+  file).
+
+The build has
 ``--assert``, so the concurrent properties of the bound checkers are checked,
 ``--timing`` for the delays of the testbench wrappers, and line coverage. Every
 run starts from random state, with ``+verilator+rand+reset+2`` and a seed taken
 from the same checksum of folder and test name as the simulator's seed.
 Verilator draws the top's inputs as well, which the simulator starts at zero, so
 the build binds a module into the top that clears them at time 0, before the
-test's first writes. The plain testbench of ``acq_target`` gets a ``--binary``
-build as the simulator command of its driver. The folders ``model`` and
+test's first writes. The plain testbench of ``acq_target`` gets a build with
+Verilator's own main as the simulator command of its driver. The folders ``model`` and
 ``regs_h`` hold pytest tests without a simulation and are not run there.
 
 Verilator does not check the property operators ``or``, ``within`` and
@@ -581,6 +803,13 @@ reason:
        ``npl_fp_pulse.v``, ``npl_sfd_recip.v``, ``npl_trk_recip.v``,
        ``npl_trk_sincos.v``, ``npl_trk_tan.v``)
      - each case item is one table entry, not a control line or branch
+   * - ``npl_acq_mf_lane.v``
+     - The 128 taps of each of the 8 lanes unroll one spacing select and one
+       ternary product into 1,024 copies, whose counters were over 13,000
+       coverage points and much of the build time of every model that holds
+       the unit. All four spacings and the three
+       coefficient values run in ``acq/test_acq_mf``, which compares every lane
+       output with the model.
 
 The statistical targets run at reduced counts in ``make test`` and at their full
 counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,
