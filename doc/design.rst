@@ -2142,6 +2142,10 @@ reply, 0.1 ppm is 30 ps. The fit counts the fine stage, so with detection 8 to
 PROD_SHIFT 12) it takes about 50 symbols. A length-31
 code has at most 31 pulses a symbol, 6 dB less, which doubles the slope error,
 so the 0.1 ppm figure holds for the length-127 codes of the default format.
+The reduced bench measured 0.057 ppm rms over 8 frames (``make
+test-ppm_target``, clock_offset_target). The full count of 200 frames
+(``make ppm-target``) has not been completed; its first 10 frames, run before
+the quarter-sample timing target, gave 0.070 ppm rms with no frame lost.
 
 First-path latency. The payload unit takes the rake fingers of the preamble
 run whenever they come, also in the DATA phase, and it needs them when it
