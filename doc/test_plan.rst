@@ -775,7 +775,11 @@ run starts from random state, with ``+verilator+rand+reset+2`` and a seed taken
 from the same checksum of folder and test name as the simulator's seed.
 Verilator draws the top's inputs as well, which the simulator starts at zero, so
 the build binds a module into the top that clears them at time 0, before the
-test's first writes. The plain testbench of ``acq_target`` gets a build with
+test's first writes. The same module holds every assertion off until 1 ns,
+because Verilator takes the sampled values before time 0 from the random start
+state. Every testbench starts its clock high, and at that edge
+``sfd/test_sfd.sfd_timeout`` saw a random ``rst_n`` and a random commit in the
+checker of ``npl_sfd``, where the simulator samples the inputs as zero. The plain testbench of ``acq_target`` gets a build with
 Verilator's own main as the simulator command of its driver. The folders ``model`` and
 ``regs_h`` hold pytest tests without a simulation and are not run there.
 

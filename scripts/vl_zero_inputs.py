@@ -44,7 +44,11 @@ def main(argv):
     top, output, sources = argv[1], argv[2], argv[3:]
     clears = "".join(f'    $c("__builtin_memset(&vlSymsp->TOP.{name}, 0, sizeof(vlSymsp->TOP.{name}));");\n'
                      for name in inputs(top, sources))
-    Path(output).write_text(f"module npl_vl_zero_inputs;\n  initial begin\n{clears}  end\nendmodule\n\n"
+    # Verilator takes the sampled values before time 0 from the random start state, which
+    # the simulator takes as zero for the inputs, so the checks wait for the first nanosecond
+    # and skip the clock edge at time 0.
+    hold = "  initial begin\n    $assertoff;\n    #1 $asserton;\n  end\n"
+    Path(output).write_text(f"module npl_vl_zero_inputs;\n  initial begin\n{clears}  end\n\n{hold}endmodule\n\n"
                             f"bind {top} npl_vl_zero_inputs u_vl_zero_inputs ();\n")
     return 0
 
