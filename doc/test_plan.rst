@@ -774,8 +774,10 @@ The build has
 run starts from random state, with ``+verilator+rand+reset+2`` and a seed taken
 from the same checksum of folder and test name as the simulator's seed.
 Verilator draws the top's inputs as well, which the simulator starts at zero, so
-the build binds a module into the top that clears them at time 0, before the
-test's first writes. The same module holds every assertion off until 1 ns,
+the build binds a module into the top that clears them in the initializer of a
+declaration, which runs before every initial block and before the test's first
+writes. An initial block would race with the clock generator of ``npl_top_tb``,
+which waits for a nonzero period. The same module holds every assertion off until 1 ns,
 because Verilator takes the sampled values before time 0 from the random start
 state. Every testbench starts its clock high, and at that edge
 ``sfd/test_sfd.sfd_timeout`` saw a random ``rst_n`` and a random commit in the

@@ -5,8 +5,8 @@
 
 Verilator draws every variable of a model at random under +verilator+rand+reset+2,
 the top's inputs too, whereas the other simulator starts them at zero and draws only
-the state of the design. The initial block runs in the first evaluation, before
-cocotb applies its first writes, so a test still sets every input it drives.
+the state of the design. The inputs are cleared before the first evaluation and
+before cocotb applies its first writes, so a test still sets every input it drives.
 """
 
 import re
@@ -44,11 +44,15 @@ def main(argv):
     top, output, sources = argv[1], argv[2], argv[3:]
     clears = "".join(f'    $c("__builtin_memset(&vlSymsp->TOP.{name}, 0, sizeof(vlSymsp->TOP.{name}));");\n'
                      for name in inputs(top, sources))
+    # A declaration's initializer runs before every initial block, so a clock generator
+    # that waits on an input never reads the input's random start value.
+    clear = f"  function automatic bit clear_inputs();\n{clears}    return 1'b1;\n  endfunction\n\n" \
+            "  bit cleared = clear_inputs();\n\n"
     # Verilator takes the sampled values before time 0 from the random start state, which
     # the simulator takes as zero for the inputs, so the checks wait for the first nanosecond
     # and skip the clock edge at time 0.
     hold = "  initial begin\n    $assertoff;\n    #1 $asserton;\n  end\n"
-    Path(output).write_text(f"module npl_vl_zero_inputs;\n  initial begin\n{clears}  end\n\n{hold}endmodule\n\n"
+    Path(output).write_text(f"module npl_vl_zero_inputs;\n{clear}{hold}endmodule\n\n"
                             f"bind {top} npl_vl_zero_inputs u_vl_zero_inputs ();\n")
     return 0
 
