@@ -3,7 +3,8 @@ Known issues
 
 Every failing test named here is listed in ``dv/tests/known_failures.txt``.
 It still runs in ``make test`` and its failure is printed, but it is counted
-apart and does not fail the suite.
+apart and does not fail the suite. Lines that begin with ``verilator:`` apply
+to the Verilator runs only.
 
 Features not complete
 ---------------------
@@ -14,59 +15,66 @@ Features not complete
 
    * - Issue
      - Reason
-   * - The ranging scenarios over many blocks (``make ranging-long``: eight
-       sessions, hopping, contention with two responders, key change,
-       skipped round, tampered FINAL, drift, trim hold, abort, retry limit,
-       random configurations) have not run against the scheduler.
-     - Not run in this round. One DS-TWR round between two instances
-       (``top_ranging`` full_round_0ppm) passes, with a ToF error of
-       -0.86 ticks against a tolerance of 21.38 ticks.
-   * - Timing of ``npl_rrc_sched`` and ``npl_rrc_xchg`` at 62.4 MHz.
-     - Not measured by synthesis. The planner forms slot, window and round
-       times with 40-bit multiplies and adds in single steps, and the
-       SESS_START check chains two multiplies. The time-of-flight unit has
-       0.040 ns of static slack on its own (``make synth-rrc_tof``).
-   * - The scheduler keeps per-session state for eight sessions on every
-       build.
-     - The one-session build carries seven unused sessions of state.
+   * - The long ranging scenarios (``make ranging-long``) have not run in
+       full on the final design.
+     - After the last receive and round-controller changes, 15 of the 25
+       scenarios were run by name (``make ranging-long``). Fourteen passed:
+       hopping_rounds, hopping_after_anchor, responder_drift_reanchor,
+       key_change_between_blocks, skipped_round_then_sts_pass,
+       final_ra_changed_rejected, retry_limit_reached,
+       full_round_report_40ppm, full_round_0ppm_contention, the two
+       host-armed exchanges and the three random configurations.
+       two_responders_one_slot failed (below). The other ten passed on an
+       earlier state of the round controller and receiver in this round and
+       were not run again: eight_sessions_slow_host, full_round_report_0ppm,
+       full_round_40ppm_contention, lost_final, lost_report,
+       restarted_session_one_key_set, host_abort_during_exchange,
+       trim_held_during_exchange and trim_update_held_40ppm. The long form
+       of abort_at_scheduled_arm has not run, and its short form in
+       ``make test`` passes.
+   * - A session across the 2^40 wrap of the system time is tested in the
+       round controller's unit bench only (``rrc``
+       initiator_rounds_across_time_wrap and
+       initiator_exchange_across_time_wrap).
+     - The top level reaches the wrap only 17.2 s after reset, because the
+       time base cannot be preset from the host.
    * - Untested round-controller cases.
-     - An abort in the same cycle as a scheduled arm, the lost REPORT or
-       FINAL paths, a session across the time wrap, a restarted session
-       under one key set and a trim update during an exchange have no test.
-   * - The slot property of scheduled transmissions is checked in simulation
-       only.
-     - Its immediate form failed in the bounded proof (``make formal``) with
-       traces that were not resolved. Responder transmissions are not
-       checked against the slot grid. ``make formal`` proves one RX record
-       per armed receive and no transmission armed while another runs or the
-       receiver is on, to depth 20, and reaches its two covers. It passed in
-       21 minutes on a loaded machine (3 for the proof, the rest for the
-       covers), so it is not yet part of CI.
-   * - The peak tap is held in two registers (tracker word 0 and sfd word 0),
-       and SLIP_DELAY resets to the value for P = 508 only.
-     - The derivation in hardware is not built. The host must program both
-       peak taps alike and SLIP_DELAY = P/16 - L/8 + 4 for other formats.
-   * - No lock test at +40 against -40 ppm with P = 1016.
-     - Not written.
-   * - A detection can still come from the data symbols of an aborted frame.
-     - A test on the spread of the DFT bin energy blocked real preambles
-       with few stored symbols and was withdrawn. Loss of signal now ends such
-       a lock (see ``abort_during_sts`` below).
-   * - The Verilator runs and coverage are partial.
-     - ``make test-verilator`` and ``make coverage`` have completed for fe,
-       fp, cir, hif, key, pay and the round controller's arithmetic units.
-       The acquisition and top-level builds compiled for over 90 minutes on a
-       loaded machine and did not finish, so acq, trk, sfd, sts, tx, rrc and
-       top have no coverage figure yet.
-   * - The round controller's mutant rows (m04, m31) are not in the CI mutant
-       step.
-     - They join once the top-level ranging tests pass.
+     - A REPORT transmission that fails at the responder, an ABORT during a
+       tag check, a soft reset during a REPORT receive and a session index at
+       or above SESSIONS have no test.
+   * - The slot rule of scheduled transmissions is not proved.
+     - ``make formal`` (in CI) proves to depth 20 one RX record per armed
+       receive, no transmission armed while another runs or the receiver is
+       on, and a scheduled transmission armed at its planned time. The slot
+       rule has a bounded check of its own on the scheduler with fixed lengths
+       and frame format (``make formal-slot``, depth 34). That run has not
+       completed: it had checked 30 steps without a failure after 16 minutes.
+       FINAL and REPORT transmissions need about 42 steps and are not reached.
+       Induction with about 25 invariants did not converge and was removed.
+   * - After empty receive windows a POLL at 0 ppm was detected and stayed
+       locked without accumulating, and it ended as NO_FRAME about 1,700
+       cycles after its last chip.
+     - Seen in ``make ranging-long`` (hopping_after_anchor) before the
+       tracker's timing loop was merged. The scenario passes on the final
+       design, but the cause was not analysed.
+   * - The Verilator runs are partial.
+     - Every bench built on the top-level testbench times out on Verilator
+       with no clock edge (``make vtest-top``, ten tests). Moving the clear of
+       the top's inputs ahead of every initial block did not change that. The
+       testbench's clock generators wait on a period input that the test
+       writes, and that wait is probably never woken on Verilator. ``top_small``,
+       ``top_review_wide``, ``acq_target`` and ``top_rxfront`` have not run on
+       Verilator. The other folders pass there.
+   * - Coverage has no figure for ``rtl/top``, and ``rtl/common`` stands at
+       26.5 % of lines and 28.6 % of branches (``make coverage``).
+     - The top-level benches time out on Verilator (above). Only the
+       ``ram_sp`` benches exercise ``rtl/common`` on that simulator.
    * - A payload underrun is tested at the unit level only.
      - Forcing the payload codec's ready signal at the top level trips that
        unit's own checker.
 
-Targets missed
---------------
+Targets missed or not shown
+---------------------------
 
 .. list-table::
    :header-rows: 1
@@ -74,15 +82,18 @@ Targets missed
 
    * - Issue
      - Reason
-   * - Acquisition (``make acq-target``, 4,000 trials and 10,000 windows):
-       99.2 % detection within 16 symbols at -15 dB per pulse and 10 false
-       alarms in 10,000 noise windows of 64 symbols (0.10 %), against 99 % and
-       under 0.1 %, measured with host-written settings that are not the
-       reset values.
-     - Not measured again. The settings that the clock-offset bench prefers
-       (DTHR 352, QSHIFT 10, PROD_SHIFT 8) lost the top-level early-copy
-       frames as reset values, so the reset values stay at DTHR 240, QSHIFT 5,
-       PROD_SHIFT 6.
+   * - Acquisition at the reset values (``make acq-target``, 4,000 trials and
+       10,000 windows): 99.05 % detection within 16 symbols at -15 dB per
+       pulse (38 missed) and 9 false alarms in 10,000 windows of 64 symbols,
+       against 99 % and under 0.1 %. Both are met, without the margin that a
+       run with other seeds needs.
+     - The model of the same method reaches 99.18 % with 3 false alarms
+       (``make acq-bound``). The missing decibel is the carrier turning within
+       a symbol at 40 ppm. Undoing it per tap needs the differential-sum angle
+       when a value is stored, seven cycles before the CIR unit delivers it,
+       and is not built. Only K = 127, P = 508 was measured. The length-31
+       codes carry 6 dB less energy a symbol and cannot meet the figure, and
+       their false-alarm rate was not measured.
    * - First path 10 dB under the strongest (``make test-fp_target``,
        first_path_weak): 79.0 % of 200 frames within 30 cm, against 90 %.
        Best figure after the attempts listed in the design manual.
@@ -91,21 +102,32 @@ Targets missed
        the preamble and STS banks reaches 93.5 % but lets preamble-only
        energy move the first path without STS_FAIL on 10.2 % of frames, and
        at an attack rate near 1 % it reaches 53.0 %, so it was not built.
-   * - Clock offset: 0.096 ppm rms over 8 frames at -10 dB per pulse with the
-       reset settings (``make test-ppm_target``, the reduced count, which
-       passes its bound of 0.181 ppm), against 0.1 ppm. The full count
-       (``make ppm-target``, 200 frames) was not run, so the target is not
-       shown met.
-     - The fit now takes the symbol index since lock and the fine-stage
-       symbols, with a range check on the coarse branch. The figure holds for
-       the length-127 codes only.
-   * - 16-symbol preambles (``make test-ppm_target``,
-       short_preamble_frames): with the reset settings none of 24 frames at
-       20 dB reports a timestamp (all NO_FRAME), against 99 %. With the
-       acquisition settings that the clock-offset bench prefers, 22 of 24 did.
-     - Strong detection before NMIN and a short fine stage are built, but the
-       reset values of the acquisition registers are still the long-preamble
-       settings. The top-level tests program short-preamble settings.
+   * - Clock offset at -10 dB per pulse over a 64-symbol preamble: 0.122 ppm
+       rms over 86 frames, against under 0.1 ppm. Best figure after two
+       attempts.
+     - Six runs of 15 frames with other seeds (``make test-ppm_target`` with
+       ``NPL_PPM_TARGET_TRIALS=15`` and ``NPL_PPM_TARGET_SEED`` 100 to 600).
+       One frame, detected with only 3 preamble symbols left, carries an
+       error of 0.97 ppm, and the other 85 give 0.062 ppm. A lock that late
+       leaves the fit too few symbols, and such frames are not yet kept out
+       of the estimate. The suite's 8 frames give 0.057 ppm. The 200-frame
+       ``make ppm-target`` was not completed.
+   * - At -10 dB per pulse 4 of 90 frames of the clock-offset bench ended as
+       NO_FRAME after locking, against every frame reaching its SFD.
+     - Seen in the runs above (seeds 200, 300 and 600). Probably a false loss
+       of signal in the SFD search. Not traced.
+   * - 16-symbol preambles at the top-level SNR, +-40 ppm and the reset
+       settings: 99 % must report a timestamp. Shown at reduced counts only.
+     - ``make test-top_rxfront`` (6 of 6), ``make test-ppm_target``
+       (6 of 6) and one run of 60 frames (60 of 60) pass. A run of 24 frames
+       of the 16-symbol preamble bench gave 23, and the lost frame (-4.3
+       against +15.2 ppm, NO_FRAME) was not traced. The full counts
+       (``make rxfront-full``, ``make ppm-target``) were not run.
+   * - Data frame error rate at its full count (``make data-fer``).
+     - Not completed. Reduced counts on the same samples give the RTL 1 and
+       the model 1 frame error of 8 at -10 dB per pulse, and none of 4 for
+       either at -4 and +2 dB (``make test-data_fer`` with
+       ``NPL_DATA_FER_FRAMES`` and ``NPL_DATA_FER_SNR``).
 
 Failing tests
 -------------
@@ -116,25 +138,17 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_review`` rx_timestamp_slips_fast_tx and
-       rx_timestamp_slips_slow_tx
-     - At +40 against -40 ppm the 16-symbol frame passes, the 24-symbol
-       frame ends as NO_FRAME and the 40- and 64-symbol frames end in
-       PHR_ERROR or CRC_ERROR. Every reported timestamp lay within 1 cm.
-   * - ``top_review`` sts_copy_early_wrong_fast_tx and
-       sts_copy_early_wrong_slow_tx
-     - At +40 against -40 ppm the frame with its copy 10 ns early ends in
-       SFD_TIMEOUT, so the STS check never runs.
-   * - ``acq_small`` small_search_k127_l4
-     - Passed before the strong detection was added. On the small build the
-       RTL counts one stored symbol more than the reference (3 against 2 at
-       the first evaluation, with the same noise floor), so its second
-       evaluation takes the normal threshold where the reference takes the
-       strong one, and it declares a detection one evaluation early. Which
-       count the specification means for a search that starts inside a
-       symbol is not yet settled.
-   * - ``fp_target`` first_path_weak, ``ppm_target`` short_preamble_frames
-     - The missed targets above.
+   * - ``fp_target`` first_path_weak
+     - The missed target above.
+   * - ``top_ranging`` two_responders_one_slot (``make ranging-long``)
+     - The initiator received one of the two colliding RESPs, accepted it and
+       sent FINAL, as the contention rule of the design manual says. The
+       scenario's model assumes that a collision loses both RESPs and expects
+       the receive of the next contention slot. The model does not yet follow
+       the branch in which one RESP is captured.
+   * - ``top`` on Verilator (ten tests)
+     - The clock generator of the top-level testbench made no edge within
+       the 4 ms timeout (see the Verilator runs above).
 
 CI time
 -------
@@ -145,14 +159,16 @@ CI time
 
    * - Issue
      - Reason
-   * - The test step of ``.ci/run`` took 952 s on 8 cores (468 passed), against
-       the aim of ten minutes, and its tests add up to about 6,100 s of one
-       core, so on 2 cores it would sit near its 3,000 s limit.
-     - The longest tests are two-instance and sample-memory benches of 3 to 9
-       minutes each. The 16-symbol preamble bench and the data error-rate
-       bench were then cut to reduced counts (``make ppm-target`` and
-       ``make data-fer`` keep the full ones), which removes about 600 s of
-       one core. The suite has not been timed again after that cut.
+   * - The test step of ``.ci/run`` took 1,157 s on 8 cores (529 passed),
+       against the aim of ten minutes. Its runs add up to 7,490 s of processor
+       time, which gives about 3,750 s on 2 cores against the 3,000 s limit
+       (``make test-times``).
+     - The two-instance benches dominate (``top_review`` 1,806 s,
+       ``top_ranging`` 1,040 s and ``top`` 770 s of processor time), and this
+       round added the receive-front folder and the reduced ranging set. The
+       run shared the machine with other simulations, so its wall time is
+       high. ``make test`` starts the longest runs first. No further cut was
+       made after the two attempts.
 
 Weaknesses found by probes and reviews
 --------------------------------------
@@ -163,34 +179,51 @@ Weaknesses found by probes and reviews
 
    * - Issue
      - Reason
-   * - The STS check passes a copy 10 ns early at -6, -10 and -14 dB on 4 %,
-       4 % and 1 % of frames, and fails genuine weak-path frames on 15 %
+   * - The round controller's scheduler and exchange meet 16.03 ns by the
+       layout estimate with 0.01 ns and 0.08 ns to spare (``make
+       synth-rrc_sched``, ``make synth-rrc_xchg``), and the whole controller
+       with 0.06 ns (``make synth-rrc``). The static estimate misses by 1.67,
+       0.48 and 2.00 ns.
+     - Synthesis trades spare time for area and reports about 5.5 ns and
+       8.6 ns to spare for a build for speed. The planner's 40-bit multiplies
+       were not pipelined.
+   * - The STS check passes a copy 10 ns early without STS_FAIL and with its
+       first path moved early on 5 % of frames at -10 dB, and fails genuine
+       frames on 3 % (clear channel) and 13 % (first path 10 dB under)
        (``make test-fp_target``, sts_check_rates).
-     - The check measures the STS bank at the preamble first-path tap with a
-       peak-normalized ratio. A noise-normalized form needs the STS noise
-       floor inside the STS unit.
+     - The ratio test takes the single-tap power of the strongest of the kept
+       tap and its two neighbours in the STS bank. A pulse-matched energy at
+       the fitted fraction and a noise-normalized form are not built.
    * - Preamble-only energy just under the threshold moves the first path
        without STS_FAIL on 5.1 % of frames in the model
        (``make test-fp_bound``).
      - A property of the single-bank statistic.
-   * - A receive whose STS key request is refused runs on without STS
-       coefficients, and the acquisition checker fires at the STS start.
-     - Seen with a receive armed at a counter below the key unit's counter
-       floor. The specification does not yet say how such a receive ends.
-   * - At -10 dB per pulse the RTL loses more data frames than the model
-       receiver (2 of 4 against 0 of 4 in ``make test-data_fer``, which
-       passes within its statistical bound).
-     - The rake keeps its weights from the preamble CIR while the realigner
-       slips, so the sampling phase moves by up to one chip against them
-       (about 1.7 dB of coded-bit SNR at 40 ppm). Following the slips needs a
-       new stream from the tracker to the payload codec. PHRs are also lost
-       near the start of the data, which is not yet traced.
-   * - The coarse-branch range check cannot catch a wrong branch between 64
-       and 88 ppm.
-     - A wrong branch of a frame at 80 ppm relative lands at -72 ppm, inside
-       the limit.
-   * - At -10 dB, 2 of 15 frames ended as NO_FRAME after locking.
-     - Probably a false loss of signal. Not traced.
+   * - The coarse-branch range check (104 ppm) catches a wrong branch only
+       for true offsets under about 45 ppm with P = 508.
+     - Above that the branch rests on the quarter sums. Their error rate at
+       80 ppm has not been measured.
+   * - The sample-timing loop corrects nothing with ZK_WIN = 1, so the +-40
+       ppm corner is then unmet, and it under-corrects large offsets with
+       ZK_WIN 3 or 4. With FINE_D8 = 1 the fine stage takes only 9.5 ppm of
+       coarse error.
+     - The reset values (ZK_WIN 2, FINE_D8 0) are the settings that the tests
+       use. Other values are not refused.
+   * - In multipath whose strongest two taps hold under about 40 % of the
+       energy, the strong detection passes only after 4 to 6 stored symbols.
+     - Leaving a span of taps out of the floor would need more reads per
+       evaluation.
+   * - At high SNR the stored 4-bit search values clip on each rail, so the
+       DFT bin leans toward multiples of 8.
+     - The coarse step refines the offset with the differential-sum angle.
+   * - A change of the frame format during a preamble search is not handled.
+     - The stored shift is taken when the search starts. The host must not
+       change the format while a receive is armed.
+   * - One soft bit per realigner slip in the data loses up to about half its
+       size, and the rake's finger lags are valid from 1 to 125.
+     - The rake position is taken once a symbol.
+   * - At -10 dB per pulse the soft bits use about 2 LSB of their 4-bit range
+       with SHIFT 16.
+     - Not measured against a smaller shift.
    * - The compare tree gives the earliest session only while all valid
        event times lie within 2^39 - 1 ticks of each other.
      - The schedule's distance limits keep the scheduler inside that span.
@@ -200,9 +233,3 @@ Weaknesses found by probes and reviews
      - Width warnings in ``npl_key_chk.sv`` and ``npl_acq_chk.sv``, the
        21-cycle ``$past`` in ``npl_pay_chk.sv``, and the FIFO checker inside
        ``npl_hif_chk.sv``.
-   * - Specification gaps in the exchange outcomes.
-     - Without REPORT a responder that collides in a contention slot ends its
-       attempt at once, which contradicts the sentence that both responders
-       retry. AUTH_FAIL is listed as an RX status but not in the RX status
-       rule, and the RANGE words of STS_FAIL, AUTH_FAIL and RETRY_LIMIT
-       records are not specified.

@@ -6,9 +6,9 @@ eight samples per 62.4 MHz cycle, timestamps them in 15.65 ps ticks, finds the
 first path and checks the STS against the preamble. The round controller
 runs host-armed transmit and receive operations and schedules up to eight
 ranging sessions in blocks, rounds and slots with DS-TWR, message tags,
-hopping and contention draws. One scheduled DS-TWR round between two
-instances has been run at 0 ppm. The longer ranging scenarios are listed in
-`doc/known_issues.rst`.
+hopping and contention draws. Scheduled DS-TWR rounds between two
+instances pass at 0 ppm and at +40 against -40 ppm. The ranging scenarios
+that have not run on the final design are listed in `doc/known_issues.rst`.
 
 ```
  adc_i/q   +----+   +-----+   +-----+   +-----+   +----+
@@ -68,16 +68,20 @@ make elab
 make test
 ```
 
-`.ci/run` installs what the flow needs and runs lint, elab, `make test` and
-`make mutants` (without the round controller's rows). The test command is
+`.ci/run` installs what the flow needs and runs lint, elab, `make test`,
+`make mutants` and `make formal`. The test command is
 `make test`, which runs every testbench under `dv/tests/` and ends with one
 `N passed, N failed` line. `make test-NAME` runs one testbench and
 `make vtest-NAME` the same testbench on Verilator. `make test-verilator` and
 `make coverage` run the suite on Verilator and report line and branch
 coverage per unit. `make formal` runs the bounded proofs of the round
-controller with the result FIFO, and `make ranging-long` the long ranging
-scenarios. `make acq-target`, `make ppm-target` and `make data-fer` run the
-statistical benches at their full counts, which `make test` reduces. `make synth` synthesizes the top at the slow corner and
+controller with the result FIFO, `make formal-slot` the bounded check of the
+slot rule on the scheduler, and `make ranging-long` the long ranging
+scenarios. `make acq-target`, `make ppm-target`, `make rxfront-full` and
+`make data-fer` run the statistical benches at their full counts, which
+`make test` reduces, and `make acq-bound` the model bound of the preamble
+search. `make test-times` lists the slowest runs of the last `make test`.
+`make synth` synthesizes the top at the slow corner and
 `make synth-units` each unit alone. The tools that run each step and their
 versions are listed in `tools/README.rst`.
 
@@ -85,17 +89,41 @@ versions are listed in `tools/README.rst`.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
-| Acquisition at -15 dB per pulse, +-40 ppm | 99 % detection within 16 symbols, under 0.1 % false alarms per 64-symbol window | 99.2 % of 4,000 trials, 10 false alarms in 10,000 windows (0.10 %), with settings that are not the reset values | `make acq-target` |
+| Acquisition at -15 dB per pulse, +-40 ppm, reset settings | 99 % detection within 16 symbols, under 0.1 % false alarms per 64-symbol window | 99.05 % of 4,000 trials, 9 false alarms in 10,000 windows (met without margin; model 99.18 % and 3 by `make acq-bound`) | `make acq-target` |
+| 16-symbol preambles at 20 dB, +-40 ppm, reset settings | 99 % report a timestamp | 6 of 6 in the suite, 60 of 60 in one longer run; the full count has not run | `make test-top_rxfront` |
+| Frames at +40 against -40 ppm, every frame format | received, timestamp within 10 cm | 64 of 64 frames of 16 to 64 symbols and P = 124 to 1016, within 3.8 cm (the full counts of the slip and format tests, run before the last merge; the suite runs 8 of them) | `make rxfront-full` |
 | First path at 20 dB peak-to-noise | 95 % of frames within 10 cm | 98.5 % of 200 frames | `make test-fp_target` |
 | First path 10 dB under the strongest | 90 % of frames within 30 cm | 79.0 % of 200 frames | `make test-fp_target` |
-| Clock offset, 64-symbol preamble at -10 dB per pulse | under 0.1 ppm rms | 0.096 ppm rms over 8 frames with the reset settings (reduced count; the 200-frame run of `make ppm-target` has not been made) | `make test-ppm_target` |
+| Clock offset, 64-symbol preamble at -10 dB per pulse | under 0.1 ppm rms | 0.122 ppm rms over 86 frames from six seeds, with 4 of 90 frames lost (missed); 0.057 ppm rms over the suite's 8 frames | `make test-ppm_target` |
 | Transmit timing | RMARKER on the programmed chip | 48 of 48 delayed transmits, 6 at each chip offset | `make test-tx` |
-| STS check, 10 ns early copy with a wrong STS | consistency flag raised | 100 of 100 copies at 0 dB flagged; genuine frames flagged on 3 % (clear) and 15 % (first path 10 dB under) | `make test-fp_target` |
-| DS-TWR round between two instances, 0 ppm, 18 m | | ToF error -0.86 ticks (0.4 cm) | `make test-top_ranging` |
+| STS check, 10 ns early copy with a wrong STS | consistency flag raised | 100 of 100 copies at 0 dB flagged; genuine frames flagged on 3 % (clear) and 13 % (first path 10 dB under) | `make test-fp_target` |
+| DS-TWR round between two instances, 18 m | ToF within the tolerance derived from the timestamp accuracy | -0.36 ticks at 0 ppm (tolerance 21.38), -1.29 ticks at +40 against -40 ppm (tolerance 21.68) | `make test-top_ranging` |
+| Eight sessions interleaved, slow host | every record as the model expects | 16 of 16 exchanges, ToF errors -1.86 to +0.39 ticks | `make ranging-long` |
 | Time of flight from the four intervals | | within 0.0031 m over 120 exchanges up to 100 m at +-40 ppm | `make test-rrc_tof` |
+| Data frames at -10 dB per pulse, +-40 ppm | | RTL 1 and model 1 frame error of 8 on the same samples | `make test-data_fer` |
 
-Line and branch coverage on Verilator (`make coverage`) has been measured for
-the testbenches of fe, fp, cir, hif, key and pay only: 99.0 % of the lines and
-97.0 % of the branches of those units. The other units have no figure yet.
+Line and branch coverage on Verilator (`make coverage`, a run before the last
+merges, without the top-level benches, which time out there):
+
+| Unit | Lines | Branches |
+| --- | --- | --- |
+| acq | 99.9 % | 98.7 % |
+| cir | 99.0 % | 98.2 % |
+| fe | 99.4 % | 96.9 % |
+| fp | 99.6 % | 98.4 % |
+| hif | 97.7 % | 98.7 % |
+| key | 99.4 % | 97.9 % |
+| pay | 98.5 % | 96.6 % |
+| rrc | 97.2 % | 94.5 % |
+| sfd | 99.4 % | 98.9 % |
+| sts | 100 % | 100 % |
+| trk | 98.5 % | 94.9 % |
+| tx | 99.3 % | 98.5 % |
+| common | 26.5 % | 28.6 % |
+| all | 97.9 % | 96.0 % |
+
+Every unit of the round controller meets 16.03 ns at the slow corner by the
+layout estimate of synthesis (`make synth-rrc`, 0.06 ns to spare), with the
+static estimates listed as a weakness.
 
 The missed targets and the failing tests are listed in `doc/known_issues.rst`.
