@@ -146,6 +146,13 @@ Failing tests
        scenario's model assumes that a collision loses both RESPs and expects
        the receive of the next contention slot. The model does not yet follow
        the branch in which one RESP is captured.
+   * - ``make mutants`` m14 (``npl_acq``, a capture that starts when it is
+       armed instead of at the next segment boundary)
+     - Survives ``acq``, ``acq_small`` and ``acq_target``. It was killed
+       before this round's acquisition changes, and the statement it mutates
+       is unchanged, so the tests lost the case in which a detection arrives
+       inside a segment. Whether the new search makes the mutant equivalent
+       was not analysed. The mutant step of ``.ci/run`` fails on it.
    * - ``top`` on Verilator (ten tests)
      - The clock generator of the top-level testbench made no edge within
        the 4 ms timeout (see the Verilator runs above).

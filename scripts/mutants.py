@@ -22,7 +22,7 @@ UNITS = "fe trk acq cir sfd fp sts pay tx rrc key hif".split()
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 PROOFS = ROOT / "dv/mutants/eqy"
 WORK = ROOT / "build/mutants"
-COPIED = ["rtl", "dv", "scripts", "tools", "lint", "Makefile"]
+COPIED = ["rtl", "dv", "scripts", "tools", "lint", "sw", "Makefile"]
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
 WAIVER_LIMIT = 2
 
