@@ -126,4 +126,8 @@ Every unit of the round controller meets 16.03 ns at the slow corner by the
 layout estimate of synthesis (`make synth-rrc`, 0.06 ns to spare), with the
 static estimates listed as a weakness.
 
-The missed targets and the failing tests are listed in `doc/known_issues.rst`.
+The last `.ci/run` on a clean clone passed lint, elab, `make test` (529
+passed, 0 failed, 1 known failure) and `make formal`, and failed its mutant
+step: two rows had lost their lines to this round's changes, and after they
+were moved m16 is killed and m14 still survives. The missed targets, the
+surviving mutant and the failing tests are listed in `doc/known_issues.rst`.
