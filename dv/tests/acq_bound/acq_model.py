@@ -8,6 +8,8 @@ import numpy as np
 
 from npl_model import channel, frame, timing
 
+from acq_search_ref import correlate, quantize, saturate, stage_one
+
 K = 127
 LOG2L = 2
 P = K << LOG2L
@@ -49,26 +51,6 @@ def twiddles(depth):
 TWIDDLES = {DEPTH: twiddles(DEPTH)}
 
 
-def saturate(values, width):
-    top = (1 << (width - 1)) - 1
-    return np.clip(values, -top - 1, top)
-
-
-def quantize(values, shift):
-    rounded = values + ((1 << (shift - 1)) if shift else 0)
-    return np.clip(rounded >> shift, -7, 7)
-
-
-def correlate(i, q, code, spacing):
-    count = len(i) - (len(code) - 1) * spacing
-    out_i = np.zeros(count, dtype=np.int64)
-    out_q = np.zeros(count, dtype=np.int64)
-    for n, chip in enumerate(code):
-        out_i += int(chip) * i[n * spacing: n * spacing + count]
-        out_q += int(chip) * q[n * spacing: n * spacing + count]
-    return out_i, out_q
-
-
 @dataclass
 class Passes:
     tap: np.ndarray
@@ -91,27 +73,7 @@ def search_passes(i, q, first, settings, code=None):
     seg_q = seg_q[first: first + passes * P].reshape(passes, P)
 
     # stage one
-    y_i = saturate(seg_i >> settings.seg_shift, CIR_W)
-    y_q = saturate(seg_q >> settings.seg_shift, CIR_W)
-    d_i = np.zeros((passes, P), dtype=np.int64)
-    d_q = np.zeros((passes, P), dtype=np.int64)
-    for k in range(1, passes):
-        re = y_i[k] * y_i[k - 1] + y_q[k] * y_q[k - 1]
-        im = y_q[k] * y_i[k - 1] - y_i[k] * y_q[k - 1]
-        d_i[k] = saturate(d_i[k - 1] - (d_i[k - 1] >> settings.leak)
-                          + saturate(re >> settings.prod_shift, MID_W), CIR_W)
-        d_q[k] = saturate(d_q[k - 1] - (d_q[k - 1] >> settings.leak)
-                          + saturate(im >> settings.prod_shift, MID_W), CIR_W)
-    flat_i = d_i.reshape(-1)
-    flat_q = d_q.reshape(-1)
-    sum_i = flat_i.copy()
-    sum_q = flat_q.copy()
-    for w in range(1, settings.win):
-        sum_i[w:] += flat_i[:-w]
-        sum_q[w:] += flat_q[:-w]
-    abs_i = np.abs(sum_i)
-    abs_q = np.abs(sum_q)
-    mag = (np.maximum(abs_i, abs_q) + (np.minimum(abs_i, abs_q) >> 1)).reshape(passes, P)
+    _, _, mag = stage_one(seg_i, seg_q, settings)
     best = np.argmax(mag, axis=1)
     cand = (best + 1 - settings.win) % P
 

@@ -46,20 +46,10 @@ def correlate(i, q, code, spacing):
     return out_i, out_q
 
 
-def search(i, q, code, spacing, first, settings):
-    """i, q: tracker-scale samples, tap 0 at sample 0; the search runs from the pass whose
-    first window starts at sample `first` (a multiple of the symbol length P) to the end.
-
-    Returns (pass, evaluation) of every evaluation up to the first detection, where pass k
-    covers the windows that start in [first + kP, first + (k + 1)P).
-    """
-    period = len(code) * spacing
-    seg_i, seg_q = correlate(np.asarray(i, dtype=np.int64), np.asarray(q, dtype=np.int64), code, spacing)
-    passes = (len(seg_i) - first) // period
-    seg_i = seg_i[first: first + passes * period].reshape(passes, period)
-    seg_q = seg_q[first: first + passes * period].reshape(passes, period)
-
-    # leaky differential sum, zero on the first pass
+def stage_one(seg_i, seg_q, settings):
+    """Window sums of the leaky differential sum over the stream and their magnitudes, one
+    row per pass of full-code correlations; the sum is zero on the first pass."""
+    passes, period = seg_i.shape
     y_i = saturate(seg_i >> settings.seg_shift, CIR_W)
     y_q = saturate(seg_q >> settings.seg_shift, CIR_W)
     d_i = np.zeros((passes, period), dtype=np.int64)
@@ -83,6 +73,23 @@ def search(i, q, code, spacing, first, settings):
     abs_i = np.abs(sum_i)
     abs_q = np.abs(sum_q)
     mag = (np.maximum(abs_i, abs_q) + (np.minimum(abs_i, abs_q) >> 1)).reshape(passes, period)
+    return sum_i, sum_q, mag
+
+
+def search(i, q, code, spacing, first, settings):
+    """i, q: tracker-scale samples, tap 0 at sample 0; the search runs from the pass whose
+    first window starts at sample `first` (a multiple of the symbol length P) to the end.
+
+    Returns (pass, evaluation) of every evaluation up to the first detection, where pass k
+    covers the windows that start in [first + kP, first + (k + 1)P).
+    """
+    period = len(code) * spacing
+    seg_i, seg_q = correlate(np.asarray(i, dtype=np.int64), np.asarray(q, dtype=np.int64), code, spacing)
+    passes = (len(seg_i) - first) // period
+    seg_i = seg_i[first: first + passes * period].reshape(passes, period)
+    seg_q = seg_q[first: first + passes * period].reshape(passes, period)
+
+    sum_i, sum_q, mag = stage_one(seg_i, seg_q, settings)
 
     # history: symbol 0 is the part before the first pass, symbol k + 1 is pass k
     hist = acq_ref.History(period, False)
