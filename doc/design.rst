@@ -493,6 +493,13 @@ At -15 dB per pulse the least floor is not reached with one segment. Leaving
 the window out of F then removes the preamble's share of the floor, about
 0.02 dB.
 
+A declared candidate raises ``acq_det`` after the next complete pass of the
+winning window through the matched filter, and the quarter-code sums of that
+pass travel with it, so ``acq_det`` follows the decision by up to one symbol.
+A pass that has begun by the cycle of the decision is skipped. This includes
+a window split over two rows of the matched filter whose first taps came in
+the row of the decision.
+
 An abort, a soft reset or the end of SEARCH clears the history, the symbol
 count, the floor and any evaluation in progress. The tracker takes
 ``acq_det`` only in a cycle whose phase is SEARCH, so an abort or a soft reset

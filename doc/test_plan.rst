@@ -202,6 +202,12 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        symbol is complete, and one stored symbol far over the noise that
        passes neither test, every evaluation against the integer reference
      - P = 508
+   * - detection capture
+     - ``acq.decision_inside_window_pass``, ``acq.search_with_late_readback``
+     - quarter sums of the first complete pass of the window after the
+       decision against NumPy, with the decision in the row that holds the
+       first taps of a window split over two rows
+     - four-tap window, P = 508, readback delays of 3 to 40 cycles
    * - acquisition bound
      - ``acq_bound.test_acquisition_target_in_model``
      - detection and false alarms of the search in the model at the reset

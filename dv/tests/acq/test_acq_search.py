@@ -87,6 +87,7 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None):
     mf_rows = []
     queue = deque()
     evals = []
+    decision_it = None
     cands = []
     det = None
     v = 0
@@ -127,6 +128,8 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None):
         if int(dut.u_win.cand_vld.value):
             cands.append((int(dut.u_win.cand_tap.value),))
         if int(dut.u_eval.eval_done.value):
+            if decision_it is None and int(dut.u_eval.found.value):
+                decision_it = it
             evals.append(
                 (
                     int(dut.u_eval.found_tap.value),
@@ -170,12 +173,14 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None):
     if boundary is not None:
         assert (boundary - det[1]) % period < cfg["win"], f"code boundary {boundary} outside window at {det[1]}"
 
-    # quarter sums of the last pass of the window before acq_det
+    # Quarter sums of the first complete pass of the window that starts after the decision. A pass
+    # whose first row came in the cycle of the decision or before is skipped.
     win = cfg["win"]
     span = (k - 1) * spacing
     q_len = (k + 1) // 4
     bounds = [0, q_len - 1, 2 * q_len - 1, 3 * q_len - 1, k]
     passes = {}
+    first_row = {}
     for row_it, tap_m in mf_rows:
         if row_it > det[0] - 3:
             break
@@ -185,9 +190,13 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None):
             if rel < win:
                 start = 8 * src + j - span - rel
                 passes.setdefault(start, set()).add(rel)
+                first_row.setdefault(start, row_it)
     complete = [s for s, seen in passes.items() if len(seen) == win and s >= 0]
-    assert complete, "no complete pass of the window before acq_det"
-    start = max(complete)
+    assert decision_it is not None, "acq_det without a decision"
+    after = [s for s in complete if first_row[s] > decision_it]
+    assert after, "no complete pass of the window between the decision and acq_det"
+    start = min(after)
+    assert start == max(complete), "acq_det skipped the first complete pass after the decision"
     for quarter in range(4):
         mask = np.zeros(k)
         mask[bounds[quarter] : bounds[quarter + 1]] = code[bounds[quarter] : bounds[quarter + 1]]
@@ -195,6 +204,7 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None):
         assert det[5][quarter] == ref_q.real and det[6][quarter] == ref_q.imag, (
             f"quarter {quarter}: {det[5][quarter]},{det[6][quarter]} vs {ref_q}"
         )
+    return {"decision_it": decision_it, "window_tap": first.tap, "period": period, "mf_rows": mf_rows}
 
 
 SHORT_CFG = {"win": 2, "qshift": 11, "nmin": 4, "dthr": 240, "cthr": 0}
@@ -215,7 +225,7 @@ async def search_case(dut, k, log2l, cfg, symbols, amplitude, offset_hz, expect_
     if tail:
         x = np.concatenate([x, sigma * (gen.standard_normal(tail * period) + 1j * gen.standard_normal(tail * period))])
         x = np.round(x)
-    await run_search(dut, code, log2l, x, tap0, cfg, expect_det, (tap0 + lead) % period)
+    return await run_search(dut, code, log2l, x, tap0, cfg, expect_det, (tap0 + lead) % period)
 
 
 @cocotb.test()
