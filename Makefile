@@ -250,6 +250,9 @@ ifdef ON_VERILATOR
 # start state set by the seed of each run. The top's inputs are cleared at time 0, as
 # the simulator starts them, because a testbench may start its clock before it drives
 # the reset.
+# Initial values count as edges, as on the simulator. Without that a reset that is low
+# from time 0 never triggers the reset synchronizer, whose random output then releases
+# the checkers until the first clock edge.
 vl_kind := $(if $(filter plain,$(KIND)),plain,cocotb)
 
 # The generated code is split into functions of at most 3,000 statements and compiled
@@ -257,7 +260,7 @@ vl_kind := $(if $(filter plain,$(KIND)),plain,cocotb)
 # megabytes, which took over 200 s a file at the default -Os against 19 s at -O1.
 VL_OPT ?= -O1
 vl_flags := --timing --assert --coverage-line --output-split-cfuncs 3000 \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --x-initial-edge -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps --prefix Vtop -o Vtop
 
 # Modules whose nets stay private. No test reads inside the lanes of the matched filter,

@@ -838,8 +838,15 @@ from the same checksum of folder and test name as the simulator's seed.
 Verilator draws the top's inputs as well, which the simulator starts at zero, so
 the build binds a module into the top that clears them in the initializer of a
 declaration, which runs before every initial block and before the test's first
-writes. An initial block would race with the clock generator of ``npl_top_tb``,
-which waits for a nonzero period. The same module holds every assertion off until 1 ns,
+writes. The module's own copies of its ports take these values only when the first
+evaluation settles, after the initial blocks have started. The clock generators
+of ``npl_top_tb`` therefore yield once (``#0``) before they read their period,
+because the random period that they read before would put the first edge seconds
+away. The build has ``--x-initial-edge``, so that an initial value counts as an
+edge as it does on the simulator. A reset that is low from time 0 then triggers
+the reset synchronizer of ``npl_top`` at once. Without it the synchronizer keeps
+its random output up to the first clock edge, and the checkers of the top-level
+benches ran on random state at that edge. The same module holds every assertion off until 1 ns,
 because Verilator takes the sampled values before time 0 from the random start
 state. Every testbench starts its clock high, and at that edge
 ``sfd/test_sfd.sfd_timeout`` saw a random ``rst_n`` and a random commit in the

@@ -30,11 +30,15 @@ module npl_top_tb #(
 
   // Edges are scheduled from an absolute edge time in attoseconds, so the rounding of each
   // delay to the 1 fs precision never accumulates into a frequency error.
+  // Each generator yields once before it reads its period. Verilator starts the initial
+  // blocks before the port values reach the module, so the first read would see the
+  // random start value of the port and schedule the first edge seconds later.
   real next_a_ns;
   real next_b_ns;
 
   initial begin
     clk_a = 1'b0;
+    #0;
     wait (period_a_as != 0);
     next_a_ns = $realtime;
     forever begin
@@ -45,6 +49,7 @@ module npl_top_tb #(
 
   initial begin
     clk_b = 1'b0;
+    #0;
     wait (period_b_as != 0);
     next_b_ns = $realtime + start_b_as * 1.0e-9;
     forever begin
