@@ -431,15 +431,22 @@ clean:
 ranging-long:
 	@NPL_RANGING_LONG=1 $(MAKE) --no-print-directory test-top_ranging
 
-# formal: bounded proofs of the round controller with the result FIFO at two sessions, in
-# CI; formal-slot: the slot rule on the scheduler, outside CI because it runs far longer
+# formal: bounded proofs of the round controller with the result FIFO and the induction of
+# the slot rule on the scheduler, all at two sessions, in CI; formal-stop: the stop of one
+# session against the other session's updates, outside CI while it fails
 FORMAL_JOBS ?= 2
-.PHONY: formal formal-slot
+.PHONY: formal formal-slot formal-stop
 formal:
 	@$(MAKE) --no-print-directory formal-run FORMAL_DIR=build/formal FORMAL_TASKS="prove reach"
+	@$(MAKE) --no-print-directory formal-slot
 
 formal-slot:
-	@$(MAKE) --no-print-directory formal-run FORMAL_DIR=build/formal_slot FORMAL_TASKS="slot slot_reach"
+	@echo "formal slot rule (SESSIONS 2)"
+	@rm -rf build/formal_slot
+	@TMPDIR=/tmp $(PYTHON) scripts/formal_slot.py build/formal_slot $(FORMAL_JOBS)
+
+formal-stop:
+	@$(MAKE) --no-print-directory formal-run FORMAL_DIR=build/formal_stop FORMAL_TASKS="stop_one"
 
 .PHONY: formal-run
 formal-run:

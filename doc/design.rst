@@ -1398,6 +1398,17 @@ records, unless all of these hold at the system time of the command:
   the slot.
 
 Every transmitted frame therefore lies inside its slot by construction.
+``make formal-slot`` proves this for every transmission that the scheduler
+hands over (test plan, Formal proofs), under conditions that the design does
+not enforce:
+
+* the frame format is not written while a session runs, because the
+  scheduler takes the lead and the tail from it in every cycle and a write
+  between two operations is accepted without the SESS_START checks;
+* the session table holds still after SESS_START, because the scheduler
+  copies a session's words in the planner pass after the command;
+* a run has one SESS_START, and ABORT with ABORT_ONE is not used, because a
+  stop of one session can undo another session's update in the same cycle.
 
 A receive does not end with the last chip of its frame. The payload decoder
 finishes the frame about 290 cycles later (a FINAL at 0 ppm in

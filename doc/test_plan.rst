@@ -719,80 +719,119 @@ here. The tests compute the weights from the recorded intervals.
 Formal proofs
 -------------
 
-``formal/npl_rrc.sby`` holds four bounded tasks at SESSIONS = 2. ``make
-formal`` runs prove and reach, two at a time (``FORMAL_JOBS``), and is the
-target for CI: it passed in 317 s of wall time (139 s and 73 s of processor
-time) on a machine with a load of about 20. ``make formal-slot`` runs slot and
-slot_reach, which take far longer (below), so they stay outside CI. An
-undecided task fails its target.
+``make formal`` is the CI target. It runs the bounded tasks prove and reach of
+``formal/npl_rrc.sby`` on ``npl_rrc`` with ``npl_hif_fifo``, two at a time
+(``FORMAL_JOBS``), and then ``make formal-slot``, the induction of the slot
+rule on ``npl_rrc_sched`` with ``npl_rrc_pick`` (``scripts/formal_slot.py``).
+All run at SESSIONS = 2. A task that is undecided, times out or ends in
+anything but a pass fails the target.
 
 .. list-table::
    :header-rows: 1
 
-   * - Task
+   * - Proof
      - Design
-     - Depth
+     - Method
      - Checks
    * - prove
      - ``npl_rrc`` with ``npl_hif_fifo``
-     - 20
+     - bounded, depth 20
      - every armed receive ends in exactly one RX record, the receiver is on
        only inside a receive, no transmission is armed while another runs or
        while the receiver is on, and a scheduled transmission is armed at the
        RMARKER time that the scheduler handed over
    * - reach
      - as prove
-     - 20
-     - covers: a scheduled initiator transmission and the RX record of a
-       scheduled receive, both reached at cycle 18
+     - cover, depth 20
+     - a scheduled initiator transmission and the RX record of a scheduled
+       receive, both reached at cycle 18
    * - slot
      - ``npl_rrc_sched`` with ``npl_rrc_pick``
-     - 34
+     - induction of depth 1 over 89 assertions, base case depth 4
      - every transmission that the scheduler hands over lies inside its own
        slot: the frame from RMARKER less the lead to RMARKER plus the tail of
-       its message falls between the slot start and the slot end
-   * - slot_reach
+       its message falls between the slot start and the slot end, and the
+       slot is the current block's, below SLOTS in a round below ROUNDS
+   * - lead
      - as slot
-     - 34
-     - covers: an initiator transmission (reached at cycle 15) and a responder
-       transmission after an anchor (cycle 32)
+     - induction of depth 3, base case depth 4
+     - the lead and the STS part of the tail that the scheduler holds do not
+       change from the fourth cycle while the frame format does not
 
-The wrapper of prove drives the radio, key and host inputs freely under the
+The prove wrapper drives the radio, key and host inputs freely under the
 assumptions of the interface manual: results only while a receive runs,
 ``sfd_rx_end`` only after a detection, ``tx_done`` or ``tx_late`` once for
 each armed transmission, one key response for each grant, the soft reset 16
 cycles long, a session table that holds still while a session is active, one
 SESS_START, and ``sts_key_err`` free.
 
-The wrapper of slot replaces the sequencer, the exchange and the AES client by
-free inputs with their handshakes: the sequencer is busy from the cycle after a
-hand-over, an outcome comes once for each scheduled operation, an anchor only
-for a responder's POLL receive and before its outcome, and a draw result only
-for a draw request. Anchor times and draw values are free. The system time
-advances by any number of cycles a step, so the later slots of a round are
-reached within the depth, because the property depends on the planned times
-only. The wrapper computes the slot start from the session words as the design
-manual defines it, (b - BLK_INDEX) BLK_LEN + (r SLOTS + k) SLOT_LEN cycles
-after BLK_START, and moves it at every anchor by RX(POLL) - REPLY less the
-start of the POLL's slot.
+Slot rule
+~~~~~~~~~
 
-With free lengths neither solver decided the first step that holds a
-transmission within several minutes, so slot fixes the
-frame format (K 127, L 4, 16 preamble and 8 SFD symbols, one STS symbol),
-ROUNDS 2, SLOTS 5, CSLOTS 2, BLK_LEN 102,560, SLOT_LEN 10,156, REPLY 2,268
-cycles and WIN_MARGIN 32 for both sessions, and takes the lead and the STS
-part of the tail from the scheduler. Block start and index, role, hopping,
-contention, REPORT, retry limit, drift shift, the system time and all events
-stay free. The arithmetic of the SESS_START checks with free lengths is
-covered by the unit tests (``session_refused``) and not by the proof. Depth 34
-reaches the POLL of the initiator and the RESP of the responder after its
-anchor, with retries, hopping draws, contention draws and both sessions in
-play. FINAL and REPORT need about 42 cycles and are not reached, so their
-transmissions are checked in simulation only, by the concurrent assertions of
-the bound checkers. slot_reach reached both covers in about 5 minutes. The
-slot task had checked 30 steps without a failure after 16 minutes and has not
-yet completed its 34 steps in one run, so ``make formal-slot`` is not a
-passing target yet.
+The wrapper ``formal/npl_rrc_sched_formal.sv`` replaces the sequencer, the
+exchange and the AES client by free inputs with their handshakes. It keeps a
+reference grid for each session: the block start is set to BLK_START at the
+session's start, steps by BLK_LEN x 1024 ticks for every block of the
+scheduler's count, and moves at every anchor so that the POLL's slot starts
+at RX(POLL) - REPLY. Round r and slot k start r x SLOTS x SLOT_LEN x 1024 and
+k x SLOT_LEN x 1024 ticks after it, all taken from the session words. The
+lead and the STS part of the tail are the scheduler's registers, and the data
+part of the tail is computed from the message length in the wrapper.
+
+Invariants tie the scheduler to that grid: the copies of the session words,
+the SESS_START limits, the block and round starts, the slot start and the
+expected RMARKER during a planner pass, the planned times, and the hand-over
+of each session from one owner to the next (pending start, planner, outcome,
+plan, sequencer). Their names start with a group (ctl, cpy, grd, pln, txp,
+txz, prp in this order). The script checks each assertion in its own solver call,
+an induction step in which the assertions before it are assumed in the same
+cycle and those after it in the cycle before. With the base case this is the
+same induction as one call over all of them, but each call stays small
+enough for the solver. The system time takes any value in every cycle, and
+FIFO space, transmit margin, hold, outcome kinds, anchor times and draw
+values are free. SLOT_LEN is fixed at 10,156 cycles and SLOTS at 5 for both
+sessions, because with free lengths the solver did not decide the round
+starts within ten minutes. The frame format and every other session word are
+free.
+
+The proof assumes the following, which nothing in the proof checks. Each is
+also stated in the design manual (Slot plan).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - one SESS_START in a run
+     - a restart while an operation is held leaves a stale outcome, which
+       the invariants do not describe
+   * - no session is stopped alone (ABORT with ABORT_ONE); stopping all
+       sessions is free
+     - a stop of one session in the cycle in which another session's start,
+       plan, outcome or hand-over is recorded drops or repeats that update
+       (Known issues)
+   * - the session table and the frame format hold still for the run
+     - the grid is read from the words, and a frame-format write between two
+       operations of a session is accepted (Known issues)
+   * - the sequencer is busy from the cycle after a hand-over, gives one
+       outcome per operation while it is busy, and an anchor only for a
+       responder's POLL receive before its outcome
+     - the sequencer and exchange are not part of the proof
+   * - a draw result comes only for a pending draw request, below its count,
+       and an error only with a result
+     - the AES client is not part of the proof
+
+The lead proof discharges the assumption of the slot proof that the lead and
+STS tail hold still.
+
+That the transmitter's frame lasts the lead plus the tail that the scheduler
+uses is not proved. The transmitter tests (``tx`` test_frame_formats and
+test_rmarker_timing) compare every chip and every ``tx_active`` cycle with
+the reference frame, with the RMARKER on the programmed chip, and the model
+test ``ranging_model`` test_frame_lead_and_tail checks the lead and tail
+formulas. The concurrent assertion ``a_slot_tx_inside`` of the round
+controller's checker states the slot rule with the lead and tail taken from
+the frame format, and runs in every simulation that contains the scheduler.
 
 Simulators and coverage
 -----------------------

@@ -2,27 +2,26 @@
 [tasks]
 prove rrc
 reach rrc
-slot sched
-slot_reach sched
+stop_one
 
 [options]
 prove: mode bmc
 reach: mode cover
 rrc: depth 20
-slot: mode bmc
-slot_reach: mode cover
-sched: depth 34
+stop_one: mode bmc
+stop_one: depth 12
 
 [engines]
 prove: smtbmc bitwuzla
 reach: smtbmc yices
-sched: smtbmc yices
+stop_one: smtbmc yices
 
 [script]
 rrc: read_slang --top npl_rrc_formal -I include npl_rrc_tof.v npl_rrc_pick.v npl_rrc_aes.v npl_rrc_seq.v npl_rrc_sched.v npl_rrc_xchg.v npl_rrc.v npl_hif_fifo.v npl_ram_sp.v npl_ram_sp_tiles.v npl_ram_sp_macro.v npl_rrc_formal.sv
 rrc: prep -top npl_rrc_formal
-sched: read_slang --top npl_rrc_sched_formal -I include npl_rrc_pick.v npl_rrc_sched.v npl_rrc_sched_formal.sv
-sched: prep -top npl_rrc_sched_formal
+stop_one: read_slang -D NPL_STOP_ONE --top npl_rrc_sched_formal -I include npl_rrc_pick.v npl_rrc_sched.v npl_rrc_sched_formal.sv
+stop_one: prep -top npl_rrc_sched_formal
+stop_one: chformal -assert -remove n:*ctl_* n:*cpy_* n:*grd_* n:*pln_* n:*txp_* n:*txz_* n:*prp_*
 
 [files]
 ../../rtl/rrc/npl_rrc_tof.v

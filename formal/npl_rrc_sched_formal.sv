@@ -8,10 +8,8 @@ module npl_rrc_sched_formal (
     input logic [255:0] frm_cfg,
     input logic [  9:0] tx_margin,
     input logic [ 10:0] fifo_free,
-    input logic [ 39:0] systime_init,
-    input logic [ 29:0] time_step,
+    input logic [ 39:0] systime,
     input logic         seq_busy,
-    input logic         seq_sched,
     input logic         act_vld,
     input logic [  1:0] act_kind,
     input logic         anchor_vld,
@@ -21,34 +19,28 @@ module npl_rrc_sched_formal (
     input logic [  4:0] draw_value
 );
 
-  localparam int SESSIONS = 2;
-  localparam int STS_PULSES = 127;
-  localparam logic [1:0] OPK_TX = 2'd0;
-  localparam logic [1:0] OPK_RX = 2'd1;
-  localparam logic [7:0] MSG_POLL = 8'd1;
-  localparam logic [7:0] MSG_RESP = 8'd2;
-  localparam logic [7:0] MSG_FINAL = 8'd3;
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_rrc_regs.vh"
 
-  // K 127, L 4, 16 preamble and 8 SFD symbols, one STS symbol: lead 1524 cycles, FINAL
-  // tail 7806 cycles
-  localparam logic [38:0] FRAME_FIXED = {7'd1, 3'd0, 5'd8, 8'd16, 5'd0, 3'd2, 1'b0, 7'd127};
-  localparam logic [15:0] MARGIN_FIXED = 16'd32;
-  localparam logic [31:0] REPLY_FIXED = 32'd2268 * 32'd1024;
+  localparam int SESSIONS = 2;
   localparam logic [23:0] SLOT_LEN_FIXED = 24'd10156;
-  localparam logic [31:0] BLK_LEN_FIXED = 32'd102560;
+  localparam logic [3:0] SLOTS_FIXED = 4'd5;
+  localparam logic [39:0] ARM_LEAD_TICKS = 40'(NPL_RRC_ARM_LEAD) * 40'd1024;
+  localparam logic [3:0] PL_IDLE = 4'd0;
+  localparam logic [3:0] PL_CHECK = 4'd1;
+  localparam logic [3:0] PL_ROUND = 4'd2;
+  localparam logic [3:0] PL_SLOT = 4'd3;
+  localparam logic [3:0] PL_TIMES = 4'd4;
+  localparam logic [3:0] PL_DONE = 4'd8;
+  localparam logic [3:0] PL_START = 4'd9;
+  localparam logic [3:0] PL_LIMITS = 4'd10;
+  localparam logic [3:0] PL_DRAW = 4'd11;
+  localparam logic [3:0] PL_HOP = 4'd12;
 
   // reset for the first cycle only
   logic rst_n = 1'b0;
   always_ff @(posedge clk) rst_n <= 1'b1;
-
-  // Time advances by any whole number of cycles a step, so that the later slots of a
-  // round are reached within the depth. The property does not depend on the time of
-  // the hand-over, only on the planned times.
-  logic [39:0] systime;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) systime <= {systime_init[39:10], 10'd0};
-    else systime <= systime + {time_step, 10'd0};
-  end
 
   wire [  1:0] plan_vld;
   wire [ 79:0] plan_arm;
@@ -87,11 +79,9 @@ module npl_rrc_sched_formal (
   wire [  3:0] op_cprime;
 
   // the operation held by the abstract sequencer
-  logic       held;
-  logic       held_sched;
-  logic [2:0] held_sess;
-  logic       held_anchor_ok;
-  logic       held_act_done;
+  logic held;
+  logic held_anchor_ok;
+  logic held_act_done;
 
   npl_rrc_sched #(
       .SESSIONS(SESSIONS)
@@ -107,8 +97,8 @@ module npl_rrc_sched_formal (
       .tx_margin    (tx_margin),
       .fifo_free    (fifo_free),
       .seq_busy     (seq_busy),
-      .seq_sess     (held_sess),
-      .seq_sched    (seq_sched),
+      .seq_sess     (op_sess),
+      .seq_sched    (held),
       .act_vld      (act_vld),
       .act_kind     (act_kind),
       .anchor_vld   (anchor_vld),
@@ -165,42 +155,43 @@ module npl_rrc_sched_formal (
       .pick_time (pick_time)
   );
 
-  // sequencer: busy from the cycle after an operation is handed over, with one outcome
-  // for a scheduled operation and an anchor only for an accepted responder POLL
+  // abstract sequencer
+  logic go_last;
+  logic start_seen;
+  logic [ 1:0] age;
+  logic [39:0] lead_last;
+  logic [39:0] sts_last;
+  wire warm = age == 2'd3;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held <= 1'b0;
-      held_sched <= 1'b0;
-      held_sess <= '0;
       held_anchor_ok <= 1'b0;
       held_act_done <= 1'b0;
+      go_last <= 1'b0;
+      start_seen <= 1'b0;
+      age <= 2'd0;
+      lead_last <= '0;
+      sts_last <= '0;
     end else begin
       if (op_go) begin
         held <= 1'b1;
-        held_sched <= 1'b1;
-        held_sess <= op_sess;
-        held_anchor_ok <= op_kind == OPK_RX && op_role && op_msg == MSG_POLL;
+        held_anchor_ok <= op_kind == NPL_OPK_RX && op_role && op_msg == NPL_MSG_POLL;
         held_act_done <= 1'b0;
       end else if (!seq_busy) begin
         held <= 1'b0;
       end
       if (anchor_vld) held_anchor_ok <= 1'b0;
       if (act_vld) held_act_done <= 1'b1;
-    end
-  end
-
-  logic start_seen;
-  logic go_last;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_seen <= 1'b0;
-      go_last <= 1'b0;
-    end else begin
-      if (host_start) start_seen <= 1'b1;
       go_last <= op_go;
+      lead_last <= u_sched.lead_ticks;
+      sts_last <= u_sched.sts_ticks;
+      if (host_start) start_seen <= 1'b1;
+      if (!warm) age <= age + 2'd1;
     end
   end
 
+  // The session table and the frame format hold still for the whole run. The scheduler
+  // takes the table after SESS_START and the frame lengths in every cycle.
   logic [511:0] sess_cfg_q;
   logic [255:0] frm_cfg_q;
   always_ff @(posedge clk) begin
@@ -209,94 +200,349 @@ module npl_rrc_sched_formal (
   end
 
   always_comb begin
+    assume (sess_cfg == sess_cfg_q && frm_cfg == frm_cfg_q);
+    // SLOT_LEN and SLOTS of both sessions are fixed (10,156 cycles, 5 slots), because the
+    // solver does not relate the round and slot multiples of free lengths from one cycle
+    // to the next within minutes. Every other session word and the frame format are free.
+    for (int s = 0; s < SESSIONS; s++) begin
+      assume (word_of(s[0], NPL_SESS_W_SLOT_LEN)[23:0] == SLOT_LEN_FIXED);
+      assume (slots_of(s[0]) == SLOTS_FIXED);
+    end
+`ifdef NPL_SLOT_LEAD
+    if (rst_n && warm) assert (u_sched.lead_ticks == lead_last && u_sched.sts_ticks == sts_last);
+`else
+    if (rst_n && warm) assume (u_sched.lead_ticks == lead_last && u_sched.sts_ticks == sts_last);
+`endif
     if (rst_n) begin
-      // one SESS_START, the table and frame format fixed, no session stopped
       if (start_seen) assume (!host_start);
-      assume (host_stop == '0);
-      assume (sess_cfg == sess_cfg_q && frm_cfg == frm_cfg_q);
-      if (go_last) assume (seq_busy && seq_sched);
-      if (!held) assume (!seq_busy);
-      if (held && held_sched) assume (seq_sched);
-      if (!held) assume (!seq_sched);
-      if (act_vld) assume (held && held_sched && !held_act_done && seq_busy);
+`ifndef NPL_STOP_ONE
+      assume (host_stop == 2'b00 || host_stop == 2'b11);
+`endif
+      if (go_last) assume (seq_busy);
+      if (act_vld) assume (held && !held_act_done && seq_busy);
       if (anchor_vld) assume (held && held_anchor_ok && !held_act_done && !act_vld);
       if (draw_done) assume (draw_req && draw_value < draw_count);
-      // The frame format and the lengths of each session are fixed, because the solver
-      // does not finish with free lengths. Block start and index, role, enables, retry
-      // limit and drift shift stay free, and so do the system time and every event.
-      assume (frm_cfg[38:0] == FRAME_FIXED);
-      for (int s = 0; s < SESSIONS; s++) begin
-        assume (word_of(sess_cfg, s[0], 2)[27:8] == 20'h2_05_02);
-        assume (word_of(sess_cfg, s[0], 3) == BLK_LEN_FIXED);
-        assume (word_of(sess_cfg, s[0], 4)[23:0] == SLOT_LEN_FIXED);
-        assume (word_of(sess_cfg, s[0], 5) == REPLY_FIXED);
-        assume (word_of(sess_cfg, s[0], 7)[15:0] == MARGIN_FIXED);
-      end
-      // each block takes a planner pass of at least 12 cycles, so the depth stays inside
-      // the first eight blocks
-      if (op_go) assume (op_blk[15:0] - word_of(sess_cfg, op_sess[0], 7)[31:16] < 16'd8);
       if (!draw_done) assume (!draw_err);
     end
   end
 
-  // reference slot grid of each session: block start, the shift of the last anchor
-  function automatic logic [31:0] word_of(input logic [511:0] table_bits, input logic s, input int w);
-    return table_bits[{s, 8'd0}+w*32+:32];
+  // session words
+  function automatic logic [31:0] word_of(input logic s, input int w);
+    return sess_cfg[{s, 8'd0}+w*32+:32];
   endfunction
 
-  logic [39:0] shift_q[SESSIONS];
-  logic [39:0] anchor_slot_q;
+  function automatic logic [39:0] blk_start_of(input logic s);
+    return {word_of(1'(s), NPL_SESS_W_BLK_START_HI)[7:0], word_of(1'(s), NPL_SESS_W_BLK_START_LO)};
+  endfunction
+
+  function automatic logic [39:0] blk_ticks_of(input logic s);
+    return {word_of(1'(s), NPL_SESS_W_BLK_LEN)[29:0], 10'd0};
+  endfunction
+
+  function automatic logic [39:0] slot_ticks_of(input logic s);
+    return {6'd0, word_of(1'(s), NPL_SESS_W_SLOT_LEN)[23:0], 10'd0};
+  endfunction
+
+  function automatic logic [3:0] slots_of(input logic s);
+    return word_of(1'(s), NPL_SESS_W_BLK_START_HI)[NPL_SESS_SLOTS_LSB+:NPL_SESS_SLOTS_W];
+  endfunction
+
+  function automatic logic [4:0] rounds_of(input logic s);
+    return word_of(1'(s), NPL_SESS_W_BLK_START_HI)[NPL_SESS_ROUNDS_LSB+:NPL_SESS_ROUNDS_W];
+  endfunction
+
+  function automatic logic [39:0] reply_of(input logic s);
+    return {8'd0, word_of(1'(s), NPL_SESS_W_REPLY)};
+  endfunction
+
+  function automatic logic [39:0] margin_of(input logic s);
+    return {14'd0, word_of(1'(s), NPL_SESS_W_WIN)[NPL_SESS_MARGIN_LSB+:NPL_SESS_MARGIN_W], 10'd0};
+  endfunction
+
+  // Lead and STS tail as the scheduler holds them. Task slot_lead proves that they hold
+  // still from the fourth cycle while the frame format does, and task slot assumes it,
+  // because the solver cannot relate two copies of their multiplier in one step.
+  wire [39:0] lead = u_sched.lead_ticks;
+  wire [39:0] sts_part = u_sched.sts_ticks;
+
+  function automatic logic [39:0] tail_of(input logic [7:0] msg);
+    logic [6:0] bytes;
+    bytes = msg == NPL_MSG_POLL ? 7'd4 : msg == NPL_MSG_RESP ? 7'd8 : msg == NPL_MSG_FINAL ? 7'd24 : 7'd16;
+    return sts_part + ((40'd88 + {29'd0, bytes, 4'd0}) << 14);
+  endfunction
+
+  // reference grid of each session: the start of the block that the scheduler is in, set
+  // at the session's start, stepped by one block length for every block and moved by
+  // every anchor so that the POLL's slot starts at RX(POLL) - REPLY. The block step
+  // follows the scheduler's block count one cycle late.
+  logic [31:0] ref_blk[SESSIONS];
+  logic [39:0] ref_time[SESSIONS];
+  logic [SESSIONS-1:0] ok_q;
+
+  wire [2:0] pl_sess = u_sched.pl_sess;
+  wire [3:0] pl_state = u_sched.pl_state;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shift_q[0] <= '0;
-      shift_q[1] <= '0;
-      anchor_slot_q <= '0;
+      for (int s = 0; s < SESSIONS; s++) begin
+        ref_blk[s]  <= '0;
+        ref_time[s] <= '0;
+      end
+      ok_q <= '0;
     end else begin
-      if (op_go) anchor_slot_q <= slot_start(op_sess[0], op_blk, op_round, op_slot);
-      if (anchor_vld) begin
-        shift_q[held_sess[0]] <= shift_q[held_sess[0]] + (anchor_ts - {8'd0, word_of(sess_cfg, held_sess[0], 5)}) -
-            anchor_slot_q;
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (pl_state == PL_START && pl_sess == s) begin
+          ref_blk[s]  <= {16'd0, word_of(s[0], NPL_SESS_W_WIN)[NPL_SESS_BLK_INDEX_LSB+:NPL_SESS_BLK_INDEX_W]};
+          ref_time[s] <= blk_start_of(s[0]);
+        end else if (anchor_vld && op_sess == s) begin
+          ref_time[s] <= block_time(s[0]) + (anchor_ts - reply_of(s[0])) - round_time(s[0], u_sched.round_q[s]);
+        end else if (u_sched.blk_q[s] != ref_blk[s]) begin
+          ref_blk[s]  <= u_sched.blk_q[s];
+          ref_time[s] <= ref_time[s] + blk_ticks_of(s[0]);
+        end
+        if (pl_state == PL_LIMITS && pl_sess == s && !u_sched.pl_bad) ok_q[s] <= 1'b1;
       end
     end
   end
 
-  function automatic logic [39:0] slot_start(input logic s, input logic [31:0] blk, input logic [4:0] round,
-                                             input logic [3:0] slot);
-    logic [31:0] hi;
-    logic [39:0] base;
-    logic [39:0] blk_ticks;
-    logic [39:0] slot_ticks;
-    logic [2:0] blocks;
-    logic [8:0] slots;
-    hi = word_of(sess_cfg, s, 2);
-    base = {hi[7:0], word_of(sess_cfg, s, 1)};
-    blk_ticks = {word_of(sess_cfg, s, 3)[29:0], 10'd0};
-    slot_ticks = {6'd0, word_of(sess_cfg, s, 4)[23:0], 10'd0};
-    blocks = 3'(blk[15:0] - word_of(sess_cfg, s, 7)[31:16]);
-    slots = 9'(round) * 9'(hi[19:16]) + 9'(slot);
-    return base + shift_q[s] + 40'(blocks) * blk_ticks + 40'(slots) * slot_ticks;
+  function automatic logic [39:0] block_time(input logic s);
+    return ref_time[s] + (u_sched.blk_q[s] == ref_blk[s] ? 40'd0 : blk_ticks_of(1'(s)));
   endfunction
 
-  // The lead and the STS part of the tail are taken from the scheduler, whose formula
-  // the unit tests check, because proving two different multipliers equal is beyond the
-  // solver.
-  wire [39:0] lead = u_sched.lead_ticks;
-  wire [39:0] tail_fixed = u_sched.sts_ticks;
-  wire [6:0] op_bytes = op_msg == MSG_POLL ? 7'd4 : op_msg == MSG_RESP ? 7'd8 : op_msg == MSG_FINAL ? 7'd24 :
-      7'd16;
-  wire [39:0] tail = tail_fixed + (40'd88 + 40'd16 * 40'(op_bytes)) * 40'd16384;
+  // Multiples of the slot and round lengths, by repeated addition as the grid is defined.
+  // The solver relates them across cycles far more easily than products of a count.
+  logic [39:0] slot_multiple [SESSIONS][16];
+  logic [39:0] round_multiple[SESSIONS][32];
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      slot_multiple[s][0] = '0;
+      for (int k = 1; k < 16; k++) slot_multiple[s][k] = slot_multiple[s][k-1] + slot_ticks_of(s[0]);
+      round_multiple[s][0] = '0;
+      for (int r = 1; r < 32; r++) round_multiple[s][r] = round_multiple[s][r-1] + slot_multiple[s][slots_of(s[0])];
+    end
+  end
+
+  // Round start against the scheduler's block start, which grd_block_time ties to the
+  // reference. The solver relates the scheduler's steps far more easily in this form.
+  logic [39:0] round_offset[SESSIONS];
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) round_offset[s] = u_sched.round_time_q[s] - u_sched.blk_time_q[s];
+  end
+
+  function automatic logic [39:0] round_len(input logic s);
+    return slot_multiple[s][slots_of(s)];
+  endfunction
+
+  function automatic logic [39:0] round_time(input logic s, input logic [4:0] round);
+    return block_time(s) + round_multiple[s][round];
+  endfunction
+
+  function automatic logic [39:0] slot_time(input logic s, input logic [4:0] round, input logic [3:0] slot);
+    return round_time(s, round) + slot_multiple[s][slot];
+  endfunction
+
+  // slot plan limits that SESS_START enforces
+  function automatic logic [3:0] cprime_of(input logic s);
+    logic [31:0] ctrl;
+    logic [3:0] cslots;
+    ctrl = word_of(1'(s), NPL_SESS_W_CTRL);
+    cslots = ctrl[NPL_SESS_CONT] ? word_of(1'(s), NPL_SESS_W_BLK_START_HI)[NPL_SESS_CSLOTS_LSB+:NPL_SESS_CSLOTS_W] : 4'd0;
+    return cslots == 4'd0 ? 4'd1 : cslots;
+  endfunction
+
+  function automatic logic [4:0] last_slot_of(input logic s);
+    return {1'b0, cprime_of(s)} + (word_of(1'(s), NPL_SESS_W_CTRL)[NPL_SESS_REPORT] ? 5'd2 : 5'd1);
+  endfunction
+
+  function automatic logic valid_of(input logic s);
+    return reply_of(1'(s)) >= lead + ARM_LEAD_TICKS + margin_of(1'(s)) &&
+        reply_of(1'(s)) + margin_of(1'(s)) + tail_of(NPL_MSG_FINAL) <= slot_ticks_of(1'(s)) &&
+        last_slot_of(1'(s)) < {1'b0, slots_of(1'(s))} && rounds_of(1'(s)) != 5'd0;
+  endfunction
 
   // property: every transmission lies inside its own slot
-  wire [39:0] slot_begin = slot_start(op_sess[0], op_blk, op_round, op_slot);
-  wire [39:0] slot_ticks_now = {6'd0, word_of(sess_cfg, op_sess[0], 4)[23:0], 10'd0};
-  wire [39:0] after_begin = op_tx_time - lead - slot_begin;
-  wire [39:0] before_end = slot_begin + slot_ticks_now - (op_tx_time + tail);
-  wire tx_go = op_go && op_kind == OPK_TX;
+  wire         tx_go = op_go && op_kind == NPL_OPK_TX;
+  wire         go_at = op_sess[0];
+  wire [ 39:0] go_slot = slot_time(go_at, op_round, op_slot);
+  wire [ 39:0] go_offset = op_tx_time - go_slot;
+  wire [ 39:0] after_begin = go_offset - lead;
+  wire [ 39:0] before_end = slot_ticks_of(go_at) - (go_offset + tail_of(op_msg));
 
   always_comb begin
-    if (rst_n) begin
-      if (tx_go) assert (!after_begin[39] && !before_end[39]);
+    if (rst_n && tx_go) begin
+      prp_start : assert (!after_begin[39]);
+      prp_end : assert (!before_end[39]);
+      prp_own : assert (op_blk == u_sched.blk_q[go_at] && op_slot < slots_of(go_at) && op_round < rounds_of(go_at));
     end
+  end
+
+  // Invariants that make the property inductive. They tie the scheduler's state to the
+  // reference grid and pass each session from one owner to the next. Their names start
+  // with the group that one task proves (npl_rrc.sby).
+  wire pl_busy = pl_state != PL_IDLE;
+  wire pl_at = pl_sess[0];
+
+  // control
+  always_comb begin
+    if (rst_n) begin
+      ctl_ranges : assert (pl_sess < 3'd2 && op_sess < 3'd2 && !u_sched.stale_q && pl_state <= PL_HOP);
+      ctl_draw : assert (draw_req == (pl_state == PL_DRAW));
+      ctl_frame : assert (!u_sched.lead_ticks[39] && u_sched.sts_ticks[39:26] == '0);
+      if (go_last) ctl_go_last : assert (held && !held_act_done);
+      if (op_go) ctl_go : assert (!held && (op_kind == NPL_OPK_REC || ok_q[go_at]));
+      if (start_seen) ctl_age : assert (age != 2'd0);
+      if (pl_busy || ok_q != '0) ctl_warm : assert (age >= 2'd2);
+      if (!start_seen) begin
+        ctl_idle_plan : assert (u_sched.run_q == '0 && u_sched.plan_q == '0 && u_sched.need_q == '0);
+        ctl_idle_seq : assert (u_sched.start_q == '0 && !pl_busy && !held && !op_go && ok_q == '0);
+      end
+      if (held && held_anchor_ok) begin
+        ctl_anchor : assert (op_kind == NPL_OPK_RX && op_role && op_msg == NPL_MSG_POLL && ok_q[go_at]);
+      end
+      if ((held && !held_act_done) || op_go) begin
+        ctl_op_pos : assert (op_blk == u_sched.blk_q[go_at] && op_round == u_sched.round_q[go_at] &&
+                           op_slot == u_sched.slot_q[go_at]);
+      end
+    end
+  end
+
+  // one owner of each session at a time
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_owner
+    always_comb begin
+      if (rst_n) begin
+        ctl_one_owner : assert (3'(u_sched.start_q[s]) + 3'(pl_busy && pl_at == s) + 3'(u_sched.need_q[s]) +
+                              3'(u_sched.plan_q[s]) + 3'(op_go && go_at == s) +
+                              3'(held && !held_act_done && go_at == s) <= 3'd1);
+        if (u_sched.start_q[s]) ctl_pending : assert (!ok_q[s] && !u_sched.run_q[s]);
+        if (pl_busy && pl_at == s && (pl_state == PL_START || pl_state == PL_LIMITS)) ctl_starting : assert (!ok_q[s]);
+        if (pl_state == PL_START && pl_at == s) ctl_not_run : assert (!u_sched.run_q[s]);
+        if (ok_q[s]) ctl_no_err : assert (!u_sched.err_q[s]);
+        if (u_sched.plan_q[s]) ctl_plan_kind : assert (ok_q[s] || u_sched.err_q[s]);
+        if (!ok_q[s] && (u_sched.need_q[s] || (pl_state == PL_CHECK && pl_at == s) || (op_go && go_at == s) ||
+                         (held && !held_act_done && go_at == s))) begin
+          ctl_refused : assert (!u_sched.run_q[s]);
+        end
+        if (pl_busy && pl_at == s && pl_state != PL_START && pl_state != PL_LIMITS && pl_state != PL_CHECK) begin
+          ctl_planned : assert (ok_q[s]);
+        end
+      end
+    end
+  end
+
+  // copies and limits of the session words
+  always_comb begin
+    if (rst_n && pl_state == PL_LIMITS) begin
+      cpy_limits : assert (u_sched.pl_bad || valid_of(pl_at));
+      cpy_first : assert (u_sched.round_q[pl_at] == 5'd0 && u_sched.slot_q[pl_at] == 4'd0);
+    end
+  end
+
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_words
+    always_comb begin
+      if (rst_n && (ok_q[s] || (pl_state == PL_LIMITS && pl_at == s))) begin
+        cpy_lengths : assert (u_sched.slot_len_q[s] == slot_ticks_of(1'(s)) && u_sched.slots_q[s] == slots_of(1'(s)) &&
+                            u_sched.rounds_q[s] == rounds_of(1'(s)) && u_sched.blk_len_q[s] == blk_ticks_of(1'(s)));
+        cpy_reply : assert (u_sched.reply_q[s] == word_of(1'(s), NPL_SESS_W_REPLY) && u_sched.margin_q[s] == margin_of(1'(s)));
+        cpy_ctrl : assert (u_sched.role_q[s] == word_of(1'(s), NPL_SESS_W_CTRL)[NPL_SESS_ROLE] &&
+                         u_sched.report_q[s] == word_of(1'(s), NPL_SESS_W_CTRL)[NPL_SESS_REPORT] &&
+                         u_sched.cont_q[s] == word_of(1'(s), NPL_SESS_W_CTRL)[NPL_SESS_CONT]);
+        cpy_cslots : assert (u_sched.cslots_q[s] == (word_of(1'(s), NPL_SESS_W_CTRL)[NPL_SESS_CONT] ?
+                           word_of(1'(s), NPL_SESS_W_BLK_START_HI)[NPL_SESS_CSLOTS_LSB+:NPL_SESS_CSLOTS_W] : 4'd0));
+      end
+      if (rst_n && ok_q[s]) begin
+        cpy_valid : assert (valid_of(1'(s)));
+        cpy_position : assert ({1'b0, u_sched.slot_q[s]} <= last_slot_of(1'(s)) && u_sched.round_q[s] < rounds_of(1'(s)));
+      end
+    end
+  end
+
+  // grid
+  always_comb begin
+    if (rst_n && pl_state == PL_LIMITS) begin
+      grd_first_block : assert (u_sched.blk_q[pl_at] == ref_blk[pl_at] && u_sched.blk_time_q[pl_at] == ref_time[pl_at]);
+      grd_first_round : assert (u_sched.round_time_q[pl_at] == ref_time[pl_at]);
+    end
+  end
+
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_grid
+    always_comb begin
+      if (rst_n && ok_q[s]) begin
+        grd_block_count : assert (u_sched.blk_q[s] == ref_blk[s] || u_sched.blk_q[s] == ref_blk[s] + 32'd1);
+        if (u_sched.blk_q[s] != ref_blk[s]) begin
+          grd_block_step : assert (pl_busy && pl_at == s && (pl_state == PL_ROUND || pl_state == PL_DRAW));
+        end
+        grd_block_time : assert (u_sched.blk_time_q[s] == block_time(1'(s)));
+        // each case of the round start is a solver call of its own, to keep the calls small
+        if (pl_state == PL_HOP && pl_at == s) begin
+          grd_hop_count : assert (u_sched.pl_hop_count <= u_sched.round_q[s]);
+          if (u_sched.pl_hop_count == 5'd0) begin
+            grd_hop_first : assert (u_sched.round_time_q[s] == u_sched.blk_time_q[s]);
+          end else begin
+            grd_hop_time : assert (round_offset[s] == round_multiple[s][u_sched.pl_hop_count]);
+          end
+        end else if (pl_busy && pl_at == s && pl_state == PL_ROUND) begin
+          grd_round_next : assert (round_offset[s] == round_multiple[s][u_sched.round_q[s]]);
+        end else if (pl_busy && pl_at == s && pl_state == PL_DRAW) begin
+          grd_round_draw : assert (round_offset[s] == round_multiple[s][u_sched.round_q[s]]);
+        end else if (pl_busy && pl_at == s) begin
+          grd_round_pass : assert (round_offset[s] == round_multiple[s][u_sched.round_q[s]]);
+        end else begin
+          grd_round_time : assert (round_offset[s] == round_multiple[s][u_sched.round_q[s]]);
+        end
+      end
+    end
+  end
+
+  // the session being planned
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_planner
+    always_comb begin
+      if (rst_n && pl_busy && pl_at == s && ok_q[s]) begin
+        pln_round_len : assert (u_sched.pl_round_len == round_len(1'(s)));
+        if (pl_state == PL_SLOT) begin
+          pln_count : assert (u_sched.pl_count <= u_sched.slot_q[s]);
+          pln_slot_step : assert (u_sched.pl_slot_time - u_sched.round_time_q[s] == slot_multiple[s][u_sched.pl_count]);
+        end
+        if (pl_state >= PL_TIMES && pl_state <= PL_DONE) begin
+          pln_slot_time : assert (u_sched.pl_slot_time - u_sched.round_time_q[s] == slot_multiple[s][u_sched.slot_q[s]]);
+          pln_expect : assert (u_sched.pl_expect == u_sched.pl_slot_time + reply_of(1'(s)));
+        end
+        if (pl_state == PL_DRAW && draw_kind == NPL_KIND_HOP) begin
+          pln_hop_draw : assert (draw_count == rounds_of(1'(s)) && u_sched.round_q[s] == 5'd0);
+        end
+        if (pl_state == PL_DRAW && draw_kind != NPL_KIND_HOP) begin
+          pln_cont_draw : assert (draw_kind == NPL_KIND_CONT && u_sched.slot_q[s] == 4'd0 && draw_count != 5'd0 &&
+                                  draw_count == {1'b0, cprime_of(1'(s))});
+        end
+      end
+    end
+  end
+
+  // planned and handed-over transmissions
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_plan
+    always_comb begin
+      if (rst_n && ok_q[s] && u_sched.plan_q[s]) begin
+        txp_message : assert (u_sched.msg_q[s] >= NPL_MSG_POLL && u_sched.msg_q[s] <= NPL_MSG_REPORT);
+        if (!u_sched.rx_q[s]) begin
+          txp_time : assert (u_sched.time_q[s] - u_sched.round_time_q[s] ==
+                             slot_multiple[s][u_sched.slot_q[s]] + reply_of(1'(s)));
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_go
+    always_comb begin
+      if (rst_n && tx_go && go_at == s) begin
+        txp_go_message : assert (ok_q[s] && op_msg >= NPL_MSG_POLL && op_msg <= NPL_MSG_REPORT);
+        txp_go_time : assert (op_tx_time - u_sched.round_time_q[s] ==
+                              slot_multiple[s][u_sched.slot_q[s]] + reply_of(1'(s)));
+      end
+    end
+  end
+
+  // the RMARKER offset into the slot, kept apart from the property for the solver
+  always_comb begin
+    if (rst_n && tx_go) txz_go_offset : assert (go_offset == reply_of(go_at));
   end
 
   // transmissions of both roles, the responder's after an anchor
@@ -310,5 +556,20 @@ module npl_rrc_sched_formal (
     cover (rst_n && tx_go && !op_role);
     cover (rst_n && tx_go && op_role && anchored);
   end
+
+`ifdef NPL_STOP_ONE
+  // a session that passed its checks and was never stopped keeps running
+  logic [SESSIONS-1:0] stopped;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stopped <= '0;
+    else stopped <= stopped | host_stop;
+  end
+
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_stop
+    always_comb begin
+      if (rst_n && ok_q[s] && !stopped[s] && !host_stop[s]) assert (u_sched.run_q[s]);
+    end
+  end
+`endif
 
 endmodule
