@@ -20,6 +20,8 @@ MID_W = 24
 DEPTH = 15
 BINS = 32
 TWIDDLE_GAIN = 127 * 127
+SECTORS = 8
+SECTOR_LIMIT = 2
 COS_TABLE = [127, 126, 125, 122, 117, 112, 106, 98, 90, 81, 71, 60, 49, 37, 25, 12, 0]
 
 
@@ -32,6 +34,7 @@ class Settings:
     seg_shift: int = 2
     prod_shift: int = 8
     depth: int = DEPTH
+    derotate: bool = False
 
 
 def cosine(k):
@@ -59,6 +62,30 @@ class Passes:
     done: np.ndarray
 
 
+def derotated_values(i, q, code, spacing, first, passes, sum_i, sum_q):
+    """Stored values of the derotation method, before the quantizer: the four quarter sums of each
+    tap turned back by the carrier turn that the window sum of the differential sum ending at that
+    tap showed one symbol earlier. The turn is rounded to SECTORS steps, and a turn that rounds
+    beyond SECTOR_LIMIT steps is left alone because its branch is not known."""
+    period = len(code) * spacing
+    step = (len(code) + 1) // 4
+    bounds = [0, step - 1, 2 * step - 1, 3 * step - 1, len(code)]
+    earlier = np.concatenate([np.zeros(period, dtype=complex),
+                              (sum_i + 1j * sum_q)[: (passes - 1) * period]]).reshape(passes, period)
+    sector = np.round(np.angle(earlier) * SECTORS / (2 * np.pi))
+    sector = np.where(np.abs(sector) > SECTOR_LIMIT, 0, sector)
+    turn = sector / SECTORS
+    values = np.zeros((passes, period), dtype=complex)
+    for quarter in range(4):
+        mask = np.zeros(len(code), dtype=int)
+        mask[bounds[quarter]: bounds[quarter + 1]] = code[bounds[quarter]: bounds[quarter + 1]]
+        part_i, part_q = correlate(i, q, mask, spacing)
+        part = (part_i[first: first + passes * period] + 1j * part_q[first: first + passes * period])
+        centre = (2 * quarter - 3) / 8
+        values += part.reshape(passes, period) * np.exp(-2j * np.pi * turn * centre)
+    return np.round(values.real).astype(np.int64), np.round(values.imag).astype(np.int64)
+
+
 def search_passes(i, q, first, settings, code=None):
     """Candidate tap and the statistics of the normal and the strong test (best energy over the
     expected noise energy of a bin, each with its own least floor) of every pass. Pass k covers
@@ -73,11 +100,15 @@ def search_passes(i, q, first, settings, code=None):
     seg_q = seg_q[first: first + passes * P].reshape(passes, P)
 
     # stage one
-    _, _, mag = stage_one(seg_i, seg_q, settings)
+    sum_i, sum_q, mag = stage_one(seg_i, seg_q, settings)
     best = np.argmax(mag, axis=1)
     cand = (best + 1 - settings.win) % P
 
     # stage two
+    if settings.derotate:
+        seg_i, seg_q = derotated_values(np.asarray(i, dtype=np.int64) << TRK_SHIFT,
+                                        np.asarray(q, dtype=np.int64) << TRK_SHIFT, code, spacing, first, passes,
+                                        sum_i, sum_q)
     val = quantize(seg_i, settings.qshift) + 1j * quantize(seg_q, settings.qshift)
     floor = (quantize(seg_i, settings.qshift) ** 2 + quantize(seg_q, settings.qshift) ** 2).sum(axis=1)
     depth = settings.depth

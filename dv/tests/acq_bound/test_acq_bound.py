@@ -1,4 +1,5 @@
 """What the preamble search reaches in the model at the reset settings of the register header."""
+import dataclasses
 import os
 import pathlib
 import re
@@ -66,10 +67,9 @@ def noise_job(args):
     return decision(passes, settings, dthr) is not None, largest
 
 
-def test_acquisition_target_in_model():
+def measure(settings, dthr, name):
     """Detection within 16 symbols at -15 dB per pulse and 40 ppm either way, and false alarms in
-    64-symbol noise windows, with the reset settings."""
-    settings, dthr = reset_settings()
+    64-symbol noise windows."""
     seeds = np.random.SeedSequence(SEED).generate_state(TRIALS + WINDOWS)
     with ProcessPoolExecutor(JOBS) as pool:
         detections = list(pool.map(detection_job, [(int(seeds[n]), 40.0 if n % 2 == 0 else -40.0, settings, dthr)
@@ -81,7 +81,7 @@ def test_acquisition_target_in_model():
     largest = np.percentile([x for _, x in alarms], [50, 99, 99.9])
     final = np.percentile([x for _, x in detections], [1, 50])
     # the warning puts the figures into the summary of the run
-    warnings.warn(f"acquisition bound: DTHR {dthr}, QSHIFT {settings.qshift}, NMIN {settings.nmin}, PROD_SHIFT "
+    warnings.warn(f"{name}: DTHR {dthr}, QSHIFT {settings.qshift}, NMIN {settings.nmin}, PROD_SHIFT "
                   f"{settings.prod_shift}: detection {1 - misses / TRIALS:.4f} ({misses} missed of {TRIALS}), "
                   f"false alarms {false_alarms} in {WINDOWS} windows; largest normal statistic of a noise window "
                   f"over the bin noise: median {largest[0]:.1f}, 99 % {largest[1]:.1f}, 99.9 % {largest[2]:.1f}; "
@@ -90,6 +90,19 @@ def test_acquisition_target_in_model():
     assert misses <= MISS_BOUND and false_alarms <= FA_BOUND, (
         f"{misses} misses of {TRIALS} (bound {MISS_BOUND}), {false_alarms} false alarms in {WINDOWS} windows "
         f"(bound {FA_BOUND})")
+
+
+def test_acquisition_target_in_model():
+    """The search as built, with the reset settings."""
+    settings, dthr = reset_settings()
+    measure(settings, dthr, "acquisition bound")
+
+
+def test_derotated_search_in_model():
+    """The same trials with every stored value built from its quarter sums, each turned back by
+    the carrier turn of the differential sum one symbol earlier. This method is not built."""
+    settings, dthr = reset_settings()
+    measure(dataclasses.replace(settings, derotate=True), dthr, "derotated bound")
 
 
 @pytest.mark.parametrize("payload", [b"aborted", b"nopal frame"])
