@@ -22,6 +22,7 @@ BINS = 32
 TWIDDLE_GAIN = 127 * 127
 SECTORS = 8
 SECTOR_LIMIT = 2
+SECTOR_AGREE = True
 COS_TABLE = [127, 126, 125, 122, 117, 112, 106, 98, 90, 81, 71, 60, 49, 37, 25, 12, 0]
 
 
@@ -65,8 +66,11 @@ class Passes:
 def derotated_values(i, q, code, spacing, first, passes, sum_i, sum_q):
     """Stored values of the derotation method, before the quantizer: the four quarter sums of each
     tap turned back by the carrier turn that the window sum of the differential sum ending at that
-    tap showed one symbol earlier. The turn is rounded to SECTORS steps, and a turn that rounds
-    beyond SECTOR_LIMIT steps is left alone because its branch is not known."""
+    tap showed one symbol earlier, as D = y(n) conj(y(n - 1)). Quarter 0 is received first. The
+    turn is rounded to SECTORS steps. It is applied only when it rounds to at most SECTOR_LIMIT
+    steps, because beyond that its branch is not known, and with SECTOR_AGREE only when the symbol
+    before that gave the same step. The window of a low tap takes its other taps from the end of
+    the accumulation before, in time order."""
     period = len(code) * spacing
     step = (len(code) + 1) // 4
     bounds = [0, step - 1, 2 * step - 1, 3 * step - 1, len(code)]
@@ -74,6 +78,9 @@ def derotated_values(i, q, code, spacing, first, passes, sum_i, sum_q):
                               (sum_i + 1j * sum_q)[: (passes - 1) * period]]).reshape(passes, period)
     sector = np.round(np.angle(earlier) * SECTORS / (2 * np.pi))
     sector = np.where(np.abs(sector) > SECTOR_LIMIT, 0, sector)
+    if SECTOR_AGREE:
+        before = np.concatenate([np.zeros((1, period)), sector[:-1]])
+        sector = np.where(sector == before, sector, 0)
     turn = sector / SECTORS
     values = np.zeros((passes, period), dtype=complex)
     for quarter in range(4):
@@ -165,9 +172,10 @@ def received(chips, fraction, tx_ppm, gen, snr_db=SNR_DB, amplitude=AMPLITUDE):
     return i, q
 
 
-def detection_trial(seed, tx_ppm, settings, lead_max=LEAD_MAX, snr_db=SNR_DB, amplitude=AMPLITUDE):
-    """Statistic of every pass up to the one that holds the start of the 16th full correlation,
-    and whether each pass's candidate lies at the code boundary."""
+def detection_trials(seed, tx_ppm, methods, lead_max=LEAD_MAX, snr_db=SNR_DB, amplitude=AMPLITUDE):
+    """For each settings of methods, on the same samples: the statistic of every pass up to the one
+    that holds the start of the 16th full correlation, and whether each pass's candidate lies at the
+    code boundary."""
     gen = np.random.default_rng(seed)
     lead = int(gen.integers(0, lead_max + 1)) * P + int(gen.integers(0, P))
     fraction = float(gen.uniform(0, 1))
@@ -178,19 +186,31 @@ def detection_trial(seed, tx_ppm, settings, lead_max=LEAD_MAX, snr_db=SNR_DB, am
     i, q = received(chips, fraction, tx_ppm, gen, snr_db=snr_db, amplitude=amplitude)
     stretch = 1.0 / (1.0 + tx_ppm * 1e-6)
     last = (PREFIX + lead + (PREAMBLE_SYMBOLS - 1) * P) * stretch + fraction
-    passes = search_passes(i, q, P, settings)
     limit = int(last - P) // P
-    error = (passes.tap - last % P + P / 2) % P - P / 2
-    ok = np.abs(error) <= TAP_TOLERANCE
-    n = min(limit + 1, len(passes.stat))
-    return Passes(passes.tap[:n], passes.stat[:n], passes.strong[:n], passes.done[:n]), ok[:n]
+    results = []
+    for settings in methods:
+        passes = search_passes(i, q, P, settings)
+        error = (passes.tap - last % P + P / 2) % P - P / 2
+        ok = np.abs(error) <= TAP_TOLERANCE
+        n = min(limit + 1, len(passes.stat))
+        results.append((Passes(passes.tap[:n], passes.stat[:n], passes.strong[:n], passes.done[:n]), ok[:n]))
+    return results
+
+
+def detection_trial(seed, tx_ppm, settings, lead_max=LEAD_MAX, snr_db=SNR_DB, amplitude=AMPLITUDE):
+    return detection_trials(seed, tx_ppm, [settings], lead_max=lead_max, snr_db=snr_db, amplitude=amplitude)[0]
+
+
+def noise_windows(seed, methods):
+    gen = np.random.default_rng(seed)
+    i, q = received(np.zeros(P + WINDOW_SYMBOLS * P + (K - 1) * 4, dtype=int), 0.0, 0.0, gen)
+    results = []
+    for settings in methods:
+        passes = search_passes(i, q, P, settings)
+        results.append(Passes(passes.tap[:WINDOW_SYMBOLS], passes.stat[:WINDOW_SYMBOLS],
+                              passes.strong[:WINDOW_SYMBOLS], passes.done[:WINDOW_SYMBOLS]))
+    return results
 
 
 def noise_window(seed, settings):
-    gen = np.random.default_rng(seed)
-    i, q = received(np.zeros(P + WINDOW_SYMBOLS * P + (K - 1) * 4, dtype=int), 0.0, 0.0, gen)
-    passes = search_passes(i, q, P, settings)
-    return Passes(passes.tap[:WINDOW_SYMBOLS], passes.stat[:WINDOW_SYMBOLS], passes.strong[:WINDOW_SYMBOLS],
-                  passes.done[:WINDOW_SYMBOLS])
-
-
+    return noise_windows(seed, [settings])[0]

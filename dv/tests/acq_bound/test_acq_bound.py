@@ -98,11 +98,77 @@ def test_acquisition_target_in_model():
     measure(settings, dthr, "acquisition bound")
 
 
+def paired_detection_job(args):
+    seed, ppm, methods, dthr, snr_db, amplitude, lead_max = args
+    results = acq_model.detection_trials(seed, ppm, methods, lead_max=lead_max, snr_db=snr_db, amplitude=amplitude)
+    hits = []
+    for settings, (passes, ok) in zip(methods, results):
+        hit = decision(passes, settings, dthr)
+        hits.append(hit if hit is not None and ok[hit] else None)
+    return hits
+
+
+def paired_noise_job(args):
+    seed, methods, dthr = args
+    return [decision(passes, settings, dthr) is not None
+            for settings, passes in zip(methods, acq_model.noise_windows(seed, methods))]
+
+
 def test_derotated_search_in_model():
-    """The same trials with every stored value built from its quarter sums, each turned back by
-    the carrier turn of the differential sum one symbol earlier. This method is not built."""
+    """The search as built and the derotation method, which is not built, on the same trials: every
+    stored value built from its quarter sums, each turned back by the carrier turn of the
+    differential sum one symbol earlier. Detection is counted at +40 and -40 ppm apart, at -15 dB
+    per pulse, and at +80 and -80 ppm as well, where neither method is held to the target."""
     settings, dthr = reset_settings()
-    measure(dataclasses.replace(settings, derotate=True), dthr, "derotated bound")
+    methods = [settings, dataclasses.replace(settings, derotate=True)]
+    seeds = np.random.SeedSequence(SEED).generate_state(TRIALS + WINDOWS)
+    corner = TRIALS // 10
+    jobs = [(int(seeds[n]), 40.0 if n % 2 == 0 else -40.0, methods, dthr, acq_model.SNR_DB, acq_model.AMPLITUDE,
+             acq_model.LEAD_MAX) for n in range(TRIALS)]
+    jobs += [(int(seeds[n]) + 1, 80.0 if n % 2 == 0 else -80.0, methods, dthr, acq_model.SNR_DB,
+              acq_model.AMPLITUDE, acq_model.LEAD_MAX) for n in range(corner)]
+    with ProcessPoolExecutor(JOBS) as pool:
+        hits = list(pool.map(paired_detection_job, jobs, chunksize=8))
+        alarms = list(pool.map(paired_noise_job, [(int(seeds[TRIALS + n]), methods, dthr) for n in range(WINDOWS)],
+                               chunksize=8))
+
+    lines = []
+    misses = {}
+    for index, name in enumerate(("as built", "derotated")):
+        counts = []
+        for ppm in (40.0, -40.0, 80.0, -80.0):
+            chosen = [h[index] for job, h in zip(jobs, hits) if job[1] == ppm]
+            missed = sum(1 for h in chosen if h is None)
+            counts.append(f"{ppm:+.0f} ppm {len(chosen) - missed}/{len(chosen)}")
+            misses[(name, ppm)] = missed
+        false_alarms = sum(1 for a in alarms if a[index])
+        misses[(name, "fa")] = false_alarms
+        lines.append(f"{name}: detected {', '.join(counts)}; false alarms {false_alarms} in {WINDOWS} windows")
+
+    # paired: trials that one method declares earlier than the other, at the target offsets
+    target = [h for job, h in zip(jobs, hits) if abs(job[1]) == 40.0]
+    late = lambda h: 99 if h is None else h
+    earlier = sum(1 for a, b in target if late(b) < late(a))
+    later = sum(1 for a, b in target if late(b) > late(a))
+    lines.append(f"derotated against as built at 40 ppm: earlier in {earlier}, later in {later} of {len(target)}")
+    warnings.warn("derotated bound: " + "; ".join(lines))
+
+    derotated_misses = misses[("derotated", 40.0)] + misses[("derotated", -40.0)]
+    assert derotated_misses <= MISS_BOUND and misses[("derotated", "fa")] <= FA_BOUND, "; ".join(lines)
+
+
+def test_derotation_at_80ppm_high_snr():
+    """At 20 dB per pulse with the amplitude of the top-level tests, 16-symbol preambles at +80 and
+    -80 ppm are declared by the derotation method no later than by the search as built."""
+    settings, dthr = reset_settings()
+    methods = [settings, dataclasses.replace(settings, derotate=True)]
+    jobs = [(3000 + n, ppm, methods, dthr, 20.0, 6.0, 0) for ppm in (80.0, -80.0) for n in range(24)]
+    with ProcessPoolExecutor(JOBS) as pool:
+        hits = list(pool.map(paired_detection_job, jobs))
+    late = [(job[1], job[0], a, b) for job, (a, b) in zip(jobs, hits)
+            if b is None or (a is not None and b > a)]
+    assert all(a is not None for a, _ in hits), "the search as built missed a frame"
+    assert not late, f"derotation declared later: {late}"
 
 
 @pytest.mark.parametrize("payload", [b"aborted", b"nopal frame"])
