@@ -2228,6 +2228,96 @@ codes of the default format. The figure is for a relative offset of up to
 turns 0.53 turn in a symbol and costs 4.5 dB, and such frames are detected at
 high SNR by the strong test.
 
+A derotation of the stored values was measured in the model and is not built.
+A stored value is then the sum of the four quarter-code sums of its tap, with
+quarter q (q = 0 received first) turned by -s (2q - 3) / 64 turn. Here s is
+the angle of the stage-one window sum ending at the tap one symbol earlier,
+with D = y(n) conj(y(n - 1)), rounded to eighths of a turn. The window of a
+low tap takes its other taps from the end of the accumulation before, in time
+order. The turn is applied only when s lies in -2 to 2 and the symbol before
+gave the same s, and otherwise the plain sum is stored. A turn beyond a
+quarter has an unknown branch at 80 ppm, where D sees 0.53 turn as -0.47, and
+a turn in the wrong direction cancels the symbol. The first two symbols of a
+search have no s and store the plain sum. The quarters of the length-127 code
+hold 31, 32, 32 and 32 chips, and the turns ignore the unequal sizes. Because
+the turns are symmetric about the centre of the symbol, a stored value keeps
+its phase, which the DFT needs. The NCO takes the coarse and fine frequency
+only from LOCK on, so during a search s measures the carrier that it turns
+back. Both methods ran on the same
+trials at P = 508 on channel 5 (``make test-acq_bound``,
+test_derotated_search_in_model, 200 trials at 40 ppm, 20 at 80 ppm and 400
+noise windows):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Method
+     - +40 ppm
+     - -40 ppm
+     - +80 ppm
+     - -80 ppm
+     - False alarms
+   * - as built
+     - 100 of 100
+     - 100 of 100
+     - 1 of 10
+     - 5 of 10
+     - 0
+   * - derotated
+     - 100 of 100
+     - 100 of 100
+     - 1 of 10
+     - 4 of 10
+     - 0
+
+Each cell counts detections within 16 symbols at -15 dB per pulse. Neither
+method misses at 40 ppm at this count, so the gain shows only in the time of
+declaration: the derotation declared earlier than the search as built in 76
+of the 200 trials at 40 ppm and later in 17. At 20 dB per pulse it declared none of 24 frames at
++80 ppm and 24 at -80 ppm later than the search as built
+(test_derotation_at_80ppm_high_snr). The turn of a symbol depends on the
+carrier and on P:
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - Channel 5, 40 ppm
+     - Channel 5, 80 ppm
+     - Channel 9, 40 ppm
+     - Channel 9, 80 ppm
+   * - 124
+     - 0.064
+     - 0.129
+     - 0.079
+     - 0.159
+   * - 248
+     - 0.129
+     - 0.258
+     - 0.159
+     - 0.317
+   * - 496
+     - 0.258
+     - 0.516
+     - 0.317
+     - 0.635
+   * - 508
+     - 0.264
+     - 0.528
+     - 0.325
+     - 0.650
+
+A turn of 5/16 or more rounds to 3/8 and is not applied, so on channel 9 at
+P = 496 and 508 the derotation gives nothing at 40 ppm. At 80 ppm on channel 9
+the turn of 0.65 is seen as -0.35, 0.04 turn from the edge of the applied
+range, where a noisy s of -2 turns the symbol the wrong way. P = 992 and 1016
+keep the plain half-code sums and the loss of the search as built. Building
+the derotation needs a sector memory addressed by tap (3 bits a tap, 1,524
+bits at P = 508), first-symbol and slip flags kept per lane because a symbol
+boundary can fall inside a cycle, a search tag on the sector and history
+writes so that an abort does not leak old values into the next search, and
+the rotation of 32 quarter sums a cycle by coefficients of equal magnitude.
+
 Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
 SNR, so one z_k has a phase error of about 0.2 rad rms. A fit over N
 consecutive symbols then has a slope error of

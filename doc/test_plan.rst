@@ -214,6 +214,13 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        settings of the register header (200 trials and 400 windows, 4,000 and
        10,000 with ``make acq-bound``)
      - both offset signs
+   * - derotated stored values (model only)
+     - ``acq_bound.test_derotated_search_in_model``,
+       ``acq_bound.test_derotation_at_80ppm_high_snr``
+     - the search as built and the derotation on the same trials, detection
+       at each offset sign and false alarms, and no later declaration with
+       the derotation at 80 ppm and 20 dB
+     - +40, -40, +80 and -80 ppm
    * - no detection on data symbols
      - ``acq_bound.test_no_detection_on_data``, ``top.abort_during_sts``
      - the STS, gap and data symbols of a frame at 20 dB stay under half of
