@@ -2243,10 +2243,8 @@ hold 31, 32, 32 and 32 chips, and the turns ignore the unequal sizes. Because
 the turns are symmetric about the centre of the symbol, a stored value keeps
 its phase, which the DFT needs. The NCO takes the coarse and fine frequency
 only from LOCK on, so during a search s measures the carrier that it turns
-back. Both methods ran on the same
-trials at P = 508 on channel 5 (``make test-acq_bound``,
-test_derotated_search_in_model, 200 trials at 40 ppm, 20 at 80 ppm and 400
-noise windows):
+back. Both methods ran on the same trials at P = 508 on channel 5 (``make
+acq-bound``, test_derotated_search_in_model):
 
 .. list-table::
    :header-rows: 1
@@ -2254,29 +2252,35 @@ noise windows):
    * - Method
      - +40 ppm
      - -40 ppm
+     - Both
      - +80 ppm
      - -80 ppm
-     - False alarms
+     - False alarms in 10,000 windows
    * - as built
-     - 100 of 100
-     - 100 of 100
-     - 1 of 10
-     - 5 of 10
-     - 0
+     - 1,984 of 2,000
+     - 1,983 of 2,000
+     - 99.18%
+     - 55 of 200
+     - 57 of 200
+     - 3
    * - derotated
-     - 100 of 100
-     - 100 of 100
-     - 1 of 10
-     - 4 of 10
-     - 0
+     - 1,991 of 2,000
+     - 1,994 of 2,000
+     - 99.63%
+     - 55 of 200
+     - 55 of 200
+     - 3
 
-Each cell counts detections within 16 symbols at -15 dB per pulse. Neither
-method misses at 40 ppm at this count, so the gain shows only in the time of
-declaration: the derotation declared earlier than the search as built in 76
-of the 200 trials at 40 ppm and later in 17. At 20 dB per pulse it declared none of 24 frames at
-+80 ppm and 24 at -80 ppm later than the search as built
-(test_derotation_at_80ppm_high_snr). The turn of a symbol depends on the
-carrier and on P:
+Each cell counts detections within 16 symbols at -15 dB per pulse. On the
+same trials at 40 ppm the derotation declared earlier than the search as
+built in 1,760 of 4,000 and later in 225. The one-sided 95% upper bound on
+the miss rate (Clopper-Pearson) is 0.58% for its 15 misses and 1.10% for the
+33 of the search as built, so only the derotation shows 99% detection with
+that confidence. At 80 ppm, where neither method is held to the target, the
+two differ by no more than two frames in 200. At 20 dB per pulse the
+derotation declared none of 24 frames at +80 ppm and 24 at -80 ppm later than
+the search as built (test_derotation_at_80ppm_high_snr). The turn of a
+symbol depends on the carrier and on P:
 
 .. list-table::
    :header-rows: 1
