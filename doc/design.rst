@@ -1399,8 +1399,8 @@ records, unless all of these hold at the system time of the command:
 
 Every transmitted frame therefore lies inside its slot by construction.
 ``make formal-slot`` proves this for every transmission that the scheduler
-hands over (test plan, Formal proofs), under conditions that the design does
-not enforce:
+hands over, at SLOT_LEN 10,156 cycles and 5 slots (test plan, Formal proofs),
+under conditions that the design does not enforce:
 
 * the frame format is not written while a session runs, because the
   scheduler takes the lead and the tail from it in every cycle and a write

@@ -731,7 +731,11 @@ Formal proofs
 (``FORMAL_JOBS``), and then ``make formal-slot``, the induction of the slot
 rule on ``npl_rrc_sched`` with ``npl_rrc_pick`` (``scripts/formal_slot.py``).
 All run at SESSIONS = 2. A task that is undecided, times out or ends in
-anything but a pass fails the target.
+anything but a pass fails the target. ``make formal-slot`` passed its 93
+checks in 459 s of wall time with two jobs on a machine with a load of about
+14, and lists each check with its time in ``build/formal_slot/summary.txt``.
+The longest were the covers (153 s), the lead proof (60 s) and the round
+starts (up to 40 s).
 
 .. list-table::
    :header-rows: 1
@@ -759,6 +763,11 @@ anything but a pass fails the target.
        slot: the frame from RMARKER less the lead to RMARKER plus the tail of
        its message falls between the slot start and the slot end, and the
        slot is the current block's, below SLOTS in a round below ROUNDS
+   * - slot reach
+     - as slot
+     - cover, depth 34
+     - an initiator transmission (reached at cycle 15) and a responder
+       transmission after an anchor (cycle 32), under the assumptions of slot
    * - lead
      - as slot
      - induction of depth 3, base case depth 4
@@ -790,9 +799,9 @@ the SESS_START limits, the block and round starts, the slot start and the
 expected RMARKER during a planner pass, the planned times, and the hand-over
 of each session from one owner to the next (pending start, planner, outcome,
 plan, sequencer). Their names start with a group (ctl, cpy, grd, pln, txp,
-txz, prp in this order). The script checks each assertion in its own solver call,
-an induction step in which the assertions before it are assumed in the same
-cycle and those after it in the cycle before. With the base case this is the
+txz, prp in this order). The script checks each assertion in its own solver
+call, an induction step in which the assertions before it are assumed in the
+same cycle and those after it in the cycle before. With the base case this is the
 same induction as one call over all of them, but each call stays small
 enough for the solver. The system time takes any value in every cycle, and
 FIFO space, transmit margin, hold, outcome kinds, anchor times and draw
@@ -830,6 +839,11 @@ also stated in the design manual (Slot plan).
 
 The lead proof discharges the assumption of the slot proof that the lead and
 STS tail hold still.
+
+``make formal-stop`` (task stop_one, bounded, depth 12) asserts on the
+scheduler that a session which passed its SESS_START checks and was never
+stopped keeps running while the other session is stopped alone. It fails at
+cycle 5 on the current design (Known issues), so it stays outside CI.
 
 That the transmitter's frame lasts the lead plus the tail that the scheduler
 uses is not proved. The transmitter tests (``tx`` test_frame_formats and
