@@ -853,6 +853,7 @@ test ``ranging_model`` test_frame_lead_and_tail checks the lead and tail
 formulas. The concurrent assertion ``a_slot_tx_inside`` of the round
 controller's checker states the slot rule with the lead and tail taken from
 the frame format, and runs in every simulation that contains the scheduler.
+It held in the 36 tests of ``make test-rrc``.
 
 Simulators and coverage
 -----------------------

@@ -371,3 +371,141 @@ bind npl_rrc npl_rrc_rng_chk #(
     .rrc_rec_push      (rrc_rec_push),
     .rrc_rec_data      (rrc_rec_data)
 );
+
+// every transmission that the scheduler hands over lies inside its own slot, on the
+// session's grid as SESS_START sets it and every anchor moves it
+module npl_rrc_slot_chk #(
+    parameter SESSIONS = 8,
+    parameter CIR_TAPS = 1016
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    start,
+    input logic [SESSIONS*256-1:0] sess_cfg,
+    input logic [           255:0] frm_cfg,
+    input logic                    stale,
+    input logic                    anchor_vld,
+    input logic [            39:0] anchor_ts,
+    input logic                    op_go,
+    input logic [             1:0] op_kind,
+    input logic [             2:0] op_sess,
+    input logic [            31:0] op_blk,
+    input logic [             4:0] op_round,
+    input logic [             3:0] op_slot,
+    input logic [             7:0] op_msg,
+    input logic [            39:0] op_tx_time
+);
+
+  localparam logic [1:0] OPK_TX = 2'd0;
+  localparam logic [7:0] MSG_POLL = 8'd1;
+  localparam logic [7:0] MSG_RESP = 8'd2;
+  localparam logic [7:0] MSG_FINAL = 8'd3;
+  localparam int STS_PULSES = CIR_TAPS / 8;
+
+  logic [SESSIONS*256-1:0] sess_copy;
+  logic [            39:0] shift   [SESSIONS];
+
+  function automatic logic [31:0] sess_word(input int s, input int w);
+    return sess_copy[s*256+w*32+:32];
+  endfunction
+
+  function automatic logic [39:0] slot_begin(input int s, input logic [31:0] blk, input logic [4:0] round,
+                                             input logic [3:0] slot);
+    logic [63:0] blk_start;
+    logic [63:0] blk_ticks;
+    logic [63:0] slot_ticks;
+    logic [63:0] slots;
+    logic [31:0] blocks;
+    blk_start = 64'({sess_word(s, 2)[7:0], sess_word(s, 1)});
+    blk_ticks = 64'(sess_word(s, 3)) << 10;
+    slot_ticks = 64'(sess_word(s, 4)[23:0]) << 10;
+    slots = 64'(sess_word(s, 2)[19:16]);
+    blocks = blk - 32'(sess_word(s, 7)[31:16]);
+    return 40'(blk_start + 64'(blocks) * blk_ticks + (64'(round) * slots + 64'(slot)) * slot_ticks + 64'(shift[s]));
+  endfunction
+
+  // frame lengths from the frame format
+  logic [39:0] lead;
+  logic [39:0] tail;
+  always_comb begin
+    logic [63:0] symbol_chips;
+    logic [63:0] bytes;
+    symbol_chips = 64'(frm_cfg[6:0]) << frm_cfg[10:8];
+    bytes = op_msg == MSG_POLL ? 64'd4 : op_msg == MSG_RESP ? 64'd8 : op_msg == MSG_FINAL ? 64'd24 : 64'd16;
+    lead = 40'((64'(frm_cfg[23:16]) + 64'(frm_cfg[28:24])) * symbol_chips * 64'd128);
+    tail = 40'(((64'(frm_cfg[38:32]) + 64'd1) * 64'(STS_PULSES) + 64'd16 * (64'd88 + 64'd16 * bytes)) * 64'd1024);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sess_copy <= '0;
+      for (int s = 0; s < SESSIONS; s++) shift[s] <= '0;
+    end else if (start) begin
+      sess_copy <= sess_cfg;
+      for (int s = 0; s < SESSIONS; s++) shift[s] <= '0;
+    end else if (anchor_vld && !stale) begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (int'(op_sess) == s) begin
+          shift[s] <= shift[s] + anchor_ts - 40'(sess_word(s, 5)) - slot_begin(s, op_blk, op_round, 4'd0);
+        end
+      end
+    end
+  end
+
+  // the state drawn at random can break a property before the testbench drives the reset
+  logic armed;
+  initial begin
+    armed = 1'b0;
+    do @(posedge clk); while (rst_n !== 1'b0);
+    armed = 1'b1;
+  end
+
+  logic [39:0] go_begin;
+  logic [39:0] go_len;
+  logic [39:0] after_begin;
+  logic [39:0] before_end;
+  always_comb begin
+    go_begin = (int'(op_sess) < SESSIONS) ? slot_begin(int'(op_sess), op_blk, op_round, op_slot) : '0;
+    go_len = (int'(op_sess) < SESSIONS) ? {6'd0, sess_word(int'(op_sess), 4)[23:0], 10'd0} : '0;
+    after_begin = op_tx_time - lead - go_begin;
+    before_end = go_begin + go_len - (op_tx_time + tail);
+  end
+
+  a_slot_tx_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      op_go && op_kind == OPK_TX |-> int'(op_sess) < SESSIONS && !after_begin[39] && !before_end[39])
+  else
+    $error(
+        "%m: transmission of session %0d from %h to %h leaves slot %0d of round %0d of block %0d at %h",
+        op_sess,
+        op_tx_time - lead,
+        op_tx_time + tail,
+        op_slot,
+        op_round,
+        op_blk,
+        go_begin
+    );
+
+endmodule
+
+bind npl_rrc_sched npl_rrc_slot_chk #(
+    .SESSIONS(SESSIONS),
+    .CIR_TAPS(CIR_TAPS)
+) u_slot_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .sess_cfg  (sess_cfg),
+    .frm_cfg   (frm_cfg),
+    .stale     (stale_q),
+    .anchor_vld(anchor_vld),
+    .anchor_ts (anchor_ts),
+    .op_go     (op_go),
+    .op_kind   (op_kind),
+    .op_sess   (op_sess),
+    .op_blk    (op_blk),
+    .op_round  (op_round),
+    .op_slot   (op_slot),
+    .op_msg    (op_msg),
+    .op_tx_time(op_tx_time)
+);
