@@ -7,6 +7,12 @@ from . import pulse, timing
 
 GAIN_STEP_DB = 1.0
 GAIN_REFERENCE_CODE = 32
+LANES = 8
+
+# Noise is drawn ahead in blocks. The normal stream of a generator does not depend on how
+# its draws are split, so the samples are those of one draw per call.
+NOISE_BLOCK = 1 << 14
+QUIET_CYCLES = 256
 
 
 @dataclass
@@ -112,6 +118,9 @@ class Link:
         self.chip_values = []
         self.chip_period = timing.CHIP_S / (1 + config.tx_ppm * 1e-6)
         self.clip_count = 0
+        self.normals = np.empty(0)
+        self.normal_index = 0
+        self.quiet = None
 
     def push(self, times, values):
         """Add chips; a second transmitter's chips may arrive out of time order."""
@@ -133,12 +142,30 @@ class Link:
             del self.chip_times[:keep]
             del self.chip_values[:keep]
 
-    def analog(self, sample_times):
-        sample_times = np.asarray(sample_times, dtype=float)
+    def reserve_normals(self, count):
+        if self.normal_index + count > len(self.normals):
+            fresh = self.rng.standard_normal(max(count, NOISE_BLOCK))
+            self.normals = np.concatenate([self.normals[self.normal_index:], fresh])
+            self.normal_index = 0
+            self.quiet = None
+
+    def draw_normals(self, count):
+        self.reserve_normals(count)
+        values = self.normals[self.normal_index:self.normal_index + count]
+        self.normal_index += count
+        return values
+
+    def chip_span(self, first_s, last_s):
+        """Index range of the chips that reach any sample between first_s and last_s."""
         reach = pulse.SPAN_CHIPS * timing.CHIP_S
         delays = [p.delay_s for p in self.config.paths]
-        low = bisect.bisect_left(self.chip_times, sample_times.min() - max(delays) - reach)
-        high = bisect.bisect_right(self.chip_times, sample_times.max() - min(delays) + reach)
+        low = bisect.bisect_left(self.chip_times, first_s - max(delays) - reach)
+        high = bisect.bisect_right(self.chip_times, last_s - min(delays) + reach)
+        return low, high
+
+    def analog(self, sample_times):
+        sample_times = np.asarray(sample_times, dtype=float)
+        low, high = self.chip_span(sample_times.min(), sample_times.max())
         if high > low:
             signal = render(self.chip_times[low:high], self.chip_values[low:high], sample_times, self.config,
                             self.chip_period)
@@ -146,8 +173,9 @@ class Link:
             signal = np.zeros(len(sample_times), dtype=complex)
         sigma = self.config.noise_sigma
         if sigma > 0:
-            signal = signal + sigma * (self.rng.standard_normal(len(sample_times))
-                                       + 1j * self.rng.standard_normal(len(sample_times)))
+            count = len(sample_times)
+            noise = self.draw_normals(2 * count)
+            signal = signal + sigma * (noise[:count] + 1j * noise[count:])
         tone = self.config.tone
         if tone is not None:
             signal = signal + tone.amplitude * np.exp(1j * (2 * np.pi * tone.offset_hz * sample_times + tone.phase))
@@ -157,6 +185,55 @@ class Link:
         i, q, clipped = quantize(self.analog(sample_times), self.config.adc_width, gain_code)
         self.clip_count += int(np.count_nonzero(clipped))
         return i, q
+
+    def cycle_words(self, sample_times, gain_code, width):
+        """Converter port words of one cycle of LANES samples, as sample and lane_words give them."""
+        if self.config.tone is None and len(sample_times) == LANES and width * LANES <= 64:
+            low, high = self.chip_span(sample_times.min(), sample_times.max())
+            if high <= low:
+                return self.quiet_words(gain_code, width)
+        i, q = self.sample(sample_times, gain_code)
+        return lane_words(i, width), lane_words(q, width)
+
+    def quiet_words(self, gain_code, width):
+        """Words of a cycle that no chip reaches, taken from a block of such cycles worked out ahead.
+
+        The block is worked out again when the gain code, the noise level or the width change, and
+        a cycle that carries chips in between takes its noise from the same stream."""
+        sigma = self.config.noise_sigma
+        if sigma <= 0:
+            return 0, 0
+        key = (gain_code, width, sigma, self.config.adc_width)
+        block = self.quiet
+        if block is None or block["key"] != key or block["index"] != self.normal_index \
+                or block["row"] >= len(block["i"]):
+            block = self.quiet_block(key)
+        row = block["row"]
+        block["row"] += 1
+        self.normal_index += 2 * LANES
+        block["index"] = self.normal_index
+        self.clip_count += int(block["clipped"][row])
+        return int(block["i"][row]), int(block["q"][row])
+
+    def quiet_block(self, key):
+        gain_code, width, sigma, adc_width = key
+        self.reserve_normals(2 * LANES * QUIET_CYCLES)
+        start = self.normal_index
+        noise = self.normals[start:start + 2 * LANES * QUIET_CYCLES].reshape(QUIET_CYCLES, 2, LANES)
+        signal = np.zeros((QUIET_CYCLES, LANES), dtype=complex)
+        signal = signal + sigma * (noise[:, 0, :] + 1j * noise[:, 1, :])
+        i, q, clipped = quantize(signal, adc_width, gain_code)
+        shifts = (width * np.arange(LANES)).astype(np.uint64)
+        mask = np.uint64((1 << width) - 1)
+        self.quiet = {
+            "key": key,
+            "index": start,
+            "row": 0,
+            "i": ((i.astype(np.uint64) & mask) << shifts).sum(axis=1, dtype=np.uint64),
+            "q": ((q.astype(np.uint64) & mask) << shifts).sum(axis=1, dtype=np.uint64),
+            "clipped": np.count_nonzero(clipped, axis=1),
+        }
+        return self.quiet
 
 
 def clock_times(count, ppm, start_s=0.0, period_s=timing.CHIP_S):

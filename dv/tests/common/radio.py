@@ -6,6 +6,27 @@ from npl_model import channel, frame, timing
 
 LINE_DELAY_S = 60e-9
 
+# chips of a transmit port word, shared and never changed
+_LANE_CHIPS = {}
+
+
+def lane_chips(word):
+    """Chip array, chip list and whether any chip is nonzero, of one tx_chip word."""
+    entry = _LANE_CHIPS.get(word)
+    if entry is None:
+        chips = frame.from_codes(frame.unpack_lanes(word))
+        chips.setflags(write=False)
+        entry = _LANE_CHIPS[word] = (chips, chips.tolist(), bool(chips.any()))
+    return entry
+
+
+def whole(signal):
+    """Value of a signal as an integer, or None while any bit is unknown."""
+    try:
+        return int(signal.value)
+    except ValueError:
+        return None
+
 
 class Side:
     """What one instance sends and when its clock edges fell."""
@@ -17,6 +38,8 @@ class Side:
         self.period_s = 1.0 / (timing.CHIP_RATE_HZ / 8 * (1 + ppm * 1e-6))
         self.edges = []
         self.tx_cycles = []
+        self.frames = []
+        self.framed_cycles = 0
 
 
 class Radio:
@@ -48,33 +71,37 @@ class Radio:
         incoming = self.link[name]
         outgoing = self.link[other]
         clock = side.device.clock
+        systime_signal = side.device.instance.sfd_systime
         tx_chip = getattr(self.dut, f"tx_chip_{name}")
         tx_active = getattr(self.dut, f"tx_active_{name}")
         adc_i, adc_q = self.adc_signals(name)
         gain = getattr(self.dut, f"rx_gain_{name}")
-        lanes = np.arange(8) / 8.0
+        offsets = np.arange(8) / 8.0 * side.period_s
         width = side.adc_width
+        rising = RisingEdge(clock)
+        falling = FallingEdge(clock)
+        settled = ReadOnly()
         while self.running:
-            await RisingEdge(clock)
+            await rising
             now = get_sim_time("fs") * 1e-15
-            await ReadOnly()
-            try:
-                systime = side.device.systime
-            except ValueError:
-                systime = None
+            await settled
+            systime = whole(systime_signal)
             side.edges.append((now, systime))
-            chips_word = int(tx_chip.value) if tx_chip.value.is_resolvable else 0
-            active = bool(tx_active.value.is_resolvable and int(tx_active.value))
-            chips = frame.from_codes(frame.unpack_lanes(chips_word))
-            if active or chips.any():
+            chips_word = whole(tx_chip) or 0
+            active = bool(whole(tx_active))
+            chips, _, any_chip = lane_chips(chips_word)
+            if active or any_chip:
                 side.tx_cycles.append((now, systime, active, chips_word))
-                outgoing.push(now + lanes * side.period_s + LINE_DELAY_S, chips)
-            code = int(gain.value) if gain.value.is_resolvable else channel.GAIN_REFERENCE_CODE
-            i, q = incoming.sample(now + lanes * side.period_s, code)
+                outgoing.push(now + offsets + LINE_DELAY_S, chips)
+            code = whole(gain)
+            if code is None:
+                code = channel.GAIN_REFERENCE_CODE
+            i_word, q_word = incoming.cycle_words(now + offsets, code, width)
+
             # inputs cannot change in the read-only phase, so they follow at the falling edge
-            await FallingEdge(clock)
-            adc_i.value = channel.lane_words(i, width)
-            adc_q.value = channel.lane_words(q, width)
+            await falling
+            adc_i.value = i_word
+            adc_q.value = q_word
             if len(side.edges) > 200000:
                 del side.edges[:100000]
             incoming.forget_before(now)
@@ -91,14 +118,13 @@ class Radio:
 
     def transmissions(self, name):
         """Split the recorded tx cycles into frames: (first edge time, systime, chip array)."""
-        frames = []
-        current = None
-        for now, systime, active, word in self.side(name).tx_cycles:
-            chips = frame.from_codes(frame.unpack_lanes(word))
-            if current is None or now - current["last"] > 1.5 * self.side(name).period_s:
+        side = self.side(name)
+        for now, systime, active, word in side.tx_cycles[side.framed_cycles:]:
+            current = side.frames[-1] if side.frames else None
+            if current is None or now - current["last"] > 1.5 * side.period_s:
                 current = {"start": now, "systime": systime, "chips": [], "last": now}
-                frames.append(current)
-            current["chips"].extend(chips.tolist())
+                side.frames.append(current)
+            current["chips"].extend(lane_chips(word)[1])
             current["last"] = now
-        return frames
-
+        side.framed_cycles = len(side.tx_cycles)
+        return [dict(sent, chips=list(sent["chips"])) for sent in side.frames]
