@@ -1,4 +1,5 @@
 import numpy as np
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 
@@ -98,10 +99,11 @@ class Radio:
                 code = channel.GAIN_REFERENCE_CODE
             i_word, q_word = incoming.cycle_words(now + offsets, code, width)
 
-            # inputs cannot change in the read-only phase, so they follow at the falling edge
+            # inputs cannot change in the read-only phase, so they follow at the falling edge, written
+            # at once because nothing samples them before the next rising edge
             await falling
-            adc_i.value = i_word
-            adc_q.value = q_word
+            adc_i.value = Immediate(i_word)
+            adc_q.value = Immediate(q_word)
             if len(side.edges) > 200000:
                 del side.edges[:100000]
             incoming.forget_before(now)
