@@ -139,6 +139,7 @@ class RrcBench:
         self.sessions = int(os.environ.get("NPL_SESSIONS", "8"))
         self.rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
         self.watchdog = watchdog
+        self.driven = {}
         self.cycle = 0
         self.time0 = self.rng.getrandbits(40) & ~0x3FF
         self.pending_cmd = 0
@@ -198,20 +199,26 @@ class RrcBench:
         dut.rst_n.value = 0
         self.drive_idle()
         await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns", impl="gpi").start())
         await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         await self.step()
 
+    def put(self, name, value):
+        """Write an input of the cycle loop only when it changes; the loop is its one driver."""
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            getattr(self.dut, name).value = value
+
     def drive_idle(self):
         dut = self.dut
-        dut.srst.value = 0
-        dut.cfg.value = 0
+        self.put("srst", 0)
+        self.put("cfg", 0)
         dut.hif_sess_cfg.value = 0
-        dut.hif_cmd.value = 0
-        dut.hif_fifo_free.value = FIFO_DEPTH
-        dut.sfd_systime.value = self.now
+        self.put("hif_cmd", 0)
+        self.put("hif_fifo_free", FIFO_DEPTH)
+        self.put("sfd_systime", self.now)
         for name in [
             "sfd_phase", "sfd_rx_end", "sfd_rx_status", "sfd_ts_vld", "sfd_ts",
             "trk_ppm_vld", "trk_ppm", "fp_done", "fp_bank", "fp_tap", "fp_frac",
@@ -219,11 +226,12 @@ class RrcBench:
             "sts_chk_done", "sts_fail", "sts_fp_delta", "pay_rx_phr_vld", "pay_rx_phr",
             "pay_rx_phr_ok", "pay_rx_done", "pay_rx_crc_ok", "pay_rx_len", "pay_rx_rdata",
             "fe_clip_evt", "tx_busy", "tx_done", "tx_late", "tx_status", "tx_ts", "key_rrc_gnt",
-            "key_rrc_vld", "key_rrc_dout", "key_rrc_err", "hif_cfg_frm", "hif_cfg_tx",
-            "key_act_block", "pay_txbuf_addr", "sts_key_err",
+            "key_rrc_vld", "key_rrc_dout", "key_rrc_err",
         ]:
+            self.put(name, 0)
+        for name in ["hif_cfg_frm", "hif_cfg_tx", "key_act_block", "pay_txbuf_addr", "sts_key_err"]:
             getattr(dut, name).value = 0
-        dut.key_ready.value = self.key_ready
+        self.put("key_ready", self.key_ready)
 
     # stimulus from tests
 
@@ -371,20 +379,20 @@ class RrcBench:
     def drive(self):
         dut = self.dut
         c = self.cycle
-        dut.hif_cmd.value = self.pending_cmd
+        self.put("hif_cmd", self.pending_cmd)
         self.pending_cmd = 0
-        dut.srst.value = self.srst
-        dut.cfg.value = sum(w << (32 * i) for i, w in enumerate(self.cfg))
-        dut.key_ready.value = self.key_ready
-        dut.sfd_systime.value = self.now
+        self.put("srst", self.srst)
+        self.put("cfg", sum(w << (32 * i) for i, w in enumerate(self.cfg)))
+        self.put("key_ready", self.key_ready)
+        self.put("sfd_systime", self.now)
 
         # free words as a registered count, one cycle behind
         free = self.free_seen if self.free_override is None else self.free_override
-        dut.hif_fifo_free.value = max(0, min(free, FIFO_DEPTH))
+        self.put("hif_fifo_free", max(0, min(free, FIFO_DEPTH)))
         self.free_seen = FIFO_DEPTH - self.used - self.reserved
 
         # receive buffer, read in the same cycle
-        dut.pay_rx_rdata.value = self.payload_words[self.raddr]
+        self.put("pay_rx_rdata", self.payload_words[self.raddr])
 
         strobes = {
             "sfd_rx_end": 0, "sfd_ts_vld": 0, "trk_ppm_vld": 0, "fp_done": 0,
@@ -402,10 +410,10 @@ class RrcBench:
                 strobes["fe_clip_evt"] = 1
             if events.get("ts") == offset:
                 strobes["sfd_ts_vld"] = 1
-                dut.sfd_ts.value = frame.ts
+                self.put("sfd_ts", frame.ts)
             if events.get("ppm") == offset:
                 strobes["trk_ppm_vld"] = 1
-                dut.trk_ppm.value = frame.ppm
+                self.put("trk_ppm", frame.ppm)
             if events.get("fp_pre") == offset:
                 self.drive_fp(0, frame.fp_tap, frame.fp_frac, frame.peak_tap, frame.fp_pow,
                               frame.peak_pow, frame.noise, frame.mpath, frame.nlos)
@@ -419,16 +427,16 @@ class RrcBench:
                 self.phase = PH_DATA
             if events.get("sts") == offset:
                 strobes["sts_chk_done"] = 1
-                dut.sts_fail.value = frame.sts_fail
-                dut.sts_fp_delta.value = frame.sts_delta
+                self.put("sts_fail", frame.sts_fail)
+                self.put("sts_fp_delta", frame.sts_delta)
             if events.get("phr") == offset:
                 strobes["pay_rx_phr_vld"] = 1
-                dut.pay_rx_phr.value = frame.phr
-                dut.pay_rx_phr_ok.value = int(frame.phr_ok)
+                self.put("pay_rx_phr", frame.phr)
+                self.put("pay_rx_phr_ok", int(frame.phr_ok))
             if events.get("done") == offset:
                 strobes["pay_rx_done"] = 1
-                dut.pay_rx_crc_ok.value = int(frame.crc_ok)
-                dut.pay_rx_len.value = frame.length
+                self.put("pay_rx_crc_ok", int(frame.crc_ok))
+                self.put("pay_rx_len", frame.length)
                 padded = frame.payload + bytes(-frame.length % 4)
                 self.payload_words = [
                     int.from_bytes(padded[i : i + 4], "little") for i in range(0, len(padded), 4)
@@ -436,12 +444,12 @@ class RrcBench:
                 self.payload_words = self.payload_words[:32]
             if events.get("end") == offset:
                 strobes["sfd_rx_end"] = 1
-                dut.sfd_rx_status.value = frame.end_status()
+                self.put("sfd_rx_status", frame.end_status())
                 self.phase = PH_IDLE
                 self.rx_frame = None
-        dut.sfd_phase.value = self.phase
+        self.put("sfd_phase", self.phase)
         for name, value in strobes.items():
-            getattr(dut, name).value = value
+            self.put(name, value)
 
         # transmitter
         done = late = 0
@@ -449,45 +457,45 @@ class RrcBench:
             _, outcome, ts = self.tx_job
             if outcome == "done":
                 done = 1
-                dut.tx_ts.value = ts
-                dut.tx_status.value = OK
+                self.put("tx_ts", ts)
+                self.put("tx_status", OK)
             else:
                 late = 1
-                dut.tx_status.value = TX_LATE
+                self.put("tx_status", TX_LATE)
             self.tx_job = None
-        dut.tx_done.value = done
-        dut.tx_late.value = late
-        dut.tx_busy.value = int(self.tx_job is not None)
+        self.put("tx_done", done)
+        self.put("tx_late", late)
+        self.put("tx_busy", int(self.tx_job is not None))
         self.drive_key()
 
     def drive_key(self):
         dut = self.dut
-        dut.key_rrc_gnt.value = int(getattr(self, "key_grant", False))
+        self.put("key_rrc_gnt", int(getattr(self, "key_grant", False)))
         self.key_grant = False
-        dut.key_rrc_vld.value = 0
-        dut.key_rrc_err.value = 0
+        self.put("key_rrc_vld", 0)
+        self.put("key_rrc_err", 0)
         if self.key_job is not None and self.key_job[0] == self.cycle:
             _, key, block = self.key_job
             if key is None:
-                dut.key_rrc_err.value = 1
+                self.put("key_rrc_err", 1)
             else:
                 encryptor = Cipher(algorithms.AES(key), modes.ECB()).encryptor()
                 out = encryptor.update(block) + encryptor.finalize()
-                dut.key_rrc_dout.value = int.from_bytes(out, "big")
-                dut.key_rrc_vld.value = 1
+                self.put("key_rrc_dout", int.from_bytes(out, "big"))
+                self.put("key_rrc_vld", 1)
             self.key_job = None
 
     def drive_fp(self, bank, tap, frac, peak, fp_pow, peak_pow, noise, mpath, nlos):
         dut = self.dut
-        dut.fp_bank.value = bank
-        dut.fp_tap.value = tap
-        dut.fp_frac.value = frac
-        dut.fp_peak_tap.value = peak
-        dut.fp_fp_pow.value = fp_pow
-        dut.fp_peak_pow.value = peak_pow
-        dut.fp_noise.value = noise
-        dut.fp_mpath.value = mpath
-        dut.fp_nlos.value = nlos
+        self.put("fp_bank", bank)
+        self.put("fp_tap", tap)
+        self.put("fp_frac", frac)
+        self.put("fp_peak_tap", peak)
+        self.put("fp_fp_pow", fp_pow)
+        self.put("fp_peak_pow", peak_pow)
+        self.put("fp_noise", noise)
+        self.put("fp_mpath", mpath)
+        self.put("fp_nlos", nlos)
 
     # status words
 
