@@ -104,7 +104,7 @@ class AcqBench:
         dut.cir_d_q.value = 0
         dut.cir_d_tap.value = 0
         await Timer(20, unit="ns")
-        clock = Clock(dut.clk, 16, unit="ns")
+        clock = Clock(dut.clk, 16, unit="ns", impl="gpi")
         clock.start(start_high=False)
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1

@@ -136,7 +136,7 @@ class CirBench:
 
         global _CLOCK, _COLLECTOR
         if _CLOCK is None:
-            _CLOCK = cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+            _CLOCK = cocotb.start_soon(Clock(dut.clk, 16, unit="ns", impl="gpi").start())
         if _COLLECTOR is not None:
             _COLLECTOR.cancel()
         dut.rst_n.value = 0

@@ -148,7 +148,7 @@ class FpBench:
         dut = self.dut
         # reset is driven before the first clock edge, so no checker samples a random start state
         dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns", impl="gpi").start())
         dut.srst.value = 0
         dut.rrc_abort.value = 0
         if hasattr(dut, "delta_max"):

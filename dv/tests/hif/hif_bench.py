@@ -206,7 +206,7 @@ def header(rtype, status, session, sequence, length):
 
 async def start(dut, hold_reset=4):
     """Clock, quiet inputs, reset; returns just after the first edge out of reset."""
-    cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 16, unit="ns", impl="gpi").start())
     for port in (
         "psel", "penable", "pwrite", "paddr", "pwdata", "sfd_systime", "fe_clip_evt",
         "rrc_evt_tx_done", "rrc_evt_rx_done", "key_evt_done", "key_evt_err", "key_zeroizing",

@@ -59,7 +59,7 @@ class KeyBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns", impl="gpi").start())
         dut.rst_n.value = 0
         dut.srst.value = 0
         dut.cfg.value = 0

@@ -24,7 +24,7 @@ def pack(values, width):
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 16, unit="ns", impl="gpi").start())
     for name in ("srst", "rrc_abort", "tx_pay_start", "tx_pay_rd", "hif_txbuf_rdata", "sfd_data_sym",
                  "acq_mf_vld", "acq_mf_i", "acq_mf_q", "acq_mf_tap", "fp_rake_vld", "fp_rake_n",
                  "fp_rake_tap", "fp_rake_wi", "fp_rake_wq", "rrc_pay_raddr", "rrc_msg_sel", "rrc_msg_len", "rrc_msg_rdata", "sfd_commit_vld",

@@ -64,7 +64,7 @@ class AesBench:
         dut.aes_len.value = 0
         dut.aes_flush.value = 0
         await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns", impl="gpi").start())
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1

@@ -29,7 +29,7 @@ class TofBench:
         for name in ("ra", "rb", "da", "db"):
             getattr(dut, "tof_" + name).value = 0
         await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns", impl="gpi").start())
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1

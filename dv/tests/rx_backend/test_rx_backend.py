@@ -43,7 +43,7 @@ class Backend:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns", impl="gpi").start())
         dut.rst_n.value = 0
         for name in ("srst", "rrc_rx_arm", "rrc_rx_stop", "rrc_abort", "acq_mf_vld", "acq_mf_i", "acq_mf_q",
                      "acq_mf_tap", "acq_seg_i", "acq_seg_q", "acq_det", "trk_lock", "trk_slip", "trk_slip_dir",

@@ -106,7 +106,7 @@ class SfdBench:
         dut = self.dut
         global _CLOCK, _MONITOR
         if _CLOCK is None:
-            _CLOCK = cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+            _CLOCK = cocotb.start_soon(Clock(dut.clk, 16, unit="ns", impl="gpi").start())
         if _MONITOR is not None:
             _MONITOR.cancel()
         dut.rst_n.value = 0

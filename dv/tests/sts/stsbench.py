@@ -37,7 +37,7 @@ class StsBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns", impl="gpi").start())
         dut.rst_n.value = 0
         for name in ("srst", "hif_cmd", "rrc_sts_arm", "rrc_sts_tx", "rrc_sts_sess", "rrc_sts_ctr",
                      "rrc_abort", "sfd_phase", "tx_sts_rd", "acq_coef_take", "key_sts_gnt",

@@ -45,7 +45,7 @@ class StsKeyBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 16, unit="ns", impl="gpi").start())
         dut.rst_n.value = 0
         for name in ("srst", "cfg_sts", "cfg_key", "hif_cmd", "hif_key_wr", "hif_key_widx", "hif_key_wdata",
                      "rrc_abort", "rrc_blk_bound", "rrc_sts_arm", "rrc_sts_tx", "rrc_sts_sess", "rrc_sts_ctr",

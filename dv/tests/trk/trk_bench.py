@@ -122,7 +122,7 @@ class TrkBench:
             getattr(dut, name).value = random.getrandbits(width)
         dut.srst.value = 0
         dut.rst_n.value = 0
-        Clock(dut.clk, 16, unit="ns").start()
+        Clock(dut.clk, 16, unit="ns", impl="gpi").start()
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         await FallingEdge(dut.clk)

@@ -40,7 +40,7 @@ class TxBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns", impl="gpi").start())
         dut.rst_n.value = 0
         dut.time_init.value = random.getrandbits(20)
         for name in ("srst", "rrc_tx_arm", "rrc_tx_immediate", "rrc_abort", "rrc_sts_arm",

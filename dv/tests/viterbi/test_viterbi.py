@@ -13,7 +13,7 @@ PHR_BASE = 1040
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 16, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 16, unit="ns", impl="gpi").start())
     dut.rst_n.value = 0
     dut.clear.value = 0
     dut.blk_start.value = 0
