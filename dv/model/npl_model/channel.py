@@ -186,13 +186,14 @@ class Link:
         self.clip_count += int(np.count_nonzero(clipped))
         return i, q
 
-    def cycle_words(self, sample_times, gain_code, width):
-        """Converter port words of one cycle of LANES samples, as sample and lane_words give them."""
-        if self.config.tone is None and len(sample_times) == LANES and width * LANES <= 64:
-            low, high = self.chip_span(sample_times.min(), sample_times.max())
+    def cycle_words(self, start_s, offsets, gain_code, width):
+        """Converter port words of one cycle, sampled at start_s plus the rising offsets, as sample
+        and lane_words give them."""
+        if self.config.tone is None and len(offsets) == LANES and width * LANES <= 64:
+            low, high = self.chip_span(start_s + float(offsets[0]), start_s + float(offsets[-1]))
             if high <= low:
                 return self.quiet_words(gain_code, width)
-        i, q = self.sample(sample_times, gain_code)
+        i, q = self.sample(start_s + offsets, gain_code)
         return lane_words(i, width), lane_words(q, width)
 
     def quiet_words(self, gain_code, width):

@@ -7,6 +7,13 @@ from npl_model import channel, frame, timing
 
 LINE_DELAY_S = 60e-9
 
+# fields of the radio word of the wrapper, most significant first
+SYSTIME_BITS = slice(0, 40)
+GAIN_BITS = slice(40, 46)
+ACTIVE_BITS = slice(46, 47)
+CHIP_BITS = slice(47, 63)
+WEAK_LEVELS = str.maketrans("LH", "01")
+
 # chips of a transmit port word, shared and never changed
 _LANE_CHIPS = {}
 
@@ -21,10 +28,10 @@ def lane_chips(word):
     return entry
 
 
-def whole(signal):
-    """Value of a signal as an integer, or None while any bit is unknown."""
+def field_value(bits):
+    """Unsigned value of a slice of a binary string, or None while any bit is unknown."""
     try:
-        return int(signal.value)
+        return int(bits, 2)
     except ValueError:
         return None
 
@@ -72,11 +79,8 @@ class Radio:
         incoming = self.link[name]
         outgoing = self.link[other]
         clock = side.device.clock
-        systime_signal = side.device.instance.sfd_systime
-        tx_chip = getattr(self.dut, f"tx_chip_{name}")
-        tx_active = getattr(self.dut, f"tx_active_{name}")
+        radio_word = getattr(self.dut, f"radio_{name}")
         adc_i, adc_q = self.adc_signals(name)
-        gain = getattr(self.dut, f"rx_gain_{name}")
         offsets = np.arange(8) / 8.0 * side.period_s
         width = side.adc_width
         rising = RisingEdge(clock)
@@ -86,27 +90,29 @@ class Radio:
             await rising
             now = get_sim_time("fs") * 1e-15
             await settled
-            systime = whole(systime_signal)
+            bits = str(radio_word.value).translate(WEAK_LEVELS)
+            systime = field_value(bits[SYSTIME_BITS])
             side.edges.append((now, systime))
-            chips_word = whole(tx_chip) or 0
-            active = bool(whole(tx_active))
+            chips_word = field_value(bits[CHIP_BITS]) or 0
+            active = bool(field_value(bits[ACTIVE_BITS]))
             chips, _, any_chip = lane_chips(chips_word)
             if active or any_chip:
                 side.tx_cycles.append((now, systime, active, chips_word))
                 outgoing.push(now + offsets + LINE_DELAY_S, chips)
-            code = whole(gain)
+            code = field_value(bits[GAIN_BITS])
             if code is None:
                 code = channel.GAIN_REFERENCE_CODE
-            i_word, q_word = incoming.cycle_words(now + offsets, code, width)
+            i_word, q_word = incoming.cycle_words(now, offsets, code, width)
 
             # inputs cannot change in the read-only phase, so they follow at the falling edge, written
             # at once because nothing samples them before the next rising edge
             await falling
             adc_i.value = Immediate(i_word)
             adc_q.value = Immediate(q_word)
+            if len(side.edges) % 64 == 0:
+                incoming.forget_before(now)
             if len(side.edges) > 200000:
                 del side.edges[:100000]
-            incoming.forget_before(now)
 
     def systime_at(self, name, when_s):
         """Receiver system time in ticks at an absolute time, from the recorded edges."""

@@ -28,6 +28,8 @@ module npl_top_tb #(
     input  logic [31:0]            pwdata_b
 );
 
+  localparam SYSTIME_W = 40;
+
   // Edges are scheduled from an absolute edge time in attoseconds, so the rounding of each
   // delay to the 1 fs precision never accumulates into a frequency error.
   real next_a_ns;
@@ -124,5 +126,9 @@ module npl_top_tb #(
       .pslverr  (pslverr_b),
       .irq      (irq_b)
   );
+
+  // what the radio bench reads after each rising edge, in one word per instance
+  wire [SYSTIME_W+22:0] radio_a = {u_a.sfd_systime, rx_gain_a, tx_active_a, tx_chip_a};
+  wire [SYSTIME_W+22:0] radio_b = {u_b.sfd_systime, rx_gain_b, tx_active_b, tx_chip_b};
 
 endmodule
