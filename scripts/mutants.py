@@ -17,6 +17,8 @@ import sys
 import time
 from pathlib import Path
 
+from cocotb_tests import count_run, known_failures
+
 ROOT = Path(__file__).resolve().parent.parent
 UNITS = "fe trk acq cir sfd fp sts pay tx rrc key hif".split()
 TABLE = ROOT / "dv/mutants/mutants.tsv"
@@ -446,6 +448,36 @@ def run_test(folder, test, timeout):
     return ("failed" if results else "no build"), elapsed
 
 
+def plan(folder, test):
+    """Names of the simulations of one cocotb test folder, or None for a folder of another kind."""
+    subprocess.run(["make", "--no-print-directory", f"plan-{test}"], cwd=folder, stdout=subprocess.DEVNULL,
+                   stderr=subprocess.DEVNULL)
+    names = folder / "build/test" / test / "names"
+    return names.read_text().split() if names.exists() else None
+
+
+def run_one(folder, test, name, timeout):
+    """Return 'passed', 'failed', 'no build' or 'timeout' for one simulation of a cocotb test folder."""
+    log = open(folder / f"test-{test}.{name}.log", "w")
+    started = time.monotonic()
+    process = subprocess.Popen(["make", "--no-print-directory", f"job.{test}.{name}"], cwd=folder, stdout=log,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return "timeout", time.monotonic() - started
+    elapsed = time.monotonic() - started
+    run_folder = folder / "build/test" / test
+    passed, failed, _ = count_run(run_folder, name)
+    if failed and f"{test}/{name}" in known_failures():
+        return "passed", elapsed
+    if failed == 0 and passed > 0:
+        return "passed", elapsed
+    return ("failed" if (run_folder / name / "results.xml").exists() else "no build"), elapsed
+
+
 def prove(folder, base, row, timeout):
     """Return 'equivalent' when eqy proves the mutated copy equal to the unchanged one."""
     work = folder / "eqy"
@@ -478,31 +510,68 @@ def run(args):
     base = WORK / "base"
     make_copy(base)
     tests = sorted({row["test"] for row in rows if row["test"] != "eqy"})
+    names = {test: plan(base, test) for test in tests}
+
+    # every simulation of the unchanged copy is a job of its own, longest first by the table of
+    # the suite, so that the pool stays full
+    table = {}
+    for line in (ROOT / "dv/tests/test_times.txt").read_text().splitlines():
+        words = line.split()
+        if len(words) == 2:
+            table[words[0]] = float(words[1])
+    jobs = [(test, name) for test in tests for name in (names[test] or [None])]
+    jobs.sort(key=lambda job: -table.get(f"{job[0]}/{job[1]}", float("inf")))
+
+    def baseline(job):
+        test, name = job
+        if name is None:
+            return run_test(base, test, args.timeout)
+        return run_one(base, test, name, args.timeout)
+
     outcome, timing = {}, {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, (state, elapsed) in zip(tests, pool.map(lambda t: run_test(base, t, args.timeout), tests)):
-            outcome[test], timing[test] = state, elapsed
+        for job, (state, elapsed) in zip(jobs, pool.map(baseline, jobs)):
+            outcome[job], timing[job] = state, elapsed
+        ready = {test: all(state == "passed" for job, state in outcome.items() if job[0] == test) for test in tests}
 
         def one(row):
-            if row["test"] != "eqy" and outcome[row["test"]] != "passed":
-                return "waiting"
+            started = time.monotonic()
+            state, name = verdict(row)
+            return state, name, time.monotonic() - started
+
+        def verdict(row):
+            test = row["test"]
+            if test != "eqy" and not ready[test]:
+                return "waiting", ""
             # every row starts from the unchanged copy, so that edits made meanwhile in the tree are not mixed in
             folder = WORK / row["id"]
             make_copy(folder, base)
             if not apply(folder, row):
-                return "line gone"
-            if row["test"] == "eqy":
-                return prove(folder, base, row, args.timeout)
-            limit = min(args.timeout, max(120, 5 * timing[row["test"]]))
-            state = run_test(folder, row["test"], limit)[0]
-            if state == "passed":
-                return "waived" if row["waiver"] else "survived"
-            return {"failed": "killed"}.get(state, state)
+                return "line gone", ""
+            if test == "eqy":
+                return prove(folder, base, row, args.timeout), ""
+            if names[test] is None:
+                limit = min(args.timeout, max(120, 5 * timing[(test, None)]))
+                state = run_test(folder, test, limit)[0]
+                if state == "passed":
+                    return ("waived" if row["waiver"] else "survived"), ""
+                return {"failed": "killed"}.get(state, state), ""
+            # shortest first, and the first failure ends the row
+            for name in sorted(names[test], key=lambda name: timing[(test, name)]):
+                limit = min(args.timeout, max(120, 5 * timing[(test, name)]))
+                state = run_one(folder, test, name, limit)[0]
+                if state != "passed":
+                    return {"failed": "killed"}.get(state, state), name
+            return ("waived" if row["waiver"] else "survived"), ""
 
-        states = list(pool.map(one, rows))
-    print(f"{'id':4} {'unit':4} {'class':8} {'test':10} status")
-    for row, state in zip(rows, states):
-        print(f"{row['id']:4} {row['unit']:4} {row['class']:8} {row['test']:10} {state}")
+        results = list(pool.map(one, rows))
+    print(f"{'id':4} {'unit':4} {'class':8} {'test':10} {'status':10} {'time (s)':>8}  by")
+    for row, (state, name, elapsed) in zip(rows, results):
+        print(f"{row['id']:4} {row['unit']:4} {row['class']:8} {row['test']:10} {state:10} {elapsed:8.0f}  {name}")
+    base_time = sum(timing.values())
+    row_time = sum(elapsed for _, _, elapsed in results)
+    print(f"unchanged copy {base_time:.0f} s, rows {row_time:.0f} s, summed over the runs")
+    states = [state for state, _, _ in results]
     waived = sum(1 for row in read_table(Path(args.table)) if row["waiver"])
     good = ("killed", "waived", "equivalent")
     passed = sum(state in good for state in states)
@@ -511,8 +580,9 @@ def run(args):
         print(f"{waived} waivers, at most {WAIVER_LIMIT} allowed")
         failed += 1
     for test in tests:
-        if outcome[test] != "passed":
-            print(f"{test}: unit tests do not pass ({outcome[test]}), its rows wait")
+        if not ready[test]:
+            bad = [f"{name} ({state})" for (folder, name), state in outcome.items() if folder == test and state != "passed"]
+            print(f"{test}: unit tests do not pass ({', '.join(bad)}), its rows wait")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
