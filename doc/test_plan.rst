@@ -185,8 +185,8 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        ``top_review.rx_long_symbols_fast_tx``, ``_slow_tx``
      - P = 1016 frames at +40 against -40 ppm and the reverse lock, reach
        their SFD and report the clock offset within 0.5 ppm (playback bench,
-       0 dB per pulse), and at the top level at 25 dB end OK with the
-       timestamp within 10 cm
+       0 dB per pulse, 2 frames, 4 with ``make ppm-target``), and at the top
+       level at 25 dB end OK with the timestamp within 10 cm
      - both signs, two sub-chip starts
    * - strong detection
      - ``acq.strong_detection_before_nmin``,
@@ -229,7 +229,7 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - short preambles
      - ``ppm_target.short_preamble_frames``
      - 16-symbol preambles at 20 dB with the reset settings and up to +40
-       against -40 ppm report a timestamp (6 frames, 200 with
+       against -40 ppm report a timestamp (4 frames, 200 with
        ``make ppm-target``)
      - +40 against -40 ppm and the reverse
    * - STS gap
@@ -306,7 +306,8 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - data frame errors
      - ``data_fer``
      - RTL and model frame error rates on the same samples agree within a
-       Fisher test at 1 %, energy bound reported
+       Fisher test at 1 %, energy bound reported (2 frames at -10 dB, 20 at
+       each point with ``make data-fer``)
      - -10 and -4 dB per pulse, +/-40 ppm
    * - key agreement
      - ``top_review.kdf_shared_session_sts_pulses``
@@ -685,7 +686,7 @@ with the result of the model receiver on the same samples.
        read every 48 cycles, never leaves IDLE or SEARCH over the data
        symbols of the aborted frame, and the second frame is received
 
-``make test`` runs 6 frames of 16 symbols, the 16- and 40-symbol frames at +40
+``make test`` runs 4 frames of 16 symbols, the 16- and 40-symbol frames at +40
 against -40 ppm and the 24- and 64-symbol frames at the reverse, two frames of
 the P = 1016 format (one of each sign, which is the lock test at +40 against
 -40 ppm with P = 1016) and one of each other format. ``make rxfront-full`` runs
@@ -696,7 +697,7 @@ The full run holds the 16-symbol test to the requirement itself, at most 3 of
 300 frames without a timestamp. The reduced count of the suite allows the
 largest number of losses that a receiver losing exactly 1 % of its frames
 exceeds with a probability under 1 %, from the binomial distribution, which is
-1 of 6 frames. The clock-offset target is measured by ``ppm_target``, not here.
+1 of 4 frames. The clock-offset target is measured by ``ppm_target``, not here.
 
 Time-of-flight tolerance
 ------------------------
@@ -896,3 +897,60 @@ The statistical targets run at reduced counts in ``make test`` and at their full
 counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,
 outside CI. CI runs ``make mutants`` as a step of its own after the tests,
 without the round controller's rows for now.
+
+Suite time
+----------
+
+``.ci/run`` gives the test step 3,000 s and the mutant step 2,700 s, both set
+for a machine of two cores. The two-instance benches spend their processor time
+in the simulator and in the radio bench, which works out eight samples a cycle
+for each instance. The bench keeps its share small in the ways below, none of
+which changes what the design sees. For the same seed the converter words are
+the same, which was checked by hashing every word that the bench wrote in six
+top-level tests of the default, small and wide builds, two of them with the
+bench in its final form.
+
+* Noise is drawn in blocks of 16,384 values. The normal stream of NumPy's
+  generator does not depend on how the draws are split.
+* A cycle that no chip reaches takes its converter words from a block of 256
+  such cycles, quantized and packed at once for the gain code in force. A new
+  gain code, or a cycle with chips, starts the next block at the same point of
+  the noise stream.
+* The wrapper joins the system time, gain code, transmit flag and chip word of
+  each instance into one word (``radio_a``, ``radio_b``), which the bench reads
+  once a cycle.
+* The converter inputs are written at once at the falling edge, without a
+  later write phase, because nothing samples them before the next rising edge.
+* The chips of a transmit word are decoded once and kept, and the recorded
+  cycles are split into frames as they come.
+
+The unit benches run their clocks in cocotb's GPI layer (``impl="gpi"``), which
+takes four Python callbacks a cycle off the simulator. For the same seed every
+value that a bench reads from its unit stayed the same, checked by hashing every
+read of one test of each bench. The front-end bench keeps the Python clock,
+because its reset counts the edge that this clock makes at time zero, which the
+GPI clock makes before the bench waits for it. The round-controller bench writes
+an input only when its value changes.
+
+The statistical and multi-frame tests below run fewer frames in ``make test``
+than before. Each reduced run is the start of the longer one, with the same
+frames and the same pass rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Frames in ``make test``
+     - Full count
+   * - ``ppm_target.short_preamble_frames``
+     - 4, one of each kind of offset pair (6 before)
+     - 200, ``make ppm-target``
+   * - ``ppm_target.long_symbol_lock``
+     - 2, one of each sign (4 before)
+     - 4, ``make ppm-target``
+   * - ``top_rxfront.short_preamble_reset_defaults``
+     - 4, one of each kind of offset pair (6 before)
+     - 300, ``make rxfront-full``
+   * - ``data_fer``
+     - 2 at -10 dB (4 before)
+     - 20 at each of -10, -4 and +2 dB, ``make data-fer``

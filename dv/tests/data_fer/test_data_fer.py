@@ -9,7 +9,7 @@ from npl_model import channel, codec, frame, rx, timing
 from test_ppm_target import ADC_WIDTH, AMPLITUDE, LEAD_CHIPS, TAIL_CHIPS, PlaybackBench
 
 # frames per SNR point; the suite runs the reduced count
-FRAMES = int(os.environ.get("NPL_DATA_FER_FRAMES", "4"))
+FRAMES = int(os.environ.get("NPL_DATA_FER_FRAMES", "2"))
 SNR_POINTS = [float(v) for v in os.environ.get("NPL_DATA_FER_SNR", "-10").split(",")]
 PPM_MAX = float(os.environ.get("NPL_DATA_FER_PPM", "40"))
 PAYLOAD = bytes(range(0x30, 0x40))

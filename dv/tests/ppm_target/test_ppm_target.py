@@ -224,9 +224,10 @@ async def clock_offset_target(dut):
 
 
 # Short preambles at the SNR of the top-level tests, with the reset settings. At least 99 % of
-# such frames must reach their SFD and report a timestamp. The reduced count of 6 frames allows
-# no loss, which a receiver that loses exactly 1 % of them fails with probability 5.9 %.
-SHORT_FRAMES = int(os.environ.get("NPL_SHORT_FRAMES", "200" if FULL else "6"))
+# such frames must reach their SFD and report a timestamp. The reduced count of 4 frames, one of
+# each kind of offset pair, allows no loss, which a receiver that loses exactly 1 % of them fails
+# with probability 3.9 %.
+SHORT_FRAMES = int(os.environ.get("NPL_SHORT_FRAMES", "200" if FULL else "4"))
 SHORT_SNR_DB = 20.0
 SHORT_AMPLITUDE = 6.0
 
@@ -263,8 +264,8 @@ async def short_preamble_frames(dut):
 
 # Lock with the 1016-sample preamble symbol (K = 127, L = 8) and the reset preamble of 64 symbols at the
 # corner of the offset range. The search takes half-code segments there, and the realigner slips twice
-# as often a symbol as at P = 508.
-LONG_FRAMES = 4
+# as often a symbol as at P = 508. The suite takes one frame of each sign.
+LONG_FRAMES = int(os.environ.get("NPL_LONG_FRAMES", "4" if FULL else "2"))
 LONG_SNR_DB = 0.0
 
 

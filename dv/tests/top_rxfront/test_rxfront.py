@@ -17,8 +17,8 @@ TIMEOUT_MS = 400 if FULL else 40
 # At least 99 % of the frames must reach their SFD and report a timestamp within 10 cm of the
 # true arrival. The full count is held to that figure. The reduced count allows the largest
 # number of losses that a receiver losing exactly 1 % of its frames exceeds with probability
-# under 1 % (binomial), which is 1 of 6 frames.
-SHORT_FRAMES = int(os.environ.get("NPL_RXFRONT_SHORT_FRAMES", "300" if FULL else "6"))
+# under 1 % (binomial), which is 1 of the 4 frames, one of each kind of offset pair.
+SHORT_FRAMES = int(os.environ.get("NPL_RXFRONT_SHORT_FRAMES", "300" if FULL else "4"))
 SHORT_LOSS = 0.01
 SHORT_RISK = 0.01
 
