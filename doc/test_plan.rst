@@ -954,3 +954,49 @@ frames and the same pass rule.
    * - ``data_fer``
      - 2 at -10 dB (4 before)
      - 20 at each of -10, -4 and +2 dB, ``make data-fer``
+
+The table gives processor time (user and system) of single tests, as ``make
+test-times`` prints it. Before is the last suite run on the shared machine and
+after a run of this bench at a load of about 14, except the rows marked as
+pairs, where the old and the new bench ran side by side with the same seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Before (s)
+     - After (s)
+   * - ``top_review.tx_timestamp_subchip``
+     - 172
+     - 96
+   * - ``top_review.rx_timestamp_slips_fast_tx``
+     - 159
+     - 121
+   * - ``top_review.kdf_shared_session_sts_check``
+     - 65
+     - 52
+   * - ``top_review.tx_late_at_margin``
+     - 35
+     - 22
+   * - ``ppm_target.long_symbol_lock`` (4 frames, then 2)
+     - 219
+     - 112
+   * - ``ppm_target.short_preamble_frames`` (6 frames, then 4)
+     - 107
+     - 76
+   * - ``rrc.test_sched.responder_exchange_report``, pair
+     - 35
+     - 18
+   * - ``viterbi.test_bit_error_rate``, pair
+     - 36
+     - 23
+   * - ``hif.test_hif.time_registers``, pair
+     - 12
+     - 7
+
+The eight ``top_review`` tests that ran both ways took 31 % less. From these
+ratios the suite is estimated to need about 5,300 s of processor time against 7,490 s before,
+about 2,700 s of wall time on two cores and 11 minutes on eight. The mutant
+step runs each row only as far as its first failing test
+(``dv/mutants/README.rst``), which brings it to about 1,200 s on two cores.
+
