@@ -903,7 +903,7 @@ reason:
 The statistical targets run at reduced counts in ``make test`` and at their full
 counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,
 outside CI. CI runs ``make mutants`` as a step of its own after the tests,
-without the round controller's rows for now.
+with every row.
 
 Suite time
 ----------
