@@ -1001,10 +1001,10 @@ pairs, where the old and the new bench ran side by side with the same seed.
      - 12
      - 7
 
-The eight ``top_review`` tests that ran both ways took 31 % less. Five
-round-controller tests took about 70 % less than their times in
+The 24 ``top_review`` tests took 1,539 s against 2,040 s before, 25 % less.
+Five round-controller tests took about 70 % less than their times in
 ``dv/tests/test_times.txt``, scaled to processor time. From these ratios the
-suite is estimated to need about 5,000 s of processor time against 7,490 s
-before, about 2,500 s of wall time on two cores and 11 minutes on eight. The
+suite is estimated to need about 5,200 s of processor time against 7,490 s
+before, about 2,600 s of wall time on two cores and 11 minutes on eight. The
 mutant step runs each row only as far as its first failing test
 (``dv/mutants/README.rst``), which brings it to about 1,200 s on two cores.
