@@ -811,8 +811,8 @@ sessions, because with free lengths the solver did not decide the round
 starts within ten minutes. The frame format and every other session word are
 free.
 
-The proof assumes the following, which nothing in the proof checks. Each is
-also stated in the design manual (Slot plan).
+The slot proof assumes the following. The first three are stated in the
+design manual (Slot plan).
 
 .. list-table::
    :header-rows: 1
@@ -839,7 +839,12 @@ also stated in the design manual (Slot plan).
      - the AES client is not part of the proof
 
 The lead proof discharges the assumption of the slot proof that the lead and
-STS tail hold still.
+STS tail hold still. The prove task asserts on ``npl_rrc`` that the sequencer
+holds a scheduled operation in the cycle after its hand-over, that an outcome
+comes only while it holds one, and that a draw result comes only for a
+pending request and below its count. Within its depth of 20 only the
+hand-over is reached, so the other two hold there without being exercised,
+and the anchor rule is not checked.
 
 ``make formal-stop`` (task stop_one, bounded, depth 12) asserts on the
 scheduler that a session which passed its SESS_START checks and was never

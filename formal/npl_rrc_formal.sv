@@ -351,6 +351,29 @@ module npl_rrc_formal (
     end
   end
 
+  // handshakes of the sequencer and the draws, which the scheduler's slot proof assumes
+  logic sch_go_last;
+  logic sched_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_go_last <= 1'b0;
+      sched_open <= 1'b0;
+    end else begin
+      sch_go_last <= u_rrc.sch_go;
+      if (u_rrc.sch_go) sched_open <= 1'b1;
+      else if (u_rrc.act_vld) sched_open <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (sch_go_last) assert (u_rrc.seq_busy && u_rrc.seq_sched);
+      if (u_rrc.act_vld) assert (u_rrc.seq_busy && u_rrc.seq_sched && sched_open);
+      if (u_rrc.draw_done) assert (u_rrc.draw_req && u_rrc.draw_value < u_rrc.draw_count);
+      if (u_rrc.draw_err) assert (u_rrc.draw_done);
+    end
+  end
+
   // scheduled initiator transmissions and scheduled receives, for the covers
   logic [511:0] sess_run;
   logic [  2:0] sts_sess_q;
