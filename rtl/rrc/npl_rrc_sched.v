@@ -69,6 +69,7 @@ module npl_rrc_sched #(
 
   localparam ALL = SESSIONS;
   localparam [ALL-1:0] NONE = {ALL{1'b0}};
+  localparam [ALL-1:0] SESSION_ONE = 1;
   localparam INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
   localparam [3:0] SESS_LIMIT = SESSIONS;
 
@@ -118,6 +119,9 @@ module npl_rrc_sched #(
   reg [15:0] lead_symbols;
   reg [TS_W-1:0] lead_ticks;
   reg [TS_W-1:0] sts_ticks;
+  reg [TS_W-1:0] lead_arm_ticks;
+  reg [TS_W-1:0] lead_rx_ticks;
+  reg [TS_W-1:0] final_tail_ticks;
   wire [15:0] sym_chips = {9'd0, frm_k} << frm_llog2;
   wire [31:0] lead_chips = {16'd0, lead_symbols} * {16'd0, sym_chips};
   wire [15:0] sts_cycles = ({9'd0, frm_nsts} + 16'd1) * {8'd0, STS_PULSES};
@@ -135,10 +139,16 @@ module npl_rrc_sched #(
       lead_symbols <= 16'd0;
       lead_ticks <= {TS_W{1'b0}};
       sts_ticks <= {TS_W{1'b0}};
+      lead_arm_ticks <= {TS_W{1'b0}};
+      lead_rx_ticks <= {TS_W{1'b0}};
+      final_tail_ticks <= {TS_W{1'b0}};
     end else begin
       lead_symbols <= {8'd0, frm_npre} + {11'd0, frm_nsfd};
       lead_ticks <= {1'b0, lead_chips, 7'd0};
       sts_ticks <= {14'd0, sts_cycles, 10'd0};
+      lead_arm_ticks <= lead_ticks + ARM_LEAD_TICKS;
+      lead_rx_ticks <= lead_ticks + RX_END_TICKS;
+      final_tail_ticks <= sts_ticks + tail_ticks(NPL_MSG_LEN_FINAL);
     end
   end
 
@@ -153,12 +163,15 @@ module npl_rrc_sched #(
   reg [4:0] drift_q[0:ALL-1];
   reg [7:0] ident_q[0:ALL-1];
   reg [4:0] rounds_q[0:ALL-1];
-  reg [3:0] slots_q[0:ALL-1];
   reg [TS_W-1:0] blk_len_q[0:ALL-1];
   reg [TS_W-1:0] slot_len_q[0:ALL-1];
   reg [31:0] reply_q[0:ALL-1];
   reg [31:0] resp_id_q[0:ALL-1];
   reg [TS_W-1:0] margin_q[0:ALL-1];
+
+  // products of the session words, formed by the start check
+  reg [TS_W-1:0] round_len_q[0:ALL-1];
+  reg [TS_W-1:0] final_off_q[0:ALL-1];
 
   // schedule state
   reg [31:0] blk_q[0:ALL-1];
@@ -170,12 +183,17 @@ module npl_rrc_sched #(
   reg [TS_W-1:0] anchor_q[0:ALL-1];
   reg [ALL-1:0] bound_q;
 
+  // start of the next round and of the next block of every session
+  reg [TS_W-1:0] round_next_q[0:ALL-1];
+  reg [TS_W-1:0] blk_next_q[0:ALL-1];
+
   // planned operation
   reg [ALL-1:0] plan_q;
   reg [TS_W-1:0] arm_q[0:ALL-1];
   reg [TS_W-1:0] time_q[0:ALL-1];
   reg [TS_W-1:0] close_q[0:ALL-1];
   reg [TS_W-1:0] final_q[0:ALL-1];
+  reg [TS_W-1:0] tx_start_q[0:ALL-1];
   reg [ALL-1:0] rx_q;
   reg [ALL-1:0] err_q;
   reg [7:0] msg_q[0:ALL-1];
@@ -200,6 +218,41 @@ module npl_rrc_sched #(
   reg [TS_W-1:0] pl_acc;
   reg pl_bad;
   reg [4:0] pl_hop_count;
+  reg [TS_W-1:0] pl_hop_time;
+  reg [TS_W-1:0] pl_hop_len;
+
+  // the planned session's words, loaded at the first step of a plan
+  reg [TS_W-1:0] w_slot_len;
+  reg [TS_W-1:0] w_round_len;
+  reg [TS_W-1:0] w_reply;
+  reg [TS_W-1:0] w_margin;
+  reg [TS_W-1:0] w_anchor;
+  reg [4:0] w_drift;
+  reg [TS_W-1:0] w_final_off;
+
+  // partial sums of the plan
+  reg [TS_W-1:0] pl_round_base;
+  reg [TS_W-1:0] pl_lead_margin;
+  reg [TS_W-1:0] pl_lead_arm_margin;
+  reg [TS_W-1:0] pl_low;
+  reg [TS_W-1:0] pl_low_arm;
+  reg [TS_W-1:0] pl_high;
+  reg [TS_W-1:0] pl_slot_end;
+  reg [TS_W-1:0] pl_slot_arm;
+  reg [TS_W-1:0] pl_tail;
+  reg [TS_W-1:0] pl_end_tail;
+  reg [TS_W-1:0] pl_expect_arm;
+  reg [TS_W-1:0] pl_tx_start;
+  reg [TS_W-1:0] pl_elapsed;
+  reg [TS_W-1:0] pl_shifted;
+  reg [TS_W-1:0] pl_open_w;
+  reg [TS_W-1:0] pl_open_w_arm;
+  reg [TS_W-1:0] pl_close_w;
+  reg [TS_W-1:0] pl_open_arm;
+  reg [TS_W-1:0] pl_acc_base;
+  reg pl_rx_q;
+  reg pl_clip_q;
+  reg pl_past_final;
 
   // slot plan of the planned session
   wire pl_role = role_q[pl_at];
@@ -221,14 +274,6 @@ module npl_rrc_sched #(
   wire [6:0] pl_len = (pl_msg == NPL_MSG_POLL) ? NPL_MSG_LEN_POLL :
       (pl_msg == NPL_MSG_RESP) ? NPL_MSG_LEN_RESP :
       (pl_msg == NPL_MSG_FINAL) ? NPL_MSG_LEN_FINAL : NPL_MSG_LEN_REPORT;
-  wire [TS_W-1:0] pl_reply = {8'd0, reply_q[pl_at]};
-  wire [TS_W-1:0] pl_slot_len = slot_len_q[pl_at];
-  wire [TS_W-1:0] pl_round_len = pl_slot_len * {36'd0, slots_q[pl_at]};
-  wire [TS_W-1:0] pl_slot_end = pl_slot_time + pl_slot_len;
-  wire [TS_W-1:0] pl_tail = sts_ticks + tail_ticks(pl_len);
-  wire [TS_W-1:0] pl_final_tail = sts_ticks + tail_ticks(NPL_MSG_LEN_FINAL);
-  wire [TS_W-1:0] pl_elapsed = pl_expect - anchor_q[pl_at];
-  wire [4:0] pl_drift = drift_q[pl_at];
   wire pl_more_rounds = ({1'b0, round_q[pl_at]} + 6'd1) < {1'b0, rounds_q[pl_at]};
 
   // session table fields of the session being started
@@ -243,7 +288,6 @@ module npl_rrc_sched #(
   wire [31:0] st_blk_len = st_words[32*NPL_SESS_W_BLK_LEN+:32];
   wire [23:0] st_slot_len = st_words[32*NPL_SESS_W_SLOT_LEN+:24];
   wire [TS_W-1:0] st_blk_start = {st_hi[7:0], st_words[32*NPL_SESS_W_BLK_START_LO+:32]};
-  wire [TS_W-1:0] st_ahead = st_blk_start - start_time_q;
   wire [3:0] st_cslots = st_ctrl[NPL_SESS_CONT] ? st_hi[NPL_SESS_CSLOTS_LSB+:NPL_SESS_CSLOTS_W] :
       4'd0;
   wire [4:0] st_cprime = (st_cslots == 4'd0) ? 5'd1 : {1'b0, st_cslots};
@@ -252,12 +296,36 @@ module npl_rrc_sched #(
   wire [TS_W-1:0] st_margin = {14'd0, st_win[NPL_SESS_MARGIN_LSB+:NPL_SESS_MARGIN_W], 10'd0};
   wire [TS_W-1:0] st_slot_ticks = {6'd0, st_slot_len, 10'd0};
   wire [TS_W-1:0] st_blk_ticks = {st_blk_len[29:0], 10'd0};
-  wire [TS_W-1:0] st_round_ticks = st_slot_ticks * {36'd0, st_slots};
-  wire [TS_W-1:0] st_used_ticks = st_round_ticks * {35'd0, st_rounds};
-  wire st_bad = (st_rounds == 5'd0) | ({1'b0, st_slots} < st_need_slots) | (st_blk_len[31:28] != 4'd0) |
-      (st_blk_ticks < st_used_ticks) | st_ahead[TS_W-1] | (st_ahead == {TS_W{1'b0}}) |
-      (st_reply < lead_ticks + ARM_LEAD_TICKS + st_margin) | (st_reply < lead_ticks + RX_END_TICKS) |
-      (st_reply + st_margin + pl_final_tail > st_slot_ticks);
+
+  // start check, one product, sum or comparison a cycle alongside the first plan
+  localparam CHK_STEPS = 6;
+  reg [CHK_STEPS-1:0] chk_step;
+  reg [TS_W-1:0] chk_slot_ticks;
+  reg [3:0] chk_slots;
+  reg [4:0] chk_rounds;
+  reg [4:0] chk_final_slot;
+  reg [TS_W-1:0] chk_blk_ticks;
+  reg [TS_W-1:0] chk_blk_start;
+  reg [TS_W-1:0] chk_reply;
+  reg [TS_W-1:0] chk_margin;
+  reg [TS_W-1:0] chk_round_lo;
+  reg [TS_W-1:0] chk_round_hi;
+  reg [TS_W-1:0] chk_final_lo;
+  reg [TS_W-1:0] chk_final_hi;
+  reg [TS_W-1:0] chk_final_top;
+  reg [TS_W-1:0] chk_round;
+  reg [TS_W-1:0] chk_final_sum;
+  reg [TS_W-1:0] chk_used_lo;
+  reg [TS_W-1:0] chk_used_hi;
+  reg [TS_W-1:0] chk_used_top;
+  reg [TS_W-1:0] chk_used_sum;
+  reg [TS_W-1:0] chk_used;
+  reg [TS_W-1:0] chk_arm_need;
+  reg [TS_W-1:0] chk_fit_part;
+  reg [TS_W-1:0] chk_fit;
+  reg chk_bad;
+  wire [TS_W-1:0] chk_ahead = chk_blk_start - start_time_q;
+  wire [TS_W-1:0] chk_final_off = chk_final_sum + chk_final_top;
 
   // next planner job, lowest session first
   reg [INDEX_W-1:0] need_first;
@@ -269,27 +337,73 @@ module npl_rrc_sched #(
     end
   end
 
+  // Every session's times are compared with the system time of the next cycle, and the
+  // results registered, so that the pick selects flags. The time two cycles ahead is kept
+  // in cycles, because systime advances by exactly 1024 a cycle and its low ten bits are
+  // zero.
+  reg [NPL_CYC_W-1:0] now_next_q;
+  wire [NPL_CYC_W-1:0] margin_cycles = {{(NPL_CYC_W - 10) {1'b0}}, tx_margin};
+  reg [ALL-1:0] due_q;
+  reg [ALL-1:0] in_time_q;
+  reg [23:0] timeout_q[0:ALL-1];
+
+  // The flags of a session whose plan ended in the cycle before were formed from its old
+  // times. The pick cannot offer such a session yet, because its plan bit was low for the
+  // three cycles of the compare tree, and the flags are held off for that cycle as well.
+  reg [ALL-1:0] plan_new_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < SESSIONS; g = g + 1) begin : g_time
+      wire [TS_W-1:0] arm_left = {arm_q[g][TS_W-1:10] - now_next_q, arm_q[g][9:0]};
+      wire [TS_W-1:0] tx_ahead = {tx_start_q[g][TS_W-1:10] - now_next_q, tx_start_q[g][9:0]};
+      wire [TS_W-1:0] tx_spare = {tx_start_q[g][TS_W-1:10] - now_next_q - margin_cycles,
+                                  tx_start_q[g][9:0]};
+      wire [TS_W-1:0] rx_left = {close_q[g][TS_W-1:10] - now_next_q, close_q[g][9:0]};
+      wire [TS_W-1:0] open_left = {time_q[g][TS_W-1:10] - now_next_q, time_q[g][9:0]};
+      wire [TS_W-1:0] window = open_left[TS_W-1] ? rx_left : close_q[g] - time_q[g];
+      wire due = (arm_left == {TS_W{1'b0}}) | (arm_left[TS_W-1] & (arm_left[TS_W-2:0] != {(TS_W - 1) {1'b0}}));
+      wire rx_open = ~rx_left[TS_W-1] & (rx_left != {TS_W{1'b0}});
+      wire tx_open = ~tx_ahead[TS_W-1] & ~tx_spare[TS_W-1];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          due_q[g] <= 1'b0;
+          in_time_q[g] <= 1'b0;
+          timeout_q[g] <= 24'd0;
+        end else begin
+          due_q[g] <= due;
+          in_time_q[g] <= rx_q[g] ? rx_open : tx_open;
+          timeout_q[g] <= window[TS_W-1] ? 24'd1 : window[33:10];
+        end
+      end
+    end
+  endgenerate
+
   // dispatch
   reg seq_sched_last;
   reg [2:0] seq_sess_last;
-  wire [TS_W-1:0] now = systime;
-  wire [TS_W-1:0] due_diff = now - pick_time;
   wire [INDEX_W-1:0] gs = pick_index[INDEX_W-1:0];
   wire pick_known = {1'b0, pick_index} < SESS_LIMIT;
   wire pick_fresh = pick_vld & pick_known & plan_q[gs] & (arm_q[gs] == pick_time) &
       ~need_q[gs] & ~((pl_state != PL_IDLE) & (pl_sess == pick_index));
-  wire pick_due = pick_fresh & ~due_diff[TS_W-1];
-  wire [TS_W-1:0] tx_start = time_q[gs] - lead_ticks;
-  wire [TS_W-1:0] tx_ahead = tx_start - now;
-  wire [TS_W-1:0] rx_left = close_q[gs] - now;
-  wire [TS_W-1:0] margin_ticks = {20'd0, tx_margin, 10'd0};
-  wire in_time = rx_q[gs] ? (~rx_left[TS_W-1] & (rx_left != {TS_W{1'b0}})) :
-      (~tx_ahead[TS_W-1] & (tx_ahead >= margin_ticks));
+  wire pick_due = pick_fresh & due_q[gs] & ~plan_new_q[gs];
+  wire in_time = in_time_q[gs];
   wire held_by_self = seq_sched_last & (seq_sess_last == pick_index);
   wire [7:0] go_need = err_q[gs] ? ERR_RESERVE : ~in_time ? (held_by_self ? MISS_RESERVE :
       SKIP_RESERVE) : rx_q[gs] ? RX_RESERVE : TX_RESERVE;
   wire go_try = pick_due & ~seq_busy & ~hold & ~op_go;
   wire go_room = fifo_free >= {3'd0, go_need};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_next_q <= {NPL_CYC_W{1'b0}};
+      plan_new_q <= {ALL{1'b0}};
+    end else begin
+      now_next_q <= systime[TS_W-1:10] + {{(NPL_CYC_W - 2) {1'b0}}, 2'd2};
+      plan_new_q <= (pl_state == PL_DONE) ? SESSION_ONE << pl_at : {ALL{1'b0}};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,14 +415,151 @@ module npl_rrc_sched #(
     end
   end
 
+  // A responder's new anchor moves its block and round start three cycles later, and the
+  // sums of the next round and block follow a cycle after that. The planner reads the
+  // starts no earlier, because the outcome follows the anchor by a cycle and the planner
+  // takes a job one cycle after it is posted. An anchor comes only with the outcome NEXT,
+  // whose step reads neither sum.
+  reg anchor_s1;
+  reg anchor_s2;
+  reg [INDEX_W-1:0] anchor_at_s1;
+  reg [INDEX_W-1:0] anchor_at_s2;
+  reg [TS_W-1:0] anchor_ts_s1;
+  reg [TS_W-1:0] anchor_ts_s2;
+  reg [TS_W-1:0] anchor_reply_s1;
+  reg [TS_W-1:0] anchor_blk_s1;
+  reg [TS_W-1:0] anchor_round_s1;
+  reg [TS_W-1:0] anchor_round_s2;
+  reg [TS_W-1:0] anchor_base_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      anchor_s1 <= 1'b0;
+      anchor_s2 <= 1'b0;
+      anchor_at_s1 <= {INDEX_W{1'b0}};
+      anchor_at_s2 <= {INDEX_W{1'b0}};
+      anchor_ts_s1 <= {TS_W{1'b0}};
+      anchor_ts_s2 <= {TS_W{1'b0}};
+      anchor_reply_s1 <= {TS_W{1'b0}};
+      anchor_blk_s1 <= {TS_W{1'b0}};
+      anchor_round_s1 <= {TS_W{1'b0}};
+      anchor_round_s2 <= {TS_W{1'b0}};
+      anchor_base_s2 <= {TS_W{1'b0}};
+    end else begin
+      anchor_s1 <= anchor_vld & ~stale_q;
+      anchor_s2 <= anchor_s1;
+      if (anchor_vld) begin
+        anchor_at_s1 <= op_at;
+        anchor_ts_s1 <= anchor_ts;
+        anchor_reply_s1 <= {8'd0, reply_q[op_at]};
+        anchor_blk_s1 <= blk_time_q[op_at];
+        anchor_round_s1 <= round_time_q[op_at];
+      end
+      if (anchor_s1) begin
+        anchor_at_s2 <= anchor_at_s1;
+        anchor_ts_s2 <= anchor_ts_s1;
+        anchor_round_s2 <= anchor_ts_s1 - anchor_reply_s1;
+        anchor_base_s2 <= anchor_blk_s1 - anchor_round_s1;
+      end
+    end
+  end
+
+  generate
+    for (g = 0; g < SESSIONS; g = g + 1) begin : g_next
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          round_next_q[g] <= {TS_W{1'b0}};
+          blk_next_q[g] <= {TS_W{1'b0}};
+        end else begin
+          round_next_q[g] <= round_time_q[g] + round_len_q[g];
+          blk_next_q[g] <= blk_time_q[g] + blk_len_q[g];
+        end
+      end
+    end
+  endgenerate
+
   assign plan_vld = plan_q & run_q;
 
-  genvar g;
   generate
     for (g = 0; g < SESSIONS; g = g + 1) begin : g_arm
       assign plan_arm[g*TS_W+:TS_W] = arm_q[g];
     end
   endgenerate
+
+  // Planner sums are formed in every cycle, each from registers, and the step that needs
+  // one reads it. Each sum is valid one cycle after its operands, so the chain from the
+  // slot start to the window ends takes the steps TIMES to CLIP.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_expect <= {TS_W{1'b0}};
+      pl_elapsed <= {TS_W{1'b0}};
+      pl_slot_end <= {TS_W{1'b0}};
+      pl_slot_arm <= {TS_W{1'b0}};
+      pl_lead_margin <= {TS_W{1'b0}};
+      pl_lead_arm_margin <= {TS_W{1'b0}};
+      pl_tail <= {TS_W{1'b0}};
+      pl_rx_q <= 1'b0;
+      pl_clip_q <= 1'b0;
+      pl_past_final <= 1'b0;
+      pl_low <= {TS_W{1'b0}};
+      pl_low_arm <= {TS_W{1'b0}};
+      pl_high <= {TS_W{1'b0}};
+      pl_expect_arm <= {TS_W{1'b0}};
+      pl_tx_start <= {TS_W{1'b0}};
+      pl_shifted <= {TS_W{1'b0}};
+      pl_end_tail <= {TS_W{1'b0}};
+      pl_widen <= {TS_W{1'b0}};
+      pl_open_w <= {TS_W{1'b0}};
+      pl_open_w_arm <= {TS_W{1'b0}};
+      pl_close_w <= {TS_W{1'b0}};
+      pl_acc_base <= {TS_W{1'b0}};
+      pl_acc <= {TS_W{1'b0}};
+      pl_open <= {TS_W{1'b0}};
+      pl_open_arm <= {TS_W{1'b0}};
+      pl_close <= {TS_W{1'b0}};
+    end else begin
+      // from the slot start and the session's words
+      pl_expect <= pl_slot_time + w_reply;
+      pl_elapsed <= pl_slot_time + w_reply - w_anchor;
+      pl_slot_end <= pl_slot_time + w_slot_len;
+      pl_slot_arm <= pl_slot_time - ARM_LEAD_TICKS;
+      pl_lead_margin <= lead_ticks + w_margin;
+      pl_lead_arm_margin <= lead_arm_ticks + w_margin;
+      pl_tail <= sts_ticks + tail_ticks(pl_len);
+      pl_rx_q <= pl_rx;
+      pl_clip_q <= pl_rx & (pl_slot != 4'd0);
+      pl_past_final <= pl_slot > pl_final_slot;
+
+      // from the expected RMARKER
+      pl_low <= pl_expect - pl_lead_margin;
+      pl_low_arm <= pl_expect - pl_lead_arm_margin;
+      pl_high <= pl_expect + w_margin;
+      pl_expect_arm <= pl_expect - lead_arm_ticks;
+      pl_tx_start <= pl_expect - lead_ticks;
+      pl_shifted <= (w_drift == 5'd0) ? {TS_W{1'b0}} : (pl_elapsed >> w_drift);
+      pl_end_tail <= pl_slot_end - pl_tail;
+
+      // drift allowance and window
+      pl_widen <= (pl_shifted > w_round_len) ? w_round_len : pl_shifted;
+      pl_open_w <= pl_low - pl_widen;
+      pl_open_w_arm <= pl_low_arm - pl_widen;
+      pl_close_w <= pl_high + pl_widen;
+
+      // the REPORT slot lies past FINAL, where the count of slots between them wraps
+      pl_acc_base <= pl_round_base + w_final_off;
+      pl_acc <= pl_acc_base + (pl_past_final ? {w_slot_len[TS_W-5:0], 4'd0} : {TS_W{1'b0}});
+
+      // receive windows clipped to the slot
+      if (pl_clip_q & earlier_than(pl_open_w, pl_slot_time)) begin
+        pl_open <= pl_slot_time;
+        pl_open_arm <= pl_slot_arm;
+      end else begin
+        pl_open <= pl_open_w;
+        pl_open_arm <= pl_open_w_arm;
+      end
+      pl_close <= (pl_clip_q & earlier_than(pl_end_tail, pl_close_w)) ? pl_end_tail : pl_close_w;
+    end
+  end
 
   integer s;
   always @(posedge clk or negedge rst_n) begin
@@ -328,16 +579,16 @@ module npl_rrc_sched #(
       start_time_q <= {TS_W{1'b0}};
       for (s = 0; s < ALL; s = s + 1) begin
         retry_q[s] <= 4'd0;
-        cslots_q[s] <= 4'd0;
         drift_q[s] <= 5'd0;
         ident_q[s] <= 8'd0;
         rounds_q[s] <= 5'd0;
-        slots_q[s] <= 4'd0;
         blk_len_q[s] <= {TS_W{1'b0}};
         slot_len_q[s] <= {TS_W{1'b0}};
         reply_q[s] <= 32'd0;
         resp_id_q[s] <= 32'd0;
         margin_q[s] <= {TS_W{1'b0}};
+        round_len_q[s] <= {TS_W{1'b0}};
+        final_off_q[s] <= {TS_W{1'b0}};
         blk_q[s] <= 32'd0;
         round_q[s] <= 5'd0;
         slot_q[s] <= 4'd0;
@@ -349,6 +600,7 @@ module npl_rrc_sched #(
         time_q[s] <= {TS_W{1'b0}};
         close_q[s] <= {TS_W{1'b0}};
         final_q[s] <= {TS_W{1'b0}};
+        tx_start_q[s] <= {TS_W{1'b0}};
         msg_q[s] <= 8'd0;
         need_kind_q[s] <= 2'd0;
       end
@@ -357,13 +609,43 @@ module npl_rrc_sched #(
       pl_kind <= 2'd0;
       pl_count <= 4'd0;
       pl_slot_time <= {TS_W{1'b0}};
-      pl_expect <= {TS_W{1'b0}};
-      pl_widen <= {TS_W{1'b0}};
-      pl_open <= {TS_W{1'b0}};
-      pl_close <= {TS_W{1'b0}};
-      pl_acc <= {TS_W{1'b0}};
       pl_bad <= 1'b0;
       pl_hop_count <= 5'd0;
+      pl_hop_time <= {TS_W{1'b0}};
+      pl_hop_len <= {TS_W{1'b0}};
+      w_slot_len <= {TS_W{1'b0}};
+      w_round_len <= {TS_W{1'b0}};
+      w_reply <= {TS_W{1'b0}};
+      w_margin <= {TS_W{1'b0}};
+      w_anchor <= {TS_W{1'b0}};
+      w_drift <= 5'd0;
+      w_final_off <= {TS_W{1'b0}};
+      pl_round_base <= {TS_W{1'b0}};
+      chk_step <= {CHK_STEPS{1'b0}};
+      chk_slot_ticks <= {TS_W{1'b0}};
+      chk_slots <= 4'd0;
+      chk_rounds <= 5'd0;
+      chk_final_slot <= 5'd0;
+      chk_blk_ticks <= {TS_W{1'b0}};
+      chk_blk_start <= {TS_W{1'b0}};
+      chk_reply <= {TS_W{1'b0}};
+      chk_margin <= {TS_W{1'b0}};
+      chk_round_lo <= {TS_W{1'b0}};
+      chk_round_hi <= {TS_W{1'b0}};
+      chk_final_lo <= {TS_W{1'b0}};
+      chk_final_hi <= {TS_W{1'b0}};
+      chk_final_top <= {TS_W{1'b0}};
+      chk_round <= {TS_W{1'b0}};
+      chk_final_sum <= {TS_W{1'b0}};
+      chk_used_lo <= {TS_W{1'b0}};
+      chk_used_hi <= {TS_W{1'b0}};
+      chk_used_top <= {TS_W{1'b0}};
+      chk_used_sum <= {TS_W{1'b0}};
+      chk_used <= {TS_W{1'b0}};
+      chk_arm_need <= {TS_W{1'b0}};
+      chk_fit_part <= {TS_W{1'b0}};
+      chk_fit <= {TS_W{1'b0}};
+      chk_bad <= 1'b0;
       draw_req <= 1'b0;
       draw_sess <= 3'd0;
       draw_block <= 128'd0;
@@ -421,7 +703,7 @@ module npl_rrc_sched #(
           op_info <= {4'd0, slot_q[gs], 3'd0, round_q[gs], blk_q[gs][15:0]};
           op_tx_time <= time_q[gs];
           op_rx_time <= time_q[gs];
-          op_timeout <= {8'd0, close_window(close_q[gs], time_q[gs], now)};
+          op_timeout <= {8'd0, timeout_q[gs]};
           op_ctr <= {16'd0, round_q[gs], slot_q[gs], 7'd0};
           op_blk <= blk_q[gs];
           op_bound <= ~bound_q[gs] & ~err_q[gs] & in_time;
@@ -452,11 +734,56 @@ module npl_rrc_sched #(
         need_q[op_at] <= 1'b1;
         need_kind_q[op_at] <= act_kind;
       end
-      if (anchor_vld & ~stale_q) begin
-        round_time_q[op_at] <= anchor_ts - {8'd0, reply_q[op_at]};
-        blk_time_q[op_at] <= blk_time_q[op_at] + (anchor_ts - {8'd0, reply_q[op_at]}) -
-            round_time_q[op_at];
-        anchor_q[op_at] <= anchor_ts;
+      if (anchor_s2) begin
+        round_time_q[anchor_at_s2] <= anchor_round_s2;
+        blk_time_q[anchor_at_s2] <= anchor_base_s2 + anchor_round_s2;
+        anchor_q[anchor_at_s2] <= anchor_ts_s2;
+      end
+
+      // start check
+      chk_step <= {chk_step[CHK_STEPS-2:0], 1'b0};
+      if (chk_step[0]) begin
+        chk_round_lo <= (chk_slots[0] ? chk_slot_ticks : {TS_W{1'b0}}) +
+            (chk_slots[1] ? {chk_slot_ticks[TS_W-2:0], 1'b0} : {TS_W{1'b0}});
+        chk_round_hi <= (chk_slots[2] ? {chk_slot_ticks[TS_W-3:0], 2'b0} : {TS_W{1'b0}}) +
+            (chk_slots[3] ? {chk_slot_ticks[TS_W-4:0], 3'b0} : {TS_W{1'b0}});
+        chk_final_lo <= (chk_final_slot[0] ? chk_slot_ticks : {TS_W{1'b0}}) +
+            (chk_final_slot[1] ? {chk_slot_ticks[TS_W-2:0], 1'b0} : {TS_W{1'b0}});
+        chk_final_hi <= (chk_final_slot[2] ? {chk_slot_ticks[TS_W-3:0], 2'b0} : {TS_W{1'b0}}) +
+            (chk_final_slot[3] ? {chk_slot_ticks[TS_W-4:0], 3'b0} : {TS_W{1'b0}});
+        chk_final_top <= (chk_final_slot[4] ? {chk_slot_ticks[TS_W-5:0], 4'b0} : {TS_W{1'b0}}) +
+            chk_reply;
+        chk_arm_need <= lead_arm_ticks + chk_margin;
+        chk_fit_part <= chk_reply + chk_margin;
+        chk_bad <= chk_bad | chk_ahead[TS_W-1] | (chk_ahead == {TS_W{1'b0}}) |
+            (chk_reply < lead_rx_ticks);
+      end
+      if (chk_step[1]) begin
+        chk_round <= chk_round_lo + chk_round_hi;
+        chk_final_sum <= chk_final_lo + chk_final_hi;
+        chk_fit <= chk_fit_part + final_tail_ticks;
+        chk_bad <= chk_bad | (chk_reply < chk_arm_need);
+      end
+      if (chk_step[2]) begin
+        round_len_q[pl_at] <= chk_round;
+        w_round_len <= chk_round;
+        final_off_q[pl_at] <= chk_final_off;
+        w_final_off <= chk_final_off;
+        chk_used_lo <= (chk_rounds[0] ? chk_round : {TS_W{1'b0}}) +
+            (chk_rounds[1] ? {chk_round[TS_W-2:0], 1'b0} : {TS_W{1'b0}});
+        chk_used_hi <= (chk_rounds[2] ? {chk_round[TS_W-3:0], 2'b0} : {TS_W{1'b0}}) +
+            (chk_rounds[3] ? {chk_round[TS_W-4:0], 3'b0} : {TS_W{1'b0}});
+        chk_used_top <= chk_rounds[4] ? {chk_round[TS_W-5:0], 4'b0} : {TS_W{1'b0}};
+        chk_bad <= chk_bad | (chk_fit > chk_slot_ticks);
+      end
+      if (chk_step[3]) begin
+        chk_used_sum <= chk_used_lo + chk_used_hi;
+      end
+      if (chk_step[4]) begin
+        chk_used <= chk_used_sum + chk_used_top;
+      end
+      if (chk_step[5]) begin
+        pl_bad <= chk_bad | (chk_blk_ticks < chk_used);
       end
 
       // planner
@@ -474,7 +801,7 @@ module npl_rrc_sched #(
           end
         end
 
-        // copy the session's words and check them
+        // copy the session's words; the check of them runs alongside the first plan
         PL_START: begin
           run_q[pl_at] <= 1'b1;
           role_q[pl_at] <= st_ctrl[NPL_SESS_ROLE];
@@ -486,7 +813,6 @@ module npl_rrc_sched #(
           drift_q[pl_at] <= st_ctrl[NPL_SESS_DRIFT_LSB+:NPL_SESS_DRIFT_W];
           ident_q[pl_at] <= st_ctrl[NPL_SESS_ID_LSB+:NPL_SESS_ID_W];
           rounds_q[pl_at] <= st_rounds;
-          slots_q[pl_at] <= st_slots;
           blk_len_q[pl_at] <= st_blk_ticks;
           slot_len_q[pl_at] <= st_slot_ticks;
           reply_q[pl_at] <= st_reply[31:0];
@@ -500,22 +826,25 @@ module npl_rrc_sched #(
           round_time_q[pl_at] <= st_blk_start;
           anchor_q[pl_at] <= systime;
           bound_q[pl_at] <= 1'b0;
-          pl_bad <= st_bad;
+          chk_step <= {{(CHK_STEPS - 1) {1'b0}}, 1'b1};
+          chk_slot_ticks <= st_slot_ticks;
+          chk_slots <= st_slots;
+          chk_rounds <= st_rounds;
+          chk_final_slot <= st_cprime + 5'd1;
+          chk_blk_ticks <= st_blk_ticks;
+          chk_blk_start <= st_blk_start;
+          chk_reply <= st_reply;
+          chk_margin <= st_margin;
+          chk_bad <= (st_rounds == 5'd0) | ({1'b0, st_slots} < st_need_slots) |
+              (st_blk_len[31:28] != 4'd0);
+          pl_bad <= 1'b0;
           pl_state <= PL_LIMITS;
         end
 
         PL_LIMITS: begin
-          if (pl_bad) begin
-            err_q[pl_at] <= 1'b1;
-            arm_q[pl_at] <= systime;
-            plan_q[pl_at] <= 1'b1;
-            pl_state <= PL_IDLE;
-          end else begin
-            err_q[pl_at] <= 1'b0;
-            pl_count <= 4'd0;
-            pl_slot_time <= round_time_q[pl_at];
-            pl_state <= PL_SLOT;
-          end
+          err_q[pl_at] <= 1'b0;
+          load_words();
+          pl_state <= PL_SLOT;
         end
 
         // step the position by the outcome of the last operation
@@ -542,7 +871,7 @@ module npl_rrc_sched #(
             round_q[pl_at] <= round_q[pl_at] + 5'd1;
             slot_q[pl_at] <= 4'd0;
             attempt_q[pl_at] <= attempt_q[pl_at] + 4'd1;
-            round_time_q[pl_at] <= round_time_q[pl_at] + pl_round_len;
+            round_time_q[pl_at] <= round_next_q[pl_at];
             pl_state <= PL_ROUND;
           end else begin
             blk_q[pl_at] <= blk_q[pl_at] + 32'd1;
@@ -550,8 +879,10 @@ module npl_rrc_sched #(
             slot_q[pl_at] <= 4'd0;
             attempt_q[pl_at] <= 4'd0;
             bound_q[pl_at] <= 1'b0;
-            blk_time_q[pl_at] <= blk_time_q[pl_at] + blk_len_q[pl_at];
-            round_time_q[pl_at] <= blk_time_q[pl_at] + blk_len_q[pl_at];
+            blk_time_q[pl_at] <= blk_next_q[pl_at];
+            round_time_q[pl_at] <= blk_next_q[pl_at];
+            pl_hop_time <= blk_next_q[pl_at];
+            pl_hop_len <= round_len_q[pl_at];
             if (hop_q[pl_at]) begin
               draw_req <= 1'b1;
               draw_kind <= NPL_KIND_HOP;
@@ -579,29 +910,29 @@ module npl_rrc_sched #(
           end
         end
 
+        // the drawn round's start, summed in the planner and stored when it is reached
         PL_HOP: begin
           if (pl_hop_count == round_q[pl_at]) begin
+            round_time_q[pl_at] <= pl_hop_time;
             pl_state <= PL_ROUND;
           end else begin
             pl_hop_count <= pl_hop_count + 5'd1;
-            round_time_q[pl_at] <= round_time_q[pl_at] + pl_round_len;
+            pl_hop_time <= pl_hop_time + pl_hop_len;
           end
         end
 
         PL_ROUND: begin
-          pl_count <= 4'd0;
-          pl_slot_time <= round_time_q[pl_at];
+          load_words();
           pl_state <= PL_SLOT;
         end
 
         // slot start by repeated addition
         PL_SLOT: begin
           if (pl_count == pl_slot) begin
-            pl_expect <= pl_slot_time + pl_reply;
             pl_state <= PL_TIMES;
           end else begin
             pl_count <= pl_count + 4'd1;
-            pl_slot_time <= pl_slot_time + pl_slot_len;
+            pl_slot_time <= pl_slot_time + w_slot_len;
           end
         end
 
@@ -609,40 +940,29 @@ module npl_rrc_sched #(
           if ((pl_slot == 4'd0) && !pl_role) begin
             anchor_q[pl_at] <= pl_expect;
           end
-          pl_widen <= (pl_drift == 5'd0) ? {TS_W{1'b0}} : (pl_elapsed >> pl_drift);
-          pl_acc <= pl_expect + pl_slot_len * {36'd0, pl_final_slot - pl_slot};
           pl_state <= PL_WIDEN;
         end
 
-        PL_WIDEN: begin
-          if (pl_widen > pl_round_len) begin
-            pl_widen <= pl_round_len;
-          end
-          pl_state <= PL_WINDOW;
-        end
-
-        PL_WINDOW: begin
-          pl_open <= pl_expect - lead_ticks - margin_q[pl_at] - pl_widen;
-          pl_close <= pl_expect + margin_q[pl_at] + pl_widen;
-          pl_state <= PL_CLIP;
-        end
-
-        PL_CLIP: begin
-          if (pl_rx && (pl_slot != 4'd0)) begin
-            if (earlier_than(pl_open, pl_slot_time)) pl_open <= pl_slot_time;
-            if (earlier_than(pl_slot_end - pl_tail, pl_close)) pl_close <= pl_slot_end - pl_tail;
-          end
-          pl_state <= PL_DONE;
-        end
+        PL_WIDEN: pl_state <= PL_WINDOW;
+        PL_WINDOW: pl_state <= PL_CLIP;
+        PL_CLIP: pl_state <= PL_DONE;
 
         PL_DONE: begin
-          time_q[pl_at] <= pl_rx ? pl_open : pl_expect;
-          close_q[pl_at] <= pl_close;
-          final_q[pl_at] <= pl_acc;
-          arm_q[pl_at] <= (pl_rx ? pl_open : pl_expect - lead_ticks) - ARM_LEAD_TICKS;
-          rx_q[pl_at] <= pl_rx;
-          msg_q[pl_at] <= pl_msg;
-          plan_q[pl_at] <= run_q[pl_at];
+          if (pl_bad) begin
+            err_q[pl_at] <= 1'b1;
+            arm_q[pl_at] <= systime;
+            plan_q[pl_at] <= 1'b1;
+          end else begin
+            time_q[pl_at] <= pl_rx_q ? pl_open : pl_expect;
+            close_q[pl_at] <= pl_close;
+            final_q[pl_at] <= pl_acc;
+            arm_q[pl_at] <= pl_rx_q ? pl_open_arm : pl_expect_arm;
+            tx_start_q[pl_at] <= pl_tx_start;
+            rx_q[pl_at] <= pl_rx_q;
+            msg_q[pl_at] <= pl_msg;
+            plan_q[pl_at] <= run_q[pl_at];
+          end
+          pl_bad <= 1'b0;
           pl_state <= PL_IDLE;
         end
 
@@ -657,6 +977,8 @@ module npl_rrc_sched #(
         plan_q <= {ALL{1'b0}};
         run_q <= {ALL{1'b0}};
         pl_state <= PL_IDLE;
+        pl_bad <= 1'b0;
+        chk_step <= {CHK_STEPS{1'b0}};
         draw_req <= 1'b0;
       end
       if (stop != NONE) begin
@@ -667,6 +989,22 @@ module npl_rrc_sched #(
       end
     end
   end
+
+  // the planned session's words into the planner's own registers
+  task load_words;
+    begin
+      pl_count <= 4'd0;
+      pl_slot_time <= round_time_q[pl_at];
+      pl_round_base <= round_time_q[pl_at];
+      w_slot_len <= slot_len_q[pl_at];
+      w_round_len <= round_len_q[pl_at];
+      w_reply <= {8'd0, reply_q[pl_at]};
+      w_margin <= margin_q[pl_at];
+      w_anchor <= anchor_q[pl_at];
+      w_drift <= drift_q[pl_at];
+      w_final_off <= final_off_q[pl_at];
+    end
+  endtask
 
   // retry allowed after a failed attempt
   function retry_ok;
@@ -692,20 +1030,6 @@ module npl_rrc_sched #(
     begin
       d = a - b;
       earlier_than = d[TS_W-1];
-    end
-  endfunction
-
-  // cycles from the later of the window start and now to the window end
-  function [23:0] close_window;
-    input [TS_W-1:0] close;
-    input [TS_W-1:0] open;
-    input [TS_W-1:0] at;
-    reg [TS_W-1:0] from;
-    reg [TS_W-1:0] d;
-    begin
-      from = earlier_than(open, at) ? at : open;
-      d = close - from;
-      close_window = d[TS_W-1] ? 24'd1 : d[33:10];
     end
   endfunction
 
