@@ -193,7 +193,10 @@ module npl_rrc_seq #(
   wire [SESSIONS-1:0] arm_bound = SESSION_ONE << op_sess;
   wire op_is_rx = (op_kind == NPL_OPK_RX);
   wire op_is_rec = (op_kind == NPL_OPK_REC);
-  wire [31:0] blk_rel = op_blk_q - key_block;
+  // block distance to the key set's ACT_BLOCK, the upper half taken with the lower borrow
+  wire [16:0] blk_rel_lo = {1'b0, op_blk_q[15:0]} - {1'b0, key_block[15:0]};
+  wire [15:0] blk_rel_hi = op_blk_q[31:16] - key_block[31:16];
+  wire blk_far = blk_rel_lo[16] ? (blk_rel_hi != 16'd1) : (blk_rel_hi != 16'd0);
 
   // window start compare, one cycle ahead
   wire [NPL_TS_W-1:0] open_diff = rx_open_time - sfd_systime;
@@ -384,7 +387,7 @@ module npl_rrc_seq #(
         ST_KEY: begin
           key_wait_q <= 1'b0;
           if (!key_wait_q) begin
-            if (!op_key_ok | (sched_op & (blk_rel[31:16] != 16'd0))) begin
+            if (!op_key_ok | (sched_op & blk_far)) begin
               rec_status <= NPL_ST_KEY_NOT_READY;
               rec_len <= 8'd0;
               seq_end <= 1'b1;
@@ -394,7 +397,7 @@ module npl_rrc_seq #(
               rrc_sts_arm <= 1'b1;
               key_mask_q <= 1'b1;
               if (sched_op) begin
-                rrc_sts_ctr <= {blk_rel[15:0], rrc_sts_ctr[15:0]};
+                rrc_sts_ctr <= {blk_rel_lo[15:0], rrc_sts_ctr[15:0]};
               end
               if (rx_op) begin
                 state <= ST_RX_WAIT;

@@ -127,6 +127,9 @@ module npl_rrc_xchg #(
   reg [6:0] res_len;
   reg [31:0] pay_q[0:NPL_MSG_WORDS-1];
   reg [1:0] after_q;
+  reg [31:0] res_first;
+  reg [31:0] res_second;
+  reg [31:0] res_final_stamp;
   reg [63:0] want_tag_q;
   reg tof_start;
   reg [31:0] tof_ra;
@@ -174,11 +177,13 @@ module npl_rrc_xchg #(
   wire sts_hit = res_sts & header_ok;
   // a frame with a whole payload that was not accepted counts as no frame
   wire [3:0] res_fail = (res_ok | res_sts) ? NPL_ST_NO_FRAME : res_status;
-  // intervals modulo 2^32, the low bits of the 40-bit differences
-  wire [31:0] since_first = res_ts[31:0] - first_ts_q[cur_at][31:0];
-  wire [31:0] since_second = res_ts[31:0] - second_ts_q[cur_at][31:0];
-  wire [31:0] reply_second = second_ts_q[cur_at][31:0] - first_ts_q[cur_at][31:0];
-  wire [31:0] final_after = final_stamp[31:0] - res_ts[31:0];
+  // Intervals modulo 2^32, the low bits of the 40-bit differences. The session's stored
+  // timestamps and the FINAL stamp are registered with the result, so that no session
+  // select or second sum lies in front of the subtractions.
+  wire [31:0] since_first = res_ts[31:0] - res_first;
+  wire [31:0] since_second = res_ts[31:0] - res_second;
+  wire [31:0] reply_second = res_second - res_first;
+  wire [31:0] final_after = res_final_stamp - res_ts[31:0];
   wire [2:0] flags_now = flags_q[cur_at] | res_flags;
 
   // own intervals of a failed attempt: Ra once RESP was accepted, Da once FINAL was
@@ -281,6 +286,9 @@ module npl_rrc_xchg #(
       res_flags <= 3'd0;
       res_len <= 7'd0;
       after_q <= AFTER_STORE;
+      res_first <= 32'd0;
+      res_second <= 32'd0;
+      res_final_stamp <= 32'd0;
       want_tag_q <= 64'd0;
       tag_req <= 1'b0;
       tag_sess <= 3'd0;
@@ -359,6 +367,9 @@ module npl_rrc_xchg #(
         // the sequencer gives the timestamp one cycle after the end
         X_RESULT: begin
           res_ts <= seq_end_ts;
+          res_first <= first_ts_q[cur_at][31:0];
+          res_second <= second_ts_q[cur_at][31:0];
+          res_final_stamp <= final_stamp;
           res_flags <= (cur_kind == NPL_OPK_RX) ? seq_end_flags : 3'd0;
           res_len <= seq_end_len;
           if (!cur_sched) begin
