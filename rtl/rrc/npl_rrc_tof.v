@@ -22,6 +22,7 @@ module npl_rrc_tof (
   localparam HEAD_W = PROD_W + FRAC_BITS - QUOTIENT_W;
   localparam MUL_STEPS = INTERVAL_W / 2;
   localparam COUNT_W = 5;
+  localparam SPLIT_W = REMAINDER_W / 2;
 
   localparam [2:0] PH_IDLE = 3'd0;
   localparam [2:0] PH_SETUP = 3'd1;
@@ -65,20 +66,29 @@ module npl_rrc_tof (
   // numerator sign and magnitude
   reg  [     INTERVAL_W:0] lo_pos_q;
   reg  [     INTERVAL_W:0] lo_neg_q;
+  reg  [     INTERVAL_W:0] hi_pos_q;
+  reg  [     INTERVAL_W:0] hi_pos_borrow_q;
+  reg  [   INTERVAL_W-1:0] hi_neg_q;
+  reg  [   INTERVAL_W-1:0] hi_neg_borrow_q;
   wire [     INTERVAL_W:0] hi_pos;
   wire [   INTERVAL_W-1:0] hi_neg;
+  wire [       PROD_W-1:0] magnitude;
+  wire [         HEAD_W-1:0] head;
   reg                      negative_q;
-  reg  [       PROD_W-1:0] magnitude_q;
 
   // divider
   reg  [DENOMINATOR_W-1:0] denominator_q;
-  wire [         HEAD_W:0] trial;
   reg                      over_q;
+  reg                      head_over_q;
   reg  [  REMAINDER_W-1:0] remainder_q;
   reg  [   QUOTIENT_W-1:0] tail_q;
   reg  [   QUOTIENT_W-1:0] quotient_q;
   wire [  REMAINDER_W-1:0] shifted;
-  wire [  REMAINDER_W-1:0] denominator_ext;
+  reg  [  REMAINDER_W-1:0] denominator_neg_q;
+  wire [  REMAINDER_W-1:0] addend;
+  wire [       SPLIT_W:0] step_lo;
+  wire [REMAINDER_W-SPLIT_W-1:0] step_hi;
+  wire [REMAINDER_W-SPLIT_W-1:0] step_hi_carry;
   wire [  REMAINDER_W-1:0] remainder_next;
   reg  [   INTERVAL_W-1:0] tof_q;
   wire [   INTERVAL_W-1:0] quotient_ext;
@@ -104,18 +114,29 @@ module npl_rrc_tof (
   assign mac_r = {2'b00, acc_r_q} + part_r;
   assign mac_d = {2'b00, acc_d_q} + part_d;
 
-  // high halves of both differences, with the borrows of the low halves
-  assign hi_pos = {1'b0, acc_r_q} - {1'b0, acc_d_q} - {{INTERVAL_W{1'b0}}, lo_pos_q[INTERVAL_W]};
-  assign hi_neg = acc_d_q - acc_r_q - {{(INTERVAL_W - 1) {1'b0}}, lo_neg_q[INTERVAL_W]};
+  // high halves of both differences, formed for either borrow of the low halves and
+  // selected once the borrows are known
+  assign hi_pos = lo_pos_q[INTERVAL_W] ? hi_pos_borrow_q : hi_pos_q;
+  assign hi_neg = lo_neg_q[INTERVAL_W] ? hi_neg_borrow_q : hi_neg_q;
+  assign magnitude = hi_pos[INTERVAL_W] ? {hi_neg, lo_neg_q[INTERVAL_W-1:0]} :
+      {hi_pos[INTERVAL_W-1:0], lo_pos_q[INTERVAL_W-1:0]};
 
-  // the quotient's bits above bit 30 are all zero exactly when the head is below the
-  // denominator, so one compare replaces the upper quotient bits
-  assign trial = {1'b0, magnitude_q[PROD_W-1-:HEAD_W]} - {{(HEAD_W + 1 - DENOMINATOR_W) {1'b0}}, denominator_q};
+  // The quotient's bits above bit 30 are all zero exactly when the head is below the
+  // denominator. The compare is taken as the first divider step, from a remainder of the
+  // head's bits 35 to 1 with bit 0 shifted in, because a head of 2^35 or more is above
+  // every denominator.
+  assign head = magnitude[PROD_W-1-:HEAD_W];
 
   // non-restoring step
   assign shifted = {remainder_q[REMAINDER_W-2:0], tail_q[QUOTIENT_W-1]};
-  assign denominator_ext = {2'b00, denominator_q};
-  assign remainder_next = remainder_q[REMAINDER_W-1] ? (shifted + denominator_ext) : (shifted - denominator_ext);
+  // The step adds the denominator or its negation, both held in registers, and the upper
+  // half is formed for either carry of the lower half, so the carry chain is half as long.
+  assign addend = remainder_q[REMAINDER_W-1] ? {2'b00, denominator_q} : denominator_neg_q;
+  assign step_lo = {1'b0, shifted[SPLIT_W-1:0]} + {1'b0, addend[SPLIT_W-1:0]};
+  assign step_hi = shifted[REMAINDER_W-1:SPLIT_W] + addend[REMAINDER_W-1:SPLIT_W];
+  assign step_hi_carry = shifted[REMAINDER_W-1:SPLIT_W] + addend[REMAINDER_W-1:SPLIT_W] +
+      {{(REMAINDER_W - SPLIT_W - 1) {1'b0}}, 1'b1};
+  assign remainder_next = {step_lo[SPLIT_W] ? step_hi_carry : step_hi, step_lo[SPLIT_W-1:0]};
 
   assign quotient_ext = {1'b0, quotient_q};
 
@@ -137,10 +158,15 @@ module npl_rrc_tof (
       denominator_zero_q <= 1'b0;
       lo_pos_q <= {(INTERVAL_W + 1) {1'b0}};
       lo_neg_q <= {(INTERVAL_W + 1) {1'b0}};
+      hi_pos_q <= {(INTERVAL_W + 1) {1'b0}};
+      hi_pos_borrow_q <= {(INTERVAL_W + 1) {1'b0}};
+      hi_neg_q <= {INTERVAL_W{1'b0}};
+      hi_neg_borrow_q <= {INTERVAL_W{1'b0}};
       negative_q <= 1'b0;
-      magnitude_q <= {PROD_W{1'b0}};
       denominator_q <= {DENOMINATOR_W{1'b0}};
+      denominator_neg_q <= {REMAINDER_W{1'b0}};
       over_q <= 1'b0;
+      head_over_q <= 1'b0;
       remainder_q <= {REMAINDER_W{1'b0}};
       tail_q <= {QUOTIENT_W{1'b0}};
       quotient_q <= {QUOTIENT_W{1'b0}};
@@ -185,24 +211,31 @@ module npl_rrc_tof (
         end
 
         PH_SUB_LO: begin
-          phase_q  <= PH_SUB_HI;
+          phase_q <= PH_SUB_HI;
           lo_pos_q <= {1'b0, rb_q} - {1'b0, db_q};
           lo_neg_q <= {1'b0, db_q} - {1'b0, rb_q};
+          denominator_neg_q <= {REMAINDER_W{1'b0}} - {2'b00, denominator_q};
+          hi_pos_q <= {1'b0, acc_r_q} - {1'b0, acc_d_q};
+          hi_pos_borrow_q <= {1'b0, acc_r_q} + {1'b1, ~acc_d_q};
+          hi_neg_q <= acc_d_q - acc_r_q;
+          hi_neg_borrow_q <= acc_d_q + ~acc_r_q;
         end
 
         PH_SUB_HI: begin
           phase_q <= PH_CHECK;
           negative_q <= hi_pos[INTERVAL_W];
-          magnitude_q <= hi_pos[INTERVAL_W] ? {hi_neg, lo_neg_q[INTERVAL_W-1:0]} :
-              {hi_pos[INTERVAL_W-1:0], lo_pos_q[INTERVAL_W-1:0]};
+          head_over_q <= head[HEAD_W-1] | head[HEAD_W-2];
+          remainder_q <= {1'b0, head[HEAD_W-2:1]};
+          tail_q <= {head[0], magnitude[QUOTIENT_W-FRAC_BITS-1:0], {(FRAC_BITS - 1) {1'b0}}};
+          quotient_q <= {QUOTIENT_W{1'b0}};
         end
 
         PH_CHECK: begin
           phase_q <= PH_DIV;
           count_q <= {COUNT_W{1'b0}};
-          over_q <= !trial[HEAD_W];
-          remainder_q <= trial[REMAINDER_W-1:0];
-          tail_q <= {magnitude_q[QUOTIENT_W-FRAC_BITS-1:0], {FRAC_BITS{1'b0}}};
+          over_q <= head_over_q | !remainder_next[REMAINDER_W-1];
+          remainder_q <= remainder_next;
+          tail_q <= {tail_q[QUOTIENT_W-2:0], 1'b0};
           quotient_q <= {QUOTIENT_W{1'b0}};
         end
 
