@@ -1392,6 +1392,55 @@ records, unless all of these hold at the system time of the command:
 
 Every transmitted frame therefore lies inside its slot by construction.
 
+The checks are taken alongside the session's first plan, from a copy of the
+words made at the plan's first step, one addition or comparison a cycle. The
+products ROUNDS x SLOTS x SLOT_LEN and (C' + 1) x SLOT_LEN are formed by shift
+and add, two rows of partial products in each adder and the sums of those in
+the following cycles. The round length SLOTS x SLOT_LEN and the FINAL offset
+(C' + 1) x SLOT_LEN + REPLY are kept per session, so that later plans multiply
+nothing. Cycles are counted from the first step of the plan:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Plan
+     - Check
+   * - 0
+     - copy of the session's words
+     - ROUNDS, SLOTS and the upper bits of BLK_LEN
+   * - 1
+     - planner loads the kept words
+     - distance of BLK_START, REPLY against the lead plus 640 cycles,
+       partial products
+   * - 2
+     - slot start
+     - sums of the partial products, REPLY against the lead plus the arm lead
+       plus WIN_MARGIN
+   * - 3
+     - expected RMARKER
+     - round length and FINAL offset kept, slot fit, partial products of
+       ROUNDS x round length
+   * - 4
+     - drift allowance, reads the round length
+     - partial sum
+   * - 5
+     - window, reads the FINAL offset
+     - ROUNDS x round length
+   * - 6
+     - clip to the slot
+     - BLK_LEN against ROUNDS x round length, refusal taken
+   * - 7
+     - plan written, or the ERR operation of a refused session
+     -
+
+A plan bit is set only in cycle 7, so a session is never offered to the compare
+tree before its check has ended, and a refused session is never armed with a
+frame. The ERR operation of a refused session is planned 7 cycles after the
+first step of its plan. The planner takes the sessions of one SESS_START one
+after the other, lowest index first, in 9 cycles each. A session stopped by
+ABORT before its ERR operation is armed writes no record.
+
 A receive does not end with the last chip of its frame. The payload decoder
 finishes the frame about 290 cycles later (a FINAL at 0 ppm in
 ``make ranging-long``, full_round_report_0ppm), and the sequencer then writes
@@ -1425,6 +1474,15 @@ sets the start of the POLL's slot to RX(POLL) - REPLY and derives its block
 start and every later slot from there. A POLL that fails the STS check is not
 accepted, so it moves no schedule.
 
+The new anchor is applied in three steps (taken, differences, sum and write),
+so the session's block and round start move 3 cycles after ``anchor_vld``. The
+outcome of the POLL follows the anchor by one cycle and the planner takes the
+posted job one cycle later, so the next plan of the session reads the moved
+starts. The sums of the next round and block start, which a retry and a block
+change take, follow one cycle later still. That outcome is always NEXT, whose
+step reads neither sum. A SESS_START whose copy falls in the cycle of the write
+takes precedence over it.
+
 Operations
 ~~~~~~~~~~
 
@@ -1448,6 +1506,24 @@ armed is written only if its words are free (2 for SKIP and 1 for SLOT_MISSED,
 each with the 8 for RANGE), and is otherwise counted as an overrun. An
 operation whose words are not free is not armed and writes no record. It
 counts as an overrun (OVERRUN and the NO_ROOM count) and its attempt fails.
+
+The scheduler compares every session's arm time, frame start and window close
+with the system time of the next cycle, and registers the results, so that
+the choice in that cycle selects one-bit flags. Every comparison takes the sign
+of the difference modulo 2^40. With t the system time of the cycle, an
+operation is due once (t - arm) mod 2^40 is below 2^39. A transmission is in
+time while (start - t) mod 2^40 lies between TX_MARGIN x 1024 and 2^39 - 1,
+where start is the RMARKER time less the lead, and a receive while
+(close - t) mod 2^40 lies between 1 and 2^39 - 1. The system time of the next
+cycle is held in a register loaded with the counter value plus 2048. This
+relies on the SFD unit's counter, which advances by exactly 1024 a cycle and
+is cleared only by the reset of the whole block. The choice qualifies the flags
+with the session's plan bit, its pending outcome and the planner's current
+session as they are in the cycle of the arm, so an operation is armed once
+and a session stopped in a cycle is not armed after it. A session whose plan
+was written in the cycle before is not chosen, because its flags still
+compare its old times. The compare tree cannot offer it that early in any
+case.
 
 The STS counter of every frame follows from its position (Counters). A key set
 derived by the host for ranging names the block from which it is used
@@ -1726,18 +1802,23 @@ bits or less on any path:
        added in the same cycles
    * - 18, 19
      - subtract
-     - Ra Rb - Da Db and Da Db - Ra Rb in two 33-bit halves. The sign of the
-       first selects the 64-bit magnitude
+     - Ra Rb - Da Db and Da Db - Ra Rb in two 33-bit halves. Cycle 18 forms
+       the lower halves and the upper halves for either borrow, and cycle 19
+       selects by the borrows. The sign of the first selects the 64-bit
+       magnitude
    * - 20
      - range check
      - the magnitude shifted left by 4 is a 68-bit dividend. Its upper 37 bits
        are compared with the denominator, and a result at or above it means a
-       quotient of 2^31 or more, which saturates
+       quotient of 2^31 or more, which saturates. The compare is the first
+       divider step, taken on bits 35 to 0 of the upper bits, and a set bit 36
+       or 35 saturates at once because it lies above every denominator
    * - 21 to 51
      - divide
      - 31 quotient bits, one a cycle, by a non-restoring divider with a 36-bit
-       signed partial remainder. The check of cycle 20 is the first step of
-       the division
+       signed partial remainder. A step adds the denominator or its negation,
+       both held in registers, and forms the upper 18 bits for either carry of
+       the lower 18
    * - 52
      - output
      - sign applied, saturation or zero selected, result registered
@@ -1745,10 +1826,9 @@ bits or less on any path:
 Because the range check leaves fewer than 2^31 for the quotient magnitude,
 the negated quotient never overflows, and a true quotient of exactly -2^31
 saturates to the value it already has. Synthesis of the unit alone at the
-slow corner (``make synth-rrc_tof``) gives 4,142 cells and meets
-16.03 ns with 0.53 ns to spare by the layout estimate and 0.04 ns by the
-static estimate. The longest path is the upper half of the subtraction and
-the magnitude select.
+slow corner (``make synth-rrc_tof``) gives 4,577 cells and meets
+16.03 ns with 1.80 ns to spare by the layout estimate and 1.65 ns by the
+static estimate. The longest path is one radix-4 step of the products.
 
 Scheduler choice
 ^^^^^^^^^^^^^^^^
@@ -1911,9 +1991,8 @@ Timing
 Each unit of the round controller is synthesized alone at the slow corner
 against 16.03 ns, default build (8 sessions), with a fifth of the period at
 its ports (``make synth-<unit>``, ``syn/npl_unit.sdc``). Every unit meets the
-clock by the layout estimate, which is the figure that must be positive. The
-static estimate times ideal clocks and unsized cells and is given for
-reference.
+clock by the layout estimate, which is the figure that must be positive, and by
+the static estimate, which times ideal clocks and unsized cells.
 
 .. list-table::
    :header-rows: 1
@@ -1926,16 +2005,16 @@ reference.
      - Static slack (ns)
    * - ``npl_rrc_seq``
      - ``make synth-rrc_seq``
-     - 4,091
+     - 4,096
      - 912
-     - 0.91
-     - -0.18
+     - 4.32
+     - 3.92
    * - ``npl_rrc_sched``
      - ``make synth-rrc_sched``
-     - 28,590
-     - 4,713
-     - 0.01
-     - -1.67
+     - 46,807
+     - 8,179
+     - 1.09
+     - 0.47
    * - ``npl_rrc_pick``
      - ``make synth-rrc_pick``
      - 1,699
@@ -1944,16 +2023,16 @@ reference.
      - 5.78
    * - ``npl_rrc_xchg``
      - ``make synth-rrc_xchg``
-     - 18,859
-     - 3,834
-     - 0.08
-     - -0.48
+     - 19,631
+     - 4,031
+     - 0.87
+     - 0.32
    * - ``npl_rrc_tof``
      - ``make synth-rrc_tof``
-     - 4,142
-     - 627
-     - 0.53
-     - 0.04
+     - 4,577
+     - 728
+     - 1.80
+     - 1.65
    * - ``npl_rrc_aes``
      - ``make synth-rrc_aes``
      - 2,203
@@ -1962,19 +2041,52 @@ reference.
      - 3.30
    * - ``npl_rrc`` (all of the above)
      - ``make synth-rrc``
-     - 55,348
-     - 10,083
-     - 0.06
-     - -2.00
+     - 74,257
+     - 13,626
+     - 0.70
+     - 0.30
 
-The small slacks of the scheduler, the exchange and the whole block are not a
-shortage. Synthesis builds each path just fast enough for the clock and spends
-the rest on area, and it reports that a build for speed would leave about
-5.5 ns on the scheduler and 8.6 ns on the exchange. The longest paths are the
-SESS_START check of the scheduler (two chained products of the session words
-into the comparison that sets the refusal), the window arithmetic of its
-planner, the interval subtractions of the exchange and the key-block compare
-of the sequencer. None of them needed a pipeline stage or a serial form.
+Synthesis builds each path just fast enough for the clock and spends the rest
+on area, so the layout estimate of a unit whose every path could be built
+faster stays small, and the static estimate is the better measure of the
+logic depth. Each cycle of the round controller holds at most one addition or
+comparison after registers, with no session select and no other sum in front
+of it. The register stages that give this keep every unit's ports and
+cycle-level behaviour, except the later ERR operation of a refused session
+(Slot plan):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stage
+   * - ``npl_rrc_sched``
+     - The SESS_START check and the products it keeps run beside the first
+       plan (Slot plan).
+   * - ``npl_rrc_sched``
+     - The planner loads the planned session's kept words into its own
+       registers at its first step. Its sums are formed in every cycle, each
+       from registers, and a step takes the one it needs, so synthesis does
+       not share one adder between steps behind a select.
+   * - ``npl_rrc_sched``
+     - The arm, transmit and window comparisons of every session are
+       registered against the system time of the next cycle (Operations).
+   * - ``npl_rrc_sched``
+     - Re-anchoring takes three steps (Receive windows and re-anchoring). The
+       next round and block start of every session are kept as sums, and a
+       hopping draw steps the round start in a register of the planner, which
+       writes it once.
+   * - ``npl_rrc_xchg``
+     - The current session's two stored timestamps and the FINAL stamp
+       (FINAL time plus TX_ANT_DELAY) are registered with the timestamp of
+       the result, a cycle before the decision, so the interval subtractions
+       have no session select and no second sum in front.
+   * - ``npl_rrc_seq``
+     - The key-block compare takes the two 16-bit halves of the difference in
+       the same cycle, the upper half checked against the borrow of the
+       lower.
+   * - ``npl_rrc_tof``
+     - Carry-select subtraction and divider step (Time of flight).
 
 Keys and counters
 -----------------

@@ -1947,3 +1947,9 @@ Where requests meet
      - the record that has started is the only record of its operation
    * - session table write to a running session with no exchange in progress
      - accepted, used from the next SESS_START
+   * - ABORT of a session that SESS_START refuses, before its ERR record
+     - the session stops and writes no record. The refusal is taken 7 cycles
+       after the scheduler copies the session's words
+   * - ANT_DELAY write during an initiator's exchange
+     - the Da of FINAL takes the value of the cycle after the end of the RESP
+       receive

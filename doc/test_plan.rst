@@ -58,6 +58,14 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        RETRY_LIMIT), POLL window widened by the time since the anchor
      - initiator and responder, REPORT on and off, round limit before the
        retry limit
+   * - scheduler register stages
+     - ``rrc``, ``rrc_small``, ``top_ranging`` (checker bound into
+       ``npl_rrc_sched``)
+     - the SESS_START check ends before the first plan is written, a
+       re-anchoring is written before the planner loads or steps its
+       session, no round or block advance in the cycle after a re-anchoring,
+       no session chosen in the cycle after its plan was written
+     - every scheduled test of the benches named
    * - exchange outcomes
      - ``rrc``, ``rrc_small``
      - a contention responder retries after a FINAL for another responder and
