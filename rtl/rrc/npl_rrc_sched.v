@@ -244,7 +244,6 @@ module npl_rrc_sched #(
   reg [TS_W-1:0] pl_expect_arm;
   reg [TS_W-1:0] pl_tx_start;
   reg [TS_W-1:0] pl_elapsed;
-  reg [TS_W-1:0] pl_shifted;
   reg [TS_W-1:0] pl_open_w;
   reg [TS_W-1:0] pl_open_w_arm;
   reg [TS_W-1:0] pl_close_w;
@@ -274,6 +273,7 @@ module npl_rrc_sched #(
   wire [6:0] pl_len = (pl_msg == NPL_MSG_POLL) ? NPL_MSG_LEN_POLL :
       (pl_msg == NPL_MSG_RESP) ? NPL_MSG_LEN_RESP :
       (pl_msg == NPL_MSG_FINAL) ? NPL_MSG_LEN_FINAL : NPL_MSG_LEN_REPORT;
+  wire [TS_W-1:0] pl_shifted = (w_drift == 5'd0) ? {TS_W{1'b0}} : (pl_elapsed >> w_drift);
   wire pl_more_rounds = ({1'b0, round_q[pl_at]} + 6'd1) < {1'b0, rounds_q[pl_at]};
 
   // session table fields of the session being started
@@ -506,7 +506,6 @@ module npl_rrc_sched #(
       pl_high <= {TS_W{1'b0}};
       pl_expect_arm <= {TS_W{1'b0}};
       pl_tx_start <= {TS_W{1'b0}};
-      pl_shifted <= {TS_W{1'b0}};
       pl_end_tail <= {TS_W{1'b0}};
       pl_widen <= {TS_W{1'b0}};
       pl_open_w <= {TS_W{1'b0}};
@@ -520,7 +519,6 @@ module npl_rrc_sched #(
     end else begin
       // from the slot start and the session's words
       pl_expect <= pl_slot_time + w_reply;
-      pl_elapsed <= pl_slot_time + w_reply - w_anchor;
       pl_slot_end <= pl_slot_time + w_slot_len;
       pl_slot_arm <= pl_slot_time - ARM_LEAD_TICKS;
       pl_lead_margin <= lead_ticks + w_margin;
@@ -536,7 +534,7 @@ module npl_rrc_sched #(
       pl_high <= pl_expect + w_margin;
       pl_expect_arm <= pl_expect - lead_arm_ticks;
       pl_tx_start <= pl_expect - lead_ticks;
-      pl_shifted <= (w_drift == 5'd0) ? {TS_W{1'b0}} : (pl_elapsed >> w_drift);
+      pl_elapsed <= pl_expect - w_anchor;
       pl_end_tail <= pl_slot_end - pl_tail;
 
       // drift allowance and window
