@@ -19,7 +19,7 @@ reach: smtbmc yices
 sched: smtbmc yices
 
 [script]
-rrc: read_slang --top npl_rrc_formal -I include npl_rrc_tof.v npl_rrc_pick.v npl_rrc_aes.v npl_rrc_seq.v npl_rrc_sched.v npl_rrc_xchg.v npl_rrc.v npl_hif_fifo.v npl_ram_sp.v npl_ram_sp_tiles.v npl_ram_sp_macro.v npl_rrc_formal.sv
+rrc: read_slang --top npl_rrc_formal -I include npl_div.v npl_rrc_tof.v npl_rrc_pick.v npl_rrc_aes.v npl_rrc_seq.v npl_rrc_sched.v npl_rrc_xchg.v npl_rrc.v npl_hif_fifo.v npl_ram_sp.v npl_ram_sp_tiles.v npl_ram_sp_macro.v npl_rrc_formal.sv
 rrc: prep -top npl_rrc_formal
 sched: read_slang --top npl_rrc_sched_formal -I include npl_rrc_pick.v npl_rrc_sched.v npl_rrc_sched_formal.sv
 sched: prep -top npl_rrc_sched_formal
@@ -36,6 +36,7 @@ sched: prep -top npl_rrc_sched_formal
 ../../rtl/common/npl_ram_sp.v
 ../../rtl/common/npl_ram_sp_tiles.v
 ../../rtl/common/npl_ram_sp_macro.v
+../../rtl/common/npl_div.v
 include/ ../../rtl/include/
 ../../formal/npl_rrc_formal.sv
 ../../formal/npl_rrc_sched_formal.sv

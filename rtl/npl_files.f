@@ -3,6 +3,7 @@ rtl/common/npl_rst_sync.v
 rtl/common/npl_ram_sp.v
 rtl/common/npl_ram_sp_tiles.v
 rtl/common/npl_ram_sp_macro.v
+rtl/common/npl_div.v
 rtl/top/npl_top.v
 rtl/key/npl_key_sbox.v
 rtl/key/npl_key_aes.v

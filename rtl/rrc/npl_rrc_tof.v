@@ -16,27 +16,20 @@ module npl_rrc_tof (
   localparam PROD_W = 2 * INTERVAL_W;
   localparam TRIPLE_W = INTERVAL_W + 2;
   localparam DENOMINATOR_W = INTERVAL_W + 2;
-  localparam REMAINDER_W = DENOMINATOR_W + 2;
   localparam FRAC_BITS = 4;
   localparam QUOTIENT_W = INTERVAL_W - 1;
-  localparam HEAD_W = PROD_W + FRAC_BITS - QUOTIENT_W;
   localparam MUL_STEPS = INTERVAL_W / 2;
   localparam COUNT_W = 5;
-  localparam SPLIT_W = REMAINDER_W / 2;
 
   localparam [2:0] PH_IDLE = 3'd0;
   localparam [2:0] PH_SETUP = 3'd1;
   localparam [2:0] PH_MUL = 3'd2;
   localparam [2:0] PH_SUB_LO = 3'd3;
   localparam [2:0] PH_SUB_HI = 3'd4;
-  localparam [2:0] PH_CHECK = 3'd5;
-  localparam [2:0] PH_DIV = 3'd6;
-  localparam [2:0] PH_OUT = 3'd7;
+  localparam [2:0] PH_DIV = 3'd5;
 
   localparam integer MUL_LAST_N = MUL_STEPS - 1;
-  localparam integer DIV_LAST_N = QUOTIENT_W - 1;
   localparam [COUNT_W-1:0] MUL_LAST = MUL_LAST_N[COUNT_W-1:0];
-  localparam [COUNT_W-1:0] DIV_LAST = DIV_LAST_N[COUNT_W-1:0];
   localparam [INTERVAL_W-1:0] TOF_MAX = {1'b0, {(INTERVAL_W - 1) {1'b1}}};
   localparam [INTERVAL_W-1:0] TOF_MIN = {1'b1, {(INTERVAL_W - 1) {1'b0}}};
 
@@ -73,27 +66,21 @@ module npl_rrc_tof (
   wire [     INTERVAL_W:0] hi_pos;
   wire [   INTERVAL_W-1:0] hi_neg;
   wire [       PROD_W-1:0] magnitude;
-  wire [         HEAD_W-1:0] head;
   reg                      negative_q;
 
   // divider
   reg  [DENOMINATOR_W-1:0] denominator_q;
-  reg                      over_q;
-  reg                      head_over_q;
-  reg  [  REMAINDER_W-1:0] remainder_q;
-  reg  [   QUOTIENT_W-1:0] tail_q;
-  reg  [   QUOTIENT_W-1:0] quotient_q;
-  wire [  REMAINDER_W-1:0] shifted;
-  reg  [  REMAINDER_W-1:0] denominator_neg_q;
-  wire [  REMAINDER_W-1:0] addend;
-  wire [       SPLIT_W:0] step_lo;
-  wire [REMAINDER_W-SPLIT_W-1:0] step_hi;
-  wire [REMAINDER_W-SPLIT_W-1:0] step_hi_carry;
-  wire [  REMAINDER_W-1:0] remainder_next;
+  // the exchange reads done alone, busy only mirrors the phase
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     div_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     div_done;
+  wire                     div_over;
+  wire [   QUOTIENT_W-1:0] div_quo;
   reg  [   INTERVAL_W-1:0] tof_q;
   wire [   INTERVAL_W-1:0] quotient_ext;
 
-  assign step_last = (phase_q == PH_MUL) ? (count_q == MUL_LAST) : (count_q == DIV_LAST);
+  assign step_last = (count_q == MUL_LAST);
 
   // radix-4 digit times the multiplicand
   always @(*) begin
@@ -121,55 +108,67 @@ module npl_rrc_tof (
   assign magnitude = hi_pos[INTERVAL_W] ? {hi_neg, lo_neg_q[INTERVAL_W-1:0]} :
       {hi_pos[INTERVAL_W-1:0], lo_pos_q[INTERVAL_W-1:0]};
 
-  // The quotient's bits above bit 30 are all zero exactly when the head is below the
-  // denominator. The compare is taken as the first divider step, from a remainder of the
-  // head's bits 35 to 1 with bit 0 shifted in, because a head of 2^35 or more is above
-  // every denominator.
-  assign head = magnitude[PROD_W-1-:HEAD_W];
+  // The magnitude shifted left by the fraction bits is the dividend. The divider's first
+  // step compares its upper bits with the denominator, so an over result is a quotient
+  // of 2^31 or more, which saturates.
+  npl_div #(
+      .NUM_W(PROD_W + FRAC_BITS),
+      .DEN_W(DENOMINATOR_W),
+      .QUO_W(QUOTIENT_W)
+  ) u_div (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .div_start(phase_q == PH_SUB_HI),
+      .div_abort(tof_abort),
+      .div_num  ({magnitude, {FRAC_BITS{1'b0}}}),
+      .div_den  (denominator_q),
+      .div_busy (div_busy),
+      .div_done (div_done),
+      .div_over (div_over),
+      .div_quo  (div_quo)
+  );
 
-  // non-restoring step
-  assign shifted = {remainder_q[REMAINDER_W-2:0], tail_q[QUOTIENT_W-1]};
-  // The step adds the denominator or its negation, both held in registers, and the upper
-  // half is formed for either carry of the lower half, so the carry chain is half as long.
-  assign addend = remainder_q[REMAINDER_W-1] ? {2'b00, denominator_q} : denominator_neg_q;
-  assign step_lo = {1'b0, shifted[SPLIT_W-1:0]} + {1'b0, addend[SPLIT_W-1:0]};
-  assign step_hi = shifted[REMAINDER_W-1:SPLIT_W] + addend[REMAINDER_W-1:SPLIT_W];
-  assign step_hi_carry = shifted[REMAINDER_W-1:SPLIT_W] + addend[REMAINDER_W-1:SPLIT_W] +
-      {{(REMAINDER_W - SPLIT_W - 1) {1'b0}}, 1'b1};
-  assign remainder_next = {step_lo[SPLIT_W] ? step_hi_carry : step_hi, step_lo[SPLIT_W-1:0]};
+  assign quotient_ext = {1'b0, div_quo};
 
-  assign quotient_ext = {1'b0, quotient_q};
-
+  // The differences are formed in every cycle, because their operands hold still from
+  // the end of the products until the magnitude is taken, and synthesis then shares no
+  // adder of another phase with them behind a select.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q <= PH_IDLE;
-      count_q <= {COUNT_W{1'b0}};
-      done_q <= 1'b0;
-      ra_q <= {INTERVAL_W{1'b0}};
-      rb_q <= {INTERVAL_W{1'b0}};
-      da_q <= {INTERVAL_W{1'b0}};
-      db_q <= {INTERVAL_W{1'b0}};
-      ra3_q <= {TRIPLE_W{1'b0}};
-      da3_q <= {TRIPLE_W{1'b0}};
-      acc_r_q <= {INTERVAL_W{1'b0}};
-      acc_d_q <= {INTERVAL_W{1'b0}};
-      sum_r_q <= {(INTERVAL_W + 1) {1'b0}};
-      sum_d_q <= {(INTERVAL_W + 1) {1'b0}};
-      denominator_zero_q <= 1'b0;
       lo_pos_q <= {(INTERVAL_W + 1) {1'b0}};
       lo_neg_q <= {(INTERVAL_W + 1) {1'b0}};
       hi_pos_q <= {(INTERVAL_W + 1) {1'b0}};
       hi_pos_borrow_q <= {(INTERVAL_W + 1) {1'b0}};
       hi_neg_q <= {INTERVAL_W{1'b0}};
       hi_neg_borrow_q <= {INTERVAL_W{1'b0}};
-      negative_q <= 1'b0;
+    end else begin
+      lo_pos_q <= {1'b0, rb_q} - {1'b0, db_q};
+      lo_neg_q <= {1'b0, db_q} - {1'b0, rb_q};
+      hi_pos_q <= {1'b0, acc_r_q} - {1'b0, acc_d_q};
+      hi_pos_borrow_q <= {1'b0, acc_r_q} + {1'b1, ~acc_d_q};
+      hi_neg_q <= acc_d_q - acc_r_q;
+      hi_neg_borrow_q <= acc_d_q + ~acc_r_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= PH_IDLE;
+      count_q <= {COUNT_W{1'b0}};
+      done_q <= 1'b0;
+      ra3_q <= {TRIPLE_W{1'b0}};
+      da3_q <= {TRIPLE_W{1'b0}};
       denominator_q <= {DENOMINATOR_W{1'b0}};
-      denominator_neg_q <= {REMAINDER_W{1'b0}};
-      over_q <= 1'b0;
-      head_over_q <= 1'b0;
-      remainder_q <= {REMAINDER_W{1'b0}};
-      tail_q <= {QUOTIENT_W{1'b0}};
-      quotient_q <= {QUOTIENT_W{1'b0}};
+      ra_q <= {INTERVAL_W{1'b0}};
+      rb_q <= {INTERVAL_W{1'b0}};
+      da_q <= {INTERVAL_W{1'b0}};
+      db_q <= {INTERVAL_W{1'b0}};
+      acc_r_q <= {INTERVAL_W{1'b0}};
+      acc_d_q <= {INTERVAL_W{1'b0}};
+      sum_r_q <= {(INTERVAL_W + 1) {1'b0}};
+      sum_d_q <= {(INTERVAL_W + 1) {1'b0}};
+      denominator_zero_q <= 1'b0;
+      negative_q <= 1'b0;
       tof_q <= {INTERVAL_W{1'b0}};
     end else if (tof_abort) begin
       phase_q <= PH_IDLE;
@@ -212,48 +211,24 @@ module npl_rrc_tof (
 
         PH_SUB_LO: begin
           phase_q <= PH_SUB_HI;
-          lo_pos_q <= {1'b0, rb_q} - {1'b0, db_q};
-          lo_neg_q <= {1'b0, db_q} - {1'b0, rb_q};
-          denominator_neg_q <= {REMAINDER_W{1'b0}} - {2'b00, denominator_q};
-          hi_pos_q <= {1'b0, acc_r_q} - {1'b0, acc_d_q};
-          hi_pos_borrow_q <= {1'b0, acc_r_q} + {1'b1, ~acc_d_q};
-          hi_neg_q <= acc_d_q - acc_r_q;
-          hi_neg_borrow_q <= acc_d_q + ~acc_r_q;
         end
 
         PH_SUB_HI: begin
-          phase_q <= PH_CHECK;
-          negative_q <= hi_pos[INTERVAL_W];
-          head_over_q <= head[HEAD_W-1] | head[HEAD_W-2];
-          remainder_q <= {1'b0, head[HEAD_W-2:1]};
-          tail_q <= {head[0], magnitude[QUOTIENT_W-FRAC_BITS-1:0], {(FRAC_BITS - 1) {1'b0}}};
-          quotient_q <= {QUOTIENT_W{1'b0}};
-        end
-
-        PH_CHECK: begin
           phase_q <= PH_DIV;
-          count_q <= {COUNT_W{1'b0}};
-          over_q <= head_over_q | !remainder_next[REMAINDER_W-1];
-          remainder_q <= remainder_next;
-          tail_q <= {tail_q[QUOTIENT_W-2:0], 1'b0};
-          quotient_q <= {QUOTIENT_W{1'b0}};
+          negative_q <= hi_pos[INTERVAL_W];
         end
 
         PH_DIV: begin
-          remainder_q <= remainder_next;
-          tail_q <= {tail_q[QUOTIENT_W-2:0], 1'b0};
-          quotient_q <= {quotient_q[QUOTIENT_W-2:0], !remainder_next[REMAINDER_W-1]};
-          count_q <= count_q + 1'b1;
-          if (step_last) phase_q <= PH_OUT;
+          if (div_done) begin
+            phase_q <= PH_IDLE;
+            done_q <= 1'b1;
+            if (denominator_zero_q) tof_q <= {INTERVAL_W{1'b0}};
+            else if (div_over) tof_q <= negative_q ? TOF_MIN : TOF_MAX;
+            else tof_q <= negative_q ? (~quotient_ext + 1'b1) : quotient_ext;
+          end
         end
 
-        default: begin
-          phase_q <= PH_IDLE;
-          done_q  <= 1'b1;
-          if (denominator_zero_q) tof_q <= {INTERVAL_W{1'b0}};
-          else if (over_q) tof_q <= negative_q ? TOF_MIN : TOF_MAX;
-          else tof_q <= negative_q ? (~quotient_ext + 1'b1) : quotient_ext;
-        end
+        default: phase_q <= PH_IDLE;
       endcase
     end
   end
