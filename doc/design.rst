@@ -1830,6 +1830,59 @@ slow corner (``make synth-rrc_tof``) gives 4,577 cells and meets
 16.03 ns with 1.80 ns to spare by the layout estimate and 1.65 ns by the
 static estimate. The longest path is one radix-4 step of the products.
 
+The divide and the range check of cycles 20 to 51 are the shared serial
+divider ``npl_div`` (``rtl/common``), which the unit starts in cycle 19 with
+the dividend and the denominator. The divider takes a NUM_W-bit numerator and a
+DEN_W-bit denominator and gives QUO_W quotient bits, one a cycle,
+non-restoring, with a (DEN_W + 2)-bit partial remainder. Its first step
+compares the numerator's bits above the quotient bits with the denominator,
+so NUM_W - QUO_W must be at least DEN_W + 2. A numerator of the denominator
+times 2^QUO_W or more, or a zero denominator, sets ``div_over``, and the
+quotient is then not meaningful. Otherwise ``div_quo`` is the numerator
+divided by the denominator, rounded down. Each step adds the denominator or
+its negation, both held from the start, and forms the upper half of the sum
+for either carry of the lower half.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``div_start``
+     - in
+     - 1
+     - one-cycle start, ignored while ``div_busy`` is high
+   * - ``div_num``, ``div_den``
+     - in
+     - NUM_W, DEN_W
+     - numerator and denominator, unsigned, taken in the cycle of the start
+   * - ``div_abort``
+     - in
+     - 1
+     - returns the divider to idle in the next cycle, with no done. It takes
+       priority over a start in the same cycle
+   * - ``div_busy``
+     - out
+     - 1
+     - high from the cycle after the start to the cycle before done
+   * - ``div_done``
+     - out
+     - 1
+     - one cycle, QUO_W + 2 cycles after the start, at the end of a run that
+       was not aborted
+   * - ``div_over``, ``div_quo``
+     - out
+     - 1, QUO_W
+     - the result, valid with ``div_done`` and held while the divider is idle
+
+``make test-div`` (68, 34 and 31 bits, as the time-of-flight unit uses it) and
+``make test-div_small`` (20, 8 and 10 bits) check quotients and the over flag
+against Python integers, the latency, a start in the done cycle and an abort
+in every cycle of a run. The payload unit's position divider and the tracker's
+timing divider are separate designs and do not use it.
+
 Scheduler choice
 ^^^^^^^^^^^^^^^^
 

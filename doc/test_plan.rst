@@ -58,6 +58,13 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        RETRY_LIMIT), POLL window widened by the time since the anchor
      - initiator and responder, REPORT on and off, round limit before the
        retry limit
+   * - shared serial divider
+     - ``div``, ``div_small``
+     - quotient and over flag against Python integers for quotients of every
+       width, numerators beside the largest quotient, zero and full-scale
+       operands, latency QUO_W + 2 with busy and done, a start in the done
+       cycle, an abort in every cycle of a run
+     - both parameter sets, zero denominator
    * - scheduler register stages
      - ``rrc``, ``rrc_small``, ``top_ranging`` (checker bound into
        ``npl_rrc_sched``)

@@ -1,0 +1,4 @@
+TOPLEVEL = npl_div
+COCOTB_TEST_MODULES = test_div
+PYTHONPATH_EXTRA = dv/tests/div
+PARAMS = NUM_W=20 DEN_W=8 QUO_W=10
