@@ -545,3 +545,29 @@ async def responder_window_widening(dut):
     late = ((bench.time_at(bench.rx_arms[0]) - expect + (1 << 39)) & TS_MASK) - (1 << 39)
     assert -2 * TICKS_PER_CYCLE <= late <= 5 * TICKS_PER_CYCLE, f"POLL window opened {late} ticks late"
     assert widen > 8 * TICKS_PER_CYCLE, "widening too small to be seen"
+
+
+@cocotb.test()
+async def poll_armed_at_its_arm_time(dut):
+    """The POLL is handed over in the first cycle whose system time is at or past its arm
+    time, for an arm time on a cycle and one tick to either side of it."""
+    bench = RrcBench(dut, watchdog=400000)
+    await bench.start()
+    delays = []
+    for offset in (0, 1, -1):
+        session = Session(bench.now)
+        session.blk_start = (session.blk_start + offset) & TS_MASK
+        configure(bench, session)
+        armed = len(bench.tx_arms)
+        bench.command(CMD_SESS_START)
+        await run_until(bench, lambda: len(bench.tx_arms) > armed, 2 * session.blk_len)
+        cycle, _, time = bench.tx_arms[armed]
+        expect = (session.slot_start(session.blk_index, 0, 0) + session.reply) & TS_MASK
+        assert time == expect, f"POLL at {time:#x}, expected {expect:#x}"
+        arm = (expect - LEAD_TICKS - ARM_LEAD * TICKS_PER_CYCLE) & TS_MASK
+        due = [c for c in range(cycle - 100, cycle + 1) if ((bench.time_at(c) - arm) & TS_MASK) < 1 << 39]
+        delays.append(cycle - due[0])
+        bench.cfg[W_ABORT] = 0
+        bench.command(CMD_ABORT)
+        await bench.cycles(50)
+    assert len(set(delays)) == 1, f"cycles from the arm time to the arm: {delays}"
