@@ -1623,7 +1623,7 @@ Round controller structure
        the payload encoder, parsing of received messages, tag requests,
        RANGE records
    * - ``npl_rrc_tof``
-     - shift-and-add products and the non-restoring divider
+     - shift-and-add products, and the shared divider ``npl_div``
    * - ``npl_rrc_aes``
      - the round controller's AES client: draws and AES-CMAC tags
 
@@ -1826,9 +1826,10 @@ bits or less on any path:
 Because the range check leaves fewer than 2^31 for the quotient magnitude,
 the negated quotient never overflows, and a true quotient of exactly -2^31
 saturates to the value it already has. Synthesis of the unit alone at the
-slow corner (``make synth-rrc_tof``) gives 4,577 cells and meets
-16.03 ns with 1.80 ns to spare by the layout estimate and 1.65 ns by the
-static estimate. The longest path is one radix-4 step of the products.
+slow corner (``make synth-rrc_tof``) gives 4,400 cells and meets
+16.03 ns with 0.91 ns to spare by the layout estimate and 1.78 ns by the
+static estimate. The longest paths are the lower difference of cycle 18 and
+a radix-4 step of the products.
 
 The divide and the range check of cycles 20 to 51 are the shared serial
 divider ``npl_div`` (``rtl/common``), which the unit starts in cycle 19 with
@@ -2064,10 +2065,10 @@ the static estimate, which times ideal clocks and unsized cells.
      - 3.92
    * - ``npl_rrc_sched``
      - ``make synth-rrc_sched``
-     - 46,807
-     - 8,179
-     - 1.09
-     - 0.47
+     - 46,816
+     - 8,140
+     - 0.62
+     - 0.53
    * - ``npl_rrc_pick``
      - ``make synth-rrc_pick``
      - 1,699
@@ -2076,16 +2077,16 @@ the static estimate, which times ideal clocks and unsized cells.
      - 5.78
    * - ``npl_rrc_xchg``
      - ``make synth-rrc_xchg``
-     - 19,631
-     - 4,031
-     - 0.87
-     - 0.32
+     - 19,332
+     - 4,071
+     - 0.63
+     - 0.18
    * - ``npl_rrc_tof``
      - ``make synth-rrc_tof``
-     - 4,577
-     - 728
-     - 1.80
-     - 1.65
+     - 4,400
+     - 768
+     - 0.91
+     - 1.78
    * - ``npl_rrc_aes``
      - ``make synth-rrc_aes``
      - 2,203
@@ -2094,10 +2095,10 @@ the static estimate, which times ideal clocks and unsized cells.
      - 3.30
    * - ``npl_rrc`` (all of the above)
      - ``make synth-rrc``
-     - 74,257
-     - 13,626
-     - 0.70
-     - 0.30
+     - 73,925
+     - 13,627
+     - 2.13
+     - 0.59
 
 Synthesis builds each path just fast enough for the clock and spends the rest
 on area, so the layout estimate of a unit whose every path could be built
