@@ -1444,31 +1444,31 @@ a header word followed by LEN words.
      - RX, TX, RANGE
    * - 1
      - NO_FRAME
-     - RX
+     - RX, RANGE
    * - 2
      - SFD_TIMEOUT
-     - RX
+     - RX, RANGE
    * - 3
      - CRC_ERROR
-     - RX
+     - RX, RANGE
    * - 4
      - STS_FAIL
      - RX, RANGE
    * - 5
      - ABORTED
-     - RX, TX
+     - RX, TX, RANGE
    * - 6
      - TX_LATE
      - TX
    * - 7
      - KEY_NOT_READY
-     - RX, TX, ERR
+     - RX, TX, ERR, RANGE
    * - 8
      - SKIPPED
-     - SKIP
+     - SKIP, RANGE
    * - 9
      - PHR_ERROR
-     - RX
+     - RX, RANGE
    * - 10
      - TX_UNDERRUN
      - TX
@@ -1480,7 +1480,7 @@ a header word followed by LEN words.
      - RANGE
    * - 13
      - SLOT_MISSED
-     - RX, TX
+     - RX, TX, RANGE
    * - 14
      - RETRY_LIMIT
      - RANGE
@@ -1692,8 +1692,11 @@ request of the previous frame, and a refusal in the cycle of
 ``rrc_sts_arm``, as stale, so they never set ``sts_key_err`` for the new
 receive.
 
-A host-armed operation whose SESS is SESSIONS or more ends as KEY_NOT_READY,
-and ABORT with ABORT_ONE set for such a session stops no session.
+A host-armed operation whose SESS is SESSIONS or more ends as KEY_NOT_READY
+with LEN 0, and the header's session field holds SESS as written. Its arm sets
+no bit of ``rrc_blk_bound``, because no session has that index, and its record
+releases its reservation like any other. ABORT with ABORT_ONE set for such a
+session stops no session.
 
 .. list-table::
    :header-rows: 1
@@ -1756,7 +1759,10 @@ Aborts
 
 The ABORT command, the ZEROIZE command and the start of a soft reset each
 stop the radio. The round controller pulses ``rrc_abort`` in the cycle after
-the command, and ``rx_en`` is low from that cycle on. ``rrc_abort`` also pulses
+the command, and ``rx_en`` is low from that cycle on. ABORT with ABORT_ONE set
+stops the radio only when it ends the armed operation, that is when the
+operation belongs to session ABORT_SESS. Otherwise ``rrc_abort`` does not
+pulse, an open receive window runs on, and the abort count stays. ``rrc_abort`` also pulses
 for a receive that a refused STS key ends (Radio operations), which writes
 KEY_NOT_READY and not ABORTED. ``tx_active`` is low and
 ``tx_chip`` zero within two cycles of the command. An operation that is armed
