@@ -71,7 +71,11 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - the SESS_START check ends before the first plan is written, a
        re-anchoring is written before the planner loads or steps its
        session, no round or block advance in the cycle after a re-anchoring,
-       no session chosen in the cycle after its plan was written
+       no session chosen in the cycle after its plan was written; the POLL
+       handed over in the first cycle at or past its arm time, for an arm time
+       on a cycle and one tick to either side; ABORT in the cycle of the
+       POLL's hand-over gives one ABORTED TX record, ABORT one or two cycles
+       before it gives none
      - every scheduled test of the benches named
    * - exchange outcomes
      - ``rrc``, ``rrc_small``

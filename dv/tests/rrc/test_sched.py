@@ -571,3 +571,51 @@ async def poll_armed_at_its_arm_time(dut):
         bench.command(CMD_ABORT)
         await bench.cycles(50)
     assert len(set(delays)) == 1, f"cycles from the arm time to the arm: {delays}"
+
+
+@cocotb.test()
+async def abort_around_the_arm(dut):
+    """ABORT in the cycle of a POLL's hand-over ends it with one ABORTED record, and ABORT one
+    or two cycles before it, where the scheduler is held or the session stopped, leaves the
+    POLL unarmed and writes no record."""
+    bench = RrcBench(dut, watchdog=400000)
+    await bench.start()
+
+    async def start_session():
+        configure(bench, Session(bench.now))
+        bench.command(CMD_SESS_START)
+        await bench.step()
+        return bench.cycle
+
+    async def stop_all(wait):
+        bench.cfg[W_ABORT] = 0
+        bench.command(CMD_ABORT)
+        await bench.cycles(wait)
+
+    # the hand-over shows as op_go of the scheduler in the cycle after its decision
+    started = await start_session()
+    for _ in range(20000):
+        await bench.step()
+        if int(dut.u_sched.op_go.value):
+            break
+    else:
+        raise AssertionError("POLL not handed over")
+    go = bench.cycle - started
+    await stop_all(200)
+
+    for before in (0, 1, 2):
+        records = len(bench.records)
+        arms = len(bench.tx_arms)
+        started = await start_session()
+        # a command set after step n is sampled with the hand-over of cycle n + 1
+        while bench.cycle < started + go - 1 - before:
+            await bench.step()
+        bench.cfg[W_ABORT] = 0
+        bench.command(CMD_ABORT)
+        await bench.cycles(200)
+        new = [(r.rtype, r.status, r.session) for r in bench.records[records:]]
+        if before == 0:
+            assert new == [(TYPE_TX, ABORTED, 0)], f"abort in the hand-over cycle: {new}"
+        else:
+            assert new == [] and len(bench.tx_arms) == arms, f"abort {before} cycles early: {new}"
+        await stop_all(50)
