@@ -790,7 +790,9 @@ for a responder's POLL receive and before its outcome, and a draw result only
 for a draw request. Anchor times and draw values are free. The system time
 advances by any number of cycles a step, so the later slots of a round are
 reached within the depth, because the property depends on the planned times
-only. The wrapper computes the slot start from the session words as the design
+only. The scheduler then takes its arm decisions on the time of the cycle
+before plus one cycle (design manual, Operations), which changes when an
+operation is armed but not the times that it is armed with. The wrapper computes the slot start from the session words as the design
 manual defines it, (b - BLK_INDEX) BLK_LEN + (r SLOTS + k) SLOT_LEN cycles
 after BLK_START, and moves it at every anchor by RX(POLL) - REPLY less the
 start of the POLL's slot.
