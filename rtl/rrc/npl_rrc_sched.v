@@ -68,7 +68,6 @@ module npl_rrc_sched #(
   `include "npl_rrc_regs.vh"
 
   localparam ALL = SESSIONS;
-  localparam [ALL-1:0] NONE = {ALL{1'b0}};
   localparam [ALL-1:0] SESSION_ONE = 1;
   localparam INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
   localparam [3:0] SESS_LIMIT = SESSIONS;
@@ -327,7 +326,8 @@ module npl_rrc_sched #(
   wire [TS_W-1:0] chk_ahead = chk_blk_start - start_time_q;
   wire [TS_W-1:0] chk_final_off = chk_final_sum + chk_final_top;
 
-  // next planner job, lowest session first
+  // next planner job, lowest session first; a session stopped in this cycle is not taken
+  wire [ALL-1:0] start_live = start_q & ~stop;
   reg [INDEX_W-1:0] need_first;
   integer n;
   always @(*) begin
@@ -787,9 +787,9 @@ module npl_rrc_sched #(
       // planner
       case (pl_state)
         PL_IDLE: begin
-          if (start_q != {ALL{1'b0}}) begin
-            pl_sess <= widen(start_first(start_q));
-            start_q[start_first(start_q)] <= 1'b0;
+          if (start_live != {ALL{1'b0}}) begin
+            pl_sess <= widen(start_first(start_live));
+            start_q[start_first(start_live)] <= 1'b0;
             pl_state <= PL_START;
           end else if (need_q != {ALL{1'b0}}) begin
             pl_sess <= widen(need_first);
@@ -979,11 +979,15 @@ module npl_rrc_sched #(
         chk_step <= {CHK_STEPS{1'b0}};
         draw_req <= 1'b0;
       end
-      if (stop != NONE) begin
-        run_q <= run_q & ~stop;
-        plan_q <= plan_q & ~stop;
-        need_q <= need_q & ~stop;
-        start_q <= start_q & ~stop;
+      // Only the stopped sessions' bits are cleared, so that a start, plan, hand-over or
+      // outcome of another session in the same cycle keeps its own update.
+      for (s = 0; s < ALL; s = s + 1) begin
+        if (stop[s]) begin
+          run_q[s] <= 1'b0;
+          plan_q[s] <= 1'b0;
+          need_q[s] <= 1'b0;
+          start_q[s] <= 1'b0;
+        end
       end
     end
   end

@@ -619,3 +619,27 @@ async def abort_around_the_arm(dut):
         else:
             assert new == [] and len(bench.tx_arms) == arms, f"abort {before} cycles early: {new}"
         await stop_all(50)
+
+
+@cocotb.test()
+async def abort_before_refusal(dut):
+    """ABORT in any of the cycles from SESS_START to the refusal of a session stops it with no
+    record, and a refused session that is not stopped writes its one ERR record."""
+    bench = RrcBench(dut)
+    await bench.start()
+    for delay in list(range(10)) + [None]:
+        records = len(bench.records)
+        configure(bench, Session(bench.now, slots=2))
+        bench.command(CMD_SESS_START)
+        await bench.step()
+        if delay is not None:
+            await bench.cycles(delay)
+            bench.cfg[W_ABORT] = 0
+            bench.command(CMD_ABORT)
+        await bench.cycles(400)
+        new = [(r.rtype, r.status, r.length) for r in bench.records[records:]]
+        if delay is None:
+            assert new == [(TYPE_ERR, CFG_ERR, 1)], new
+        else:
+            assert new == [], f"ABORT {delay} cycles after SESS_START: {new}"
+    assert not bench.tx_arms and not bench.rx_arms
