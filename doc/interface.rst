@@ -1953,6 +1953,12 @@ Where requests meet
      - the record that has started is the only record of its operation
    * - session table write to a running session with no exchange in progress
      - accepted, used from the next SESS_START
+   * - SESS_START and ABORT in one write
+     - the sessions that the ABORT stops do not start, and the other enabled
+       sessions start
+   * - ABORT with ABORT_ONE in the cycle in which another session is planned,
+       handed over or ends an operation
+     - the other session is not affected
    * - ABORT of a session that SESS_START refuses, before its ERR record
      - the session stops and writes no record. The refusal is taken 7 cycles
        after the scheduler copies the session's words

@@ -75,7 +75,8 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        handed over in the first cycle at or past its arm time, for an arm time
        on a cycle and one tick to either side; ABORT in the cycle of the
        POLL's hand-over gives one ABORTED TX record, ABORT one or two cycles
-       before it gives none
+       before it gives none; ABORT of a refused session in each cycle from
+       SESS_START to the refusal gives no record
      - every scheduled test of the benches named
    * - exchange outcomes
      - ``rrc``, ``rrc_small``
