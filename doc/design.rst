@@ -2072,10 +2072,10 @@ the static estimate, which times ideal clocks and unsized cells.
      - 3.92
    * - ``npl_rrc_sched``
      - ``make synth-rrc_sched``
-     - 46,816
+     - 46,800
      - 8,140
-     - 0.62
-     - 0.53
+     - 0.20
+     - 0.28
    * - ``npl_rrc_pick``
      - ``make synth-rrc_pick``
      - 1,699
@@ -2102,10 +2102,10 @@ the static estimate, which times ideal clocks and unsized cells.
      - 3.30
    * - ``npl_rrc`` (all of the above)
      - ``make synth-rrc``
-     - 73,925
+     - 73,739
      - 13,627
-     - 2.13
-     - 0.59
+     - 1.51
+     - 0.47
 
 Synthesis builds each path just fast enough for the clock and spends the rest
 on area, so the layout estimate of a unit whose every path could be built
