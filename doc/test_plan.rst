@@ -58,6 +58,26 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        RETRY_LIMIT), POLL window widened by the time since the anchor
      - initiator and responder, REPORT on and off, round limit before the
        retry limit
+   * - shared serial divider
+     - ``div``, ``div_small``
+     - quotient and over flag against Python integers for quotients of every
+       width, numerators beside the largest quotient, zero and full-scale
+       operands, latency QUO_W + 2 with busy and done, a start in the done
+       cycle, an abort in every cycle of a run
+     - both parameter sets, zero denominator
+   * - scheduler register stages
+     - ``rrc``, ``rrc_small``, ``top_ranging`` (checker bound into
+       ``npl_rrc_sched``)
+     - the SESS_START check ends before the first plan is written, a
+       re-anchoring is written before the planner loads or steps its
+       session, no round or block advance in the cycle after a re-anchoring,
+       no session chosen in the cycle after its plan was written; the POLL
+       handed over in the first cycle at or past its arm time, for an arm time
+       on a cycle and one tick to either side; ABORT in the cycle of the
+       POLL's hand-over gives one ABORTED TX record, ABORT one or two cycles
+       before it gives none; ABORT of a refused session in each cycle from
+       SESS_START to the refusal gives no record
+     - every scheduled test of the benches named
    * - exchange outcomes
      - ``rrc``, ``rrc_small``
      - a contention responder retries after a FINAL for another responder and

@@ -17,7 +17,7 @@ reach: smtbmc yices
 stop_one: smtbmc yices
 
 [script]
-rrc: read_slang --top npl_rrc_formal -I include npl_rrc_tof.v npl_rrc_pick.v npl_rrc_aes.v npl_rrc_seq.v npl_rrc_sched.v npl_rrc_xchg.v npl_rrc.v npl_hif_fifo.v npl_ram_sp.v npl_ram_sp_tiles.v npl_ram_sp_macro.v npl_rrc_formal.sv
+rrc: read_slang --top npl_rrc_formal -I include npl_div.v npl_rrc_tof.v npl_rrc_pick.v npl_rrc_aes.v npl_rrc_seq.v npl_rrc_sched.v npl_rrc_xchg.v npl_rrc.v npl_hif_fifo.v npl_ram_sp.v npl_ram_sp_tiles.v npl_ram_sp_macro.v npl_rrc_formal.sv
 rrc: prep -top npl_rrc_formal
 stop_one: read_slang -D NPL_STOP_ONE --top npl_rrc_sched_formal -I include npl_rrc_pick.v npl_rrc_sched.v npl_rrc_sched_formal.sv
 stop_one: prep -top npl_rrc_sched_formal
@@ -35,6 +35,7 @@ stop_one: chformal -assert -remove n:*ctl_* n:*cpy_* n:*grd_* n:*pln_* n:*txp_* 
 ../../rtl/common/npl_ram_sp.v
 ../../rtl/common/npl_ram_sp_tiles.v
 ../../rtl/common/npl_ram_sp_macro.v
+../../rtl/common/npl_div.v
 include/ ../../rtl/include/
 ../../formal/npl_rrc_formal.sv
 ../../formal/npl_rrc_sched_formal.sv

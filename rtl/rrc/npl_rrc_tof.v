@@ -16,10 +16,8 @@ module npl_rrc_tof (
   localparam PROD_W = 2 * INTERVAL_W;
   localparam TRIPLE_W = INTERVAL_W + 2;
   localparam DENOMINATOR_W = INTERVAL_W + 2;
-  localparam REMAINDER_W = DENOMINATOR_W + 2;
   localparam FRAC_BITS = 4;
   localparam QUOTIENT_W = INTERVAL_W - 1;
-  localparam HEAD_W = PROD_W + FRAC_BITS - QUOTIENT_W;
   localparam MUL_STEPS = INTERVAL_W / 2;
   localparam COUNT_W = 5;
 
@@ -28,14 +26,10 @@ module npl_rrc_tof (
   localparam [2:0] PH_MUL = 3'd2;
   localparam [2:0] PH_SUB_LO = 3'd3;
   localparam [2:0] PH_SUB_HI = 3'd4;
-  localparam [2:0] PH_CHECK = 3'd5;
-  localparam [2:0] PH_DIV = 3'd6;
-  localparam [2:0] PH_OUT = 3'd7;
+  localparam [2:0] PH_DIV = 3'd5;
 
   localparam integer MUL_LAST_N = MUL_STEPS - 1;
-  localparam integer DIV_LAST_N = QUOTIENT_W - 1;
   localparam [COUNT_W-1:0] MUL_LAST = MUL_LAST_N[COUNT_W-1:0];
-  localparam [COUNT_W-1:0] DIV_LAST = DIV_LAST_N[COUNT_W-1:0];
   localparam [INTERVAL_W-1:0] TOF_MAX = {1'b0, {(INTERVAL_W - 1) {1'b1}}};
   localparam [INTERVAL_W-1:0] TOF_MIN = {1'b1, {(INTERVAL_W - 1) {1'b0}}};
 
@@ -65,25 +59,28 @@ module npl_rrc_tof (
   // numerator sign and magnitude
   reg  [     INTERVAL_W:0] lo_pos_q;
   reg  [     INTERVAL_W:0] lo_neg_q;
+  reg  [     INTERVAL_W:0] hi_pos_q;
+  reg  [     INTERVAL_W:0] hi_pos_borrow_q;
+  reg  [   INTERVAL_W-1:0] hi_neg_q;
+  reg  [   INTERVAL_W-1:0] hi_neg_borrow_q;
   wire [     INTERVAL_W:0] hi_pos;
   wire [   INTERVAL_W-1:0] hi_neg;
+  wire [       PROD_W-1:0] magnitude;
   reg                      negative_q;
-  reg  [       PROD_W-1:0] magnitude_q;
 
   // divider
   reg  [DENOMINATOR_W-1:0] denominator_q;
-  wire [         HEAD_W:0] trial;
-  reg                      over_q;
-  reg  [  REMAINDER_W-1:0] remainder_q;
-  reg  [   QUOTIENT_W-1:0] tail_q;
-  reg  [   QUOTIENT_W-1:0] quotient_q;
-  wire [  REMAINDER_W-1:0] shifted;
-  wire [  REMAINDER_W-1:0] denominator_ext;
-  wire [  REMAINDER_W-1:0] remainder_next;
+  // the exchange reads done alone, busy only mirrors the phase
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     div_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     div_done;
+  wire                     div_over;
+  wire [   QUOTIENT_W-1:0] div_quo;
   reg  [   INTERVAL_W-1:0] tof_q;
   wire [   INTERVAL_W-1:0] quotient_ext;
 
-  assign step_last = (phase_q == PH_MUL) ? (count_q == MUL_LAST) : (count_q == DIV_LAST);
+  assign step_last = (count_q == MUL_LAST);
 
   // radix-4 digit times the multiplicand
   always @(*) begin
@@ -104,46 +101,74 @@ module npl_rrc_tof (
   assign mac_r = {2'b00, acc_r_q} + part_r;
   assign mac_d = {2'b00, acc_d_q} + part_d;
 
-  // high halves of both differences, with the borrows of the low halves
-  assign hi_pos = {1'b0, acc_r_q} - {1'b0, acc_d_q} - {{INTERVAL_W{1'b0}}, lo_pos_q[INTERVAL_W]};
-  assign hi_neg = acc_d_q - acc_r_q - {{(INTERVAL_W - 1) {1'b0}}, lo_neg_q[INTERVAL_W]};
+  // high halves of both differences, formed for either borrow of the low halves and
+  // selected once the borrows are known
+  assign hi_pos = lo_pos_q[INTERVAL_W] ? hi_pos_borrow_q : hi_pos_q;
+  assign hi_neg = lo_neg_q[INTERVAL_W] ? hi_neg_borrow_q : hi_neg_q;
+  assign magnitude = hi_pos[INTERVAL_W] ? {hi_neg, lo_neg_q[INTERVAL_W-1:0]} :
+      {hi_pos[INTERVAL_W-1:0], lo_pos_q[INTERVAL_W-1:0]};
 
-  // the quotient's bits above bit 30 are all zero exactly when the head is below the
-  // denominator, so one compare replaces the upper quotient bits
-  assign trial = {1'b0, magnitude_q[PROD_W-1-:HEAD_W]} - {{(HEAD_W + 1 - DENOMINATOR_W) {1'b0}}, denominator_q};
+  // The magnitude shifted left by the fraction bits is the dividend. The divider's first
+  // step compares its upper bits with the denominator, so an over result is a quotient
+  // of 2^31 or more, which saturates.
+  npl_div #(
+      .NUM_W(PROD_W + FRAC_BITS),
+      .DEN_W(DENOMINATOR_W),
+      .QUO_W(QUOTIENT_W)
+  ) u_div (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .div_start(phase_q == PH_SUB_HI),
+      .div_abort(tof_abort),
+      .div_num  ({magnitude, {FRAC_BITS{1'b0}}}),
+      .div_den  (denominator_q),
+      .div_busy (div_busy),
+      .div_done (div_done),
+      .div_over (div_over),
+      .div_quo  (div_quo)
+  );
 
-  // non-restoring step
-  assign shifted = {remainder_q[REMAINDER_W-2:0], tail_q[QUOTIENT_W-1]};
-  assign denominator_ext = {2'b00, denominator_q};
-  assign remainder_next = remainder_q[REMAINDER_W-1] ? (shifted + denominator_ext) : (shifted - denominator_ext);
+  assign quotient_ext = {1'b0, div_quo};
 
-  assign quotient_ext = {1'b0, quotient_q};
+  // The differences are formed in every cycle, because their operands hold still from
+  // the end of the products until the magnitude is taken, and synthesis then shares no
+  // adder of another phase with them behind a select.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lo_pos_q <= {(INTERVAL_W + 1) {1'b0}};
+      lo_neg_q <= {(INTERVAL_W + 1) {1'b0}};
+      hi_pos_q <= {(INTERVAL_W + 1) {1'b0}};
+      hi_pos_borrow_q <= {(INTERVAL_W + 1) {1'b0}};
+      hi_neg_q <= {INTERVAL_W{1'b0}};
+      hi_neg_borrow_q <= {INTERVAL_W{1'b0}};
+    end else begin
+      lo_pos_q <= {1'b0, rb_q} - {1'b0, db_q};
+      lo_neg_q <= {1'b0, db_q} - {1'b0, rb_q};
+      hi_pos_q <= {1'b0, acc_r_q} - {1'b0, acc_d_q};
+      hi_pos_borrow_q <= {1'b0, acc_r_q} + {1'b1, ~acc_d_q};
+      hi_neg_q <= acc_d_q - acc_r_q;
+      hi_neg_borrow_q <= acc_d_q + ~acc_r_q;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= PH_IDLE;
       count_q <= {COUNT_W{1'b0}};
       done_q <= 1'b0;
+      ra3_q <= {TRIPLE_W{1'b0}};
+      da3_q <= {TRIPLE_W{1'b0}};
+      denominator_q <= {DENOMINATOR_W{1'b0}};
       ra_q <= {INTERVAL_W{1'b0}};
       rb_q <= {INTERVAL_W{1'b0}};
       da_q <= {INTERVAL_W{1'b0}};
       db_q <= {INTERVAL_W{1'b0}};
-      ra3_q <= {TRIPLE_W{1'b0}};
-      da3_q <= {TRIPLE_W{1'b0}};
       acc_r_q <= {INTERVAL_W{1'b0}};
       acc_d_q <= {INTERVAL_W{1'b0}};
       sum_r_q <= {(INTERVAL_W + 1) {1'b0}};
       sum_d_q <= {(INTERVAL_W + 1) {1'b0}};
       denominator_zero_q <= 1'b0;
-      lo_pos_q <= {(INTERVAL_W + 1) {1'b0}};
-      lo_neg_q <= {(INTERVAL_W + 1) {1'b0}};
       negative_q <= 1'b0;
-      magnitude_q <= {PROD_W{1'b0}};
-      denominator_q <= {DENOMINATOR_W{1'b0}};
-      over_q <= 1'b0;
-      remainder_q <= {REMAINDER_W{1'b0}};
-      tail_q <= {QUOTIENT_W{1'b0}};
-      quotient_q <= {QUOTIENT_W{1'b0}};
       tof_q <= {INTERVAL_W{1'b0}};
     end else if (tof_abort) begin
       phase_q <= PH_IDLE;
@@ -185,42 +210,25 @@ module npl_rrc_tof (
         end
 
         PH_SUB_LO: begin
-          phase_q  <= PH_SUB_HI;
-          lo_pos_q <= {1'b0, rb_q} - {1'b0, db_q};
-          lo_neg_q <= {1'b0, db_q} - {1'b0, rb_q};
+          phase_q <= PH_SUB_HI;
         end
 
         PH_SUB_HI: begin
-          phase_q <= PH_CHECK;
-          negative_q <= hi_pos[INTERVAL_W];
-          magnitude_q <= hi_pos[INTERVAL_W] ? {hi_neg, lo_neg_q[INTERVAL_W-1:0]} :
-              {hi_pos[INTERVAL_W-1:0], lo_pos_q[INTERVAL_W-1:0]};
-        end
-
-        PH_CHECK: begin
           phase_q <= PH_DIV;
-          count_q <= {COUNT_W{1'b0}};
-          over_q <= !trial[HEAD_W];
-          remainder_q <= trial[REMAINDER_W-1:0];
-          tail_q <= {magnitude_q[QUOTIENT_W-FRAC_BITS-1:0], {FRAC_BITS{1'b0}}};
-          quotient_q <= {QUOTIENT_W{1'b0}};
+          negative_q <= hi_pos[INTERVAL_W];
         end
 
         PH_DIV: begin
-          remainder_q <= remainder_next;
-          tail_q <= {tail_q[QUOTIENT_W-2:0], 1'b0};
-          quotient_q <= {quotient_q[QUOTIENT_W-2:0], !remainder_next[REMAINDER_W-1]};
-          count_q <= count_q + 1'b1;
-          if (step_last) phase_q <= PH_OUT;
+          if (div_done) begin
+            phase_q <= PH_IDLE;
+            done_q <= 1'b1;
+            if (denominator_zero_q) tof_q <= {INTERVAL_W{1'b0}};
+            else if (div_over) tof_q <= negative_q ? TOF_MIN : TOF_MAX;
+            else tof_q <= negative_q ? (~quotient_ext + 1'b1) : quotient_ext;
+          end
         end
 
-        default: begin
-          phase_q <= PH_IDLE;
-          done_q  <= 1'b1;
-          if (denominator_zero_q) tof_q <= {INTERVAL_W{1'b0}};
-          else if (over_q) tof_q <= negative_q ? TOF_MIN : TOF_MAX;
-          else tof_q <= negative_q ? (~quotient_ext + 1'b1) : quotient_ext;
-        end
+        default: phase_q <= PH_IDLE;
       endcase
     end
   end
