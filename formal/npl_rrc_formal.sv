@@ -354,14 +354,18 @@ module npl_rrc_formal (
   // handshakes of the sequencer and the draws, which the scheduler's slot proof assumes
   logic sch_go_last;
   logic sched_open;
+  logic sched_anchored;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_go_last <= 1'b0;
       sched_open <= 1'b0;
+      sched_anchored <= 1'b0;
     end else begin
       sch_go_last <= u_rrc.sch_go;
       if (u_rrc.sch_go) sched_open <= 1'b1;
       else if (u_rrc.act_vld) sched_open <= 1'b0;
+      if (u_rrc.sch_go) sched_anchored <= 1'b0;
+      else if (u_rrc.anchor_vld) sched_anchored <= 1'b1;
     end
   end
 
@@ -369,6 +373,7 @@ module npl_rrc_formal (
     if (rst_n) begin
       if (sch_go_last) assert (u_rrc.seq_busy && u_rrc.seq_sched);
       if (u_rrc.act_vld) assert (u_rrc.seq_busy && u_rrc.seq_sched && sched_open);
+      if (u_rrc.act_vld && sched_anchored) assert (u_rrc.act_kind == 2'd0);
       if (u_rrc.draw_done) assert (u_rrc.draw_req && u_rrc.draw_value < u_rrc.draw_count);
       if (u_rrc.draw_err) assert (u_rrc.draw_done);
     end

@@ -32,11 +32,16 @@ module npl_rrc_sched_formal (
   localparam logic [3:0] PL_ROUND = 4'd2;
   localparam logic [3:0] PL_SLOT = 4'd3;
   localparam logic [3:0] PL_TIMES = 4'd4;
+  localparam logic [3:0] PL_WIDEN = 4'd5;
+  localparam logic [3:0] PL_WINDOW = 4'd6;
+  localparam logic [3:0] PL_CLIP = 4'd7;
   localparam logic [3:0] PL_DONE = 4'd8;
   localparam logic [3:0] PL_START = 4'd9;
   localparam logic [3:0] PL_LIMITS = 4'd10;
   localparam logic [3:0] PL_DRAW = 4'd11;
   localparam logic [3:0] PL_HOP = 4'd12;
+  localparam logic [1:0] ACT_NEXT = 2'd0;
+  localparam logic [39:0] RX_END_TICKS = 40'(NPL_RRC_ARM_LEAD + NPL_RRC_RX_END) * 40'd1024;
 
   // reset for the first cycle only
   logic rst_n = 1'b0;
@@ -81,6 +86,7 @@ module npl_rrc_sched_formal (
   // the operation held by the abstract sequencer
   logic held;
   logic held_anchor_ok;
+  logic held_anchored;
   logic held_act_done;
 
   npl_rrc_sched #(
@@ -166,6 +172,7 @@ module npl_rrc_sched_formal (
     if (!rst_n) begin
       held <= 1'b0;
       held_anchor_ok <= 1'b0;
+      held_anchored <= 1'b0;
       held_act_done <= 1'b0;
       go_last <= 1'b0;
       start_seen <= 1'b0;
@@ -176,11 +183,15 @@ module npl_rrc_sched_formal (
       if (op_go) begin
         held <= 1'b1;
         held_anchor_ok <= op_kind == NPL_OPK_RX && op_role && op_msg == NPL_MSG_POLL;
+        held_anchored <= 1'b0;
         held_act_done <= 1'b0;
       end else if (!seq_busy) begin
         held <= 1'b0;
       end
-      if (anchor_vld) held_anchor_ok <= 1'b0;
+      if (anchor_vld) begin
+        held_anchor_ok <= 1'b0;
+        held_anchored <= 1'b1;
+      end
       if (act_vld) held_act_done <= 1'b1;
       go_last <= op_go;
       lead_last <= u_sched.lead_ticks;
@@ -221,6 +232,9 @@ module npl_rrc_sched_formal (
       if (go_last) assume (seq_busy);
       if (act_vld) assume (held && !held_act_done && seq_busy);
       if (anchor_vld) assume (held && held_anchor_ok && !held_act_done && !act_vld);
+      // The scheduler moves its grid three cycles after an anchor and steps a round or
+      // block from sums that follow a cycle later, so it relies on the outcome NEXT here.
+      if (act_vld && held_anchored) assume (act_kind == ACT_NEXT);
       if (draw_done) assume (draw_req && draw_value < draw_count);
       if (!draw_done) assume (!draw_err);
     end
@@ -278,9 +292,21 @@ module npl_rrc_sched_formal (
   logic [31:0] ref_blk[SESSIONS];
   logic [39:0] ref_time[SESSIONS];
   logic [SESSIONS-1:0] ok_q;
+  logic first_q;
+  logic [SESSIONS-1:0] moved_q;
 
   wire [2:0] pl_sess = u_sched.pl_sess;
   wire [3:0] pl_state = u_sched.pl_state;
+
+  // anchors in the scheduler's two stages
+  logic [SESSIONS-1:0] anchor_one;
+  logic [SESSIONS-1:0] anchor_two;
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      anchor_one[s] = u_sched.anchor_s1 && u_sched.anchor_at_s1 == 1'(s);
+      anchor_two[s] = u_sched.anchor_s2 && u_sched.anchor_at_s2 == 1'(s);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,7 +315,12 @@ module npl_rrc_sched_formal (
         ref_time[s] <= '0;
       end
       ok_q <= '0;
+      first_q <= 1'b0;
+      moved_q <= '0;
     end else begin
+      if (pl_state == PL_START) first_q <= 1'b1;
+      else if (pl_state == PL_DONE) first_q <= 1'b0;
+      moved_q <= anchor_two;
       for (int s = 0; s < SESSIONS; s++) begin
         if (pl_state == PL_START && pl_sess == s) begin
           ref_blk[s]  <= {16'd0, word_of(s[0], NPL_SESS_W_WIN)[NPL_SESS_BLK_INDEX_LSB+:NPL_SESS_BLK_INDEX_W]};
@@ -300,7 +331,7 @@ module npl_rrc_sched_formal (
           ref_blk[s]  <= u_sched.blk_q[s];
           ref_time[s] <= ref_time[s] + blk_ticks_of(s[0]);
         end
-        if (pl_state == PL_LIMITS && pl_sess == s && !u_sched.pl_bad) ok_q[s] <= 1'b1;
+        if (pl_state == PL_DONE && first_q && pl_sess == s && !u_sched.pl_bad) ok_q[s] <= 1'b1;
       end
     end
   end
@@ -383,21 +414,49 @@ module npl_rrc_sched_formal (
   wire pl_at = pl_sess[0];
 
   // control
+  function automatic logic [5:0] check_stage(input logic [3:0] state);
+    case (state)
+      PL_LIMITS: return 6'b000001;
+      PL_SLOT: return 6'b000010;
+      PL_TIMES: return 6'b000100;
+      PL_WIDEN: return 6'b001000;
+      PL_WINDOW: return 6'b010000;
+      PL_CLIP: return 6'b100000;
+      default: return 6'b000000;
+    endcase
+  endfunction
+
+  wire first_plan = pl_state == PL_LIMITS || (pl_state >= PL_SLOT && pl_state <= PL_DONE);
+  wire [39:0] final_tail = sts_last + 40'((88 + 16 * NPL_MSG_LEN_FINAL) << 14);
+
   always_comb begin
     if (rst_n) begin
       ctl_ranges : assert (pl_sess < 3'd2 && op_sess < 3'd2 && !u_sched.stale_q && pl_state <= PL_HOP);
       ctl_draw : assert (draw_req == (pl_state == PL_DRAW));
       ctl_frame : assert (!u_sched.lead_ticks[39] && u_sched.sts_ticks[39:26] == '0);
+      if (age != 2'd0) begin
+        ctl_frame_sums : assert (u_sched.lead_arm_ticks == lead_last + ARM_LEAD_TICKS &&
+                                 u_sched.lead_rx_ticks == lead_last + RX_END_TICKS &&
+                                 u_sched.final_tail_ticks == final_tail);
+      end
       if (go_last) ctl_go_last : assert (held && !held_act_done);
       if (op_go) ctl_go : assert (!held && (op_kind == NPL_OPK_REC || ok_q[go_at]));
       if (start_seen) ctl_age : assert (age != 2'd0);
       if (pl_busy || ok_q != '0) ctl_warm : assert (age >= 2'd2);
+      if ((pl_busy && pl_state != PL_START) || first_q || ok_q != '0 || u_sched.need_q != '0 ||
+          u_sched.plan_q != '0 || op_go || held) begin
+        ctl_warm_run : assert (warm);
+      end
       if (!start_seen) begin
         ctl_idle_plan : assert (u_sched.run_q == '0 && u_sched.plan_q == '0 && u_sched.need_q == '0);
-        ctl_idle_seq : assert (u_sched.start_q == '0 && !pl_busy && !held && !op_go && ok_q == '0);
+        ctl_idle_seq : assert (u_sched.start_q == '0 && !pl_busy && !held && !op_go && ok_q == '0 && !first_q);
       end
+      ctl_first : assert (first_q ? first_plan && !ok_q[pl_at] : pl_state != PL_LIMITS);
+      ctl_check_step : assert (u_sched.chk_step == (first_q ? check_stage(pl_state) : 6'd0));
+      if (u_sched.pl_bad) ctl_bad : assert (first_q && pl_state == PL_DONE);
       if (held && held_anchor_ok) begin
-        ctl_anchor : assert (op_kind == NPL_OPK_RX && op_role && op_msg == NPL_MSG_POLL && ok_q[go_at]);
+        ctl_anchor : assert (op_kind == NPL_OPK_RX && op_role && op_msg == NPL_MSG_POLL && ok_q[go_at] &&
+                             op_slot == 4'd0 && !held_anchored);
       end
       if ((held && !held_act_done) || op_go) begin
         ctl_op_pos : assert (op_blk == u_sched.blk_q[go_at] && op_round == u_sched.round_q[go_at] &&
@@ -408,22 +467,43 @@ module npl_rrc_sched_formal (
 
   // one owner of each session at a time
   for (genvar s = 0; s < SESSIONS; s++) begin : g_owner
+    wire holds = held && !held_act_done && go_at == s;
+    // The sequencer may drop an operation after its anchor without an outcome, which
+    // leaves the session with no owner.
+    wire anchored_op = holds && held_anchored && !held_anchor_ok;
+    wire next_job = u_sched.need_q[s] && u_sched.need_kind_q[s] == ACT_NEXT;
+    wire no_owner = !u_sched.start_q[s] && !(pl_busy && pl_at == s) && !u_sched.need_q[s] && !u_sched.plan_q[s] &&
+        !(op_go && go_at == s) && !holds;
+    wire unplanned = !(pl_busy && pl_at == s && pl_state != PL_CHECK) && !u_sched.plan_q[s] && !(op_go && go_at == s);
     always_comb begin
       if (rst_n) begin
         ctl_one_owner : assert (3'(u_sched.start_q[s]) + 3'(pl_busy && pl_at == s) + 3'(u_sched.need_q[s]) +
-                              3'(u_sched.plan_q[s]) + 3'(op_go && go_at == s) +
-                              3'(held && !held_act_done && go_at == s) <= 3'd1);
+                              3'(u_sched.plan_q[s]) + 3'(op_go && go_at == s) + 3'(holds) <= 3'd1);
         if (u_sched.start_q[s]) ctl_pending : assert (!ok_q[s] && !u_sched.run_q[s]);
-        if (pl_busy && pl_at == s && (pl_state == PL_START || pl_state == PL_LIMITS)) ctl_starting : assert (!ok_q[s]);
+        if (pl_at == s && (pl_state == PL_START || first_q)) ctl_starting : assert (!ok_q[s]);
         if (pl_state == PL_START && pl_at == s) ctl_not_run : assert (!u_sched.run_q[s]);
         if (ok_q[s]) ctl_no_err : assert (!u_sched.err_q[s]);
         if (u_sched.plan_q[s]) ctl_plan_kind : assert (ok_q[s] || u_sched.err_q[s]);
         if (!ok_q[s] && (u_sched.need_q[s] || (pl_state == PL_CHECK && pl_at == s) || (op_go && go_at == s) ||
-                         (held && !held_act_done && go_at == s))) begin
+                         holds)) begin
           ctl_refused : assert (!u_sched.run_q[s]);
         end
-        if (pl_busy && pl_at == s && pl_state != PL_START && pl_state != PL_LIMITS && pl_state != PL_CHECK) begin
+        if (pl_busy && pl_at == s && pl_state != PL_START && pl_state != PL_CHECK && !first_q) begin
           ctl_planned : assert (ok_q[s]);
+        end
+        // an anchor on its way to the grid, and the outcome NEXT that follows it
+        if (anchor_one[s]) begin
+          ctl_anchor_one : assert (ok_q[s] && !anchor_two[s] && u_sched.slot_q[s] == 4'd0 && !(pl_busy && pl_at == s) &&
+                                   unplanned && (anchored_op || no_owner));
+        end
+        if (anchor_two[s]) begin
+          ctl_anchor_two : assert (u_sched.slot_q[s] == 4'd0 && ok_q[s] && !(pl_busy && pl_at == s) && unplanned &&
+                                   (anchored_op || no_owner || next_job || !u_sched.run_q[s]));
+        end
+        if (moved_q[s]) begin
+          ctl_moved : assert (u_sched.slot_q[s] == 4'd0 && ok_q[s] && unplanned &&
+                              (anchored_op || no_owner || next_job || !u_sched.run_q[s] ||
+                              (pl_state == PL_CHECK && pl_at == s && u_sched.pl_kind == ACT_NEXT)));
         end
       end
     end
@@ -431,23 +511,50 @@ module npl_rrc_sched_formal (
 
   // copies and limits of the session words
   always_comb begin
-    if (rst_n && pl_state == PL_LIMITS) begin
-      cpy_limits : assert (u_sched.pl_bad || valid_of(pl_at));
-      cpy_first : assert (u_sched.round_q[pl_at] == 5'd0 && u_sched.slot_q[pl_at] == 4'd0);
+    if (rst_n && first_q) begin
+      cpy_first : assert (u_sched.round_q[pl_at] == 5'd0 && u_sched.slot_q[pl_at] == 4'd0 &&
+                          (pl_state == PL_LIMITS || !u_sched.err_q[pl_at]));
+      cpy_check_words : assert (u_sched.chk_slot_ticks == slot_ticks_of(pl_at) && u_sched.chk_slots == slots_of(pl_at) &&
+                                u_sched.chk_rounds == rounds_of(pl_at) &&
+                                u_sched.chk_final_slot == {1'b0, cprime_of(pl_at)} + 5'd1 &&
+                                u_sched.chk_blk_ticks == blk_ticks_of(pl_at) && u_sched.chk_reply == reply_of(pl_at) &&
+                                u_sched.chk_margin == margin_of(pl_at));
+      if (rounds_of(pl_at) == 5'd0 || last_slot_of(pl_at) >= {1'b0, slots_of(pl_at)}) begin
+        cpy_check_count : assert (u_sched.chk_bad);
+      end
+      if (pl_state >= PL_SLOT && pl_state <= PL_DONE) begin
+        cpy_check_parts : assert (u_sched.chk_round_lo + u_sched.chk_round_hi == round_len(pl_at) &&
+                                  u_sched.chk_arm_need == lead + ARM_LEAD_TICKS + margin_of(pl_at) &&
+                                  u_sched.chk_fit_part == reply_of(pl_at) + margin_of(pl_at));
+      end
+      if (pl_state >= PL_TIMES && pl_state <= PL_DONE) begin
+        cpy_check_round : assert (u_sched.chk_round == round_len(pl_at) &&
+                                  u_sched.chk_fit == reply_of(pl_at) + margin_of(pl_at) + tail_of(NPL_MSG_FINAL));
+        if (reply_of(pl_at) < lead + ARM_LEAD_TICKS + margin_of(pl_at)) cpy_check_reply : assert (u_sched.chk_bad);
+      end
+      if (pl_state >= PL_WIDEN && pl_state <= PL_DONE) begin
+        if (reply_of(pl_at) + margin_of(pl_at) + tail_of(NPL_MSG_FINAL) > slot_ticks_of(pl_at)) begin
+          cpy_check_fit : assert (u_sched.chk_bad);
+        end
+      end
+      if (pl_state == PL_DONE && !valid_of(pl_at)) cpy_check_result : assert (u_sched.pl_bad);
     end
   end
 
   for (genvar s = 0; s < SESSIONS; s++) begin : g_words
     always_comb begin
-      if (rst_n && (ok_q[s] || (pl_state == PL_LIMITS && pl_at == s))) begin
-        cpy_lengths : assert (u_sched.slot_len_q[s] == slot_ticks_of(1'(s)) && u_sched.slots_q[s] == slots_of(1'(s)) &&
-                            u_sched.rounds_q[s] == rounds_of(1'(s)) && u_sched.blk_len_q[s] == blk_ticks_of(1'(s)));
+      if (rst_n && (ok_q[s] || (first_q && pl_at == s))) begin
+        cpy_lengths : assert (u_sched.slot_len_q[s] == slot_ticks_of(1'(s)) && u_sched.rounds_q[s] == rounds_of(1'(s)) &&
+                            u_sched.blk_len_q[s] == blk_ticks_of(1'(s)));
         cpy_reply : assert (u_sched.reply_q[s] == word_of(1'(s), NPL_SESS_W_REPLY) && u_sched.margin_q[s] == margin_of(1'(s)));
         cpy_ctrl : assert (u_sched.role_q[s] == word_of(1'(s), NPL_SESS_W_CTRL)[NPL_SESS_ROLE] &&
                          u_sched.report_q[s] == word_of(1'(s), NPL_SESS_W_CTRL)[NPL_SESS_REPORT] &&
                          u_sched.cont_q[s] == word_of(1'(s), NPL_SESS_W_CTRL)[NPL_SESS_CONT]);
         cpy_cslots : assert (u_sched.cslots_q[s] == (word_of(1'(s), NPL_SESS_W_CTRL)[NPL_SESS_CONT] ?
                            word_of(1'(s), NPL_SESS_W_BLK_START_HI)[NPL_SESS_CSLOTS_LSB+:NPL_SESS_CSLOTS_W] : 4'd0));
+      end
+      if (rst_n && (ok_q[s] || (first_q && pl_at == s && pl_state >= PL_WIDEN && pl_state <= PL_DONE))) begin
+        cpy_round_len : assert (u_sched.round_len_q[s] == round_len(1'(s)));
       end
       if (rst_n && ok_q[s]) begin
         cpy_valid : assert (valid_of(1'(s)));
@@ -465,29 +572,43 @@ module npl_rrc_sched_formal (
   end
 
   for (genvar s = 0; s < SESSIONS; s++) begin : g_grid
+    wire own_plan = pl_busy && pl_at == s;
     always_comb begin
-      if (rst_n && ok_q[s]) begin
+      if (rst_n && (ok_q[s] || (first_q && pl_at == s))) begin
         grd_block_count : assert (u_sched.blk_q[s] == ref_blk[s] || u_sched.blk_q[s] == ref_blk[s] + 32'd1);
         if (u_sched.blk_q[s] != ref_blk[s]) begin
-          grd_block_step : assert (pl_busy && pl_at == s && (pl_state == PL_ROUND || pl_state == PL_DRAW));
+          grd_block_step : assert (own_plan && (pl_state == PL_ROUND || pl_state == PL_DRAW));
         end
-        grd_block_time : assert (u_sched.blk_time_q[s] == block_time(1'(s)));
+        // the reference moves at the anchor, the scheduler's block start three cycles later
+        if (!anchor_one[s] && !anchor_two[s]) grd_block_time : assert (u_sched.blk_time_q[s] == block_time(1'(s)));
+        if (anchor_one[s]) begin
+          grd_anchor_one : assert (u_sched.anchor_reply_s1 == reply_of(1'(s)) &&
+                                   u_sched.anchor_round_s1 - u_sched.anchor_blk_s1 == round_multiple[s][u_sched.round_q[s]] &&
+                                   u_sched.anchor_ts_s1 - u_sched.anchor_reply_s1 ==
+                                   block_time(1'(s)) + round_multiple[s][u_sched.round_q[s]]);
+        end
+        if (anchor_two[s]) begin
+          grd_anchor_two : assert (u_sched.anchor_base_s2 + round_multiple[s][u_sched.round_q[s]] == 40'd0 &&
+                                   u_sched.anchor_round_s2 == block_time(1'(s)) + round_multiple[s][u_sched.round_q[s]]);
+        end
         // each case of the round start is a solver call of its own, to keep the calls small
         if (pl_state == PL_HOP && pl_at == s) begin
-          grd_hop_count : assert (u_sched.pl_hop_count <= u_sched.round_q[s]);
-          if (u_sched.pl_hop_count == 5'd0) begin
-            grd_hop_first : assert (u_sched.round_time_q[s] == u_sched.blk_time_q[s]);
-          end else begin
-            grd_hop_time : assert (round_offset[s] == round_multiple[s][u_sched.pl_hop_count]);
-          end
-        end else if (pl_busy && pl_at == s && pl_state == PL_ROUND) begin
+          grd_hop_count : assert (u_sched.pl_hop_count <= u_sched.round_q[s] && u_sched.pl_hop_len == round_len(1'(s)) &&
+                                  u_sched.round_time_q[s] == u_sched.blk_time_q[s]);
+          grd_hop_time : assert (u_sched.pl_hop_time - u_sched.blk_time_q[s] == round_multiple[s][u_sched.pl_hop_count]);
+        end else if (own_plan && pl_state == PL_ROUND) begin
           grd_round_next : assert (round_offset[s] == round_multiple[s][u_sched.round_q[s]]);
-        end else if (pl_busy && pl_at == s && pl_state == PL_DRAW) begin
+        end else if (own_plan && pl_state == PL_DRAW) begin
           grd_round_draw : assert (round_offset[s] == round_multiple[s][u_sched.round_q[s]]);
-        end else if (pl_busy && pl_at == s) begin
+        end else if (own_plan) begin
           grd_round_pass : assert (round_offset[s] == round_multiple[s][u_sched.round_q[s]]);
         end else begin
           grd_round_time : assert (round_offset[s] == round_multiple[s][u_sched.round_q[s]]);
+        end
+        // the next round and block starts, one cycle behind the starts they are summed from
+        if (ok_q[s] && !moved_q[s] && !(own_plan && (pl_state == PL_ROUND || pl_state == PL_DRAW || pl_state == PL_HOP))) begin
+          grd_next_round : assert (u_sched.round_next_q[s] == u_sched.round_time_q[s] + u_sched.round_len_q[s]);
+          grd_next_block : assert (u_sched.blk_next_q[s] == u_sched.blk_time_q[s] + u_sched.blk_len_q[s]);
         end
       end
     end
@@ -496,18 +617,22 @@ module npl_rrc_sched_formal (
   // the session being planned
   for (genvar s = 0; s < SESSIONS; s++) begin : g_planner
     always_comb begin
-      if (rst_n && pl_busy && pl_at == s && ok_q[s]) begin
-        pln_round_len : assert (u_sched.pl_round_len == round_len(1'(s)));
+      if (rst_n && pl_busy && pl_at == s && (ok_q[s] || first_q)) begin
+        if (pl_state >= PL_SLOT && pl_state <= PL_DONE) begin
+          pln_words : assert (u_sched.w_slot_len == slot_ticks_of(1'(s)) && u_sched.w_reply == reply_of(1'(s)));
+        end
         if (pl_state == PL_SLOT) begin
           pln_count : assert (u_sched.pl_count <= u_sched.slot_q[s]);
           pln_slot_step : assert (u_sched.pl_slot_time - u_sched.round_time_q[s] == slot_multiple[s][u_sched.pl_count]);
         end
         if (pl_state >= PL_TIMES && pl_state <= PL_DONE) begin
           pln_slot_time : assert (u_sched.pl_slot_time - u_sched.round_time_q[s] == slot_multiple[s][u_sched.slot_q[s]]);
-          pln_expect : assert (u_sched.pl_expect == u_sched.pl_slot_time + reply_of(1'(s)));
+          pln_expect : assert (u_sched.pl_expect == u_sched.pl_slot_time + reply_of(1'(s)) &&
+                               u_sched.pl_rx_q == u_sched.pl_rx);
         end
         if (pl_state == PL_DRAW && draw_kind == NPL_KIND_HOP) begin
-          pln_hop_draw : assert (draw_count == rounds_of(1'(s)) && u_sched.round_q[s] == 5'd0);
+          pln_hop_draw : assert (draw_count == rounds_of(1'(s)) && u_sched.round_q[s] == 5'd0 &&
+                                 u_sched.pl_hop_time == u_sched.blk_time_q[s] && u_sched.pl_hop_len == round_len(1'(s)));
         end
         if (pl_state == PL_DRAW && draw_kind != NPL_KIND_HOP) begin
           pln_cont_draw : assert (draw_kind == NPL_KIND_CONT && u_sched.slot_q[s] == 4'd0 && draw_count != 5'd0 &&
@@ -521,7 +646,8 @@ module npl_rrc_sched_formal (
   for (genvar s = 0; s < SESSIONS; s++) begin : g_plan
     always_comb begin
       if (rst_n && ok_q[s] && u_sched.plan_q[s]) begin
-        txp_message : assert (u_sched.msg_q[s] >= NPL_MSG_POLL && u_sched.msg_q[s] <= NPL_MSG_REPORT);
+        txp_message : assert (u_sched.msg_q[s] >= NPL_MSG_POLL && u_sched.msg_q[s] <= NPL_MSG_REPORT &&
+                              (u_sched.msg_q[s] == NPL_MSG_POLL) == (u_sched.slot_q[s] == 4'd0));
         if (!u_sched.rx_q[s]) begin
           txp_time : assert (u_sched.time_q[s] - u_sched.round_time_q[s] ==
                              slot_multiple[s][u_sched.slot_q[s]] + reply_of(1'(s)));
@@ -532,6 +658,9 @@ module npl_rrc_sched_formal (
 
   for (genvar s = 0; s < SESSIONS; s++) begin : g_go
     always_comb begin
+      if (rst_n && op_go && go_at == s && op_kind != NPL_OPK_REC) begin
+        txp_go_slot : assert ((op_msg == NPL_MSG_POLL) == (op_slot == 4'd0));
+      end
       if (rst_n && tx_go && go_at == s) begin
         txp_go_message : assert (ok_q[s] && op_msg >= NPL_MSG_POLL && op_msg <= NPL_MSG_REPORT);
         txp_go_time : assert (op_tx_time - u_sched.round_time_q[s] ==
