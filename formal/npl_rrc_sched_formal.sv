@@ -687,16 +687,22 @@ module npl_rrc_sched_formal (
   end
 
 `ifdef NPL_STOP_ONE
-  // a session that passed its checks and was never stopped keeps running
+  // a session that was started, not refused by its checks and never stopped keeps running
   logic [SESSIONS-1:0] stopped;
+  logic [SESSIONS-1:0] started;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stopped <= '0;
-    else stopped <= stopped | host_stop;
+    if (!rst_n) begin
+      stopped <= '0;
+      started <= '0;
+    end else begin
+      stopped <= stopped | host_stop;
+      if (pl_state == PL_START) started[pl_at] <= 1'b1;
+    end
   end
 
   for (genvar s = 0; s < SESSIONS; s++) begin : g_stop
     always_comb begin
-      if (rst_n && ok_q[s] && !stopped[s] && !host_stop[s]) assert (u_sched.run_q[s]);
+      if (rst_n && started[s] && !u_sched.err_q[s] && !stopped[s] && !host_stop[s]) assert (u_sched.run_q[s]);
     end
   end
 `endif
