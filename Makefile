@@ -433,7 +433,7 @@ ranging-long:
 
 # formal: bounded proofs of the round controller with the result FIFO and the induction of
 # the slot rule on the scheduler, all at two sessions, in CI; formal-stop: the stop of one
-# session against the other session's updates, outside CI while it fails
+# session against the other session's updates, outside CI
 FORMAL_JOBS ?= 2
 .PHONY: formal formal-slot formal-stop
 formal:

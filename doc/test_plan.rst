@@ -752,11 +752,12 @@ Formal proofs
 (``FORMAL_JOBS``), and then ``make formal-slot``, the induction of the slot
 rule on ``npl_rrc_sched`` with ``npl_rrc_pick`` (``scripts/formal_slot.py``).
 All run at SESSIONS = 2. A task that is undecided, times out or ends in
-anything but a pass fails the target. ``make formal-slot`` passed its 93
-checks in 459 s of wall time with two jobs on a machine with a load of about
-14, and lists each check with its time in ``build/formal_slot/summary.txt``.
-The longest were the covers (153 s), the lead proof (60 s) and the round
-starts (up to 40 s).
+anything but a pass fails the target. ``make formal`` passed in 446 s of wall
+time with two jobs on a machine with a load of about 14, of which the prove
+task took 69 s and ``make formal-slot`` 374 s for its 120 checks. The slot
+run lists each check with its time in ``build/formal_slot/summary.txt``. The
+longest were the covers (92 s), the lead proof (28 s) and the first stage of
+an anchor (up to 24 s).
 
 .. list-table::
    :header-rows: 1
@@ -779,7 +780,7 @@ starts (up to 40 s).
        receive, both reached at cycle 18
    * - slot
      - ``npl_rrc_sched`` with ``npl_rrc_pick``
-     - induction of depth 1 over 89 assertions, base case depth 4
+     - induction of depth 1 over 116 assertions, base case depth 4
      - every transmission that the scheduler hands over lies inside its own
        slot: the frame from RMARKER less the lead to RMARKER plus the tail of
        its message falls between the slot start and the slot end, and the
@@ -816,10 +817,13 @@ lead and the STS part of the tail are the scheduler's registers, and the data
 part of the tail is computed from the message length in the wrapper.
 
 Invariants tie the scheduler to that grid: the copies of the session words,
-the SESS_START limits, the block and round starts, the slot start and the
-expected RMARKER during a planner pass, the planned times, and the hand-over
-of each session from one owner to the next (pending start, planner, outcome,
-plan, sequencer). Their names start with a group (ctl, cpy, grd, pln, txp,
+the steps of the start check during the first plan, the block and round
+starts with the sums of the next ones, an anchor in its two stages, the
+slot start and the expected RMARKER during a planner pass, the planned
+times, and the hand-over of each session from one owner to the next (pending
+start, planner, outcome, plan, sequencer). A session counts as checked from
+the end of its first plan, when the result of the start check is known.
+Their names start with a group (ctl, cpy, grd, pln, txp,
 txz, prp in this order). The script checks each assertion in its own solver
 call, an induction step in which the assertions before it are assumed in the
 same cycle and those after it in the cycle before. With the base case this is the
@@ -854,6 +858,10 @@ design manual (Slot plan).
        outcome per operation while it is busy, and an anchor only for a
        responder's POLL receive before its outcome
      - the sequencer and exchange are not part of the proof
+   * - the outcome that follows an anchor is NEXT
+     - the scheduler moves its grid three cycles after an anchor and takes
+       the next round and block starts from sums one cycle later, so it steps
+       a round or block correctly only after the move (design manual, Timing)
    * - a draw result comes only for a pending draw request, below its count,
        and an error only with a result
      - the AES client is not part of the proof
@@ -861,15 +869,16 @@ design manual (Slot plan).
 The lead proof discharges the assumption of the slot proof that the lead and
 STS tail hold still. The prove task asserts on ``npl_rrc`` that the sequencer
 holds a scheduled operation in the cycle after its hand-over, that an outcome
-comes only while it holds one, and that a draw result comes only for a
-pending request and below its count. Within its depth of 20 only the
-hand-over is reached, so the other two hold there without being exercised,
-and the anchor rule is not checked.
+comes only while it holds one, that the outcome after an anchor is NEXT, and
+that a draw result comes only for a pending request and below its count.
+Within its depth of 20 only the hand-over is reached, so the others hold
+there without being exercised, and the rule that an anchor comes only for a
+responder's POLL receive is not checked.
 
 ``make formal-stop`` (task stop_one, bounded, depth 12) asserts on the
-scheduler that a session which passed its SESS_START checks and was never
-stopped keeps running while the other session is stopped alone. It fails at
-cycle 5 on the current design (Known issues), so it stays outside CI.
+scheduler that a session which was started, was not refused by its start
+check and was never stopped keeps running while the other session is stopped
+alone. It passed in 12 s of wall time and is not part of ``make formal``.
 
 That the transmitter's frame lasts the lead plus the tail that the scheduler
 uses is not proved. The transmitter tests (``tx`` test_frame_formats and
