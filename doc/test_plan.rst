@@ -794,6 +794,21 @@ slot task had checked 30 steps without a failure after 16 minutes and has not
 yet completed its 34 steps in one run, so ``make formal-slot`` is not a
 passing target yet.
 
+Lint
+----
+
+``make lint`` reads each of the three builds three times: Verilator with
+``-Wall`` on the RTL alone, Verilator with ``-Wall`` on the RTL with every file
+of ``dv/checkers`` bound in, and slang with the same files and every warning
+raised to an error. The checkers' waivers are kept apart in
+``lint/checker_waivers.vlt``, each with its reason, so that the pass on the RTL
+alone keeps every rule. Every checker is bound to a module that ``npl_top``
+instantiates in all three builds, so every checker is elaborated in both passes
+that hold them. This was confirmed on the default build by adding a width
+error to the first module of each checker file in turn, which made the second
+Verilator pass fail on that file, and a read of an undeclared name, which made
+slang fail.
+
 Simulators and coverage
 -----------------------
 
