@@ -892,6 +892,15 @@ and branch coverage per folder of ``rtl/`` (``summary.txt``), the uncovered line
 (``uncovered_lines.txt``) and the annotated sources. A line counts when a
 statement block holds it, and a branch is each arm of an ``if``, each ``case``
 item and each side of a ``?:``. The instances of one module are added up.
+``rtl/top`` holds only instances and one continuous assignment, so Verilator
+counts no line or branch there, and the table lists it without figures. Its
+connections are exercised by the top-level benches, which also reach the reset
+synchronizer and the RAM wrapper of ``rtl/common`` in every unit.
+
+``make coverage`` stays outside ``.ci/run``. Its 38 models took about an hour to
+build with two jobs on a shared machine (``make -j2 coverage``). The runs took
+0.6 of the times of the same tests in ``dv/tests/test_times.txt``, over 3,255 s
+of Verilator runs.
 Exclusions are listed in ``scripts/coverage_exclusions.txt``, each with its
 reason:
 

@@ -126,6 +126,10 @@ def main():
 
     rows = [f"{'unit':8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}"]
     totals = [0, 0, 0, 0]
+    # a folder of only instances and continuous assignments has no points at all
+    folders = {path.parent.name for path in (ROOT / "rtl").glob("*/*.v")}
+    for unit in sorted(folders - set(lines) - set(branches)):
+        rows.append(f"{unit:8} {'no line or branch points':>44}")
     for unit in sorted(set(lines) | set(branches)):
         hit = sum(lines[unit].values())
         total = len(lines[unit])
