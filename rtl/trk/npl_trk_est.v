@@ -296,6 +296,9 @@ module npl_trk_est (
   reg signed [OFF_W_W-1:0] off_sum_w;
   reg [31:0] off_energy;
   reg signed [32:0] off_weight;
+  // The weight is extended from its own sign. A window whose noise outweighs its peak window
+  // turns the weight negative only at the last subtraction.
+  wire signed [32:0] off_weight_last = off_weight - {1'b0, mul_p[31:0]};
   reg off_decide;
   reg signed [ANG_W+3:0] off_fine_mean;
 
@@ -895,8 +898,8 @@ module npl_trk_est (
 
         ST_OFF_N3: begin
           off_sum_e  <= off_sum_e - {{(OFF_S_W - 32) {1'b0}}, mul_p[31:0]};
-          off_weight <= off_weight - {1'b0, mul_p[31:0]};
-          mul_a      <= {{(MUL_A_W - 33) {off_weight[32]}}, off_weight - {1'b0, mul_p[31:0]}};
+          off_weight <= off_weight_last;
+          mul_a      <= {{(MUL_A_W - 33) {off_weight_last[32]}}, off_weight_last};
           mul_b      <= {{(MUL_B_W - 10) {off_work_mid[9]}}, off_work_mid};
           resume     <= ST_OFF_W;
           state      <= ST_WAIT;

@@ -107,6 +107,8 @@ async def send_zk(bench, phase_turns, commit=0, amplitude=1.5e6, gap=64):
         # the later less the earlier half of a two-tap window, and a noise-window sum, both along z
         diff = timing["ratio"] * value
         noise = timing["noise"] * value * np.exp(0.7j)
+        if len(timing["sent"]) in timing.get("noisy", ()):
+            noise = timing["noisy"][len(timing["sent"])] * abs(value) * 1j
         words = [int(round(v)) for v in (value.real, value.imag, diff.real, diff.imag, noise.real, noise.imag)]
         dut.sfd_zk_diff_i.value = words[2] & 0x3FFFFF
         dut.sfd_zk_diff_q.value = words[3] & 0x3FFFFF
@@ -473,24 +475,27 @@ async def soft_reset_after_lock(dut):
     assert all(b == (a + 8) % bench.period for a, b in zip(taps, taps[1:]))
 
 
-def timing_model(block, first=True):
+def timing_model(block, first=True, drifts=None):
     """Correction of one block of the timing loop in 2^-8 sample, from the arithmetic of the design
-    manual, with the latched drift taken as zero. None when the block is too weak."""
+    manual, with the latched drift of each window in 2^-8 sample (zero unless given). None when the
+    block is too weak."""
     lead = max(abs(block[0][0]) | abs(block[0][1]), 1).bit_length() - 1
     shift = max(0, lead - 10)
+    drifts = drifts or [0] * len(block)
 
     def scaled(value):
         return max(-32768, min(32767, value >> shift))
 
-    sum_p = sum_z = sum_e = 0
-    for words in block:
+    sum_p = sum_z = sum_e = sum_w = 0
+    for words, drift in zip(block, drifts):
         zi, zq, di, dq, ni, nq = (scaled(v) for v in words)
         sum_p += zi * di + zq * dq
         sum_z += zi * zi + zq * zq
         sum_e += zi * zi + zq * zq - ni * ni - nq * nq
+        sum_w += (zi * zi + zq * zq - ni * ni - nq * nq) * drift
     if sum_e <= 0 or sum_e <= sum_z >> 3:
         return None
-    num = 140 * sum_p
+    num = 140 * sum_p + sum_w
     quotient = 1023 if abs(num) >= sum_e << 10 else abs(num) // sum_e
     x = -quotient if num < 0 else quotient
     # the loop holds the pulse a quarter sample early in the window
@@ -499,12 +504,12 @@ def timing_model(block, first=True):
     return max(-256, min(256, c))
 
 
-async def timing_run(dut, offset, noise=0.0):
+async def timing_run(dut, offset, noise=0.0, noisy=None):
     """Four fine-stage z_k whose window halves say the pulse lies offset samples from the window centre."""
     bench = TrkBench(dut)
     await bench.start()
     gen = rng()
-    bench.timing = {"ratio": 1.82 * offset, "noise": noise, "sent": []}
+    bench.timing = {"ratio": 1.82 * offset, "noise": noise, "noisy": noisy or {}, "sent": []}
     stream = Stream(bench, lambda n: 300 * np.exp(0.3j) + 0 * n)
     cocotb.start_soon(stream.run())
     first = []
@@ -555,4 +560,26 @@ async def timing_loop_weak_block(dut):
     """A block whose noise window holds as much energy as the peak window makes no correction."""
     bench, expected, count, last, slips = await timing_run(dut, 0.75, noise=1.0)
     assert expected is None and count == 0 and last is None, f"{count} corrections from a block without signal"
+    assert not slips, f"slips {slips}"
+
+
+@cocotb.test()
+async def timing_loop_noisy_window(dut):
+    """A second block in which one noise window holds more energy than its peak window, with the drift
+    latched after the first correction: the correction follows the model and does not saturate."""
+    skip = 2
+    noisy_index = skip + 5
+    bench, first, count, _, slips = await timing_run(dut, -0.3, noisy={noisy_index: 1.2})
+    assert first is not None and count == 2, f"{count} corrections, expected two"
+    block = bench.timing["sent"][skip + 4:skip + 7]
+    # each window of the second block pairs with the drift before or after the first correction
+    bounds = []
+    for mask in range(8):
+        drifts = [first if mask >> k & 1 else 0 for k in range(3)]
+        bounds.append(timing_model(block, first=False, drifts=drifts))
+    assert None not in bounds, "model block too weak"
+    low, high = min(bounds) >> 2, max(bounds) >> 2
+    last = signed(bench.status(3) >> 24, 8)
+    dut._log.info("second correction %d (2^-6 sample), model %d to %d", last, low, high)
+    assert low - 1 <= last <= high + 1, f"second correction {last} (2^-6 sample) outside the model's {low} to {high}"
     assert not slips, f"slips {slips}"
