@@ -11,7 +11,8 @@ module npl_trk_chk (
     input logic [9:0] trk_tap,
     input logic       trk_slip,
     input logic       trk_lock,
-    input logic       trk_ppm_vld
+    input logic       trk_ppm_vld,
+    input logic       trk_ppm_full
 );
 
   logic [9:0] last_tap;
@@ -71,6 +72,15 @@ module npl_trk_chk (
     @(posedge clk) disable iff (!rst_n || srst)
       trk_ppm_vld |=> !trk_ppm_vld);
 
+  // the full-fit flag changes only with an estimate, and nothing follows a full estimate in one receive
+  a_full_with_ppm : assert property (
+    @(posedge clk) disable iff (!rst_n || srst)
+      trk_ppm_full != $past(trk_ppm_full) |-> trk_ppm_vld || !trk_ppm_full);
+
+  a_full_last : assert property (
+    @(posedge clk) disable iff (!rst_n || srst)
+      trk_ppm_full && $past(trk_ppm_full) |-> !trk_ppm_vld);
+
 endmodule
 
 bind npl_trk npl_trk_chk u_npl_trk_chk (
@@ -86,5 +96,6 @@ bind npl_trk npl_trk_chk u_npl_trk_chk (
     .trk_tap    (trk_tap),
     .trk_slip   (trk_slip),
     .trk_lock   (trk_lock),
-    .trk_ppm_vld(trk_ppm_vld)
+    .trk_ppm_vld(trk_ppm_vld),
+    .trk_ppm_full(trk_ppm_full)
 );

@@ -1,4 +1,6 @@
 // word 0: estimator settings
+localparam NPL_TRK_FIT_MIN_LSB = 0;
+localparam NPL_TRK_FIT_MIN_W = 8;
 localparam NPL_TRK_FINE_D8 = 16;
 localparam NPL_TRK_FINE_PAIRS_LSB = 18;
 localparam NPL_TRK_FINE_PAIRS_W = 2;
@@ -28,7 +30,7 @@ localparam [NPL_CFG_BITS-1:0] NPL_TRK_CFG_RESET = {
   32'h0000_0000,
   32'h00FF_0080,
   32'h0000_0000,
-  32'h3128_0000
+  32'h3128_0028
 };
 
 // status word 0: ppm and flags, word 1: oscillator frequency, word 2: fit, word 3: trim and buffer

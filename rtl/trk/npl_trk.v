@@ -40,6 +40,7 @@ module npl_trk (
     trk_lock,
     trk_ppm_vld,
     trk_ppm,
+    trk_ppm_full,
     trk_trim,
     trk_stat
 );
@@ -91,6 +92,7 @@ module npl_trk (
   output wire trk_lock;
   output wire trk_ppm_vld;
   output wire [NPL_PPM_W-1:0] trk_ppm;
+  output wire trk_ppm_full;
   output wire [NPL_TRIM_W-1:0] trk_trim;
   output wire [NPL_STS_BITS-1:0] trk_stat;
 
@@ -105,6 +107,7 @@ module npl_trk (
   wire [          3:0] zk_skip = cfg[NPL_TRK_ZK_SKIP_LSB+:NPL_TRK_ZK_SKIP_W];
   wire [          3:0] lead = cfg[NPL_TRK_LEAD_LSB+:NPL_TRK_LEAD_W];
   wire                 ls_en = cfg[NPL_TRK_LS_EN];
+  wire [          7:0] fit_min = cfg[NPL_TRK_FIT_MIN_LSB+:NPL_TRK_FIT_MIN_W];
   wire                 slip_en = cfg[NPL_TRK_SLIP_EN];
   wire [   FREQ_W-1:0] freq_init = cfg[NPL_TRK_FREQ_INIT_LSB+:NPL_TRK_FREQ_W];
   wire [          7:0] trim_value = cfg[NPL_TRK_TRIM_VALUE_LSB+:8];
@@ -177,6 +180,7 @@ module npl_trk (
       .zk_skip        (zk_skip),
       .lead           (lead),
       .ls_en          (ls_en),
+      .fit_min        (fit_min),
       .freq_init      (freq_init),
       .trim_gain      (trim_gain),
       .acq_det        (acq_det),
@@ -206,6 +210,7 @@ module npl_trk (
       .lock_pulse     (trk_lock),
       .ppm_vld        (trk_ppm_vld),
       .ppm            (trk_ppm),
+      .ppm_full       (trk_ppm_full),
       .drift_rate     (drift_rate),
       .adjust_vld     (adjust_vld),
       .adjust         (adjust),

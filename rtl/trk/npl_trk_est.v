@@ -13,6 +13,7 @@ module npl_trk_est (
     input  wire [ 3:0] zk_skip,
     input  wire [ 3:0] lead,
     input  wire        ls_en,
+    input  wire [ 7:0] fit_min,
     input  wire [23:0] freq_init,
     input  wire [15:0] trim_gain,
     input  wire        acq_det,
@@ -42,6 +43,7 @@ module npl_trk_est (
     output reg         lock_pulse,
     output reg         ppm_vld,
     output reg  [15:0] ppm,
+    output reg         ppm_full,
     output reg  [41:0] drift_rate,
     output reg         adjust_vld,
     output reg  [41:0] adjust,
@@ -261,6 +263,7 @@ module npl_trk_est (
   reg signed [MUL_A_W-1:0] slope;
   reg signed [23:0] freq_step;
   reg from_fit;
+  wire fit_full = from_fit && (fit_count >= {1'b0, fit_min});
 
   // sample timing loop: blocks of four z_k, each giving the offset of the pulse from the window centre
   localparam OFF_W = 16;
@@ -517,6 +520,7 @@ module npl_trk_est (
       lock_pulse     <= 1'b0;
       ppm_vld        <= 1'b0;
       ppm            <= 16'd0;
+      ppm_full       <= 1'b0;
       drift_rate     <= 42'd0;
       adjust_vld     <= 1'b0;
       adjust         <= 42'd0;
@@ -576,6 +580,7 @@ module npl_trk_est (
       lock_req    <= 1'b0;
       lock_pulse  <= 1'b0;
       ppm_vld     <= 1'b0;
+      ppm_full    <= 1'b0;
       drift_rate  <= 42'd0;
       adjust_vld  <= 1'b0;
       div_run     <= 1'b0;
@@ -1127,10 +1132,12 @@ module npl_trk_est (
           state      <= ST_WAIT;
         end
 
+        // only an estimate from a fit of at least FIT_MIN z_k counts as full and moves the trim
         ST_PPM_SET: begin
-          ppm     <= ppm_over ? {product[PROD_W-1], {15{~product[PROD_W-1]}}} : product[15:0];
-          ppm_vld <= 1'b1;
-          if (from_fit) begin
+          ppm      <= ppm_over ? {product[PROD_W-1], {15{~product[PROD_W-1]}}} : product[15:0];
+          ppm_vld  <= 1'b1;
+          ppm_full <= fit_full;
+          if (fit_full) begin
             mul_a     <= {{(MUL_A_W - 16) {product[15]}}, product[15:0]};
             mul_b     <= {{2{trim_gain[15]}}, trim_gain};
             mul_shift <= 6'd16;

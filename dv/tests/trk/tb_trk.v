@@ -39,6 +39,7 @@ module tb_trk #(
     output wire         trk_lock,
     output wire         trk_ppm_vld,
     output wire [ 15:0] trk_ppm,
+    output wire         trk_ppm_full,
     output wire [  7:0] trk_trim,
     output wire [127:0] trk_stat,
     input  wire         atan_start,
@@ -90,6 +91,7 @@ module tb_trk #(
       .trk_lock      (trk_lock),
       .trk_ppm_vld   (trk_ppm_vld),
       .trk_ppm       (trk_ppm),
+      .trk_ppm_full  (trk_ppm_full),
       .trk_trim      (trk_trim),
       .trk_stat      (trk_stat)
   );

@@ -232,12 +232,12 @@ async def nco_derotation(dut):
         assert second == (first + 8) % bench.period, "grid does not run freely"
 
 
-async def fit_run(dut, ppm, commit_share, count):
+async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, **config):
     """Lock, then accumulation z_k from the carrier model with a share of them committed, and the SFD.
     The fit takes the fine-stage angles, moved onto the line of the fine frequency, and the committed
     symbols, each at its symbol index since the coarse step."""
     bench = TrkBench(dut)
-    await bench.start()
+    await bench.start(**config)
     gen = rng()
     freq_true = carrier_for_ppm(ppm) + 2.5e-6
     stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
@@ -248,6 +248,7 @@ async def fit_run(dut, ppm, commit_share, count):
     assert abs(coarse - freq_true * 2**32) < 4 * 0.01 / (2 * np.pi) / bench.period * 2**32, "coarse frequency"
     assert abs(fine - freq_true * 2**32) < 4000, "fine frequency"
     assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(fine)
+    assert not dut.trk_ppm_full.value, "fine estimate flagged as a full fit"
     skip = bench.config["zk_skip"]
     fed = list(range(len(bench.sent)))[skip:][-8:]
 
@@ -269,6 +270,8 @@ async def fit_run(dut, ppm, commit_share, count):
         await bench.tick()
     assert step is not None, "no phase step after the fit"
     assert await wait_for(bench, dut.trk_ppm_vld, 300), "no ppm after the fit"
+    full = bool(dut.trk_ppm_full.value)
+    trim_before = bench.status(3) >> 16 & 0xFF
     await bench.tick(5)
 
     # the fitted phases lie on the line of the fine frequency, with their own noise
@@ -287,9 +290,11 @@ async def fit_run(dut, ppm, commit_share, count):
     dut._log.info("oscillator step %d, expected %.1f, error against the carrier %.1f", after - fine, expected_step,
                   after - freq_true * 2**32)
     assert abs((after - fine) - expected_step) < 3
-    assert abs(after - freq_true * 2**32) < 300, "oscillator off the carrier after the fit"
+    assert abs(after - freq_true * 2**32) < carrier_tolerance, "oscillator off the carrier after the fit"
     assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(after)
     assert bench.status(3) & 0x1FF == len(fitted)
+    assert full == (len(fitted) >= bench.config["fit_min"]), f"full-fit flag {full} for {len(fitted)} fitted z_k"
+    return bench, len(fitted), full, trim_before
 
 
 @cocotb.test()
@@ -303,6 +308,32 @@ async def fit_and_ppm(dut):
 async def fit_with_skipped_symbols(dut):
     """The same with about a third of the accumulation symbols not committed."""
     await fit_run(dut, -17.0, 0.7, 48)
+
+
+@cocotb.test()
+async def fit_below_minimum(dut):
+    """A fit of one z_k under FIT_MIN reports its estimate without the full-fit flag and leaves the trim."""
+    bench = TrkBench(dut)
+    minimum = bench.config["fit_min"]
+    bench, fitted, full, trim_before = await fit_run(dut, 11.0, 1.0, minimum - 9, carrier_tolerance=1000,
+                                                    trim_auto=1, trim_gain=0x0100)
+    assert fitted == minimum - 1 and not full, f"{fitted} fitted z_k, flag {full}"
+    dut.sfd_phase.value = PH_IDLE
+    await bench.tick(5)
+    assert bench.status(3) >> 16 & 0xFF == trim_before == 128, "trim moved by an estimate without a full fit"
+
+
+@cocotb.test()
+async def fit_at_minimum(dut):
+    """A fit of exactly FIT_MIN z_k is a full fit, and the automatic trim takes it."""
+    bench = TrkBench(dut)
+    minimum = bench.config["fit_min"]
+    bench, fitted, full, trim_before = await fit_run(dut, 11.0, 1.0, minimum - 8, carrier_tolerance=1000,
+                                                    trim_auto=1, trim_gain=0x0100)
+    assert fitted == minimum and full, f"{fitted} fitted z_k, flag {full}"
+    dut.sfd_phase.value = PH_IDLE
+    await bench.tick(5)
+    assert bench.status(3) >> 16 & 0xFF != 128, "full fit left the trim"
 
 
 async def coarse_branch_run(dut, ppm, quarter_turns, expected_turns):
@@ -531,8 +562,8 @@ async def timing_run(dut, offset, noise=0.0, noisy=None):
     count = bench.status(0) >> 20 & 0xF
     last = first[0] if first else None
     slips = [(i, w["dir"]) for i, w in enumerate(stream.words) if w["slip"]]
-    dut._log.info("offset %+.2f: expected correction %s (2^-8 sample), status %d corrections, last %d (2^-6), "
-                  "slips %s", offset, expected, count, last, slips)
+    dut._log.info("offset %+.2f: expected correction %s (2^-8 sample), status %d corrections, last %s (2^-6), "
+                  "slips %s", offset, expected, count, "none" if last is None else last, slips)
     return bench, expected, count, last, slips
 
 

@@ -13,6 +13,7 @@ CMD_TRIM_LOAD = 6
 
 # configuration fields: (bit position, width)
 FIELDS = {
+    "fit_min": (0, 8),
     "fine_d8": (16, 1),
     "fine_pairs_log2": (18, 2),
     "zk_skip": (20, 4),
@@ -28,6 +29,7 @@ FIELDS = {
 }
 
 DEFAULTS = {
+    "fit_min": 40,
     "fine_pairs_log2": 2,
     "zk_skip": 2,
     "lead": 1,
