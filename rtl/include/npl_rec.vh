@@ -25,6 +25,7 @@ localparam NPL_RX_FLAG_NLOS = 10;
 localparam NPL_RX_FLAG_MPATH = 11;
 localparam NPL_RX_FLAG_CLIP = 12;
 localparam NPL_RX_FLAG_PHR_ERR = 13;
+localparam NPL_RX_FLAG_FIT_FULL = 14;
 localparam NPL_RX_PPM_LSB = 16;
 
 // fp word: first-path tap, fraction, peak tap

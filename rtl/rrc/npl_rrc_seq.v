@@ -30,6 +30,7 @@ module npl_rrc_seq #(
     input  wire [        39:0] sfd_ts,
     input  wire                trk_ppm_vld,
     input  wire [        15:0] trk_ppm,
+    input  wire                trk_ppm_full,
     input  wire                fp_done,
     input  wire                fp_bank,
     input  wire [         9:0] fp_tap,
@@ -153,6 +154,7 @@ module npl_rrc_seq #(
   // frame results
   reg [NPL_TS_W-1:0] res_ts;
   reg [NPL_PPM_W-1:0] res_ppm;
+  reg res_ppm_full;
   reg [NPL_TAP_W-1:0] res_fp_tap;
   reg [NPL_FRAC_W-1:0] res_fp_frac;
   reg [NPL_TAP_W-1:0] res_peak_tap;
@@ -243,7 +245,8 @@ module npl_rrc_seq #(
   };
   wire [31:0] word_ts_hi = {
     res_ppm,
-    2'd0,
+    1'b0,
+    res_ppm_full,
     end_phr_err,
     res_clip,
     res_mpath,
@@ -538,6 +541,7 @@ module npl_rrc_seq #(
     if (!rst_n) begin
       res_ts <= {NPL_TS_W{1'b0}};
       res_ppm <= {NPL_PPM_W{1'b0}};
+      res_ppm_full <= 1'b0;
       res_fp_tap <= {NPL_TAP_W{1'b0}};
       res_fp_frac <= {NPL_FRAC_W{1'b0}};
       res_peak_tap <= {NPL_TAP_W{1'b0}};
@@ -558,6 +562,7 @@ module npl_rrc_seq #(
     end else if (state == ST_IDLE) begin
       res_ts <= {NPL_TS_W{1'b0}};
       res_ppm <= {NPL_PPM_W{1'b0}};
+      res_ppm_full <= 1'b0;
       res_fp_tap <= {NPL_TAP_W{1'b0}};
       res_fp_frac <= {NPL_FRAC_W{1'b0}};
       res_peak_tap <= {NPL_TAP_W{1'b0}};
@@ -581,6 +586,7 @@ module npl_rrc_seq #(
       end
       if (trk_ppm_vld) begin
         res_ppm <= trk_ppm;
+        res_ppm_full <= trk_ppm_full;
       end
       if (fp_done & (fp_bank == NPL_BANK_PRE)) begin
         res_fp_tap <= fp_tap;

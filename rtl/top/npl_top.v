@@ -79,6 +79,7 @@ module npl_top #(
   wire                                       trk_lock;
   wire                                       trk_ppm_vld;
   wire [NPL_PPM_W-1:0]                       trk_ppm;
+  wire                                       trk_ppm_full;
   wire [NPL_STS_BITS-1:0]                    trk_stat;
 
   // acquisition and matched filter
@@ -324,6 +325,7 @@ module npl_top #(
       .trk_lock       (trk_lock),
       .trk_ppm_vld    (trk_ppm_vld),
       .trk_ppm        (trk_ppm),
+      .trk_ppm_full   (trk_ppm_full),
       .trk_trim       (xtal_trim),
       .trk_stat       (trk_stat)
   );
@@ -644,6 +646,7 @@ module npl_top #(
       .sfd_ts             (sfd_ts),
       .trk_ppm_vld        (trk_ppm_vld),
       .trk_ppm            (trk_ppm),
+      .trk_ppm_full       (trk_ppm_full),
       .fp_done            (fp_done),
       .fp_bank            (fp_bank),
       .fp_tap             (fp_tap),

@@ -80,6 +80,10 @@ class RxRecord:
         return self.flag(DEFS.RX_FLAG_PHR_ERR)
 
     @property
+    def fit_full(self):
+        return self.flag(DEFS.RX_FLAG_FIT_FULL)
+
+    @property
     def ppm_raw(self):
         return signed(self.word(DEFS.RX_W_TS_HI) >> DEFS.RX_PPM_LSB, DEFS.PPM_W)
 

@@ -214,7 +214,7 @@ class RrcBench:
         dut.sfd_systime.value = self.now
         for name in [
             "sfd_phase", "sfd_rx_end", "sfd_rx_status", "sfd_ts_vld", "sfd_ts",
-            "trk_ppm_vld", "trk_ppm", "fp_done", "fp_bank", "fp_tap", "fp_frac",
+            "trk_ppm_vld", "trk_ppm", "trk_ppm_full", "fp_done", "fp_bank", "fp_tap", "fp_frac",
             "fp_peak_tap", "fp_fp_pow", "fp_peak_pow", "fp_noise", "fp_mpath", "fp_nlos",
             "sts_chk_done", "sts_fail", "sts_fp_delta", "pay_rx_phr_vld", "pay_rx_phr",
             "pay_rx_phr_ok", "pay_rx_done", "pay_rx_crc_ok", "pay_rx_len", "pay_rx_rdata",
