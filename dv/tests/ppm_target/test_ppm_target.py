@@ -36,7 +36,7 @@ RX_TIMEOUT_CYCLES = 12000
 LONGEST_DATA_CYCLES = 16 * (44 + 2 * (8 * 127 + 16 + 6))
 DEPTH = 16384
 
-FIELDS = Defs(("npl_defs.vh", "npl_regs.vh", "npl_sfd_regs.vh"))
+FIELDS = Defs(("npl_defs.vh", "npl_regs.vh", "npl_sfd_regs.vh", "npl_trk_regs.vh"))
 
 # At -10 dB per pulse the noise in an empty SFD symbol reaches a quarter of the mean symbol
 # energy on about one symbol in five, so two SFD symbols may differ from the pattern.
@@ -171,6 +171,29 @@ async def trace(bench, name, signal):
         bench.dut._log.info("  %s at symbol %.1f", name, cycles / (127 * 4 / LANES))
 
 
+# The full-fit flag of a record is expected from the lock time. A fit takes up to 8 fine-stage z_k and
+# every committed symbol from the lock to the SFD, so a lock this many symbols or more before the end of a
+# 64-symbol preamble must give a full fit, and one this many or fewer must not. Locks in between depend
+# on how many symbols were classified 0 and are not checked.
+FIT_SURE_MARGIN = 6
+
+
+class LockWatch:
+    """Time of the last lock of the receive in progress, in preamble symbols from the start of the frame."""
+
+    def __init__(self, bench, signal):
+        self.bench = bench
+        self.signal = signal
+        self.symbol = None
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.signal)
+            cycles = (get_sim_time("ns") - self.bench.start_ns) / 16.0 - self.bench.lead / LANES
+            self.symbol = cycles / (127 * 4 / LANES)
+
+
 @cocotb.test(timeout_time=4000, timeout_unit="sec")
 async def clock_offset_target(dut):
     """Clock-offset error over a 64-symbol preamble at -10 dB per pulse, random offset in
@@ -185,13 +208,20 @@ async def clock_offset_target(dut):
                              ("evaluation", top.u_acq.u_eval.eval_done),
                              ("found", top.u_acq.u_eval.found)):
             cocotb.start_soon(trace(bench, name, signal))
+    tracker = await bench.device.apb.read(DEFS.UNIT_BASE + DEFS.UNIT_TRK * DEFS.UNIT_STRIDE)
+    assert tracker >> FIELDS.TRK_LS_EN & 1, "the least-squares fit is off"
+    fit_min = (tracker >> FIELDS.TRK_FIT_MIN_LSB) & ((1 << FIELDS.TRK_FIT_MIN_W) - 1)
+    watch = LockWatch(bench, dut.u_b.trk_lock)
     errors = []
+    full_errors = []
     lost = []
     hung = []
+    wrong_flags = []
     for trial in range(TRIALS):
         ppm = float(bench.gen.uniform(-PPM_MAX, PPM_MAX))
         config = bench.frame_config()
         i, q = bench.samples(frame.build_chips(config).chips, ppm)
+        watch.symbol = None
         record, stuck = await bench.receive(i, q)
         if stuck is not None:
             hung.append((trial, ppm))
@@ -205,19 +235,33 @@ async def clock_offset_target(dut):
             dut._log.info("trial %d at %+.3f ppm: %s record without a ppm estimate (trk status %#010x, "
                           "sfd status %#010x)", trial, ppm, record.status_name, tracker, receiver)
             continue
-        estimate = RxRecord(record).ppm_raw * PPM_LSB
+        rx = RxRecord(record)
+        estimate = rx.ppm_raw * PPM_LSB
         errors.append(estimate - ppm)
+        if rx.fit_full:
+            full_errors.append(estimate - ppm)
+        # symbols from the lock to the end of the preamble, less the fine stage that the fit also takes
+        left = None if watch.symbol is None else PREAMBLE_SYMBOLS - watch.symbol
+        if left is not None and (left >= fit_min + FIT_SURE_MARGIN and not rx.fit_full or
+                                 left <= fit_min - 8 - FIT_SURE_MARGIN and rx.fit_full):
+            wrong_flags.append((trial, round(left, 1), rx.fit_full))
         classes = await bench.device.read_status(DEFS.UNIT_SFD, 3)
-        dut._log.info("trial %d: true %+.4f ppm, estimate %+.4f ppm, error %+.4f ppm, status %s, symbols "
-                      "classified %d +1, %d -1, %d 0", trial, ppm, estimate, estimate - ppm, record.status_name,
-                      classes & 0xFF, (classes >> 8) & 0xFF, (classes >> 16) & 0xFF)
+        dut._log.info("trial %d: true %+.4f ppm, estimate %+.4f ppm, error %+.4f ppm, status %s, %s, lock %.1f "
+                      "symbols before the SFD, symbols classified %d +1, %d -1, %d 0", trial, ppm, estimate,
+                      estimate - ppm, record.status_name, "full fit" if rx.fit_full else "no full fit",
+                      float("nan") if left is None else left, classes & 0xFF, (classes >> 8) & 0xFF,
+                      (classes >> 16) & 0xFF)
 
     errors = np.array(errors)
     rms = float(np.sqrt(np.mean(errors**2))) if len(errors) else float("nan")
     dut._log.info("clock offset error %.4f ppm rms over %d frames (mean %+.4f, standard deviation %.4f, "
                   "largest %.4f), %d frames without an estimate, %d receives without a record", rms, len(errors),
                   float(np.mean(errors)), float(np.std(errors)), float(np.max(np.abs(errors))), len(lost), len(hung))
+    full_rms = float(np.sqrt(np.mean(np.square(full_errors)))) if full_errors else float("nan")
+    dut._log.info("%d of %d frames without the full-fit flag; over the %d flagged full, %.4f ppm rms", 
+                  len(errors) - len(full_errors), len(errors), len(full_errors), full_rms)
     bound = TARGET_PPM if FULL else reduced_bound(max(len(errors), 1))
+    assert not wrong_flags, f"full-fit flag against the lock time (trial, symbols left, flag): {wrong_flags}"
     assert not lost and not hung and rms < bound, (
         f"clock offset error {rms:.4f} ppm rms over {len(errors)} frames against a bound of {bound:.3f} ppm, "
         f"{len(lost)} of {TRIALS} frames without an estimate, {len(hung)} receives without a record")
