@@ -224,6 +224,10 @@ Streams between units
      - lock, slips, samples held in the realigner, peak tap of the grid and
        the clock offset
    * - trk
+     - rrc
+     - ``trk_ppm_vld``, ``trk_ppm``, ``trk_ppm_full``
+     - clock offset, and whether it comes from a fit of at least FIT_MIN z_k
+   * - trk
      - pay
      - ``trk_slip``, ``trk_slip_dir``, ``trk_drift_rate``
      - slips and the drift that the realigner adds every cycle (2^-40
@@ -758,6 +762,29 @@ the residual slope and the phase drift from the centre of the fit (Sx / N) to
 the extrapolation point (the index of the last SFD symbol plus LEAD), but not
 the mean phase, so the STS and
 data keep the phase of the preamble CIR from which the rake weights are taken.
+
+Full fit. The fit is a straight line, and the clock offset comes from its
+slope alone, so its error is that of a straight-line slope. Each fitted z_k is
+the phase of a different symbol, the fine-stage angles included, and N counts
+them. The fit needs N of 3 or more, and with fewer the fine estimate stays in
+``trk_ppm``. An estimate is full when N is at least FIT_MIN, and only then is
+``trk_ppm_full`` high with ``trk_ppm_vld`` and the automatic trim stepped. The
+coarse and fine estimates and a shorter fit carry it low, and so does every
+estimate while LS_EN is low. LS_EN and FIT_MIN are read at SFD detection, so
+the host must not write them during a receive.
+
+With a phase error of sigma rad on one z_k, the slope of N consecutive
+symbols is off by sigma sqrt(12 / (N (N^2 - 1))) rad a symbol. One radian a
+symbol is 24.1 ppm for P = 508 on channel 5 (1,017.6 ns symbols at
+6489.6 MHz), 24.7 ppm for P = 496 and 19.6 ppm at P = 508 on channel 9. The
+reduced clock-offset bench gave 0.062 ppm rms over 85 frames whose fits held
+about 48 z_k (``make test-ppm_target``, clock_offset_target, 15 frames for
+each NPL_PPM_TARGET_SEED of 100 to 600), which is a sigma of 0.25 rad with
+every other error of the chain included. The reset FIT_MIN of 40 then gives
+0.083 ppm for the shortest full fit at P = 508 on channel 5 and 0.085 ppm at
+P = 496. A length-31 code has 6 dB less signal and twice the sigma, so no fit
+within a 64-symbol preamble meets the specification's figure at -10 dB, and
+a format other than the default needs its own FIT_MIN.
 
 Loss of signal. In ACCUM the SFD unit sums, over blocks of 16 symbols, the
 energy of the peak window and that of a noise window of the same width half a

@@ -523,6 +523,12 @@ Tracker block (unit 1)
      - Reset
      - Content
    * - 0
+     - [7:0]
+     - FIT_MIN
+     - 40
+     - fitted z_k that make a full fit (``trk_ppm_full``, record flag
+       FIT_FULL, automatic trim)
+   * - 0
      - [16]
      - FINE_D8
      - 0
@@ -1511,8 +1517,8 @@ AUTH_FAIL.
      - [7:0]
      - receive timestamp [39:32]
    * - 1
-     - [8], [9], [10], [11], [12], [13]
-     - flags STS_FAIL, CRC_ERR, NLOS, MPATH, CLIP, PHR_ERR
+     - [8], [9], [10], [11], [12], [13], [14]
+     - flags STS_FAIL, CRC_ERR, NLOS, MPATH, CLIP, PHR_ERR, FIT_FULL
    * - 1
      - [31:16]
      - clock offset estimate (``trk_ppm``)
@@ -1532,6 +1538,18 @@ AUTH_FAIL.
      - [31:0]
      - payload, ceil(length / 4) words, byte 4 w + b in bits [8 b + 7 : 8 b]
        of word 6 + w
+
+FIT_FULL is set when the clock-offset estimate in [31:16] comes from the
+least-squares fit of at least FIT_MIN z_k (tracker register), and clear for
+the coarse or fine estimate and for a shorter fit. The round controller takes
+``trk_ppm`` and ``trk_ppm_full`` together on every ``trk_ppm_vld`` of the
+operation and clears both when it is idle, so the flag always belongs to the
+estimate beside it. The fit at SFD detection is the last ``trk_ppm_vld`` of a
+receive. Only an estimate with FIT_FULL is held to the specification's
+clock-offset figure, and host software should trim the crystal only from such
+records. Frames with a 16-symbol preamble never reach FIT_MIN with the reset
+settings, so their records never have the flag. No other record is computed
+from the estimate.
 
 The CRC is not part of the payload words. Words 2 to 4 hold the preamble-bank
 first path and the STS check result. An RX record is at most
