@@ -166,6 +166,14 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        index since the coarse step, phase step, final frequency against the
        carrier
      - a third of the accumulation symbols not committed
+   * - full fit
+     - ``trk.fit_below_minimum``, ``trk.fit_at_minimum``,
+       ``ppm_target.clock_offset_target``
+     - ``trk_ppm_full`` low on the fine estimate and on a fit of FIT_MIN - 1
+       z_k, high on a fit of FIT_MIN, the automatic trim moved only by the
+       full fit; at the top, FIT_FULL of every record against the lock time
+       of its frame
+     - one z_k either side of FIT_MIN
    * - coarse branch
      - ``trk.coarse_branch_range_check``, ``_negative``,
        ``coarse_branch_at_80ppm_kept``
@@ -174,12 +182,15 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - both signs
    * - sample timing
      - ``trk.timing_loop_late_pulse``, ``timing_loop_early_pulse``,
-       ``timing_loop_weak_block``
+       ``timing_loop_weak_block``, ``timing_loop_noisy_window``
      - window halves that put the pulse 0.75 sample late and 0.3 sample early:
        the first correction against the arithmetic of the design manual, one
        drop for the late pulse and none for the early one, no correction from
-       a block whose noise window holds the peak-window energy
-     - a correction that slips, one that does not, a weak block
+       a block whose noise window holds the peak-window energy, and a second
+       block with a nonzero latched drift in which one noise window outweighs
+       its peak window
+     - a correction that slips, one that does not, a weak block, a negative
+       window weight
    * - long symbols at the offset corner
      - ``ppm_target.long_symbol_lock``,
        ``top_review.rx_long_symbols_fast_tx``, ``_slow_tx``
