@@ -637,9 +637,10 @@ module npl_trk_est (
         zk_hold_nq     <= zk_noise_q;
         zk_hold_use    <= zk_split && !window_slip;
       end
+      // the last SFD symbol is the newest z_k, whose index the counter may have passed already
       if (sfd_det && mode == MODE_ACCUM) begin
         sfd_pending <= 1'b1;
-        sfd_index   <= symbol_index;
+        sfd_index   <= zk_vld ? symbol_index : symbol_index - {{(X_W - 1) {1'b0}}, 1'b1};
       end
 
       if (div_run) begin
@@ -831,7 +832,8 @@ module npl_trk_est (
                 fit_angle <= atan_angle;
                 fit_x     <= zk_index;
               end
-              if (zk_was_commit) begin
+              // The SFD decision comes after the last SFD symbol was committed, so that symbol leaves the fit.
+              if (zk_was_commit && !(sfd_pending && zk_index == sfd_index)) begin
                 state <= ST_FIT_ADD;
               end
             end

@@ -133,12 +133,12 @@ def carrier_phase(bench, freq_true, phase0, time):
     return phase0 + freq_true * time - bench.nco_phase[min(cycle, len(bench.nco_phase) - 1)]
 
 
-async def send_carrier_zk(bench, freq_true, phase0, gen, noise, commit=0):
+async def send_carrier_zk(bench, freq_true, phase0, gen, noise, commit=0, gap=64):
     """A z_k built from the carrier model, recorded with its window time and noise."""
     time = window_time(bench)
     error = gen.normal(0, noise)
     bench.sent.append({"time": time, "noise": error, "commit": commit})
-    await send_zk(bench, carrier_phase(bench, freq_true, phase0, time) + error, commit=commit)
+    await send_zk(bench, carrier_phase(bench, freq_true, phase0, time) + error, commit=commit, gap=gap)
 
 
 async def wait_for(bench, signal, limit):
@@ -232,7 +232,7 @@ async def nco_derotation(dut):
         assert second == (first + 8) % bench.period, "grid does not run freely"
 
 
-async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, **config):
+async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, sfd_gap=64, **config):
     """Lock, then accumulation z_k from the carrier model with a share of them committed, and the SFD.
     The fit takes the fine-stage angles, moved onto the line of the fine frequency, and the committed
     symbols, each at its symbol index since the coarse step."""
@@ -256,9 +256,10 @@ async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, **config
     for _ in range(skip):
         await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1)
     for symbol in range(count):
-        commit = int(symbol < 3 or gen.random() < commit_share)
-        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=commit)
-    sfd_index = len(bench.sent)
+        commit = int(symbol < 3 or symbol == count - 1 or gen.random() < commit_share)
+        gap = sfd_gap if symbol == count - 1 else 64
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=commit, gap=gap)
+    sfd_index = len(bench.sent) - 1
     dut.sfd_sfd_det.value = 1
     await bench.tick()
     dut.sfd_sfd_det.value = 0
@@ -276,6 +277,9 @@ async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, **config
 
     # the fitted phases lie on the line of the fine frequency, with their own noise
     fitted = fed + [n for n in range(len(fed) and fed[-1] + 1 + skip, len(bench.sent)) if bench.sent[n]["commit"]]
+    # an SFD decision that follows its last symbol within the z_k processing drops that symbol from the fit
+    if sfd_gap < 8:
+        fitted = fitted[:-1]
     indices = np.array(fitted)
     phases = np.array([(freq_true - fine / 2**32) * bench.sent[n]["time"] + bench.sent[n]["noise"] for n in fitted])
     fit_slope, _ = np.polyfit(indices, phases, 1)
@@ -308,6 +312,12 @@ async def fit_and_ppm(dut):
 async def fit_with_skipped_symbols(dut):
     """The same with about a third of the accumulation symbols not committed."""
     await fit_run(dut, -17.0, 0.7, 48)
+
+
+@cocotb.test()
+async def fit_without_last_sfd_symbol(dut):
+    """The SFD decision 4 cycles after a committed last SFD symbol: that symbol stays out of the fit."""
+    await fit_run(dut, 23.0, 1.0, 40, sfd_gap=4)
 
 
 @cocotb.test()
