@@ -11,6 +11,8 @@ localparam NPL_SFD_ZERO_SHIFT_LSB = 40;
 localparam NPL_SFD_ZERO_SHIFT_W = 4;
 localparam NPL_SFD_MAX_ERR_LSB = 44;
 localparam NPL_SFD_MAX_ERR_W = 2;
+localparam NPL_SFD_SOFT_K_LSB = 48;
+localparam NPL_SFD_SOFT_K_W = 4;
 
 // config word 2: receive datapath latency in ticks
 localparam NPL_SFD_RX_LAT_LSB = 64;
@@ -24,7 +26,8 @@ localparam [NPL_CFG_BITS-1:0] NPL_SFD_CFG_RESET = {
   128'd0,
   32'd0,
   32'd16384,
-  16'd0,
+  12'd0,
+  4'd12,
   2'd0,
   2'd0,
   4'd2,

@@ -141,6 +141,7 @@ module npl_sfd #(
   wire [NPL_SFD_TIMEOUT_W-1:0] cfg_timeout = cfg[NPL_SFD_TIMEOUT_LSB+:NPL_SFD_TIMEOUT_W];
   wire [NPL_SFD_ZERO_SHIFT_W-1:0] cfg_zero_shift = cfg[NPL_SFD_ZERO_SHIFT_LSB+:NPL_SFD_ZERO_SHIFT_W];
   wire [NPL_SFD_MAX_ERR_W-1:0] cfg_max_err = cfg[NPL_SFD_MAX_ERR_LSB+:NPL_SFD_MAX_ERR_W];
+  wire [NPL_SFD_SOFT_K_W-1:0] cfg_soft_k = cfg[NPL_SFD_SOFT_K_LSB+:NPL_SFD_SOFT_K_W];
   wire [NPL_SFD_RX_LAT_W-1:0] cfg_rx_lat = cfg[NPL_SFD_RX_LAT_LSB+:NPL_SFD_RX_LAT_W];
   wire [NPL_SFD_ANT_DELAY_W-1:0] cfg_ant_delay = cfg[NPL_SFD_ANT_DELAY_LSB+:NPL_SFD_ANT_DELAY_W];
   wire [NPL_FRM_K_W-1:0] frm_k = cfg_frm[NPL_FRM_K_LSB+:NPL_FRM_K_W];
@@ -591,7 +592,6 @@ module npl_sfd #(
   reg [7:0] acc_syms;
   reg [7:0] commits;
   reg [4:0] hist_count;
-  reg [2*NPL_SFD_MAX-1:0] hist;
   reg [7:0] count_pos;
   reg [7:0] count_neg;
   reg [7:0] count_zero;
@@ -660,25 +660,205 @@ module npl_sfd #(
     else sym_class = NPL_CLASS_NEG;
   end
 
-  // pattern match with the new class at the front of the history
-  wire [2*NPL_SFD_MAX-1:0] hist_n = {hist[2*NPL_SFD_MAX-3:0], sym_class};
-  reg [4:0] mismatches;
-  reg [3:0] position;
-  integer entry;
+  wire classify = done_s4 && in_accum && !skipping;
+  wire commit_now = classify && (sym_class == NPL_CLASS_POS);
 
-  always @(*) begin
-    mismatches = 5'd0;
-    position   = 4'd0;
-    for (entry = 0; entry < NPL_SFD_MAX; entry = entry + 1) begin
-      position = frm_nsfd[3:0] - 4'd1 - entry[3:0];
-      if (entry[4:0] < frm_nsfd && hist_n[{position, 1'b0}+:2] != hif_sfd_tbl[2*entry+:2])
-        mismatches = mismatches + 1'b1;
+  // SFD match: distance of the last N_sfd symbols from the pattern at the reference amplitude, any phase
+  integer entry;
+  localparam C_W = ZS_W + 5;
+  localparam ES_W = E_W + 4;
+  localparam CC_W = 2 * C_W;
+  localparam AN_W = 12;
+  localparam EN_W = 20;
+  localparam CN_W = 20;
+  localparam L_W = EN_W + 4;
+
+  // values and classes of the classified symbols, newest first
+  localparam GUARD = 2;
+  reg [NPL_CLASS_W-1:0] hist_class[0:NPL_SFD_MAX+GUARD-1];
+  reg signed [ZS_W-1:0] hist_z_i[0:NPL_SFD_MAX-1];
+  reg signed [ZS_W-1:0] hist_z_q[0:NPL_SFD_MAX-1];
+  reg [E_W-1:0] hist_energy[0:NPL_SFD_MAX-1];
+
+  always @(posedge clk) begin
+    if (classify) begin
+      hist_class[0] <= sym_class;
+      for (entry = 1; entry < NPL_SFD_MAX + GUARD; entry = entry + 1) hist_class[entry] <= hist_class[entry-1];
+      hist_z_i[0] <= z_i_s4[NPL_ZK_W-1:NPL_ZK_W-ZS_W];
+      hist_z_q[0] <= z_q_s4[NPL_ZK_W-1:NPL_ZK_W-ZS_W];
+      hist_energy[0] <= energy;
+      for (entry = 1; entry < NPL_SFD_MAX; entry = entry + 1) begin
+        hist_z_i[entry] <= hist_z_i[entry-1];
+        hist_z_q[entry] <= hist_z_q[entry-1];
+        hist_energy[entry] <= hist_energy[entry-1];
+      end
     end
   end
 
-  wire classify = done_s4 && in_accum && !skipping;
-  wire match_now = classify && (hist_count + 1'b1 >= frm_nsfd) && (mismatches <= {3'd0, cfg_max_err});
-  wire commit_now = classify && (sym_class == NPL_CLASS_POS) && !match_now;
+  // entry e of the table meets the symbol N_sfd - 1 - e places before the newest
+  reg signed [C_W-1:0] pattern_i;
+  reg signed [C_W-1:0] pattern_q;
+  reg [ES_W-1:0] window_energy;
+  reg [4:0] pattern_weight;
+  reg [3:0] position;
+  wire [4:0] guard_first = frm_nsfd[4:0];
+  wire guard_ok = (hist_class[guard_first] != NPL_CLASS_ZERO) && (hist_class[guard_first+5'd1] != NPL_CLASS_ZERO);
+  reg [4:0] mismatches;
+
+  always @(*) begin
+    pattern_i = {C_W{1'b0}};
+    pattern_q = {C_W{1'b0}};
+    window_energy = {ES_W{1'b0}};
+    pattern_weight = 5'd0;
+    mismatches = 5'd0;
+    for (entry = 0; entry < NPL_SFD_MAX; entry = entry + 1) begin
+      position = frm_nsfd[3:0] - 4'd1 - entry[3:0];
+      if (entry[4:0] < frm_nsfd) begin
+        if (hist_class[{1'b0, position}] != hif_sfd_tbl[2*entry+:2]) mismatches = mismatches + 5'd1;
+        window_energy = window_energy + {4'd0, hist_energy[position]};
+        case (hif_sfd_tbl[2*entry+:2])
+          NPL_CLASS_POS: begin
+            pattern_i = pattern_i + {{5{hist_z_i[position][ZS_W-1]}}, hist_z_i[position]};
+            pattern_q = pattern_q + {{5{hist_z_q[position][ZS_W-1]}}, hist_z_q[position]};
+            pattern_weight = pattern_weight + 5'd1;
+          end
+          NPL_CLASS_NEG: begin
+            pattern_i = pattern_i - {{5{hist_z_i[position][ZS_W-1]}}, hist_z_i[position]};
+            pattern_q = pattern_q - {{5{hist_z_q[position][ZS_W-1]}}, hist_z_q[position]};
+            pattern_weight = pattern_weight + 5'd1;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // stage 6: pattern sum, window energy, reference energy and the count of class errors
+  reg classify_s5;
+  reg accum_s5;
+  reg classify_s6;
+  reg accum_s6;
+  reg classify_s7;
+  reg accum_s7;
+  reg classify_s8;
+  reg accum_s8;
+  reg signed [C_W-1:0] pattern_i_s6;
+  reg signed [C_W-1:0] pattern_q_s6;
+  reg [ES_W-1:0] window_energy_s6;
+  reg [E_W-1:0] reference_s6;
+  reg [4:0] weight_s6;
+  reg guard_s6;
+  reg hard_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      classify_s5 <= 1'b0;
+      accum_s5    <= 1'b0;
+      classify_s6 <= 1'b0;
+      accum_s6    <= 1'b0;
+      classify_s7 <= 1'b0;
+      accum_s7    <= 1'b0;
+      classify_s8 <= 1'b0;
+      accum_s8    <= 1'b0;
+    end else if (srst || !in_accum) begin
+      classify_s5 <= 1'b0;
+      accum_s5    <= 1'b0;
+      classify_s6 <= 1'b0;
+      accum_s6    <= 1'b0;
+      classify_s7 <= 1'b0;
+      accum_s7    <= 1'b0;
+      classify_s8 <= 1'b0;
+      accum_s8    <= 1'b0;
+    end else begin
+      classify_s5 <= classify;
+      accum_s5    <= done_s4;
+      classify_s6 <= classify_s5;
+      accum_s6    <= accum_s5;
+      classify_s7 <= classify_s6;
+      accum_s7    <= accum_s6;
+      classify_s8 <= classify_s7;
+      accum_s8    <= accum_s7;
+    end
+  end
+
+  always @(posedge clk) begin
+    pattern_i_s6     <= pattern_i;
+    pattern_q_s6     <= pattern_q;
+    window_energy_s6 <= window_energy;
+    reference_s6     <= energy_avg;
+    weight_s6        <= pattern_weight;
+    guard_s6         <= guard_ok;
+    hard_s6          <= mismatches <= {3'd0, cfg_max_err};
+  end
+
+  // stage 7: every energy shifted by the amount that brings the reference under 2^12
+  function [5:0] top_bit;
+    input [E_W-1:0] value;
+    integer b;
+    begin
+      top_bit = 6'd0;
+      for (b = 0; b < E_W; b = b + 1) begin
+        if (value[b]) top_bit = b[5:0];
+      end
+    end
+  endfunction
+
+  wire [5:0] reference_top = top_bit(reference_s6);
+  wire [5:0] norm_shift = (reference_top > 6'd10) ? reference_top - 6'd10 : 6'd0;
+  wire [CC_W-1:0] pattern_energy = pattern_i_s6 * pattern_i_s6 + pattern_q_s6 * pattern_q_s6;
+  wire [E_W-1:0] reference_moved = reference_s6 >> norm_shift;
+  wire [ES_W-1:0] window_moved = window_energy_s6 >> norm_shift;
+  wire [CC_W-1:0] pattern_moved = pattern_energy >> norm_shift;
+  reg [AN_W-1:0] reference_s7;
+  reg [EN_W-1:0] window_s7;
+  reg [CN_W-1:0] pattern_s7;
+  reg [4:0] weight_s7;
+  reg guard_s7;
+  reg hard_s7;
+
+  always @(posedge clk) begin
+    reference_s7 <= reference_moved[AN_W-1:0];
+    window_s7    <= (window_moved >= (1 << EN_W)) ? {EN_W{1'b1}} : window_moved[EN_W-1:0];
+    pattern_s7   <= (pattern_moved >= (1 << CN_W)) ? {CN_W{1'b1}} : pattern_moved[CN_W-1:0];
+    weight_s7    <= weight_s6;
+    guard_s7     <= guard_s6;
+    hard_s7      <= hard_s6;
+  end
+
+  // stage 8: with A the reference, E the window energy, c the pattern sum and K its weight, the squared
+  // distance E - 2 sqrt(A) |c| + K A is at most SOFT_K N_sfd A / 32 when 32 E + (32 K - SOFT_K N_sfd) A is
+  // negative or its square is at most 4096 A |c|^2. The pattern sum must also reach half of K sqrt(A), and the
+  // two symbols before the window must be classified nonzero, so that no window without preamble energy
+  // matches by distance. A match by the count of class errors needs neither.
+  wire [8:0] limit_weight = cfg_soft_k * frm_nsfd[4:0];
+  wire signed [10:0] excess_weight = $signed({1'b0, weight_s7, 5'd0}) - $signed({2'b00, limit_weight});
+  wire signed [L_W+8:0] excess = $signed({8'd0, window_s7, 5'd0}) + excess_weight * $signed({1'b0, reference_s7});
+  wire [AN_W+CN_W-1:0] pattern_product = reference_s7 * pattern_s7;
+  wire [AN_W+9:0] floor_product = weight_s7 * weight_s7 * reference_s7;
+  reg signed [L_W+8:0] excess_s8;
+  reg [2*(L_W+8)-1:0] excess_sq_s8;
+  reg [AN_W+CN_W+11:0] pattern_bound_s8;
+  reg floor_ok_s8;
+  reg guard_s8;
+  reg hard_s8;
+  reg reference_ok_s8;
+
+  always @(posedge clk) begin
+    excess_s8        <= excess;
+    excess_sq_s8     <= excess[L_W+7:0] * excess[L_W+7:0];
+    pattern_bound_s8 <= {pattern_product, 12'd0};
+    floor_ok_s8      <= {pattern_s7, 2'b00} >= floor_product;
+    guard_s8         <= guard_s7;
+    hard_s8          <= hard_s7;
+    reference_ok_s8  <= reference_s7 != {AN_W{1'b0}};
+  end
+
+  wire close_enough = excess_s8[L_W+8] ||
+                      (excess_sq_s8 <= {{(2 * (L_W + 8) - AN_W - CN_W - 12) {1'b0}}, pattern_bound_s8});
+  wire soft_match = have_ref && reference_ok_s8 && (hist_count >= frm_nsfd + GUARD) && guard_s8 && floor_ok_s8 &&
+                    close_enough;
+  wire hard_match = (hist_count >= frm_nsfd) && hard_s8;
+  wire match_now = classify_s8 && in_accum && (hard_match || soft_match);
 
   // symbol start times and slip counts
   reg [NPL_TS_W-1:0] start_ts;
@@ -713,7 +893,7 @@ module npl_sfd #(
   wire [NPL_CYC_W-1:0] rel_cyc = start_cyc - first_cyc;
 
   // lanes are 0 to 7, the history keeps 15 older classes and offsets stay under 2^24 cycles
-  wire unused_bits = &{1'b0, slip_span[3:0], start_lane[NPL_TAP_W:3], energy_step[E_W], hist[2*NPL_SFD_MAX-1:2*NPL_SFD_MAX-2],
+  wire unused_bits = &{1'b0, slip_span[3:0], start_lane[NPL_TAP_W:3], energy_step[E_W], reference_moved[E_W-1:AN_W],
                        rel_cyc[NPL_CYC_W-1:CYC_W]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -753,7 +933,6 @@ module npl_sfd #(
       acc_syms       <= 8'd0;
       commits        <= 8'd0;
       hist_count     <= 5'd0;
-      hist           <= {2 * NPL_SFD_MAX{1'b0}};
       count_pos      <= 8'd0;
       count_neg      <= 8'd0;
       count_zero     <= 8'd0;
@@ -809,7 +988,7 @@ module npl_sfd #(
       sfd_commit     <= commit_now;
       sfd_sfd_det    <= match_now;
       matched        <= match_now;
-      timed_out      <= done_s4 && in_accum && (acc_syms + 1'b1 >= cfg_timeout) && !match_now;
+      timed_out      <= accum_s8 && in_accum && (acc_syms >= cfg_timeout) && !match_now;
 
       // reference scaled to the multiplier width
       if (ref_fits_narrow) begin
@@ -826,8 +1005,7 @@ module npl_sfd #(
       if (done_s4 && in_accum) begin
         acc_syms <= acc_syms + 1'b1;
         if (!skipping) begin
-          hist       <= hist_n;
-          hist_count <= (hist_count == 5'd16) ? hist_count : hist_count + 1'b1;
+          hist_count <= (hist_count == 5'd31) ? hist_count : hist_count + 1'b1;
           case (sym_class)
             NPL_CLASS_POS: count_pos <= count_pos + 1'b1;
             NPL_CLASS_NEG: count_neg <= count_neg + 1'b1;

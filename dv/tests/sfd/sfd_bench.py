@@ -41,11 +41,11 @@ def slip_delay(sym_len, llog2, peak_tap):
     return ((sym_len - (2 << llog2)) >> 4) + 4 + (peak_tap >> 3)
 
 
-def sfd_config(peak_tap=64, zk_win=2, acc_skip=2, timeout=128, zero_shift=2, max_err=0, rx_lat=16384, ant_delay=0,
-               sym_len=508):
+def sfd_config(peak_tap=64, zk_win=2, acc_skip=2, timeout=128, zero_shift=2, max_err=0, soft_k=12, rx_lat=16384,
+               ant_delay=0, sym_len=508):
     fields = {
         "ZK_WIN": zk_win, "ACC_SKIP": acc_skip, "TIMEOUT": timeout, "ZERO_SHIFT": zero_shift, "MAX_ERR": max_err,
-        "RX_LAT": rx_lat, "ANT_DELAY": ant_delay,
+        "SOFT_K": soft_k, "RX_LAT": rx_lat, "ANT_DELAY": ant_delay,
     }
     word = 0
     for name, value in fields.items():

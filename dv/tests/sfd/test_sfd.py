@@ -239,3 +239,46 @@ async def loss_of_signal(dut):
     await bench.play_symbols(classes)
     assert int(dut.sfd_phase.value) == PH["STS"], "no SFD match after the second lock"
     assert bench.commits == expected_commits(classes, skip, len(DEFAULT_SFD))
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def noisy_empty_symbols(dut):
+    """Empty SFD symbols with 0.55 of the pulse amplitude in either sign, each one a class error for a count of
+    errors: the distance of the pattern stays under SOFT_K / 4 of the squared reference and the SFD matches once,
+    on its last symbol."""
+    bench = SfdBench(dut)
+    await bench.start()
+    await lock(bench)
+    skip = bench.fields["ACC_SKIP"]
+    noisy = [0.55, 1, -0.55, -1, 1, 0.55, -0.55, -1]
+    record = await bench.play_symbols([1] * (skip + 10) + noisy)
+    assert len(record) == skip + 10 + len(noisy), f"stream stopped after {len(record)} symbols"
+    assert int(dut.sfd_phase.value) == PH["STS"], f"phase {int(dut.sfd_phase.value)} after the SFD"
+    assert len([e for e in bench.events if e[1] == "sfd_sfd_det"]) == 1
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def no_match_on_full_symbols(dut):
+    """A preamble followed by 40 full-amplitude symbols of random sign and no empty symbol never matches,
+    because every empty entry of the pattern adds a whole squared reference to the distance."""
+    random.seed(5)
+    bench = SfdBench(dut)
+    await bench.start()
+    await lock(bench)
+    skip = bench.fields["ACC_SKIP"]
+    await bench.play_symbols([1] * (skip + 10) + [random.choice((1, -1)) for _ in range(40)])
+    assert int(dut.sfd_phase.value) == PH["ACCUM"], f"phase {int(dut.sfd_phase.value)}"
+    assert not [e for e in bench.events if e[1] == "sfd_sfd_det"], "SFD matched without an SFD"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def no_match_on_silence_or_weak_sfd(dut):
+    """After the preamble, empty symbols and then the SFD at 0.3 of the pulse amplitude: neither the silence nor
+    the weak pattern, which has no preamble symbols before it, matches."""
+    bench = SfdBench(dut)
+    await bench.start()
+    await lock(bench)
+    skip = bench.fields["ACC_SKIP"]
+    weak = [0.3 * value for value in DEFAULT_SFD]
+    await bench.play_symbols([1] * (skip + 10) + [0] * 6 + weak + [0] * 4)
+    assert not [e for e in bench.events if e[1] == "sfd_sfd_det"], "SFD matched on silence or a weak pattern"
