@@ -748,6 +748,58 @@ that the fine estimate leaves. A plain sum lags that drift by half the symbols
 committed, and at -10 dB per pulse a fine error of 1.4 ppm turned the SFD
 symbols a quarter turn against it.
 
+SFD match. The SFD is matched at a classified symbol by either of two tests
+on the last N_sfd symbols. The first counts class errors against the SFD
+table and passes when at most MAX_ERR of them differ. The second takes the
+symbol values themselves. With z_e the value of the symbol N_sfd - 1 - e
+places before the newest (16 bits a rail, the bits of z whose squares give
+the symbol energy), s_e entry e of the SFD table and K the number of nonzero
+entries, the unit forms the window energy E (the sum of |z_e|^2), the
+pattern sum c = sum of s_e z_e and, with A the running mean energy of the
+committed symbols (the reference of the zero test), the squared distance of
+the window from the pattern at amplitude sqrt(A) and the best phase,
+
+   D = E - 2 sqrt(A) |c| + K A.
+
+The second test passes when D <= SOFT_K N_sfd A / 32 (reset SOFT_K 12, that
+is 3 A for 8 entries), |c| >= K sqrt(A) / 2 and the two symbols classified
+just before the window are classified nonzero. The guard requires preamble
+energy just before the SFD, so silence, STS, PHR and data after a missed SFD,
+and a weak false SFD without a preamble, never match by distance. The
+distance test needs the reference, which the counting test does not.
+
+The distance test is formed without roots or division. E, |c|^2 and A are
+shifted right together by the amount that brings A under 2^11 (E and |c|^2
+saturated to 20 bits), and the test requires 32 E + (32 K - SOFT_K N_sfd) A
+to be negative or its square to be at most 4096 A |c|^2, together with
+4 |c|^2 >= K^2 A. SOFT_K takes 4 to 15, and 0 turns the test off. A loaded
+SFD table must keep a noise-free distance of at least 3 times the limit on
+every wrong alignment over the preamble and over the symbols after the SFD
+taken as empty. The default pattern has at least 8 A on every alignment that
+ends before its last symbol.
+
+The counting test alone missed the SFD on 4 of 63 frames of the clock-offset
+bench at -10 dB per pulse with MAX_ERR 2. The two-tap peak window loses up to
+4.7 dB at the early end of the pulse sweep, and an empty SFD symbol then
+passes the quarter-energy zero test about one time in four. Three of those
+frames ended NO_FRAME, and one matched 6 symbols late in the STS and PHR,
+which put STS and data symbols into the fit (1.0 ppm of error) and the
+timestamp 6 symbols late. The distance test fits the phase of each window,
+so it tolerates the noisy empty symbols, but a residual frequency error that
+turns the symbols by tens of degrees a symbol spreads the window, and the
+counting test, whose reference follows the turn, is kept for that case.
+
+The decision comes 4 cycles after the classification of the last SFD symbol.
+``sfd_sfd_det``, the move to STS, the preamble first-path run and the SFD
+timeout follow it, and a match wins over a timeout on the same symbol. The
+timestamp boundary is the start time of the symbol, latched at its first beat
+and held until the next one, so the decision latency does not enter it. An
+abort, a soft reset or the end of ACCUM clears the decision pipeline. The
+tracker takes the index of the last SFD symbol as that of its newest z_k.
+Because the match is not known when the last SFD symbol is classified, that
+symbol is committed when it is classified +1, so the last entry of a loaded
+SFD table should be -1, as in the default table.
+
 The tracker fits the phase of z_k against the symbol index since the coarse lock. Every
 symbol after it has an index, the ones skipped, dropped after an oscillator
 change or classified 0 included, so a symbol left out of the fit leaves the

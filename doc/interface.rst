@@ -764,7 +764,14 @@ SFD block (unit 4)
      - [13:12]
      - MAX_ERR
      - 0
-     - SFD symbols that may differ from the pattern in a match
+     - SFD symbols that may differ from the pattern in a match by counting
+   * - 1
+     - [19:16]
+     - SOFT_K
+     - 12
+     - SFD match by distance: the squared distance of the last N_sfd symbols
+       from the pattern at most SOFT_K N_sfd / 32 times the reference energy
+       (4 to 15, 0 turns the test off)
    * - 2
      - [19:0]
      - RX_LAT

@@ -237,6 +237,15 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        symbols of the end of the signal, no end of receive, the next lock
        matches its SFD
      - empty symbols inside the preamble
+   * - SFD match by distance
+     - ``sfd.noisy_empty_symbols``, ``sfd.no_match_on_full_symbols``,
+       ``sfd.no_match_on_silence_or_weak_sfd``,
+       ``ppm_target.clock_offset_target``
+     - empty SFD symbols at 0.55 of the pulse amplitude, four class errors,
+       match once on the last SFD symbol; 40 full symbols of random sign after
+       a preamble never match; silence and then the SFD at 0.3 of the pulse
+       amplitude never match; at -10 dB every frame reaches its SFD
+     - both signs on the empty symbols, a pattern without preamble before it
    * - short preambles
      - ``ppm_target.short_preamble_frames``
      - 16-symbol preambles at 20 dB with the reset settings and up to +40
