@@ -2412,9 +2412,13 @@ PROD_SHIFT 12) it takes about 50 symbols. A length-31
 code has at most 31 pulses a symbol, 6 dB less, which doubles the slope error,
 so the 0.1 ppm figure holds for the length-127 codes of the default format.
 The reduced bench measured 0.057 ppm rms over 8 frames (``make
-test-ppm_target``, clock_offset_target). The full count of 200 frames
-(``make ppm-target``) has not been completed; its first 10 frames, run before
-the quarter-sample timing target, gave 0.070 ppm rms with no frame lost.
+test-ppm_target``, clock_offset_target), all with a full fit. Runs of
+``make test-ppm_target`` with ``NPL_PPM_TARGET_TRIALS=25`` gave, for
+``NPL_PPM_TARGET_SEED=300``, 24 of 25 frames with an estimate at 0.067 ppm rms
+(largest 0.130 ppm, one frame NO_FRAME), and for seed 200 the first 22 frames
+at 0.054 ppm rms (largest 0.097 ppm), every estimate a full fit. Frame 18 of
+seed 100 still reports 0.71 ppm of error with PHR_ERROR. The full count of 200
+frames (``make ppm-target``) has not been completed.
 
 First-path latency. The payload unit takes the rake fingers of the preamble
 run whenever they come, also in the DATA phase, and it needs them when it
