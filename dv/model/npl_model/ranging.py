@@ -408,6 +408,7 @@ class Expected:
     counter: int = None
     payload: bytes = None
     attempt: int = None
+    peer: int = None
 
     @property
     def length(self):
@@ -466,7 +467,18 @@ def block_rounds(session, keys, first_block, blocks):
 class Air:
     """Frames of one round that never arrive, a POLL receive that the responder could not arm,
     a RESP that collides with a second responder, and a round in which the key unit refuses
-    every STS request of the session (KEY_NOT_READY at both ends)."""
+    every STS request of the session (KEY_NOT_READY at both ends).
+
+    In a collision the initiator may capture one of the two RESPs: resp_captured is then the
+    RESP_ID that its RX record carries, and resp_sts_fail tells that the captured frame failed
+    the STS check. The second responder answers POLL only, so a FINAL addressed to it is
+    followed by no REPORT.
+
+    report_tx_status is the status of a REPORT transmission that fails at the responder
+    before its first chip (SKIPPED gives a SKIP record). An abort during the tag check or
+    time of flight of FINAL (final_check_aborted) or REPORT (report_check_aborted) leaves
+    the RX record of that frame as the last record of its end, whose sessions stop. A soft
+    reset during the REPORT receive (report_rx_reset) ends it as ABORTED."""
 
     poll_lost: bool = False
     poll_skipped: bool = False
@@ -474,6 +486,12 @@ class Air:
     final_lost: bool = False
     report_lost: bool = False
     resp_collided: bool = False
+    resp_captured: int = None
+    resp_sts_fail: bool = False
+    report_tx_status: int = None
+    final_check_aborted: bool = False
+    report_check_aborted: bool = False
+    report_rx_reset: bool = False
     no_keys: bool = False
 
 
@@ -482,8 +500,11 @@ def exchange_records(session, keys, first_block, blocks, air=None):
 
     session is the initiator's entry (the responder's differs only in its role and shares
     its RESP_ID), keys the key sets of the session, air maps (block, round) to an Air. A
-    lost frame gives NO_FRAME at its receiver, and a collided RESP an RX record whose
-    status is any failure (None). The initiator does not retry once FINAL has been sent: a
+    lost frame gives NO_FRAME at its receiver, and a collided RESP that is not captured an
+    RX record whose status is any failure (None). A captured RESP is accepted as any RESP
+    of the session, and a FINAL that names another responder is received but not accepted.
+    Records that name a responder carry its RESP_ID in peer. The initiator does not retry
+    once FINAL has been sent: a
     failed REPORT receive ends the attempt with a RANGE record of that receive's status. The
     responder cannot tell a lost FINAL from one that was never sent, so a failed FINAL
     receive is retried like any failure before FINAL. Returns (initiator records, responder
@@ -494,13 +515,15 @@ def exchange_records(session, keys, first_block, blocks, air=None):
     s = session.index
     c_prime = session.contention_slots
 
-    def add(role, record_type, status, block, round_index, slot, message=None, payload=None, attempt=None):
+    def add(role, record_type, status, block, round_index, slot, message=None, payload=None, attempt=None,
+            peer=None):
         counter = keys.counter(block, round_index, slot) if message else None
         ends[role].append(Expected(record_type, status, s, block, round_index, slot, message, counter, payload,
-                                   attempt))
+                                   attempt, peer))
 
+    stopped = {INITIATOR: False, RESPONDER: False}
     for block in range(first_block, first_block + blocks):
-        active = {INITIATOR: True, RESPONDER: True}
+        active = {INITIATOR: not stopped[INITIATOR], RESPONDER: not stopped[RESPONDER]}
         attempts = {INITIATOR: 0, RESPONDER: 0}
         round_index = rounds[block]
         while round_index < session.rounds and (active[INITIATOR] or active[RESPONDER]):
@@ -540,34 +563,68 @@ def exchange_records(session, keys, first_block, blocks, air=None):
 
             # RESP, one receive a slot until one is accepted
             if poll_heard:
-                add(RESPONDER, TX, OK, block, round_index, resp_slot, RESP, attempt=attempts[RESPONDER])
+                add(RESPONDER, TX, OK, block, round_index, resp_slot, RESP, attempt=attempts[RESPONDER],
+                    peer=session.resp_id)
             resp_accepted = False
+            accepted_id = None
             if poll_sent:
                 for slot in range(1, c_prime + 1):
-                    if poll_heard and slot == resp_slot and on_air.resp_collided:
+                    collided = poll_heard and slot == resp_slot and on_air.resp_collided
+                    if collided and on_air.resp_captured is not None:
+                        accepted_id = on_air.resp_captured
+                        payload = resp_bytes(ident, block, round_index, accepted_id)
+                        status = STS_FAIL if on_air.resp_sts_fail else OK
+                        add(INITIATOR, RX, status, block, round_index, slot, RESP, payload, attempts[INITIATOR],
+                            accepted_id)
+                        resp_accepted = not on_air.resp_sts_fail
+                        break
+                    if collided:
                         add(INITIATOR, RX, None, block, round_index, slot, RESP, attempt=attempts[INITIATOR])
                     elif poll_heard and slot == resp_slot and not on_air.resp_lost:
+                        accepted_id = session.resp_id
                         add(INITIATOR, RX, OK, block, round_index, slot, RESP,
-                            resp_bytes(ident, block, round_index, session.resp_id), attempts[INITIATOR])
+                            resp_bytes(ident, block, round_index, accepted_id), attempts[INITIATOR], accepted_id)
                         resp_accepted = True
                         break
                     else:
                         add(INITIATOR, RX, NO_FRAME, block, round_index, slot, RESP, attempt=attempts[INITIATOR])
-                failed[INITIATOR] = not resp_accepted
+                failed[INITIATOR] = accepted_id is None
+
+            # a RESP with STS_FAIL ends the initiator's exchange in this block
+            if accepted_id is not None and not resp_accepted:
+                add(INITIATOR, RANGE, STS_FAIL, block, round_index, None, attempt=attempts[INITIATOR], peer=0)
+                active[INITIATOR] = False
 
             # FINAL
             if resp_accepted:
-                add(INITIATOR, TX, OK, block, round_index, final_slot, FINAL, attempt=attempts[INITIATOR])
+                add(INITIATOR, TX, OK, block, round_index, final_slot, FINAL, attempt=attempts[INITIATOR],
+                    peer=accepted_id)
             final_heard = False
+            report_sent = False
             if poll_heard:
-                if resp_accepted and not on_air.final_lost:
+                if resp_accepted and not on_air.final_lost and accepted_id == session.resp_id:
                     final_heard = True
-                    add(RESPONDER, RX, OK, block, round_index, final_slot, FINAL, attempt=attempts[RESPONDER])
-                    add(RESPONDER, RANGE, OK, block, round_index, None, attempt=attempts[RESPONDER])
-                    if session.report:
-                        add(RESPONDER, TX, OK, block, round_index, report_slot, REPORT,
-                            attempt=attempts[RESPONDER])
+                    add(RESPONDER, RX, OK, block, round_index, final_slot, FINAL, attempt=attempts[RESPONDER],
+                        peer=accepted_id)
+                    if on_air.final_check_aborted:
+                        stopped[RESPONDER] = True
+                    else:
+                        add(RESPONDER, RANGE, OK, block, round_index, None, attempt=attempts[RESPONDER],
+                            peer=session.resp_id)
+                    if session.report and not stopped[RESPONDER]:
+                        status = OK if on_air.report_tx_status is None else on_air.report_tx_status
+                        if status == SKIPPED:
+                            ends[RESPONDER].append(Expected(SKIP, SKIPPED, s, block, round_index, report_slot,
+                                                            attempt=attempts[RESPONDER]))
+                        else:
+                            add(RESPONDER, TX, status, block, round_index, report_slot, REPORT,
+                                attempt=attempts[RESPONDER])
+                        report_sent = status == OK
                     active[RESPONDER] = False
+                elif resp_accepted and not on_air.final_lost:
+                    add(RESPONDER, RX, OK, block, round_index, final_slot, FINAL, attempt=attempts[RESPONDER],
+                        peer=accepted_id)
+                    failed[RESPONDER] = True
                 else:
                     add(RESPONDER, RX, NO_FRAME, block, round_index, final_slot, FINAL,
                         attempt=attempts[RESPONDER])
@@ -576,14 +633,25 @@ def exchange_records(session, keys, first_block, blocks, air=None):
             # REPORT, or the initiator's result after FINAL
             if resp_accepted:
                 if not session.report:
-                    add(INITIATOR, RANGE, OK, block, round_index, None, attempt=attempts[INITIATOR])
-                elif final_heard and not on_air.report_lost:
+                    add(INITIATOR, RANGE, OK, block, round_index, None, attempt=attempts[INITIATOR],
+                        peer=accepted_id)
+                elif on_air.report_rx_reset:
+                    add(INITIATOR, RX, ABORTED, block, round_index, report_slot, REPORT,
+                        attempt=attempts[INITIATOR])
+                    add(INITIATOR, RANGE, ABORTED, block, round_index, None, attempt=attempts[INITIATOR],
+                        peer=accepted_id)
+                elif report_sent and not on_air.report_lost:
                     add(INITIATOR, RX, OK, block, round_index, report_slot, REPORT, attempt=attempts[INITIATOR])
-                    add(INITIATOR, RANGE, OK, block, round_index, None, attempt=attempts[INITIATOR])
+                    if on_air.report_check_aborted:
+                        stopped[INITIATOR] = True
+                    else:
+                        add(INITIATOR, RANGE, OK, block, round_index, None, attempt=attempts[INITIATOR],
+                            peer=accepted_id)
                 else:
                     add(INITIATOR, RX, NO_FRAME, block, round_index, report_slot, REPORT,
                         attempt=attempts[INITIATOR])
-                    add(INITIATOR, RANGE, NO_FRAME, block, round_index, None, attempt=attempts[INITIATOR])
+                    add(INITIATOR, RANGE, NO_FRAME, block, round_index, None, attempt=attempts[INITIATOR],
+                        peer=accepted_id)
                 active[INITIATOR] = False
 
             # retries in the following round while one is left

@@ -23,6 +23,7 @@ class TraceBench:
         self.sent = {"a": [], "b": []}
         self.windows = {"a": [], "b": []}
         self.start_time = {"a": 0, "b": OFFSET_TICKS}
+        self.radio = IdealRadio()
         self.session = session
         self.keys = keys
         self.checks = []
@@ -115,7 +116,7 @@ class TraceBench:
                 return [0, 0, 0, 0, 0, info, 0]
             ra = ranging.interval(stamps[("a", 2)], stamps[("a", 1)])
             da = ranging.interval(stamps[("a", 3)], stamps[("a", 2)]) if (ranging.TX, ranging.FINAL) in done else 0
-            return [0, ra, 0, da, 0, info, self.session.resp_id]
+            return [0, ra, 0, da, 0, info, want.peer]
         ra = ranging.interval(stamps[("a", 2)], stamps[("a", 1)])
         da = ranging.interval(stamps[("a", 3)], stamps[("a", 2)])
         rb = ranging.interval(stamps[("b", 3)], stamps[("b", 2)])
@@ -124,7 +125,7 @@ class TraceBench:
         if not responder:
             rb = db = 0
             tof = tof if self.session.report else 0
-        return ranging.range_words(tof, ra, rb, da, db, info, self.session.resp_id)
+        return ranging.range_words(tof, ra, rb, da, db, info, want.peer)
 
     def window(self, side, want):
         s = self.session
@@ -157,6 +158,14 @@ class TraceBench:
     def accepted_poll(self, key):
         return any(r.type == ranging.RX and r.status == ranging.OK and r.message == ranging.POLL
                    and (r.block, r.round_index) == key for r in self.check.expected["b"])
+
+
+class IdealRadio:
+    """Arrival times of the second responder's frames are kept in ticks already."""
+
+    @staticmethod
+    def systime_at(side, when):
+        return when
 
 
 def nominal(**options):
@@ -242,3 +251,42 @@ def test_late_window_is_caught():
         window.opened += 3 * 1024
     with pytest.raises(AssertionError, match="window"):
         bench.check.check_values()
+
+
+def collided(captured, sts_fail=False):
+    """A trace in which a captured one RESP of a collision, checked by a check that starts undecided."""
+    session = nominal(rounds=2, retry=1, cont=True, cslots=2, report=True)
+    keys = key_epochs(session)
+    known = {(0, 0): ranging.Air(resp_collided=True, resp_captured=captured, resp_sts_fail=sts_fail)}
+    bench = TraceBench(session, keys, air=known)
+    bench.checks = []
+    check = ExchangeCheck(bench, session, keys, "a", air={(0, 0): ranging.Air(resp_collided=True)})
+    arrival = bench.times(0, 0)[("a", ranging.RESP)]
+    check.second_resp[(0, 0)] = (captured, arrival)
+    return bench, check
+
+
+@pytest.mark.parametrize("captured, sts_fail", [("own", False), ("second", False), ("own", True)])
+def test_collision_branch_read_from_the_initiator(captured, sts_fail):
+    session = nominal(rounds=2, retry=1, cont=True, cslots=2, report=True)
+    resp_id = session.resp_id if captured == "own" else 0x77
+    bench, check = collided(resp_id, sts_fail)
+    assert check.prefix_fault() is None
+    check.check_values()
+    assert check.air[(0, 0)].resp_captured == resp_id and check.air[(0, 0)].resp_sts_fail == sts_fail
+
+
+def test_collision_with_both_lost_keeps_the_retry():
+    session = nominal(rounds=2, retry=1, cont=True, cslots=2, report=True)
+    keys = key_epochs(session)
+    bench = TraceBench(session, keys, air={(0, 0): ranging.Air(resp_collided=True)})
+    bench.check.check_values()
+    assert bench.check.air[(0, 0)].resp_captured is None
+    assert [r.round_index for r in bench.check.expected["b"] if r.message == ranging.RESP] == [0, 1]
+
+
+def test_collision_capture_with_wrong_arrival_is_caught():
+    bench, check = collided(0x77)
+    check.second_resp[(0, 0)] = (0x77, check.second_resp[(0, 0)][1] + 200)
+    with pytest.raises(AssertionError, match="true arrival"):
+        check.check_values()

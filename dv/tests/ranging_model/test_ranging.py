@@ -380,6 +380,102 @@ def test_collision_with_report_retries_at_both_ends():
     assert kinds(initiator)[-1] == (3, 0, "") and initiator[-1].attempt == 1
 
 
+def collided_session(report=True):
+    return ranging.Session(rounds=2, slots=6 if report else 5, retry=1, report=report, cont=True, cslots=2,
+                           resp_id=5)
+
+
+def test_collision_capture_of_own_resp_ends_in_round_0():
+    session = collided_session()
+    air = {(0, 0): ranging.Air(resp_collided=True, resp_captured=5)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(initiator)[-3:] == [(2, 0, "FINAL"), (1, 0, "REPORT"), (3, 0, "")]
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 0, "FINAL"), (3, 0, ""), (2, 0, "REPORT")]
+    assert {r.round_index for r in initiator + responder} == {0}
+    assert initiator[-1].peer == responder[3].peer == 5
+
+
+def test_collision_capture_of_second_responder():
+    session = collided_session()
+    air = {(0, 0): ranging.Air(resp_collided=True, resp_captured=9)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    resp = [r for r in initiator if r.message == ranging.RESP][-1]
+    assert (resp.status, resp.peer, resp.payload[4:]) == (0, 9, (9).to_bytes(4, "little"))
+    assert kinds(initiator)[-3:] == [(2, 0, "FINAL"), (1, 1, "REPORT"), (3, 1, "")]
+    assert initiator[-1].peer == 9 and initiator[-1].attempt == 0
+    # the FINAL for the second responder arrives whole and is not accepted
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 0, "FINAL"), (1, 1, "POLL"), (3, 14, "")]
+    assert responder[2].peer == 9 and responder[-1].attempt == 1
+
+
+def test_collision_capture_with_sts_fail_ends_the_initiator():
+    session = collided_session()
+    air = {(0, 0): ranging.Air(resp_collided=True, resp_captured=5, resp_sts_fail=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(initiator)[-2:] == [(1, 4, "RESP"), (3, 4, "")]
+    assert initiator[-2].length == ranging.RX_FIXED_WORDS + 2 and initiator[-1].peer == 0
+    assert not any(r.message == ranging.FINAL for r in initiator)
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 1, "FINAL"), (1, 1, "POLL"), (3, 14, "")]
+
+
+def test_collision_capture_without_report():
+    session = collided_session(report=False)
+    air = {(0, 0): ranging.Air(resp_collided=True, resp_captured=9)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(initiator)[-2:] == [(2, 0, "FINAL"), (3, 0, "")] and initiator[-1].peer == 9
+    assert kinds(responder)[2:] == [(1, 0, "FINAL"), (1, 1, "POLL"), (3, 14, "")]
+
+
+@pytest.mark.parametrize("status", [ranging.TX_LATE, ranging.KEY_NOT_READY, ranging.SLOT_MISSED])
+def test_failed_report_transmission(status):
+    session = ranging.Session(rounds=2, slots=4, retry=1, report=True)
+    air = {(0, 0): ranging.Air(report_tx_status=status)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 0, "FINAL"), (3, 0, ""), (2, status, "REPORT")]
+    assert responder[-1].length == 0
+    assert kinds(initiator) == [(2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"), (1, 1, "REPORT"), (3, 1, "")]
+
+
+def test_skipped_report_transmission():
+    session = ranging.Session(rounds=2, slots=4, retry=1, report=True)
+    air = {(0, 0): ranging.Air(report_tx_status=ranging.SKIPPED)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(responder)[-1] == (4, 8, "") and responder[-1].slot == 3 and responder[-1].length == 1
+    assert kinds(initiator)[-1] == (3, 1, "")
+
+
+@pytest.mark.parametrize("report", [False, True])
+def test_abort_in_the_final_check_stops_the_responder(report):
+    session = ranging.Session(rounds=2, slots=4 if report else 3, retry=1, report=report)
+    air = {(0, 0): ranging.Air(final_check_aborted=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 2, air)
+    assert kinds(responder) == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 0, "FINAL")]
+    if report:
+        assert kinds(initiator)[2:5] == [(2, 0, "FINAL"), (1, 1, "REPORT"), (3, 1, "")]
+    else:
+        assert kinds(initiator)[2:4] == [(2, 0, "FINAL"), (3, 0, "")]
+    # the initiator goes on in the next block and finds no responder there
+    assert [r.block for r in initiator][-1] == 1
+
+
+def test_abort_in_the_report_check_stops_the_initiator():
+    session = ranging.Session(rounds=1, slots=4, report=True)
+    air = {(0, 0): ranging.Air(report_check_aborted=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 2, air)
+    assert kinds(initiator) == [(2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"), (1, 0, "REPORT")]
+    assert kinds(responder)[:5] == [(1, 0, "POLL"), (2, 0, "RESP"), (1, 0, "FINAL"), (3, 0, ""), (2, 0, "REPORT")]
+    assert kinds(responder)[5:] == [(1, 1, "POLL"), (3, 14, "")]
+
+
+def test_soft_reset_in_the_report_receive():
+    session = ranging.Session(rounds=2, slots=4, retry=1, report=True)
+    air = {(0, 0): ranging.Air(report_rx_reset=True)}
+    initiator, responder = ranging.exchange_records(session, keys_for(session), 0, 1, air)
+    assert kinds(initiator) == [(2, 0, "POLL"), (1, 0, "RESP"), (2, 0, "FINAL"), (1, 5, "REPORT"), (3, 5, "")]
+    assert initiator[3].length == 0 and initiator[-1].peer == session.resp_id
+    assert kinds(responder)[-1] == (2, 0, "REPORT")
+
+
 def test_contention_receives_until_the_resp_slot():
     session = ranging.Session(rounds=1, slots=6, cont=True, cslots=4, resp_id=77)
     keys = keys_for(session)

@@ -407,11 +407,51 @@ class ExchangeCheck:
         self.first_block = first_block
         self.blocks = blocks
         self.attempt_base = attempt_base
-        self.expected = dict(zip((init_side, self.resp_side),
-                                 ranging.exchange_records(session, keys, first_block, blocks, air)))
+        self.air = dict(air or {})
+        self.undecided = {key for key, on_air in self.air.items()
+                          if on_air.resp_collided and on_air.resp_captured is None}
+        # RESP frames of a second responder at the initiator: (block, round) to (RESP_ID, arrival s)
+        self.second_resp = {}
+        self.expected = {}
+        self.model()
         self.stamps = {}
         self.tofs = []
         bench.checks.append(self)
+
+    def model(self):
+        self.expected = dict(zip((self.init_side, self.resp_side),
+                                 ranging.exchange_records(self.session, self.keys, self.first_block, self.blocks,
+                                                          self.air)))
+
+    def decide_collisions(self):
+        """Outcome of each collided RESP slot, from the initiator's RX record of that slot.
+
+        Until that record is seen the model holds the branch in which both RESPs are lost,
+        which agrees with the other branches up to that record."""
+        for key in sorted(self.undecided):
+            block, round_index = key
+            position = next((n for n, e in enumerate(self.expected[self.init_side])
+                             if e.type == ranging.RX and e.message == ranging.RESP and e.status is None
+                             and (e.block, e.round_index) == key), None)
+            if position is None:
+                self.undecided.discard(key)
+                continue
+            seen = self.seen(self.init_side)
+            if len(seen) <= position:
+                continue
+            record = seen[position]
+            self.undecided.discard(key)
+            if record.type != DEFS.RTYPE_RX or record.status not in (DEFS.ST_OK, DEFS.ST_STS_FAIL):
+                continue
+            message = ranging.parse_message(RxRecord(record).payload)
+            if not ranging.accepts(message, ranging.RESP, self.session.ident, block, round_index):
+                continue
+            captured = replace(self.air[key], resp_captured=message.resp_id,
+                               resp_sts_fail=record.status == DEFS.ST_STS_FAIL)
+            LOG.info("%s captured the RESP of %#x in block %d round %d%s", self.init_side, message.resp_id, block,
+                     round_index, " with STS_FAIL" if captured.resp_sts_fail else "")
+            self.air[key] = captured
+            self.model()
 
     def index(self, side):
         return self.session.index if side == self.init_side else self.resp_index
@@ -421,6 +461,7 @@ class ExchangeCheck:
         return self.bench.session_records(side, self.index(side))[self.after[side]:]
 
     def complete(self, bench):
+        self.decide_collisions()
         return all(len(self.seen(side)) >= len(self.expected[side]) for side in "ab")
 
     def kinds(self, side):
@@ -436,6 +477,7 @@ class ExchangeCheck:
 
     def prefix_fault(self):
         """Types and statuses of the records so far, so that a long run stops at its first fault."""
+        self.decide_collisions()
         for side in "ab":
             for record, want in zip(self.seen(side), self.expected[side]):
                 if record.type != want.type or (want.status is not None and record.status != want.status):
@@ -444,6 +486,7 @@ class ExchangeCheck:
 
     def check_sequence(self):
         """The first records of each end against the model; a session runs on into later blocks."""
+        self.decide_collisions()
         self.log_records()
         for side in "ab":
             expected = self.expected[side]
@@ -482,6 +525,7 @@ class ExchangeCheck:
                     self.check_tx(side, record, want)
                 elif record.type == DEFS.RTYPE_RX and record.status == DEFS.ST_OK:
                     self.check_rx(side, record, want)
+                if record.type == DEFS.RTYPE_RX and record.length >= ranging.RX_FIXED_WORDS:
                     rx = RxRecord(record)
                     key = (want.block, want.round_index)
                     flags[key] = [a or rx.flag(bit) for a, bit in zip(flags.get(key, [False] * 3), RX_FLAG_BITS)]
@@ -543,7 +587,7 @@ class ExchangeCheck:
     def message_bytes(self, want):
         ident, block, round_index = self.session.ident, want.block, want.round_index
         key = self.keys.keys(block).msg_key
-        resp_id = self.session.resp_id
+        resp_id = self.session.resp_id if want.peer is None else want.peer
         if want.message == ranging.POLL:
             return ranging.poll_bytes(ident, block, round_index)
         if want.message == ranging.RESP:
@@ -607,8 +651,13 @@ class ExchangeCheck:
         assert not rx.sts_fail, f"{side}: STS check failed on {want.describe()}"
         other = "b" if side == "a" else "a"
         partner = self.partner_frame(other, want)
-        if partner is not None:
-            error = timing.ts_diff(rx.timestamp, int(round(partner.arrival)))
+        arrival = None if partner is None else partner.arrival
+        if want.message == ranging.RESP and want.peer not in (None, self.session.resp_id):
+            resp_id, arrival_s = self.second_resp[(want.block, want.round_index)]
+            assert resp_id == want.peer, f"{side}: RESP of {want.peer:#x} accepted, the second responder is {resp_id:#x}"
+            arrival = self.bench.radio.systime_at(side, arrival_s)
+        if arrival is not None:
+            error = timing.ts_diff(rx.timestamp, int(round(arrival)))
             assert abs(error) <= TS_TOLERANCE_TICKS, (
                 f"{side}: {want.describe()} timestamp {rx.timestamp:#x} is {error} ticks "
                 f"({timing.ticks_to_m(error):.3f} m) from the true arrival")
@@ -640,7 +689,8 @@ class ExchangeCheck:
         else:
             rb = db = 0
             tof = self.responder_tof(want.block, want.round_index) if self.session.report else 0
-        expected = ranging.range_words(tof, ra, rb, da, db, info, self.session.resp_id)
+        peer = self.session.resp_id if want.peer is None else want.peer
+        expected = ranging.range_words(tof, ra, rb, da, db, info, peer)
         names = ["ToF", "Ra", "Rb", "Da", "Db", "exchange word", "peer RESP_ID"]
         for name, got, value in zip(names, words, expected):
             assert got == value, f"{side}: RANGE {name} {got:#x}, the model gives {value:#x} (record {record})"
@@ -660,7 +710,9 @@ class ExchangeCheck:
         if (DEFS.RTYPE_RX, ranging.RESP) in done:
             resp_rx = self.stamp(side, block, round_index, ranging.RESP)
             ra = ranging.interval(resp_rx, self.stamp(side, block, round_index, ranging.POLL))
-            peer = self.session.resp_id
+            peer = next(e.peer for e in self.expected[side]
+                        if (e.type, e.message, e.status) == (DEFS.RTYPE_RX, ranging.RESP, DEFS.ST_OK)
+                        and (e.block, e.round_index) == (block, round_index))
             if (DEFS.RTYPE_TX, ranging.FINAL) in done:
                 da = ranging.interval(self.stamp(side, block, round_index, ranging.FINAL), resp_rx)
         return [0, ra, 0, da, 0, None, peer]

@@ -8,7 +8,7 @@ from common.device import unit_config
 from common.records import RxRecord, tx_timestamp
 from npl_model import crypto, frame, ranging, timing
 from npl_model.headers import DEFS, Defs
-from ranging_bench import EPOCH, ExchangeCheck, RangingBench, derive_running, key_epochs, plain_session
+from ranging_bench import EPOCH, LOG, ExchangeCheck, RangingBench, derive_running, key_epochs, plain_session
 
 TRK = Defs(("npl_defs.vh", "npl_trk_regs.vh"))
 
@@ -110,10 +110,10 @@ def contention_identifiers(keys, cslots, block=0):
 
 
 async def two_responders(dut, cslots=2):
-    """Instance b and the model's own responder draw one contention slot, collide, and retry apart.
+    """Instance b and the model's own responder draw one contention slot in round 0 and collide.
 
-    REPORT is set, because without it a responder whose FINAL receive fails ends its attempt
-    at once and does not retry."""
+    The initiator may capture either RESP, which the check reads from its RX record and
+    the arrival times, or lose both, and then the two responders retry apart in round 1."""
     bench = RangingBench(dut)
     session = plain_session(bench.frame, rounds=2, retry=1, cont=True, cslots=cslots, report=True)
     keys = key_epochs(session)
@@ -149,11 +149,17 @@ async def two_responders(dut, cslots=2):
             rmarker_s = (sent.rmarker_s + bench.channel_delay_s + slot * session.slot_len * bench.radio.a.period_s
                          + lag_s)
             bench.inject("a", chips.chips, rmarker_s - chips.rmarker * timing.CHIP_S, 0.0)
+            check.second_resp[(0, round_index)] = (other, rmarker_s + bench.channel_delay_s)
 
     await bench.run(check.complete, hook=second_responder)
     check.check_values()
     resp_slots = [r.slot for r in check.expected["b"] if r.message == ranging.RESP]
-    assert resp_slots == [1 + collided, 1 + separate[0]], f"responder slots {resp_slots}"
+    captured = check.air[(0, 0)].resp_captured
+    LOG.info("collision in slot %d: %s", 1 + collided, "both RESPs lost" if captured is None else
+             f"RESP of {captured:#x} captured{' with STS_FAIL' if check.air[(0, 0)].resp_sts_fail else ''}")
+    assert resp_slots[0] == 1 + collided, f"responder slots {resp_slots}"
+    if captured is None:
+        assert resp_slots == [1 + collided, 1 + separate[0]], f"responder slots {resp_slots}"
 
 
 async def key_change(dut):
