@@ -3,3 +3,4 @@ DUT = npl_top
 BUILD = small
 SOURCES = dv/tests/top/npl_top_tb.sv
 COCOTB_TEST_MODULES = test_top_small
+PYTHONPATH_EXTRA = dv/tests/top_ranging
