@@ -68,6 +68,29 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        the session words and frame times
      - FINAL transmission late, REPORT tag altered, STS_FAIL with the own and
        another RESP_ID
+   * - exchange stops
+     - ``rrc``, ``rrc_small`` (``test_exchange_stops``)
+     - records of the ending side against the ranging model: a REPORT that
+       the transmitter ends as TX_LATE, and one skipped because a host
+       receive holds the sequencer, each after a RANGE record with the ToF of
+       Python integers and no later record in the block; ABORT while the
+       FINAL tag is computed and while the ToF runs, with RX(FINAL) as the
+       last record, no REPORT, the session silent past the next block's POLL
+       and a restart under a new message key that passes; ABORT while the
+       REPORT tag is computed; a soft reset in the REPORT window and in the
+       REPORT frame, giving RX ABORTED and RANGE ABORTED with Ra, Da and the
+       peer RESP_ID
+     - ABORT with a key answer owed, abort in the ToF, soft reset before and
+       after detection
+   * - session index beyond SESSIONS
+     - ``rrc_small`` (``test_session_index``), ``top_small``
+     - host arms that name sessions 1 to 7 end as KEY_NOT_READY with LEN 0 and
+       that index, and reach no unit and no block boundary; ABORT with
+       ABORT_ONE for such an index leaves a host receive and a scheduled
+       session running (no ``rrc_abort``, no abort count, records as the
+       model's). At the top level the session table words of those sessions
+       answer PSLVERR and read zero while session 0 keeps its words
+     - ABORT_ONE before POLL, during POLL and in the RESP window
    * - refused STS key on a receive
      - ``rrc``, ``rrc_small``
      - RX record KEY_NOT_READY with LEN 0, one ``rrc_abort`` pulse, no abort
@@ -465,10 +488,14 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - a contention receive that finds nothing
    * - contention
      - ``top_ranging.two_responders_one_slot``
-     - b and the model's own responder draw one slot in round 0, the
-       initiator's receive there fails, both retry and the identifiers draw
-       apart in round 1, which passes
-     - collision, retry
+     - b and the model's own responder draw one slot in round 0, and the
+       second RESP lags the first by half its length. The check takes the
+       branch from a's RX record of that slot and the arrival times: a
+       captured RESP is accepted and the exchange goes on with its RESP_ID
+       (a FINAL for the model's responder is received by b and not
+       accepted), a captured RESP with STS_FAIL ends a's exchange, and with
+       both lost both retry and draw apart in round 1
+     - collision, capture, retry
    * - key change
      - ``top_ranging.key_change_between_blocks``
      - a new derivation with ACT_BLOCK 1 at both ends in block 0, block 1
@@ -521,6 +548,25 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - ABORT while a receives RESP gives one ABORTED record and no more, b
        retries its failed FINAL receive and ends with RETRY_LIMIT
      - abort in a scheduled receive
+   * - aborts
+     - ``top_ranging.abort_in_final_tag_check``
+     - ABORT at b a few cycles after its record interrupt for RX(FINAL), so
+       inside the tag check. RX(FINAL) stays b's last record, b sends no
+       REPORT and counts no ABORTED operation, all 512 FIFO words are free
+       again, and a writes RX NO_FRAME and RANGE NO_FRAME for REPORT
+     - abort in a tag check
+   * - soft reset
+     - ``top_ranging.soft_reset_in_report_receive``
+     - soft reset at a with its access phase at the RMARKER of the REPORT
+       that a is receiving, RX ABORTED and RANGE ABORTED at a with Ra, Da
+       and b's RESP_ID, b's records as without the reset
+     - soft reset in a scheduled REPORT receive
+   * - failed REPORT
+     - ``top_ranging.report_transmission_refused``
+     - b's host raises the counter floor to REPORT's counter during the data
+       of FINAL, b writes RANGE OK and then TX KEY_NOT_READY for REPORT with
+       nothing on the air, and a writes RX NO_FRAME and RANGE NO_FRAME
+     - REPORT transmission failed at the responder
    * - aborts
      - ``top_ranging.abort_at_scheduled_arm``
      - ABORT at both ends with its access phase 3 cycles before to 2 cycles
@@ -621,6 +667,22 @@ single runs on the shared machine at a load of 14 to 22.
      - ``make ranging-long``
      - 0.53
      - 208
+   * - ``two_responders_one_slot``
+     - ``make ranging-long``
+     - 0.81
+     - 322
+   * - ``abort_in_final_tag_check``
+     - ``make ranging-long``
+     - 0.73
+     - 280
+   * - ``soft_reset_in_report_receive``
+     - ``make ranging-long``
+     - 0.65
+     - 379
+   * - ``report_transmission_refused``
+     - ``make ranging-long``
+     - 0.56
+     - 347
 
 Every other test of ``test_ranging_long.py`` runs in ``make ranging-long``. A
 block of the eight-session test holds eight rounds, so that test alone

@@ -1,10 +1,10 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from common import scenarios
-from common.device import unit_config
+from common.device import KEY, unit_config
 from common.records import RxRecord, tx_timestamp
 from npl_model import crypto, frame, ranging, timing
 from npl_model.headers import DEFS, Defs
@@ -706,3 +706,115 @@ async def hopping_drawn_round(dut, rounds=2, anchored=False):
     await ClockCycles(bench.a.clock, 64)
     await bench.run(lambda b: True)
     check.check_values()
+
+
+async def report_refused(dut):
+    """b's host raises the counter floor over REPORT's counter while FINAL comes in.
+
+    REPORT then ends as KEY_NOT_READY after b's RANGE record, and a's REPORT receive
+    finds nothing."""
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame, report=True)
+    bench.max_cycles = cycles_of(session) + 6000
+    await bench.bring_up({0: session.ident})
+    await bench.start_sessions([session], [session.peer()])
+    keys = key_epochs(session)
+    air = {(0, 0): ranging.Air(report_tx_status=ranging.KEY_NOT_READY)}
+    check = ExchangeCheck(bench, session, keys, "a", air=air)
+    report_counter = keys.counter(0, 0, ranging.message_slot(session, ranging.REPORT))
+    final_rmarker = ranging.rmarker_time(session, 0, 0, ranging.message_slot(session, ranging.FINAL))
+    raised = []
+
+    # the STS of FINAL lies right after its RMARKER, so 2000 cycles on only its data is left
+    async def raise_floor(bench):
+        if raised or timing.ts_diff(bench.b.systime, final_rmarker + 2000 * ranging.TICKS_PER_CYCLE) < 0:
+            return
+        await bench.b.write_unit(DEFS.UNIT_KEY, 0, KEY.KEY_OP_FLOOR << KEY.KEY_CFG_OP_LSB)
+        await bench.b.write_unit(DEFS.UNIT_KEY, KEY.KEY_CFG_FLOOR_LSB // 32, report_counter)
+        await bench.b.command(DEFS.CMD_KDF)
+        raised.append(bench.b.systime)
+        status = await bench.b.read_status(DEFS.UNIT_KEY, 0)
+        assert not status >> KEY.KEY_ST_ERR & 1, f"floor command refused, key status {status:#010x}"
+
+    await bench.run(check.complete, hook=raise_floor)
+    await ClockCycles(bench.a.clock, 512)
+    await bench.run(lambda b: True)
+    check.check_values()
+    assert raised, "the floor was never raised"
+    report_start = ranging.rmarker_time(session, 0, 0, ranging.message_slot(session, ranging.REPORT))
+    report_start -= ranging.lead_ticks(bench.frame) + ranging.ARM_LEAD_CYCLES * ranging.TICKS_PER_CYCLE
+    assert timing.ts_diff(report_start, raised[0]) > 0, f"floor raised at {raised[0]:#x}, after REPORT's arm"
+    assert len(bench.sent["b"]) == 1, f"b sent {len(bench.sent['b'])} frames"
+    refused = await bench.b.read_status(DEFS.UNIT_KEY, 3) & 0xFFFF
+    assert refused >= 1, "the key unit refused no STS request"
+
+
+async def abort_in_tag_check(dut):
+    """ABORT at b while it checks the tag of FINAL, caught on b's record interrupt.
+
+    FINAL's RX record stays b's last record, a's REPORT receive finds nothing, and b's
+    FIFO reservation comes back."""
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame, report=True)
+    bench.max_cycles = cycles_of(session, extra_slots=1) + 6000
+    await bench.bring_up({0: session.ident})
+    await bench.start_sessions([session], [session.peer()])
+    air = {(0, 0): ranging.Air(final_check_aborted=True)}
+    check = ExchangeCheck(bench, session, key_epochs(session), "a", air=air)
+
+    # b's FIFO is left alone from its RESP record on, so that the interrupt is the FINAL record's
+    await bench.run(lambda b: len(b.session_records("b", 0)) >= 2)
+    await bench.b.apb.write(DEFS.REG_IRQ_MASK, 1 << DEFS.IRQ_RECORD)
+    await bench.b.apb.write(DEFS.REG_IRQ_STATUS, 0xFF)
+    clock = bench.b.clock
+    for waited in range(3 * session.slot_len):
+        await RisingEdge(clock)
+        await ReadOnly()
+        if int(bench.dut.irq_b.value):
+            break
+    else:
+        raise AssertionError("b wrote no record after its RESP")
+    record_end = bench.b.systime
+    await bench.b.command(DEFS.CMD_ABORT)
+    aborted = bench.b.systime
+    await bench.b.apb.write(DEFS.REG_IRQ_MASK, 0)
+    LOG.info("b: record interrupt at %#x, ABORT written by %#x (%d cycles)", record_end, aborted,
+             timing.ts_diff(aborted, record_end) // ranging.TICKS_PER_CYCLE)
+
+    await bench.run(check.complete)
+    await ClockCycles(bench.a.clock, session.slot_len + 512)
+    await bench.run(lambda b: True)
+    check.check_values()
+    late = [str(r) for r in bench.session_records("b", 0)[3:]]
+    assert not late, f"b: records after the abort in its tag check: {late}"
+    assert len(bench.sent["b"]) == 1, f"b sent {len(bench.sent['b'])} frames"
+    assert await bench.b.read_status(DEFS.UNIT_RRC, 3) & 0xFFFF == 0, "the abort counted an operation ABORTED"
+    level = await bench.b.apb.read(DEFS.REG_FIFO_LEVEL)
+    free = (level >> DEFS.FIFO_FREE_LSB) & ((1 << DEFS.FIFO_LEVEL_W) - 1)
+    assert free == 512, f"b: {free} words free after the abort, FIFO_LEVEL {level:#x}"
+
+
+async def soft_reset_in_report(dut):
+    """Soft reset at a at the RMARKER of the REPORT that it is receiving.
+
+    The REPORT receive ends as ABORTED and a writes its RANGE record with ABORTED, Ra, Da
+    and b's RESP_ID."""
+    bench = RangingBench(dut)
+    session = plain_session(bench.frame, report=True)
+    bench.max_cycles = cycles_of(session) + 6000
+    await bench.bring_up({0: session.ident})
+    await bench.start_sessions([session], [session.peer()])
+    air = {(0, 0): ranging.Air(report_rx_reset=True)}
+    check = ExchangeCheck(bench, session, key_epochs(session), "a", air=air)
+
+    await bench.run(lambda b: any(r.type == DEFS.RTYPE_TX and r.status == DEFS.ST_OK
+                                  for r in b.session_records("a", 0)[2:]))
+    report_rmarker = ranging.rmarker_time(session, 0, 0, ranging.message_slot(session, ranging.REPORT))
+    await bench.command_at("a", report_rmarker, DEFS.CMD_SRST)
+    receiving = int(bench.dut.rx_en_a.value)
+    await bench.run(check.complete)
+    await ClockCycles(bench.a.clock, 512)
+    await bench.run(lambda b: True)
+    check.check_values()
+    assert len(bench.sent["b"]) == 2, f"b sent {len(bench.sent['b'])} frames"
+    LOG.info("a: receiver %s in the cycle of the soft reset", "on" if receiving else "off")

@@ -131,3 +131,18 @@ async def trim_update_held_40ppm(dut):
 @cocotb.test(timeout_time=3 * BLOCK_MS, timeout_unit="ms")
 async def hopping_after_anchor(dut):
     await scenarios.hopping_drawn_round(dut, anchored=True)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def report_transmission_refused(dut):
+    await scenarios.report_refused(dut)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def abort_in_final_tag_check(dut):
+    await scenarios.abort_in_tag_check(dut)
+
+
+@cocotb.test(timeout_time=ROUND_MS, timeout_unit="ms")
+async def soft_reset_in_report_receive(dut):
+    await scenarios.soft_reset_in_report(dut)
