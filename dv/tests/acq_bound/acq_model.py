@@ -20,6 +20,9 @@ MID_W = 24
 DEPTH = 15
 BINS = 32
 TWIDDLE_GAIN = 127 * 127
+SECTORS = 8
+SECTOR_LIMIT = 2
+SECTOR_AGREE = True
 COS_TABLE = [127, 126, 125, 122, 117, 112, 106, 98, 90, 81, 71, 60, 49, 37, 25, 12, 0]
 
 
@@ -32,6 +35,7 @@ class Settings:
     seg_shift: int = 2
     prod_shift: int = 8
     depth: int = DEPTH
+    derotate: bool = False
 
 
 def cosine(k):
@@ -59,6 +63,36 @@ class Passes:
     done: np.ndarray
 
 
+def derotated_values(i, q, code, spacing, first, passes, sum_i, sum_q):
+    """Stored values of the derotation method, before the quantizer: the four quarter sums of each
+    tap turned back by the carrier turn that the window sum of the differential sum ending at that
+    tap showed one symbol earlier, as D = y(n) conj(y(n - 1)). Quarter 0 is received first. The
+    turn is rounded to SECTORS steps. It is applied only when it rounds to at most SECTOR_LIMIT
+    steps, because beyond that its branch is not known, and with SECTOR_AGREE only when the symbol
+    before that gave the same step. The window of a low tap takes its other taps from the end of
+    the accumulation before, in time order."""
+    period = len(code) * spacing
+    step = (len(code) + 1) // 4
+    bounds = [0, step - 1, 2 * step - 1, 3 * step - 1, len(code)]
+    earlier = np.concatenate([np.zeros(period, dtype=complex),
+                              (sum_i + 1j * sum_q)[: (passes - 1) * period]]).reshape(passes, period)
+    sector = np.round(np.angle(earlier) * SECTORS / (2 * np.pi))
+    sector = np.where(np.abs(sector) > SECTOR_LIMIT, 0, sector)
+    if SECTOR_AGREE:
+        before = np.concatenate([np.zeros((1, period)), sector[:-1]])
+        sector = np.where(sector == before, sector, 0)
+    turn = sector / SECTORS
+    values = np.zeros((passes, period), dtype=complex)
+    for quarter in range(4):
+        mask = np.zeros(len(code), dtype=int)
+        mask[bounds[quarter]: bounds[quarter + 1]] = code[bounds[quarter]: bounds[quarter + 1]]
+        part_i, part_q = correlate(i, q, mask, spacing)
+        part = (part_i[first: first + passes * period] + 1j * part_q[first: first + passes * period])
+        centre = (2 * quarter - 3) / 8
+        values += part.reshape(passes, period) * np.exp(-2j * np.pi * turn * centre)
+    return np.round(values.real).astype(np.int64), np.round(values.imag).astype(np.int64)
+
+
 def search_passes(i, q, first, settings, code=None):
     """Candidate tap and the statistics of the normal and the strong test (best energy over the
     expected noise energy of a bin, each with its own least floor) of every pass. Pass k covers
@@ -73,11 +107,15 @@ def search_passes(i, q, first, settings, code=None):
     seg_q = seg_q[first: first + passes * P].reshape(passes, P)
 
     # stage one
-    _, _, mag = stage_one(seg_i, seg_q, settings)
+    sum_i, sum_q, mag = stage_one(seg_i, seg_q, settings)
     best = np.argmax(mag, axis=1)
     cand = (best + 1 - settings.win) % P
 
     # stage two
+    if settings.derotate:
+        seg_i, seg_q = derotated_values(np.asarray(i, dtype=np.int64) << TRK_SHIFT,
+                                        np.asarray(q, dtype=np.int64) << TRK_SHIFT, code, spacing, first, passes,
+                                        sum_i, sum_q)
     val = quantize(seg_i, settings.qshift) + 1j * quantize(seg_q, settings.qshift)
     floor = (quantize(seg_i, settings.qshift) ** 2 + quantize(seg_q, settings.qshift) ** 2).sum(axis=1)
     depth = settings.depth
@@ -134,9 +172,10 @@ def received(chips, fraction, tx_ppm, gen, snr_db=SNR_DB, amplitude=AMPLITUDE):
     return i, q
 
 
-def detection_trial(seed, tx_ppm, settings, lead_max=LEAD_MAX, snr_db=SNR_DB, amplitude=AMPLITUDE):
-    """Statistic of every pass up to the one that holds the start of the 16th full correlation,
-    and whether each pass's candidate lies at the code boundary."""
+def detection_trials(seed, tx_ppm, methods, lead_max=LEAD_MAX, snr_db=SNR_DB, amplitude=AMPLITUDE):
+    """For each settings of methods, on the same samples: the statistic of every pass up to the one
+    that holds the start of the 16th full correlation, and whether each pass's candidate lies at the
+    code boundary."""
     gen = np.random.default_rng(seed)
     lead = int(gen.integers(0, lead_max + 1)) * P + int(gen.integers(0, P))
     fraction = float(gen.uniform(0, 1))
@@ -147,19 +186,31 @@ def detection_trial(seed, tx_ppm, settings, lead_max=LEAD_MAX, snr_db=SNR_DB, am
     i, q = received(chips, fraction, tx_ppm, gen, snr_db=snr_db, amplitude=amplitude)
     stretch = 1.0 / (1.0 + tx_ppm * 1e-6)
     last = (PREFIX + lead + (PREAMBLE_SYMBOLS - 1) * P) * stretch + fraction
-    passes = search_passes(i, q, P, settings)
     limit = int(last - P) // P
-    error = (passes.tap - last % P + P / 2) % P - P / 2
-    ok = np.abs(error) <= TAP_TOLERANCE
-    n = min(limit + 1, len(passes.stat))
-    return Passes(passes.tap[:n], passes.stat[:n], passes.strong[:n], passes.done[:n]), ok[:n]
+    results = []
+    for settings in methods:
+        passes = search_passes(i, q, P, settings)
+        error = (passes.tap - last % P + P / 2) % P - P / 2
+        ok = np.abs(error) <= TAP_TOLERANCE
+        n = min(limit + 1, len(passes.stat))
+        results.append((Passes(passes.tap[:n], passes.stat[:n], passes.strong[:n], passes.done[:n]), ok[:n]))
+    return results
+
+
+def detection_trial(seed, tx_ppm, settings, lead_max=LEAD_MAX, snr_db=SNR_DB, amplitude=AMPLITUDE):
+    return detection_trials(seed, tx_ppm, [settings], lead_max=lead_max, snr_db=snr_db, amplitude=amplitude)[0]
+
+
+def noise_windows(seed, methods):
+    gen = np.random.default_rng(seed)
+    i, q = received(np.zeros(P + WINDOW_SYMBOLS * P + (K - 1) * 4, dtype=int), 0.0, 0.0, gen)
+    results = []
+    for settings in methods:
+        passes = search_passes(i, q, P, settings)
+        results.append(Passes(passes.tap[:WINDOW_SYMBOLS], passes.stat[:WINDOW_SYMBOLS],
+                              passes.strong[:WINDOW_SYMBOLS], passes.done[:WINDOW_SYMBOLS]))
+    return results
 
 
 def noise_window(seed, settings):
-    gen = np.random.default_rng(seed)
-    i, q = received(np.zeros(P + WINDOW_SYMBOLS * P + (K - 1) * 4, dtype=int), 0.0, 0.0, gen)
-    passes = search_passes(i, q, P, settings)
-    return Passes(passes.tap[:WINDOW_SYMBOLS], passes.stat[:WINDOW_SYMBOLS], passes.strong[:WINDOW_SYMBOLS],
-                  passes.done[:WINDOW_SYMBOLS])
-
-
+    return noise_windows(seed, [settings])[0]
