@@ -88,6 +88,29 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        the session words and frame times
      - FINAL transmission late, REPORT tag altered, STS_FAIL with the own and
        another RESP_ID
+   * - exchange stops
+     - ``rrc``, ``rrc_small`` (``test_exchange_stops``)
+     - records of the ending side against the ranging model: a REPORT that
+       the transmitter ends as TX_LATE, and one skipped because a host
+       receive holds the sequencer, each after a RANGE record with the ToF of
+       Python integers and no later record in the block; ABORT while the
+       FINAL tag is computed and while the ToF runs, with RX(FINAL) as the
+       last record, no REPORT, the session silent past the next block's POLL
+       and a restart under a new message key that passes; ABORT while the
+       REPORT tag is computed; a soft reset in the REPORT window and in the
+       REPORT frame, giving RX ABORTED and RANGE ABORTED with Ra, Da and the
+       peer RESP_ID
+     - ABORT with a key answer owed, abort in the ToF, soft reset before and
+       after detection
+   * - session index beyond SESSIONS
+     - ``rrc_small`` (``test_session_index``), ``top_small``
+     - host arms that name sessions 1 to 7 end as KEY_NOT_READY with LEN 0 and
+       that index, and reach no unit and no block boundary; ABORT with
+       ABORT_ONE for such an index leaves a host receive and a scheduled
+       session running (no ``rrc_abort``, no abort count, records as the
+       model's). At the top level the session table words of those sessions
+       answer PSLVERR and read zero while session 0 keeps its words
+     - ABORT_ONE before POLL, during POLL and in the RESP window
    * - refused STS key on a receive
      - ``rrc``, ``rrc_small``
      - RX record KEY_NOT_READY with LEN 0, one ``rrc_abort`` pulse, no abort
@@ -186,6 +209,14 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        index since the coarse step, phase step, final frequency against the
        carrier
      - a third of the accumulation symbols not committed
+   * - full fit
+     - ``trk.fit_below_minimum``, ``trk.fit_at_minimum``,
+       ``ppm_target.clock_offset_target``
+     - ``trk_ppm_full`` low on the fine estimate and on a fit of FIT_MIN - 1
+       z_k, high on a fit of FIT_MIN, the automatic trim moved only by the
+       full fit; at the top, FIT_FULL of every record against the lock time
+       of its frame
+     - one z_k either side of FIT_MIN
    * - coarse branch
      - ``trk.coarse_branch_range_check``, ``_negative``,
        ``coarse_branch_at_80ppm_kept``
@@ -194,12 +225,15 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - both signs
    * - sample timing
      - ``trk.timing_loop_late_pulse``, ``timing_loop_early_pulse``,
-       ``timing_loop_weak_block``
+       ``timing_loop_weak_block``, ``timing_loop_noisy_window``
      - window halves that put the pulse 0.75 sample late and 0.3 sample early:
        the first correction against the arithmetic of the design manual, one
        drop for the late pulse and none for the early one, no correction from
-       a block whose noise window holds the peak-window energy
-     - a correction that slips, one that does not, a weak block
+       a block whose noise window holds the peak-window energy, and a second
+       block with a nonzero latched drift in which one noise window outweighs
+       its peak window
+     - a correction that slips, one that does not, a weak block, a negative
+       window weight
    * - long symbols at the offset corner
      - ``ppm_target.long_symbol_lock``,
        ``top_review.rx_long_symbols_fast_tx``, ``_slow_tx``
@@ -253,6 +287,15 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        symbols of the end of the signal, no end of receive, the next lock
        matches its SFD
      - empty symbols inside the preamble
+   * - SFD match by distance
+     - ``sfd.noisy_empty_symbols``, ``sfd.no_match_on_full_symbols``,
+       ``sfd.no_match_on_silence_or_weak_sfd``,
+       ``ppm_target.clock_offset_target``
+     - empty SFD symbols at 0.55 of the pulse amplitude, four class errors,
+       match once on the last SFD symbol; 40 full symbols of random sign after
+       a preamble never match; silence and then the SFD at 0.3 of the pulse
+       amplitude never match; at -10 dB every frame reaches its SFD
+     - both signs on the empty symbols, a pattern without preamble before it
    * - short preambles
      - ``ppm_target.short_preamble_frames``
      - 16-symbol preambles at 20 dB with the reset settings and up to +40
@@ -499,10 +542,14 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - a contention receive that finds nothing
    * - contention
      - ``top_ranging.two_responders_one_slot``
-     - b and the model's own responder draw one slot in round 0, the
-       initiator's receive there fails, both retry and the identifiers draw
-       apart in round 1, which passes
-     - collision, retry
+     - b and the model's own responder draw one slot in round 0, and the
+       second RESP lags the first by half its length. The check takes the
+       branch from a's RX record of that slot and the arrival times: a
+       captured RESP is accepted and the exchange goes on with its RESP_ID
+       (a FINAL for the model's responder is received by b and not
+       accepted), a captured RESP with STS_FAIL ends a's exchange, and with
+       both lost both retry and draw apart in round 1
+     - collision, capture, retry
    * - key change
      - ``top_ranging.key_change_between_blocks``
      - a new derivation with ACT_BLOCK 1 at both ends in block 0, block 1
@@ -555,6 +602,25 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - ABORT while a receives RESP gives one ABORTED record and no more, b
        retries its failed FINAL receive and ends with RETRY_LIMIT
      - abort in a scheduled receive
+   * - aborts
+     - ``top_ranging.abort_in_final_tag_check``
+     - ABORT at b a few cycles after its record interrupt for RX(FINAL), so
+       inside the tag check. RX(FINAL) stays b's last record, b sends no
+       REPORT and counts no ABORTED operation, all 512 FIFO words are free
+       again, and a writes RX NO_FRAME and RANGE NO_FRAME for REPORT
+     - abort in a tag check
+   * - soft reset
+     - ``top_ranging.soft_reset_in_report_receive``
+     - soft reset at a with its access phase at the RMARKER of the REPORT
+       that a is receiving, RX ABORTED and RANGE ABORTED at a with Ra, Da
+       and b's RESP_ID, b's records as without the reset
+     - soft reset in a scheduled REPORT receive
+   * - failed REPORT
+     - ``top_ranging.report_transmission_refused``
+     - b's host raises the counter floor to REPORT's counter during the data
+       of FINAL, b writes RANGE OK and then TX KEY_NOT_READY for REPORT with
+       nothing on the air, and a writes RX NO_FRAME and RANGE NO_FRAME
+     - REPORT transmission failed at the responder
    * - aborts
      - ``top_ranging.abort_at_scheduled_arm``
      - ABORT at both ends with its access phase 3 cycles before to 2 cycles
@@ -655,6 +721,22 @@ single runs on the shared machine at a load of 14 to 22.
      - ``make ranging-long``
      - 0.53
      - 208
+   * - ``two_responders_one_slot``
+     - ``make ranging-long``
+     - 0.81
+     - 322
+   * - ``abort_in_final_tag_check``
+     - ``make ranging-long``
+     - 0.73
+     - 280
+   * - ``soft_reset_in_report_receive``
+     - ``make ranging-long``
+     - 0.65
+     - 379
+   * - ``report_transmission_refused``
+     - ``make ranging-long``
+     - 0.56
+     - 347
 
 Every other test of ``test_ranging_long.py`` runs in ``make ranging-long``. A
 block of the eight-session test holds eight rounds, so that test alone
@@ -747,82 +829,139 @@ here. The tests compute the weights from the recorded intervals.
 Formal proofs
 -------------
 
-``formal/npl_rrc.sby`` holds four bounded tasks at SESSIONS = 2. ``make
-formal`` runs prove and reach, two at a time (``FORMAL_JOBS``), and is the
-target for CI: it passed in 317 s of wall time (139 s and 73 s of processor
-time) on a machine with a load of about 20. ``make formal-slot`` runs slot and
-slot_reach, which take far longer (below), so they stay outside CI. An
-undecided task fails its target.
+``make formal`` is the CI target. It runs the bounded tasks prove and reach of
+``formal/npl_rrc.sby`` on ``npl_rrc`` with ``npl_hif_fifo``, two at a time
+(``FORMAL_JOBS``), and then ``make formal-slot``, the induction of the slot
+rule on ``npl_rrc_sched`` with ``npl_rrc_pick`` (``scripts/formal_slot.py``).
+All run at SESSIONS = 2. A task that is undecided, times out or ends in
+anything but a pass fails the target. ``make formal-slot`` passed its 93
+checks in 459 s of wall time with two jobs on a machine with a load of about
+14, and lists each check with its time in ``build/formal_slot/summary.txt``.
+The longest were the covers (153 s), the lead proof (60 s) and the round
+starts (up to 40 s).
 
 .. list-table::
    :header-rows: 1
 
-   * - Task
+   * - Proof
      - Design
-     - Depth
+     - Method
      - Checks
    * - prove
      - ``npl_rrc`` with ``npl_hif_fifo``
-     - 20
+     - bounded, depth 20
      - every armed receive ends in exactly one RX record, the receiver is on
        only inside a receive, no transmission is armed while another runs or
        while the receiver is on, and a scheduled transmission is armed at the
        RMARKER time that the scheduler handed over
    * - reach
      - as prove
-     - 20
-     - covers: a scheduled initiator transmission and the RX record of a
-       scheduled receive, both reached at cycle 18
+     - cover, depth 20
+     - a scheduled initiator transmission and the RX record of a scheduled
+       receive, both reached at cycle 18
    * - slot
      - ``npl_rrc_sched`` with ``npl_rrc_pick``
-     - 34
+     - induction of depth 1 over 89 assertions, base case depth 4
      - every transmission that the scheduler hands over lies inside its own
        slot: the frame from RMARKER less the lead to RMARKER plus the tail of
-       its message falls between the slot start and the slot end
-   * - slot_reach
+       its message falls between the slot start and the slot end, and the
+       slot is the current block's, below SLOTS in a round below ROUNDS
+   * - slot reach
      - as slot
-     - 34
-     - covers: an initiator transmission (reached at cycle 15) and a responder
-       transmission after an anchor (cycle 32)
+     - cover, depth 34
+     - an initiator transmission (reached at cycle 15) and a responder
+       transmission after an anchor (cycle 32), under the assumptions of slot
+   * - lead
+     - as slot
+     - induction of depth 3, base case depth 4
+     - the lead and the STS part of the tail that the scheduler holds do not
+       change from the fourth cycle while the frame format does not
 
-The wrapper of prove drives the radio, key and host inputs freely under the
+The prove wrapper drives the radio, key and host inputs freely under the
 assumptions of the interface manual: results only while a receive runs,
 ``sfd_rx_end`` only after a detection, ``tx_done`` or ``tx_late`` once for
 each armed transmission, one key response for each grant, the soft reset 16
 cycles long, a session table that holds still while a session is active, one
 SESS_START, and ``sts_key_err`` free.
 
-The wrapper of slot replaces the sequencer, the exchange and the AES client by
-free inputs with their handshakes: the sequencer is busy from the cycle after a
-hand-over, an outcome comes once for each scheduled operation, an anchor only
-for a responder's POLL receive and before its outcome, and a draw result only
-for a draw request. Anchor times and draw values are free. The system time
-advances by any number of cycles a step, so the later slots of a round are
-reached within the depth, because the property depends on the planned times
-only. The scheduler then takes its arm decisions on the time of the cycle
-before plus one cycle (design manual, Operations), which changes when an
-operation is armed but not the times that it is armed with. The wrapper computes the slot start from the session words as the design
-manual defines it, (b - BLK_INDEX) BLK_LEN + (r SLOTS + k) SLOT_LEN cycles
-after BLK_START, and moves it at every anchor by RX(POLL) - REPLY less the
-start of the POLL's slot.
+Slot rule
+~~~~~~~~~
 
-With free lengths neither solver decided the first step that holds a
-transmission within several minutes, so slot fixes the
-frame format (K 127, L 4, 16 preamble and 8 SFD symbols, one STS symbol),
-ROUNDS 2, SLOTS 5, CSLOTS 2, BLK_LEN 102,560, SLOT_LEN 10,156, REPLY 2,268
-cycles and WIN_MARGIN 32 for both sessions, and takes the lead and the STS
-part of the tail from the scheduler. Block start and index, role, hopping,
-contention, REPORT, retry limit, drift shift, the system time and all events
-stay free. The arithmetic of the SESS_START checks with free lengths is
-covered by the unit tests (``session_refused``) and not by the proof. Depth 34
-reaches the POLL of the initiator and the RESP of the responder after its
-anchor, with retries, hopping draws, contention draws and both sessions in
-play. FINAL and REPORT need about 42 cycles and are not reached, so their
-transmissions are checked in simulation only, by the concurrent assertions of
-the bound checkers. slot_reach reached both covers in about 5 minutes. The
-slot task had checked 30 steps without a failure after 16 minutes and has not
-yet completed its 34 steps in one run, so ``make formal-slot`` is not a
-passing target yet.
+The wrapper ``formal/npl_rrc_sched_formal.sv`` replaces the sequencer, the
+exchange and the AES client by free inputs with their handshakes. It keeps a
+reference grid for each session: the block start is set to BLK_START at the
+session's start, steps by BLK_LEN x 1024 ticks for every block of the
+scheduler's count, and moves at every anchor so that the POLL's slot starts
+at RX(POLL) - REPLY. Round r and slot k start r x SLOTS x SLOT_LEN x 1024 and
+k x SLOT_LEN x 1024 ticks after it, all taken from the session words. The
+lead and the STS part of the tail are the scheduler's registers, and the data
+part of the tail is computed from the message length in the wrapper.
+
+Invariants tie the scheduler to that grid: the copies of the session words,
+the SESS_START limits, the block and round starts, the slot start and the
+expected RMARKER during a planner pass, the planned times, and the hand-over
+of each session from one owner to the next (pending start, planner, outcome,
+plan, sequencer). Their names start with a group (ctl, cpy, grd, pln, txp,
+txz, prp in this order). The script checks each assertion in its own solver
+call, an induction step in which the assertions before it are assumed in the
+same cycle and those after it in the cycle before. With the base case this is the
+same induction as one call over all of them, but each call stays small
+enough for the solver. The system time takes any value in every cycle, and
+FIFO space, transmit margin, hold, outcome kinds, anchor times and draw
+values are free. SLOT_LEN is fixed at 10,156 cycles and SLOTS at 5 for both
+sessions, because with free lengths the solver did not decide the round
+starts within ten minutes. The frame format and every other session word are
+free.
+
+The slot proof assumes the following. The first three are stated in the
+design manual (Slot plan).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - one SESS_START in a run
+     - a restart while an operation is held leaves a stale outcome, which
+       the invariants do not describe
+   * - no session is stopped alone (ABORT with ABORT_ONE); stopping all
+       sessions is free
+     - a stop of one session in the cycle in which another session's start,
+       plan, outcome or hand-over is recorded drops or repeats that update
+       (Known issues)
+   * - the session table and the frame format hold still for the run
+     - the grid is read from the words, and a frame-format write between two
+       operations of a session is accepted (Known issues)
+   * - the sequencer is busy from the cycle after a hand-over, gives one
+       outcome per operation while it is busy, and an anchor only for a
+       responder's POLL receive before its outcome
+     - the sequencer and exchange are not part of the proof
+   * - a draw result comes only for a pending draw request, below its count,
+       and an error only with a result
+     - the AES client is not part of the proof
+
+The lead proof discharges the assumption of the slot proof that the lead and
+STS tail hold still. The prove task asserts on ``npl_rrc`` that the sequencer
+holds a scheduled operation in the cycle after its hand-over, that an outcome
+comes only while it holds one, and that a draw result comes only for a
+pending request and below its count. Within its depth of 20 only the
+hand-over is reached, so the other two hold there without being exercised,
+and the anchor rule is not checked.
+
+``make formal-stop`` (task stop_one, bounded, depth 12) asserts on the
+scheduler that a session which passed its SESS_START checks and was never
+stopped keeps running while the other session is stopped alone. It fails at
+cycle 5 on the current design (Known issues), so it stays outside CI.
+
+That the transmitter's frame lasts the lead plus the tail that the scheduler
+uses is not proved. The transmitter tests (``tx`` test_frame_formats and
+test_rmarker_timing) compare every chip and every ``tx_active`` cycle with
+the reference frame, with the RMARKER on the programmed chip, and the model
+test ``ranging_model`` test_frame_lead_and_tail checks the lead and tail
+formulas. The concurrent assertion ``a_slot_tx_inside`` of the round
+controller's checker states the slot rule with the lead and tail taken from
+the frame format, and runs in every simulation that contains the scheduler.
+It held in the 36 tests of ``make test-rrc``.
 
 Simulators and coverage
 -----------------------
