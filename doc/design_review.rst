@@ -1007,3 +1007,708 @@ reviewed again.
      - minor
      - Not applicable, because no loop remains.
      - none
+
+Rows 137 to 223 come from four more reviews made the same way: the register
+stages of the round controller (rows 137 to 160), the flag of a clock-offset
+estimate without a full fit (rows 161 to 182), the SFD match by distance
+(rows 183 to 202) and the derotation of the stored search values (rows 203 to
+223). The SFD match was revised after its review to a phase-free distance kept
+beside the count of class errors, and the revision was not reviewed again. The
+derotation is measured in the model only and is not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 137
+     - The planner writes a session's new arm time in cycle t-1, but the due
+       flag registered at the end of t-1 was compared with the old arm time.
+     - serious
+     - The flags of a session whose plan was written in the cycle before are
+       not used (plan_new_q). The compare tree could not offer such a session
+       earlier anyway.
+     - checker a_flags_current, ``rrc`` poll_armed_at_its_arm_time
+   * - 138
+     - In the cycle after an arm, the flag registered in the arm cycle still
+       reports the operation due. In the cycle after a receive ends on its
+       frame, the close flag can still report the window closed.
+     - serious
+     - No change. The choice reads the live plan bit, which the arm clears, and
+       the pending outcome, and op_go blocks the next cycle. Stated in
+       Operations.
+     - one-RX-record checker, ``make formal`` prove
+   * - 139
+     - A host abort or soft reset of a session in cycle t-1 or t leaves a due
+       flag registered from the session's old fields, so the pick can arm the
+       aborted session in cycle t.
+     - serious
+     - No change. A stop clears the plan bit, and the choice reads the live
+       bit.
+     - ``rrc`` abort_around_the_arm, abort_one_session
+   * - 140
+     - In cycle t-1 the scheduler adds 1024 to ``sfd_systime`` and then
+       compares the sum with each arm time, frame start and window close.
+     - minor
+     - A register holds the time two cycles ahead, so each comparison is one
+       subtraction.
+     - synthesis figures (``make synth-rrc_sched``)
+   * - 141
+     - In the last cycle before the 2^40 wrap (about every 17.2 s),
+       ``sfd_systime`` + 1024 wraps to a small value. An unsigned comparison
+       then reports an arm time near 2^40 as not due and one just past the wrap
+       as long overdue, so an operation is skipped or armed early.
+     - serious
+     - Every comparison takes the sign of the 2^40 modular difference, and the
+       formulas are given in Operations.
+     - ``rrc`` time-wrap tests
+   * - 142
+     - If the SFD unit can be reset apart from the round controller,
+       ``sfd_systime`` stops and then restarts from its reset value while
+       sessions run.
+     - serious
+     - Not applicable. The system time has no reset of its own and the soft
+       reset does not touch it, as Operations now states.
+     - none
+   * - 143
+     - The change does not give the reset values of the new flags, the kept
+       round lengths and FINAL offsets, or the planner's loaded fields.
+     - minor
+     - Every new register resets to zero (not due), and the kept products are
+       written before they are read.
+     - every test starts from a random state
+   * - 144
+     - The host rewrites ROUNDS, SLOTS or SLOT_LEN of a running session. The
+       planner loads the new slot length at its next first step, but the round
+       length and FINAL offset kept from the first plan still use the old
+       values, so slots and FINAL are placed inconsistently and can overlap the
+       next round or another session's slot.
+     - serious
+     - No change. The session words are copied at SESS_START, and a table write
+       to a running session takes effect at the next SESS_START.
+     - table-copy checker
+   * - 145
+     - The planner now takes slot length, reply offset, margin, anchor and
+       drift shift once at its first step, and the exchange takes
+       ``TX_ANT_DELAY`` in the cycle after the end.
+     - minor
+     - The cycle in which ANT_DELAY is sampled is stated in the interface
+       manual. The planner's fields are fixed copies.
+     - none, no directed ANT_DELAY write test
+   * - 146
+     - A new session's round length and FINAL offset are formed during its
+       first plan, but that plan may itself need one of them (next round start,
+       or the FINAL time of a one-round session).
+     - minor
+     - A step table was added to Slot plan.
+     - checker a_check_before_done
+   * - 147
+     - For the 6 cycles between the copy and the refusal, a new session is
+       running but not yet checked. If the first plan writes an arm time before
+       its last step, or the slot still holds the previous session's times, the
+       flags can go due and the pick can arm an operation of a session that is
+       then refused, which may transmit outside any valid slot.
+     - serious
+     - The plan bit is set only at the last step, so a refused session is never
+       armed.
+     - ``rrc`` session_refused
+   * - 148
+     - "6 cycles later than the copy of its words plus one" can be read as copy
+       + 7 or as copy + 6 + 1, and it assumes that the planner is free at the
+       copy.
+     - minor
+     - The exact offset is stated: 7 cycles after the plan's first step, and 9
+       cycles for each session ahead in the queue.
+     - ``rrc`` session_refused
+   * - 149
+     - A refused session now holds the planner for a full plan instead of one
+       cycle. When the host starts several invalid sessions while others run,
+       the next plans of the running sessions wait for up to seven more plans,
+       so a plan can end after its arm time and the operation is armed late or
+       outside its slot.
+     - minor
+     - SESS_START restarts every session, so the extra delay is at most 42
+       cycles and falls on first plans only.
+     - none
+   * - 150
+     - An abort, a soft reset or a host rewrite of the session's words can land
+       in the 6 cycles between the copy and the refusal.
+     - minor
+     - An abort before the ERR record gives no record, as a row of the
+       interface manual states.
+     - ``rrc`` abort_before_refusal
+   * - 151
+     - "One product a cycle" places a multiplication of up to three factors
+       (ROUNDS x SLOTS x SLOT_LEN) in one cycle, which is far deeper than the
+       single 40-bit addition the change allows per cycle.
+     - minor
+     - The shift-and-add structure and its cycle count are stated.
+     - ``rrc`` session_refused
+   * - 152
+     - A responder's next plan can start at ``anchor_vld`` + 1 or + 2 (for
+       example, triggered by the end of the same POLL).
+     - serious
+     - Re-anchoring is written before the next plan loads it.
+     - checker a_anchor_before_load
+   * - 153
+     - The planner's advance of a session's round start (round start plus round
+       length) and the second re-anchoring step can write the same register in
+       one cycle, or one can read the value just before the other writes it.
+     - serious
+     - A round advance and a re-anchoring cannot fall in one cycle.
+     - checkers a_anchor_before_load and a_anchor_sums
+   * - 154
+     - The second re-anchoring step is a 40-bit three-input sum. The same table
+       gives the removal of a three-input sum as the reason for the new
+       ``npl_rrc_xchg`` stage, and the stated rule allows one addition per
+       cycle.
+     - minor
+     - The last re-anchoring step is now one two-input sum.
+     - synthesis figures (``make synth-rrc_sched``)
+   * - 155
+     - A responder session is aborted or soft reset in the two cycles after
+       ``anchor_vld`` and a new session is copied into the same slot.
+     - minor
+     - A SESS_START copy takes precedence over a pending re-anchoring write,
+       and a stale anchor is dropped as before.
+     - none
+   * - 156
+     - The exchange registers the current session's stamps in the cycle after
+       the end and decides in the cycle after that.
+     - serious
+     - The stamps are loaded in the existing result step, so no cycle is added,
+       and a flush returns the exchange to idle.
+     - ``rrc`` abort and soft-reset tests, test_exchange_stops
+   * - 157
+     - If the two 16-bit halves of the key-block compare are taken in different
+       cycles, a key change between blocks, or a carry of the block counter
+       from its lower into its upper half, between those cycles gives a compare
+       of mixed old and new values.
+     - minor
+     - Both 16-bit halves are compared in the same cycle, as now stated.
+     - ``rrc`` key tests
+   * - 158
+     - The exchange differences and the ToF carry-select are not stated to be
+       taken modulo 2^40. A round that straddles the wrap can then give a
+       negative interval and a wrong ToF.
+     - minor
+     - The intervals take the low 32 bits of the modular difference.
+     - ``rrc`` initiator_exchange_across_time_wrap
+   * - 159
+     - The change gives neither the relation of each registered comparison
+       (reached or passed) nor the place where the frame start less the
+       transmit setup margin and the window length are formed.
+     - minor
+     - The formulas are given. Arm times on a cycle and one tick to either side
+       are tested. A window that closes exactly on a cycle is not tested.
+     - ``rrc`` poll_armed_at_its_arm_time
+   * - 160
+     - The flag stage, the 6 refusal cycles and the re-anchoring steps add
+       state between a cause and its effect, so the bounded SymbiYosys proofs
+       of the first two invariants with two sessions may not reach the cases
+       above at their present depth.
+     - minor
+     - The reach covers still hit at step 18. The extra covers were not added,
+       and findings 1, 16 and 17 are asserted in simulation instead.
+     - ``make formal``
+   * - 161
+     - The clock-offset bench computes the rms only over frames without
+       FIT_SHORT. The requirement asks for under 0.1 ppm rms over a 64-symbol
+       preamble at -10 dB and excludes no frames.
+     - serious
+     - The pass or fail rms is taken over every frame. The rms of full fits is
+       reported beside it only as a second figure.
+     - ``ppm_target`` clock_offset_target
+   * - 162
+     - The bench reports the number of flagged frames but sets no limit on it,
+       and it does not say why those frames locked late.
+     - serious
+     - The late locks were traced to a sign fault in the tracker's timing loop,
+       which is fixed. No limit on flagged frames is set, because the rms over
+       every frame decides. The 1,000-frame run was not made.
+     - ``ppm_target`` clock_offset_target, ``trk`` timing_loop_noisy_window
+   * - 163
+     - The bench takes the expected flag from the fitted count in tracker
+       status word 3, which is the design's own value.
+     - minor
+     - The expected flag comes from the lock time against the known frame
+       layout, with a margin band, and not from a status word.
+     - ``ppm_target`` clock_offset_target
+   * - 164
+     - The derivation gives 0.1 ppm at N = 31 but does not state the symbol
+       duration and carrier frequency that convert rad per symbol into ppm. 4.0
+       mrad per symbol is 0.099 ppm at 6489.6 MHz with a 993.6 ns symbol, 0.080
+       ppm at 7987.2 MHz, and about 0.16 ppm on a 4 GHz channel.
+     - minor
+     - FIT_MIN is a register. The manual lists the ppm per radian a symbol for
+       P = 508 and 496 on channels 5 and 9.
+     - none
+   * - 165
+     - The figure of 0.2 rad rms per z_k at -10 dB per pulse has no source. It
+       depends on the number of nonzero pulses per symbol, which differs
+       between codes of length 31 and 127.
+     - minor
+     - The phase error is now derived from the measured 0.062 ppm, about 0.25
+       rad. It was not measured per code and converter width.
+     - none
+   * - 166
+     - The requirement's fit separates offset from drift, so it has a quadratic
+       term. The proposal reports "the value that the fit gives at SFD
+       detection" but does not say where the slope is taken.
+     - serious
+     - The manual states a straight-line fit, with the offset from its slope
+       alone. No Monte Carlo run was made.
+     - ``trk`` fit tests against NumPy
+   * - 167
+     - At N = 32 on the channel above, the fit noise alone is 0.094 ppm. The
+       claim that a fit of 32 symbols is within the figure therefore leaves
+       about 6% for arctangent quantization, the ppm LSB, NCO phase error and
+       residual drift.
+     - minor
+     - The error figure covers the whole chain, and FIT_MIN resets to 40, which
+       gives 0.083 ppm.
+     - ``trk`` fit_at_minimum (flag and trim only)
+   * - 168
+     - fit_count includes the fine-stage angles, but the derivation assumes N
+       consecutive per-symbol phases with independent errors.
+     - minor
+     - One z_k stands for one symbol, the fine-stage angles included, and one
+       unit is used throughout.
+     - none
+   * - 169
+     - If SFD is detected one or two symbols after lock, the fit has zero or
+       one z_k and its slope is undefined. The rule still places "the value
+       that the fit gives at SFD detection" in [31:16], with the flag set.
+     - minor
+     - A fit of fewer than 3 z_k keeps the fine estimate with the flag low.
+     - none
+   * - 170
+     - The proposal does not say what word 1 holds when an operation had no
+       trk_ppm_vld, for example a receive that times out without detection or
+       an abort before coarse lock.
+     - serious
+     - The round controller clears the estimate and the flag while idle. A
+       timeout after a good fit is not tested.
+     - none
+   * - 171
+     - Bit 14 was reserved and zero, and under this proposal zero means "good
+       fit". Any path that writes a record without driving the bit reports a
+       good fit by default.
+     - minor
+     - Inverted. The bit is FIT_FULL, so zero means no full fit.
+     - ``rrc`` bench
+   * - 172
+     - The proposal does not say that trk_ppm_short is sampled in the same
+       cycle as trk_ppm_vld. It does not say which pulses belong to an
+       operation, or what happens when trk_ppm_vld falls in the cycle in which
+       the record is written.
+     - minor
+     - The estimate and the flag share one strobe and one register.
+     - none
+   * - 173
+     - Keeping the last pulse is correct only if no trk_ppm_vld follows the fit
+       pulse in an operation. If the tracker keeps pulsing after SFD detection
+       (fine updates during STS or payload, or re-acquisition after a false
+       SFD), a flagged value replaces a good fit.
+     - minor
+     - No estimate may follow a full one in an operation.
+     - tracker checker a_full_last
+   * - 174
+     - A host abort between SFD detection and the fit pulse writes a record
+       with the flagged fine estimate. The fit pulse that follows can arrive
+       after the next arm and be taken as the new operation's estimate with the
+       flag clear.
+     - minor
+     - The tracker drops a pending fit when its phase goes idle, as before.
+     - none
+   * - 175
+     - The proposal gives no reset values for the new signal or for the held
+       flag. If a tracker soft reset during the preamble clears the fit sums
+       but not fit_count, or clears fit_count but not the sums, a later fit can
+       cover a few symbols and still go unflagged.
+     - minor
+     - The flag resets low on reset, soft reset and idle, and the count is
+       cleared with the sums.
+     - none
+   * - 176
+     - The rule flags every value while LS_EN is low but does not say when
+       LS_EN is sampled. If LS_EN is written during a receive, the fit covers
+       only part of the window, and whether the result is flagged depends on
+       when LS_EN was sampled.
+     - minor
+     - The manual says that LS_EN must not be written during a receive, and the
+       bench checks that it is set.
+     - ``ppm_target``
+   * - 177
+     - The proposal says that records of LEN 0 have no word 1, but it does not
+       say which outcomes produce LEN 0 or how the host should treat them.
+     - minor
+     - A record of LEN 0 counts as a frame without an estimate, which fails the
+       bench.
+     - ``ppm_target``
+   * - 178
+     - The tracker also drives the crystal-trim code, but the proposal does not
+       say whether a trim update uses flagged estimates.
+     - serious
+     - The automatic trim uses only a full fit, and the manual says the host
+       trims only from FIT_FULL records.
+     - ``trk`` fit_below_minimum and fit_at_minimum
+   * - 179
+     - If the round controller or the host corrects reply times or time of
+       flight with the estimate, a ranging result computed from a flagged
+       estimate carries no flag.
+     - minor
+     - The manual says that no other record is computed from the estimate.
+     - none
+   * - 180
+     - Top-level tests use 16-symbol preambles, so the fit never reaches 32 z_k
+       and every top-level record is flagged.
+     - minor
+     - The clock-offset bench runs at the top level with 64-symbol preambles
+       and checks bit 14. The trim at the top level is not checked.
+     - ``ppm_target``
+   * - 181
+     - The threshold is written three times: as FIT_MIN = 32, as "at least 32
+       symbols" and as "under 32". The statement "nothing else changes" leaves
+       out the register header, the record format of the reference model, and
+       existing tests that expect bit 14 to be zero.
+     - minor
+     - FIT_MIN is named once, as a register, and the register header was
+       regenerated. The model has no word-1 flags.
+     - ``regs_h``
+   * - 182
+     - Neither the requirement's figure nor the change states the carrier
+       offset used in the measurement. At the corner with one end at +40 ppm
+       and the other at -40 ppm, the coarse and fine stages can take longer,
+       and more frames can be flagged.
+     - minor
+     - Offsets up to 80 ppm between the ends were not run with the flag.
+     - none
+   * - 183
+     - As written, the projection uses m with its 6 low bits dropped and z with
+       all 22 bits, so a preamble symbol gives q of about 64 Q instead of Q.
+       After the shift every +1 or -1 symbol saturates at +-4095 against a
+       target of at most 511, and D exceeds the threshold on every frame.
+     - serious
+     - The method was changed after the review to a phase-free distance kept
+       beside the count of class errors. The projection was dropped, and its
+       terms share one scale and are shifted together.
+     - ``sfd`` bench
+   * - 184
+     - The shift rule has no case for Q under 256, which a weak signal, a 5-bit
+       converter or a reference taken from a noise symbol gives.
+     - serious
+     - A distance match needs a nonzero reference, the pattern-sum floor and
+       two nonzero classes just before the window.
+     - ``sfd`` no_match_on_silence_or_weak_sfd
+   * - 185
+     - A window without preamble energy has D = W x Q^2 without noise (W
+       nonzero entries), which is 4 Q^2 against 3 Q^2 for a pattern such as 0
+       +1 0 -1 +1 0 0 -1.
+     - serious
+     - The guard of two nonzero classes before the window and the floor 4|c|^2
+       >= K^2 A are required for a distance match.
+     - ``sfd`` no_match_on_full_symbols and no_match_on_silence_or_weak_sfd
+   * - 186
+     - The threshold stays at 3 Q^2 while the noise part of D grows with N_sfd.
+       Calibrated to the table's own 2.1 % and 0.35 % misses for 8 entries, a
+       16-entry pattern misses about 32 % of SFDs at window SNR 4 and about 12
+       % at 5.5, which is worse than the hard rule.
+     - serious
+     - The limit scales as SOFT_K N_sfd / 32. The miss rates per length were
+       not measured.
+     - ``sfd`` sixteen_symbol_sfd
+   * - 187
+     - The 9 Q^2 margin is shown only for the default pattern. The short table
+       -1 -1 +1 -1 reaches D = 3 Q^2 three symbols late without noise and
+       matches at the reset value, and it gives 4 Q^2 on preamble symbols when
+       m is wrong in sign (set from a -1 SFD symbol on a 16-symbol preamble,
+       and kept because only +1 classes are committed).
+     - serious
+     - The manual gives an acceptance rule for loaded tables. Hardware does not
+       enforce it.
+     - none
+   * - 188
+     - Q = Re(m m*) assumes that a preamble symbol has the magnitude of m,
+       which the 1/8 average gives only when z neither rotates nor steps in
+       gain.
+     - minor
+     - The phase is fitted per window, and the count rule is kept for strong
+       rotation.
+     - ``ppm_target`` seed runs
+   * - 189
+     - Each term is bounded only by the +-4095 saturation (8 to 16 Q). One SFD
+       symbol whose projection is moved by 1.8 Q (an impulsive interferer, a
+       clipping burst or the second responder in a contention slot) therefore
+       adds more than 3 Q^2 alone, and the SFD is missed.
+     - minor
+     - No cap per term was added.
+     - none
+   * - 190
+     - In a window without preamble energy, a residual tone (a second
+       interferer, or the one the notch is still converging on) whose
+       projection on m has an amplitude of about 0.8 Q and advances about 94
+       degrees per symbol gives D of about 1.4 Q^2 against 0 +1 0 -1 +1 0 0 -1,
+       so it matches.
+     - minor
+     - The guard and the floor apply. No bench has a residual tone in the SFD
+       window.
+     - none
+   * - 191
+     - The change does not say whether a slip, loss of signal, abort, timeout
+       or re-arm sets the reference again and clears the 16 projections and the
+       count.
+     - minor
+     - The count clears on idle and on search, and a slip keeps the history.
+     - ``sfd`` loss_of_signal
+   * - 192
+     - A host abort, the SFD timeout or loss of signal can arrive in the 4
+       cycles between the classification of the last SFD symbol and the
+       decision, and the change does not say which wins.
+     - minor
+     - The pipeline clears outside ACCUM, and a match wins over a timeout. An
+       abort inside the 4 cycles is not tested.
+     - ``sfd`` sfd_timeout
+   * - 193
+     - The text says only that the boundary capture follows the decision. If
+       the timer is read at the decision, the timestamp is late by the
+       classification latency plus 4 cycles, and the 4 new cycles alone are
+       64.1 ns, or 19.2 m of path.
+     - serious
+     - The symbol boundary is latched per symbol, so the decision latency does
+       not enter the timestamp.
+     - ``sfd`` timestamp_with_slips, ``top_review`` rx_timestamp_slips_fast_tx
+       and _slow_tx
+   * - 194
+     - The STS starts at the boundary after the last SFD symbol, but the move
+       to STS now comes the classification latency plus 4 cycles later.
+     - minor
+     - The STS start follows the 4 added cycles, and the top-level STS tests
+       pass with them.
+     - ``top`` first_frame_0ppm, first_frame_40ppm, abort_during_sts
+   * - 195
+     - "The index of the newest z_k less one" depends on what was committed. If
+       z_k means committed symbols, the last committed symbol of 0 +1 0 -1 +1 0
+       0 -1 is 3 places before the end, so the index is 4 symbols early.
+     - serious
+     - The tracker takes the index of its newest z_k as the last SFD symbol.
+     - ``trk`` fit_without_last_sfd_symbol
+   * - 196
+     - The ban covers only tables that end in +1. A last entry of 0 or -1 is
+       also committed whenever it is classified +1, and the change's own figure
+       (an empty symbol passes the zero test one time in four) puts this near
+       one frame in eight for a table that ends in 0.
+     - minor
+     - The tracker drops that symbol from the fit. It still enters the preamble
+       CIR, and the manual says a table must end in -1.
+     - ``trk`` fit_without_last_sfd_symbol
+   * - 197
+     - Every empty SFD entry that passes the zero test with a + sign (about one
+       in eight) is committed into m and the ppm fit before the match is known.
+     - minor
+     - Only the last symbol is removed from the fit, as before the change.
+     - none
+   * - 198
+     - In a window without preamble energy (silence, STS or data), the soft
+       rule matches a weak SFD whose four nonzero symbols each have 0.134 Q.
+       Each is 17.5 dB under a preamble symbol, and the total is 8.4 dB less
+       energy than the two half-amplitude symbols that the hard rule needed
+       with MAX_ERR 2.
+     - minor
+     - The guard and the floor apply.
+     - ``sfd`` no_match_on_silence_or_weak_sfd
+   * - 199
+     - Bits [51:48] of sfd config word 1 do not exist in a 32-bit APB register.
+       The change gives no address, access type or point at which a write takes
+       effect during an armed receive, and it does not say what happens to the
+       MAX_ERR bits.
+     - minor
+     - SOFT_K is in sfd config word 1 [19:16] with its range in the interface
+       manual. It is not latched at arm and not clamped.
+     - ``regs_h``
+   * - 200
+     - The change does not say how the shifted q and Q are rounded (an
+       arithmetic shift rounds a negative q toward minus infinity), how Q^2 / 4
+       is taken for odd Q, whether saturation comes before or after the shift,
+       or whether q uses m before or after the commit of its own symbol.
+     - minor
+     - The shift and saturation order is stated.
+     - none
+   * - 201
+     - The SFD bench keeps clean SFD symbols, so it does not exercise the rule
+       being changed. It asks that a preamble followed by STS "never" match but
+       gives no trial count and no bound, and with the rule as written this
+       test fails (finding 3).
+     - minor
+     - Three directed tests were added. No statistical sweep over SNR was run.
+     - ``sfd`` bench
+   * - 202
+     - The reason counts 4 misses in 63 frames of seeds 100, 200 and 300, but
+       the rerun is "seeds 100 to 300 with 25 frames", and "the misses counted"
+       has no pass criterion.
+     - minor
+     - Seed 300 with 25 frames and seed 200 with 22 frames were run, and seed
+       100 for one frame.
+     - design manual figures (``make test-ppm_target``)
+   * - 203
+     - Symbol 0 has no D, so it writes no sector, and symbol 1 then reads
+       sectors that were never written in this search.
+     - serious
+     - The first two symbols store the plain sum, in the model and the manual.
+     - ``make acq-bound`` test_derotated_search_in_model
+   * - 204
+     - At P = 508 the true turn passes half a turn at 75.7 ppm (77.5 ppm at P =
+       496), and at 80 ppm D sees -0.47 turn, which is 0.16 turn from the -5/16
+       edge but 0.22 turn from +5/16.
+     - serious
+     - A turn is applied only within a quarter turn and only when the symbol
+       before gave the same one. Measured on the same trials at +-80 ppm: 55 of
+       200 derotated against 55 and 57 as built. P = 496 was not measured.
+     - ``make acq-bound`` test_derotated_search_in_model
+   * - 205
+     - In the model at 20 dB, +80 and -80 ppm frames were declared by pass 4
+       with derotation and by pass 3 with plain sums, on unpaired sets of 24
+       and 12 frames.
+     - serious
+     - Rerun on the same 24 frames at each sign, and no frame was declared
+       later. The earlier delays came from the first symbols.
+     - ``acq_bound`` test_derotation_at_80ppm_high_snr
+   * - 206
+     - The change deletes the paragraph that states both acquisition figures
+       are met and puts in a table whose derotated row reads "full run in
+       progress". The manual would then no longer state that the target is met,
+       and it would describe a feature that is not built as part of the design.
+     - serious
+     - The paragraph stays, and the new text says that the method is not built.
+     - none
+   * - 207
+     - The as-built row, with 33 misses in 4,000 trials, gives 99.18 %, but the
+       one-sided 95 % upper bound on its miss rate is 1.10 %, so even the
+       baseline does not show 99 % with confidence. "Margin" is not defined,
+       and the row does not say how offsets are drawn.
+     - minor
+     - Counts per sign and Clopper-Pearson bounds are given for 2,000 trials a
+       sign.
+     - ``make acq-bound``
+   * - 208
+     - The 600-trial 1 % point rests on six tail trials. The as-built value is
+       19.5 in that run and 18 in the 4,000-trial run, a spread larger than the
+       0.4 between derotated (26.2) and perfect (26.6) and close to the gaps
+       among the variants, so neither "1.3 dB of 1.35 dB" nor the ranking of
+       the variants is shown.
+     - minor
+     - Paired counts of earlier and later declarations and the detection rates
+       are given.
+     - ``make acq-bound``
+   * - 209
+     - The figures of 0.53 turn and 47 ppm hold only for a 6.4896 GHz carrier
+       at P = 508, and the requirements name no channel.
+     - minor
+     - The turn per P and channel 5 and 9 is tabled, and the loss of gain on
+       channel 9 is stated.
+     - none
+   * - 210
+     - The text defines neither the sign of D (current times the conjugate of
+       the previous, or the reverse) nor whether "code order" means the order
+       of sample arrival or the order of matched-filter coefficients.
+     - minor
+     - D = y(n) conj(y(n-1)) with quarter 0 received first, stated in the
+       manual and the model.
+     - none
+   * - 211
+     - At P = 124 and 508 a symbol lasts 15.5 and 63.5 cycles, so a tap moves
+       four lanes from one symbol to the next and every other symbol boundary
+       falls inside a cycle.
+     - minor
+     - Not built. The manual lists the sector memory addressed by tap that
+       building needs.
+     - none
+   * - 212
+     - For taps 0 to W-2 the text does not define the window that "ends at the
+       tap". If the window wraps to taps P-W+1 to P-1 of the same accumulation,
+       those values end after the correlation window of the next symbol's low
+       tap has started.
+     - minor
+     - Not built. The manual lists the window rule at low taps.
+     - none
+   * - 213
+     - The sector is written about seven cycles after the quarter sums, and the
+       stored value now two cycles later than before.
+     - minor
+     - Not built. The manual lists the search tag on both write paths.
+     - none
+   * - 214
+     - After a slip that moves the tap grid by k samples, the sector read for
+       tap i holds the turn measured at tap i-k, and at the wrap tap 0 takes
+       the sector of tap P-1.
+     - minor
+     - Not built. The manual lists the per-lane slip flags.
+     - none
+   * - 215
+     - At P = 992 and 1016 a half-code carries 0.26 turn at 40 ppm and 0.53
+       turn at 80 ppm, so these formats keep the as-built loss, and the bound
+       table does not say at which P it was measured.
+     - minor
+     - P = 992 and 1016 keep the plain sums.
+     - none
+   * - 216
+     - The Open points leave the RTL target open, but 4,000 trials and 10,000
+       windows of 64 symbols at P = 508 come to about 4 and 41 million cycles.
+     - minor
+     - Not built. The bit-true integer reference is named as the carrier of the
+       statistics.
+     - none
+   * - 217
+     - The only cost given is 1,524 register bits, roughly 0.075 mm² of SG13G2
+       flip-flops before write enables and read multiplexers.
+     - minor
+     - Not built. The cost of the rotations is listed.
+     - none
+   * - 218
+     - With s = 0 the quarters pass at unit gain, while the other eight angles
+       use quantized cosines and sines whose magnitude is not exactly one.
+     - minor
+     - Not built.
+     - none
+   * - 219
+     - "Rounded to eighths" does not say how ties at 1/16, 3/16 and 5/16 turn
+       resolve, whether negative angles round symmetrically (otherwise the
+       limit differs by sign), or which s a zero window sum gets.
+     - minor
+     - Not built.
+     - none
+   * - 220
+     - "About seven cycles" cannot be verified. At P = 124 the next read of a
+       tap comes 15 or 16 cycles after its quarter sums, so the slack is about
+       eight cycles less the decision and read stages, and an added CIR
+       pipeline stage would use it up without notice.
+     - minor
+     - Not built. The timing of the sector write is listed as a requirement of
+       the RTL.
+     - none
+   * - 221
+     - Codes of 31 and 127 chips do not split into four equal quarters, so the
+       quarter centres are not at (2q+1)/8 of the symbol.
+     - minor
+     - The split of 31, 32, 32 and 32 chips is stated, and unequal sizes are
+       ignored.
+     - none
+   * - 222
+     - The DFT sees the stored phase unchanged only because the turns are
+       symmetric about the symbol centre, and the text does not state this
+       condition.
+     - minor
+     - The symmetry is stated as a rule. The peak-to-neighbour ratio was not
+       measured.
+     - none
+   * - 223
+     - If the derotating NCO frequency or the crystal trim changes during a
+       search, the sector measured before the change turns the symbol after it
+       by the old turn.
+     - minor
+     - The oscillator changes only from LOCK on, after the search.
+     - none
