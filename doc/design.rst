@@ -224,6 +224,10 @@ Streams between units
      - lock, slips, samples held in the realigner, peak tap of the grid and
        the clock offset
    * - trk
+     - rrc
+     - ``trk_ppm_vld``, ``trk_ppm``, ``trk_ppm_full``
+     - clock offset, and whether it comes from a fit of at least FIT_MIN z_k
+   * - trk
      - pay
      - ``trk_slip``, ``trk_slip_dir``, ``trk_drift_rate``
      - slips and the drift that the realigner adds every cycle (2^-40
@@ -744,6 +748,58 @@ that the fine estimate leaves. A plain sum lags that drift by half the symbols
 committed, and at -10 dB per pulse a fine error of 1.4 ppm turned the SFD
 symbols a quarter turn against it.
 
+SFD match. The SFD is matched at a classified symbol by either of two tests
+on the last N_sfd symbols. The first counts class errors against the SFD
+table and passes when at most MAX_ERR of them differ. The second takes the
+symbol values themselves. With z_e the value of the symbol N_sfd - 1 - e
+places before the newest (16 bits a rail, the bits of z whose squares give
+the symbol energy), s_e entry e of the SFD table and K the number of nonzero
+entries, the unit forms the window energy E (the sum of |z_e|^2), the
+pattern sum c = sum of s_e z_e and, with A the running mean energy of the
+committed symbols (the reference of the zero test), the squared distance of
+the window from the pattern at amplitude sqrt(A) and the best phase,
+
+   D = E - 2 sqrt(A) |c| + K A.
+
+The second test passes when D <= SOFT_K N_sfd A / 32 (reset SOFT_K 12, that
+is 3 A for 8 entries), |c| >= K sqrt(A) / 2 and the two symbols classified
+just before the window are classified nonzero. The guard requires preamble
+energy just before the SFD, so silence, STS, PHR and data after a missed SFD,
+and a weak false SFD without a preamble, never match by distance. The
+distance test needs the reference, which the counting test does not.
+
+The distance test is formed without roots or division. E, |c|^2 and A are
+shifted right together by the amount that brings A under 2^11 (E and |c|^2
+saturated to 20 bits), and the test requires 32 E + (32 K - SOFT_K N_sfd) A
+to be negative or its square to be at most 4096 A |c|^2, together with
+4 |c|^2 >= K^2 A. SOFT_K takes 4 to 15, and 0 turns the test off. A loaded
+SFD table must keep a noise-free distance of at least 3 times the limit on
+every wrong alignment over the preamble and over the symbols after the SFD
+taken as empty. The default pattern has at least 8 A on every alignment that
+ends before its last symbol.
+
+The counting test alone missed the SFD on 4 of 63 frames of the clock-offset
+bench at -10 dB per pulse with MAX_ERR 2. The two-tap peak window loses up to
+4.7 dB at the early end of the pulse sweep, and an empty SFD symbol then
+passes the quarter-energy zero test about one time in four. Three of those
+frames ended NO_FRAME, and one matched 6 symbols late in the STS and PHR,
+which put STS and data symbols into the fit (1.0 ppm of error) and the
+timestamp 6 symbols late. The distance test fits the phase of each window,
+so it tolerates the noisy empty symbols, but a residual frequency error that
+turns the symbols by tens of degrees a symbol spreads the window, and the
+counting test, whose reference follows the turn, is kept for that case.
+
+The decision comes 4 cycles after the classification of the last SFD symbol.
+``sfd_sfd_det``, the move to STS, the preamble first-path run and the SFD
+timeout follow it, and a match wins over a timeout on the same symbol. The
+timestamp boundary is the start time of the symbol, latched at its first beat
+and held until the next one, so the decision latency does not enter it. An
+abort, a soft reset or the end of ACCUM clears the decision pipeline. The
+tracker takes the index of the last SFD symbol as that of its newest z_k.
+Because the match is not known when the last SFD symbol is classified, that
+symbol is committed when it is classified +1, so the last entry of a loaded
+SFD table should be -1, as in the default table.
+
 The tracker fits the phase of z_k against the symbol index since the coarse lock. Every
 symbol after it has an index, the ones skipped, dropped after an oscillator
 change or classified 0 included, so a symbol left out of the fit leaves the
@@ -765,6 +821,29 @@ the residual slope and the phase drift from the centre of the fit (Sx / N) to
 the extrapolation point (the index of the last SFD symbol plus LEAD), but not
 the mean phase, so the STS and
 data keep the phase of the preamble CIR from which the rake weights are taken.
+
+Full fit. The fit is a straight line, and the clock offset comes from its
+slope alone, so its error is that of a straight-line slope. Each fitted z_k is
+the phase of a different symbol, the fine-stage angles included, and N counts
+them. The fit needs N of 3 or more, and with fewer the fine estimate stays in
+``trk_ppm``. An estimate is full when N is at least FIT_MIN, and only then is
+``trk_ppm_full`` high with ``trk_ppm_vld`` and the automatic trim stepped. The
+coarse and fine estimates and a shorter fit carry it low, and so does every
+estimate while LS_EN is low. LS_EN and FIT_MIN are read at SFD detection, so
+the host must not write them during a receive.
+
+With a phase error of sigma rad on one z_k, the slope of N consecutive
+symbols is off by sigma sqrt(12 / (N (N^2 - 1))) rad a symbol. One radian a
+symbol is 24.1 ppm for P = 508 on channel 5 (1,017.6 ns symbols at
+6489.6 MHz), 24.7 ppm for P = 496 and 19.6 ppm at P = 508 on channel 9. The
+reduced clock-offset bench gave 0.062 ppm rms over 85 frames whose fits held
+about 48 z_k (``make test-ppm_target``, clock_offset_target, 15 frames for
+each NPL_PPM_TARGET_SEED of 100 to 600), which is a sigma of 0.25 rad with
+every other error of the chain included. The reset FIT_MIN of 40 then gives
+0.083 ppm for the shortest full fit at P = 508 on channel 5 and 0.085 ppm at
+P = 496. A length-31 code has 6 dB less signal and twice the sigma, so no fit
+within a 64-symbol preamble meets the specification's figure at -10 dB, and
+a format other than the default needs its own FIT_MIN.
 
 Loss of signal. In ACCUM the SFD unit sums, over blocks of 16 symbols, the
 energy of the peak window and that of a noise window of the same width half a
@@ -1398,6 +1477,66 @@ records, unless all of these hold at the system time of the command:
   the slot.
 
 Every transmitted frame therefore lies inside its slot by construction.
+``make formal-slot`` proves this for every transmission that the scheduler
+hands over, at SLOT_LEN 10,156 cycles and 5 slots (test plan, Formal proofs),
+under conditions that the design does not enforce:
+
+* the frame format is not written while a session runs, because the
+  scheduler takes the lead and the tail from it in every cycle and a write
+  between two operations is accepted without the SESS_START checks;
+* the session table holds still after SESS_START, because the scheduler
+  copies a session's words in the planner pass after the command;
+* a run has one SESS_START, and ABORT with ABORT_ONE is not used, because a
+  stop of one session can undo another session's update in the same cycle.
+
+The checks are taken alongside the session's first plan, from a copy of the
+words made at the plan's first step, one addition or comparison a cycle. The
+products ROUNDS x SLOTS x SLOT_LEN and (C' + 1) x SLOT_LEN are formed by shift
+and add, two rows of partial products in each adder and the sums of those in
+the following cycles. The round length SLOTS x SLOT_LEN and the FINAL offset
+(C' + 1) x SLOT_LEN + REPLY are kept per session, so that later plans multiply
+nothing. Cycles are counted from the first step of the plan:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Plan
+     - Check
+   * - 0
+     - copy of the session's words
+     - ROUNDS, SLOTS and the upper bits of BLK_LEN
+   * - 1
+     - planner loads the kept words
+     - distance of BLK_START, REPLY against the lead plus 640 cycles,
+       partial products
+   * - 2
+     - slot start
+     - sums of the partial products, REPLY against the lead plus the arm lead
+       plus WIN_MARGIN
+   * - 3
+     - expected RMARKER
+     - round length and FINAL offset kept, slot fit, partial products of
+       ROUNDS x round length
+   * - 4
+     - drift allowance, reads the round length
+     - partial sum
+   * - 5
+     - window, reads the FINAL offset
+     - ROUNDS x round length
+   * - 6
+     - clip to the slot
+     - BLK_LEN against ROUNDS x round length, refusal taken
+   * - 7
+     - plan written, or the ERR operation of a refused session
+     -
+
+A plan bit is set only in cycle 7, so a session is never offered to the compare
+tree before its check has ended, and a refused session is never armed with a
+frame. The ERR operation of a refused session is planned 7 cycles after the
+first step of its plan. The planner takes the sessions of one SESS_START one
+after the other, lowest index first, in 9 cycles each. A session stopped by
+ABORT before its ERR operation is armed writes no record.
 
 A receive does not end with the last chip of its frame. The payload decoder
 finishes the frame about 290 cycles later (a FINAL at 0 ppm in
@@ -1432,6 +1571,15 @@ sets the start of the POLL's slot to RX(POLL) - REPLY and derives its block
 start and every later slot from there. A POLL that fails the STS check is not
 accepted, so it moves no schedule.
 
+The new anchor is applied in three steps (taken, differences, sum and write),
+so the session's block and round start move 3 cycles after ``anchor_vld``. The
+outcome of the POLL follows the anchor by one cycle and the planner takes the
+posted job one cycle later, so the next plan of the session reads the moved
+starts. The sums of the next round and block start, which a retry and a block
+change take, follow one cycle later still. That outcome is always NEXT, whose
+step reads neither sum. A SESS_START whose copy falls in the cycle of the write
+takes precedence over it.
+
 Operations
 ~~~~~~~~~~
 
@@ -1455,6 +1603,24 @@ armed is written only if its words are free (2 for SKIP and 1 for SLOT_MISSED,
 each with the 8 for RANGE), and is otherwise counted as an overrun. An
 operation whose words are not free is not armed and writes no record. It
 counts as an overrun (OVERRUN and the NO_ROOM count) and its attempt fails.
+
+The scheduler compares every session's arm time, frame start and window close
+with the system time of the next cycle, and registers the results, so that
+the choice in that cycle selects one-bit flags. Every comparison takes the sign
+of the difference modulo 2^40. With t the system time of the cycle, an
+operation is due once (t - arm) mod 2^40 is below 2^39. A transmission is in
+time while (start - t) mod 2^40 lies between TX_MARGIN x 1024 and 2^39 - 1,
+where start is the RMARKER time less the lead, and a receive while
+(close - t) mod 2^40 lies between 1 and 2^39 - 1. The system time of the next
+cycle is held in a register loaded with the counter value plus 2048. This
+relies on the SFD unit's counter, which advances by exactly 1024 a cycle and
+is cleared only by the reset of the whole block. The choice qualifies the flags
+with the session's plan bit, its pending outcome and the planner's current
+session as they are in the cycle of the arm, so an operation is armed once
+and a session stopped in a cycle is not armed after it. A session whose plan
+was written in the cycle before is not chosen, because its flags still
+compare its old times. The compare tree cannot offer it that early in any
+case.
 
 The STS counter of every frame follows from its position (Counters). A key set
 derived by the host for ranging names the block from which it is used
@@ -1554,7 +1720,7 @@ Round controller structure
        the payload encoder, parsing of received messages, tag requests,
        RANGE records
    * - ``npl_rrc_tof``
-     - shift-and-add products and the non-restoring divider
+     - shift-and-add products, and the shared divider ``npl_div``
    * - ``npl_rrc_aes``
      - the round controller's AES client: draws and AES-CMAC tags
 
@@ -1733,18 +1899,23 @@ bits or less on any path:
        added in the same cycles
    * - 18, 19
      - subtract
-     - Ra Rb - Da Db and Da Db - Ra Rb in two 33-bit halves. The sign of the
-       first selects the 64-bit magnitude
+     - Ra Rb - Da Db and Da Db - Ra Rb in two 33-bit halves. Cycle 18 forms
+       the lower halves and the upper halves for either borrow, and cycle 19
+       selects by the borrows. The sign of the first selects the 64-bit
+       magnitude
    * - 20
      - range check
      - the magnitude shifted left by 4 is a 68-bit dividend. Its upper 37 bits
        are compared with the denominator, and a result at or above it means a
-       quotient of 2^31 or more, which saturates
+       quotient of 2^31 or more, which saturates. The compare is the first
+       divider step, taken on bits 35 to 0 of the upper bits, and a set bit 36
+       or 35 saturates at once because it lies above every denominator
    * - 21 to 51
      - divide
      - 31 quotient bits, one a cycle, by a non-restoring divider with a 36-bit
-       signed partial remainder. The check of cycle 20 is the first step of
-       the division
+       signed partial remainder. A step adds the denominator or its negation,
+       both held in registers, and forms the upper 18 bits for either carry of
+       the lower 18
    * - 52
      - output
      - sign applied, saturation or zero selected, result registered
@@ -1752,10 +1923,63 @@ bits or less on any path:
 Because the range check leaves fewer than 2^31 for the quotient magnitude,
 the negated quotient never overflows, and a true quotient of exactly -2^31
 saturates to the value it already has. Synthesis of the unit alone at the
-slow corner (``make synth-rrc_tof``) gives 4,142 cells and meets
-16.03 ns with 0.53 ns to spare by the layout estimate and 0.04 ns by the
-static estimate. The longest path is the upper half of the subtraction and
-the magnitude select.
+slow corner (``make synth-rrc_tof``) gives 4,400 cells and meets
+16.03 ns with 0.91 ns to spare by the layout estimate and 1.78 ns by the
+static estimate. The longest paths are the lower difference of cycle 18 and
+a radix-4 step of the products.
+
+The divide and the range check of cycles 20 to 51 are the shared serial
+divider ``npl_div`` (``rtl/common``), which the unit starts in cycle 19 with
+the dividend and the denominator. The divider takes a NUM_W-bit numerator and a
+DEN_W-bit denominator and gives QUO_W quotient bits, one a cycle,
+non-restoring, with a (DEN_W + 2)-bit partial remainder. Its first step
+compares the numerator's bits above the quotient bits with the denominator,
+so NUM_W - QUO_W must be at least DEN_W + 2. A numerator of the denominator
+times 2^QUO_W or more, or a zero denominator, sets ``div_over``, and the
+quotient is then not meaningful. Otherwise ``div_quo`` is the numerator
+divided by the denominator, rounded down. Each step adds the denominator or
+its negation, both held from the start, and forms the upper half of the sum
+for either carry of the lower half.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``div_start``
+     - in
+     - 1
+     - one-cycle start, ignored while ``div_busy`` is high
+   * - ``div_num``, ``div_den``
+     - in
+     - NUM_W, DEN_W
+     - numerator and denominator, unsigned, taken in the cycle of the start
+   * - ``div_abort``
+     - in
+     - 1
+     - returns the divider to idle in the next cycle, with no done. It takes
+       priority over a start in the same cycle
+   * - ``div_busy``
+     - out
+     - 1
+     - high from the cycle after the start to the cycle before done
+   * - ``div_done``
+     - out
+     - 1
+     - one cycle, QUO_W + 2 cycles after the start, at the end of a run that
+       was not aborted
+   * - ``div_over``, ``div_quo``
+     - out
+     - 1, QUO_W
+     - the result, valid with ``div_done`` and held while the divider is idle
+
+``make test-div`` (68, 34 and 31 bits, as the time-of-flight unit uses it) and
+``make test-div_small`` (20, 8 and 10 bits) check quotients and the over flag
+against Python integers, the latency, a start in the done cycle and an abort
+in every cycle of a run. The payload unit's position divider and the tracker's
+timing divider are separate designs and do not use it.
 
 Scheduler choice
 ^^^^^^^^^^^^^^^^
@@ -1918,9 +2142,8 @@ Timing
 Each unit of the round controller is synthesized alone at the slow corner
 against 16.03 ns, default build (8 sessions), with a fifth of the period at
 its ports (``make synth-<unit>``, ``syn/npl_unit.sdc``). Every unit meets the
-clock by the layout estimate, which is the figure that must be positive. The
-static estimate times ideal clocks and unsized cells and is given for
-reference.
+clock by the layout estimate, which is the figure that must be positive, and by
+the static estimate, which times ideal clocks and unsized cells.
 
 .. list-table::
    :header-rows: 1
@@ -1933,16 +2156,16 @@ reference.
      - Static slack (ns)
    * - ``npl_rrc_seq``
      - ``make synth-rrc_seq``
-     - 4,091
+     - 4,096
      - 912
-     - 0.91
-     - -0.18
+     - 4.32
+     - 3.92
    * - ``npl_rrc_sched``
      - ``make synth-rrc_sched``
-     - 28,590
-     - 4,713
-     - 0.01
-     - -1.67
+     - 46,800
+     - 8,140
+     - 0.20
+     - 0.28
    * - ``npl_rrc_pick``
      - ``make synth-rrc_pick``
      - 1,699
@@ -1951,16 +2174,16 @@ reference.
      - 5.78
    * - ``npl_rrc_xchg``
      - ``make synth-rrc_xchg``
-     - 18,859
-     - 3,834
-     - 0.08
-     - -0.48
+     - 19,332
+     - 4,071
+     - 0.63
+     - 0.18
    * - ``npl_rrc_tof``
      - ``make synth-rrc_tof``
-     - 4,142
-     - 627
-     - 0.53
-     - 0.04
+     - 4,400
+     - 768
+     - 0.91
+     - 1.78
    * - ``npl_rrc_aes``
      - ``make synth-rrc_aes``
      - 2,203
@@ -1969,19 +2192,52 @@ reference.
      - 3.30
    * - ``npl_rrc`` (all of the above)
      - ``make synth-rrc``
-     - 55,348
-     - 10,083
-     - 0.06
-     - -2.00
+     - 73,739
+     - 13,627
+     - 1.51
+     - 0.47
 
-The small slacks of the scheduler, the exchange and the whole block are not a
-shortage. Synthesis builds each path just fast enough for the clock and spends
-the rest on area, and it reports that a build for speed would leave about
-5.5 ns on the scheduler and 8.6 ns on the exchange. The longest paths are the
-SESS_START check of the scheduler (two chained products of the session words
-into the comparison that sets the refusal), the window arithmetic of its
-planner, the interval subtractions of the exchange and the key-block compare
-of the sequencer. None of them needed a pipeline stage or a serial form.
+Synthesis builds each path just fast enough for the clock and spends the rest
+on area, so the layout estimate of a unit whose every path could be built
+faster stays small, and the static estimate is the better measure of the
+logic depth. Each cycle of the round controller holds at most one addition or
+comparison after registers, with no session select and no other sum in front
+of it. The register stages that give this keep every unit's ports and
+cycle-level behaviour, except the later ERR operation of a refused session
+(Slot plan):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stage
+   * - ``npl_rrc_sched``
+     - The SESS_START check and the products it keeps run beside the first
+       plan (Slot plan).
+   * - ``npl_rrc_sched``
+     - The planner loads the planned session's kept words into its own
+       registers at its first step. Its sums are formed in every cycle, each
+       from registers, and a step takes the one it needs, so synthesis does
+       not share one adder between steps behind a select.
+   * - ``npl_rrc_sched``
+     - The arm, transmit and window comparisons of every session are
+       registered against the system time of the next cycle (Operations).
+   * - ``npl_rrc_sched``
+     - Re-anchoring takes three steps (Receive windows and re-anchoring). The
+       next round and block start of every session are kept as sums, and a
+       hopping draw steps the round start in a register of the planner, which
+       writes it once.
+   * - ``npl_rrc_xchg``
+     - The current session's two stored timestamps and the FINAL stamp
+       (FINAL time plus the transmitter's ANT_DELAY) are registered with the
+       timestamp of the result, a cycle before the decision, so the interval
+       subtractions have no session select and no second sum in front.
+   * - ``npl_rrc_seq``
+     - The key-block compare takes the two 16-bit halves of the difference in
+       the same cycle, the upper half checked against the borrow of the
+       lower.
+   * - ``npl_rrc_tof``
+     - Carry-select subtraction and divider step (Time of flight).
 
 Keys and counters
 -----------------
@@ -2333,9 +2589,13 @@ PROD_SHIFT 12) it takes about 50 symbols. A length-31
 code has at most 31 pulses a symbol, 6 dB less, which doubles the slope error,
 so the 0.1 ppm figure holds for the length-127 codes of the default format.
 The reduced bench measured 0.057 ppm rms over 8 frames (``make
-test-ppm_target``, clock_offset_target). The full count of 200 frames
-(``make ppm-target``) has not been completed; its first 10 frames, run before
-the quarter-sample timing target, gave 0.070 ppm rms with no frame lost.
+test-ppm_target``, clock_offset_target), all with a full fit. Runs of
+``make test-ppm_target`` with ``NPL_PPM_TARGET_TRIALS=25`` gave, for
+``NPL_PPM_TARGET_SEED=300``, 24 of 25 frames with an estimate at 0.067 ppm rms
+(largest 0.130 ppm, one frame NO_FRAME), and for seed 200 the first 22 frames
+at 0.054 ppm rms (largest 0.097 ppm), every estimate a full fit. Frame 18 of
+seed 100 still reports 0.71 ppm of error with PHR_ERROR. The full count of 200
+frames (``make ppm-target``) has not been completed.
 
 First-path latency. The payload unit takes the rake fingers of the preamble
 run whenever they come, also in the DATA phase, and it needs them when it

@@ -523,6 +523,12 @@ Tracker block (unit 1)
      - Reset
      - Content
    * - 0
+     - [7:0]
+     - FIT_MIN
+     - 40
+     - fitted z_k that make a full fit (``trk_ppm_full``, record flag
+       FIT_FULL, automatic trim)
+   * - 0
      - [16]
      - FINE_D8
      - 0
@@ -758,7 +764,14 @@ SFD block (unit 4)
      - [13:12]
      - MAX_ERR
      - 0
-     - SFD symbols that may differ from the pattern in a match
+     - SFD symbols that may differ from the pattern in a match by counting
+   * - 1
+     - [19:16]
+     - SOFT_K
+     - 12
+     - SFD match by distance: the squared distance of the last N_sfd symbols
+       from the pattern at most SOFT_K N_sfd / 32 times the reference energy
+       (4 to 15, 0 turns the test off)
    * - 2
      - [19:0]
      - RX_LAT
@@ -1444,31 +1457,31 @@ a header word followed by LEN words.
      - RX, TX, RANGE
    * - 1
      - NO_FRAME
-     - RX
+     - RX, RANGE
    * - 2
      - SFD_TIMEOUT
-     - RX
+     - RX, RANGE
    * - 3
      - CRC_ERROR
-     - RX
+     - RX, RANGE
    * - 4
      - STS_FAIL
      - RX, RANGE
    * - 5
      - ABORTED
-     - RX, TX
+     - RX, TX, RANGE
    * - 6
      - TX_LATE
      - TX
    * - 7
      - KEY_NOT_READY
-     - RX, TX, ERR
+     - RX, TX, ERR, RANGE
    * - 8
      - SKIPPED
-     - SKIP
+     - SKIP, RANGE
    * - 9
      - PHR_ERROR
-     - RX
+     - RX, RANGE
    * - 10
      - TX_UNDERRUN
      - TX
@@ -1480,7 +1493,7 @@ a header word followed by LEN words.
      - RANGE
    * - 13
      - SLOT_MISSED
-     - RX, TX
+     - RX, TX, RANGE
    * - 14
      - RETRY_LIMIT
      - RANGE
@@ -1511,8 +1524,8 @@ AUTH_FAIL.
      - [7:0]
      - receive timestamp [39:32]
    * - 1
-     - [8], [9], [10], [11], [12], [13]
-     - flags STS_FAIL, CRC_ERR, NLOS, MPATH, CLIP, PHR_ERR
+     - [8], [9], [10], [11], [12], [13], [14]
+     - flags STS_FAIL, CRC_ERR, NLOS, MPATH, CLIP, PHR_ERR, FIT_FULL
    * - 1
      - [31:16]
      - clock offset estimate (``trk_ppm``)
@@ -1532,6 +1545,18 @@ AUTH_FAIL.
      - [31:0]
      - payload, ceil(length / 4) words, byte 4 w + b in bits [8 b + 7 : 8 b]
        of word 6 + w
+
+FIT_FULL is set when the clock-offset estimate in [31:16] comes from the
+least-squares fit of at least FIT_MIN z_k (tracker register), and clear for
+the coarse or fine estimate and for a shorter fit. The round controller takes
+``trk_ppm`` and ``trk_ppm_full`` together on every ``trk_ppm_vld`` of the
+operation and clears both when it is idle, so the flag always belongs to the
+estimate beside it. The fit at SFD detection is the last ``trk_ppm_vld`` of a
+receive. Only an estimate with FIT_FULL is held to the specification's
+clock-offset figure, and host software should trim the crystal only from such
+records. Frames with a 16-symbol preamble never reach FIT_MIN with the reset
+settings, so their records never have the flag. No other record is computed
+from the estimate.
 
 The CRC is not part of the payload words. Words 2 to 4 hold the preamble-bank
 first path and the STS check result. An RX record is at most
@@ -1692,8 +1717,11 @@ request of the previous frame, and a refusal in the cycle of
 ``rrc_sts_arm``, as stale, so they never set ``sts_key_err`` for the new
 receive.
 
-A host-armed operation whose SESS is SESSIONS or more ends as KEY_NOT_READY,
-and ABORT with ABORT_ONE set for such a session stops no session.
+A host-armed operation whose SESS is SESSIONS or more ends as KEY_NOT_READY
+with LEN 0, and the header's session field holds SESS as written. Its arm sets
+no bit of ``rrc_blk_bound``, because no session has that index, and its record
+releases its reservation like any other. ABORT with ABORT_ONE set for such a
+session stops no session.
 
 .. list-table::
    :header-rows: 1
@@ -1756,7 +1784,10 @@ Aborts
 
 The ABORT command, the ZEROIZE command and the start of a soft reset each
 stop the radio. The round controller pulses ``rrc_abort`` in the cycle after
-the command, and ``rx_en`` is low from that cycle on. ``rrc_abort`` also pulses
+the command, and ``rx_en`` is low from that cycle on. ABORT with ABORT_ONE set
+stops the radio only when it ends the armed operation, that is when the
+operation belongs to session ABORT_SESS. Otherwise ``rrc_abort`` does not
+pulse, an open receive window runs on, and the abort count stays. ``rrc_abort`` also pulses
 for a receive that a refused STS key ends (Radio operations), which writes
 KEY_NOT_READY and not ABORTED. ``tx_active`` is low and
 ``tx_chip`` zero within two cycles of the command. An operation that is armed
@@ -1947,3 +1978,15 @@ Where requests meet
      - the record that has started is the only record of its operation
    * - session table write to a running session with no exchange in progress
      - accepted, used from the next SESS_START
+   * - SESS_START and ABORT in one write
+     - the sessions that the ABORT stops do not start, and the other enabled
+       sessions start
+   * - ABORT with ABORT_ONE in the cycle in which another session is planned,
+       handed over or ends an operation
+     - the other session is not affected
+   * - ABORT of a session that SESS_START refuses, before its ERR record
+     - the session stops and writes no record. The refusal is taken 7 cycles
+       after the scheduler copies the session's words
+   * - ANT_DELAY write during an initiator's exchange
+     - the Da of FINAL takes the value of the cycle after the end of the RESP
+       receive

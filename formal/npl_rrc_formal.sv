@@ -17,6 +17,7 @@ module npl_rrc_formal (
     input logic [ 39:0] sfd_ts,
     input logic         trk_ppm_vld,
     input logic [ 15:0] trk_ppm,
+    input logic         trk_ppm_full,
     input logic         fp_done,
     input logic         fp_bank,
     input logic [  9:0] fp_tap,
@@ -152,6 +153,7 @@ module npl_rrc_formal (
       .sfd_ts            (sfd_ts),
       .trk_ppm_vld       (trk_ppm_vld),
       .trk_ppm           (trk_ppm),
+      .trk_ppm_full      (trk_ppm_full),
       .fp_done           (fp_done),
       .fp_bank           (fp_bank),
       .fp_tap            (fp_tap),
@@ -348,6 +350,29 @@ module npl_rrc_formal (
   always_comb begin
     if (rst_n) begin
       if (rrc_tx_arm && sched_op_q) assert (!rrc_tx_immediate && rrc_tx_time == sched_time_q);
+    end
+  end
+
+  // handshakes of the sequencer and the draws, which the scheduler's slot proof assumes
+  logic sch_go_last;
+  logic sched_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_go_last <= 1'b0;
+      sched_open <= 1'b0;
+    end else begin
+      sch_go_last <= u_rrc.sch_go;
+      if (u_rrc.sch_go) sched_open <= 1'b1;
+      else if (u_rrc.act_vld) sched_open <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (sch_go_last) assert (u_rrc.seq_busy && u_rrc.seq_sched);
+      if (u_rrc.act_vld) assert (u_rrc.seq_busy && u_rrc.seq_sched && sched_open);
+      if (u_rrc.draw_done) assert (u_rrc.draw_req && u_rrc.draw_value < u_rrc.draw_count);
+      if (u_rrc.draw_err) assert (u_rrc.draw_done);
     end
   end
 

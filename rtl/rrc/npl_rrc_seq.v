@@ -30,6 +30,7 @@ module npl_rrc_seq #(
     input  wire [        39:0] sfd_ts,
     input  wire                trk_ppm_vld,
     input  wire [        15:0] trk_ppm,
+    input  wire                trk_ppm_full,
     input  wire                fp_done,
     input  wire                fp_bank,
     input  wire [         9:0] fp_tap,
@@ -153,6 +154,7 @@ module npl_rrc_seq #(
   // frame results
   reg [NPL_TS_W-1:0] res_ts;
   reg [NPL_PPM_W-1:0] res_ppm;
+  reg res_ppm_full;
   reg [NPL_TAP_W-1:0] res_fp_tap;
   reg [NPL_FRAC_W-1:0] res_fp_frac;
   reg [NPL_TAP_W-1:0] res_peak_tap;
@@ -193,7 +195,10 @@ module npl_rrc_seq #(
   wire [SESSIONS-1:0] arm_bound = SESSION_ONE << op_sess;
   wire op_is_rx = (op_kind == NPL_OPK_RX);
   wire op_is_rec = (op_kind == NPL_OPK_REC);
-  wire [31:0] blk_rel = op_blk_q - key_block;
+  // block distance to the key set's ACT_BLOCK, the upper half taken with the lower borrow
+  wire [16:0] blk_rel_lo = {1'b0, op_blk_q[15:0]} - {1'b0, key_block[15:0]};
+  wire [15:0] blk_rel_hi = op_blk_q[31:16] - key_block[31:16];
+  wire blk_far = blk_rel_lo[16] ? (blk_rel_hi != 16'd1) : (blk_rel_hi != 16'd0);
 
   // window start compare, one cycle ahead
   wire [NPL_TS_W-1:0] open_diff = rx_open_time - sfd_systime;
@@ -243,7 +248,8 @@ module npl_rrc_seq #(
   };
   wire [31:0] word_ts_hi = {
     res_ppm,
-    2'd0,
+    1'b0,
+    res_ppm_full,
     end_phr_err,
     res_clip,
     res_mpath,
@@ -384,7 +390,7 @@ module npl_rrc_seq #(
         ST_KEY: begin
           key_wait_q <= 1'b0;
           if (!key_wait_q) begin
-            if (!op_key_ok | (sched_op & (blk_rel[31:16] != 16'd0))) begin
+            if (!op_key_ok | (sched_op & blk_far)) begin
               rec_status <= NPL_ST_KEY_NOT_READY;
               rec_len <= 8'd0;
               seq_end <= 1'b1;
@@ -394,7 +400,7 @@ module npl_rrc_seq #(
               rrc_sts_arm <= 1'b1;
               key_mask_q <= 1'b1;
               if (sched_op) begin
-                rrc_sts_ctr <= {blk_rel[15:0], rrc_sts_ctr[15:0]};
+                rrc_sts_ctr <= {blk_rel_lo[15:0], rrc_sts_ctr[15:0]};
               end
               if (rx_op) begin
                 state <= ST_RX_WAIT;
@@ -538,6 +544,7 @@ module npl_rrc_seq #(
     if (!rst_n) begin
       res_ts <= {NPL_TS_W{1'b0}};
       res_ppm <= {NPL_PPM_W{1'b0}};
+      res_ppm_full <= 1'b0;
       res_fp_tap <= {NPL_TAP_W{1'b0}};
       res_fp_frac <= {NPL_FRAC_W{1'b0}};
       res_peak_tap <= {NPL_TAP_W{1'b0}};
@@ -558,6 +565,7 @@ module npl_rrc_seq #(
     end else if (state == ST_IDLE) begin
       res_ts <= {NPL_TS_W{1'b0}};
       res_ppm <= {NPL_PPM_W{1'b0}};
+      res_ppm_full <= 1'b0;
       res_fp_tap <= {NPL_TAP_W{1'b0}};
       res_fp_frac <= {NPL_FRAC_W{1'b0}};
       res_peak_tap <= {NPL_TAP_W{1'b0}};
@@ -581,6 +589,7 @@ module npl_rrc_seq #(
       end
       if (trk_ppm_vld) begin
         res_ppm <= trk_ppm;
+        res_ppm_full <= trk_ppm_full;
       end
       if (fp_done & (fp_bank == NPL_BANK_PRE)) begin
         res_fp_tap <= fp_tap;

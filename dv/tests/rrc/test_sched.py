@@ -545,3 +545,101 @@ async def responder_window_widening(dut):
     late = ((bench.time_at(bench.rx_arms[0]) - expect + (1 << 39)) & TS_MASK) - (1 << 39)
     assert -2 * TICKS_PER_CYCLE <= late <= 5 * TICKS_PER_CYCLE, f"POLL window opened {late} ticks late"
     assert widen > 8 * TICKS_PER_CYCLE, "widening too small to be seen"
+
+
+@cocotb.test()
+async def poll_armed_at_its_arm_time(dut):
+    """The POLL is handed over in the first cycle whose system time is at or past its arm
+    time, for an arm time on a cycle and one tick to either side of it."""
+    bench = RrcBench(dut, watchdog=400000)
+    await bench.start()
+    delays = []
+    for offset in (0, 1, -1):
+        session = Session(bench.now)
+        session.blk_start = (session.blk_start + offset) & TS_MASK
+        configure(bench, session)
+        armed = len(bench.tx_arms)
+        bench.command(CMD_SESS_START)
+        await run_until(bench, lambda: len(bench.tx_arms) > armed, 2 * session.blk_len)
+        cycle, _, time = bench.tx_arms[armed]
+        expect = (session.slot_start(session.blk_index, 0, 0) + session.reply) & TS_MASK
+        assert time == expect, f"POLL at {time:#x}, expected {expect:#x}"
+        arm = (expect - LEAD_TICKS - ARM_LEAD * TICKS_PER_CYCLE) & TS_MASK
+        due = [c for c in range(cycle - 100, cycle + 1) if ((bench.time_at(c) - arm) & TS_MASK) < 1 << 39]
+        delays.append(cycle - due[0])
+        bench.cfg[W_ABORT] = 0
+        bench.command(CMD_ABORT)
+        await bench.cycles(50)
+    assert len(set(delays)) == 1, f"cycles from the arm time to the arm: {delays}"
+
+
+@cocotb.test()
+async def abort_around_the_arm(dut):
+    """ABORT in the cycle of a POLL's hand-over ends it with one ABORTED record, and ABORT one
+    or two cycles before it, where the scheduler is held or the session stopped, leaves the
+    POLL unarmed and writes no record."""
+    bench = RrcBench(dut, watchdog=400000)
+    await bench.start()
+
+    async def start_session():
+        configure(bench, Session(bench.now))
+        bench.command(CMD_SESS_START)
+        await bench.step()
+        return bench.cycle
+
+    async def stop_all(wait):
+        bench.cfg[W_ABORT] = 0
+        bench.command(CMD_ABORT)
+        await bench.cycles(wait)
+
+    # the hand-over shows as op_go of the scheduler in the cycle after its decision
+    started = await start_session()
+    for _ in range(20000):
+        await bench.step()
+        if int(dut.u_sched.op_go.value):
+            break
+    else:
+        raise AssertionError("POLL not handed over")
+    go = bench.cycle - started
+    await stop_all(200)
+
+    for before in (0, 1, 2):
+        records = len(bench.records)
+        arms = len(bench.tx_arms)
+        started = await start_session()
+        # a command set after step n is sampled with the hand-over of cycle n + 1
+        while bench.cycle < started + go - 1 - before:
+            await bench.step()
+        bench.cfg[W_ABORT] = 0
+        bench.command(CMD_ABORT)
+        await bench.cycles(200)
+        new = [(r.rtype, r.status, r.session) for r in bench.records[records:]]
+        if before == 0:
+            assert new == [(TYPE_TX, ABORTED, 0)], f"abort in the hand-over cycle: {new}"
+        else:
+            assert new == [] and len(bench.tx_arms) == arms, f"abort {before} cycles early: {new}"
+        await stop_all(50)
+
+
+@cocotb.test()
+async def abort_before_refusal(dut):
+    """ABORT in any of the cycles from SESS_START to the refusal of a session stops it with no
+    record, and a refused session that is not stopped writes its one ERR record."""
+    bench = RrcBench(dut)
+    await bench.start()
+    for delay in list(range(10)) + [None]:
+        records = len(bench.records)
+        configure(bench, Session(bench.now, slots=2))
+        bench.command(CMD_SESS_START)
+        await bench.step()
+        if delay is not None:
+            await bench.cycles(delay)
+            bench.cfg[W_ABORT] = 0
+            bench.command(CMD_ABORT)
+        await bench.cycles(400)
+        new = [(r.rtype, r.status, r.length) for r in bench.records[records:]]
+        if delay is None:
+            assert new == [(TYPE_ERR, CFG_ERR, 1)], new
+        else:
+            assert new == [], f"ABORT {delay} cycles after SESS_START: {new}"
+    assert not bench.tx_arms and not bench.rx_arms

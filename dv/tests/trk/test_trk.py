@@ -107,6 +107,8 @@ async def send_zk(bench, phase_turns, commit=0, amplitude=1.5e6, gap=64):
         # the later less the earlier half of a two-tap window, and a noise-window sum, both along z
         diff = timing["ratio"] * value
         noise = timing["noise"] * value * np.exp(0.7j)
+        if len(timing["sent"]) in timing.get("noisy", ()):
+            noise = timing["noisy"][len(timing["sent"])] * abs(value) * 1j
         words = [int(round(v)) for v in (value.real, value.imag, diff.real, diff.imag, noise.real, noise.imag)]
         dut.sfd_zk_diff_i.value = words[2] & 0x3FFFFF
         dut.sfd_zk_diff_q.value = words[3] & 0x3FFFFF
@@ -131,12 +133,12 @@ def carrier_phase(bench, freq_true, phase0, time):
     return phase0 + freq_true * time - bench.nco_phase[min(cycle, len(bench.nco_phase) - 1)]
 
 
-async def send_carrier_zk(bench, freq_true, phase0, gen, noise, commit=0):
+async def send_carrier_zk(bench, freq_true, phase0, gen, noise, commit=0, gap=64):
     """A z_k built from the carrier model, recorded with its window time and noise."""
     time = window_time(bench)
     error = gen.normal(0, noise)
     bench.sent.append({"time": time, "noise": error, "commit": commit})
-    await send_zk(bench, carrier_phase(bench, freq_true, phase0, time) + error, commit=commit)
+    await send_zk(bench, carrier_phase(bench, freq_true, phase0, time) + error, commit=commit, gap=gap)
 
 
 async def wait_for(bench, signal, limit):
@@ -230,12 +232,12 @@ async def nco_derotation(dut):
         assert second == (first + 8) % bench.period, "grid does not run freely"
 
 
-async def fit_run(dut, ppm, commit_share, count):
+async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, sfd_gap=64, **config):
     """Lock, then accumulation z_k from the carrier model with a share of them committed, and the SFD.
     The fit takes the fine-stage angles, moved onto the line of the fine frequency, and the committed
     symbols, each at its symbol index since the coarse step."""
     bench = TrkBench(dut)
-    await bench.start()
+    await bench.start(**config)
     gen = rng()
     freq_true = carrier_for_ppm(ppm) + 2.5e-6
     stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
@@ -246,6 +248,7 @@ async def fit_run(dut, ppm, commit_share, count):
     assert abs(coarse - freq_true * 2**32) < 4 * 0.01 / (2 * np.pi) / bench.period * 2**32, "coarse frequency"
     assert abs(fine - freq_true * 2**32) < 4000, "fine frequency"
     assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(fine)
+    assert not dut.trk_ppm_full.value, "fine estimate flagged as a full fit"
     skip = bench.config["zk_skip"]
     fed = list(range(len(bench.sent)))[skip:][-8:]
 
@@ -253,9 +256,10 @@ async def fit_run(dut, ppm, commit_share, count):
     for _ in range(skip):
         await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1)
     for symbol in range(count):
-        commit = int(symbol < 3 or gen.random() < commit_share)
-        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=commit)
-    sfd_index = len(bench.sent)
+        commit = int(symbol < 3 or symbol == count - 1 or gen.random() < commit_share)
+        gap = sfd_gap if symbol == count - 1 else 64
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=commit, gap=gap)
+    sfd_index = len(bench.sent) - 1
     dut.sfd_sfd_det.value = 1
     await bench.tick()
     dut.sfd_sfd_det.value = 0
@@ -267,10 +271,15 @@ async def fit_run(dut, ppm, commit_share, count):
         await bench.tick()
     assert step is not None, "no phase step after the fit"
     assert await wait_for(bench, dut.trk_ppm_vld, 300), "no ppm after the fit"
+    full = bool(dut.trk_ppm_full.value)
+    trim_before = bench.status(3) >> 16 & 0xFF
     await bench.tick(5)
 
     # the fitted phases lie on the line of the fine frequency, with their own noise
     fitted = fed + [n for n in range(len(fed) and fed[-1] + 1 + skip, len(bench.sent)) if bench.sent[n]["commit"]]
+    # an SFD decision that follows its last symbol within the z_k processing drops that symbol from the fit
+    if sfd_gap < 8:
+        fitted = fitted[:-1]
     indices = np.array(fitted)
     phases = np.array([(freq_true - fine / 2**32) * bench.sent[n]["time"] + bench.sent[n]["noise"] for n in fitted])
     fit_slope, _ = np.polyfit(indices, phases, 1)
@@ -285,9 +294,11 @@ async def fit_run(dut, ppm, commit_share, count):
     dut._log.info("oscillator step %d, expected %.1f, error against the carrier %.1f", after - fine, expected_step,
                   after - freq_true * 2**32)
     assert abs((after - fine) - expected_step) < 3
-    assert abs(after - freq_true * 2**32) < 300, "oscillator off the carrier after the fit"
+    assert abs(after - freq_true * 2**32) < carrier_tolerance, "oscillator off the carrier after the fit"
     assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(after)
     assert bench.status(3) & 0x1FF == len(fitted)
+    assert full == (len(fitted) >= bench.config["fit_min"]), f"full-fit flag {full} for {len(fitted)} fitted z_k"
+    return bench, len(fitted), full, trim_before
 
 
 @cocotb.test()
@@ -301,6 +312,38 @@ async def fit_and_ppm(dut):
 async def fit_with_skipped_symbols(dut):
     """The same with about a third of the accumulation symbols not committed."""
     await fit_run(dut, -17.0, 0.7, 48)
+
+
+@cocotb.test()
+async def fit_without_last_sfd_symbol(dut):
+    """The SFD decision 4 cycles after a committed last SFD symbol: that symbol stays out of the fit."""
+    await fit_run(dut, 23.0, 1.0, 40, sfd_gap=4)
+
+
+@cocotb.test()
+async def fit_below_minimum(dut):
+    """A fit of one z_k under FIT_MIN reports its estimate without the full-fit flag and leaves the trim."""
+    bench = TrkBench(dut)
+    minimum = bench.config["fit_min"]
+    bench, fitted, full, trim_before = await fit_run(dut, 11.0, 1.0, minimum - 9, carrier_tolerance=1000,
+                                                    trim_auto=1, trim_gain=0x0100)
+    assert fitted == minimum - 1 and not full, f"{fitted} fitted z_k, flag {full}"
+    dut.sfd_phase.value = PH_IDLE
+    await bench.tick(5)
+    assert bench.status(3) >> 16 & 0xFF == trim_before == 128, "trim moved by an estimate without a full fit"
+
+
+@cocotb.test()
+async def fit_at_minimum(dut):
+    """A fit of exactly FIT_MIN z_k is a full fit, and the automatic trim takes it."""
+    bench = TrkBench(dut)
+    minimum = bench.config["fit_min"]
+    bench, fitted, full, trim_before = await fit_run(dut, 11.0, 1.0, minimum - 8, carrier_tolerance=1000,
+                                                    trim_auto=1, trim_gain=0x0100)
+    assert fitted == minimum and full, f"{fitted} fitted z_k, flag {full}"
+    dut.sfd_phase.value = PH_IDLE
+    await bench.tick(5)
+    assert bench.status(3) >> 16 & 0xFF != 128, "full fit left the trim"
 
 
 async def coarse_branch_run(dut, ppm, quarter_turns, expected_turns):
@@ -473,24 +516,27 @@ async def soft_reset_after_lock(dut):
     assert all(b == (a + 8) % bench.period for a, b in zip(taps, taps[1:]))
 
 
-def timing_model(block, first=True):
+def timing_model(block, first=True, drifts=None):
     """Correction of one block of the timing loop in 2^-8 sample, from the arithmetic of the design
-    manual, with the latched drift taken as zero. None when the block is too weak."""
+    manual, with the latched drift of each window in 2^-8 sample (zero unless given). None when the
+    block is too weak."""
     lead = max(abs(block[0][0]) | abs(block[0][1]), 1).bit_length() - 1
     shift = max(0, lead - 10)
+    drifts = drifts or [0] * len(block)
 
     def scaled(value):
         return max(-32768, min(32767, value >> shift))
 
-    sum_p = sum_z = sum_e = 0
-    for words in block:
+    sum_p = sum_z = sum_e = sum_w = 0
+    for words, drift in zip(block, drifts):
         zi, zq, di, dq, ni, nq = (scaled(v) for v in words)
         sum_p += zi * di + zq * dq
         sum_z += zi * zi + zq * zq
         sum_e += zi * zi + zq * zq - ni * ni - nq * nq
+        sum_w += (zi * zi + zq * zq - ni * ni - nq * nq) * drift
     if sum_e <= 0 or sum_e <= sum_z >> 3:
         return None
-    num = 140 * sum_p
+    num = 140 * sum_p + sum_w
     quotient = 1023 if abs(num) >= sum_e << 10 else abs(num) // sum_e
     x = -quotient if num < 0 else quotient
     # the loop holds the pulse a quarter sample early in the window
@@ -499,12 +545,12 @@ def timing_model(block, first=True):
     return max(-256, min(256, c))
 
 
-async def timing_run(dut, offset, noise=0.0):
+async def timing_run(dut, offset, noise=0.0, noisy=None):
     """Four fine-stage z_k whose window halves say the pulse lies offset samples from the window centre."""
     bench = TrkBench(dut)
     await bench.start()
     gen = rng()
-    bench.timing = {"ratio": 1.82 * offset, "noise": noise, "sent": []}
+    bench.timing = {"ratio": 1.82 * offset, "noise": noise, "noisy": noisy or {}, "sent": []}
     stream = Stream(bench, lambda n: 300 * np.exp(0.3j) + 0 * n)
     cocotb.start_soon(stream.run())
     first = []
@@ -526,8 +572,8 @@ async def timing_run(dut, offset, noise=0.0):
     count = bench.status(0) >> 20 & 0xF
     last = first[0] if first else None
     slips = [(i, w["dir"]) for i, w in enumerate(stream.words) if w["slip"]]
-    dut._log.info("offset %+.2f: expected correction %s (2^-8 sample), status %d corrections, last %d (2^-6), "
-                  "slips %s", offset, expected, count, last, slips)
+    dut._log.info("offset %+.2f: expected correction %s (2^-8 sample), status %d corrections, last %s (2^-6), "
+                  "slips %s", offset, expected, count, "none" if last is None else last, slips)
     return bench, expected, count, last, slips
 
 
@@ -555,4 +601,26 @@ async def timing_loop_weak_block(dut):
     """A block whose noise window holds as much energy as the peak window makes no correction."""
     bench, expected, count, last, slips = await timing_run(dut, 0.75, noise=1.0)
     assert expected is None and count == 0 and last is None, f"{count} corrections from a block without signal"
+    assert not slips, f"slips {slips}"
+
+
+@cocotb.test()
+async def timing_loop_noisy_window(dut):
+    """A second block in which one noise window holds more energy than its peak window, with the drift
+    latched after the first correction: the correction follows the model and does not saturate."""
+    skip = 2
+    noisy_index = skip + 5
+    bench, first, count, _, slips = await timing_run(dut, -0.3, noisy={noisy_index: 1.2})
+    assert first is not None and count == 2, f"{count} corrections, expected two"
+    block = bench.timing["sent"][skip + 4:skip + 7]
+    # each window of the second block pairs with the drift before or after the first correction
+    bounds = []
+    for mask in range(8):
+        drifts = [first if mask >> k & 1 else 0 for k in range(3)]
+        bounds.append(timing_model(block, first=False, drifts=drifts))
+    assert None not in bounds, "model block too weak"
+    low, high = min(bounds) >> 2, max(bounds) >> 2
+    last = signed(bench.status(3) >> 24, 8)
+    dut._log.info("second correction %d (2^-6 sample), model %d to %d", last, low, high)
+    assert low - 1 <= last <= high + 1, f"second correction {last} (2^-6 sample) outside the model's {low} to {high}"
     assert not slips, f"slips {slips}"

@@ -13,6 +13,7 @@ CMD_TRIM_LOAD = 6
 
 # configuration fields: (bit position, width)
 FIELDS = {
+    "fit_min": (0, 8),
     "fine_d8": (16, 1),
     "fine_pairs_log2": (18, 2),
     "zk_skip": (20, 4),
@@ -28,6 +29,7 @@ FIELDS = {
 }
 
 DEFAULTS = {
+    "fit_min": 40,
     "fine_pairs_log2": 2,
     "zk_skip": 2,
     "lead": 1,
@@ -122,7 +124,7 @@ class TrkBench:
             getattr(dut, name).value = random.getrandbits(width)
         dut.srst.value = 0
         dut.rst_n.value = 0
-        Clock(dut.clk, 16, unit="ns").start()
+        Clock(dut.clk, 16, unit="ns", impl="gpi").start()
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         await FallingEdge(dut.clk)
