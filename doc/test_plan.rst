@@ -1084,6 +1084,10 @@ reason:
        the unit. All four spacings and the three
        coefficient values run in ``acq/test_acq_mf``, which compares every lane
        output with the model.
+   * - ``npl_ram_sp_tiles.v``, lines 18 to 89
+     - The four functions that choose the macro tiling are called only for
+       localparams at elaboration, so no run reaches their lines. The tilings
+       that they choose run in ``ram_sp_tiles`` and ``ram_sp_cols``.
 
 The statistical targets run at reduced counts in ``make test`` and at their full
 counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,
