@@ -224,6 +224,10 @@ Streams between units
      - lock, slips, samples held in the realigner, peak tap of the grid and
        the clock offset
    * - trk
+     - rrc
+     - ``trk_ppm_vld``, ``trk_ppm``, ``trk_ppm_full``
+     - clock offset, and whether it comes from a fit of at least FIT_MIN z_k
+   * - trk
      - pay
      - ``trk_slip``, ``trk_slip_dir``, ``trk_drift_rate``
      - slips and the drift that the realigner adds every cycle (2^-40
@@ -744,6 +748,58 @@ that the fine estimate leaves. A plain sum lags that drift by half the symbols
 committed, and at -10 dB per pulse a fine error of 1.4 ppm turned the SFD
 symbols a quarter turn against it.
 
+SFD match. The SFD is matched at a classified symbol by either of two tests
+on the last N_sfd symbols. The first counts class errors against the SFD
+table and passes when at most MAX_ERR of them differ. The second takes the
+symbol values themselves. With z_e the value of the symbol N_sfd - 1 - e
+places before the newest (16 bits a rail, the bits of z whose squares give
+the symbol energy), s_e entry e of the SFD table and K the number of nonzero
+entries, the unit forms the window energy E (the sum of |z_e|^2), the
+pattern sum c = sum of s_e z_e and, with A the running mean energy of the
+committed symbols (the reference of the zero test), the squared distance of
+the window from the pattern at amplitude sqrt(A) and the best phase,
+
+   D = E - 2 sqrt(A) |c| + K A.
+
+The second test passes when D <= SOFT_K N_sfd A / 32 (reset SOFT_K 12, that
+is 3 A for 8 entries), |c| >= K sqrt(A) / 2 and the two symbols classified
+just before the window are classified nonzero. The guard requires preamble
+energy just before the SFD, so silence, STS, PHR and data after a missed SFD,
+and a weak false SFD without a preamble, never match by distance. The
+distance test needs the reference, which the counting test does not.
+
+The distance test is formed without roots or division. E, |c|^2 and A are
+shifted right together by the amount that brings A under 2^11 (E and |c|^2
+saturated to 20 bits), and the test requires 32 E + (32 K - SOFT_K N_sfd) A
+to be negative or its square to be at most 4096 A |c|^2, together with
+4 |c|^2 >= K^2 A. SOFT_K takes 4 to 15, and 0 turns the test off. A loaded
+SFD table must keep a noise-free distance of at least 3 times the limit on
+every wrong alignment over the preamble and over the symbols after the SFD
+taken as empty. The default pattern has at least 8 A on every alignment that
+ends before its last symbol.
+
+The counting test alone missed the SFD on 4 of 63 frames of the clock-offset
+bench at -10 dB per pulse with MAX_ERR 2. The two-tap peak window loses up to
+4.7 dB at the early end of the pulse sweep, and an empty SFD symbol then
+passes the quarter-energy zero test about one time in four. Three of those
+frames ended NO_FRAME, and one matched 6 symbols late in the STS and PHR,
+which put STS and data symbols into the fit (1.0 ppm of error) and the
+timestamp 6 symbols late. The distance test fits the phase of each window,
+so it tolerates the noisy empty symbols, but a residual frequency error that
+turns the symbols by tens of degrees a symbol spreads the window, and the
+counting test, whose reference follows the turn, is kept for that case.
+
+The decision comes 4 cycles after the classification of the last SFD symbol.
+``sfd_sfd_det``, the move to STS, the preamble first-path run and the SFD
+timeout follow it, and a match wins over a timeout on the same symbol. The
+timestamp boundary is the start time of the symbol, latched at its first beat
+and held until the next one, so the decision latency does not enter it. An
+abort, a soft reset or the end of ACCUM clears the decision pipeline. The
+tracker takes the index of the last SFD symbol as that of its newest z_k.
+Because the match is not known when the last SFD symbol is classified, that
+symbol is committed when it is classified +1, so the last entry of a loaded
+SFD table should be -1, as in the default table.
+
 The tracker fits the phase of z_k against the symbol index since the coarse lock. Every
 symbol after it has an index, the ones skipped, dropped after an oscillator
 change or classified 0 included, so a symbol left out of the fit leaves the
@@ -765,6 +821,29 @@ the residual slope and the phase drift from the centre of the fit (Sx / N) to
 the extrapolation point (the index of the last SFD symbol plus LEAD), but not
 the mean phase, so the STS and
 data keep the phase of the preamble CIR from which the rake weights are taken.
+
+Full fit. The fit is a straight line, and the clock offset comes from its
+slope alone, so its error is that of a straight-line slope. Each fitted z_k is
+the phase of a different symbol, the fine-stage angles included, and N counts
+them. The fit needs N of 3 or more, and with fewer the fine estimate stays in
+``trk_ppm``. An estimate is full when N is at least FIT_MIN, and only then is
+``trk_ppm_full`` high with ``trk_ppm_vld`` and the automatic trim stepped. The
+coarse and fine estimates and a shorter fit carry it low, and so does every
+estimate while LS_EN is low. LS_EN and FIT_MIN are read at SFD detection, so
+the host must not write them during a receive.
+
+With a phase error of sigma rad on one z_k, the slope of N consecutive
+symbols is off by sigma sqrt(12 / (N (N^2 - 1))) rad a symbol. One radian a
+symbol is 24.1 ppm for P = 508 on channel 5 (1,017.6 ns symbols at
+6489.6 MHz), 24.7 ppm for P = 496 and 19.6 ppm at P = 508 on channel 9. The
+reduced clock-offset bench gave 0.062 ppm rms over 85 frames whose fits held
+about 48 z_k (``make test-ppm_target``, clock_offset_target, 15 frames for
+each NPL_PPM_TARGET_SEED of 100 to 600), which is a sigma of 0.25 rad with
+every other error of the chain included. The reset FIT_MIN of 40 then gives
+0.083 ppm for the shortest full fit at P = 508 on channel 5 and 0.085 ppm at
+P = 496. A length-31 code has 6 dB less signal and twice the sigma, so no fit
+within a 64-symbol preamble meets the specification's figure at -10 dB, and
+a format other than the default needs its own FIT_MIN.
 
 Loss of signal. In ACCUM the SFD unit sums, over blocks of 16 symbols, the
 energy of the peak window and that of a noise window of the same width half a
@@ -2510,9 +2589,13 @@ PROD_SHIFT 12) it takes about 50 symbols. A length-31
 code has at most 31 pulses a symbol, 6 dB less, which doubles the slope error,
 so the 0.1 ppm figure holds for the length-127 codes of the default format.
 The reduced bench measured 0.057 ppm rms over 8 frames (``make
-test-ppm_target``, clock_offset_target). The full count of 200 frames
-(``make ppm-target``) has not been completed; its first 10 frames, run before
-the quarter-sample timing target, gave 0.070 ppm rms with no frame lost.
+test-ppm_target``, clock_offset_target), all with a full fit. Runs of
+``make test-ppm_target`` with ``NPL_PPM_TARGET_TRIALS=25`` gave, for
+``NPL_PPM_TARGET_SEED=300``, 24 of 25 frames with an estimate at 0.067 ppm rms
+(largest 0.130 ppm, one frame NO_FRAME), and for seed 200 the first 22 frames
+at 0.054 ppm rms (largest 0.097 ppm), every estimate a full fit. Frame 18 of
+seed 100 still reports 0.71 ppm of error with PHR_ERROR. The full count of 200
+frames (``make ppm-target``) has not been completed.
 
 First-path latency. The payload unit takes the rake fingers of the preamble
 run whenever they come, also in the DATA phase, and it needs them when it

@@ -88,6 +88,29 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        the session words and frame times
      - FINAL transmission late, REPORT tag altered, STS_FAIL with the own and
        another RESP_ID
+   * - exchange stops
+     - ``rrc``, ``rrc_small`` (``test_exchange_stops``)
+     - records of the ending side against the ranging model: a REPORT that
+       the transmitter ends as TX_LATE, and one skipped because a host
+       receive holds the sequencer, each after a RANGE record with the ToF of
+       Python integers and no later record in the block; ABORT while the
+       FINAL tag is computed and while the ToF runs, with RX(FINAL) as the
+       last record, no REPORT, the session silent past the next block's POLL
+       and a restart under a new message key that passes; ABORT while the
+       REPORT tag is computed; a soft reset in the REPORT window and in the
+       REPORT frame, giving RX ABORTED and RANGE ABORTED with Ra, Da and the
+       peer RESP_ID
+     - ABORT with a key answer owed, abort in the ToF, soft reset before and
+       after detection
+   * - session index beyond SESSIONS
+     - ``rrc_small`` (``test_session_index``), ``top_small``
+     - host arms that name sessions 1 to 7 end as KEY_NOT_READY with LEN 0 and
+       that index, and reach no unit and no block boundary; ABORT with
+       ABORT_ONE for such an index leaves a host receive and a scheduled
+       session running (no ``rrc_abort``, no abort count, records as the
+       model's). At the top level the session table words of those sessions
+       answer PSLVERR and read zero while session 0 keeps its words
+     - ABORT_ONE before POLL, during POLL and in the RESP window
    * - refused STS key on a receive
      - ``rrc``, ``rrc_small``
      - RX record KEY_NOT_READY with LEN 0, one ``rrc_abort`` pulse, no abort
@@ -186,6 +209,14 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        index since the coarse step, phase step, final frequency against the
        carrier
      - a third of the accumulation symbols not committed
+   * - full fit
+     - ``trk.fit_below_minimum``, ``trk.fit_at_minimum``,
+       ``ppm_target.clock_offset_target``
+     - ``trk_ppm_full`` low on the fine estimate and on a fit of FIT_MIN - 1
+       z_k, high on a fit of FIT_MIN, the automatic trim moved only by the
+       full fit; at the top, FIT_FULL of every record against the lock time
+       of its frame
+     - one z_k either side of FIT_MIN
    * - coarse branch
      - ``trk.coarse_branch_range_check``, ``_negative``,
        ``coarse_branch_at_80ppm_kept``
@@ -194,12 +225,15 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - both signs
    * - sample timing
      - ``trk.timing_loop_late_pulse``, ``timing_loop_early_pulse``,
-       ``timing_loop_weak_block``
+       ``timing_loop_weak_block``, ``timing_loop_noisy_window``
      - window halves that put the pulse 0.75 sample late and 0.3 sample early:
        the first correction against the arithmetic of the design manual, one
        drop for the late pulse and none for the early one, no correction from
-       a block whose noise window holds the peak-window energy
-     - a correction that slips, one that does not, a weak block
+       a block whose noise window holds the peak-window energy, and a second
+       block with a nonzero latched drift in which one noise window outweighs
+       its peak window
+     - a correction that slips, one that does not, a weak block, a negative
+       window weight
    * - long symbols at the offset corner
      - ``ppm_target.long_symbol_lock``,
        ``top_review.rx_long_symbols_fast_tx``, ``_slow_tx``
@@ -253,6 +287,15 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        symbols of the end of the signal, no end of receive, the next lock
        matches its SFD
      - empty symbols inside the preamble
+   * - SFD match by distance
+     - ``sfd.noisy_empty_symbols``, ``sfd.no_match_on_full_symbols``,
+       ``sfd.no_match_on_silence_or_weak_sfd``,
+       ``ppm_target.clock_offset_target``
+     - empty SFD symbols at 0.55 of the pulse amplitude, four class errors,
+       match once on the last SFD symbol; 40 full symbols of random sign after
+       a preamble never match; silence and then the SFD at 0.3 of the pulse
+       amplitude never match; at -10 dB every frame reaches its SFD
+     - both signs on the empty symbols, a pattern without preamble before it
    * - short preambles
      - ``ppm_target.short_preamble_frames``
      - 16-symbol preambles at 20 dB with the reset settings and up to +40
@@ -499,10 +542,14 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - a contention receive that finds nothing
    * - contention
      - ``top_ranging.two_responders_one_slot``
-     - b and the model's own responder draw one slot in round 0, the
-       initiator's receive there fails, both retry and the identifiers draw
-       apart in round 1, which passes
-     - collision, retry
+     - b and the model's own responder draw one slot in round 0, and the
+       second RESP lags the first by half its length. The check takes the
+       branch from a's RX record of that slot and the arrival times: a
+       captured RESP is accepted and the exchange goes on with its RESP_ID
+       (a FINAL for the model's responder is received by b and not
+       accepted), a captured RESP with STS_FAIL ends a's exchange, and with
+       both lost both retry and draw apart in round 1
+     - collision, capture, retry
    * - key change
      - ``top_ranging.key_change_between_blocks``
      - a new derivation with ACT_BLOCK 1 at both ends in block 0, block 1
@@ -555,6 +602,25 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - ABORT while a receives RESP gives one ABORTED record and no more, b
        retries its failed FINAL receive and ends with RETRY_LIMIT
      - abort in a scheduled receive
+   * - aborts
+     - ``top_ranging.abort_in_final_tag_check``
+     - ABORT at b a few cycles after its record interrupt for RX(FINAL), so
+       inside the tag check. RX(FINAL) stays b's last record, b sends no
+       REPORT and counts no ABORTED operation, all 512 FIFO words are free
+       again, and a writes RX NO_FRAME and RANGE NO_FRAME for REPORT
+     - abort in a tag check
+   * - soft reset
+     - ``top_ranging.soft_reset_in_report_receive``
+     - soft reset at a with its access phase at the RMARKER of the REPORT
+       that a is receiving, RX ABORTED and RANGE ABORTED at a with Ra, Da
+       and b's RESP_ID, b's records as without the reset
+     - soft reset in a scheduled REPORT receive
+   * - failed REPORT
+     - ``top_ranging.report_transmission_refused``
+     - b's host raises the counter floor to REPORT's counter during the data
+       of FINAL, b writes RANGE OK and then TX KEY_NOT_READY for REPORT with
+       nothing on the air, and a writes RX NO_FRAME and RANGE NO_FRAME
+     - REPORT transmission failed at the responder
    * - aborts
      - ``top_ranging.abort_at_scheduled_arm``
      - ABORT at both ends with its access phase 3 cycles before to 2 cycles
@@ -655,6 +721,22 @@ single runs on the shared machine at a load of 14 to 22.
      - ``make ranging-long``
      - 0.53
      - 208
+   * - ``two_responders_one_slot``
+     - ``make ranging-long``
+     - 0.81
+     - 322
+   * - ``abort_in_final_tag_check``
+     - ``make ranging-long``
+     - 0.73
+     - 280
+   * - ``soft_reset_in_report_receive``
+     - ``make ranging-long``
+     - 0.65
+     - 379
+   * - ``report_transmission_refused``
+     - ``make ranging-long``
+     - 0.56
+     - 347
 
 Every other test of ``test_ranging_long.py`` runs in ``make ranging-long``. A
 block of the eight-session test holds eight rounds, so that test alone
@@ -890,6 +972,21 @@ controller's checker states the slot rule with the lead and tail taken from
 the frame format, and runs in every simulation that contains the scheduler.
 It held in the 36 tests of ``make test-rrc``.
 
+Lint
+----
+
+``make lint`` reads each of the three builds three times: Verilator with
+``-Wall`` on the RTL alone, Verilator with ``-Wall`` on the RTL with every file
+of ``dv/checkers`` bound in, and slang with the same files and every warning
+raised to an error. The checkers' waivers are kept apart in
+``lint/checker_waivers.vlt``, each with its reason, so that the pass on the RTL
+alone keeps every rule. Every checker is bound to a module that ``npl_top``
+instantiates in all three builds, so every checker is elaborated in both passes
+that hold them. This was confirmed on the default build by adding a width
+error to the first module of each checker file in turn, which made the second
+Verilator pass fail on that file, and a read of an undeclared name, which made
+slang fail.
+
 Simulators and coverage
 -----------------------
 
@@ -966,6 +1063,15 @@ and branch coverage per folder of ``rtl/`` (``summary.txt``), the uncovered line
 (``uncovered_lines.txt``) and the annotated sources. A line counts when a
 statement block holds it, and a branch is each arm of an ``if``, each ``case``
 item and each side of a ``?:``. The instances of one module are added up.
+``rtl/top`` holds only instances and one continuous assignment, so Verilator
+counts no line or branch there, and the table lists it without figures. Its
+connections are exercised by the top-level benches, which also reach the reset
+synchronizer and the RAM wrapper of ``rtl/common`` in every unit.
+
+``make coverage`` stays outside ``.ci/run``. Its 38 models took about an hour to
+build with two jobs on a shared machine (``make -j2 coverage``). The runs took
+0.6 of the times of the same tests in ``dv/tests/test_times.txt``, over 3,255 s
+of Verilator runs.
 Exclusions are listed in ``scripts/coverage_exclusions.txt``, each with its
 reason:
 
@@ -987,6 +1093,10 @@ reason:
        the unit. All four spacings and the three
        coefficient values run in ``acq/test_acq_mf``, which compares every lane
        output with the model.
+   * - ``npl_ram_sp_tiles.v``, lines 18 to 89
+     - The four functions that choose the macro tiling are called only for
+       localparams at elaboration, so no run reaches their lines. The tilings
+       that they choose run in ``ram_sp_tiles`` and ``ram_sp_cols``.
 
 The statistical targets run at reduced counts in ``make test`` and at their full
 counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,

@@ -13,6 +13,7 @@ module npl_trk_est (
     input  wire [ 3:0] zk_skip,
     input  wire [ 3:0] lead,
     input  wire        ls_en,
+    input  wire [ 7:0] fit_min,
     input  wire [23:0] freq_init,
     input  wire [15:0] trim_gain,
     input  wire        acq_det,
@@ -42,6 +43,7 @@ module npl_trk_est (
     output reg         lock_pulse,
     output reg         ppm_vld,
     output reg  [15:0] ppm,
+    output reg         ppm_full,
     output reg  [41:0] drift_rate,
     output reg         adjust_vld,
     output reg  [41:0] adjust,
@@ -261,6 +263,7 @@ module npl_trk_est (
   reg signed [MUL_A_W-1:0] slope;
   reg signed [23:0] freq_step;
   reg from_fit;
+  wire fit_full = from_fit && (fit_count >= {1'b0, fit_min});
 
   // sample timing loop: blocks of four z_k, each giving the offset of the pulse from the window centre
   localparam OFF_W = 16;
@@ -296,6 +299,9 @@ module npl_trk_est (
   reg signed [OFF_W_W-1:0] off_sum_w;
   reg [31:0] off_energy;
   reg signed [32:0] off_weight;
+  // The weight is extended from its own sign. A window whose noise outweighs its peak window
+  // turns the weight negative only at the last subtraction.
+  wire signed [32:0] off_weight_last = off_weight - {1'b0, mul_p[31:0]};
   reg off_decide;
   reg signed [ANG_W+3:0] off_fine_mean;
 
@@ -514,6 +520,7 @@ module npl_trk_est (
       lock_pulse     <= 1'b0;
       ppm_vld        <= 1'b0;
       ppm            <= 16'd0;
+      ppm_full       <= 1'b0;
       drift_rate     <= 42'd0;
       adjust_vld     <= 1'b0;
       adjust         <= 42'd0;
@@ -573,6 +580,7 @@ module npl_trk_est (
       lock_req    <= 1'b0;
       lock_pulse  <= 1'b0;
       ppm_vld     <= 1'b0;
+      ppm_full    <= 1'b0;
       drift_rate  <= 42'd0;
       adjust_vld  <= 1'b0;
       div_run     <= 1'b0;
@@ -629,9 +637,10 @@ module npl_trk_est (
         zk_hold_nq     <= zk_noise_q;
         zk_hold_use    <= zk_split && !window_slip;
       end
+      // the last SFD symbol is the newest z_k, whose index the counter may have passed already
       if (sfd_det && mode == MODE_ACCUM) begin
         sfd_pending <= 1'b1;
-        sfd_index   <= symbol_index;
+        sfd_index   <= zk_vld ? symbol_index : symbol_index - {{(X_W - 1) {1'b0}}, 1'b1};
       end
 
       if (div_run) begin
@@ -823,7 +832,8 @@ module npl_trk_est (
                 fit_angle <= atan_angle;
                 fit_x     <= zk_index;
               end
-              if (zk_was_commit) begin
+              // The SFD decision comes after the last SFD symbol was committed, so that symbol leaves the fit.
+              if (zk_was_commit && !(sfd_pending && zk_index == sfd_index)) begin
                 state <= ST_FIT_ADD;
               end
             end
@@ -895,8 +905,8 @@ module npl_trk_est (
 
         ST_OFF_N3: begin
           off_sum_e  <= off_sum_e - {{(OFF_S_W - 32) {1'b0}}, mul_p[31:0]};
-          off_weight <= off_weight - {1'b0, mul_p[31:0]};
-          mul_a      <= {{(MUL_A_W - 33) {off_weight[32]}}, off_weight - {1'b0, mul_p[31:0]}};
+          off_weight <= off_weight_last;
+          mul_a      <= {{(MUL_A_W - 33) {off_weight_last[32]}}, off_weight_last};
           mul_b      <= {{(MUL_B_W - 10) {off_work_mid[9]}}, off_work_mid};
           resume     <= ST_OFF_W;
           state      <= ST_WAIT;
@@ -1124,10 +1134,12 @@ module npl_trk_est (
           state      <= ST_WAIT;
         end
 
+        // only an estimate from a fit of at least FIT_MIN z_k counts as full and moves the trim
         ST_PPM_SET: begin
-          ppm     <= ppm_over ? {product[PROD_W-1], {15{~product[PROD_W-1]}}} : product[15:0];
-          ppm_vld <= 1'b1;
-          if (from_fit) begin
+          ppm      <= ppm_over ? {product[PROD_W-1], {15{~product[PROD_W-1]}}} : product[15:0];
+          ppm_vld  <= 1'b1;
+          ppm_full <= fit_full;
+          if (fit_full) begin
             mul_a     <= {{(MUL_A_W - 16) {product[15]}}, product[15:0]};
             mul_b     <= {{2{trim_gain[15]}}, trim_gain};
             mul_shift <= 6'd16;
