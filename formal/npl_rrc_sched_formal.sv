@@ -226,9 +226,6 @@ module npl_rrc_sched_formal (
 `endif
     if (rst_n) begin
       if (start_seen) assume (!host_start);
-`ifndef NPL_STOP_ONE
-      assume (host_stop == 2'b00 || host_stop == 2'b11);
-`endif
       if (go_last) assume (seq_busy);
       if (act_vld) assume (held && !held_act_done && seq_busy);
       if (anchor_vld) assume (held && held_anchor_ok && !held_act_done && !act_vld);
