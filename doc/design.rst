@@ -1486,8 +1486,8 @@ under conditions that the design does not enforce:
   between two operations is accepted without the SESS_START checks;
 * the session table holds still after SESS_START, because the scheduler
   copies a session's words in the planner pass after the command;
-* a run has one SESS_START, and ABORT with ABORT_ONE is not used, because a
-  stop of one session can undo another session's update in the same cycle.
+* a run has one SESS_START, because a restart while an operation is held
+  leaves a stale outcome that the proof does not describe.
 
 The checks are taken alongside the session's first plan, from a copy of the
 words made at the plan's first step, one addition or comparison a cycle. The

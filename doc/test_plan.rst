@@ -834,12 +834,12 @@ Formal proofs
 (``FORMAL_JOBS``), and then ``make formal-slot``, the induction of the slot
 rule on ``npl_rrc_sched`` with ``npl_rrc_pick`` (``scripts/formal_slot.py``).
 All run at SESSIONS = 2. A task that is undecided, times out or ends in
-anything but a pass fails the target. ``make formal`` passed in 446 s of wall
-time with two jobs on a machine with a load of about 14, of which the prove
-task took 69 s and ``make formal-slot`` 374 s for its 120 checks. The slot
+anything but a pass fails the target. ``make formal`` passed in 581 s of wall
+time with two jobs on a machine with a load of about 15, of which the prove
+task took 80 s and ``make formal-slot`` 496 s for its 120 checks. The slot
 run lists each check with its time in ``build/formal_slot/summary.txt``. The
-longest were the covers (92 s), the lead proof (28 s) and the first stage of
-an anchor (up to 24 s).
+longest were the covers (199 s), the lead proof (84 s) and the first stage of
+an anchor (up to 23 s).
 
 .. list-table::
    :header-rows: 1
@@ -917,8 +917,9 @@ sessions, because with free lengths the solver did not decide the round
 starts within ten minutes. The frame format and every other session word are
 free.
 
-The slot proof assumes the following. The first three are stated in the
-design manual (Slot plan).
+The slot proof assumes the following. The first two are stated in the
+design manual (Slot plan). A stop of one session alone (ABORT with
+ABORT_ONE) and a stop of both are free.
 
 .. list-table::
    :header-rows: 1
@@ -928,11 +929,6 @@ design manual (Slot plan).
    * - one SESS_START in a run
      - a restart while an operation is held leaves a stale outcome, which
        the invariants do not describe
-   * - no session is stopped alone (ABORT with ABORT_ONE); stopping all
-       sessions is free
-     - a stop of one session in the cycle in which another session's start,
-       plan, outcome or hand-over is recorded drops or repeats that update
-       (Known issues)
    * - the session table and the frame format hold still for the run
      - the grid is read from the words, and a frame-format write between two
        operations of a session is accepted (Known issues)
