@@ -431,13 +431,14 @@ clean:
 ranging-long:
 	@NPL_RANGING_LONG=1 $(MAKE) --no-print-directory test-top_ranging
 
-# formal: bounded proofs of the round controller with the result FIFO and the induction of
-# the slot rule on the scheduler, all at two sessions, in CI; formal-stop: the stop of one
-# session against the other session's updates, outside CI
+# formal: bounded proofs of the round controller with the result FIFO, the stop of one
+# session against the other session's updates and the induction of the slot rule on the
+# scheduler, all at two sessions, in CI
 FORMAL_JOBS ?= 2
 .PHONY: formal formal-slot formal-stop
 formal:
 	@$(MAKE) --no-print-directory formal-run FORMAL_DIR=build/formal FORMAL_TASKS="prove reach"
+	@$(MAKE) --no-print-directory formal-stop
 	@$(MAKE) --no-print-directory formal-slot
 
 formal-slot:

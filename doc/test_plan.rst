@@ -956,7 +956,7 @@ responder's POLL receive is not checked.
 ``make formal-stop`` (task stop_one, bounded, depth 12) asserts on the
 scheduler that a session which was started, was not refused by its start
 check and was never stopped keeps running while the other session is stopped
-alone. It passed in 12 s of wall time and is not part of ``make formal``.
+alone. It passed in 12 s of wall time and runs in ``make formal``.
 
 That the transmitter's frame lasts the lead plus the tail that the scheduler
 uses is not proved. The transmitter tests (``tx`` test_frame_formats and
