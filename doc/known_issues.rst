@@ -15,60 +15,70 @@ Features not complete
 
    * - Issue
      - Reason
-   * - The long ranging scenarios (``make ranging-long``) have not run in
-       full on the final design.
-     - After the last receive and round-controller changes, 15 of the 25
-       scenarios were run by name (``make ranging-long``). Fourteen passed:
-       hopping_rounds, hopping_after_anchor, responder_drift_reanchor,
-       key_change_between_blocks, skipped_round_then_sts_pass,
-       final_ra_changed_rejected, retry_limit_reached,
-       full_round_report_40ppm, full_round_0ppm_contention, the two
-       host-armed exchanges and the three random configurations.
-       two_responders_one_slot failed (below). The other ten passed on an
-       earlier state of the round controller and receiver in this round and
-       were not run again: eight_sessions_slow_host, full_round_report_0ppm,
-       full_round_40ppm_contention, lost_final, lost_report,
-       restarted_session_one_key_set, host_abort_during_exchange,
-       trim_held_during_exchange and trim_update_held_40ppm. The long form
-       of abort_at_scheduled_arm has not run, and its short form in
-       ``make test`` passes.
+   * - The long ranging scenarios (``make ranging-long``) have not all run on
+       the final design.
+     - On the final round controller, 12 scenarios were run by name and
+       passed: full_round_report_0ppm, full_round_0ppm_contention,
+       hopping_rounds, hopping_after_anchor, retry_limit_reached,
+       skipped_round_then_sts_pass, key_change_between_blocks,
+       host_armed_exchange_0ppm, two_responders_one_slot, lost_final,
+       random_configuration_seed1 and abort_in_final_tag_check. The others
+       passed on this round's state before the round controller's register
+       stages and were not run again on the final design:
+       eight_sessions_slow_host (16 exchanges, ToF errors -2.17 to -0.67
+       ticks), responder_drift_reanchor, restarted_session_one_key_set,
+       lost_report, full_round_report_40ppm, full_round_40ppm_contention,
+       host_abort_during_exchange, trim_held_during_exchange,
+       trim_update_held_40ppm, abort_at_scheduled_arm (long form),
+       random_configuration_seed2 and seed3, final_ra_changed_rejected,
+       report_transmission_refused and soft_reset_in_report_receive.
+       host_armed_exchange_40ppm last passed in the round before.
    * - A session across the 2^40 wrap of the system time is tested in the
        round controller's unit bench only (``rrc``
        initiator_rounds_across_time_wrap and
        initiator_exchange_across_time_wrap).
      - The top level reaches the wrap only 17.2 s after reset, because the
        time base cannot be preset from the host.
-   * - Untested round-controller cases.
-     - A REPORT transmission that fails at the responder, an ABORT during a
-       tag check, a soft reset during a REPORT receive and a session index at
-       or above SESSIONS have no test.
-   * - The slot rule of scheduled transmissions is not proved.
-     - ``make formal`` (in CI) proves to depth 20 one RX record per armed
-       receive, no transmission armed while another runs or the receiver is
-       on, and a scheduled transmission armed at its planned time. The slot
-       rule has a bounded check of its own on the scheduler with fixed lengths
-       and frame format (``make formal-slot``, depth 34). That run has not
-       completed: it had checked 30 steps without a failure after 16 minutes.
-       FINAL and REPORT transmissions need about 42 steps and are not reached.
-       Induction with about 25 invariants did not converge and was removed.
+   * - Round-controller cases without a test.
+     - A refusal with eight sessions queued, a write of ANT_DELAY in the cycle
+       after a RESP receive, a receive window that closes exactly on a cycle
+       boundary and SESS_START together with ABORT in one write have no
+       directed test. The interface manual states each outcome.
+   * - The slot rule is proved only at one slot length and slot count, and
+       under stated assumptions.
+     - ``make formal`` (in CI) proves by induction on the scheduler that every
+       transmission it hands over lies inside its own slot (``make
+       formal-slot``, 120 checks, 496 s with two jobs), at SLOT_LEN 10,156
+       cycles and SLOTS 5 only. With free lengths the round-start steps did not
+       finish in 6 to 10 minutes. It assumes one SESS_START, a session table
+       and frame format that hold still, that an anchor comes only for a
+       responder's POLL receive, and that the outcome after an anchor is NEXT.
+       The prove task asserts the last rule and the sequencer and draw
+       handshakes only to depth 20, where no anchor, outcome or draw is
+       reached. That the transmitter's frame lasts the scheduler's lead plus
+       tail is tested (``tx`` test_frame_formats and test_rmarker_timing) and
+       not proved.
    * - After empty receive windows a POLL at 0 ppm was detected and stayed
        locked without accumulating, and it ended as NO_FRAME about 1,700
        cycles after its last chip.
      - Seen in ``make ranging-long`` (hopping_after_anchor) before the
        tracker's timing loop was merged. The scenario passes on the final
        design, but the cause was not analysed.
-   * - The Verilator runs are partial.
-     - Every bench built on the top-level testbench times out on Verilator
-       with no clock edge (``make vtest-top``, ten tests). Moving the clear of
-       the top's inputs ahead of every initial block did not change that. The
-       testbench's clock generators wait on a period input that the test
-       writes, and that wait is probably never woken on Verilator. ``top_small``,
-       ``top_review_wide``, ``acq_target`` and ``top_rxfront`` have not run on
-       Verilator. The other folders pass there.
-   * - Coverage has no figure for ``rtl/top``, and ``rtl/common`` stands at
-       26.5 % of lines and 28.6 % of branches (``make coverage``).
-     - The top-level benches time out on Verilator (above). Only the
-       ``ram_sp`` benches exercise ``rtl/common`` on that simulator.
+   * - The Verilator runs of the final design are partial.
+     - Every folder passed on Verilator at the state before the last merges
+       (``make vtest-NAME``), except three that were stopped for time without
+       a failure: ``top_review`` hardware_reset_alone_mid_traffic,
+       ``top_ranging`` hopping_drawn_round and both ``ppm_target`` tests. The
+       shared divider and the scheduler, tracker and SFD changes of the last
+       merges have not run on Verilator.
+   * - The coverage figures predate the last merges, and ``rtl/top`` has no
+       figure.
+     - ``make coverage`` ran before the shared divider and the scheduler,
+       tracker and SFD changes were merged, and without the three runs
+       stopped above. ``rtl/top`` holds only instances and one continuous
+       assignment, so Verilator counts no line or branch there. Coverage stays
+       outside ``.ci/run`` because building the Verilator models of every
+       folder takes about an hour on two cores.
    * - A payload underrun is tested at the unit level only.
      - Forcing the payload codec's ready signal at the top level trips that
        unit's own checker.
@@ -94,6 +104,15 @@ Targets missed or not shown
        and is not built. Only K = 127, P = 508 was measured. The length-31
        codes carry 6 dB less energy a symbol and cannot meet the figure, and
        their false-alarm rate was not measured.
+   * - A derotation of the stored search values (each quarter sum turned
+       back by the differential angle of the symbol before) is not built.
+     - In the model it reaches 99.63 % (15 missed of 4,000: 9 at +40 ppm and
+       6 at -40 ppm) with 3 false alarms in 10,000 windows, against 99.18 %
+       (16 and 17 missed) for the method as built (``make acq-bound``,
+       test_derotated_search_in_model). The design manual lists what building
+       it needs: a sector memory addressed by tap, slip and first-symbol
+       flags, a search tag on both write paths and 32 quarter rotations a
+       cycle.
    * - First path 10 dB under the strongest (``make test-fp_target``,
        first_path_weak): 79.0 % of 200 frames within 30 cm, against 90 %.
        Best figure after the attempts listed in the design manual.
@@ -102,27 +121,31 @@ Targets missed or not shown
        the preamble and STS banks reaches 93.5 % but lets preamble-only
        energy move the first path without STS_FAIL on 10.2 % of frames, and
        at an attack rate near 1 % it reaches 53.0 %, so it was not built.
-   * - Clock offset at -10 dB per pulse over a 64-symbol preamble: 0.122 ppm
-       rms over 86 frames, against under 0.1 ppm. Best figure after two
-       attempts.
-     - Six runs of 15 frames with other seeds (``make test-ppm_target`` with
-       ``NPL_PPM_TARGET_TRIALS=15`` and ``NPL_PPM_TARGET_SEED`` 100 to 600).
-       One frame, detected with only 3 preamble symbols left, carries an
-       error of 0.97 ppm, and the other 85 give 0.062 ppm. A lock that late
-       leaves the fit too few symbols, and such frames are not yet kept out
-       of the estimate. The suite's 8 frames give 0.057 ppm. The 200-frame
-       ``make ppm-target`` was not completed.
-   * - At -10 dB per pulse 4 of 90 frames of the clock-offset bench ended as
-       NO_FRAME after locking, against every frame reaching its SFD.
-     - Seen in the runs above (seeds 200, 300 and 600). Probably a false loss
-       of signal in the SFD search. Not traced.
+   * - Clock offset at -10 dB per pulse over a 64-symbol preamble: under
+       0.1 ppm rms is not shown over every frame.
+     - Two longer runs on the final tracker and SFD unit (``make
+       test-ppm_target`` with ``NPL_PPM_TARGET_TRIALS=25``) gave 0.0669 ppm
+       rms over 24 of 25 frames at seed 300, with one frame lost (below), and
+       0.0541 ppm rms over 22 frames at seed 200 (the run was cut at frame
+       22). At seed 100, frame 18 alone was rerun and ended with PHR_ERROR and
+       an estimate 0.71 ppm off. It was not traced. The bench judges the rms
+       over every frame and fails a frame without an estimate. The suite's 8
+       frames give 0.0574 ppm, all from a full fit. The 200-frame ``make
+       ppm-target`` was not run. The late locks of the earlier runs (0.122 ppm
+       over 86 frames) were traced to a sign fault in the tracker's timing
+       loop, now fixed. The frame of those runs that was 0.97 ppm off was not
+       found again, and its cause is not confirmed.
+   * - At -10 dB per pulse frame 15 of seed 300 (25 frames) ended as NO_FRAME
+       after a normal lock, against every frame reaching its SFD.
+     - Not traced. The earlier losses at seeds 200 and 300 came from a sign
+       fault in the tracker's timing loop and from SFD misses under the count
+       of class errors. Both are fixed, by the sign of the drift term and by
+       the match by distance.
    * - 16-symbol preambles at the top-level SNR, +-40 ppm and the reset
        settings: 99 % must report a timestamp. Shown at reduced counts only.
-     - ``make test-top_rxfront`` (6 of 6), ``make test-ppm_target``
-       (6 of 6) and one run of 60 frames (60 of 60) pass. A run of 24 frames
-       of the 16-symbol preamble bench gave 23, and the lost frame (-4.3
-       against +15.2 ppm, NO_FRAME) was not traced. The full counts
-       (``make rxfront-full``, ``make ppm-target``) were not run.
+     - ``make test-top_rxfront`` (4 frames in the suite) and ``make
+       test-ppm_target`` pass. The full counts (``make rxfront-full``, ``make
+       ppm-target``) were not run on the final design.
    * - Data frame error rate at its full count (``make data-fer``).
      - Not completed. Reduced counts on the same samples give the RTL 1 and
        the model 1 frame error of 8 at -10 dB per pulse, and none of 4 for
@@ -140,22 +163,6 @@ Failing tests
      - Reason
    * - ``fp_target`` first_path_weak
      - The missed target above.
-   * - ``top_ranging`` two_responders_one_slot (``make ranging-long``)
-     - The initiator received one of the two colliding RESPs, accepted it and
-       sent FINAL, as the contention rule of the design manual says. The
-       scenario's model assumes that a collision loses both RESPs and expects
-       the receive of the next contention slot. The model does not yet follow
-       the branch in which one RESP is captured.
-   * - ``make mutants`` m14 (``npl_acq``, a capture that starts when it is
-       armed instead of at the next segment boundary)
-     - Survives ``acq``, ``acq_small`` and ``acq_target``. It was killed
-       before this round's acquisition changes, and the statement it mutates
-       is unchanged, so the tests lost the case in which a detection arrives
-       inside a segment. Whether the new search makes the mutant equivalent
-       was not analysed. The mutant step of ``.ci/run`` fails on it.
-   * - ``top`` on Verilator (ten tests)
-     - The clock generator of the top-level testbench made no edge within
-       the 4 ms timeout (see the Verilator runs above).
 
 CI time
 -------
@@ -166,16 +173,21 @@ CI time
 
    * - Issue
      - Reason
-   * - The test step of ``.ci/run`` took 1,157 s on 8 cores (529 passed),
-       against the aim of ten minutes. Its runs add up to 7,490 s of processor
-       time, which gives about 3,750 s on 2 cores against the 3,000 s limit
-       (``make test-times``).
-     - The two-instance benches dominate (``top_review`` 1,806 s,
-       ``top_ranging`` 1,040 s and ``top`` 770 s of processor time), and this
-       round added the receive-front folder and the reduced ranging set. The
-       run shared the machine with other simulations, so its wall time is
-       high. ``make test`` starts the longest runs first. No further cut was
-       made after the two attempts.
+   * - The test step of ``.ci/run`` would take about 3,230 s on two cores,
+       against its limit of 3,000 s, and took 1,148 s on 8 cores against the
+       aim of ten minutes. Best figures after two attempts.
+     - A clean-clone run of ``.ci/run`` (590 runs, 0 failed) added up to
+       6,454 s of processor time (``make test-times``), which gives the
+       two-core figure. It was not run on two cores. The machine also ran
+       other simulations, so the 8-core wall time is high. The bench changes
+       of this round cut the processor time of the benches they touch by 20
+       to 75 %, and the suite's statistical tests run fewer frames, but this
+       round also added 61 runs (mostly the round controller's exchange and
+       session-index tests, on both builds). The two-instance benches still
+       dominate (``top_review`` 1,550 s, ``top_ranging`` 656 s, ``top``
+       656 s). The mutant step took 729 s on 8 cores, and each row now stops
+       at its first killing test, which gives an estimate of 1,200 to 1,430 s
+       on two cores against its limit of 2,700 s.
 
 Weaknesses found by probes and reviews
 --------------------------------------
@@ -186,14 +198,44 @@ Weaknesses found by probes and reviews
 
    * - Issue
      - Reason
-   * - The round controller's scheduler and exchange meet 16.03 ns by the
-       layout estimate with 0.01 ns and 0.08 ns to spare (``make
-       synth-rrc_sched``, ``make synth-rrc_xchg``), and the whole controller
-       with 0.06 ns (``make synth-rrc``). The static estimate misses by 1.67,
-       0.48 and 2.00 ns.
-     - Synthesis trades spare time for area and reports about 5.5 ns and
-       8.6 ns to spare for a build for speed. The planner's 40-bit multiplies
-       were not pipelined.
+   * - The round controller meets 16.03 ns with thin static margins: 0.18 ns
+       for the exchange (``make synth-rrc_xchg``) and 0.28 ns for the
+       scheduler (``make synth-rrc_sched``). The layout estimates leave 0.63
+       and 0.20 ns.
+     - Synthesis trades spare time for area, and these figures moved by up to
+       0.8 ns between runs of nearly identical RTL.
+   * - The register stages of the round controller cost 18,391 cells and
+       3,544 registers (73,739 cells against 55,348, ``make synth-rrc``). The
+       scheduler alone grew from 28,590 to 46,800 cells
+       (``make synth-rrc_sched``).
+     - Every session's comparisons with the system time are registered in
+       every cycle.
+   * - The scheduler decides its arms against the system time plus 1024
+       ticks, so it relies on the time advancing by 1024 ticks in every cycle.
+     - The SFD unit's counter does so. The slot proof's wrapper lets the time
+       jump, and there the arm is decided on the time of the cycle before
+       plus one cycle.
+   * - The scheduler relies on the exchange giving the outcome NEXT after an
+       anchor, because it moves the grid three cycles after the anchor and
+       reads the next round and block starts a cycle later.
+     - The exchange sets the anchor together with NEXT. The slot proof assumes
+       the rule, and the bounded proof asserts it only to depth 20, where no
+       anchor is reached.
+   * - A write of the frame format between two operations of a running
+       session is accepted. It changes the lead and tail without the
+       SESS_START checks, so a frame can leave its slot.
+     - Found by reasoning during the slot proof. Not tested.
+   * - Only the time-of-flight unit uses the shared divider ``npl_div``.
+     - The payload unit's position divider and the tracker's timing divider
+       keep their own serial dividers.
+   * - The last SFD symbol enters the preamble CIR when it is classified +1,
+       because the distance match is decided 4 cycles after its
+       classification. A loaded SFD table must end in -1, which the hardware
+       does not enforce.
+     - The tracker drops that symbol from the clock-offset fit.
+   * - The front-end bench keeps cocotb's Python clock.
+     - Its reset counts the clock's edge at time zero, and the clock of the
+       simulator interface moved the reset by one cycle.
    * - The STS check passes a copy 10 ns early without STS_FAIL and with its
        first path moved early on 5 % of frames at -10 dB, and fails genuine
        frames on 3 % (clear channel) and 13 % (first path 10 dB under)

@@ -74,9 +74,9 @@ make test
 `N passed, N failed` line. `make test-NAME` runs one testbench and
 `make vtest-NAME` the same testbench on Verilator. `make test-verilator` and
 `make coverage` run the suite on Verilator and report line and branch
-coverage per unit. `make formal` runs the bounded proofs of the round
-controller with the result FIFO, `make formal-slot` the bounded check of the
-slot rule on the scheduler, and `make ranging-long` the long ranging
+coverage per unit. `make formal` runs the proofs of the round
+controller with the result FIFO and the slot rule's proof on the scheduler,
+`make formal-slot` that proof alone, and `make ranging-long` the long ranging
 scenarios. `make acq-target`, `make ppm-target`, `make rxfront-full` and
 `make data-fer` run the statistical benches at their full counts, which
 `make test` reduces, and `make acq-bound` the model bound of the preamble
@@ -90,44 +90,47 @@ versions are listed in `tools/README.rst`.
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
 | Acquisition at -15 dB per pulse, +-40 ppm, reset settings | 99 % detection within 16 symbols, under 0.1 % false alarms per 64-symbol window | 99.05 % of 4,000 trials, 9 false alarms in 10,000 windows (met without margin; model 99.18 % and 3 by `make acq-bound`) | `make acq-target` |
-| 16-symbol preambles at 20 dB, +-40 ppm, reset settings | 99 % report a timestamp | 6 of 6 in the suite, 60 of 60 in one longer run; the full count has not run | `make test-top_rxfront` |
+| 16-symbol preambles at 20 dB, +-40 ppm, reset settings | 99 % report a timestamp | 4 of 4 in the suite; the full count has not run on the final design | `make test-top_rxfront` |
 | Frames at +40 against -40 ppm, every frame format | received, timestamp within 10 cm | 64 of 64 frames of 16 to 64 symbols and P = 124 to 1016, within 3.8 cm (the full counts of the slip and format tests, run before the last merge; the suite runs 8 of them) | `make rxfront-full` |
 | First path at 20 dB peak-to-noise | 95 % of frames within 10 cm | 98.5 % of 200 frames | `make test-fp_target` |
 | First path 10 dB under the strongest | 90 % of frames within 30 cm | 79.0 % of 200 frames | `make test-fp_target` |
-| Clock offset, 64-symbol preamble at -10 dB per pulse | under 0.1 ppm rms | 0.122 ppm rms over 86 frames from six seeds, with 4 of 90 frames lost (missed); 0.057 ppm rms over the suite's 8 frames | `make test-ppm_target` |
+| Clock offset, 64-symbol preamble at -10 dB per pulse | under 0.1 ppm rms over every frame | 0.0574 ppm rms over the suite's 8 frames; 0.0669 ppm over 24 of 25 frames (one lost) and 0.0541 ppm over 22 frames in two longer runs; one more frame 0.71 ppm off (not shown over every frame) | `make test-ppm_target` |
 | Transmit timing | RMARKER on the programmed chip | 48 of 48 delayed transmits, 6 at each chip offset | `make test-tx` |
 | STS check, 10 ns early copy with a wrong STS | consistency flag raised | 100 of 100 copies at 0 dB flagged; genuine frames flagged on 3 % (clear) and 13 % (first path 10 dB under) | `make test-fp_target` |
 | DS-TWR round between two instances, 18 m | ToF within the tolerance derived from the timestamp accuracy | -0.36 ticks at 0 ppm (tolerance 21.38), -1.29 ticks at +40 against -40 ppm (tolerance 21.68) | `make test-top_ranging` |
-| Eight sessions interleaved, slow host | every record as the model expects | 16 of 16 exchanges, ToF errors -1.86 to +0.39 ticks | `make ranging-long` |
+| Eight sessions interleaved, slow host | every record as the model expects | 16 of 16 exchanges, ToF errors -2.17 to -0.67 ticks (before the round controller's register stages) | `make ranging-long` |
 | Time of flight from the four intervals | | within 0.0031 m over 120 exchanges up to 100 m at +-40 ppm | `make test-rrc_tof` |
 | Data frames at -10 dB per pulse, +-40 ppm | | RTL 1 and model 1 frame error of 8 on the same samples | `make test-data_fer` |
 
 Line and branch coverage on Verilator (`make coverage`, a run before the last
-merges, without the top-level benches, which time out there):
+merges, which brought the shared divider and the scheduler, tracker and SFD
+changes; three top-level runs were stopped for time and are not counted).
+`rtl/top` holds only instances and one assignment, so it has no points.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| acq | 99.9 % | 98.7 % |
-| cir | 99.0 % | 98.2 % |
+| acq | 100 % | 100 % |
+| cir | 100 % | 100 % |
+| common | 100 % | 100 % |
 | fe | 99.4 % | 96.9 % |
-| fp | 99.6 % | 98.4 % |
+| fp | 100 % | 100 % |
 | hif | 97.7 % | 98.7 % |
 | key | 99.4 % | 97.9 % |
-| pay | 98.5 % | 96.6 % |
-| rrc | 97.2 % | 94.5 % |
-| sfd | 99.4 % | 98.9 % |
+| pay | 99.3 % | 99.6 % |
+| rrc | 98.4 % | 96.6 % |
+| sfd | 100 % | 99.5 % |
 | sts | 100 % | 100 % |
-| trk | 98.5 % | 94.9 % |
-| tx | 99.3 % | 98.5 % |
-| common | 26.5 % | 28.6 % |
-| all | 97.9 % | 96.0 % |
+| trk | 99.4 % | 95.8 % |
+| tx | 100 % | 100 % |
+| all | 99.4 % | 98.4 % |
 
-Every unit of the round controller meets 16.03 ns at the slow corner by the
-layout estimate of synthesis (`make synth-rrc`, 0.06 ns to spare), with the
-static estimates listed as a weakness.
+Every unit of the round controller meets 16.03 ns at the slow corner by both
+the layout estimate and the static estimate of synthesis (`make synth-rrc`,
+1.51 ns and 0.47 ns to spare; the thinnest unit is the exchange with 0.18 ns
+static, `make synth-rrc_xchg`).
 
-The last `.ci/run` on a clean clone passed lint, elab, `make test` (529
-passed, 0 failed, 1 known failure) and `make formal`, and failed its mutant
-step: two rows had lost their lines to this round's changes, and after they
-were moved m16 is killed and m14 still survives. The missed targets, the
-surviving mutant and the failing tests are listed in `doc/known_issues.rst`.
+A `.ci/run` on a clean clone of the tree before the slot proof followed the
+scheduler's register stages passed lint, elab, `make test` (590 passed, 0
+failed, 1 known failure) and the mutant step (30 rows, none surviving), and
+failed its formal step on that proof, which was mended after it. The missed
+targets and the failing test are listed in `doc/known_issues.rst`.
