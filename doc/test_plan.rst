@@ -594,8 +594,10 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - ``top_ranging.trim_held_during_exchange``,
        ``trim_update_held_40ppm``
      - TRIM_LOAD after POLL changes ``xtal_trim`` only after FINAL. With
-       TRIM_AUTO at +40 against -40 ppm the code of neither end changes during
-       its exchange, and a's changes within 400 cycles of the end of FINAL
+       TRIM_AUTO at +40 against -40 ppm, and FIT_MIN lowered to 3 because a
+       16-symbol preamble never makes a full fit at the reset value, the code
+       of neither end changes during its exchange, and a's changes within 400
+       cycles of the end of FINAL
      - TRIM_LOAD and the tracker's update inside an exchange
    * - aborts
      - ``top_ranging.host_abort_during_exchange``

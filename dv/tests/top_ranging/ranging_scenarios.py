@@ -625,6 +625,13 @@ async def trim_update_held(dut):
         old = await device.apb.read(unit_config(DEFS.UNIT_TRK, gain_word))
         shift = TRK.TRK_TRIM_GAIN_LSB % 32
         await device.write_unit(DEFS.UNIT_TRK, gain_word, old & ~(0xFFFF << shift) | 0x0100 << shift)
+        # a 16-symbol preamble never fits the reset FIT_MIN, and the automatic trim takes only
+        # a full fit, so the threshold is lowered to the fewest z_k that make a fit
+        fit_word = TRK.TRK_FIT_MIN_LSB // 32
+        fit_shift = TRK.TRK_FIT_MIN_LSB % 32
+        fit_mask = (1 << TRK.TRK_FIT_MIN_W) - 1
+        old = await device.apb.read(unit_config(DEFS.UNIT_TRK, fit_word))
+        await device.write_unit(DEFS.UNIT_TRK, fit_word, old & ~(fit_mask << fit_shift) | 3 << fit_shift)
     await bench.start_sessions([session], [session.peer()])
     check = ExchangeCheck(bench, session, key_epochs(session), "a")
     await bench.run(check.complete)
