@@ -17,22 +17,14 @@ Features not complete
      - Reason
    * - The long ranging scenarios (``make ranging-long``) have not all run on
        the final design.
-     - On the final round controller, 12 scenarios were run by name and
-       passed: full_round_report_0ppm, full_round_0ppm_contention,
-       hopping_rounds, hopping_after_anchor, retry_limit_reached,
-       skipped_round_then_sts_pass, key_change_between_blocks,
-       host_armed_exchange_0ppm, two_responders_one_slot, lost_final,
-       random_configuration_seed1 and abort_in_final_tag_check. The others
-       passed on this round's state before the round controller's register
-       stages and were not run again on the final design:
-       eight_sessions_slow_host (16 exchanges, ToF errors -2.17 to -0.67
-       ticks), responder_drift_reanchor, restarted_session_one_key_set,
-       lost_report, full_round_report_40ppm, full_round_40ppm_contention,
-       host_abort_during_exchange, trim_held_during_exchange,
-       trim_update_held_40ppm, abort_at_scheduled_arm (long form),
-       random_configuration_seed2 and seed3, final_ra_changed_rejected,
-       report_transmission_refused and soft_reset_in_report_receive.
-       host_armed_exchange_40ppm last passed in the round before.
+     - On the final design 27 of the 28 scenarios were run by name and
+       passed. trim_update_held_40ppm failed at first, because the automatic
+       trim now takes only a full fit and its 16-symbol preambles never reach
+       the reset FIT_MIN. The scenario now lowers FIT_MIN to 3, and it passes
+       (ToF error -8.29 ticks against 21.68).
+       eight_sessions_slow_host passed in this round only before the round
+       controller's register stages (16 exchanges, ToF errors -2.17 to -0.67
+       ticks), and was not run again because it takes about two hours.
    * - A session across the 2^40 wrap of the system time is tested in the
        round controller's unit bench only (``rrc``
        initiator_rounds_across_time_wrap and
@@ -174,20 +166,20 @@ CI time
    * - Issue
      - Reason
    * - The test step of ``.ci/run`` would take about 3,230 s on two cores,
-       against its limit of 3,000 s, and took 1,148 s on 8 cores against the
+       against its limit of 3,000 s, and took 858 s on 8 cores against the
        aim of ten minutes. Best figures after two attempts.
-     - A clean-clone run of ``.ci/run`` (590 runs, 0 failed) added up to
-       6,454 s of processor time (``make test-times``), which gives the
-       two-core figure. It was not run on two cores. The machine also ran
-       other simulations, so the 8-core wall time is high. The bench changes
-       of this round cut the processor time of the benches they touch by 20
-       to 75 %, and the suite's statistical tests run fewer frames, but this
-       round also added 61 runs (mostly the round controller's exchange and
-       session-index tests, on both builds). The two-instance benches still
-       dominate (``top_review`` 1,550 s, ``top_ranging`` 656 s, ``top``
-       656 s). The mutant step took 729 s on 8 cores, and each row now stops
-       at its first killing test, which gives an estimate of 1,200 to 1,430 s
-       on two cores against its limit of 2,700 s.
+     - The last clean-clone run of ``.ci/run`` (409 runs, 590 tests passed,
+       0 failed) added up to 6,458 s of processor time (``make test-times``),
+       which gives the two-core figure. It was not run on two cores. The
+       bench changes of this round cut the processor time of the benches they
+       touch by 20 to 75 %, and the suite's statistical tests run fewer
+       frames, but this round also added 61 runs (mostly the round
+       controller's exchange and session-index tests, on both builds). The
+       two-instance benches still dominate (``top_review`` 1,550 s,
+       ``top_ranging`` 656 s, ``top`` 656 s). In the same run the mutant step
+       took 742 s and the formal step 243 s on 8 cores. Each mutant row now
+       stops at its first killing test, which gives an estimate of 1,200 to
+       1,430 s on two cores against its limit of 2,700 s.
 
 Weaknesses found by probes and reviews
 --------------------------------------
