@@ -91,13 +91,13 @@ versions are listed in `tools/README.rst`.
 | --- | --- | --- | --- |
 | Acquisition at -15 dB per pulse, +-40 ppm, reset settings | 99 % detection within 16 symbols, under 0.1 % false alarms per 64-symbol window | 99.05 % of 4,000 trials, 9 false alarms in 10,000 windows (met without margin; model 99.18 % and 3 by `make acq-bound`) | `make acq-target` |
 | 16-symbol preambles at 20 dB, +-40 ppm, reset settings | 99 % report a timestamp | 4 of 4 in the suite; the full count has not run on the final design | `make test-top_rxfront` |
-| Frames at +40 against -40 ppm, every frame format | received, timestamp within 10 cm | 64 of 64 frames of 16 to 64 symbols and P = 124 to 1016, within 3.8 cm (the full counts of the slip and format tests, run before the last merge; the suite runs 8 of them) | `make rxfront-full` |
+| Frames at +40 against -40 ppm, every frame format | received, timestamp within 10 cm | 64 of 64 frames of 16 to 64 symbols and P = 124 to 1016, within 3.8 cm (the full counts of the slip and format tests, run before this round's tracker and SFD changes; the suite runs 8 of them, which pass) | `make rxfront-full` |
 | First path at 20 dB peak-to-noise | 95 % of frames within 10 cm | 98.5 % of 200 frames | `make test-fp_target` |
 | First path 10 dB under the strongest | 90 % of frames within 30 cm | 79.0 % of 200 frames | `make test-fp_target` |
 | Clock offset, 64-symbol preamble at -10 dB per pulse | under 0.1 ppm rms over every frame | 0.0574 ppm rms over the suite's 8 frames; 0.0669 ppm over 24 of 25 frames (one lost) and 0.0541 ppm over 22 frames in two longer runs; one more frame 0.71 ppm off (not shown over every frame) | `make test-ppm_target` |
 | Transmit timing | RMARKER on the programmed chip | 48 of 48 delayed transmits, 6 at each chip offset | `make test-tx` |
 | STS check, 10 ns early copy with a wrong STS | consistency flag raised | 100 of 100 copies at 0 dB flagged; genuine frames flagged on 3 % (clear) and 13 % (first path 10 dB under) | `make test-fp_target` |
-| DS-TWR round between two instances, 18 m | ToF within the tolerance derived from the timestamp accuracy | -0.36 ticks at 0 ppm (tolerance 21.38), -1.29 ticks at +40 against -40 ppm (tolerance 21.68) | `make test-top_ranging` |
+| DS-TWR round between two instances, 18 m | ToF within the tolerance derived from the timestamp accuracy | -0.11 ticks at 0 ppm (tolerance 21.38), -1.29 ticks at +40 against -40 ppm (tolerance 21.68) | `make test-top_ranging` |
 | Eight sessions interleaved, slow host | every record as the model expects | 16 of 16 exchanges, ToF errors -2.17 to -0.67 ticks (before the round controller's register stages) | `make ranging-long` |
 | Time of flight from the four intervals | | within 0.0031 m over 120 exchanges up to 100 m at +-40 ppm | `make test-rrc_tof` |
 | Data frames at -10 dB per pulse, +-40 ppm | | RTL 1 and model 1 frame error of 8 on the same samples | `make test-data_fer` |
