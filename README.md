@@ -129,8 +129,8 @@ the layout estimate and the static estimate of synthesis (`make synth-rrc`,
 1.51 ns and 0.47 ns to spare; the thinnest unit is the exchange with 0.18 ns
 static, `make synth-rrc_xchg`).
 
-The last `.ci/run` on a clean clone passed every step: lint (45 s), elab,
-`make test` (590 passed, 0 failed, 1 known failure, 858 s on 8 cores),
-the mutant step (30 rows, none surviving, 742 s) and `make formal` with the
-slot proof (243 s). The missed targets, the CI time on two cores and the
+The last `.ci/run` on a clean clone passed every step: lint (43 s), elab,
+`make test` (590 passed, 0 failed, 1 known failure, 846 s on 8 cores),
+the mutant step (30 rows, none surviving, 572 s) and `make formal` with the
+slot proof (183 s). The missed targets, the CI time on two cores and the
 failing test are listed in `doc/known_issues.rst`.
