@@ -426,19 +426,26 @@ def apply(folder, row):
     return True
 
 
+def make_target(folder, target, log_name, timeout):
+    """Run one make target of a copy; return its time and whether it timed out and was killed."""
+    started = time.monotonic()
+    with open(folder / log_name, "w") as log:
+        process = subprocess.Popen(["make", "--no-print-directory", target], cwd=folder, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return time.monotonic() - started, True
+    return time.monotonic() - started, False
+
+
 def run_test(folder, test, timeout):
     """Return 'passed', 'failed', 'no build' or 'timeout' for one test folder of a copy."""
-    log = open(folder / f"test-{test}.log", "w")
-    started = time.monotonic()
-    process = subprocess.Popen(["make", "--no-print-directory", f"test-{test}"], cwd=folder, stdout=log,
-                               stderr=subprocess.STDOUT, start_new_session=True)
-    try:
-        process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return "timeout", time.monotonic() - started
-    elapsed = time.monotonic() - started
+    elapsed, timed_out = make_target(folder, f"test-{test}", f"test-{test}.log", timeout)
+    if timed_out:
+        return "timeout", elapsed
     # counts holds passed, failed and known failures; a listed known failure is no kill
     counts = folder / "build/test" / test / "counts"
     passed, failed, known = ([int(w) for w in counts.read_text().split()] + [0])[:3] if counts.exists() else (0, 1, 0)
@@ -458,17 +465,9 @@ def plan(folder, test):
 
 def run_one(folder, test, name, timeout):
     """Return 'passed', 'failed', 'no build' or 'timeout' for one simulation of a cocotb test folder."""
-    log = open(folder / f"test-{test}.{name}.log", "w")
-    started = time.monotonic()
-    process = subprocess.Popen(["make", "--no-print-directory", f"job.{test}.{name}"], cwd=folder, stdout=log,
-                               stderr=subprocess.STDOUT, start_new_session=True)
-    try:
-        process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return "timeout", time.monotonic() - started
-    elapsed = time.monotonic() - started
+    elapsed, timed_out = make_target(folder, f"job.{test}.{name}", f"test-{test}.{name}.log", timeout)
+    if timed_out:
+        return "timeout", elapsed
     run_folder = folder / "build/test" / test
     passed, failed, _ = count_run(run_folder, name)
     if failed and f"{test}/{name}" in known_failures():
