@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants into the table, or run the table.
 
-  mutants.py draw [--seed TEXT] [--control N] [--datapath N] [--table FILE]
+  mutants.py draw [--seed TEXT] [--control N] [--datapath N] [--files F,...] [--match RE] [--table FILE]
   mutants.py run [-j N] [--only ID,...] [--skip-units UNIT,...] [--timeout S] [--table FILE]
 """
 
@@ -366,26 +366,41 @@ def seed_file(seed):
     return path
 
 
+def shuffled(entries, count, random_source):
+    listing = "".join(f"{file}:{number}\n" for file, number, _, _ in entries)
+    chosen = subprocess.run(["shuf", "-n", str(count), f"--random-source={random_source}"], input=listing,
+                            capture_output=True, text=True, check=True).stdout.split()
+    index = {f"{entry[0]}:{entry[1]}": entry for entry in entries}
+    return [index[key] for key in chosen]
+
+
 def draw(args):
     table = Path(args.table)
     rows = read_table(table)
     taken = {(row["file"], squeeze(row["old"])) for row in rows}
-    pools = {"control": [], "datapath": []}
-    for unit in UNITS:
-        for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
-            relative = str(path.relative_to(ROOT))
-            for number, code, kind, options in scan(path):
-                if (relative, squeeze(code)) not in taken:
-                    pools[kind].append((relative, number, code, options))
+    if args.files:
+        paths = [ROOT / name for name in args.files.split(",")]
+    else:
+        paths = [path for unit in UNITS for path in sorted((ROOT / "rtl" / unit).glob("*.v"))]
+    wanted = re.compile(args.match) if args.match else None
+    pools = {}
+    for path in paths:
+        relative = str(path.relative_to(ROOT))
+        # with --files every file draws its own quota, otherwise the units share one pool
+        group = relative if args.files else "all"
+        for number, code, kind, options in scan(path):
+            if (relative, squeeze(code)) in taken or (wanted and not wanted.search(code)):
+                continue
+            pools.setdefault(group, {"control": [], "datapath": []})[kind].append((relative, number, code, options))
     random_source = seed_file(args.seed)
     drawn = []
-    for kind, count in (("control", args.control), ("datapath", args.datapath)):
-        listing = "".join(f"{file}:{number}\n" for file, number, _, _ in pools[kind])
-        chosen = subprocess.run(["shuf", "-n", str(count), f"--random-source={random_source}"], input=listing,
-                                capture_output=True, text=True, check=True).stdout.split()
-        index = {f"{entry[0]}:{entry[1]}": entry for entry in pools[kind]}
-        drawn += [(kind, index[key]) for key in chosen]
-    print(f"candidates: {len(pools['control'])} control, {len(pools['datapath'])} datapath")
+    for group, pool in pools.items():
+        for kind, count in (("control", args.control), ("datapath", args.datapath)):
+            picked = shuffled(pool[kind], count, random_source)
+            if len(picked) < count:
+                print(f"{group}: only {len(picked)} {kind} candidates")
+            drawn += [(kind, entry) for entry in picked]
+        print(f"{group}: {len(pool['control'])} control, {len(pool['datapath'])} datapath candidates")
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for offset, (kind, (file, number, code, options)) in enumerate(drawn):
         operator, new = pick(f"{file}:{code}", options)
@@ -594,6 +609,8 @@ def main():
     draw_parser.add_argument("--control", type=int, default=15)
     draw_parser.add_argument("--datapath", type=int, default=15)
     draw_parser.add_argument("--table", default=str(TABLE))
+    draw_parser.add_argument("--files", default="", help="comma-separated RTL files, each drawing its own quota")
+    draw_parser.add_argument("--match", default="", help="only lines whose code matches this expression")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--only", default="")
