@@ -2,7 +2,7 @@
 """Draw one-line RTL mutants into the table, or run the table.
 
   mutants.py draw [--seed TEXT] [--control N] [--datapath N] [--files F,...] [--match RE] [--table FILE]
-  mutants.py run [-j N] [--only ID,...] [--skip-units UNIT,...] [--timeout S] [--table FILE]
+  mutants.py run [-j N] [--only ID,...] [--skip-units UNIT,...] [--timeout S] [--baseline DIR] [--table FILE]
 """
 
 import argparse
@@ -23,6 +23,7 @@ ROOT = Path(__file__).resolve().parent.parent
 UNITS = "fe trk acq cir sfd fp sts pay tx rrc key hif".split()
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 PROOFS = ROOT / "dv/mutants/eqy"
+KILLS = ROOT / "dv/mutants/kills.txt"
 WORK = ROOT / "build/mutants"
 COPIED = ["rtl", "dv", "scripts", "tools", "lint", "sw", "Makefile"]
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
@@ -512,6 +513,36 @@ def prove(folder, base, row, timeout):
     return "equivalent" if process.returncode == 0 else "not proved"
 
 
+def earlier_result(folder, test, name):
+    """State and time of a run of the suite on the same tree, or None where it kept none."""
+    run_folder = folder / test
+    if name is None:
+        counts, walls = run_folder / "counts", list(run_folder.glob("*/wall"))
+        if not counts.exists() or not walls:
+            return None
+        passed, failed, known = ([int(w) for w in counts.read_text().split()] + [0])[:3]
+        start, end = (float(word) for word in walls[0].read_text().split())
+        return ("passed" if failed == 0 and passed + known > 0 else "failed"), end - start
+    wall = run_folder / name / "wall"
+    if not wall.exists() or not (run_folder / name / "results.xml").exists():
+        return None
+    passed, failed, _ = count_run(run_folder, name)
+    start, end = (float(word) for word in wall.read_text().split())
+    if failed and f"{test}/{name}" in known_failures():
+        return "passed", end - start
+    return ("passed" if failed == 0 and passed > 0 else "failed"), end - start
+
+
+def read_kills():
+    kills = {}
+    if KILLS.exists():
+        for line in KILLS.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2 and not line.startswith("#"):
+                kills[words[0]] = words[1]
+    return kills
+
+
 def run(args):
     rows = read_table(Path(args.table))
     if args.only:
@@ -538,10 +569,15 @@ def run(args):
 
     def baseline(job):
         test, name = job
+        if args.baseline:
+            reused = earlier_result(Path(args.baseline), test, name)
+            if reused:
+                return reused
         if name is None:
             return run_test(base, test, args.timeout)
         return run_one(base, test, name, args.timeout)
 
+    kills = read_kills()
     outcome, timing = {}, {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for job, (state, elapsed) in zip(jobs, pool.map(baseline, jobs)):
@@ -570,8 +606,9 @@ def run(args):
                 if state == "passed":
                     return ("waived" if row["waiver"] else "survived"), ""
                 return {"failed": "killed"}.get(state, state), ""
-            # shortest first, and the first failure ends the row
-            for name in sorted(names[test], key=lambda name: timing[(test, name)]):
+            # the test that killed the row last time first, then shortest first; the first failure ends the row
+            first = kills.get(row["id"])
+            for name in sorted(names[test], key=lambda name: (name != first, timing[(test, name)])):
                 limit = min(args.timeout, max(120, 5 * timing[(test, name)]))
                 state = run_one(folder, test, name, limit)[0]
                 if state != "passed":
@@ -582,6 +619,9 @@ def run(args):
     print(f"{'id':4} {'unit':4} {'class':8} {'test':10} {'status':10} {'time (s)':>8}  by")
     for row, (state, name, elapsed) in zip(rows, results):
         print(f"{row['id']:4} {row['unit']:4} {row['class']:8} {row['test']:10} {state:10} {elapsed:8.0f}  {name}")
+    found = dict(kills)
+    found.update({row["id"]: name for row, (state, name, _) in zip(rows, results) if state == "killed" and name})
+    (WORK / "kills.txt").write_text("".join(f"{key} {found[key]}\n" for key in sorted(found, key=lambda k: int(k[1:]))))
     base_time = sum(timing.values())
     row_time = sum(elapsed for _, _, elapsed in results)
     print(f"unchanged copy {base_time:.0f} s, rows {row_time:.0f} s, summed over the runs")
@@ -617,6 +657,7 @@ def main():
     run_parser.add_argument("--skip-units", default="")
     run_parser.add_argument("--timeout", type=float, default=900)
     run_parser.add_argument("--table", default=str(TABLE))
+    run_parser.add_argument("--baseline", default="", help="run folder of the suite on the same tree, whose results stand for the unchanged copy")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
