@@ -407,6 +407,15 @@ data-fer:
 ppm-target:
 	@NPL_PPM_TARGET_FULL=1 $(MAKE) --no-print-directory test-ppm_target
 
+# STS check of genuine and attacked frames at 100 frames a row, outside the suite
+STS_ATTACK_TEST := test_sts_attacks.sts_attack_rates
+.PHONY: sts-attacks
+sts-attacks:
+	@rm -f $(TEST_ROOT)/fp_target/counts
+	@NPL_STS_ATTACK_FRAMES=100 $(MAKE) --no-print-directory job.fp_target.$(STS_ATTACK_TEST)
+	@$(PYTHON) scripts/cocotb_tests.py count $(TEST_ROOT)/fp_target $(STS_ATTACK_TEST)
+	@$(PYTHON) scripts/cocotb_tests.py total $(TEST_ROOT)/fp_target
+
 # receive-front tests at their full counts, outside the suite
 .PHONY: rxfront-full
 rxfront-full:

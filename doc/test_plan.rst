@@ -364,6 +364,28 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - the 10 ns early copy with a wrong STS at +40 against -40 ppm and the
        reverse raises STS_FAIL
      - both signs
+   * - STS attacks at the top level
+     - ``top_review.sts_copy_loud_wrong``, ``top_review.sts_pulse_train``
+     - one frame at 0 ppm and 20 dB per pulse with a wrong-STS copy 10 ns
+       early and 10 dB over it, or with random-polarity pulses 3 chips ahead
+       of the STS pulses at 20 dB over the noise a pulse. The record must
+       have STS_FAIL, or status OK with the timestamp within 10 cm of the
+       genuine path
+     - copy stronger than the frame, attack energy in the STS bank alone
+   * - weak first path at the top level
+     - ``top_review.sts_weak_first_path``
+     - a genuine frame whose first path lies 10 dB under a path 5 chips later
+       passes the STS check with its timestamp within 30 cm of the first path
+     - one STS symbol
+   * - STS attack rates
+     - ``fp_target.sts_attack_rates``
+     - STS_FAIL, and a reported first path more than 30 cm early without
+       STS_FAIL, on the RTL and in the model for each row of the table below.
+       A frame whose model outcome holds with every threshold moved by a
+       factor of 1.4 either way (FALLBACK by 1.5 dB, DELTA_MAX by 32 ticks)
+       must give the same outcome on the RTL, and no 0 dB copy may pass. The
+       suite runs 3 frames a row and ``make sts-attacks`` 100
+     - copy stronger than the frame, pulse trains at 10 and 20 dB
    * - rake position
      - ``pay.test_rake_follows_drift``, ``pay.test_rake_track_off``
      - data that moves two to three chips against the preamble CIR, with
