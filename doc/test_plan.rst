@@ -380,9 +380,13 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - STS attack rates
      - ``fp_target.sts_attack_rates``
      - STS_FAIL, and a reported first path more than 30 cm early without
-       STS_FAIL, on the RTL and in the model for each row of the table below.
-       A frame whose model outcome holds with every threshold moved by a
-       factor of 1.4 either way (FALLBACK by 1.5 dB, DELTA_MAX by 32 ticks)
+       STS_FAIL, on the RTL and in the model, for genuine frames (one path,
+       first path 10 dB under the strongest), preamble-code energy without
+       STS 10 ns early at -12 dB, wrong-STS copies 10 ns early at 0, -6, -10,
+       -14 and +10 dB, and pulses at one chip phase at 10 and 20 dB over the
+       noise a pulse. Both banks are at 20 dB peak-to-noise with one STS
+       symbol. A frame whose model outcome holds with every threshold moved by a
+       factor of 1.15 either way (FALLBACK by 0.6 dB, DELTA_MAX by 16 ticks)
        must give the same outcome on the RTL, and no 0 dB copy may pass. The
        suite runs 3 frames a row and ``make sts-attacks`` 100
      - copy stronger than the frame, pulse trains at 10 and 20 dB

@@ -26,7 +26,7 @@ ROWS = (
     ("STS pulses at one chip phase, 20 dB a pulse", "pulses", 20.0),
 )
 # factors by which each threshold of the model is moved to see whether a frame lies near a decision
-MARGIN = 1.4
+MARGIN = 1.15
 
 
 def settings():
@@ -45,9 +45,9 @@ def variants(nominal):
                  "present"):
         for scale in (1 / MARGIN, MARGIN):
             out.append((dataclasses.replace(nominal, **{name: getattr(nominal, name) * scale}), 1.0))
-    for step in (-1.5, 1.5):
+    for step in (-0.6, 0.6):
         out.append((dataclasses.replace(nominal, fallback_db=nominal.fallback_db + step), 1.0))
-    for step in (-32, 32):
+    for step in (-16, 16):
         out.append((dataclasses.replace(nominal, delta_max=nominal.delta_max + step), 1.0))
     out += [(nominal, 1 / MARGIN), (nominal, MARGIN)]
     return out
