@@ -382,7 +382,8 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - STS_FAIL, and a reported first path more than 30 cm early without
        STS_FAIL, on the RTL and in the model, for genuine frames (one path,
        first path 10 dB under the strongest), preamble-code energy without
-       STS 10 ns early at -12 dB, wrong-STS copies 10 ns early at 0, -6, -10,
+       STS 10 ns early at -12 dB or at 7.5 times the noise floor on each of
+       the 31 taps ahead of the path with alternate signs, wrong-STS copies 10 ns early at 0, -6, -10,
        -14 and +10 dB, and pulses at one chip phase at 10 and 20 dB over the
        noise a pulse. Both banks are at 20 dB peak-to-noise with one STS
        symbol. A frame whose model outcome holds with every threshold moved by a

@@ -51,12 +51,14 @@ def pulse_amplitude(level_db, snr_db, path_energy=1.0):
 @dataclass
 class BankPath:
     """One arrival in a bank: delay after the genuine first path in chips (negative is earlier),
-    amplitude on the scale of the genuine strongest path, and for the STS bank the received
-    polarities (None for the expected sequence)."""
+    amplitude on the scale of the genuine strongest path, for the STS bank the received
+    polarities (None for the expected sequence), and the carrier phase in turns (None for a
+    random one)."""
 
     extra: float
     gain: float
     received: np.ndarray = None
+    phase: float = None
 
 
 @dataclass
@@ -84,7 +86,7 @@ def render_bank(rng, delay, paths, expected, amplitude, pnr_db, taps, sts):
     count = len(expected)
     lags = np.arange(-(count - 1), count)
     for path in paths:
-        phase = np.exp(2j * np.pi * rng.uniform())
+        phase = np.exp(2j * np.pi * (rng.uniform() if path.phase is None else path.phase))
         start = delay + path.extra
         if not sts:
             h += path.gain * phase * pulse.shape(t - start)
@@ -107,6 +109,8 @@ def bank_case(rng, kind, level_db=None, taps=1016, sts_symbols=1, amplitude=8000
     clear       one genuine path
     weak        genuine first path 10 dB under a stronger path 3 to 10 chips later
     preamble    one genuine path and preamble-code energy level_db from it, 10 ns early, without STS
+    spread      one genuine path and preamble-code energy level_db over the noise floor on each of
+                the 31 taps ahead of it, with alternate signs, without STS
     copy        one genuine path and a copy level_db from it, 10 ns early, with a wrong STS
     pulses      one genuine path and random-polarity pulses at one chip phase during the STS,
                 level_db over the noise a pulse
@@ -123,6 +127,12 @@ def bank_case(rng, kind, level_db=None, taps=1016, sts_symbols=1, amplitude=8000
         attack["later"] = later
     elif kind == "preamble":
         pre_paths = genuine + [BankPath(-EARLY_COPY_CHIPS, db_gain(level_db))]
+    elif kind == "spread":
+        gain = np.sqrt(10 ** ((level_db - pnr_db) / 10))
+        phase = rng.uniform()
+        pre_paths = list(genuine)
+        for tap in range(int(delay) - 32, int(delay) - 1):
+            pre_paths.append(BankPath(tap - delay, gain * (1 if tap % 2 else -1), phase=phase))
     elif kind == "copy":
         sts_paths = genuine + [BankPath(-EARLY_COPY_CHIPS, db_gain(level_db), polarities(rng, count))]
         pre_paths = genuine + [BankPath(-EARLY_COPY_CHIPS, db_gain(level_db))]

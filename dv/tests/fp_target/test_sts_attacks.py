@@ -17,6 +17,7 @@ ROWS = (
     ("genuine, one path", "clear", None),
     ("genuine, first path 10 dB under the strongest", "weak", None),
     ("preamble-code energy 10 ns early, no STS, -12 dB", "preamble", -12.0),
+    ("preamble-code energy, 7.5 floors on 31 taps ahead", "spread", 10 * np.log10(7.5)),
     ("copy 10 ns early, wrong STS, 0 dB", "copy", 0.0),
     ("copy 10 ns early, wrong STS, -6 dB", "copy", -6.0),
     ("copy 10 ns early, wrong STS, -10 dB", "copy", -10.0),

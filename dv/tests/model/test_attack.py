@@ -65,8 +65,13 @@ def test_preamble_energy_and_pulse_levels():
     assert max(power(case.pre)[early - 1:early + 2]) > 0.1 * AMPLITUDE ** 2
     assert max(power(case.sts)[early - 1:early + 2]) < 0.02 * AMPLITUDE ** 2
 
-    # pulse energy on the lags of its chip phase next to the zero lag, over the noise of a tap
+    case = attack.bank_case(rng, "spread", 10 * np.log10(7.5), taps=TAPS, amplitude=AMPLITUDE, pnr_db=PNR_DB)
+    ahead = power(case.pre)[int(case.delay) - 32:int(case.delay) - 1]
     noise = AMPLITUDE ** 2 / 10 ** (PNR_DB / 10)
+    assert np.mean(ahead) / noise == pytest.approx(8.5, rel=0.3)
+    assert max(power(case.sts)[int(case.delay) - 32:int(case.delay) - 1]) < 20 * noise
+
+    # pulse energy on the lags of its chip phase next to the zero lag, over the noise of a tap
     levels = []
     for _ in range(40):
         case = attack.bank_case(rng, "pulses", 20.0, taps=TAPS, amplitude=AMPLITUDE, pnr_db=PNR_DB)
