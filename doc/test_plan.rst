@@ -388,8 +388,9 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        noise a pulse. Both banks are at 20 dB peak-to-noise with one STS
        symbol. A frame whose model outcome holds with every threshold moved by a
        factor of 1.15 either way (FALLBACK by 0.6 dB, DELTA_MAX by 16 ticks)
-       must give the same outcome on the RTL, and no 0 dB copy may pass. The
-       suite runs 3 frames a row and ``make sts-attacks`` 100
+       must give the same outcome on the RTL. No 0 dB copy may pass, and no
+       copy at any level may pass with its first path moved early. The suite
+       runs 3 frames a row and ``make sts-attacks`` 100
      - copy stronger than the frame, pulse trains at 10 and 20 dB
    * - rake position
      - ``pay.test_rake_follows_drift``, ``pay.test_rake_track_off``

@@ -96,6 +96,7 @@ async def sts_attack_rates(dut):
     mismatches = []
     table = []
     copy_passed = 0
+    copy_moved = {}
     for index, (name, kind, level) in enumerate(ROWS):
         rng = np.random.default_rng(4100 + index)
         counts = {"rtl fail": 0, "model fail": 0, "rtl early": 0, "model early": 0, "undecided": 0}
@@ -115,6 +116,8 @@ async def sts_attack_rates(dut):
                                   f"STS_FAIL {int(model_fail)} early {int(model_early)}")
             if kind == "copy" and level == 0.0 and not fail:
                 copy_passed += 1
+            if kind == "copy" and early:
+                copy_moved[name] = copy_moved.get(name, 0) + 1
         table.append((name, counts))
 
     dut._log.info("%-50s %6s %10s %10s %10s %10s %9s", "frame", "frames", "fail RTL", "fail model",
@@ -126,4 +129,6 @@ async def sts_attack_rates(dut):
     problems = list(mismatches)
     if copy_passed:
         problems.append(f"{copy_passed} of {FRAMES} copies 10 ns early with a wrong STS at 0 dB passed the check")
+    for name, count in copy_moved.items():
+        problems.append(f"{name}: {count} of {FRAMES} frames passed the check with the first path moved early")
     assert not problems, "; ".join(problems)
