@@ -364,6 +364,34 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - the 10 ns early copy with a wrong STS at +40 against -40 ppm and the
        reverse raises STS_FAIL
      - both signs
+   * - STS attacks at the top level
+     - ``top_review.sts_copy_loud_wrong``, ``top_review.sts_pulse_train``
+     - one frame at 0 ppm and 20 dB per pulse with a wrong-STS copy 10 ns
+       early and 10 dB over it, or with random-polarity pulses 3 chips ahead
+       of the STS pulses at 20 dB over the noise a pulse. The record must
+       have STS_FAIL, or status OK with the timestamp within 10 cm of the
+       genuine path
+     - copy stronger than the frame, attack energy in the STS bank alone
+   * - weak first path at the top level
+     - ``top_review.sts_weak_first_path``
+     - a genuine frame whose first path lies 10 dB under a path 5 chips later
+       passes the STS check with its timestamp within 30 cm of the first path
+     - one STS symbol
+   * - STS attack rates
+     - ``fp_target.sts_attack_rates``
+     - STS_FAIL, and a reported first path more than 30 cm early without
+       STS_FAIL, on the RTL and in the model, for genuine frames (one path,
+       first path 10 dB under the strongest), preamble-code energy without
+       STS 10 ns early at -12 dB or at 7.5 times the noise floor on each of
+       the 31 taps ahead of the path with alternate signs, wrong-STS copies 10 ns early at 0, -6, -10,
+       -14 and +10 dB, and pulses at one chip phase at 10 and 20 dB over the
+       noise a pulse. Both banks are at 20 dB peak-to-noise with one STS
+       symbol. A frame whose model outcome holds with every threshold moved by a
+       factor of 1.15 either way (FALLBACK by 0.6 dB, DELTA_MAX by 16 ticks)
+       must give the same outcome on the RTL. No 0 dB copy may pass, and no
+       copy at any level may pass with its first path moved early. The suite
+       runs 3 frames a row and ``make sts-attacks`` 100
+     - copy stronger than the frame, pulse trains at 10 and 20 dB
    * - rake position
      - ``pay.test_rake_follows_drift``, ``pay.test_rake_track_off``
      - data that moves two to three chips against the preamble CIR, with
