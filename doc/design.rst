@@ -299,6 +299,10 @@ Streams between units
      - sessions with an exchange in progress, which hold the crystal trim
    * - rrc
      - hif
+     - ``rrc_busy``, ``rrc_sess_run``
+     - an operation armed, any session running: the configuration lock
+   * - rrc
+     - hif
      - ``rrc_fifo_*``, ``rrc_rec_push``, ``rrc_rec_data``, ``rrc_overrun``
      - FIFO reservations and result records
    * - hif
@@ -1482,8 +1486,9 @@ hands over, at SLOT_LEN 10,156 cycles and 5 slots (test plan, Formal proofs),
 under conditions that the design does not enforce:
 
 * the frame format is not written while a session runs, because the
-  scheduler takes the lead and the tail from it in every cycle and a write
-  between two operations is accepted without the SESS_START checks;
+  scheduler takes the lead and the tail from it in every cycle. The
+  configuration lock now refuses such a write, and the proof still takes it
+  as an assumption;
 * the session table holds still after SESS_START, because the scheduler
   copies a session's words in the planner pass after the command;
 * a run has one SESS_START, because a restart while an operation is held
@@ -1704,7 +1709,7 @@ Round controller structure
      - Contents
    * - ``npl_rrc``
      - command decode, FIFO reservation, choice between host and scheduled
-       operations, session abort, status words
+       operations, session abort, SFD table check, status words
    * - ``npl_rrc_seq``
      - radio sequencer: one operation at a time, key check, STS counter from
        the block index and the active set's ACT_BLOCK, transmit and receive
@@ -1737,6 +1742,42 @@ flight, a few hundred cycles at most. The payload encoder takes the bytes of a
 scheduled message from ``npl_rrc_xchg`` (``rrc_msg_sel``, ``rrc_msg_len``,
 ``rrc_msg_rdata``) and those of a host-armed transmission from the transmit
 buffer.
+
+Configuration lock
+~~~~~~~~~~~~~~~~~~
+
+The host interface refuses a write of the frame format, the code, SFD and STS
+tables, tracker words 0 and 1 and SFD word 0 while the round controller may
+be using them (interface manual, Configuration lock). The round controller
+gives two levels. ``rrc_busy`` is the sequencer's state other than idle, as
+before. ``rrc_sess_run`` is the OR over the sessions of the scheduler's run
+bit, its start bit (a session of the last SESS_START not yet copied) and the
+planner's copy step, so it is high without a gap from the cycle after
+SESS_START until the session is stopped or its refusal is handed to the
+sequencer, where ``rrc_busy`` takes over. Both are ORs of registers. The host
+interface decodes the locked addresses and the refused values (FINE_D8 set,
+ZK_WIN outside 2 to 4) in the setup phase and registers them. In the access
+phase it ANDs the locked class with ``rrc_busy | rrc_sess_run`` into the
+PSLVERR and write-enable terms, the same place as the older guards, so the
+lock adds one OR gate and one AND gate to that path and no cycle of latency.
+
+The SFD table check needs the table and N_sfd. ``npl_rrc`` takes
+``hif_sfd_tbl``, selects entry N_sfd - 1 (4-bit index, so N_sfd of 16 picks
+entry 15) and registers the result. A table write reaches the flag two cycles
+after its access cycle, and the earliest arm that follows is decided five
+cycles after it, so the flag always belongs to the table of the arm. The
+sequencer reads it in ST_KEY, in the cycle of the key check, and ends the
+operation with CFG_ERR before the key is looked at. Nothing is armed in the
+radio units, the block boundary of the arm has already been pulsed, and the
+record takes the reserved words like a KEY_NOT_READY record. An abort in
+ST_KEY still wins and gives ABORTED. A soft reset does not touch the flag or
+the lock. ZEROIZE and ABORT stop sessions, so the lock clears once the
+operation in flight has written its record.
+
+The refusal of FINE_D8 covers D = 8 only. With P = 1016 (K = 127, L = 8) the
+fine stage with D = 4 also spans only +-9.5 ppm, because the reach scales with
+1/(D P). The frame format and the tracker are written separately, so the pair
+is not refused.
 
 DS-TWR exchange
 ~~~~~~~~~~~~~~~
@@ -2399,6 +2440,11 @@ Errors and resets
      - not armed, overrun count and sticky status, no record
    * - session conflict
      - lower-priority session skipped, SKIPPED record
+   * - SFD table whose entry N_sfd - 1 is not -1, at an arm
+     - operation not started, CFG_ERR record
+   * - write of a locked setting while the configuration is locked, or of a
+       refused FINE_D8 or ZK_WIN value
+     - PSLVERR, no effect
    * - keys not ready
      - operation not started, KEY_NOT_READY record
    * - STS request of a receive refused by the key unit

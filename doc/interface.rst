@@ -173,7 +173,8 @@ Global registers
      - 0x10
      - [0] SRST soft reset in progress, [1] BUSY radio operation armed,
        [2] ZEROIZE zeroization in progress, [3] OVERRUN sticky, cleared by
-       writing 1, [4] EMPTY result FIFO empty
+       writing 1, [4] EMPTY result FIFO empty, [5] LOCK configuration locked
+       (Configuration lock)
    * - 0x0010
      - IRQ_STATUS
      - RW1C
@@ -532,7 +533,8 @@ Tracker block (unit 1)
      - [16]
      - FINE_D8
      - 0
-     - fine estimator spacing D, 0 for 4 symbols and 1 for 8
+     - fine estimator spacing D, 0 for 4 symbols and 1 for 8. A write of 1
+       is refused (Configuration lock)
    * - 0
      - [19:18]
      - FINE_PAIRS
@@ -743,7 +745,8 @@ SFD block (unit 4)
      - [18:16]
      - ZK_WIN
      - 2
-     - taps from the peak tap summed into the symbol value z_k
+     - taps from the peak tap summed into the symbol value z_k, 2 to 4. A
+       write of another value is refused (Configuration lock)
    * - 0
      - [27:24]
      - ACC_SKIP
@@ -1424,6 +1427,87 @@ Tap t of a bank reads as I in bits [15:0] and Q in bits [31:16], two's
 complement. The tap value is the word times 2 to the power of the bank's
 exponent in CIR_EXP.
 
+Configuration lock
+~~~~~~~~~~~~~~~~~~
+
+The settings that fix the frame and its timing are locked while the round
+controller uses them. A write to a locked location while the lock is set ends
+with PSLVERR and changes nothing, so a read afterwards returns the value from
+before the write. Reads are not affected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Locked location
+     - Address
+   * - code table
+     - 0x0C00 to 0x0C1C
+   * - SFD table
+     - 0x0C40
+   * - STS bit-map table
+     - 0x0C80 to 0x0CEC
+   * - frame-format block, config words 0 to 7
+     - 0x03C0 to 0x03DC
+   * - tracker config words 0 and 1 (estimator settings and FREQ_INIT)
+     - 0x0140, 0x0144
+   * - SFD config word 0 (ZK_WIN and ACC_SKIP)
+     - 0x0200
+
+The lock is set while a radio operation is armed (STATUS.BUSY) or any session
+runs, and STATUS.LOCK shows it. A session runs from the SESS_START that starts
+it until an ABORT or ZEROIZE stops it, or until the ERR record of its refusal
+has been written. The transmit buffer is refused only while an operation is
+armed, because scheduled messages do not use it. Tracker words 2 and 3 (the
+crystal trim) and SFD words 1 to 3 (ANT_DELAY among them) stay writable while
+sessions run.
+
+A write is refused when the lock is set in its access cycle, the cycle in
+which PREADY is high. A command takes effect in the cycle after the access
+of its CTRL write, and the lock follows one cycle later, which is the earliest
+access cycle of the next transfer. So a write that follows a TX_ARM, RX_ARM or
+SESS_START that is accepted is always refused, and a write that follows an
+ABORT or ZEROIZE that stops the last session with no operation armed is always
+taken. An arm that is refused, or a SESS_START with no enabled session, sets
+no lock. The lock clears in the cycle in which STATUS.BUSY clears when no
+session runs. A soft reset ends the armed operation and leaves the sessions
+running, so the lock stays set while any of them runs.
+
+Some values cannot work and are refused whenever they are written, locked or
+not, with PSLVERR and no change to any field of the word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Refused
+     - Reason
+   * - FINE_D8 (tracker word 0)
+     - 1
+     - With D = 8 the fine estimate is unambiguous over only +-9.5 ppm at
+       P = 508 (+-4.7 ppm at P = 1016). The coarse frequency may be 24 ppm
+       off before its range check acts, and 11 ppm of error was seen at high
+       SNR near 80 ppm, so the fine estimate would be a whole turn off on
+       normal frames. D = 4 reaches +-18.9 ppm at P = 508.
+   * - ZK_WIN (SFD word 0)
+     - 0, 1, 5, 6, 7
+     - A window of 0 taps gives no symbol value. A window of 1 tap has no
+       halves, so the sample-timing loop corrects nothing and frames at
+       +40 against -40 ppm are lost. Windows over 4 taps are
+       wider than the acquisition window (WIN, at most 4) and have no stated
+       timing gain.
+
+The SFD table is checked at every arm instead, because its last entry depends
+on N_sfd. Entry N_sfd - 1 must be -1. The last SFD symbol is classified 4
+cycles before the distance match is decided, so an entry of +1 is committed to
+the preamble CIR, and an entry of 0 is committed whenever noise classifies it
++1. A symbol of -1 is never committed. An arm, host or scheduled, whose table
+fails the check is neither sent nor received. It ends in a record of its own
+type (RX or TX) with status CFG_ERR and LEN 0, in the cycle in which a
+KEY_NOT_READY record would start. The check comes before the key check, so
+CFG_ERR wins over KEY_NOT_READY. The table is taken as last written before the
+command, and the lock holds it until the operation ends. A scheduled operation
+so ended fails its attempt like any other status except OK.
+
 Result records
 --------------
 
@@ -1487,7 +1571,7 @@ a header word followed by LEN words.
      - TX
    * - 11
      - CFG_ERR
-     - TX, ERR
+     - RX, TX, ERR, RANGE
    * - 12
      - AUTH_FAIL
      - RANGE
@@ -1503,7 +1587,7 @@ RX record
 
 An RX record with status OK, STS_FAIL or CRC_ERROR has the six fixed words
 followed by the payload words. PHR_ERROR has the six fixed words only.
-NO_FRAME, SFD_TIMEOUT, ABORTED and KEY_NOT_READY have LEN 0. The status is
+NO_FRAME, SFD_TIMEOUT, ABORTED, KEY_NOT_READY and CFG_ERR have LEN 0. The status is
 PHR_ERROR if the PHR check failed, else CRC_ERROR if the CRC failed, else
 STS_FAIL if the STS check failed, else OK. The flags in word 1 report each
 condition on its own. The tag of FINAL and REPORT is checked after the RX
@@ -1679,6 +1763,9 @@ reset is in progress.
        counter, transmitter armed
      - reserve 39 words, block boundary, then STS arm with the session and
        counter
+   * - SFD table check fails
+     - TX record, CFG_ERR
+     - RX record, CFG_ERR
    * - key not ready
      - TX record, KEY_NOT_READY
      - RX record, KEY_NOT_READY
@@ -1731,10 +1818,10 @@ session stops no session.
    * - ``rrc_fifo_rsv`` and ``rrc_blk_bound`` of the session (or
        ``rrc_overrun``)
      - t + 1
-   * - ``key_ready`` of the session checked
+   * - SFD table and ``key_ready`` of the session checked
      - t + 2
-   * - ``rrc_sts_arm`` and ``rrc_tx_arm``, or the KEY_NOT_READY record
-       started
+   * - ``rrc_sts_arm`` and ``rrc_tx_arm``, or the CFG_ERR or KEY_NOT_READY
+       record started
      - t + 3
    * - ``rrc_rx_on`` and ``rrc_rx_arm`` of an immediate or past window
      - t + 4
@@ -1889,10 +1976,23 @@ Where requests meet
    * - host CIR read while that bank accumulates or the first-path unit
        reads it
      - PSLVERR, read data zero
-   * - host write to the code, SFD or STS map table, the frame-format block
-       or the transmit buffer while a radio operation is armed
+   * - host write to a locked location while the configuration is locked
+       (Configuration lock)
+     - PSLVERR, no effect
+   * - host write to the transmit buffer while a radio operation is armed
        (STATUS.BUSY)
      - PSLVERR, no effect
+   * - host write to a locked location in the access cycle after the cycle
+       in which an arm or SESS_START takes effect
+     - the lock is already set, PSLVERR, no effect
+   * - host write to a locked location in the access cycle after the cycle
+       in which ABORT or ZEROIZE stops the last session, with no operation
+       armed
+     - the lock is already clear, the write is taken
+   * - host write to a locked location in the cycle in which the record of
+       the last armed operation completes, with no session running
+     - refused while STATUS.BUSY is still set in the access cycle, taken from
+       the first access cycle in which it is clear
    * - host write to the session table words of a session with an exchange
        in progress
      - PSLVERR, no effect
