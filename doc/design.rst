@@ -1478,7 +1478,9 @@ records, unless all of these hold at the system time of the command:
 * REPLY is at least the lead plus the arm lead plus 640 cycles, the end
   allowance of a receive in the slot before (below);
 * REPLY plus WIN_MARGIN plus the tail of the longest message (FINAL) fits in
-  the slot.
+  the slot;
+* N_sfd is 8 or 16 and entry N_sfd - 1 of the SFD table is -1 (interface
+  manual, Configuration lock).
 
 Every transmitted frame therefore lies inside its slot by construction.
 ``make formal-slot`` proves this for every transmission that the scheduler
@@ -1569,6 +1571,12 @@ clipped to its slot, and it closes no later than the slot end less the tail
 of its message, so a frame that is still received when the window closes ends
 inside the slot. The responder's POLL window is not clipped at its opening,
 because the session has no operation in the slot before it.
+
+The sequencer takes the opening as RX_TIME and the whole cycles from the
+opening to the close, (close - open) / 1024 rounded down and at least 1, as
+RX_TIMEOUT. The window therefore opens in the first cycle whose system time is
+at or after the opening, and a window that closes on the system time T of a
+cycle is open last in the cycle of T - 1024.
 
 The initiator anchors on its own POLL of the round. The responder anchors on
 SESS_START until its first accepted POLL, and then on every accepted POLL: it
@@ -1762,12 +1770,14 @@ PSLVERR and write-enable terms, the same place as the older guards, so the
 lock adds one OR gate and one AND gate to that path and no cycle of latency.
 
 The SFD table check needs the table and N_sfd. ``npl_rrc`` takes
-``hif_sfd_tbl``, selects entry N_sfd - 1 (4-bit index, so N_sfd of 16 picks
-entry 15) and registers the result. A table write reaches the flag two cycles
-after its access cycle, and the earliest arm that follows is decided five
-cycles after it, so the flag always belongs to the table of the arm. The
-sequencer reads it in ST_KEY, in the cycle of the key check, and ends the
-operation with CFG_ERR before the key is looked at. Nothing is armed in the
+``hif_sfd_tbl``, tests N_sfd for 8 or 16 and entry 7 or 15 for -1, and
+registers the result. A table write reaches the flag two cycles after its
+access cycle, and the earliest arm that follows is decided five cycles after
+it, so the flag always belongs to the table of the arm. The sequencer reads it
+in ST_KEY, in the cycle of the key check, and ends the operation with CFG_ERR
+before the key is looked at. The scheduler adds it to the checks of the copy
+step at SESS_START, so a run never starts with a table that would fail every
+one of its operations. Nothing is armed in the
 radio units, the block boundary of the arm has already been pulsed, and the
 record takes the reserved words like a KEY_NOT_READY record. An abort in
 ST_KEY still wins and gives ABORTED. A soft reset does not touch the flag or
@@ -1776,8 +1786,11 @@ operation in flight has written its record.
 
 The refusal of FINE_D8 covers D = 8 only. With P = 1016 (K = 127, L = 8) the
 fine stage with D = 4 also spans only +-9.5 ppm, because the reach scales with
-1/(D P). The frame format and the tracker are written separately, so the pair
-is not refused.
+1/(D P), and the coarse branch check allows 24 ppm. The pair is not refused,
+because that would leave the formats of 992 and 1016 samples without a fine
+spacing, and a spacing derived from P is a tracker change that is not made.
+The coarse error that the fine reach must cover has not been measured since
+the differential-sum bias was removed.
 
 DS-TWR exchange
 ~~~~~~~~~~~~~~~
@@ -2440,8 +2453,12 @@ Errors and resets
      - not armed, overrun count and sticky status, no record
    * - session conflict
      - lower-priority session skipped, SKIPPED record
-   * - SFD table whose entry N_sfd - 1 is not -1, at an arm
-     - operation not started, CFG_ERR record
+   * - N_sfd other than 8 or 16, or an SFD table whose entry N_sfd - 1 is
+       not -1, at an arm that found its FIFO words
+     - operation not started, CFG_ERR record (checked after the FIFO room and
+       before the keys)
+   * - the same at SESS_START
+     - every session started is refused, one ERR record each
    * - write of a locked setting while the configuration is locked, or of a
        refused FINE_D8 or ZK_WIN value
      - PSLVERR, no effect

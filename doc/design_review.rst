@@ -1712,3 +1712,47 @@ derotation is measured in the model only and is not built.
      - minor
      - The oscillator changes only from LOCK on, after the search.
      - none
+   * - 900
+     - The refusal of FINE_D8 = 1 leaves the same reach of +-9.5 ppm at
+       P = 1016 with D = 4, which is accepted, and D = 4 at P = 508 reaches
+       only 18.9 ppm against the 24 ppm that the coarse branch check allows.
+       A frame at +40 against -40 ppm whose coarse estimate is 11 ppm off
+       would then be resolved a fine turn wrong.
+     - serious
+     - None in this change. A refusal of D = 4 at P = 1016 would leave the
+       formats of 992 and 1016 samples without a fine spacing, and D derived
+       from P is a tracker change. The limit is stated in the design manual
+       (Configuration lock) and the coarse error since the bias fix has not
+       been measured.
+     - none
+   * - 901
+     - A bad SFD table at SESS_START is not checked, and the lock then holds
+       it for the whole run, so every scheduled operation ends in CFG_ERR.
+     - minor
+     - The SFD check joins the SESS_START checks, which refuse every session
+       started with one ERR record.
+     - ``rrc`` sess_start_with_bad_sfd_table
+   * - 902
+     - A write after an ABORT that stops the last session is not always
+       taken: a scheduled operation handed over in the cycle of the ABORT is
+       armed first and holds the lock until its ABORTED record.
+     - minor
+     - The rule names that case, and a row of Where requests meet gives it.
+     - ``rrc`` lock_after_abort_at_handover
+   * - 903
+     - The order of the FIFO room check, the SFD table check and the key
+       check was given only by cycle numbers, so a test written from the
+       errors table expects a CFG_ERR record where the arm ends as an
+       overrun.
+     - minor
+     - The order (room, table, key) and the release of unused words are
+       stated.
+     - ``rrc`` sfd_table_refused_at_arm (overrun first, reservation and
+       release)
+   * - 904
+     - The 4-bit index N_sfd - 1 wraps for N_sfd of 0 or 17, so such a
+       frame format can pass the check.
+     - minor
+     - The check requires N_sfd of 8 or 16 and tests entry 7 or 15, for
+       receive and transmit arms and at SESS_START.
+     - ``rrc`` sess_start_with_bad_sfd_table (N_sfd 12)

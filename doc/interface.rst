@@ -1465,12 +1465,17 @@ A write is refused when the lock is set in its access cycle, the cycle in
 which PREADY is high. A command takes effect in the cycle after the access
 of its CTRL write, and the lock follows one cycle later, which is the earliest
 access cycle of the next transfer. So a write that follows a TX_ARM, RX_ARM or
-SESS_START that is accepted is always refused, and a write that follows an
-ABORT or ZEROIZE that stops the last session with no operation armed is always
-taken. An arm that is refused, or a SESS_START with no enabled session, sets
-no lock. The lock clears in the cycle in which STATUS.BUSY clears when no
-session runs. A soft reset ends the armed operation and leaves the sessions
-running, so the lock stays set while any of them runs.
+SESS_START that is accepted is always refused. A write that follows an ABORT
+or ZEROIZE that stops the last session is taken when no operation is armed in
+the cycle in which the command takes effect. A scheduled operation handed to
+the sequencer in that cycle is armed first (Where requests meet), and the lock
+then holds until its ABORTED record has been written. An arm that is refused,
+or a SESS_START with no enabled session, sets no lock. The lock clears in the
+cycle in which STATUS.BUSY clears when no session runs. A soft reset ends the
+armed operation and leaves the sessions running, so the lock stays set while
+any of them runs. A read of STATUS returns the lock of its setup cycle, one
+cycle before the access cycle in which a write at that place would be
+decided. The lock does not depend on STATUS.ZEROIZE.
 
 Some values cannot work and are refused whenever they are written, locked or
 not, with PSLVERR and no change to any field of the word.
@@ -1484,10 +1489,9 @@ not, with PSLVERR and no change to any field of the word.
    * - FINE_D8 (tracker word 0)
      - 1
      - With D = 8 the fine estimate is unambiguous over only +-9.5 ppm at
-       P = 508 (+-4.7 ppm at P = 1016). The coarse frequency may be 24 ppm
-       off before its range check acts, and 11 ppm of error was seen at high
-       SNR near 80 ppm, so the fine estimate would be a whole turn off on
-       normal frames. D = 4 reaches +-18.9 ppm at P = 508.
+       P = 508 and +-4.7 ppm at P = 1016, and a coarse error of 11 ppm has
+       been seen at high SNR near 80 ppm, so the fine estimate would be a
+       whole turn off on such frames. D = 4 reaches +-18.9 ppm at P = 508.
    * - ZK_WIN (SFD word 0)
      - 0, 1, 5, 6, 7
      - A window of 0 taps gives no symbol value. A window of 1 tap has no
@@ -1496,17 +1500,24 @@ not, with PSLVERR and no change to any field of the word.
        wider than the acquisition window (WIN, at most 4) and have no stated
        timing gain.
 
-The SFD table is checked at every arm instead, because its last entry depends
-on N_sfd. Entry N_sfd - 1 must be -1. The last SFD symbol is classified 4
-cycles before the distance match is decided, so an entry of +1 is committed to
-the preamble CIR, and an entry of 0 is committed whenever noise classifies it
-+1. A symbol of -1 is never committed. An arm, host or scheduled, whose table
-fails the check is neither sent nor received. It ends in a record of its own
-type (RX or TX) with status CFG_ERR and LEN 0, in the cycle in which a
-KEY_NOT_READY record would start. The check comes before the key check, so
-CFG_ERR wins over KEY_NOT_READY. The table is taken as last written before the
-command, and the lock holds it until the operation ends. A scheduled operation
-so ended fails its attempt like any other status except OK.
+The SFD table is checked at every arm and at SESS_START instead, because its
+last entry depends on N_sfd. N_sfd must be 8 or 16, and entry N_sfd - 1 must
+be -1. The last SFD symbol is classified 4 cycles before the distance match is
+decided, so an entry of +1 is committed to the preamble CIR, and an entry of 0
+is committed whenever noise classifies it +1. A symbol of -1 is never
+committed. The table and N_sfd are taken as last written before the command,
+and the lock holds them until the operation ends or the sessions stop.
+
+An arm, host or scheduled, that fails the check is neither sent nor received.
+The arm first reserves its FIFO words, and one that finds too few ends as an
+overrun with no record before the table is looked at. Otherwise it ends in a
+record of its own type (RX or TX) with status CFG_ERR and LEN 0, in the cycle
+in which a KEY_NOT_READY record would start, and releases the unused reserved
+words in the cycle after that word like every record. The table is checked
+before the key, so CFG_ERR wins over KEY_NOT_READY. A SESS_START that finds
+the check failing refuses every session that it starts, each with one ERR
+record of status CFG_ERR, as for the other SESS_START checks. The reset table
+passes the check at the reset N_sfd.
 
 Result records
 --------------
@@ -1987,8 +1998,12 @@ Where requests meet
      - the lock is already set, PSLVERR, no effect
    * - host write to a locked location in the access cycle after the cycle
        in which ABORT or ZEROIZE stops the last session, with no operation
-       armed
+       armed in that cycle
      - the lock is already clear, the write is taken
+   * - as above, with a scheduled operation handed to the sequencer in the
+       cycle in which the ABORT or ZEROIZE takes effect
+     - the operation is armed and ends with ABORTED, and writes to locked
+       locations end with PSLVERR until that record has been written
    * - host write to a locked location in the cycle in which the record of
        the last armed operation completes, with no session running
      - refused while STATUS.BUSY is still set in the access cycle, taken from
@@ -2088,5 +2103,6 @@ Where requests meet
      - the session stops and writes no record. The refusal is taken 7 cycles
        after the scheduler copies the session's words
    * - ANT_DELAY write during an initiator's exchange
-     - the Da of FINAL takes the value of the cycle after the end of the RESP
-       receive
+     - the Da of FINAL takes the value of the cycle in which the header of
+       the RESP receive's RX record is pushed, two cycles after the cycle of
+       ``sfd_rx_end``

@@ -475,6 +475,49 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        the transmit buffer under an armed receive and an armed transmission
        end with PSLVERR and change nothing, a unit config write completes
      - receive and transmission armed
+   * - configuration lock
+     - ``top_review.configuration_lock``
+     - writes to the code, SFD and STS map tables, the frame-format block,
+       tracker words 0 and 1 and SFD word 0 end with PSLVERR and change
+       nothing during a preamble search, under an armed transmission and
+       with a session running and nothing armed, the transfer right after
+       the arm or SESS_START is refused, the transfer right after the ABORT
+       that stops the idle session is taken, STATUS.LOCK and BUSY, the trim,
+       both antenna delays and an fp word stay writable
+     - receive, transmission and session
+   * - refused settings
+     - ``top_review.configuration_refusals``
+     - FINE_D8 = 1 and every ZK_WIN outside 2 to 4 refused and not stored,
+       an SFD table whose entry 7 is +1 or 0 turns RX and TX arms into CFG_ERR
+       records with LEN 0 (also for a session without keys), nothing is
+       sent, and the restored table receives again
+     - entry +1 and 0
+   * - configuration lock
+     - ``hif.configuration_lock``, ``hif.lock_taken_in_access_cycle``,
+       ``hif.refused_values``
+     - every locked word refused under ``rrc_busy``, ``rrc_sess_run`` and
+       both, its neighbours taken, the transmit buffer refused under
+       ``rrc_busy`` alone, the lock taken from the access cycle and not the
+       setup cycle, FINE_D8 and ZK_WIN refused with and without the lock
+     - lock rising and falling between setup and access
+   * - SFD table and lock level
+     - ``rrc.sfd_table_refused_at_arm``,
+       ``rrc.lock_level_of_sessions_and_operations``
+     - CFG_ERR record in the cycle of a KEY_NOT_READY record and ahead of it,
+       reservation released, no unit armed, a table that ends in -1 at
+       N_sfd 16 received. ``rrc_busy`` or ``rrc_sess_run`` high in every
+       cycle from the one after SESS_START to ABORT and through a refusal,
+       low after ABORT
+     - RX, TX, missing key
+   * - round controller edges
+     - ``rrc.refusal_with_all_sessions_queued``, ``rrc.sess_start_with_abort``,
+       ``rrc.ant_delay_written_after_resp``, ``rrc.window_closes_on_a_cycle``
+     - the last of all queued sessions refused 9 cycles later per session
+       ahead with one ERR record, SESS_START with ABORT of all or of one
+       session, Da of FINAL from the ANT_DELAY of the RESP header cycle
+       (values one cycle either side differ), a RESP window closing on a
+       cycle and one tick either side against the model's window
+     - every build's session count
    * - host conflicts
      - ``top_review.arm_conflicts``
      - an arm over an armed operation and RX_ARM beside TX_ARM are refused and
