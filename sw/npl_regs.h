@@ -142,6 +142,7 @@
 #define NPL_STATUS_ZEROIZE 2u
 #define NPL_STATUS_OVERRUN 3u
 #define NPL_STATUS_EMPTY 4u
+#define NPL_STATUS_LOCK 5u
 #define NPL_IRQ_W 8u
 #define NPL_IRQ_RECORD 0u
 #define NPL_IRQ_OVERRUN 1u

@@ -12,8 +12,45 @@ module npl_hif_chk (
     input logic        hif_srst,
     input logic [ 7:0] hif_cmd,
     input logic        hif_cir_rd,
-    input logic        hif_key_wr
+    input logic        hif_key_wr,
+    input logic        rrc_busy,
+    input logic        rrc_sess_run,
+    input logic [253:0] hif_code_tbl,
+    input logic [ 31:0] hif_sfd_tbl,
+    input logic [895:0] hif_sts_map,
+    input logic [255:0] hif_cfg_frm,
+    input logic [255:0] hif_cfg_trk,
+    input logic [255:0] hif_cfg_sfd
 );
+
+  `include "npl_defs.vh"
+  `include "npl_regs.vh"
+  `include "npl_trk_regs.vh"
+  `include "npl_sfd_regs.vh"
+
+  localparam logic [15:0] TRK_BASE = NPL_UNIT_BASE + NPL_UNIT_TRK * NPL_UNIT_STRIDE;
+  localparam logic [15:0] SFD_BASE = NPL_UNIT_BASE + NPL_UNIT_SFD * NPL_UNIT_STRIDE;
+  localparam logic [15:0] FRM_BASE = NPL_UNIT_BASE + NPL_UNIT_FRM * NPL_UNIT_STRIDE;
+
+  function automatic logic locked_address(input logic [15:0] address);
+    return (address >= NPL_CODE_TBL_BASE && address <= NPL_CODE_TBL_BASE + 16'h1C)
+        || address == NPL_SFD_TBL_BASE
+        || (address >= NPL_STS_MAP_BASE && address <= NPL_STS_MAP_BASE + 16'h6C)
+        || (address >= FRM_BASE && address <= FRM_BASE + 16'h1C)
+        || address == TRK_BASE || address == TRK_BASE + 16'h4 || address == SFD_BASE;
+  endfunction
+
+  function automatic logic zk_win_ok(input logic [2:0] window);
+    return window >= 3'd2 && window <= 3'd4;
+  endfunction
+
+  logic lock;
+  logic write_ends;
+  logic [2:0] zk_win_written;
+
+  assign lock = rrc_busy || rrc_sess_run;
+  assign write_ends = psel && penable && pready && pwrite;
+  assign zk_win_written = pwdata[NPL_SFD_ZK_WIN_LSB%32+:NPL_SFD_ZK_WIN_W];
 
   // slave side of the protocol
   a_ready_in_access :
@@ -62,6 +99,40 @@ module npl_hif_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $rose(hif_srst) |-> hif_srst [* 16])
   else $error("%m: soft reset shorter than 16 cycles");
 
+  // configuration lock and refused values
+  a_locked_write_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_ends && lock && locked_address(paddr) |-> pslverr)
+  else $error("%m: write to %h taken while the configuration is locked", paddr);
+
+  a_locked_settings_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lock |=> $stable({hif_code_tbl, hif_sfd_tbl, hif_sts_map, hif_cfg_frm,
+                                     hif_cfg_trk[63:0], hif_cfg_sfd[31:0]}))
+  else $error("%m: locked setting changed");
+
+  a_fine_d8_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_ends && paddr == TRK_BASE && pwdata[NPL_TRK_FINE_D8] |-> pslverr)
+  else $error("%m: FINE_D8 = 1 taken");
+
+  a_zk_win_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_ends && paddr == SFD_BASE && !zk_win_ok(zk_win_written) |-> pslverr)
+  else $error("%m: ZK_WIN %0d taken", zk_win_written);
+
+  a_refused_values_absent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !hif_cfg_trk[NPL_TRK_FINE_D8]
+                   && zk_win_ok(hif_cfg_sfd[NPL_SFD_ZK_WIN_LSB+:NPL_SFD_ZK_WIN_W]))
+  else $error("%m: a refused tracker value is held");
+
+  a_status_shows_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   psel && penable && pready && !pwrite && !pslverr && paddr == NPL_REG_STATUS
+                   |-> prdata[NPL_STATUS_LOCK] == $past(lock))
+  else $error("%m: STATUS.LOCK differs from the lock of the setup cycle");
+
   a_cir_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) hif_cir_rd |=> !hif_cir_rd)
   else $error("%m: cir read request held");
@@ -82,7 +153,15 @@ bind npl_hif npl_hif_chk u_hif_chk (
     .hif_srst  (hif_srst),
     .hif_cmd   (hif_cmd),
     .hif_cir_rd(hif_cir_rd),
-    .hif_key_wr(hif_key_wr)
+    .hif_key_wr(hif_key_wr),
+    .rrc_busy(rrc_busy),
+    .rrc_sess_run(rrc_sess_run),
+    .hif_code_tbl(hif_code_tbl),
+    .hif_sfd_tbl(hif_sfd_tbl),
+    .hif_sts_map(hif_sts_map),
+    .hif_cfg_frm(hif_cfg_frm),
+    .hif_cfg_trk(hif_cfg_trk),
+    .hif_cfg_sfd(hif_cfg_sfd)
 );
 
 module npl_hif_fifo_chk (

@@ -18,7 +18,10 @@ module npl_rrc_chk (
     input logic        seq_busy,
     input logic        seq_wait,
     input logic        rng_done,
-    input logic        act_vld
+    input logic        act_vld,
+    input logic        rrc_sess_run,
+    input logic [31:0] hif_sfd_tbl,
+    input logic [ 4:0] frm_nsfd
 );
 
   localparam logic [7:0] RX_RESERVE = 8'd39;
@@ -168,9 +171,35 @@ module npl_rrc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) seq_wait |-> seq_busy)
   else $error("%m: sequencer waits for a RANGE decision while idle");
 
+  // an arm with an SFD table that does not end in -1 ends in CFG_ERR
+  localparam logic [3:0] ST_ABORTED = 4'd5;
+  localparam logic [3:0] ST_CFG_ERR = 4'd11;
+  localparam logic [3:0] ST_SLOT_MISSED = 4'd13;
+
+  logic [3:0] sfd_last_index;
+  logic [3:0] header_status;
+  logic       sfd_last_bad;
+
+  assign sfd_last_index = frm_nsfd[3:0] - 4'd1;
+  assign sfd_last_bad = hif_sfd_tbl[2*sfd_last_index+:2] != 2'b11;
+  assign header_status = rrc_rec_data[27:24];
+
+  a_sfd_table_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   header_now && (rrc_rec_data[31:28] == TYPE_RX || rrc_rec_data[31:28] == TYPE_TX)
+                   && sfd_last_bad
+                   |-> header_status == ST_CFG_ERR || header_status == ST_ABORTED
+                       || header_status == ST_SLOT_MISSED)
+  else $error("%m: record status %0d with an SFD table that does not end in -1", header_status);
+
+  // the lock level covers every scheduled hand-over
+  a_handover_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_go |-> rrc_sess_run)
+  else $error("%m: scheduled operation handed over with no session running");
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {rrc_rx_on, rrc_abort, rrc_fifo_rsv, rrc_fifo_rel, rrc_rec_push, rrc_busy}
+      {rrc_rx_on, rrc_abort, rrc_fifo_rsv, rrc_fifo_rel, rrc_rec_push, rrc_busy, rrc_sess_run}
   ))
   else $error("%m: control output unknown");
 
@@ -196,7 +225,10 @@ bind npl_rrc npl_rrc_chk u_rrc_chk (
     .seq_busy          (seq_busy),
     .seq_wait          (seq_wait),
     .rng_done          (rng_done),
-    .act_vld           (act_vld)
+    .act_vld           (act_vld),
+    .rrc_sess_run      (rrc_sess_run),
+    .hif_sfd_tbl       (hif_sfd_tbl),
+    .frm_nsfd          (hif_cfg_frm[28:24])
 );
 
 // ranging invariants: every armed receive ends in exactly one RX record, transmissions

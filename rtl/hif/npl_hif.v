@@ -33,6 +33,7 @@ module npl_hif #(
     input  wire                    key_evt_err,
     input  wire                    key_zeroizing,
     input  wire                    rrc_busy,
+    input  wire                    rrc_sess_run,
     input  wire [    SESSIONS-1:0] rrc_sess_active,
     input  wire                    rrc_fifo_rsv,
     input  wire [             7:0] rrc_fifo_rsv_words,
@@ -79,6 +80,8 @@ module npl_hif #(
   `include "npl_regs.vh"
   `include "npl_hif_map.vh"
   `include "npl_key_regs.vh"
+  `include "npl_trk_regs.vh"
+  `include "npl_sfd_regs.vh"
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_ACCESS = 2'd1;
@@ -120,16 +123,27 @@ module npl_hif #(
   wire dec_fifo = dec_region == NPL_HIF_R_GLOBAL && dec_word == NPL_REG_FIFO_DATA[6:2];
   wire dec_cir_ok = !pwrite && !hif_srst && !cir_busy[dec_bank];
 
+  // values the tracker cannot work with, refused whatever the lock
+  wire dec_ucfg_word0 = dec_region == NPL_HIF_R_UCFG && dec_word[2:0] == 3'd0;
+  wire [NPL_SFD_ZK_WIN_W-1:0] dec_zk_win = pwdata[NPL_SFD_ZK_WIN_LSB+:NPL_SFD_ZK_WIN_W];
+  wire dec_bad_value = pwrite && dec_ucfg_word0
+                    && ((dec_unit == NPL_UNIT_TRK[3:0] && pwdata[NPL_TRK_FINE_D8])
+                        || (dec_unit == NPL_UNIT_SFD[3:0] && (dec_zk_win < 3'd2 || dec_zk_win > 3'd4)));
+
   wire dec_error = dec_region == NPL_HIF_R_NONE || (pwrite && dec_read_only)
-                || (dec_region == NPL_HIF_R_CIR && !dec_cir_ok);
+                || (dec_region == NPL_HIF_R_CIR && !dec_cir_ok) || dec_bad_value;
 
   // rules that depend on the state in the access cycle
   wire dec_guard_srst = dec_region == NPL_HIF_R_CIR || dec_region == NPL_HIF_R_TXBUF
                      || ((dec_region == NPL_HIF_R_UCFG || dec_region == NPL_HIF_R_USTAT)
                          && dec_datapath_unit);
-  wire dec_guard_busy = pwrite && (dec_region == NPL_HIF_R_TXBUF || dec_region == NPL_HIF_R_CODE
-                     || dec_region == NPL_HIF_R_SFD || dec_region == NPL_HIF_R_STS_MAP
-                     || (dec_region == NPL_HIF_R_UCFG && dec_unit == NPL_UNIT_FRM[3:0]));
+  wire dec_guard_busy = pwrite && dec_region == NPL_HIF_R_TXBUF;
+  wire dec_locked_ucfg = dec_unit == NPL_UNIT_FRM[3:0]
+                      || (dec_unit == NPL_UNIT_TRK[3:0] && dec_word[2:1] == 2'b00)
+                      || (dec_unit == NPL_UNIT_SFD[3:0] && dec_word[2:0] == 3'd0);
+  wire dec_guard_lock = pwrite && (dec_region == NPL_HIF_R_CODE || dec_region == NPL_HIF_R_SFD
+                     || dec_region == NPL_HIF_R_STS_MAP
+                     || (dec_region == NPL_HIF_R_UCFG && dec_locked_ucfg));
   wire dec_guard_sess = pwrite && dec_region == NPL_HIF_R_SESS;
   wire dec_guard_key = pwrite && dec_region == NPL_HIF_R_KEY;
 
@@ -143,6 +157,7 @@ module npl_hif #(
   reg fifo_q;
   reg guard_srst_q;
   reg guard_busy_q;
+  reg guard_lock_q;
   reg guard_sess_q;
   reg guard_key_q;
   reg [31:0] rdata_q;
@@ -172,7 +187,9 @@ module npl_hif #(
   wire in_cir = state == ST_CIR && access;
   wire cir_end = in_cir && (cir_hif_rvld || cir_timeout);
 
+  wire cfg_lock = rrc_busy || rrc_sess_run;
   wire guard_error = (guard_srst_q && hif_srst) || (guard_busy_q && rrc_busy)
+                  || (guard_lock_q && cfg_lock)
                   || (guard_sess_q && sess_active[sess_q])
                   || (guard_key_q && key_stat[NPL_KEY_ST_BUSY])
                   || (fifo_q && !fifo_head_ok);
@@ -194,6 +211,7 @@ module npl_hif #(
       fifo_q <= 1'b0;
       guard_srst_q <= 1'b0;
       guard_busy_q <= 1'b0;
+      guard_lock_q <= 1'b0;
       guard_sess_q <= 1'b0;
       guard_key_q <= 1'b0;
       rdata_q <= 32'd0;
@@ -216,6 +234,7 @@ module npl_hif #(
             fifo_q <= dec_fifo && !pwrite;
             guard_srst_q <= dec_guard_srst;
             guard_busy_q <= dec_guard_busy;
+            guard_lock_q <= dec_guard_lock;
             guard_sess_q <= dec_guard_sess;
             guard_key_q <= dec_guard_key;
             rdata_q <= pwrite ? 32'd0 : reg_rdata;
@@ -325,6 +344,7 @@ module npl_hif #(
       .cir_exp_pre    (cir_exp_pre),
       .cir_exp_sts    (cir_exp_sts),
       .rrc_busy       (rrc_busy),
+      .cfg_lock       (cfg_lock),
       .key_zeroizing  (key_zeroizing),
       .fe_clip_evt    (fe_clip_evt),
       .rrc_evt_tx_done(rrc_evt_tx_done),

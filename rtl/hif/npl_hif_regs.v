@@ -23,6 +23,7 @@ module npl_hif_regs #(
     input  wire [             3:0] cir_exp_pre,
     input  wire [             3:0] cir_exp_sts,
     input  wire                    rrc_busy,
+    input  wire                    cfg_lock,
     input  wire                    key_zeroizing,
     input  wire                    fe_clip_evt,
     input  wire                    rrc_evt_tx_done,
@@ -321,6 +322,7 @@ module npl_hif_regs #(
             rd_data[NPL_STATUS_ZEROIZE] = key_zeroizing;
             rd_data[NPL_STATUS_OVERRUN] = overrun_sticky;
             rd_data[NPL_STATUS_EMPTY] = fifo_empty;
+            rd_data[NPL_STATUS_LOCK] = cfg_lock;
           end
           W_IRQ_STATUS: rd_data[NPL_IRQ_W-1:0] = irq_status;
           W_IRQ_MASK: rd_data[NPL_IRQ_W-1:0] = irq_mask;

@@ -29,6 +29,7 @@ localparam NPL_STATUS_BUSY = 1;
 localparam NPL_STATUS_ZEROIZE = 2;
 localparam NPL_STATUS_OVERRUN = 3;
 localparam NPL_STATUS_EMPTY = 4;
+localparam NPL_STATUS_LOCK = 5;
 
 // interrupt bits
 localparam NPL_IRQ_W = 8;

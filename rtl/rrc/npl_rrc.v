@@ -5,11 +5,12 @@ module npl_rrc #(
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    srst,
-    // the config blocks are read in part
+    // the config blocks and the sfd table are read in part
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [           255:0] cfg,
     input  wire [           255:0] hif_cfg_frm,
     input  wire [           255:0] hif_cfg_tx,
+    input  wire [            31:0] hif_sfd_tbl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [SESSIONS*256-1:0] hif_sess_cfg,
     input  wire [             7:0] hif_cmd,
@@ -85,6 +86,7 @@ module npl_rrc #(
     output wire [            31:0] rrc_rec_data,
     output reg                     rrc_overrun,
     output wire                    rrc_busy,
+    output wire                    rrc_sess_run,
     output wire [    SESSIONS-1:0] rrc_sess_active,
     output wire                    rrc_msg_sel,
     output wire [             6:0] rrc_msg_len,
@@ -134,6 +136,14 @@ module npl_rrc #(
   wire cmd_tx = hif_cmd[NPL_CMD_TX_ARM];
   wire cmd_rx = hif_cmd[NPL_CMD_RX_ARM];
   wire cmd_start = hif_cmd[NPL_CMD_SESS_START];
+
+  // the frame's last SFD symbol must be -1, or it is committed to the preamble cir
+  wire [NPL_FRM_NSFD_W-1:0] cfg_nsfd = hif_cfg_frm[NPL_FRM_NSFD_LSB+:NPL_FRM_NSFD_W];
+  wire [NPL_TERN_W-1:0] sfd_entry7 = hif_sfd_tbl[7*NPL_TERN_W+:NPL_TERN_W];
+  wire [NPL_TERN_W-1:0] sfd_entry15 = hif_sfd_tbl[15*NPL_TERN_W+:NPL_TERN_W];
+  wire sfd_ok = (cfg_nsfd == 5'd8) ? (sfd_entry7 == NPL_TERN_NEG) :
+      (cfg_nsfd == 5'd16) ? (sfd_entry15 == NPL_TERN_NEG) : 1'b0;
+  reg sfd_ok_q;
 
   reg srst_q;
 
@@ -250,6 +260,7 @@ module npl_rrc #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       srst_q <= 1'b0;
+      sfd_ok_q <= 1'b0;
       rrc_abort <= 1'b0;
       rrc_fifo_rsv <= 1'b0;
       rrc_fifo_rsv_words <= 8'd0;
@@ -258,6 +269,7 @@ module npl_rrc #(
       drop_late_q <= 1'b0;
     end else begin
       srst_q <= srst;
+      sfd_ok_q <= sfd_ok;
       rrc_abort <= seq_abort | seq_key_stop;
       abort_late_q <= abort_late;
       drop_late_q <= abort_late & (cmd_zeroize | cmd_abort);
@@ -330,6 +342,7 @@ module npl_rrc #(
       .tx_status         (tx_status),
       .tx_ts             (tx_ts),
       .key_ready         (key_ready),
+      .cfg_ok            (sfd_ok_q),
       .sts_key_err       (sts_key_err),
       .rng_done          (rng_done),
       .rng_push          (rng_push),
@@ -403,6 +416,7 @@ module npl_rrc #(
       .frm_cfg      (hif_cfg_frm),
       .tx_margin    (cfg_tx_margin),
       .fifo_free    (hif_fifo_free),
+      .sfd_ok       (sfd_ok_q),
       .seq_busy     (seq_busy),
       .seq_sess     (seq_sess),
       .seq_sched    (seq_sched),
@@ -445,6 +459,7 @@ module npl_rrc #(
       .draw_kind    (draw_kind),
       .op_slot      (sch_slot),
       .op_cprime    (sch_cprime),
+      .sess_run     (rrc_sess_run),
       .draw_done    (draw_done),
       .draw_err     (draw_err),
       .draw_value   (draw_value)

@@ -15,6 +15,7 @@ module npl_rrc_sched #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [             9:0] tx_margin,
     input  wire [            10:0] fifo_free,
+    input  wire                    sfd_ok,
     input  wire                    seq_busy,
     input  wire [             2:0] seq_sess,
     input  wire                    seq_sched,
@@ -59,7 +60,8 @@ module npl_rrc_sched #(
     output reg  [             4:0] draw_count,
     output reg  [             1:0] draw_kind,
     output reg  [             3:0] op_slot,
-    output reg  [             3:0] op_cprime
+    output reg  [             3:0] op_cprime,
+    output wire                    sess_run
 );
 
   `include "npl_defs.vh"
@@ -480,6 +482,9 @@ module npl_rrc_sched #(
 
   assign plan_vld = plan_q & run_q;
 
+  // sessions of the run, including one being copied and a refusal being handed over
+  assign sess_run = (run_q != {ALL{1'b0}}) | (start_q != {ALL{1'b0}}) | (pl_state == PL_START) | op_go;
+
   generate
     for (g = 0; g < SESSIONS; g = g + 1) begin : g_arm
       assign plan_arm[g*TS_W+:TS_W] = arm_q[g];
@@ -834,7 +839,7 @@ module npl_rrc_sched #(
           chk_reply <= st_reply;
           chk_margin <= st_margin;
           chk_bad <= (st_rounds == 5'd0) | ({1'b0, st_slots} < st_need_slots) |
-              (st_blk_len[31:28] != 4'd0);
+              (st_blk_len[31:28] != 4'd0) | ~sfd_ok;
           pl_bad <= 1'b0;
           pl_state <= PL_LIMITS;
         end

@@ -57,6 +57,7 @@ module npl_rrc_seq #(
     input  wire [         3:0] tx_status,
     input  wire [        39:0] tx_ts,
     input  wire [SESSIONS-1:0] key_ready,
+    input  wire                cfg_ok,
     input  wire                sts_key_err,
     input  wire                rng_done,
     input  wire                rng_push,
@@ -390,7 +391,13 @@ module npl_rrc_seq #(
         ST_KEY: begin
           key_wait_q <= 1'b0;
           if (!key_wait_q) begin
-            if (!op_key_ok | (sched_op & blk_far)) begin
+            if (!cfg_ok) begin
+              rec_status <= NPL_ST_CFG_ERR;
+              rec_len <= 8'd0;
+              seq_end <= 1'b1;
+              seq_end_status <= NPL_ST_CFG_ERR;
+              state <= ST_RECORD;
+            end else if (!op_key_ok | (sched_op & blk_far)) begin
               rec_status <= NPL_ST_KEY_NOT_READY;
               rec_len <= 8'd0;
               seq_end <= 1'b1;

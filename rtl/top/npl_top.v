@@ -233,6 +233,7 @@ module npl_top #(
   wire [31:0]                                rrc_rec_data;
   wire                                       rrc_overrun;
   wire                                       rrc_busy;
+  wire                                       rrc_sess_run;
   wire [SESSIONS-1:0]                        rrc_sess_active;
   wire [4:0]                                 rrc_pay_raddr;
   wire                                       rrc_evt_tx_done;
@@ -636,6 +637,7 @@ module npl_top #(
       .hif_cfg_frm        (hif_cfg_frm),
       .hif_cfg_tx         (hif_cfg_tx),
       .hif_sess_cfg       (hif_sess_cfg),
+      .hif_sfd_tbl        (hif_sfd_tbl),
       .hif_cmd            (hif_cmd),
       .hif_fifo_free      (hif_fifo_free),
       .sfd_systime        (sfd_systime),
@@ -707,6 +709,7 @@ module npl_top #(
       .rrc_rec_data       (rrc_rec_data),
       .rrc_overrun        (rrc_overrun),
       .rrc_busy           (rrc_busy),
+      .rrc_sess_run       (rrc_sess_run),
       .rrc_sess_active    (rrc_sess_active),
       .rrc_msg_sel        (rrc_msg_sel),
       .rrc_msg_len        (rrc_msg_len),
@@ -793,6 +796,7 @@ module npl_top #(
       .key_evt_err        (key_evt_err),
       .key_zeroizing      (key_zeroizing),
       .rrc_busy           (rrc_busy),
+      .rrc_sess_run       (rrc_sess_run),
       .rrc_sess_active    (rrc_sess_active),
       .rrc_fifo_rsv       (rrc_fifo_rsv),
       .rrc_fifo_rsv_words (rrc_fifo_rsv_words),
