@@ -2282,10 +2282,11 @@ cycle-level behaviour, except the later ERR operation of a refused session
        hopping draw steps the round start in a register of the planner, which
        writes it once.
    * - ``npl_rrc_xchg``
-     - The current session's two stored timestamps and the FINAL stamp
-       (FINAL time plus the transmitter's ANT_DELAY) are registered with the
-       timestamp of the result, a cycle before the decision, so the interval
-       subtractions have no session select and no second sum in front.
+     - The current session's two stored timestamps are registered with the
+       timestamp of the result, a cycle before the decision, and the FINAL
+       stamp (FINAL time plus the transmitter's ANT_DELAY) once, in the cycle
+       of the sequencer's end strobe, so the interval subtractions have no
+       session select and no second sum in front.
    * - ``npl_rrc_seq``
      - The key-block compare takes the two 16-bit halves of the difference in
        the same cycle, the upper half checked against the borrow of the

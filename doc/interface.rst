@@ -1470,8 +1470,9 @@ or ZEROIZE that stops the last session is taken when no operation is armed in
 the cycle in which the command takes effect. A scheduled operation handed to
 the sequencer in that cycle is armed first (Where requests meet), and the lock
 then holds until its ABORTED record has been written. An arm that is refused,
-or a SESS_START with no enabled session, sets no lock. The lock clears in the
-cycle in which STATUS.BUSY clears when no session runs. A soft reset ends the
+or a SESS_START with no enabled session, sets no lock. With no session
+running, the lock clears with STATUS.BUSY, in the cycle in which the last word
+of the operation's last record is pushed. A soft reset ends the
 armed operation and leaves the sessions running, so the lock stays set while
 any of them runs. A read of STATUS returns the lock of its setup cycle, one
 cycle before the access cycle in which a write at that place would be
@@ -2103,6 +2104,5 @@ Where requests meet
      - the session stops and writes no record. The refusal is taken 7 cycles
        after the scheduler copies the session's words
    * - ANT_DELAY write during an initiator's exchange
-     - the Da of FINAL takes the value of the cycle in which the header of
-       the RESP receive's RX record is pushed, two cycles after the cycle of
-       ``sfd_rx_end``
+     - the Da of FINAL takes the value of the cycle after the cycle of the
+       ``sfd_rx_end`` that ends the RESP receive

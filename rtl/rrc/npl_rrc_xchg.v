@@ -357,6 +357,7 @@ module npl_rrc_xchg #(
           if (seq_end) begin
             cur_sched <= seq_sched;
             res_status <= seq_end_status;
+            res_final_stamp <= final_stamp;
             state <= X_RESULT;
             for (w = 0; w < NPL_MSG_WORDS; w = w + 1) begin
               pay_q[w] <= 32'd0;
@@ -369,7 +370,6 @@ module npl_rrc_xchg #(
           res_ts <= seq_end_ts;
           res_first <= first_ts_q[cur_at][31:0];
           res_second <= second_ts_q[cur_at][31:0];
-          res_final_stamp <= final_stamp;
           res_flags <= (cur_kind == NPL_OPK_RX) ? seq_end_flags : 3'd0;
           res_len <= seq_end_len;
           if (!cur_sched) begin
