@@ -153,6 +153,8 @@ def config_error(session, frame_config, ahead_ticks=None):
 
     ahead_ticks is BLK_START less the system time of the command, modulo 2^40."""
     margin = session.win_margin * TICKS_PER_CYCLE
+    if frame_config.n_sfd not in (8, 16) or frame_config.sfd[frame_config.n_sfd - 1] != -1:
+        return True
     if session.rounds < 1 or session.slots < slots_needed(session):
         return True
     if session.blk_len < session.rounds * session.slots * session.slot_len:

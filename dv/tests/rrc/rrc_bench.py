@@ -25,6 +25,8 @@ FIFO_DEPTH = 512
 TICKS_PER_CYCLE = 1024
 TS_MASK = (1 << 40) - 1
 
+FRAME_FORMAT = 127 | 2 << 8 | 16 << 16 | 8 << 24 | 4 << 32
+
 # rrc config words
 W_OP, W_TX_LO, W_TX_HI, W_RX_LO, W_RX_HI, W_TIMEOUT, W_CTR = range(7)
 
@@ -146,6 +148,8 @@ class RrcBench:
         self.srst = 0
         self.cfg = [0] * 8
         self.key_ready = (1 << self.sessions) - 1
+        # the default pattern with entry 15 also -1, so that the table passes for N_sfd of 8 and 16
+        self.sfd_table = 0xC000C1C4
         self.key_pending = 0
         self.key_activate = 0
 
@@ -184,6 +188,8 @@ class RrcBench:
         self.sts_arms = []
         self.bounds = []
         self.rx_on = []
+        self.rx_ends = []
+        self.locked = []
 
     def time_at(self, cycle):
         return (self.time0 + cycle * TICKS_PER_CYCLE) & TS_MASK
@@ -229,9 +235,12 @@ class RrcBench:
             "key_rrc_vld", "key_rrc_dout", "key_rrc_err",
         ]:
             self.put(name, 0)
-        for name in ["hif_cfg_frm", "hif_cfg_tx", "key_act_block", "pay_txbuf_addr", "sts_key_err"]:
+        for name in ["hif_cfg_tx", "key_act_block", "pay_txbuf_addr", "sts_key_err"]:
             getattr(dut, name).value = 0
+        # K = 127, L = 4, 16 preamble, 8 SFD and 4 STS symbols, as the scheduler tests configure
+        dut.hif_cfg_frm.value = FRAME_FORMAT
         self.put("key_ready", self.key_ready)
+        self.put("hif_sfd_tbl", self.sfd_table)
 
     # stimulus from tests
 
@@ -287,6 +296,8 @@ class RrcBench:
         dut = self.dut
         c = self.cycle
         self.busy = int(dut.rrc_busy.value)
+        self.sess_run = int(dut.rrc_sess_run.value)
+        self.locked.append((c, self.busy | self.sess_run))
         rx_on = int(dut.rrc_rx_on.value)
         self.rx_on.append((c, rx_on))
         self.raddr = int(dut.rrc_pay_raddr.value)
@@ -384,6 +395,7 @@ class RrcBench:
         self.put("srst", self.srst)
         self.put("cfg", sum(w << (32 * i) for i, w in enumerate(self.cfg)))
         self.put("key_ready", self.key_ready)
+        self.put("hif_sfd_tbl", self.sfd_table)
         self.put("sfd_systime", self.now)
 
         # free words as a registered count, one cycle behind
@@ -444,6 +456,7 @@ class RrcBench:
                 self.payload_words = self.payload_words[:32]
             if events.get("end") == offset:
                 strobes["sfd_rx_end"] = 1
+                self.rx_ends.append(c)
                 self.put("sfd_rx_status", frame.end_status())
                 self.phase = PH_IDLE
                 self.rx_frame = None
