@@ -210,7 +210,7 @@ async def start(dut, hold_reset=4):
     for port in (
         "psel", "penable", "pwrite", "paddr", "pwdata", "sfd_systime", "fe_clip_evt",
         "rrc_evt_tx_done", "rrc_evt_rx_done", "key_evt_done", "key_evt_err", "key_zeroizing",
-        "rrc_busy", "rrc_sess_active", "rrc_fifo_rsv", "rrc_fifo_rsv_words", "rrc_fifo_rel",
+        "rrc_busy", "rrc_sess_active", "rrc_sess_run", "rrc_fifo_rsv", "rrc_fifo_rsv_words", "rrc_fifo_rel",
         "rrc_fifo_rel_words", "rrc_rec_push", "rrc_rec_data", "rrc_overrun", "pay_txbuf_addr",
         "cir_busy", "cir_hif_rvld", "cir_hif_rdata", "cir_exp_pre", "cir_exp_sts",
     ):

@@ -39,6 +39,22 @@ FRM = C["NPL_UNIT_FRM"]
 DEPTH = C["NPL_FIFO_DEPTH"]
 KEY_BUSY = 1 << C["NPL_KEY_ST_BUSY"]
 SRST_BIT = 1 << C["NPL_CMD_SRST"]
+TRK = C["NPL_UNIT_TRK"]
+SFD = C["NPL_UNIT_SFD"]
+FINE_D8 = 1 << C["NPL_TRK_FINE_D8"]
+ZK_WIN_LSB = C["NPL_SFD_ZK_WIN_LSB"]
+ZK_WIN_MASK = ((1 << C["NPL_SFD_ZK_WIN_W"]) - 1) << ZK_WIN_LSB
+ZK_WIN_OK = (2, 3, 4)
+STATUS_BUSY = 1 << C["NPL_STATUS_BUSY"]
+STATUS_LOCK = 1 << C["NPL_STATUS_LOCK"]
+
+# locations held while an operation is armed or a session runs
+LOCKED = ([CODE_BASE + 4 * w for w in range(8)] + [SFD_BASE] + [MAP_BASE + 4 * w for w in range(28)]
+          + [unit_cfg_addr(FRM, w) for w in range(8)] + [unit_cfg_addr(TRK, 0), unit_cfg_addr(TRK, 1),
+                                                         unit_cfg_addr(SFD, 0)])
+# neighbours that stay writable while sessions run
+UNLOCKED = ([unit_cfg_addr(TRK, w) for w in range(2, 8)] + [unit_cfg_addr(SFD, w) for w in range(1, 8)]
+            + [unit_cfg_addr(C["NPL_UNIT_TX"], 0), unit_cfg_addr(C["NPL_UNIT_RRC"], 0), sess_addr(0, 3)])
 
 
 def level(used, free):
@@ -58,6 +74,15 @@ def rw_locations():
     words += [(MAP_BASE + 4 * w, 0xFFFFFFFF) for w in range(28)]
     words += [(REG["IRQ_MASK"], 0xFF)]
     return words
+
+
+def writable(address, value):
+    """The value with the fields that are refused when written set to accepted values."""
+    if address == unit_cfg_addr(TRK, 0):
+        return value & ~FINE_D8
+    if address == unit_cfg_addr(SFD, 0):
+        return value & ~ZK_WIN_MASK | random.choice(ZK_WIN_OK) << ZK_WIN_LSB
+    return value
 
 
 class Watch:
@@ -139,7 +164,7 @@ async def read_write_every_field(dut):
     apb = await start(dut)
     values = {}
     for address, mask in rw_locations():
-        value = random.getrandbits(32)
+        value = writable(address, random.getrandbits(32))
         values[address] = value & mask
         await apb.write(address, value)
 
@@ -719,3 +744,95 @@ async def fifo_trickle(dut):
         assert data == model.popleft(), f"{data:#x}"
     await task
     assert errors > 0, "the FIFO never ran empty"
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def configuration_lock(dut):
+    """Locked locations refuse writes while rrc_busy or rrc_sess_run is high, read back unchanged,
+    and take writes again once both are low. STATUS shows the lock."""
+    apb = await start(dut)
+    assert await apb.read(REG["STATUS"]) & STATUS_LOCK == 0
+    originals = {address: await apb.read(address) for address in LOCKED + UNLOCKED}
+    for busy, run in ((0, 1), (1, 0), (1, 1)):
+        dut.rrc_busy.value = busy
+        dut.rrc_sess_run.value = run
+        status = await apb.read(REG["STATUS"])
+        assert status & (STATUS_LOCK | STATUS_BUSY) == STATUS_LOCK | busy * STATUS_BUSY, f"STATUS {status:#x}"
+        for address in LOCKED:
+            await apb.write(address, originals[address] ^ 1, error=True)
+            assert await apb.read(address) == originals[address], f"{address:#06x} changed while locked"
+        for address in UNLOCKED:
+            await apb.write(address, originals[address] ^ 1)
+            assert await apb.read(address) == originals[address] ^ 1, f"{address:#06x} refused while locked"
+            await apb.write(address, originals[address])
+        # the transmit buffer follows rrc_busy alone
+        await apb.write(TXBUF_BASE + 8, 0x5A5A0000 | run, error=bool(busy))
+    assert dut.hif_cfg_frm.value.to_unsigned() == sum(cfg_reset(FRM, w) << (32 * w) for w in range(8))
+
+    dut.rrc_busy.value = 0
+    dut.rrc_sess_run.value = 0
+    assert await apb.read(REG["STATUS"]) & STATUS_LOCK == 0
+    for address in LOCKED:
+        await apb.write(address, originals[address] ^ 1)
+        assert await apb.read(address) == originals[address] ^ 1, f"{address:#06x} refused with no lock"
+
+
+async def write_across_lock(dut, address, data, setup_lock, access_lock):
+    """One write whose rrc_sess_run differs between its setup and access cycles."""
+    dut.rrc_sess_run.value = setup_lock
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 1
+    dut.paddr.value = address
+    dut.pwdata.value = data
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    dut.rrc_sess_run.value = access_lock
+    await ReadOnly()
+    assert dut.pready.value == 1, "write not ended in its access cycle"
+    error = bool(dut.pslverr.value)
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+    dut.rrc_sess_run.value = 0
+    return error
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def lock_taken_in_access_cycle(dut):
+    """A write is refused when the lock is high in its access cycle, whatever it was in setup."""
+    apb = await start(dut)
+    for address in (SFD_BASE, unit_cfg_addr(FRM, 1), unit_cfg_addr(TRK, 0)):
+        before = await apb.read(address)
+        assert await write_across_lock(dut, address, before ^ 2, 0, 1), f"{address:#06x} taken under the lock"
+        assert await apb.read(address) == before
+        assert not await write_across_lock(dut, address, before ^ 2, 1, 0), f"{address:#06x} refused after it"
+        assert await apb.read(address) == before ^ 2
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def refused_values(dut):
+    """FINE_D8 = 1 and ZK_WIN outside 2 to 4 are refused whenever written, and the word keeps
+    every field; the other values are taken."""
+    apb = await start(dut)
+    trk_word = unit_cfg_addr(TRK, 0)
+    sfd_word = unit_cfg_addr(SFD, 0)
+    trk_before = await apb.read(trk_word)
+    await apb.write(trk_word, (trk_before ^ 0xFF) | FINE_D8, error=True)
+    assert await apb.read(trk_word) == trk_before
+    await apb.write(trk_word, trk_before ^ 0xFF)
+    assert await apb.read(trk_word) == trk_before ^ 0xFF
+    assert dut.hif_cfg_trk.value.to_unsigned() & FINE_D8 == 0
+
+    for zk_win in range(8):
+        before = await apb.read(sfd_word)
+        value = (before & ~ZK_WIN_MASK) ^ 0x1 | zk_win << ZK_WIN_LSB
+        refused = zk_win not in ZK_WIN_OK
+        await apb.write(sfd_word, value, error=refused)
+        assert await apb.read(sfd_word) == (before if refused else value), f"ZK_WIN {zk_win}"
+
+    # a refused value under the lock is refused all the same
+    dut.rrc_sess_run.value = 1
+    await apb.write(trk_word, FINE_D8, error=True)
+    dut.rrc_sess_run.value = 0
