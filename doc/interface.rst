@@ -2012,7 +2012,8 @@ Where requests meet
    * - host write to the session table words of a session with an exchange
        in progress
      - PSLVERR, no effect
-   * - host write to a unit config word during an operation
+   * - host write to a unit config word that is not locked, during an
+       operation
      - The write completes. Which frame first sees the new value is free.
    * - host abort against a record being written
      - A record that has started completes and is the only record of its
