@@ -1,4 +1,6 @@
-module npl_top_chk (
+module npl_top_chk #(
+    parameter SESSIONS = 8
+) (
     input wire        clk,
     input wire        rst_n,
     input wire        rx_en,
@@ -12,12 +14,17 @@ module npl_top_chk (
     input wire [31:0] prdata,
     input wire        pready,
     input wire        pslverr,
-    input wire        rrc_fifo_rsv
+    input wire        rrc_fifo_rsv,
+    input wire [ 7:0] hif_cmd,
+    input wire [SESSIONS*256-1:0] hif_sess_cfg,
+    input wire        rrc_rec_push,
+    input wire [31:0] rrc_rec_data
 );
 
 `include "npl_defs.vh"
 `include "npl_regs.vh"
 `include "npl_rec.vh"
+`include "npl_rrc_regs.vh"
 
   wire apb_done = psel && penable && pready;
   wire fifo_pop = apb_done && !pwrite && !pslverr && (paddr[15:2] == NPL_REG_FIFO_DATA[15:2]);
@@ -73,9 +80,188 @@ module npl_top_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pready && penable |-> psel)
   else $error("pready outside a transfer");
 
+  // record, message and session coverage
+  logic [NPL_REC_LEN_W-1:0] push_left;
+  logic [NPL_REC_LEN_W-1:0] push_word;
+  logic                     push_payload;
+  logic [              7:0] push_sess;
+  wire                      push_header = rrc_rec_push && (push_left == '0);
+  wire [3:0] header_type = rrc_rec_data[NPL_REC_TYPE_LSB+:NPL_RTYPE_W];
+  wire [3:0] header_status = rrc_rec_data[NPL_REC_STATUS_LSB+:4];
+  wire [7:0] header_sess = rrc_rec_data[NPL_REC_SESS_LSB+:8];
+  wire [NPL_REC_LEN_W-1:0] header_len = rrc_rec_data[NPL_REC_LEN_LSB+:NPL_REC_LEN_W];
+  wire header_payload = (header_type == NPL_RTYPE_RX) && (header_len > NPL_RX_FIXED_WORDS)
+      && (header_status == NPL_ST_OK || header_status == NPL_ST_STS_FAIL || header_status == NPL_ST_CRC_ERROR);
+
+  function automatic logic [31:0] control_word(input logic [SESSIONS*256-1:0] table_bits, input logic [7:0] sess);
+    if (int'(sess) >= SESSIONS) return '0;
+    return table_bits[int'(sess)*NPL_SESS_BITS+:32];
+  endfunction
+
+  function automatic logic [3:0] enabled_count(input logic [SESSIONS*256-1:0] table_bits);
+    logic [3:0] count = '0;
+    for (int s = 0; s < SESSIONS; s++) count += 4'(table_bits[s*NPL_SESS_BITS+NPL_SESS_ENABLE]);
+    return count;
+  endfunction
+
+  function automatic logic legal_pair(input logic [3:0] rtype, input logic [3:0] status);
+    case (rtype)
+      NPL_RTYPE_RX:
+      legal_pair = status inside {NPL_ST_OK, NPL_ST_NO_FRAME, NPL_ST_SFD_TIMEOUT, NPL_ST_CRC_ERROR,
+                                  NPL_ST_STS_FAIL, NPL_ST_ABORTED, NPL_ST_KEY_NOT_READY, NPL_ST_PHR_ERROR,
+                                  NPL_ST_SLOT_MISSED};
+      NPL_RTYPE_TX:
+      legal_pair = status inside {NPL_ST_OK, NPL_ST_ABORTED, NPL_ST_TX_LATE, NPL_ST_KEY_NOT_READY,
+                                  NPL_ST_TX_UNDERRUN, NPL_ST_CFG_ERR, NPL_ST_SLOT_MISSED};
+      NPL_RTYPE_RANGE: legal_pair = status != NPL_ST_TX_LATE && status != NPL_ST_TX_UNDERRUN
+          && status != NPL_ST_CFG_ERR && status <= NPL_ST_RETRY_LIMIT;
+      NPL_RTYPE_SKIP: legal_pair = status == NPL_ST_SKIPPED;
+      NPL_RTYPE_ERR: legal_pair = status == NPL_ST_KEY_NOT_READY || status == NPL_ST_CFG_ERR;
+      default: legal_pair = 1'b0;
+    endcase
+  endfunction
+
+  wire [31:0] header_control = control_word(hif_sess_cfg, header_sess);
+  wire [31:0] payload_control = control_word(hif_sess_cfg, push_sess);
+
+  // sampled one cycle after the push, from registers, so that both simulators see the same values
+  logic       cov_record;
+  logic [3:0] cov_type;
+  logic [3:0] cov_status;
+  logic       cov_range;
+  logic       cov_hop;
+  logic       cov_cont;
+  logic       cov_role;
+  logic       cov_message;
+  logic [7:0] cov_kind;
+  logic       cov_start;
+  logic [3:0] cov_sessions;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_left <= '0;
+      push_word <= '0;
+      push_payload <= 1'b0;
+      push_sess <= '0;
+      cov_record <= 1'b0;
+      cov_type <= '0;
+      cov_status <= '0;
+      cov_range <= 1'b0;
+      cov_hop <= 1'b0;
+      cov_cont <= 1'b0;
+      cov_role <= 1'b0;
+      cov_message <= 1'b0;
+      cov_kind <= '0;
+      cov_start <= 1'b0;
+      cov_sessions <= '0;
+    end else begin
+      cov_record <= push_header;
+      cov_range <= 1'b0;
+      cov_message <= 1'b0;
+      cov_start <= hif_cmd[NPL_CMD_SESS_START];
+      if (hif_cmd[NPL_CMD_SESS_START]) cov_sessions <= enabled_count(hif_sess_cfg);
+
+      if (push_header) begin
+        push_left <= header_len;
+        push_word <= '0;
+        push_payload <= header_payload;
+        push_sess <= header_sess;
+        cov_type <= header_type;
+        cov_status <= header_status;
+        cov_range <= (header_type == NPL_RTYPE_RANGE) && header_control[NPL_SESS_ENABLE];
+        cov_hop <= header_control[NPL_SESS_HOP];
+        cov_cont <= header_control[NPL_SESS_CONT];
+        cov_role <= header_control[NPL_SESS_ROLE];
+      end else if (rrc_rec_push) begin
+        push_left <= push_left - 1'b1;
+        push_word <= push_word + 1'b1;
+        // first payload byte is the message type
+        if (push_payload && push_word == NPL_RX_FIXED_WORDS && payload_control[NPL_SESS_ENABLE]) begin
+          cov_message <= 1'b1;
+          cov_kind <= rrc_rec_data[7:0];
+          cov_role <= payload_control[NPL_SESS_ROLE];
+        end
+      end
+    end
+  end
+
+  record_type_status :
+  assert property (@(posedge clk) disable iff (!rst_n) push_header |-> legal_pair(header_type, header_status))
+  else $error("record of type %0d with status %0d", header_type, header_status);
+
+  covergroup record_cg @(posedge clk iff (rst_n && cov_record));
+    type_status: coverpoint {cov_type, cov_status} {
+      bins rx_ok = {{NPL_RTYPE_RX, NPL_ST_OK}};
+      bins rx_no_frame = {{NPL_RTYPE_RX, NPL_ST_NO_FRAME}};
+      bins rx_sfd_timeout = {{NPL_RTYPE_RX, NPL_ST_SFD_TIMEOUT}};
+      bins rx_crc_error = {{NPL_RTYPE_RX, NPL_ST_CRC_ERROR}};
+      bins rx_sts_fail = {{NPL_RTYPE_RX, NPL_ST_STS_FAIL}};
+      bins rx_aborted = {{NPL_RTYPE_RX, NPL_ST_ABORTED}};
+      bins rx_key_not_ready = {{NPL_RTYPE_RX, NPL_ST_KEY_NOT_READY}};
+      bins rx_phr_error = {{NPL_RTYPE_RX, NPL_ST_PHR_ERROR}};
+      bins rx_slot_missed = {{NPL_RTYPE_RX, NPL_ST_SLOT_MISSED}};
+      bins tx_ok = {{NPL_RTYPE_TX, NPL_ST_OK}};
+      bins tx_aborted = {{NPL_RTYPE_TX, NPL_ST_ABORTED}};
+      bins tx_late = {{NPL_RTYPE_TX, NPL_ST_TX_LATE}};
+      bins tx_key_not_ready = {{NPL_RTYPE_TX, NPL_ST_KEY_NOT_READY}};
+      bins tx_underrun = {{NPL_RTYPE_TX, NPL_ST_TX_UNDERRUN}};
+      bins tx_cfg_err = {{NPL_RTYPE_TX, NPL_ST_CFG_ERR}};
+      bins tx_slot_missed = {{NPL_RTYPE_TX, NPL_ST_SLOT_MISSED}};
+      bins range_ok = {{NPL_RTYPE_RANGE, NPL_ST_OK}};
+      bins range_no_frame = {{NPL_RTYPE_RANGE, NPL_ST_NO_FRAME}};
+      bins range_sfd_timeout = {{NPL_RTYPE_RANGE, NPL_ST_SFD_TIMEOUT}};
+      bins range_crc_error = {{NPL_RTYPE_RANGE, NPL_ST_CRC_ERROR}};
+      bins range_sts_fail = {{NPL_RTYPE_RANGE, NPL_ST_STS_FAIL}};
+      bins range_aborted = {{NPL_RTYPE_RANGE, NPL_ST_ABORTED}};
+      bins range_key_not_ready = {{NPL_RTYPE_RANGE, NPL_ST_KEY_NOT_READY}};
+      bins range_skipped = {{NPL_RTYPE_RANGE, NPL_ST_SKIPPED}};
+      bins range_phr_error = {{NPL_RTYPE_RANGE, NPL_ST_PHR_ERROR}};
+      bins range_auth_fail = {{NPL_RTYPE_RANGE, NPL_ST_AUTH_FAIL}};
+      bins range_slot_missed = {{NPL_RTYPE_RANGE, NPL_ST_SLOT_MISSED}};
+      bins range_retry_limit = {{NPL_RTYPE_RANGE, NPL_ST_RETRY_LIMIT}};
+      bins skip_skipped = {{NPL_RTYPE_SKIP, NPL_ST_SKIPPED}};
+      bins err_key_not_ready = {{NPL_RTYPE_ERR, NPL_ST_KEY_NOT_READY}};
+      bins err_cfg_err = {{NPL_RTYPE_ERR, NPL_ST_CFG_ERR}};
+    }
+  endgroup
+
+  // only the pairs that a scheduled exchange can give, because Verilator ignores binsof
+  covergroup message_cg @(posedge clk iff (rst_n && cov_message));
+    message_role: coverpoint {cov_role, cov_kind} {
+      bins poll_responder = {{1'b1, 8'd1}};
+      bins resp_initiator = {{1'b0, 8'd2}};
+      bins final_responder = {{1'b1, 8'd3}};
+      bins report_initiator = {{1'b0, 8'd4}};
+    }
+  endgroup
+
+  covergroup session_cg @(posedge clk iff (rst_n && cov_start));
+    sessions: coverpoint cov_sessions {
+      bins none = {0};
+      bins one = {1};
+      bins two = {2};
+      bins three_to_seven = {[3 : 7]};
+      bins eight = {8};
+    }
+  endgroup
+
+  covergroup exchange_cg @(posedge clk iff (rst_n && cov_range));
+    hop: coverpoint cov_hop {bins off = {0}; bins on = {1};}
+    cont: coverpoint cov_cont {bins off = {0}; bins on = {1};}
+    role: coverpoint cov_role {bins initiator = {0}; bins responder = {1};}
+    hop_cont_role: cross hop, cont, role;
+  endgroup
+
+  record_cg record_cov = new();
+  message_cg message_cov = new();
+  session_cg session_cov = new();
+  exchange_cg exchange_cov = new();
+
 endmodule
 
-bind npl_top npl_top_chk u_npl_top_chk (
+bind npl_top npl_top_chk #(
+    .SESSIONS(SESSIONS)
+) u_npl_top_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .rx_en    (rx_en),
@@ -89,7 +275,11 @@ bind npl_top npl_top_chk u_npl_top_chk (
     .prdata   (prdata),
     .pready   (pready),
     .pslverr  (pslverr),
-    .rrc_fifo_rsv(rrc_fifo_rsv)
+    .rrc_fifo_rsv(rrc_fifo_rsv),
+    .hif_cmd     (hif_cmd),
+    .hif_sess_cfg(hif_sess_cfg),
+    .rrc_rec_push(rrc_rec_push),
+    .rrc_rec_data(rrc_rec_data)
 );
 
 // every armed receive ends in exactly one RX record, the receiver is on only inside a
