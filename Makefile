@@ -161,7 +161,7 @@ $(addprefix vrun-,$(VTESTS)): vrun-%:
 # coverage: line and branch coverage of the RTL per unit, from the Verilator runs
 coverage:
 	@$(MAKE) --no-print-directory test-verilator || true
-	@$(PYTHON) scripts/coverage_report.py --out build/coverage $(addprefix $(VTEST_ROOT)/,$(VTESTS))
+	@$(PYTHON) scripts/coverage_report.py --out build/coverage --min 90 $(addprefix $(VTEST_ROOT)/,$(VTESTS))
 
 ifdef TEST
 TEST_SRC := dv/tests/$(TEST)
@@ -246,8 +246,9 @@ bench-plain:
 	$(PYTHON) scripts/cocotb_tests.py count $(TEST_RUN) $(PLAIN_NAME)
 
 ifdef ON_VERILATOR
-# Verilator builds: every assertion on, coverage of lines and branches, and a random
-# start state set by the seed of each run. The top's inputs are cleared at time 0, as
+# Verilator builds: every assertion on, coverage of lines and branches (and of the
+# covergroups where npl_top and its checker are built), and a random start state set by
+# the seed of each run. The top's inputs are cleared at time 0, as
 # the simulator starts them, because a testbench may start its clock before it drives
 # the reset.
 # Initial values count as edges, as on the simulator. Without that a reset that is low
@@ -262,6 +263,9 @@ VL_OPT ?= -O1
 vl_flags := --timing --assert --coverage-line --output-split-cfuncs 3000 \
   --x-assign unique --x-initial unique --x-initial-edge -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps --prefix Vtop -o Vtop
+ifeq ($(DUT),npl_top)
+vl_flags += --coverage-user
+endif
 
 # Modules whose nets stay private. No test reads inside the lanes of the matched filter,
 # and its 1,024 public tap copies would keep Verilator from folding them.

@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
 """Merge the Verilator coverage of the testbench runs and report it per RTL unit.
 
-  coverage_report.py --out FOLDER RUN_FOLDER...
+  coverage_report.py --out FOLDER [--min PERCENT] RUN_FOLDER...
 
 Every coverage.dat below the run folders is merged into FOLDER/merged.dat, the sources
 are annotated into FOLDER/annotated, and the table of lines and branches per folder of
-rtl/ is printed and written to FOLDER/summary.txt. Exclusions come from
-scripts/coverage_exclusions.txt, each with its reason.
+rtl/ is printed and written to FOLDER/summary.txt with the covergroup bins and their
+counts. Exclusions come from scripts/coverage_exclusions.txt, each with its reason. With
+--min the exit code is 1 when a unit has fewer lines or branches covered than PERCENT.
 """
 
 import argparse
@@ -68,8 +69,10 @@ def relative(path):
 
 
 def read_points(merged):
-    """Points of the merged file, summed over instances: (file, line, column, kind) -> (count, lines)."""
+    """Points of the merged file, summed over instances: (file, line, column, kind) -> (count, lines),
+    and the covergroup bins by name -> count."""
     points = {}
+    bins = {}
     for raw in merged.read_text(encoding="latin-1").splitlines():
         if not raw.startswith("C "):
             continue
@@ -77,10 +80,15 @@ def read_points(merged):
         if not match:
             raise SystemExit(f"{merged}: unparsed line {raw[:80]!r}")
         fields = dict(part.split("\x02", 1) for part in match["key"].split("\x01") if "\x02" in part)
+        if fields.get("t") == "covergroup":
+            if "h" not in fields:
+                raise SystemExit(f"{merged}: covergroup point without a name {raw[:80]!r}")
+            bins[fields["h"]] = bins.get(fields["h"], 0) + int(match["count"])
+            continue
         key = (relative(fields["f"]), int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
         count, lines = points.get(key, (0, set()))
         points[key] = (count + int(match["count"]), lines | line_set(fields.get("S", "")))
-    return points
+    return points, bins
 
 
 def unit_of(path):
@@ -91,6 +99,7 @@ def unit_of(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--min", type=float, help="lowest share of lines and of branches per unit, in percent")
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
 
@@ -106,7 +115,7 @@ def main():
                    stdout=subprocess.DEVNULL)
 
     rules = read_exclusions()
-    points = read_points(merged)
+    points, bins = read_points(merged)
     lines = defaultdict(dict)
     branches = defaultdict(lambda: [0, 0])
     dropped = defaultdict(lambda: [0, 0])
@@ -125,16 +134,21 @@ def main():
             branches[unit][1] += 1
 
     rows = [f"{'unit':8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}"]
+    low = []
     totals = [0, 0, 0, 0]
-    # a folder of only instances and continuous assignments has no points at all
-    folders = {path.parent.name for path in (ROOT / "rtl").glob("*/*.v")}
+    # a folder whose files are all excluded has no points at all
+    folders = {path.parent.name for path in (ROOT / "rtl").glob("*/*.v")
+               if not excluded(rules, str(path.relative_to(ROOT)), 0, "all")}
     for unit in sorted(folders - set(lines) - set(branches)):
         rows.append(f"{unit:8} {'no line or branch points':>44}")
+        low.append(unit)
     for unit in sorted(set(lines) | set(branches)):
         hit = sum(lines[unit].values())
         total = len(lines[unit])
         branch_hit, branch_total = branches[unit]
         totals = [a + b for a, b in zip(totals, (hit, total, branch_hit, branch_total))]
+        if args.min is not None and (100 * hit < args.min * total or 100 * branch_hit < args.min * branch_total):
+            low.append(unit)
         rows.append(f"{unit:8} {hit:>7} / {total:<5} {100 * hit / max(total, 1):6.1f} "
                     f"{branch_hit:>7} / {branch_total:<5} {100 * branch_hit / max(branch_total, 1):6.1f}")
     rows.append(f"{'all':8} {totals[0]:>7} / {totals[1]:<5} {100 * totals[0] / max(totals[1], 1):6.1f} "
@@ -143,13 +157,20 @@ def main():
     rows.append(f"{len(data)} runs merged; excluded (points of lines, branches):")
     for path in sorted(dropped):
         rows.append(f"  {path}: {dropped[path][0]}, {dropped[path][1]}")
+    rows.append("")
+    rows.append(f"covergroup bins: {sum(1 for count in bins.values() if count)} of {len(bins)} hit")
+    for name in sorted(bins):
+        rows.append(f"  {name:48} {bins[name]:>8}{'' if bins[name] else '  empty'}")
+    if args.min is not None:
+        rows.append("")
+        rows.append(f"units under {args.min:g} % of lines or branches: {', '.join(low) if low else 'none'}")
     text = "\n".join(rows) + "\n"
     (out / "summary.txt").write_text(text)
     print(text, end="")
 
     uncovered = sorted(key for unit in lines for key, hit in lines[unit].items() if not hit)
     (out / "uncovered_lines.txt").write_text("".join(f"{path}:{number}\n" for path, number in uncovered))
-    return 0
+    return 1 if low else 0
 
 
 if __name__ == "__main__":
