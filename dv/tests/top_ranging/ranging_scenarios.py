@@ -33,12 +33,14 @@ async def exchange(dut, ppm_a=0.0, ppm_b=0.0, report=False, blocks=1, seed=None,
     return bench, check
 
 
-async def eight_sessions(dut, blocks=2):
-    """Eight sessions on each instance, initiators on both sides, the host popping slowly."""
+async def eight_sessions(dut, blocks=2, report=True):
+    """Eight sessions on each instance, initiators on both sides, the host popping slowly.
+
+    Each block holds one round of every session, one after the other."""
     bench = RangingBench(dut)
     sessions = []
     for index in range(8):
-        session = plain_session(bench.frame, index=index, ident=0x40 + index, report=index % 3 == 0)
+        session = plain_session(bench.frame, index=index, ident=0x40 + index, report=report and index % 3 == 0)
         sessions.append(session)
     round_ticks = max(s.slots * s.slot_ticks for s in sessions)
     block_cycles = 8 * round_ticks // ranging.TICKS_PER_CYCLE

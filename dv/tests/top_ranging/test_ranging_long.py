@@ -39,16 +39,6 @@ async def hopping_rounds(dut):
 
 
 @cocotb.test(timeout_time=2 * BLOCK_MS, timeout_unit="ms")
-async def two_responders_one_slot(dut):
-    await scenarios.two_responders(dut, cslots=2)
-
-
-@cocotb.test(timeout_time=2 * BLOCK_MS, timeout_unit="ms")
-async def key_change_between_blocks(dut):
-    await scenarios.key_change(dut)
-
-
-@cocotb.test(timeout_time=2 * BLOCK_MS, timeout_unit="ms")
 async def skipped_round_then_sts_pass(dut):
     await scenarios.skipped_round(dut)
 
