@@ -189,7 +189,7 @@ module npl_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) push_header |-> legal_pair(header_type, header_status))
   else $error("record of type %0d with status %0d", header_type, header_status);
 
-  covergroup record_cg @(posedge clk iff (rst_n && cov_record));
+  covergroup record_cg;
     type_status: coverpoint {cov_type, cov_status} {
       bins rx_ok = {{NPL_RTYPE_RX, NPL_ST_OK}};
       bins rx_no_frame = {{NPL_RTYPE_RX, NPL_ST_NO_FRAME}};
@@ -226,7 +226,7 @@ module npl_top_chk #(
   endgroup
 
   // only the pairs that a scheduled exchange can give, because Verilator ignores binsof
-  covergroup message_cg @(posedge clk iff (rst_n && cov_message));
+  covergroup message_cg;
     message_role: coverpoint {cov_role, cov_kind} {
       bins poll_responder = {{1'b1, 8'd1}};
       bins resp_initiator = {{1'b0, 8'd2}};
@@ -235,7 +235,7 @@ module npl_top_chk #(
     }
   endgroup
 
-  covergroup session_cg @(posedge clk iff (rst_n && cov_start));
+  covergroup session_cg;
     sessions: coverpoint cov_sessions {
       bins none = {0};
       bins one = {1};
@@ -245,7 +245,7 @@ module npl_top_chk #(
     }
   endgroup
 
-  covergroup exchange_cg @(posedge clk iff (rst_n && cov_range));
+  covergroup exchange_cg;
     hop: coverpoint cov_hop {bins off = {0}; bins on = {1};}
     cont: coverpoint cov_cont {bins off = {0}; bins on = {1};}
     role: coverpoint cov_role {bins initiator = {0}; bins responder = {1};}
@@ -256,6 +256,18 @@ module npl_top_chk #(
   message_cg message_cov = new();
   session_cg session_cov = new();
   exchange_cg exchange_cov = new();
+
+  // A covergroup's own clocking event was taken from one instance only on Verilator, so the
+  // two instances of a top-level bench sampled on each other's edges. Each instance calls
+  // sample() itself instead, never at time 0, while Verilator still holds random state.
+  always @(posedge clk) begin
+    if (rst_n && $time > 0) begin
+      if (cov_record) record_cov.sample();
+      if (cov_message) message_cov.sample();
+      if (cov_start) session_cov.sample();
+      if (cov_range) exchange_cov.sample();
+    end
+  end
 
 endmodule
 
