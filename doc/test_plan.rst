@@ -520,11 +520,15 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        ToF against the channel delay within the tolerance below
      - 0 ppm, +40 against -40 ppm, REPORT on and off
    * - interleaved sessions
-     - ``top_ranging.eight_sessions_slow_host``
-     - eight sessions on each instance, initiators on both, two blocks, the
-       host popping 24 words every 2,048 cycles, every record checked, no
-       overrun
-     - REPORT on some sessions
+     - ``top_ranging.eight_sessions_one_block``,
+       ``eight_sessions_slow_host``
+     - eight sessions on each instance, initiators on both, one round of
+       each session in every block with the rounds placed one after the
+       other, the host popping 24 words every 2,048 cycles, every record
+       checked, no overrun. The short test runs one block without REPORT,
+       so that the rounds follow each other with no free slot. The slow-host
+       test runs two blocks with REPORT on sessions 0, 3 and 6
+     - REPORT on some sessions, rounds of different sessions back to back
    * - hopping
      - ``top_ranging.hopping_drawn_round``, ``hopping_after_anchor``,
        ``hopping_rounds``
@@ -656,8 +660,10 @@ Ranging runs
 The two instances simulate at about 120 to 260 cycles a second, slower while
 a receiver is busy, and one exchange takes about 30,000 cycles. ``make test``
 therefore runs a reduced set (``test_ranging.py``) that covers the plain round
-at both offsets, contention, hopping, the FINAL tag and an abort, and ``make
-ranging-long`` runs the rest (``test_ranging_long.py``). The times below are
+at both offsets, contention, hopping, the FINAL tag, an abort and the
+requirements' corner cases (two responders in one contention slot, a key change
+between blocks and eight concurrent sessions), and ``make ranging-long`` runs
+the rest (``test_ranging_long.py``). The times below are
 single runs on the shared machine at a load of 14 to 22.
 
 .. list-table::
@@ -687,6 +693,18 @@ single runs on the shared machine at a load of 14 to 22.
      - ``make test``
      - 0.19
      - 31
+   * - ``two_responders_one_slot``
+     - ``make test``
+     - 0.81
+     - 242
+   * - ``key_change_between_blocks``
+     - ``make test``
+     - 1.33
+     - 452
+   * - ``eight_sessions_one_block``
+     - ``make test``
+     - 2.63 (fails)
+     - 836
    * - ``full_round_report_0ppm``
      - ``make ranging-long``
      - 0.66
@@ -723,10 +741,6 @@ single runs on the shared machine at a load of 14 to 22.
      - ``make ranging-long``
      - 0.53
      - 208
-   * - ``two_responders_one_slot``
-     - ``make ranging-long``
-     - 0.81
-     - 322
    * - ``abort_in_final_tag_check``
      - ``make ranging-long``
      - 0.73
@@ -741,10 +755,26 @@ single runs on the shared machine at a load of 14 to 22.
      - 347
 
 Every other test of ``test_ranging_long.py`` runs in ``make ranging-long``. A
-block of the eight-session test holds eight rounds, so that test alone
-simulates about 0.65 million cycles. The reduced set takes about 22 minutes of
-one core, over the 10 minutes aimed at, because hopping needs a whole block of
-two rounds before the drawn round shows.
+block of the eight-session tests holds eight rounds, so that the slow-host test
+alone simulates about 0.65 million cycles. The reduced set took about 22
+minutes of one core before the corner cases joined it, over the 10 minutes
+aimed at, because hopping needs a whole block of two rounds before the drawn
+round shows.
+
+The corner cases are as short as each case allows. Two responders need one
+block of two rounds, because a collision that destroys both RESPs is retried in
+round 1. The key change needs two blocks and two free slots after the exchange
+of block 0, in which both ends derive the new keys. The eight-session test
+needs one block of eight rounds, with no REPORT. On the simulator they took
+187 s, 301 s and 841 s of processor time (the last up to its failure, listed in
+``dv/tests/known_failures.txt``), at a load of about 25 on the shared machine.
+Under another noise seed the eight-session test passed after 4.00 ms of
+simulated time and 1,114 s. Verilator failed the eight-session test at the same
+record and time, after 434 s, and passed two responders in 111 s. It failed
+the key change on the key checker's counter assertion, which the simulator
+passes (listed in ``dv/tests/known_failures.txt``). All three stay on the
+simulator, because Verilator saves only about half of the processor time and
+``make test`` would first have to build the Verilator model of ``npl_top``.
 
 ``NPL_RANGING_NPRE`` sets the preamble length of the ranging tests (16 by
 default, as the requirements ask). A longer preamble separates a scheduling
@@ -1066,6 +1096,10 @@ counts no line or branch there, and the table lists it without figures. Its
 connections are exercised by the top-level benches, which also reach the reset
 synchronizer and the RAM wrapper of ``rtl/common`` in every unit.
 
+``make coverage`` fails when a unit of ``rtl/`` has fewer than 90 % of its
+lines or of its branches covered, or has no points at all and is not
+excluded.
+
 ``make coverage`` stays outside ``.ci/run``. Its 38 models took about an hour to
 build with two jobs on a shared machine (``make -j2 coverage``). The runs took
 0.6 of the times of the same tests in ``dv/tests/test_times.txt``, over 3,255 s
@@ -1095,6 +1129,52 @@ reason:
      - The four functions that choose the macro tiling are called only for
        localparams at elaboration, so no run reaches their lines. The tilings
        that they choose run in ``ram_sp_tiles`` and ``ram_sp_cols``.
+   * - ``npl_top.v``
+     - It holds only instances and one continuous assignment, in which
+       Verilator counts no line or branch. The top-level benches run every
+       connection.
+
+Covergroups
+~~~~~~~~~~~
+
+The checker bound into ``npl_top`` (``dv/checkers/npl_top_chk.sv``) holds
+four covergroups. They are sampled one cycle after the event, from registers
+of the checker, so that the simulator and Verilator see the same values. Each
+instance calls ``sample()`` on its own clock edge, after time 0. With a
+clocking event in the covergroup, Verilator took the event from one instance
+only, so the two instances of a top-level bench sampled on each other's edges
+and every record of the first runs was counted as a TX record. Verilator counts them with ``--coverage-user`` in the builds that hold
+``npl_top``, and ``make coverage`` lists every bin with its count from the
+coverage data, because Verilator's ``get_coverage()`` returns 0 and it ignores
+``binsof``. For the same reason every bin names one legal pair, and no cross
+relies on ignored bins. The same checker asserts that every record header
+pairs its type with a status that the record table of the interface manual
+allows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Sampled at
+     - Bins
+   * - ``record_cg``
+     - every record header that the round controller writes
+     - each of the 31 type and status pairs of the record table
+   * - ``message_cg``
+     - the first payload word of an RX record with payload, of an enabled
+       session
+     - POLL and FINAL at a responder, RESP and REPORT at an initiator
+   * - ``session_cg``
+     - SESS_START
+     - enabled sessions 0, 1, 2, 3 to 7 and 8
+   * - ``exchange_cg``
+     - every RANGE record of an enabled session
+     - HOP, CONT and ROLE of the session, each on its own and crossed
+
+The bins that ``make test`` leaves empty have not been read yet. The fixed
+covergroups were linted on all three builds and run on the simulator, but the
+Verilator model of ``npl_top`` was not rebuilt with them, and the simulator's
+own coverage figures are not read.
 
 The statistical targets run at reduced counts in ``make test`` and at their full
 counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,
