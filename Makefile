@@ -402,10 +402,34 @@ acq-bound:
 data-fer:
 	@NPL_DATA_FER_FRAMES=20 NPL_DATA_FER_SNR=-10,-4,2 $(MAKE) --no-print-directory test-data_fer
 
-# clock-offset target at its full count, outside the suite
-.PHONY: ppm-target
+# clock-offset target at its full count, outside the suite: clock_offset_target as PPM_PARTS
+# runs of disjoint trials that are judged together, beside the other full-count tests of the folder
+PPM_TRIALS := 200
+PPM_PARTS ?= 3
+PPM_ROOT := build/ppm_target
+ppm_parts := $(shell seq 0 $$(( $(PPM_PARTS) - 1 )))
+ppm_others := short_preamble_frames long_symbol_lock
+
+.PHONY: ppm-target $(addprefix ppm-part-,$(ppm_parts)) $(addprefix ppm-other-,$(ppm_others))
 ppm-target:
-	@NPL_PPM_TARGET_FULL=1 $(MAKE) --no-print-directory test-ppm_target
+	@rm -rf $(PPM_ROOT)
+	@echo "test ppm_target (full count, $(PPM_PARTS) parts)"
+	@$(MAKE) --no-print-directory -k -j$(PPM_PARTS) $(addprefix ppm-part-,$(ppm_parts)) \
+	  $(addprefix ppm-other-,$(ppm_others)) || true
+	@status=0; \
+	$(PYTHON) scripts/ppm_merge.py --trials $(PPM_TRIALS) $(foreach k,$(ppm_parts),\
+	  $(PPM_ROOT)/part$(k)/ppm_target/test_ppm_target.clock_offset_target/frames.txt) || status=1; \
+	$(PYTHON) scripts/cocotb_tests.py count $(PPM_ROOT)/others/ppm_target \
+	  $(addprefix test_ppm_target.,$(ppm_others)) || status=1; \
+	exit $$status
+
+$(addprefix ppm-part-,$(ppm_parts)): ppm-part-%:
+	@NPL_PPM_TARGET_FULL=1 \
+	  NPL_PPM_TARGET_FRAMES=$$(( $* * $(PPM_TRIALS) / $(PPM_PARTS) )):$$(( ($* + 1) * $(PPM_TRIALS) / $(PPM_PARTS) )) \
+	  $(MAKE) --no-print-directory TEST_ROOT=$(PPM_ROOT)/part$* job.ppm_target.test_ppm_target.clock_offset_target
+
+$(addprefix ppm-other-,$(ppm_others)): ppm-other-%:
+	@NPL_PPM_TARGET_FULL=1 $(MAKE) --no-print-directory TEST_ROOT=$(PPM_ROOT)/others job.ppm_target.test_ppm_target.$*
 
 # receive-front tests at their full counts, outside the suite
 .PHONY: rxfront-full

@@ -51,15 +51,24 @@ RX_SETTINGS = [
 TRIALS = int(os.environ.get("NPL_PPM_TARGET_TRIALS", "200" if FULL else "8"))
 CONFIDENCE = 0.999
 
+# NPL_PPM_TARGET_FRAMES=FIRST:END plays only those trials, each with the stimulus that it has in a
+# run of every trial, and writes one line a trial to frames.txt. scripts/ppm_merge.py judges the
+# lines of several such runs together.
+FRAMES = os.environ.get("NPL_PPM_TARGET_FRAMES", "")
+FIRST, END = (int(v) for v in FRAMES.split(":")) if FRAMES else (0, TRIALS)
+
 
 def reduced_bound(frames):
     return TARGET_PPM * float(np.sqrt(stats.chi2.ppf(CONFIDENCE, frames) / frames))
 
 
 class PlaybackBench:
-    def __init__(self, dut, preamble=PREAMBLE_SYMBOLS, settings=RX_SETTINGS, snr_db=SNR_DB, amplitude=AMPLITUDE):
+    def __init__(self, dut, preamble=PREAMBLE_SYMBOLS, settings=RX_SETTINGS, snr_db=SNR_DB, amplitude=AMPLITUDE,
+                 gen_seed=None):
         self.dut = dut
-        self.gen = np.random.default_rng(random.getrandbits(32) + SEED)
+        seed = random.getrandbits(32) + SEED if gen_seed is None else gen_seed
+        dut._log.info("frame generator seed %d", seed)
+        self.gen = np.random.default_rng(seed)
         self.device = Device(dut, "b")
         self.keys = crypto.kdf(ROOT_KEY, SESSION, EPOCH)
         self.counter = 0x100
@@ -94,14 +103,25 @@ class PlaybackBench:
         await device.derive(SESSION, EPOCH)
         await device.apb.write(DEFS.REG_IRQ_MASK, 1 << DEFS.IRQ_RX_DONE)
 
+    def draw(self):
+        """Lead-in, sampling phase, carrier phase and noise seed of the next frame."""
+        lead = int(self.gen.integers(*LEAD_CHIPS))
+        fraction = float(self.gen.uniform(0, 1))
+        phase = float(self.gen.uniform(0, 2 * np.pi))
+        seed = int(self.gen.integers(1 << 30))
+        return lead, fraction, phase, seed
+
+    def skip(self):
+        """Draw a frame without playing it, so the frames after it keep their stimulus."""
+        self.draw()
+        self.counter += 4
+
     def samples(self, chips, ppm, rx_ppm=0.0):
         """Received samples of one frame after a noise lead-in, and where the frame starts."""
-        lead = int(self.gen.integers(*LEAD_CHIPS))
+        lead, fraction, phase, seed = self.draw()
         self.lead = lead
-        fraction = float(self.gen.uniform(0, 1))
         config = channel.ChannelConfig(amplitude=self.amplitude, snr_db=self.snr_db, tx_ppm=ppm, rx_ppm=rx_ppm,
-                                       carrier_phase=float(self.gen.uniform(0, 2 * np.pi)),
-                                       adc_width=ADC_WIDTH, seed=int(self.gen.integers(1 << 30)))
+                                       carrier_phase=phase, adc_width=ADC_WIDTH, seed=seed)
         tail = TAIL_CHIPS + (-(lead + len(chips) + TAIL_CHIPS)) % LANES
         i, q, _, _ = channel.transmit(chips, config, lead_in_chips=lead, tail_chips=tail,
                                       start_s=(lead + fraction) * timing.CHIP_S)
@@ -217,19 +237,25 @@ async def clock_offset_target(dut):
     lost = []
     hung = []
     wrong_flags = []
-    for trial in range(TRIALS):
+    lines = open("frames.txt", "w")
+    for trial in range(END):
         ppm = float(bench.gen.uniform(-PPM_MAX, PPM_MAX))
+        if trial < FIRST:
+            bench.skip()
+            continue
         config = bench.frame_config()
         i, q = bench.samples(frame.build_chips(config).chips, ppm)
         watch.symbol = None
         record, stuck = await bench.receive(i, q)
         if stuck is not None:
             hung.append((trial, ppm))
+            print(trial, f"{ppm:+.6f}", "nan", "STUCK", 0, file=lines, flush=True)
             dut._log.info("trial %d at %+.3f ppm: no record by the end of the window, aborted (rrc status "
                           "%#010x, sfd status %#010x, trk status %#010x)", trial, ppm, *stuck)
             continue
         if record.length == 0:
             lost.append((trial, ppm, record.status_name))
+            print(trial, f"{ppm:+.6f}", "nan", record.status_name, 0, file=lines, flush=True)
             tracker = await bench.device.read_status(DEFS.UNIT_TRK, 0)
             receiver = await bench.device.read_status(DEFS.UNIT_SFD, 0)
             dut._log.info("trial %d at %+.3f ppm: %s record without a ppm estimate (trk status %#010x, "
@@ -238,6 +264,7 @@ async def clock_offset_target(dut):
         rx = RxRecord(record)
         estimate = rx.ppm_raw * PPM_LSB
         errors.append(estimate - ppm)
+        print(trial, f"{ppm:+.6f}", f"{estimate:+.6f}", record.status_name, int(rx.fit_full), file=lines, flush=True)
         if rx.fit_full:
             full_errors.append(estimate - ppm)
         # symbols from the lock to the end of the preamble, less the fine stage that the fit also takes
@@ -252,11 +279,12 @@ async def clock_offset_target(dut):
                       float("nan") if left is None else left, classes & 0xFF, (classes >> 8) & 0xFF,
                       (classes >> 16) & 0xFF)
 
+    lines.close()
     errors = np.array(errors)
     rms = float(np.sqrt(np.mean(errors**2))) if len(errors) else float("nan")
     dut._log.info("clock offset error %.4f ppm rms over %d frames (mean %+.4f, standard deviation %.4f, "
                   "largest %.4f), %d frames without an estimate, %d receives without a record", rms, len(errors),
-                  float(np.mean(errors)), float(np.std(errors)), float(np.max(np.abs(errors))), len(lost), len(hung))
+                  float(np.mean(errors)), float(np.std(errors)), float(np.max(np.abs(errors), initial=0.0)), len(lost), len(hung))
     full_rms = float(np.sqrt(np.mean(np.square(full_errors)))) if full_errors else float("nan")
     dut._log.info("%d of %d frames without the full-fit flag; over the %d flagged full, %.4f ppm rms", 
                   len(errors) - len(full_errors), len(errors), len(full_errors), full_rms)
@@ -264,7 +292,47 @@ async def clock_offset_target(dut):
     assert not wrong_flags, f"full-fit flag against the lock time (trial, symbols left, flag): {wrong_flags}"
     assert not lost and not hung and rms < bound, (
         f"clock offset error {rms:.4f} ppm rms over {len(errors)} frames against a bound of {bound:.3f} ppm, "
-        f"{len(lost)} of {TRIALS} frames without an estimate, {len(hung)} receives without a record")
+        f"{len(lost)} of {END - FIRST} frames without an estimate, {len(hung)} receives without a record")
+
+
+# Frames of clock_offset_target that were lost or far off, replayed alone. TARGET_SEED is the frame
+# generator seed that clock_offset_target logs with NPL_PPM_TARGET_SEED at 0. Each replay checks the
+# true offset of its frame against the one logged in the run where it failed, so that a change in
+# the draws fails the test instead of replaying another frame.
+TARGET_SEED = 1169721000
+
+
+async def replay(dut, seed, trial, logged_ppm):
+    bench = PlaybackBench(dut, gen_seed=TARGET_SEED + seed)
+    await bench.start()
+    for _ in range(trial):
+        bench.gen.uniform(-PPM_MAX, PPM_MAX)
+        bench.skip()
+    ppm = float(bench.gen.uniform(-PPM_MAX, PPM_MAX))
+    assert abs(ppm - logged_ppm) < 1e-6, f"trial {trial} of seed {seed} is drawn at {ppm:+.6f} ppm"
+    config = bench.frame_config()
+    i, q = bench.samples(frame.build_chips(config).chips, ppm)
+    record, stuck = await bench.receive(i, q)
+    assert stuck is None, "no record by the end of the window"
+    assert record.length != 0, f"{record.status_name} record without a ppm estimate"
+    rx = RxRecord(record)
+    error = rx.ppm_raw * PPM_LSB - ppm
+    bound = reduced_bound(1)
+    dut._log.info("true %+.4f ppm, error %+.4f ppm, status %s", ppm, error, record.status_name)
+    assert record.status_name == "OK" and rx.payload == PAYLOAD, f"status {record.status_name}"
+    assert abs(error) < bound, f"clock offset error {error:+.4f} ppm against {bound:.3f} ppm"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def lost_after_lock_seed300_trial15(dut):
+    """-22.5 ppm: locked normally, then ended NO_FRAME without matching the SFD."""
+    await replay(dut, 300, 15, -22.488287)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def phr_error_seed100_trial18(dut):
+    """-29.9 ppm: SFD matched, then PHR_ERROR with the estimate 0.48 ppm off."""
+    await replay(dut, 100, 18, -29.909218)
 
 
 # Short preambles at the SNR of the top-level tests, with the reset settings. At least 99 % of
