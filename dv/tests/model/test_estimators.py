@@ -141,6 +141,30 @@ def test_phase_fit_and_frequency():
     assert rx.frequency_to_ppm(timing.CARRIER_HZ * 40e-6) == pytest.approx(40.0)
 
 
+def fine_errors_ppm(snr_early, snr_late, frames, rng):
+    """Errors of the tracker's fine estimate at the reset settings, the mean of the angles of four pairs
+    z_k conj(z_(k-4)), with the four earlier z_k at one SNR and the four later ones at another."""
+    snr = np.array([snr_early] * 4 + [snr_late] * 4)
+    noise = (rng.standard_normal((frames, 8)) + 1j * rng.standard_normal((frames, 8))) / np.sqrt(2)
+    z = np.sqrt(snr) + noise
+    slope = np.mean(np.angle(z[:, 4:] * np.conj(z[:, :4])), axis=1) / 4
+    symbol_s = 508 * timing.CHIP_S
+    return rx.frequency_to_ppm(slope / (2 * np.pi * symbol_s))
+
+
+def test_fine_estimate_spread_at_minus_10_db():
+    """At -10 dB per pulse a z_k of 127 pulses has 11 dB of SNR. With every z_k there the fine estimate
+    stays within 3 ppm nearly always, but when the four earlier z_k come before the timing correction
+    with the pulse a sample off (7 dB down), over 1 % of frames start the accumulation more than 4 ppm
+    off, where the SFD reference lags the drift by a quarter turn or more."""
+    rng = np.random.default_rng(5)
+    snr = 127 * 10 ** (-10 / 10)
+    centred = fine_errors_ppm(snr, snr, 100000, rng)
+    early_off = fine_errors_ppm(snr * 10 ** (-7 / 10), snr, 100000, rng)
+    assert np.sqrt(np.mean(centred**2)) < 0.9 and np.mean(np.abs(centred) > 3) < 1e-3
+    assert np.mean(np.abs(early_off) > 4) > 0.01
+
+
 def test_timestamps_and_ds_twr():
     assert timing.tx_timestamp(0x12345_67F, 10) == 0x12345_600 + 10
     assert timing.rx_timestamp(1000.4, 4) == 996
