@@ -2593,9 +2593,44 @@ test-ppm_target``, clock_offset_target), all with a full fit. Runs of
 ``make test-ppm_target`` with ``NPL_PPM_TARGET_TRIALS=25`` gave, for
 ``NPL_PPM_TARGET_SEED=300``, 24 of 25 frames with an estimate at 0.067 ppm rms
 (largest 0.130 ppm, one frame NO_FRAME), and for seed 200 the first 22 frames
-at 0.054 ppm rms (largest 0.097 ppm), every estimate a full fit. Frame 18 of
-seed 100 still reports 0.71 ppm of error with PHR_ERROR. The full count of 200
-frames (``make ppm-target``) has not been completed.
+at 0.054 ppm rms (largest 0.097 ppm), every estimate a full fit.
+
+Frames lost at -10 dB. Two frames of the bench were traced, trial 15 of
+``NPL_PPM_TARGET_SEED=300`` and trial 18 of seed 100, which the replays
+lost_after_lock_seed300_trial15 and phr_error_seed100_trial18 play alone
+(``make test-ppm_target``). Both start the fine stage with the pulse about a
+sample from the window centre. The first timing block corrects 0.86 and 0.99
+sample. The second block, at gain 1/4, measures a further 0.44 and 0.48 sample
+and corrects only 0.11 and 0.12, so the lock comes with the pulse about a
+third of a sample from its target.
+
+In trial 15 (-22.5 ppm) the sweep of the pulse therefore reaches about a
+sample early instead of 0.75 sample. A drift slip 3 symbols before the SFD
+moved the pulse to that end, and the peak-window energy of the last preamble
+symbols and the SFD fell by about 8 dB, against 4.7 dB at the early end of the
+intended sweep. Four SFD symbols were classified 0 or with the wrong sign,
+neither match test passed, and the receive ended NO_FRAME after the loss of
+signal. The model receiver decodes the payload from the same samples and
+estimates the offset within 0.003 ppm.
+
+In trial 18 (-29.9 ppm) two of the four fine pairs begin on z_k taken before
+the correction, with under 2 % of the energy of a centred pulse, and the mean
+of the pair angles weighs them like the others. The fine estimate was 4.45 ppm
+off, so the symbols turn by about 10 degrees a symbol through the
+accumulation. The preamble CIR is then summed over more than a turn, the SFD
+reference lags the drift by up to a quarter turn, and the two -1 symbols at
+the end of the SFD were classified +1 and committed. The SFD still matched by
+distance on its last symbol, but the fit reported the offset 0.48 ppm off and
+the frame ended PHR_ERROR. The model receiver also fails the payload of these
+samples.
+
+In the model of the fine estimate (``make test-model``,
+test_fine_estimate_spread_at_minus_10_db) the four pairs at 11 dB give
+0.86 ppm rms and exceed 3 ppm on 0.06 % of frames, while with the four earlier
+z_k 7 dB down 2.3 % of frames exceed 4 ppm. The method as built therefore
+loses some frames in a hundred at -10 dB. Every frame needs fine pairs taken
+only after the timing correction has converged, or the residual frequency
+tracked through the accumulation. Neither is built.
 
 First-path latency. The payload unit takes the rake fingers of the preamble
 run whenever they come, also in the DATA phase, and it needs them when it

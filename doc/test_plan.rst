@@ -296,6 +296,16 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        a preamble never match; silence and then the SFD at 0.3 of the pulse
        amplitude never match; at -10 dB every frame reaches its SFD
      - both signs on the empty symbols, a pattern without preamble before it
+   * - frames lost at -10 dB
+     - ``ppm_target.lost_after_lock_seed300_trial15``,
+       ``ppm_target.phr_error_seed100_trial18``
+     - the two frames of ``clock_offset_target`` that were lost or far off,
+       replayed alone with their own stimulus, report a clock offset within
+       0.329 ppm of the channel model's (the one-frame bound of the suite),
+       and end OK with the payload where the model receiver decodes it from
+       the same samples
+     - a drift slip just before the SFD after a late timing correction, a
+       fine estimate about 4.5 ppm off
    * - short preambles
      - ``ppm_target.short_preamble_frames``
      - 16-symbol preambles at 20 dB with the reset settings and up to +40
@@ -1100,6 +1110,16 @@ The statistical targets run at reduced counts in ``make test`` and at their full
 counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,
 outside CI. CI runs ``make mutants`` as a step of its own after the tests,
 with every row.
+
+``make ppm-target`` splits the 200 trials of ``clock_offset_target`` into
+PPM_PARTS simulations (3 by default) of consecutive trials, set by
+``NPL_PPM_TARGET_FRAMES=FIRST:END``. A run skips the trials before FIRST by
+drawing their random values without playing them, so every trial keeps the
+stimulus that it has in a single run and a lost frame can be replayed alone.
+Each run writes one line a trial to ``frames.txt``, and
+``scripts/ppm_merge.py`` judges the lines of all runs together: every trial
+present once, every frame with an estimate and 0.1 ppm rms over all of them.
+The other two tests of the folder run beside the parts at their full counts.
 
 Suite time
 ----------
