@@ -2665,8 +2665,15 @@ about six symbols after the start of the preamble ends in SFD_TIMEOUT.
 
 The tracker drops every z_k that arrives within P/8 + 12 cycles of an
 oscillator change, because its window began before the change and mixes two
-frequencies. ZK_SKIP counts the z_k dropped after that. ACC_SKIP = 1 is
-enough because the lock always comes within half a symbol after a z_k.
+frequencies. The count includes the cycle in which the new frequency is
+loaded. A z_k taken in that cycle was formed wholly on the old grid, which at
+the coarse step is not yet on the pulse, and with ZK_SKIP 0 it entered the
+cleared ring as a fine-stage angle. Paired with the fourth z_k after it, it
+put the fine estimate 12 ppm off for a POLL at 0 ppm in the ranging scenario
+hopping_after_anchor, which then missed its SFD (``make test-trk``,
+zk_in_the_cycle_of_the_coarse_load). ZK_SKIP counts the z_k dropped after
+that. ACC_SKIP = 1 is enough because the lock always comes within half a
+symbol after a z_k.
 
 Targets
 ~~~~~~~

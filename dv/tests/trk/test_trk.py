@@ -516,6 +516,38 @@ async def soft_reset_after_lock(dut):
     assert all(b == (a + 8) % bench.period for a, b in zip(taps, taps[1:]))
 
 
+@cocotb.test()
+async def zk_in_the_cycle_of_the_coarse_load(dut):
+    """A z_k that reaches the tracker in the cycle in which the coarse frequency is loaded comes from a
+    window on the old grid and frequency, and must be dropped like the z_k after it. With ZK_SKIP 0 and
+    one fine pair, such a z_k taken into the ring pairs with the fourth good one and throws the fine step
+    off, which is how a POLL at 0 ppm after empty receive windows locked off frequency."""
+    bench = TrkBench(dut)
+    await bench.start(zk_skip=0, fine_pairs_log2=0)
+    gen = rng()
+    freq_true = carrier_for_ppm(2.0)
+    dut.sfd_phase.value = PH_SEARCH
+    await bench.tick(20)
+    await detect(bench, freq_true, 100, gen)
+    dut.sfd_phase.value = PH_LOCK
+    estimator = dut.u_trk.u_est
+    assert await wait_for(bench, estimator.freq_load, 400), "no coarse frequency load"
+    await send_zk(bench, gen.random(), gap=1)
+    await bench.tick(bench.period // 8 + 14)
+
+    bench.phase0 = gen.random()
+    bench.sent = []
+    done_after = None
+    for index in range(8):
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.0005)
+        if done_after is None and bench.status(0) >> 17 & 1:
+            done_after = index + 1
+    error_ppm = (bench.nco_freq() / 2**32 - freq_true) / carrier_for_ppm(1.0)
+    dut._log.info("fine decision after %s good z_k, oscillator %+.3f ppm from the carrier", done_after, error_ppm)
+    assert done_after == 5, f"fine decision after {done_after} good z_k, expected 5 (4 in the ring and 1 pair)"
+    assert abs(error_ppm) < 0.5, f"oscillator {error_ppm:+.3f} ppm from the carrier"
+
+
 def timing_model(block, first=True, drifts=None):
     """Correction of one block of the timing loop in 2^-8 sample, from the arithmetic of the design
     manual, with the latched drift of each window in 2^-8 sample (zero unless given). None when the
