@@ -1193,6 +1193,14 @@ test-data_fer``) gave:
      - 0
      - 0 of 400
 
+The full count of 20 frames a point (``make data-fer``, each point run alone
+with ``NPL_DATA_FER_SNR``) gave 2 RTL errors against 3 for the model at
+-10 dB and none for either at -4 dB, with no frame lost before the data. The
+RTL and the model failed the same frame once. The +2 dB point was not run.
+The model's count takes a frame on which the model receiver raises an error
+as a model error. That happens when the STS bank of 1,016 taps outweighs the
+preamble bank of 508 in its joint first-path search, which is not fixed.
+
 The RTL and the model lost different frames at -10 dB. With the fixed rake the
 same bench had lost 2 of the first 4 frames at -10 dB against none for the
 model. The PHR is the first 44 data symbols, where the fixed lags met the
@@ -2632,6 +2640,11 @@ loses some frames in a hundred at -10 dB. Every frame needs fine pairs taken
 only after the timing correction has converged, or the residual frequency
 tracked through the accumulation. Neither is built.
 
+``make ppm-target`` reached 121 of its 200 trials (0 to 100 and 133 to 152)
+before it was cut for time. 120 frames gave 0.066 ppm rms, largest 0.173 ppm,
+118 of them from a full fit. Trial 85 (-34.7 ppm) ended NO_FRAME and was not
+traced. The figure over every frame is therefore missed.
+
 First-path latency. The payload unit takes the rake fingers of the preamble
 run whenever they come, also in the DATA phase, and it needs them when it
 captures the first finger of the first PHR symbol. That capture follows the
@@ -2665,15 +2678,18 @@ about six symbols after the start of the preamble ends in SFD_TIMEOUT.
 
 The tracker drops every z_k that arrives within P/8 + 12 cycles of an
 oscillator change, because its window began before the change and mixes two
-frequencies. The count includes the cycle in which the new frequency is
-loaded. A z_k taken in that cycle was formed wholly on the old grid, which at
-the coarse step is not yet on the pulse, and with ZK_SKIP 0 it entered the
+frequencies. ZK_SKIP counts the z_k dropped after that. ACC_SKIP = 1 is
+enough because the lock always comes within half a symbol after a z_k.
+
+The drop must also cover the cycle in which the new frequency is loaded, and
+the RTL does not do so yet, because the settle count starts one cycle after
+the load. A z_k taken in that cycle was formed wholly on the old grid, which
+at the coarse step is not yet on the pulse, and with ZK_SKIP 0 it enters the
 cleared ring as a fine-stage angle. Paired with the fourth z_k after it, it
-put the fine estimate 12 ppm off for a POLL at 0 ppm in the ranging scenario
-hopping_after_anchor, which then missed its SFD (``make test-trk``,
-zk_in_the_cycle_of_the_coarse_load). ZK_SKIP counts the z_k dropped after
-that. ACC_SKIP = 1 is enough because the lock always comes within half a
-symbol after a z_k.
+put the fine estimate 11.5 ppm off for a POLL at 0 ppm in the ranging scenario
+hopping_after_anchor on an earlier state of the design, which then missed its
+SFD. The test zk_in_the_cycle_of_the_coarse_load (``make test-trk``) fails
+until such a z_k is dropped.
 
 Targets
 ~~~~~~~

@@ -234,6 +234,13 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        its peak window
      - a correction that slips, one that does not, a weak block, a negative
        window weight
+   * - z_k around an oscillator change
+     - ``trk.zk_in_the_cycle_of_the_coarse_load``
+     - with ZK_SKIP 0 and one fine pair, a z_k of random phase that reaches
+       the tracker in the cycle of the coarse frequency load is dropped: the
+       fine decision comes after the fifth carrier z_k and leaves the
+       oscillator within 0.5 ppm of the carrier
+     - the one cycle before the settle count starts
    * - long symbols at the offset corner
      - ``ppm_target.long_symbol_lock``,
        ``top_review.rx_long_symbols_fast_tx``, ``_slow_tx``
