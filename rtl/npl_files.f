@@ -21,6 +21,7 @@ rtl/acq/npl_acq_mf_lane.v
 rtl/acq/npl_acq_mf.v
 rtl/acq/npl_acq_ctl.v
 rtl/acq/npl_acq_win.v
+rtl/acq/npl_acq_derot.v
 rtl/acq/npl_acq_hist.v
 rtl/acq/npl_acq_eval.v
 rtl/acq/npl_acq.v

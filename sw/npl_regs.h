@@ -283,6 +283,9 @@
 #define NPL_ACQ_ROWS 256u
 #define NPL_ACQ_ROW_AW 8u
 #define NPL_ACQ_ROW_W 256u
+#define NPL_ACQ_SECT_W 3u
+#define NPL_ACQ_QUADS 127u
+#define NPL_ACQ_QUAD_W 7u
 
 /* npl_cir_regs.vh */
 #define NPL_CIR_LEAK_LSB 0u

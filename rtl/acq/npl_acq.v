@@ -78,6 +78,8 @@ module npl_acq #(
 
   localparam QSW = NPL_ACQ_QSUM_W;
 
+  integer j;
+
   // registers
   wire [NPL_ACQ_WIN_W-1:0] win_raw = cfg[NPL_ACQ_WIN_LSB+:NPL_ACQ_WIN_W];
   wire [2:0] win = (win_raw == 3'd0) ? 3'd1 : (win_raw > 3'd4) ? 3'd4 : win_raw;
@@ -188,6 +190,9 @@ module npl_acq #(
   wire [NPL_TAP_W-1:0] cand_tap;
   wire [NPL_D_W-1:0] cand_i;
   wire [NPL_D_W-1:0] cand_q;
+  wire sect_vld;
+  wire [NPL_TAP_W-1:0] sect_tap;
+  wire [NPL_LANES*NPL_ACQ_SECT_W-1:0] sect;
 
   npl_acq_win u_win (
       .clk     (clk),
@@ -204,8 +209,55 @@ module npl_acq #(
       .cand_vld(cand_vld),
       .cand_tap(cand_tap),
       .cand_i  (cand_i),
-      .cand_q  (cand_q)
+      .cand_q  (cand_q),
+      .sect_vld(sect_vld),
+      .sect_tap(sect_tap),
+      .sect    (sect)
   );
+
+  // Symbols up to P = 508 are stored derotated, three cycles after the matched filter.
+  // The half codes of P = 992 and 1016 keep the plain sums.
+  wire turned_vld;
+  wire [NPL_TAP_W-1:0] turned_tap;
+  wire [NPL_LANES*NPL_MF_W-1:0] turned_i;
+  wire [NPL_LANES*NPL_MF_W-1:0] turned_q;
+
+  npl_acq_derot u_derot (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .srst    (srst),
+      .enable  (searching),
+      .rotate  (!long_code),
+      .period  (sym_len),
+      .sect_vld(sect_vld),
+      .sect_tap(sect_tap),
+      .sect    (sect),
+      .in_vld  (pre_vld),
+      .in_tap  (acq_mf_tap),
+      .quart_i (quart_i),
+      .quart_q (quart_q),
+      .out_vld (turned_vld),
+      .out_tap (turned_tap),
+      .out_i   (turned_i),
+      .out_q   (turned_q)
+  );
+
+  reg [2*NPL_LANES*NPL_MF_W-1:0] store_i;
+  reg [2*NPL_LANES*NPL_MF_W-1:0] store_q;
+
+  always @* begin
+    store_i = acq_seg_i;
+    store_q = acq_seg_q;
+    if (!long_code) begin
+      for (j = 0; j < NPL_LANES; j = j + 1) begin
+        store_i[2*j*NPL_MF_W+:2*NPL_MF_W] = {{NPL_MF_W{1'b0}}, turned_i[j*NPL_MF_W+:NPL_MF_W]};
+        store_q[2*j*NPL_MF_W+:2*NPL_MF_W] = {{NPL_MF_W{1'b0}}, turned_q[j*NPL_MF_W+:NPL_MF_W]};
+      end
+    end
+  end
+
+  wire store_vld = long_code ? pre_vld : turned_vld;
+  wire [NPL_TAP_W-1:0] store_tap = long_code ? acq_mf_tap : turned_tap;
 
   // history
   wire rd_req;
@@ -226,10 +278,10 @@ module npl_acq #(
       .period   (sym_len),
       .long_code(long_code),
       .qshift   (qshift_seg),
-      .seg_vld  (pre_vld),
-      .seg_tap  (acq_mf_tap),
-      .seg_i    (acq_seg_i),
-      .seg_q    (acq_seg_q),
+      .seg_vld  (store_vld),
+      .seg_tap  (store_tap),
+      .seg_i    (store_i),
+      .seg_q    (store_q),
       .rd_req   (rd_req),
       .rd_addr  (rd_addr),
       .rd_gnt   (rd_gnt),
@@ -295,7 +347,6 @@ module npl_acq #(
   reg     [NPL_LANES-1:0] is_first;
   reg     [NPL_LANES-1:0] is_last;
   reg     [NPL_TAP_W+1:0] offset;
-  integer                 j;
 
   always @* begin
     for (j = 0; j < NPL_LANES; j = j + 1) begin

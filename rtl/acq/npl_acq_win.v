@@ -13,7 +13,10 @@ module npl_acq_win (
     cand_vld,
     cand_tap,
     cand_i,
-    cand_q
+    cand_q,
+    sect_vld,
+    sect_tap,
+    sect
 );
 
   `include "npl_defs.vh"
@@ -34,6 +37,9 @@ module npl_acq_win (
   output reg [NPL_TAP_W-1:0] cand_tap;
   output reg [NPL_D_W-1:0] cand_i;
   output reg [NPL_D_W-1:0] cand_q;
+  output wire sect_vld;
+  output wire [NPL_TAP_W-1:0] sect_tap;
+  output reg [NPL_LANES*NPL_ACQ_SECT_W-1:0] sect;
 
   localparam SW = NPL_D_W + 2;
   localparam MW = NPL_ACQ_MAG_W;
@@ -122,6 +128,7 @@ module npl_acq_win (
   reg [          SW-1:0] abs_i;
   reg [          SW-1:0] abs_q;
   reg [NPL_LANES*MW-1:0] mag;
+  reg [NPL_LANES*NPL_ACQ_SECT_W-1:0] sect_next;
 
   always @* begin
     for (j = 0; j < NPL_LANES; j = j + 1) begin
@@ -132,6 +139,39 @@ module npl_acq_win (
       else mag[j*MW+:MW] = {{(MW - SW) {1'b0}}, abs_q} + {{(MW - SW + 1) {1'b0}}, abs_i[SW-1:1]};
     end
   end
+
+  // Turn of each window sum in eighths, ties toward the smaller turn. tan(pi/8) is taken
+  // as 53/128. Beyond 5/16 turn the branch is unknown, so those sums give 0.
+  reg [SW+6:0] near;
+  reg [SW+6:0] far;
+  reg [NPL_ACQ_SECT_W-1:0] turn;
+  reg [SW-1:0] rail_i;
+  reg [SW-1:0] rail_q;
+
+  always @* begin
+    for (j = 0; j < NPL_LANES; j = j + 1) begin
+      rail_i = abs_i_a[j*SW+:SW];
+      rail_q = abs_q_a[j*SW+:SW];
+      near = {7'd0, rail_q} << 7;
+      far = {7'd0, rail_i} * 7'd53;
+      if (near <= far) begin
+        turn = 3'd0;
+      end else if (!sum_i_a[j*SW+SW-1]) begin
+        turn = ({7'd0, rail_q} * 7'd53 <= {7'd0, rail_i} << 7) ? 3'd1 : 3'd2;
+      end else begin
+        turn = ({7'd0, rail_i} << 7 <= {7'd0, rail_q} * 7'd53) ? 3'd2 : 3'd0;
+      end
+      if (sum_q_a[j*SW+SW-1]) turn = -turn;
+      sect_next[j*NPL_ACQ_SECT_W+:NPL_ACQ_SECT_W] = turn;
+    end
+  end
+
+  always @(posedge clk) begin
+    sect <= sect_next;
+  end
+
+  assign sect_vld = vld_s2;
+  assign sect_tap = tap_s2;
 
   always @(posedge clk) begin
     mag_s2 <= mag;

@@ -44,3 +44,8 @@ localparam NPL_ACQ_ST_UNDERRUN_LSB = 127;
 localparam NPL_ACQ_ROWS = 256;
 localparam NPL_ACQ_ROW_AW = 8;
 localparam NPL_ACQ_ROW_W = 256;
+
+// derotation of the stored search values, up to P = 508
+localparam NPL_ACQ_SECT_W = 3;
+localparam NPL_ACQ_QUADS = 127;
+localparam NPL_ACQ_QUAD_W = 7;
