@@ -387,10 +387,17 @@ pnr: synth-$(PNR_UNIT)
 	  || { tail -n 40 $(PNR_ROOT)/$(PNR_UNIT)/flow.log; exit 1; }
 	@$(call pnr_summary,$(PNR_ROOT)/$(PNR_UNIT),npl_$(PNR_UNIT))
 
-# acquisition target at its full count, outside the suite
-.PHONY: acq-target
+# acquisition target at its full count, outside the suite, on the seed set NPL_ACQ_TARGET_SEEDS
+# (1 or 2 for the stated runs), and the same with the length-31 code (P = 496, or P = 124 with
+# NPL_ACQ_TARGET_LOG2L=2)
+NPL_ACQ_TARGET_SEEDS ?= 1
+.PHONY: acq-target acq-target-k31
 acq-target:
-	@NPL_ACQ_TARGET_FULL=1 $(MAKE) --no-print-directory test-acq_target
+	@NPL_ACQ_TARGET_FULL=1 NPL_ACQ_TARGET_SEEDS=$(NPL_ACQ_TARGET_SEEDS) $(MAKE) --no-print-directory test-acq_target
+
+acq-target-k31:
+	@NPL_ACQ_TARGET_FULL=1 NPL_ACQ_TARGET_SEEDS=$(NPL_ACQ_TARGET_SEEDS) NPL_ACQ_TARGET_CODE=31 \
+	  $(MAKE) --no-print-directory test-acq_target
 
 # acquisition statistic in the model at the full count, outside the suite
 .PHONY: acq-bound

@@ -215,14 +215,95 @@ def evaluate(cand, hist, win, nmin, dthr):
     return Evaluation(cand.tap, best_bin, best_energy, found, cand.d_i, cand.d_q, strong)
 
 
+# 256 times the cosine and sine of s/64 turn (inner quarters) and 3s/64 turn (outer quarters)
+TURN_COEF = {0: (256, 0, 256, 0), 1: (255, 25, 245, 74), 2: (251, 50, 213, 142)}
+TURN_FROM = 4
+MF_W = 18
+
+
+def sector(x, y):
+    """Angle of x + jy in eighths of a turn, ties toward the smaller turn, tan(pi/8) as 53/128;
+    0 beyond 5/16 turn and for a zero sum."""
+    a, b = abs(x), abs(y)
+    if 128 * b <= 53 * a:
+        turn = 0
+    elif x >= 0:
+        turn = 1 if 53 * b <= 128 * a else 2
+    else:
+        turn = 2 if 128 * a <= 53 * b else 0
+    return -turn if y < 0 else turn
+
+
+def turn_quarters(qi, qq, s):
+    """Sum of the quarter sums, quarter q turned by -s (2q - 3) / 64 turn, rounded half up."""
+    c1, s1, c3, s3 = TURN_COEF[abs(s)]
+    sign = -1 if s < 0 else 1
+    d12_i, d12_q = sign * (qi[1] - qi[2]), sign * (qq[1] - qq[2])
+    d03_i, d03_q = sign * (qi[0] - qi[3]), sign * (qq[0] - qq[3])
+    re = c1 * (qi[1] + qi[2]) - s1 * d12_q + c3 * (qi[0] + qi[3]) - s3 * d03_q + 128
+    im = c1 * (qq[1] + qq[2]) + s1 * d12_i + c3 * (qq[0] + qq[3]) + s3 * d03_i + 128
+    return saturate(re >> 8, MF_W), saturate(im >> 8, MF_W)
+
+
+def lane_symbols(tap0, period, count):
+    """Stored-symbol number of each lane of a cycle, and the count after it."""
+    edge = edge_lane(tap0, period)
+    numbers = [count + (1 if edge is not None and j >= edge else 0) for j in range(LANES)]
+    return numbers, count + (1 if edge is not None else 0)
+
+
+def derotate(d_cycles, quart_cycles, period, win, stats=None):
+    """Stored values of the derotated search: (tap0, seg_i[8][2], seg_q[8][2]) per cycle of
+    quart_cycles, whose entries are (tap0, quart_i[8][4], quart_q[8][4]). The turn of a tap in
+    stored symbol n is that of the stage-one window sum ending at the tap in symbol n - 1, used
+    only when symbol n - 2 gave the same turn and from stored symbol TURN_FROM on."""
+    turns = {}
+    prev_i = [0, 0, 0]
+    prev_q = [0, 0, 0]
+    count = 0
+    for tap0, d_i, d_q in d_cycles:
+        ext_i = prev_i + list(d_i)
+        ext_q = prev_q + list(d_q)
+        numbers, count = lane_symbols(tap0, period, count)
+        for j in range(LANES):
+            si = sum(ext_i[j + 3 - w] for w in range(win))
+            sq = sum(ext_q[j + 3 - w] for w in range(win))
+            turns[((tap0 + j) % period, numbers[j])] = sector(si, sq)
+        prev_i = list(d_i[5:])
+        prev_q = list(d_q[5:])
+    out = []
+    count = 0
+    for tap0, qi, qq in quart_cycles:
+        numbers, count = lane_symbols(tap0, period, count)
+        seg_i = []
+        seg_q = []
+        for j in range(LANES):
+            tap = (tap0 + j) % period
+            s = 0
+            if numbers[j] >= TURN_FROM:
+                last = turns[(tap, numbers[j] - 1)]
+                s = last if last == turns[(tap, numbers[j] - 2)] else 0
+            vi, vq = turn_quarters(qi[j], qq[j], s)
+            if stats is not None and s:
+                stats["turned"] = stats.get("turned", 0) + 1
+            seg_i.append([vi, 0])
+            seg_q.append([vq, 0])
+        out.append((tap0, seg_i, seg_q))
+    return out
+
+
 def segment_shift(shift, code_len, long_code):
     """QSHIFT less one for a half code of the length-127 code and two for the length-31 code."""
     cut = 2 if code_len == 31 else (1 if long_code else 0)
     return max(shift - cut, 0)
 
 
-def search(d_cycles, seg_cycles, period, long_code, win=2, cthr=0, shift=5, nmin=8, dthr=240, code_len=127):
-    """Every evaluation in order, up to and including the first detection."""
+def search(d_cycles, seg_cycles, period, long_code, win=2, cthr=0, shift=5, nmin=8, dthr=240, code_len=127,
+           quart_cycles=None, stats=None):
+    """Every evaluation in order, up to and including the first detection. Up to P = 508 the
+    stored values are derotated from quart_cycles."""
+    if not long_code:
+        seg_cycles = derotate(d_cycles, quart_cycles, period, win, stats)
     hist = history(seg_cycles, period, long_code, segment_shift(shift, code_len, long_code))
     evaluations = []
     for cand in stage_one(d_cycles, period, win, cthr):

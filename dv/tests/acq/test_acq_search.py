@@ -21,6 +21,7 @@ from acq_bench import (
 )
 
 READ_LAG = 4
+QSUM_W = 16
 D_LATENCY = 3
 D_LEAK = 2
 D_SHIFT = 10
@@ -70,7 +71,7 @@ def preamble_samples(gen, code, spacing, symbols, lead, amplitude, sigma, offset
     return np.clip(np.round(x.real), -limit - 1, limit) + 1j * np.clip(np.round(x.imag), -limit - 1, limit)
 
 
-async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None):
+async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None, min_turned=0, every=True):
     bench = AcqBench(dut)
     k = len(code)
     await bench.start(k=k, log2l=log2l, code=code, **cfg)
@@ -83,6 +84,7 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None):
     taps = [(tap0 + 8 * v) % period for v in range(cycles)]
     in_index = []
     seg_cycles = []
+    quart_cycles = []
     d_cycles = []
     mf_rows = []
     queue = deque()
@@ -122,6 +124,8 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None):
         if out is not None:
             tap_m, _, _, seg_i, seg_q = out
             seg_cycles.append((tap_m, seg_i.tolist(), seg_q.tolist()))
+            quart_cycles.append((tap_m, np.array(unpack(int(dut.u_mf.quart_i.value), QSUM_W, 4 * LANES)).reshape(LANES, 4).tolist(),
+                                 np.array(unpack(int(dut.u_mf.quart_q.value), QSUM_W, 4 * LANES)).reshape(LANES, 4).tolist()))
             mf_rows.append((it, tap_m))
             d_i, d_q = cir.update(tap_m, seg_i, seg_q)
             queue.append((it + D_LATENCY, tap_m, d_i, d_q))
@@ -151,8 +155,24 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None):
             dut.sfd_phase.value = PH_LOCK
     dut.trk_vld.value = 0
 
+    stats = {}
     ref = acq_ref.search(d_cycles, seg_cycles, period, long_code, win=cfg["win"], cthr=cfg.get("cthr", 0),
-                         shift=cfg["qshift"], nmin=cfg["nmin"], dthr=cfg["dthr"], code_len=k)
+                         shift=cfg["qshift"], nmin=cfg["nmin"], dthr=cfg["dthr"], code_len=k,
+                         quart_cycles=quart_cycles, stats=stats)
+    if not every:
+        # The DFT outlasts a symbol of P = 124, so a candidate that closes while it runs is
+        # dropped. Each evaluation must still match the reference's one of its symbol, in order.
+        want = [(e.tap, e.bin, e.energy, int(e.found)) for e in ref]
+        index = 0
+        for n, g in enumerate(evals):
+            while index < len(want) and want[index] != g:
+                index += 1
+            assert index < len(want), f"evaluation {n} {g} has no match in the reference after the previous one"
+            index += 1
+        assert len(evals) >= 4, f"only {len(evals)} evaluations"
+        dut._log.info("%d evaluations match the reference, %d stored values turned", len(evals), stats.get("turned", 0))
+        assert stats.get("turned", 0) >= min_turned, f"{stats.get('turned', 0)} stored values turned"
+        return None
     got = evals[: len(ref)]
     want = [(e.tap, e.bin, e.energy, int(e.found)) for e in ref]
     # the stage-two energy is reported without its low four bits
@@ -161,7 +181,10 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None):
     assert len(evals) >= len(ref), f"{len(evals)} evaluations, reference has {len(ref)}"
     for n, (g, w) in enumerate(zip(got, want)):
         assert g == w, f"evaluation {n}: got {g}, reference {w}"
-    dut._log.info("%d evaluations match the reference", len(ref))
+    dut._log.info("%d evaluations match the reference, %d stored values turned", len(ref), stats.get("turned", 0))
+    assert stats.get("turned", 0) >= min_turned, f"{stats.get('turned', 0)} stored values turned, {min_turned} wanted"
+    if expect_det is None:
+        return None
 
     if not expect_det:
         assert det is None, "detection on noise"
@@ -213,7 +236,7 @@ LONG_CFG = {"win": 3, "qshift": 11, "nmin": 2, "dthr": 240, "cthr": 0}
 
 
 async def search_case(dut, k, log2l, cfg, symbols, amplitude, offset_hz, expect_det, boundary=None, sigma=150,
-                      tail=0, start_tap=None):
+                      tail=0, start_tap=None, min_turned=0, every=True):
     gen = rng()
     code = gen.choice([-1, 1], size=k)
     period = k << log2l
@@ -225,7 +248,7 @@ async def search_case(dut, k, log2l, cfg, symbols, amplitude, offset_hz, expect_
     if tail:
         x = np.concatenate([x, sigma * (gen.standard_normal(tail * period) + 1j * gen.standard_normal(tail * period))])
         x = np.round(x)
-    return await run_search(dut, code, log2l, x, tap0, cfg, expect_det, (tap0 + lead) % period)
+    return await run_search(dut, code, log2l, x, tap0, cfg, expect_det, (tap0 + lead) % period, min_turned, every)
 
 
 @cocotb.test()
@@ -279,3 +302,27 @@ async def search_starts_on_tap_zero(dut):
     """The search starts on tap 0 of the grid, so its first symbol is complete and counts. The
     matched filter labels its output L taps after the tracker's tap."""
     await search_case(dut, 127, 2, SHORT_CFG, 20, 100, -90e3, True, start_tap=(127 << 2) - 4)
+
+
+@cocotb.test()
+async def derotated_values_k127_l4(dut):
+    """P = 508 with 0.31 turn a symbol, where the turn rounds to 2 eighths: a weak preamble gives
+    evaluations past the fourth stored symbol, and every one matches the reference with the
+    derotated stored values."""
+    await search_case(dut, 127, 2, dict(SHORT_CFG, nmin=16, dthr=1023), 14, 30, 300e3, None, sigma=120,
+                      min_turned=200)
+
+
+@cocotb.test()
+async def derotated_values_negative_turn(dut):
+    """The opposite turn of one eighth, which swaps the differences of the quarter pairs."""
+    await search_case(dut, 127, 2, dict(SHORT_CFG, nmin=16, dthr=1023), 14, 30, -170e3, None, sigma=120,
+                      min_turned=200)
+
+
+@cocotb.test()
+async def derotated_values_k31_l4(dut):
+    """P = 124, where a tap is read again 15 or 16 cycles after its quarter sums, so the turn
+    must be written within that time."""
+    await search_case(dut, 31, 2, dict(SHORT_CFG, qshift=9, nmin=16, dthr=1023), 30, 60, 700e3, None, sigma=120,
+                      min_turned=100, every=False)

@@ -76,6 +76,45 @@ def stage_one(seg_i, seg_q, settings):
     return sum_i, sum_q, mag
 
 
+def sectors(x, y):
+    """Turn of every window sum in eighths, as acq_ref.sector does for one."""
+    a, b = np.abs(x), np.abs(y)
+    turn = np.where(128 * b <= 53 * a, 0,
+                    np.where(x >= 0, np.where(53 * b <= 128 * a, 1, 2), np.where(128 * a <= 53 * b, 2, 0)))
+    return np.where(y < 0, -turn, turn)
+
+
+def derotated(i, q, code, spacing, first, passes, sum_i, sum_q):
+    """Stored values before the quantizer, pass by pass, as acq_ref.derotate gives them: pass k
+    from k = 3 on takes the turn of the window sums of pass k - 1 at each tap when pass k - 2
+    gave the same turn."""
+    period = len(code) * spacing
+    step = (len(code) + 1) // 4
+    bounds = [0, step - 1, 2 * step - 1, 3 * step - 1, len(code)]
+    part_i = []
+    part_q = []
+    for quarter in range(4):
+        mask = np.zeros(len(code), dtype=int)
+        mask[bounds[quarter]: bounds[quarter + 1]] = code[bounds[quarter]: bounds[quarter + 1]]
+        pi, pq = correlate(i, q, mask, spacing)
+        part_i.append(pi[first: first + passes * period].reshape(passes, period))
+        part_q.append(pq[first: first + passes * period].reshape(passes, period))
+    raw = sectors(sum_i.reshape(passes, period), sum_q.reshape(passes, period))
+    turn = np.zeros((passes, period), dtype=np.int64)
+    if passes > acq_ref.TURN_FROM - 1:
+        last = raw[acq_ref.TURN_FROM - 2: passes - 1]
+        before = raw[acq_ref.TURN_FROM - 3: passes - 2]
+        turn[acq_ref.TURN_FROM - 1:] = np.where(last == before, last, 0)
+    coef = np.array([acq_ref.TURN_COEF[m] for m in range(3)], dtype=np.int64)[np.abs(turn)]
+    c1, s1, c3, s3 = (coef[..., n] for n in range(4))
+    sign = np.where(turn < 0, -1, 1)
+    d12_i, d12_q = sign * (part_i[1] - part_i[2]), sign * (part_q[1] - part_q[2])
+    d03_i, d03_q = sign * (part_i[0] - part_i[3]), sign * (part_q[0] - part_q[3])
+    re = c1 * (part_i[1] + part_i[2]) - s1 * d12_q + c3 * (part_i[0] + part_i[3]) - s3 * d03_q + 128
+    im = c1 * (part_q[1] + part_q[2]) + s1 * d12_i + c3 * (part_q[0] + part_q[3]) + s3 * d03_i + 128
+    return saturate(re >> 8, acq_ref.MF_W), saturate(im >> 8, acq_ref.MF_W)
+
+
 def search(i, q, code, spacing, first, settings):
     """i, q: tracker-scale samples, tap 0 at sample 0; the search runs from the pass whose
     first window starts at sample `first` (a multiple of the symbol length P) to the end.
@@ -90,13 +129,17 @@ def search(i, q, code, spacing, first, settings):
     seg_q = seg_q[first: first + passes * period].reshape(passes, period)
 
     sum_i, sum_q, mag = stage_one(seg_i, seg_q, settings)
+    if period < 512:
+        seg_i, seg_q = derotated(np.asarray(i, dtype=np.int64), np.asarray(q, dtype=np.int64), code, spacing, first,
+                                 passes, sum_i, sum_q)
 
     # history: symbol 0 is the part before the first pass, symbol k + 1 is pass k
     hist = acq_ref.History(period, False)
     hist.symbols.append({})
     hist.energy.append(0)
-    val_i = quantize(seg_i, settings.qshift)
-    val_q = quantize(seg_q, settings.qshift)
+    shift = acq_ref.segment_shift(settings.qshift, len(code), False)
+    val_i = quantize(seg_i, shift)
+    val_q = quantize(seg_q, shift)
     for k in range(passes):
         hist.symbols.append({t: [complex(val_i[k, t], val_q[k, t]), 0j] for t in range(period)})
         hist.energy.append(int((val_i[k] ** 2 + val_q[k] ** 2).sum()))

@@ -13,6 +13,7 @@ from pathlib import Path
 from xml.sax.saxutils import quoteattr
 
 import numpy as np
+from scipy.stats import beta
 
 import acq_ref
 import acq_search_ref
@@ -23,9 +24,11 @@ ADC_WIDTH = int(os.environ.get("NPL_ADC_WIDTH", "6"))
 TRK_W = 10
 FULL = os.environ.get("NPL_ACQ_TARGET_FULL", "") == "1"
 SEED = int(os.environ.get("NPL_SEED", "1"))
+# a seed set other than the default draws its own trials, so that a full run can be repeated
+SEED_SET = int(os.environ.get("NPL_ACQ_TARGET_SEEDS", "0"))
 
-K = 127
-LOG2L = 2
+K = int(os.environ.get("NPL_ACQ_TARGET_CODE", "127"))
+LOG2L = int(os.environ.get("NPL_ACQ_TARGET_LOG2L", "2" if K == 127 else "4"))
 P = K << LOG2L
 LANES = 8
 SNR_DB = -15.0
@@ -38,8 +41,9 @@ WINDOW_SYMBOLS = 64
 TAP_TOLERANCE = 3
 
 # The search starts after one delay line of samples, so that every window of the first
-# pass is filled. This prefix is two symbols, and the first pass starts at sample P.
-PREFIX_CYCLES = CIR_TAPS // LANES - 1
+# pass is filled. This prefix is two symbols, and the first pass starts at sample P. With
+# the length-31 code the search starts half a symbol before the first pass is filled.
+PREFIX_CYCLES = CIR_TAPS // LANES - 1 if K == 127 else (P // 2 + (K - 1) * (1 << LOG2L)) // LANES + 4
 PREFIX = LANES * PREFIX_CYCLES
 FIRST_PASS = P
 
@@ -78,6 +82,7 @@ FA_WINDOWS = int(os.environ.get("NPL_ACQ_TARGET_WINDOWS", "10000" if FULL else "
 MISS_BOUND = 9
 FA_BOUND = 5
 REFERENCE_TRIALS = 12
+CONFIDENCE = 0.95
 REFERENCE_WINDOWS = 4
 PARTS = int(os.environ.get("NPL_ACQ_TARGET_PARTS", str(max(1, min(8, os.cpu_count() or 1)))))
 
@@ -189,6 +194,14 @@ def run_part(folder, jobs):
     return rc, lasts, results, statistics
 
 
+def interval(count, total):
+    """Two-sided Clopper-Pearson interval of a rate."""
+    tail = (1 - CONFIDENCE) / 2
+    low = beta.ppf(tail, count, total - count + 1) if count else 0.0
+    high = beta.ppf(1 - tail, count + 1, total - count) if count < total else 1.0
+    return low, high
+
+
 def score(found, last):
     """One detection trial: ok, late, wrong or missed."""
     if found is None:
@@ -223,7 +236,8 @@ def write_junit(cases):
 
 def main():
     start = time.time()
-    seeds = np.random.SeedSequence(SEED).generate_state(2 * TRIALS_PER_SIGN + FA_WINDOWS)
+    entropy = [SEED, SEED_SET] if SEED_SET else SEED
+    seeds = np.random.SeedSequence(entropy).generate_state(2 * TRIALS_PER_SIGN + FA_WINDOWS)
     jobs = [("detection", int(seeds[n]), PPM if n % 2 == 0 else -PPM) for n in range(2 * TRIALS_PER_SIGN)]
     jobs += [("noise", int(seeds[n]), 0.0) for n in range(2 * TRIALS_PER_SIGN, len(seeds))]
     members = [list(range(len(jobs)))[p::PARTS] for p in range(PARTS)]
@@ -267,10 +281,17 @@ def main():
     print(f"largest second-stage energy of a noise window over the bin noise: median {noise[0]:.1f}, "
           f"99th percentile {noise[1]:.1f}, threshold {SETTINGS.dthr / 16:.1f}")
     rate = 1 - missed / total
-    print(f"detection {rate:.4f} over {total} trials ({missed} missed), false alarms {alarms} in {FA_WINDOWS} windows")
+    detect_low, _ = interval(total - missed, total)
+    _, alarm_high = interval(alarms, FA_WINDOWS)
+    print(f"code length {K}, P = {P}, seed set {SEED_SET}")
+    print(f"detection {rate:.4f} over {total} trials ({missed} missed), 95 % interval from {detect_low:.4f}; "
+          f"false alarms {alarms} in {FA_WINDOWS} windows, 95 % interval up to {alarm_high:.5f}")
     if FULL:
-        message = None if rate >= 0.99 and alarms * 1000 < FA_WINDOWS else (
-            f"detection {rate:.4f} against 0.99, {alarms} false alarms in {FA_WINDOWS} windows")
+        # The length-31 detection figure is measured and stated, the false-alarm limit holds for both lengths.
+        detect_ok = detect_low >= 0.99 or K != 127
+        message = None if detect_ok and alarm_high < 0.001 else (
+            f"detection {rate:.4f} (95 % interval from {detect_low:.4f}) against 0.99, {alarms} false alarms in "
+            f"{FA_WINDOWS} windows (95 % interval up to {alarm_high:.5f}) against 0.001")
     else:
         message = None if missed < MISS_BOUND and alarms < FA_BOUND else (
             f"{missed} misses in {total} trials (bound {MISS_BOUND}), {alarms} false alarms in {FA_WINDOWS} "
