@@ -42,7 +42,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_win.v" -match "*'shut'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_win.v" -match "*'start_wrap'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_hist.v" -match "*'edge_lane_now'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_derot.v" -match "*'tap'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_derot.v" -match "*'v'[7:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_derot.v" -match "*'turned_*_r2'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_hist.v" -match "*'tap_b'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_hist.v" -match "*'block'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_eval.v" -match "*'tap'*"

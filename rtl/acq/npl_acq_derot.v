@@ -288,26 +288,15 @@ module npl_acq_derot (
     tap_r2 <= tap_r1;
   end
 
-  // The turned value of a full code is under 2^17 in magnitude, so the clip never acts on
-  // the 10-bit tracker word. It is kept for the width change.
-  function [NPL_MF_W-1:0] scale;
-    input [RW-1:0] v;
-    reg [RW-9:0] top;
-    begin
-      top = v[RW-1:8];
-      if (!top[RW-9] && (|top[RW-10:NPL_MF_W-1])) scale = {1'b0, {(NPL_MF_W - 1) {1'b1}}};
-      else if (top[RW-9] && !(&top[RW-10:NPL_MF_W-1])) scale = {1'b1, {(NPL_MF_W - 1) {1'b0}}};
-      else scale = top[NPL_MF_W-1:0];
-    end
-  endfunction
-
+  // A quarter sum holds at most 32 samples of the 10-bit tracker word, so a turned value
+  // stays under 2^17 in magnitude and its top bits are dropped without a clip.
   reg [NPL_LANES*NPL_MF_W-1:0] scaled_i;
   reg [NPL_LANES*NPL_MF_W-1:0] scaled_q;
 
   always @* begin
     for (j = 0; j < NPL_LANES; j = j + 1) begin
-      scaled_i[j*NPL_MF_W+:NPL_MF_W] = scale(turned_i_r2[j*RW+:RW]);
-      scaled_q[j*NPL_MF_W+:NPL_MF_W] = scale(turned_q_r2[j*RW+:RW]);
+      scaled_i[j*NPL_MF_W+:NPL_MF_W] = turned_i_r2[j*RW+8+:NPL_MF_W];
+      scaled_q[j*NPL_MF_W+:NPL_MF_W] = turned_q_r2[j*RW+8+:NPL_MF_W];
     end
   end
 
