@@ -418,9 +418,10 @@ over all symbols read, not the last one alone, because a floor from one symbol
 varies by about 5% and nearly doubles the false alarms at the normal
 threshold.
 
-The stored values are rounded, half up, after a right shift and clipped to
--7 to 7 on each rail, and a shift of 0 takes no rounding. The samples reach the
-matched filter in the 10-bit tracker word with the converter's most
+Up to P = 508 the stored values are derotated before they are quantized
+(see Derotation of the stored values). The stored values are rounded, half
+up, after a right shift and clipped to -7 to 7 on each rail, and a shift of 0
+takes no rounding. The samples reach the matched filter in the 10-bit tracker word with the converter's most
 significant bit on top (times 16 for the 6-bit converter), so the figures below
 hold for every converter width at the same noise against full scale. QSHIFT is
 the shift of a whole symbol of the length-127 code. At QSHIFT 10 it leaves the
@@ -570,6 +571,112 @@ rule keeps a d of exactly one half from slipping back and forth at zero
 drift. Each slip is counted for the timestamp. The drift accumulator runs at
 the coarse and then the fine frequency, and the timing loop below keeps it
 equal to minus the offset of the pulse from the centre of the peak window.
+
+Derotation of the stored values
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Up to P = 508 a stored value is not the plain correlation of its tap. It is
+the sum of the four quarter-code sums of the tap, each turned back by its share
+of the carrier turn over the symbol. Quarter q (q = 0 received first) is turned
+by -s (2q - 3) / 64 turn, where s is the turn, in eighths of a turn, of the
+stage-one window sum that ended at the same tap one symbol earlier. This is the
+window sum of the candidate search, so the window of a low tap takes its other
+taps from the end of the symbol before, in stream order. With D = y(n)
+conj(y(n - 1)) a positive s belongs to a positive carrier offset. The quarters
+hold 31, 32, 32 and 32 chips of the length-127 code and 7, 8, 8 and 8 of the
+length-31 code, and the turns ignore the unequal sizes. The turns are
+symmetric about the centre of the symbol, so a stored value keeps its phase
+and the DFT across symbols sees the same carrier as before. The NCO takes no
+frequency before the search ends, so s measures the carrier that it turns
+back. P = 992 and 1016 store the plain half-code sums without delay. The CIR
+unit forms D from the plain sums, so the turns do not feed back into s.
+
+The turn of a window sum x + jy is found from a = abs(x) and b = abs(y), with
+53/128 standing for tan(pi/8):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition, taken in order
+     - s
+   * - 128 b <= 53 a
+     - 0
+   * - x >= 0 and 53 b <= 128 a
+     - 1, negative when y < 0
+   * - x >= 0
+     - 2, negative when y < 0
+   * - 128 a <= 53 b
+     - 2, negative when y < 0
+   * - otherwise
+     - 0
+
+Ties go to the smaller turn and a zero sum gives 0. A turn beyond 5/16 turn
+gives 0 because its branch is unknown at 80 ppm, where D sees 0.53 turn as
+-0.47, and a turn the wrong way cancels the symbol.
+
+Stored symbol n is turned only from n = 4 on, and only when the window sums at
+the tap in symbols n - 1 and n - 2 gave the same s. Otherwise the plain sum is
+stored. Symbol 0 is the partial symbol at the start of the search and is not
+a stored symbol, so stored symbols 1 to 3 always hold plain sums, and every entry that a turn
+reads was written twice by complete symbols of the same search. A search
+therefore never uses a turn of the search before, and the entries need no
+search tag or clear.
+
+Quarters 1 and 2 turn by opposite angles, and so do quarters 0 and 3. The
+turned value is computed as C1 (z1 + z2) + j S1 (z1 - z2) + C3 (z0 + z3) + j S3
+(z0 - z3), with both differences negated when s is negative, rounded half up
+after a right shift by 8, and then quantized as a plain value. The turned
+value is kept in 18 bits, which hold the largest one that a clipped tracker
+word can give (under 84,000), so it needs no clip. The products take 28 bits.
+The coefficients are 256 times the cosine and sine of s/64 and 3s/64 turn. Their
+magnitudes lie within 0.1% of 256, so a turned value keeps the gain of a plain
+one, and s = 0 gives the plain sum exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - abs(s)
+     - C1
+     - S1
+     - C3
+     - S3
+   * - 0
+     - 256
+     - 0
+     - 256
+     - 0
+   * - 1
+     - 255
+     - 25
+     - 245
+     - 74
+   * - 2
+     - 251
+     - 50
+     - 213
+     - 142
+
+The turns are kept in registers, in 127 entries of four taps, each tap with
+its last s (3 bits) and a flag that is set when s equals the value it
+replaced, 2,032 bits in all. The search grid keeps taps on multiples of 4, so
+the eight lanes of a cycle fall in two entries, and each lane counts its own
+stored symbol because a symbol edge can fall inside a cycle. The realigner
+does not slip during the search, so a tap keeps its entry from one symbol to
+the next. The window sums of a cycle reach the entries 11 cycles after the
+quarter sums of the same taps leave the matched filter (8 to ``cir_d_vld``
+and 3 in the acquisition unit), and are readable in the cycle after. A tap is
+read again P/8 cycles after its quarter sums, 15 or 16 cycles at P = 124, so
+the write must come no later than 14 cycles after the quarter sums. The bound
+checker asserts that every entry read from the fourth stored symbol on was
+written within the last P/8 cycles. The turned values reach the history three
+cycles after the quarter sums, where the plain sums reached it at once. All
+values of one format take the same path, so the history never receives an
+early and a late write together, and the three stages are cleared with the
+search. Besides the entries, the change holds four 127-way reads of an entry
+pair a cycle (two to turn, two for the flag), 64 constant multiplies and
+three pipeline stages of about 1,100, 450 and 290 bits, and synthesis of the
+whole unit meets 16.03 ns at the slow corner by the layout estimate
+(``make synth-acq``, 0.10 ns to spare).
 
 Peak tap and slip delay
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2458,49 +2565,13 @@ largest over many taps and bins: about 13 times the bin noise in the median,
 18 at 1 window in 100 and 22 at 1 in 1,000 (``make acq-bound``). The reset
 threshold of 22.5 (DTHR 360) lies just above that tail.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Measured by
-     - Detection within 16 symbols, 40 ppm either way
-     - False alarms in 10,000 windows of 64 symbols
-   * - ``make acq-bound`` (model, 4,000 trials)
-     - 99.18% (33 missed)
-     - 3
-   * - ``make acq-target`` (RTL, 4,000 trials)
-     - 99.05% (38 missed)
-     - 9
-
-Both figures are met at the reset values, but neither with margin, and a
-change of DTHR trades one against the other, so this is the bound of the
-method. The margin lies in the 1 dB of the carrier turn within a symbol. A
-stored value built from the quarter sums of its tap, each turned back by the
-stage-one angle of that tap, would recover it, but the angle of D arrives from
-the CIR unit seven cycles after the quarter sums, and that derotation is not
-built. A length-31 code has 31 nonzero chips, 6 dB less, and cannot reach 99%
-at -15 dB within 16 symbols, so the acquisition figure holds for the length-127
-codes of the default format. The figure is for a relative offset of up to
-40 ppm. At 80 ppm, one end at +40 ppm and the other at -40 ppm, the carrier
-turns 0.53 turn in a symbol and costs 4.5 dB, and such frames are detected at
-high SNR by the strong test.
-
-A derotation of the stored values was measured in the model and is not built.
-A stored value is then the sum of the four quarter-code sums of its tap, with
-quarter q (q = 0 received first) turned by -s (2q - 3) / 64 turn. Here s is
-the angle of the stage-one window sum ending at the tap one symbol earlier,
-with D = y(n) conj(y(n - 1)), rounded to eighths of a turn. The window of a
-low tap takes its other taps from the end of the accumulation before, in time
-order. The turn is applied only when s lies in -2 to 2 and the symbol before
-gave the same s, and otherwise the plain sum is stored. A turn beyond a
-quarter has an unknown branch at 80 ppm, where D sees 0.53 turn as -0.47, and
-a turn in the wrong direction cancels the symbol. The first two symbols of a
-search have no s and store the plain sum. The quarters of the length-127 code
-hold 31, 32, 32 and 32 chips, and the turns ignore the unequal sizes. Because
-the turns are symmetric about the centre of the symbol, a stored value keeps
-its phase, which the DFT needs. The NCO takes the coarse and fine frequency
-only from LOCK on, so during a search s measures the carrier that it turns
-back. Both methods ran on the same trials at P = 508 on channel 5 (``make
-acq-bound``, test_derotated_search_in_model):
+With plain stored values the model reached 99.18% (33 missed in 4,000 trials,
+3 false alarms in 10,000 windows) and the RTL 99.05% (38 missed, 9 false
+alarms), so both figures were met without margin, and a change of DTHR traded
+one against the other. The margin lies in the 1 dB of the carrier turn within
+a symbol, which the derotation of the stored values recovers (see Derotation
+of the stored values). Both methods ran in the model on the same trials at
+P = 508 on channel 5 (``make acq-bound``, test_derotated_search_in_model):
 
 .. list-table::
    :header-rows: 1
@@ -2512,7 +2583,7 @@ acq-bound``, test_derotated_search_in_model):
      - +80 ppm
      - -80 ppm
      - False alarms in 10,000 windows
-   * - as built
+   * - plain sums
      - 1,984 of 2,000
      - 1,983 of 2,000
      - 99.18%
@@ -2528,15 +2599,51 @@ acq-bound``, test_derotated_search_in_model):
      - 3
 
 Each cell counts detections within 16 symbols at -15 dB per pulse. On the
-same trials at 40 ppm the derotation declared earlier than the search as
-built in 1,760 of 4,000 and later in 225. The one-sided 95% upper bound on
-the miss rate (Clopper-Pearson) is 0.58% for its 15 misses and 1.10% for the
-33 of the search as built, so only the derotation shows 99% detection with
-that confidence. At 80 ppm, where neither method is held to the target, the
-two differ by no more than two frames in 200. At 20 dB per pulse the
-derotation declared none of 24 frames at +80 ppm and 24 at -80 ppm later than
-the search as built (test_derotation_at_80ppm_high_snr). The turn of a
-symbol depends on the carrier and on P:
+same trials at 40 ppm the derotation declared earlier than the plain sums in
+1,760 of 4,000 and later in 225. At 80 ppm, where neither method is held to
+the target, the two differ by no more than two frames in 200. At 20 dB per
+pulse the derotation declared none of 24 frames at +80 ppm and 24 at -80 ppm
+later than the plain sums (test_derotation_at_80ppm_high_snr). The model
+turns with exact angles, and the RTL with the sector rule and coefficients of
+the derotation section.
+
+The RTL is measured on 2,000 trials at each offset sign and 10,000 noise-only
+windows of 64 symbols per seed set. ``make acq-target`` passes when the lower
+end of the two-sided 95% Clopper-Pearson interval of detection is at least 99%
+and the upper end of that of the false-alarm rate is under 0.1%.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Detection within 16 symbols, 40 ppm either way
+     - Lower end of the 95% interval
+     - False alarms in 10,000 windows
+     - Upper end of the 95% interval
+   * - ``make acq-target NPL_ACQ_TARGET_SEEDS=1``
+     - 99.55% (18 missed of 4,000)
+     - 99.29%
+     - 3
+     - 0.088%
+   * - ``make acq-target NPL_ACQ_TARGET_SEEDS=2``
+     - 99.68% (13 missed of 4,000)
+     - 99.44%
+     - 3
+     - 0.088%
+
+Detection is judged over both offset signs together. Both seed sets meet the
+target at the reset values. The false-alarm rule allows at most 3 alarms in
+10,000 windows (4 give an upper end of 0.102%), and both sets raised exactly
+3, so a run with other seeds can fail it at the reset DTHR. The figures hold
+for the length-127 code at P = 508 on channel 5. On channel 9 the turn at
+40 ppm lies beyond 5/16 and is not applied, and P = 992 and 1016 keep the
+plain sums, so those formats carry the loss of the plain method and were not
+measured. The misses split 7 and 10
+(+40 and -40 ppm) in the first set and 7 and 4 in the second, and the
+largest normal statistic of a noise window lay at 18.2 and 18.5 times the bin
+noise at the 99th percentile, against the threshold of 22.5.
+
+The turn of a symbol depends on the carrier and on P:
 
 .. list-table::
    :header-rows: 1
@@ -2567,16 +2674,24 @@ symbol depends on the carrier and on P:
      - 0.325
      - 0.650
 
-A turn of 5/16 or more rounds to 3/8 and is not applied, so on channel 9 at
-P = 496 and 508 the derotation gives nothing at 40 ppm. At 80 ppm on channel 9
-the turn of 0.65 is seen as -0.35, 0.04 turn from the edge of the applied
-range, where a noisy s of -2 turns the symbol the wrong way. P = 992 and 1016
-keep the plain half-code sums and the loss of the search as built. Building
-the derotation needs a sector memory addressed by tap (3 bits a tap, 1,524
-bits at P = 508), first-symbol and slip flags kept per lane because a symbol
-boundary can fall inside a cycle, a search tag on the sector and history
-writes so that an abort does not leak old values into the next search, and
-the rotation of 32 quarter sums a cycle by coefficients of equal magnitude.
+A turn beyond 5/16 gives no turn, so on channel 9 at P = 496 and 508 the
+derotation gives nothing at 40 ppm. At 80 ppm on channel 9 the turn of 0.65
+is seen as -0.35, 0.04 turn from the edge of the applied range, where a noisy
+s of -2 turns the symbol the wrong way. P = 992 and 1016 keep the plain
+half-code sums and their loss. At 80 ppm, one end at +40 ppm and the other at
+-40 ppm, the carrier turns 0.53 turn in a symbol at P = 508 and costs 4.5 dB,
+and such frames are detected at high SNR by the strong test.
+
+A length-31 code has 31 nonzero chips, 6 dB less energy a symbol than the
+default code, and cannot reach 99% at -15 dB per pulse within 16 symbols. At
+P = 496 the RTL detected 113 of 4,000 preambles within 16 symbols (2.82%, 62 at
++40 ppm and 51 at -40 ppm) and raised 1 false alarm in 10,000 windows of 64
+symbols, whose 95% interval ends at 0.056% (``make acq-target-k31``). The
+model gave 11 of 200 with derotated values and 7 of 200 with plain ones, with
+no false alarm in 200 windows (``make test-acq_bound``,
+test_length31_in_model). The detection figure therefore holds for the
+length-127 codes of the default format only, and the length-31 codes meet the
+false-alarm limit.
 
 Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
 SNR, so one z_k has a phase error of about 0.2 rad rms. A fit over N

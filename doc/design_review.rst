@@ -1712,3 +1712,58 @@ derotation is measured in the model only and is not built.
      - minor
      - The oscillator changes only from LOCK on, after the search.
      - none
+   * - 900
+     - The false-alarm rule of ``make acq-target`` (upper end of the two-sided
+       95% interval under 0.1% on 10,000 windows) allows at most 3 alarms,
+       and DTHR 360 lies near the 1-in-1,000 point, so the rule passes only on
+       a run with few alarms. The derotation does not change the noise-only
+       statistic.
+     - serious
+     - None in this change. Both seed sets raised 3 alarms and pass, and the
+       design manual states that a run with other seeds can fail the rule at
+       the reset DTHR. A higher DTHR or more windows was not tried.
+     - ``make acq-target`` with ``NPL_ACQ_TARGET_SEEDS=1`` and ``2``
+   * - 901
+     - The derotated model figure (99.63%) comes from exact angles, not the
+       sector rule and coefficients that are built, and the RTL figure was
+       missing, while the plain RTL (38 misses) fails the new detection rule.
+     - serious
+     - The RTL was measured on two seed sets (99.55% and 99.68%, lower ends
+       99.29% and 99.44%), judged over both signs together. The integer
+       references of the unit and target benches follow the RTL rule bit for
+       bit. The model keeps exact angles, which the manual states.
+     - ``make acq-target``, ``acq`` derotated_values tests, reference
+       decisions of ``acq_target``
+   * - 902
+     - The target is claimed for one format, but channel 9 at P = 508 (turn
+       beyond 5/16), P = 992 and 1016 (plain sums) and the length-31 code keep
+       the loss of the plain method.
+     - serious
+     - The budget names the format of the figures and the formats that keep
+       the plain loss. The length-31 code was measured (2.82% detection, 1
+       false alarm in 10,000 windows). Channel 9 and P = 992 and 1016 were not
+       measured, and a third turn step for channel 9 was not built.
+     - ``make acq-target-k31``
+   * - 903
+     - A turned rail can reach about 84,000, over the 17-bit range of a plain
+       value, so a 17-bit path would wrap.
+     - minor
+     - The turned value is kept in 18 bits and the products in 28, stated in
+       the design manual.
+     - ``acq`` derotated_values tests
+   * - 904
+     - The cost counts only the 2,032 bits of entries, not the entry reads,
+       the multiplies and the pipeline stages.
+     - minor
+     - The reads, multiplies and stage widths are listed, and synthesis of
+       the unit meets the clock by the layout estimate.
+     - ``make synth-acq``
+   * - 905
+     - The text named the first three symbols where four are plain counting
+       the partial one, mixed "beyond 5/16" and "5/16 or more", and said the
+       NCO takes no frequency before LOCK.
+     - minor
+     - Worded as the RTL does it: stored symbols 1 to 3 are plain, a turn
+       beyond 5/16 gives none, and the NCO takes no frequency before the
+       search ends.
+     - none

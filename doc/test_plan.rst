@@ -196,8 +196,11 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - acquisition target
      - measurement bench
      - detection and false alarm over random sampling phase, both offset
-       signs, noise lead-in up to 64 symbols (reviews 3, 4, 14)
-     - P = 508 and P = 1016
+       signs, noise lead-in up to 64 symbols (reviews 3, 4, 14), judged by the
+       two-sided 95% Clopper-Pearson bounds with ``make acq-target`` on the
+       seed sets ``NPL_ACQ_TARGET_SEEDS=1`` and ``2``, and the length-31 code
+       with ``make acq-target-k31``
+     - P = 508, and P = 496 for the length-31 code
    * - fine estimator
      - trk
      - wrap rate at -15 dB (review 13)
@@ -263,18 +266,38 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        first taps of a window split over two rows
      - four-tap window, P = 508, readback delays of 3 to 40 cycles
    * - acquisition bound
-     - ``acq_bound.test_acquisition_target_in_model``
-     - detection and false alarms of the search in the model at the reset
-       settings of the register header (200 trials and 400 windows, 4,000 and
-       10,000 with ``make acq-bound``)
+     - ``acq_bound.test_acquisition_target_in_model``,
+       ``acq_bound.test_length31_in_model``
+     - detection and false alarms of the derotated search in the model at the
+       reset settings of the register header (200 trials and 400 windows,
+       4,000 and 10,000 with ``make acq-bound``), and of the length-31 code at
+       P = 496 with plain and derotated values, held to the false-alarm limit
+       only (half those counts in ``make test``)
      - both offset signs
-   * - derotated stored values (model only)
+   * - derotated stored values (model)
      - ``acq_bound.test_derotated_search_in_model``,
        ``acq_bound.test_derotation_at_80ppm_high_snr``
-     - the search as built and the derotation on the same trials, detection
-       at each offset sign and false alarms, and no later declaration with
-       the derotation at 80 ppm and 20 dB
+     - plain and derotated stored values on the same trials, detection at
+       each offset sign and false alarms, and no later declaration with the
+       derotation at 80 ppm and 20 dB
      - +40, -40, +80 and -80 ppm
+   * - derotated stored values (RTL)
+     - ``acq.derotated_values_k127_l4``, ``acq.derotated_values_negative_turn``,
+       ``acq.derotated_values_k31_l4``, ``acq_target``
+     - every evaluation of a weak preamble past the fourth stored symbol
+       against the integer reference, which turns the quarter sums read from
+       the matched filter by the turns of the stage-one window sums, with at
+       least 100 or 200 stored values turned; the target bench decisions
+       against the reference from the samples
+     - turns of +2 and -1 eighths at P = 508, +1 at P = 124 (where a candidate
+       closed during a DFT is dropped, so each evaluation is matched in
+       order), and the real CIR latency in ``acq_target``
+   * - turn written before it is read
+     - ``npl_acq_derot_chk`` (every test of ``acq``, ``acq_small``,
+       ``acq_target`` and the top level)
+     - every entry read from the fourth stored symbol on was written within
+       the last P/8 cycles, and the two entries of a cycle differ
+     - P = 124 with the CIR stand-in, P = 496 and 508 with the CIR unit
    * - no detection on data symbols
      - ``acq_bound.test_no_detection_on_data``, ``top.abort_during_sts``
      - the STS, gap and data symbols of a frame at 20 dB stay under half of
@@ -1097,8 +1120,8 @@ reason:
        that they choose run in ``ram_sp_tiles`` and ``ram_sp_cols``.
 
 The statistical targets run at reduced counts in ``make test`` and at their full
-counts in ``make acq-target``, ``make acq-bound`` and ``make ppm-target``,
-outside CI. CI runs ``make mutants`` as a step of its own after the tests,
+counts in ``make acq-target``, ``make acq-target-k31``, ``make acq-bound`` and
+``make ppm-target``, outside CI. CI runs ``make mutants`` as a step of its own after the tests,
 with every row.
 
 Suite time
