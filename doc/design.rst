@@ -2687,9 +2687,9 @@ default code, and cannot reach 99% at -15 dB per pulse within 16 symbols. At
 P = 496 the RTL detected 113 of 4,000 preambles within 16 symbols (2.82%, 62 at
 +40 ppm and 51 at -40 ppm) and raised 1 false alarm in 10,000 windows of 64
 symbols, whose 95% interval ends at 0.056% (``make acq-target-k31``). The
-model gave 11 of 200 with derotated values and 7 of 200 with plain ones, with
+model gave 2 of 100 with derotated values and 1 of 100 with plain ones, with
 no false alarm in 200 windows (``make test-acq_bound``,
-test_length31_in_model). The detection figure therefore holds for the
+test_length31_in_model, the reduced count). The detection figure therefore holds for the
 length-127 codes of the default format only, and the length-31 codes meet the
 false-alarm limit.
 

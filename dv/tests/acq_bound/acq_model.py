@@ -93,37 +93,39 @@ def derotated_values(i, q, code, spacing, first, passes, sum_i, sum_q):
     return np.round(values.real).astype(np.int64), np.round(values.imag).astype(np.int64)
 
 
-def search_passes(i, q, first, settings, code=None):
+def search_passes(i, q, first, settings, code=None, log2l=LOG2L):
     """Candidate tap and the statistics of the normal and the strong test (best energy over the
     expected noise energy of a bin, each with its own least floor) of every pass. Pass k covers
     the windows that start in [first + kP, first + (k + 1)P) and is tested with k + 1 stored
     symbols."""
     code = frame.default_code(K) if code is None else code
-    spacing = 1 << LOG2L
+    spacing = 1 << log2l
+    period = len(code) << log2l
+    shift = max(settings.qshift - (2 if len(code) == 31 else 0), 0)
     seg_i, seg_q = correlate(np.asarray(i, dtype=np.int64) << TRK_SHIFT,
                              np.asarray(q, dtype=np.int64) << TRK_SHIFT, code, spacing)
-    passes = (len(seg_i) - first) // P
-    seg_i = seg_i[first: first + passes * P].reshape(passes, P)
-    seg_q = seg_q[first: first + passes * P].reshape(passes, P)
+    passes = (len(seg_i) - first) // period
+    seg_i = seg_i[first: first + passes * period].reshape(passes, period)
+    seg_q = seg_q[first: first + passes * period].reshape(passes, period)
 
     # stage one
     sum_i, sum_q, mag = stage_one(seg_i, seg_q, settings)
     best = np.argmax(mag, axis=1)
-    cand = (best + 1 - settings.win) % P
+    cand = (best + 1 - settings.win) % period
 
     # stage two
     if settings.derotate:
         seg_i, seg_q = derotated_values(np.asarray(i, dtype=np.int64) << TRK_SHIFT,
                                         np.asarray(q, dtype=np.int64) << TRK_SHIFT, code, spacing, first, passes,
                                         sum_i, sum_q)
-    val = quantize(seg_i, settings.qshift) + 1j * quantize(seg_q, settings.qshift)
-    floor = (quantize(seg_i, settings.qshift) ** 2 + quantize(seg_q, settings.qshift) ** 2).sum(axis=1)
+    val = quantize(seg_i, shift) + 1j * quantize(seg_q, shift)
+    floor = (quantize(seg_i, shift) ** 2 + quantize(seg_q, shift) ** 2).sum(axis=1)
     depth = settings.depth
-    pad = np.zeros((depth - 1, P), dtype=complex)
+    pad = np.zeros((depth - 1, period), dtype=complex)
     padded = np.concatenate([pad, val])
     floor_sum = np.concatenate([np.zeros(depth - 1), floor.astype(float)])
     rows = np.arange(passes)[:, None] + np.arange(depth)[None, :]
-    taps = (cand[:, None] + np.arange(settings.win)[None, :]) % P
+    taps = (cand[:, None] + np.arange(settings.win)[None, :]) % period
     lead = padded[rows, taps[:, :1]]
     rest = np.zeros_like(lead)
     for w in range(1, settings.win):
@@ -143,10 +145,10 @@ def search_passes(i, q, first, settings, code=None):
     for w in range(settings.win):
         own += (np.abs(padded[rows, taps[:, w:w + 1]]) ** 2).sum(axis=1)
     nf = floor_sum[rows].sum(axis=1) - own
-    least = 2 * np.minimum(np.arange(passes) + 1, depth) * P
-    scale = (P - settings.win) / (settings.win * TWIDDLE_GAIN)
+    least = 2 * np.minimum(np.arange(passes) + 1, depth) * period
+    scale = (period - settings.win) / (settings.win * TWIDDLE_GAIN)
     stat = best_energy * scale / np.maximum(nf, least)
-    strong = best_energy * scale / np.maximum(nf, P // 2)
+    strong = best_energy * scale / np.maximum(nf, period // 2)
     return Passes(cand, stat, strong, np.arange(passes) + 1)
 
 
@@ -172,25 +174,27 @@ def received(chips, fraction, tx_ppm, gen, snr_db=SNR_DB, amplitude=AMPLITUDE):
     return i, q
 
 
-def detection_trials(seed, tx_ppm, methods, lead_max=LEAD_MAX, snr_db=SNR_DB, amplitude=AMPLITUDE):
+def detection_trials(seed, tx_ppm, methods, lead_max=LEAD_MAX, snr_db=SNR_DB, amplitude=AMPLITUDE, k=K, log2l=LOG2L):
     """For each settings of methods, on the same samples: the statistic of every pass up to the one
     that holds the start of the 16th full correlation, and whether each pass's candidate lies at the
     code boundary."""
+    period = k << log2l
+    prefix = 2 * period
     gen = np.random.default_rng(seed)
-    lead = int(gen.integers(0, lead_max + 1)) * P + int(gen.integers(0, P))
+    lead = int(gen.integers(0, lead_max + 1)) * period + int(gen.integers(0, period))
     fraction = float(gen.uniform(0, 1))
-    symbol = np.zeros(P, dtype=int)
-    symbol[:: 1 << LOG2L] = frame.default_code(K)
-    chips = np.concatenate([np.zeros(PREFIX + lead, dtype=int), np.tile(symbol, PREAMBLE_SYMBOLS),
-                            np.zeros(TAIL_SYMBOLS * P, dtype=int)])
+    symbol = np.zeros(period, dtype=int)
+    symbol[:: 1 << log2l] = frame.default_code(k)
+    chips = np.concatenate([np.zeros(prefix + lead, dtype=int), np.tile(symbol, PREAMBLE_SYMBOLS),
+                            np.zeros(TAIL_SYMBOLS * period, dtype=int)])
     i, q = received(chips, fraction, tx_ppm, gen, snr_db=snr_db, amplitude=amplitude)
     stretch = 1.0 / (1.0 + tx_ppm * 1e-6)
-    last = (PREFIX + lead + (PREAMBLE_SYMBOLS - 1) * P) * stretch + fraction
-    limit = int(last - P) // P
+    last = (prefix + lead + (PREAMBLE_SYMBOLS - 1) * period) * stretch + fraction
+    limit = int(last - period) // period
     results = []
     for settings in methods:
-        passes = search_passes(i, q, P, settings)
-        error = (passes.tap - last % P + P / 2) % P - P / 2
+        passes = search_passes(i, q, period, settings, frame.default_code(k), log2l)
+        error = (passes.tap - last % period + period / 2) % period - period / 2
         ok = np.abs(error) <= TAP_TOLERANCE
         n = min(limit + 1, len(passes.stat))
         results.append((Passes(passes.tap[:n], passes.stat[:n], passes.strong[:n], passes.done[:n]), ok[:n]))
@@ -201,12 +205,13 @@ def detection_trial(seed, tx_ppm, settings, lead_max=LEAD_MAX, snr_db=SNR_DB, am
     return detection_trials(seed, tx_ppm, [settings], lead_max=lead_max, snr_db=snr_db, amplitude=amplitude)[0]
 
 
-def noise_windows(seed, methods):
+def noise_windows(seed, methods, k=K, log2l=LOG2L):
+    period = k << log2l
     gen = np.random.default_rng(seed)
-    i, q = received(np.zeros(P + WINDOW_SYMBOLS * P + (K - 1) * 4, dtype=int), 0.0, 0.0, gen)
+    i, q = received(np.zeros(period + WINDOW_SYMBOLS * period + (k - 1) * (1 << log2l), dtype=int), 0.0, 0.0, gen)
     results = []
     for settings in methods:
-        passes = search_passes(i, q, P, settings)
+        passes = search_passes(i, q, period, settings, frame.default_code(k), log2l)
         results.append(Passes(passes.tap[:WINDOW_SYMBOLS], passes.stat[:WINDOW_SYMBOLS],
                               passes.strong[:WINDOW_SYMBOLS], passes.done[:WINDOW_SYMBOLS]))
     return results

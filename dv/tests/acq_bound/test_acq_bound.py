@@ -93,9 +93,9 @@ def measure(settings, dthr, name):
 
 
 def test_acquisition_target_in_model():
-    """The search as built, with the reset settings."""
+    """The search with derotated stored values, as built, with the reset settings."""
     settings, dthr = reset_settings()
-    measure(settings, dthr, "acquisition bound")
+    measure(dataclasses.replace(settings, derotate=True), dthr, "acquisition bound")
 
 
 def paired_detection_job(args):
@@ -115,10 +115,10 @@ def paired_noise_job(args):
 
 
 def test_derotated_search_in_model():
-    """The search as built and the derotation method, which is not built, on the same trials: every
-    stored value built from its quarter sums, each turned back by the carrier turn of the
-    differential sum one symbol earlier. Detection is counted at +40 and -40 ppm apart, at -15 dB
-    per pulse, and at +80 and -80 ppm as well, where neither method is held to the target."""
+    """Plain stored values and derotated ones on the same trials: every derotated value built from
+    its quarter sums, each turned back by the carrier turn of the differential sum one symbol
+    earlier. Detection is counted at +40 and -40 ppm apart, at -15 dB per pulse, and at +80 and
+    -80 ppm as well, where neither method is held to the target."""
     settings, dthr = reset_settings()
     methods = [settings, dataclasses.replace(settings, derotate=True)]
     seeds = np.random.SeedSequence(SEED).generate_state(TRIALS + WINDOWS)
@@ -134,7 +134,7 @@ def test_derotated_search_in_model():
 
     lines = []
     misses = {}
-    for index, name in enumerate(("as built", "derotated")):
+    for index, name in enumerate(("plain", "derotated")):
         counts = []
         for ppm in (40.0, -40.0, 80.0, -80.0):
             chosen = [h[index] for job, h in zip(jobs, hits) if job[1] == ppm]
@@ -150,7 +150,7 @@ def test_derotated_search_in_model():
     late = lambda h: 99 if h is None else h
     earlier = sum(1 for a, b in target if late(b) < late(a))
     later = sum(1 for a, b in target if late(b) > late(a))
-    lines.append(f"derotated against as built at 40 ppm: earlier in {earlier}, later in {later} of {len(target)}")
+    lines.append(f"derotated against plain at 40 ppm: earlier in {earlier}, later in {later} of {len(target)}")
     warnings.warn("derotated bound: " + "; ".join(lines))
 
     derotated_misses = misses[("derotated", 40.0)] + misses[("derotated", -40.0)]
@@ -159,7 +159,7 @@ def test_derotated_search_in_model():
 
 def test_derotation_at_80ppm_high_snr():
     """At 20 dB per pulse with the amplitude of the top-level tests, 16-symbol preambles at +80 and
-    -80 ppm are declared by the derotation method no later than by the search as built."""
+    -80 ppm are declared with derotated stored values no later than with plain ones."""
     settings, dthr = reset_settings()
     methods = [settings, dataclasses.replace(settings, derotate=True)]
     jobs = [(3000 + n, ppm, methods, dthr, 20.0, 6.0, 0) for ppm in (80.0, -80.0) for n in range(24)]
@@ -167,8 +167,45 @@ def test_derotation_at_80ppm_high_snr():
         hits = list(pool.map(paired_detection_job, jobs))
     late = [(job[1], job[0], a, b) for job, (a, b) in zip(jobs, hits)
             if b is None or (a is not None and b > a)]
-    assert all(a is not None for a, _ in hits), "the search as built missed a frame"
+    assert all(a is not None for a, _ in hits), "the search with plain stored values missed a frame"
     assert not late, f"derotation declared later: {late}"
+
+
+def length31_detection_job(args):
+    seed, ppm, methods, dthr = args
+    results = acq_model.detection_trials(seed, ppm, methods, k=31, log2l=4)
+    return [(lambda hit: hit is not None and bool(ok[hit]))(decision(passes, settings, dthr))
+            for settings, (passes, ok) in zip(methods, results)]
+
+
+def length31_noise_job(args):
+    seed, methods, dthr = args
+    return [decision(passes, settings, dthr) is not None
+            for settings, passes in zip(methods, acq_model.noise_windows(seed, methods, k=31, log2l=4))]
+
+
+def test_length31_in_model():
+    """The length-31 code at P = 496 with the reset settings, plain and derotated, on the same
+    trials. Its detection within 16 symbols is stated, not held to 99 %, and the false-alarm limit
+    holds."""
+    settings, dthr = reset_settings()
+    methods = [settings, dataclasses.replace(settings, derotate=True)]
+    trials = TRIALS if FULL else TRIALS // 2
+    windows = WINDOWS if FULL else WINDOWS // 2
+    seeds = np.random.SeedSequence([SEED, 31]).generate_state(trials + windows)
+    with ProcessPoolExecutor(JOBS) as pool:
+        hits = list(pool.map(length31_detection_job, [(int(seeds[n]), 40.0 if n % 2 == 0 else -40.0, methods, dthr)
+                                                      for n in range(trials)], chunksize=8))
+        alarms = list(pool.map(length31_noise_job, [(int(seeds[trials + n]), methods, dthr)
+                                                    for n in range(windows)], chunksize=8))
+    lines = []
+    for index, name in enumerate(("plain", "derotated")):
+        detected = sum(1 for h in hits if h[index])
+        false_alarms = sum(1 for a in alarms if a[index])
+        lines.append(f"{name}: detected {detected} of {trials}, false alarms {false_alarms} in {windows} windows")
+    warnings.warn("length-31 bound: " + "; ".join(lines))
+    limit = FA_BOUND if FULL else FA_BOUND // 2
+    assert sum(1 for a in alarms if a[1]) <= limit, "; ".join(lines)
 
 
 @pytest.mark.parametrize("payload", [b"aborted", b"nopal frame"])
