@@ -254,8 +254,10 @@ Streams between units
    * - fp
      - sfd, sts, pay, rrc
      - ``fp_done``, ``fp_bank``, ``fp_tap``, ``fp_frac`` and the powers,
+       ``fp_sts_time``, ``fp_present``, ``fp_sts_pow``, ``fp_sts_peak``,
        ``fp_rake_*``
-     - first-path result for each bank, rake fingers and weights
+     - first-path result of each run, the STS check inputs of the STS run,
+       rake fingers and weights
    * - sts
      - acq
      - ``sts_coef_vld``, ``sts_coef``, with ``acq_coef_take``
@@ -903,19 +905,24 @@ are reserved, because their rounding offset does not fit the error's width.
 First path
 ~~~~~~~~~~
 
-The first-path unit runs on the preamble bank at SFD detection and on the STS
-bank after the last STS symbol. For the taps h[t] of a bank, with power
-p[t] = I^2 + Q^2 and h[t] = 0 past the last tap, the preamble run applies this
-rule:
+The first-path unit runs twice on a frame. The preamble run starts at SFD
+detection and reads the preamble bank alone. The STS run starts after the last
+STS symbol, reads both banks and gives the first path that the timestamp
+uses, together with the inputs of the STS check.
+
+Preamble run
+^^^^^^^^^^^^
+
+For the taps h[t] of the preamble bank, with power p[t] = I^2 + Q^2 and
+h[t] = 0 past the last tap, the preamble run applies this rule:
 
 1. The peak tap is the tap of largest power, the lowest index on a tie.
-2. The noise floor is the mean power over a window of taps set by two fp
-   registers (start tap and log2 of the length).
-3. The threshold is T = max(NF x noise, PF x peak power). The preamble bank
-   uses the fp registers NF and PF, the STS bank NF_STS and PF_STS.
+2. The noise floor N is the mean power over a window of taps set by two fp
+   registers (NOISE_START and NOISE_LOG2).
+3. The threshold is T = max(NF x N, PF x peak power).
 4. The edge tap e is the smallest tap t in [peak - W, peak], clipped at tap 0,
-   for which p[t] > T or \|h[t] + h[t+1]\|^2 > 2T (W is an fp register). When
-   no tap qualifies, e is the peak tap.
+   for which p[t] > T or \|h[t] + h[t+1]\|^2 > 2T (W is the fp register WIN).
+   When no tap qualifies, e is the peak tap.
 5. The first-path tap f is the tap of largest power among e, e + 1 and e + 2,
    taken inside the bank, the lowest index on a tie.
 6. The fraction phi, in units of 1/128 chip and in [-64, 63], maximizes
@@ -929,42 +936,110 @@ each tap alone holds less than half of its power. An edge on the sidelobe
 to the tap nearest the pulse, which keeps the path within the half chip that
 phi covers. Dividing by S(phi) turns E into a least-squares fit of one pulse,
 which has no pull toward the tap on a clean pulse. The first-path time within
-a bank is 128 f + phi ticks, and the first-path power is p[f].
+a bank is 128 f + phi ticks.
 
-The preamble run keeps its first-path tap f. The STS run of the same frame
-first asks whether the STS bank holds a path at f, that is whether p[f] or
-\|h[f] + h[f+1]\|^2 / 2 exceeds PRESENT x noise (PRESENT is an fp register).
-If it does, the run takes the strongest of the taps f - 1, f and f + 1 (the
-lower tap on a tie) as its first-path tap, skipping steps 4 and 5, and reports
-the STS bank there (power, fraction by step 6, peak and noise floor), so the
-STS check compares the two banks on the path that the timestamp uses. The
-neighbours are taken because the realigner's drift moves the sampling phase
-of the STS by up to one chip against the mean phase of the committed preamble
-symbols. At 80 ppm relative offset a path 0.35 chip before tap f in the
-preamble bank lay 0.8 chip before it in the STS bank, so p[f] held a tenth of
-the STS peak and the ratio test failed a genuine frame
-(``make test-top_review``, ``rx_timestamp_slips_slow_tx``).
-If it does not, or when no tap is kept, the run applies the whole rule to the
-STS bank. The tap is kept until the STS run ends, and an abort or a soft reset
-drops it.
+The preamble run reports its result with ``fp_bank`` low and gives the rake
+fingers. It keeps its first-path time, its peak tap, its peak power and N for
+the STS run of the same frame. An abort or a soft reset drops them.
 
-The hardware streams the bank at 8 taps a cycle, and its leading-edge pass
-must give the same e and f as the rule above. It holds r(m - phi/128) /
-sqrt(S(phi)) as 14-bit entries, the largest at 8191, so E needs no division.
-Each energy is the sum of the squares of the I and Q correlations, each
-shifted right by 14 bits. The fraction is found by a hierarchical search
-from phi = 0 in steps of 32, 16, 8, 4, 2, 1 and 1, which keeps the best of the
+STS run
+^^^^^^^
+
+The STS bank is read on the same tap grid as the preamble bank. Its pulses
+come one a cycle, so energy that arrives at one chip phase lands on one lag in
+eight, and tap t of the STS bank is measured against a floor of its own
+residue t mod 8. The STS run takes these steps:
+
+1. A full pass over the STS bank finds its peak tap and forms eight floors
+   N_r, each the mean power of the taps of the noise window with t mod 8 = r.
+   The window is the one of the preamble run and must hold at least 64 taps
+   (NOISE_LOG2 of 6 or more). Because a row holds taps 8k to 8k + 7, residue
+   r is lane r of the readout and the eight sums are formed in the one pass.
+2. Tap t of the STS bank is normalized by M(t) = max(N_(r-1), N_r, N_(r+1))
+   with r = t mod 8, taken modulo 8. The neighbours are included because the
+   realigner's slips move an STS pulse by one lag. The normalized powers are
+   q_p[t] = p_pre[t] / N and q_s[t] = p_sts[t] / M(t), and a pair is
+   normalized by the floor of its first tap.
+3. The whole-chip shift d between the banks is the difference of the two peak
+   times, the STS peak time minus the preamble peak time, each 128 times the
+   peak tap plus the fraction of step 6 of the preamble run fitted at that
+   peak, divided by 128 and rounded to the nearest integer (halves away from
+   zero). It is clipped to [-1, 1], and a difference of more than 1.5 chips
+   gives d = 0. Tap t of the preamble bank is paired with tap t + d of the STS
+   bank.
+4. The search is joint when the STS bank's peak-to-noise is high enough,
+   q_s[peak] x 10^(FALLBACK / 10) >= q_p[peak], with FALLBACK an fp register
+   in dB. Otherwise it falls back to the preamble bank alone.
+5. The joint statistic is J[t] = q_p[t] + q_s[t + d], and its pair statistic
+   the sum of the two normalized pair powers. The joint edge e is the smallest
+   tap in [P - W, P], with P the preamble peak tap, for which J[t] > TJ or the
+   pair statistic exceeds 2 TJ, with TJ = max(NF_JOINT, PF x (q_p[P] +
+   q_s[P + d])). The reported first-path tap f is the tap of largest J among e,
+   e + 1 and e + 2. When the search falls back, f is the preamble run's own
+   first-path tap.
+6. The fraction of f is fitted on the preamble bank (step 6 of the preamble
+   run), because the banks differ in carrier phase and the preamble bank is
+   the stronger. The reported first-path time is 128 f + phi.
+7. The STS bank's own first path is found by the preamble rule on q_s, in the
+   window before the STS peak, with the threshold max(NF_STS, PF_STS x
+   q_s[peak]), and its time is 128 (f_s - d) + phi_s in preamble taps.
+
+The STS run reports with ``fp_bank`` high. ``fp_tap`` and ``fp_frac`` carry the
+reported first path, in taps of the preamble bank, and the record fields of
+the STS run (NLOS and multipath flags, powers) are those of the preamble bank
+at f. The receive timestamp takes this first path.
+
+The consistency check gets from the run: the STS bank's own first-path time;
+the presence flag, set when the largest q_s among f + d - 1, f + d and
+f + d + 1 is at least the fp register PRESENT; the power of the STS bank at
+that tap and its peak power; and the preamble bank's power at f and its peak
+power (see STS check).
+
+Hardware
+^^^^^^^^
+
+The hardware streams a bank at 8 taps a cycle, and its passes must give the
+same taps as the rules above. Each energy of the fraction fit is the sum of
+the squares of the I and Q correlations with the 14-bit reference rows, each
+shifted right by 14 bits. The fraction is found by a hierarchical search from
+phi = 0 in steps of 32, 16, 8, 4, 2, 1 and 1, which keeps the best of the
 phase and the phases one step either side, clipped to [-64, 63], and takes the
 lower phase on a tie. The testbench checks this search bit for bit. On noisy
 channels it lands on the exhaustive maximum of the integer energy for about
-99 % of runs and within 3 units for the rest. An STS run at a kept tap reads
-the rows from three taps before it to five rows after it, and one that finds no
-path there makes a second pass with the rule.
+99 % of runs and within 3 units for the rest.
+
+Normalized powers are formed without a divider on the tap stream. After step 1
+the nine reciprocals 2^32 / N and 2^32 / N_r are taken one after another by
+the shared iterative divider of the unit, and every normalized power is the
+product of a tap or pair power with its reciprocal, kept as a 24-bit value with
+8 fractional bits. The threshold factors NF_JOINT, NF_STS and PRESENT have 4
+fractional bits on the same scale.
+
+The STS run reads in this order, each read one CIR row of one bank:
+
+1. every row of the STS bank, for the peak and the eight floors;
+2. the two rows around each peak, preamble then STS, for the peak fractions;
+3. after the reciprocals, the rows of both banks from the row before
+   min(P, P_s) - W to five rows after max(P, P_s), with P_s the STS peak tap,
+   alternately a preamble row and the STS row that holds taps t + d, so that
+   every J[t], the STS bank's own edge and the presence taps are formed in one
+   pass.
+
+The CIR readout takes the bank with each request, so reads of the two banks may
+alternate cycle by cycle. While a run reads a bank, that bank is busy to the
+host readback. The run keeps the last eight rows of both banks in the window
+buffer for the fraction fits, the anchor step and the presence taps.
+
+At CIR_TAPS = 1016 and W = 32 the preamble run takes 183 cycles and the STS
+run about 520 cycles: 134 for the first pass, 60 for the peak fractions, 200
+for the reciprocals, about 90 for the joint pass and 30 for the last fraction.
+The STS run must end before the RX record is written, which follows the end of
+the payload by more than a thousand cycles.
 
 ``rrc_abort`` stops a run as the soft reset does. The unit is idle in the next
-cycle, issues no further CIR read, drops the reads still in flight and gives
-no result, and ``fp_rake_vld`` falls. An abort in the cycle of ``sfd_fp_start``
-wins, and a run can start in the cycle after the abort.
+cycle, issues no further CIR read, drops the reads still in flight, stops the
+divider and gives no result, and ``fp_rake_vld`` falls. An abort in the cycle
+of ``sfd_fp_start`` wins, and a run can start in the cycle after the abort.
 
 Reach of the statistic
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1059,13 +1134,9 @@ holds 87 % in the pair. A noise floor over 512 taps in place of 128 changed
 neither figure by more than 0.3 points. With one bank at 20 dB, no threshold
 that keeps the clear-channel target finds the weak path on 90 % of frames.
 Adding the STS bank reaches the target when it has the preamble bank's
-peak-to-noise ratio, but preamble-only energy, which anyone can send because
-the code is public, then crosses the joint threshold with the help of the STS
-noise. A joint factor that holds that attack near 1 % of frames (12 or more)
-leaves the weak path at 53 % or less, so the joint search is not built, and
-the 30 cm target for such paths is missed (see the known issues). Note that
-the same attack moves the preamble first path alone without STS_FAIL on about
-5 % of frames.
+peak-to-noise ratio, but with the ratio test alone, preamble-only energy then
+crosses the joint threshold with the help of the STS noise. The presence test
+of the STS check closes that path (see the joint rows below).
 
 PF_STS is set above PF because a single 127-pulse STS symbol can have
 autocorrelation sidelobes 11 dB under its peak. NF_STS and PF_STS apply only
@@ -1074,67 +1145,28 @@ when the STS run searches its own bank.
 STS check
 ~~~~~~~~~
 
-A frame fails the STS check (STS_FAIL) when the STS first-path time minus the
-preamble first-path time exceeds DELTA_MAX ticks, or when
-fp_pow_sts / peak_pow_sts < (fp_pow_pre / peak_pow_pre) x 2^-R. The ratio test
-is computed by cross-multiplication. DELTA_MAX and R are STS-unit registers.
-The SFD unit starts the STS run only after the preamble run of the frame, and
-an STS result without a preamble result gives no check (the STS unit marks it
-as STS alone).
+A frame passes the STS check only when three tests pass at the reported first
+path f, and fails it (STS_FAIL) otherwise:
 
-When the STS bank holds a path at the preamble first-path tap, the STS run
-reports that tap, the two first-path times differ only by their fractions,
-and the ratio test decides whether the STS path has at least 2^-R of the
-preamble path's share of its peak. A copy that arrives early with a wrong STS
-puts its path into the preamble bank only. The STS bank holds noise and the
-cross-correlation of the two sequences there, so the presence test sends the
-STS run to its own search, which finds the genuine path after the copy, and
-the time test fails the frame. A genuine path passes in both banks, also when
-it is 10 dB under the strongest, unless noise in the STS bank hides it. The
-rates below were measured on the RTL of the first-path unit and the check
-(``make test-fp_target``, ``sts_check_rates``, 100 frames a row, both banks at
-20 dB, one STS symbol of 127 pulses, DELTA_MAX 256, R = 2).
+1. Presence. The STS run's presence flag is set: the STS bank's own power over
+   its residue floor, q_s, is at least PRESENT at f + d or at one of its two
+   neighbours. On noise this passes about 3 e^-PRESENT of frames whatever the
+   preamble bank holds, so preamble-only energy, which anyone can send because
+   the code is public, fails it when it moves f ahead of the genuine path.
+2. Ratio. With u the tap of the presence test, the STS bank's share of its
+   peak must not lie more than 2^R under the preamble bank's share at f:
+   fail when p_sts[u] / peak_sts < (p_pre[f] / peak_pre) x 2^-R. The test is
+   computed by cross-multiplication. It fails a strong copy with a wrong STS
+   whose cross-correlation clears the presence test.
+3. Time. The STS bank's own first-path time minus the preamble run's
+   first-path time, both in preamble taps, must not exceed DELTA_MAX ticks.
+   A copy that arrives early with a wrong STS moves the preamble first path
+   onto itself, while the STS bank's own first path stays on the genuine path.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Frame
-     - STS_FAIL
-     - Preamble first path on the copy
-     - Moved early without STS_FAIL
-   * - genuine, one path
-     - 3 %
-     - not applicable
-     - not applicable
-   * - genuine, first path 10 dB under the strongest
-     - 13 %
-     - not applicable
-     - not applicable
-   * - copy 10 ns early with a wrong STS, 0 dB
-     - 100 %
-     - 97 %
-     - 0 %
-   * - copy at -6 dB
-     - 96 %
-     - 99 %
-     - 4 %
-   * - copy at -10 dB
-     - 78 %
-     - 81 %
-     - 5 %
-   * - copy at -14 dB
-     - 30 %
-     - 24 %
-     - 1 %
-
-A copy passes only when noise in the STS bank at its tap exceeds PRESENT
-times the floor, which happens on about e^-4 (2 %) of frames at the default of
-4.0, and the ratio test passes it too. The ratio test relates both banks to
-their own peaks, so it does not depend on the STS bank having the preamble
-bank's peak-to-noise ratio, and it fails a copy whose share of the preamble
-peak is more than 2^R times the share of that noise in the STS peak. Weaker
-copies are the ones that pass (the -6 to -14 dB rows). A lower PRESENT lowers
-the genuine failures and raises the copies that pass.
+DELTA_MAX and R are STS-unit registers and PRESENT is an fp register. The SFD
+unit starts the STS run only after the preamble run of the frame, and an STS
+result without a preamble result gives no check (the STS unit marks it as STS
+alone). The STS status records which of the three tests failed.
 
 Data
 ~~~~

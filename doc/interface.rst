@@ -832,8 +832,8 @@ First-path block (unit 5)
      - [31:24]
      - PRESENT
      - 64
-     - STS presence factor at the kept preamble first-path tap, 4 fractional
-       bits
+     - STS presence factor C, the least STS power over its residue floor at
+       the reported first path, 4 fractional bits
    * - 1
      - [7:0]
      - NF
@@ -848,13 +848,13 @@ First-path block (unit 5)
      - [23:16]
      - NF_STS
      - 128
-     - noise factor of the STS bank, 4 fractional bits, used when the STS run
-       searches its own bank
+     - noise factor of the STS bank's own search, over the residue floors,
+       4 fractional bits
    * - 1
      - [31:24]
      - PF_STS
      - 32
-     - peak factor of the STS bank, 8 fractional bits, used as NF_STS
+     - peak factor of the STS bank's own search, 8 fractional bits
    * - 2
      - [7:0]
      - MP_FRAC
@@ -872,6 +872,12 @@ First-path block (unit 5)
      - NLOS_DB
      - 6
      - NLOS flag when the first path is more than this many dB under the peak
+   * - 2
+     - [31:24]
+     - NF_JOINT
+     - 160
+     - threshold of the joint statistic, the sum of both banks' powers over
+       their floors, 4 fractional bits
    * - 3
      - [4:0]
      - RAKE_N
@@ -882,6 +888,13 @@ First-path block (unit 5)
      - RAKE_WIN
      - 32
      - taps from the first path in which fingers are chosen
+   * - 3
+     - [20:16]
+     - FALLBACK
+     - 3
+     - largest amount in dB by which the STS bank's peak-to-noise may lie
+       under the preamble bank's for the joint search, else the STS run
+       takes the preamble run's first path
 
 .. list-table::
    :header-rows: 1
@@ -898,6 +911,10 @@ First-path block (unit 5)
    * - 1
      - [9:0]
      - peak tap
+   * - 1
+     - [19:10], [21:20], [22], [23]
+     - STS bank's own first-path tap, shift d (two's complement), joint
+       search used, presence test passed, of the last STS run
    * - 2
      - [15:0], [31:16]
      - cycles of the last run, runs
@@ -937,9 +954,9 @@ STS block (unit 6)
      - [4], [5], [6], [7]
      - check done, STS_FAIL, failed on delta, failed on power ratio
    * - 0
-     - [8], [9], [10]
+     - [8], [9], [10], [11]
      - stale AES block dropped, request sequence bit, STS result without a
-       preamble result
+       preamble result, failed on presence
    * - 1
      - [15:0]
      - STS minus preamble first-path time, signed ticks
