@@ -397,6 +397,16 @@ acq-target:
 acq-bound:
 	@NPL_ACQ_BOUND_FULL=1 $(MAKE) --no-print-directory test-acq_bound
 
+# first-path statistic in the model at the full count, outside the suite
+.PHONY: fp-bound
+fp-bound:
+	@NPL_FP_BOUND_FULL=1 $(MAKE) --no-print-directory test-fp_bound
+
+# first-path targets and STS check rates on the RTL at the full count, outside the suite
+.PHONY: fp-target-full
+fp-target-full:
+	@NPL_FP_TARGET_FULL=1 $(MAKE) --no-print-directory test-fp_target
+
 # data frame error rate over three SNR points and more frames, outside the suite
 .PHONY: data-fer
 data-fer:

@@ -158,30 +158,134 @@ def first_path(h, noise_start, noise_log2, noise_factor, peak_fraction, window):
     return FirstPath(tap, fraction, peak, float(power[tap]), float(power[peak]), noise, float(threshold), edge)
 
 
-def joint_first_path(h_pre, h_sts, pre, sts, noise_factor, peak_fraction, window):
-    """First path of the two banks together, each power over its own noise floor.
+def residue_floors(power, noise_start, noise_log2):
+    """Mean power of the noise-window taps of each residue t mod 8."""
+    power = np.asarray(power)
+    taps = (noise_start + np.arange(1 << noise_log2)) % len(power)
+    return np.array([np.mean(power[taps[taps % 8 == r]]) for r in range(8)])
 
-    pre and sts are the single-bank results. The search runs over the window before the preamble
-    peak on the summed normalized powers, and the fraction is fitted on the preamble taps, because
-    the banks differ in carrier phase. An STS bank with under half the preamble's peak-to-noise
-    ratio would only add noise, so the preamble result stands then.
-    """
-    if 2 * sts.peak_power / sts.noise < pre.peak_power / pre.noise:
-        return pre
-    h_pre, h_sts = np.asarray(h_pre), np.asarray(h_sts)
-    power = np.abs(h_pre) ** 2 / pre.noise + np.abs(h_sts) ** 2 / sts.noise
-    pair = (np.abs(h_pre + np.append(h_pre[1:], 0)) ** 2 / pre.noise +
-            np.abs(h_sts + np.append(h_sts[1:], 0)) ** 2 / sts.noise)
-    peak = pre.peak_tap
-    threshold = max(2 * noise_factor, peak_fraction * (pre.peak_power / pre.noise + sts.peak_power / sts.noise))
-    low = max(0, peak - window)
-    hits = (power[low:peak + 1] > threshold) | (pair[low:peak + 1] > 2 * threshold)
+
+def residue_norm(floors):
+    """Floor of each residue: the largest of its own and its two neighbours'."""
+    return np.array([max(floors[(r - 1) % 8], floors[r], floors[(r + 1) % 8]) for r in range(8)])
+
+
+# the STS bank must hold a peak this far over its floor, which the largest of 1016 noise taps reaches on about
+# one frame in 10,000
+STS_PEAK_MIN = 16.0
+
+
+@dataclass
+class JointSettings:
+    noise_start: int = 256
+    noise_log2: int = 8
+    window: int = 32
+    noise_factor: float = 8.0
+    peak_fraction: float = 13 / 256
+    noise_factor_sts: float = 6.0
+    peak_fraction_sts: float = 13 / 256
+    noise_factor_joint: float = 13.0
+    fallback_db: float = 3.0
+    present: float = 5.0
+    delta_max: int = 256
+    ratio_log2: int = 2
+
+
+@dataclass
+class JointResult:
+    tap: int
+    fraction: int
+    joint: bool
+    shift: int
+    pre: FirstPath
+    sts_tap: int
+    sts_fraction: int
+    present_tap: int
+    present: bool
+    sts_power: float
+    sts_peak_power: float
+    pre_power: float
+    pre_peak_power: float
+
+    @property
+    def ticks(self):
+        return timing.TICKS_PER_CHIP * self.tap + self.fraction
+
+    @property
+    def sts_ticks(self):
+        return timing.TICKS_PER_CHIP * (self.sts_tap - self.shift) + self.sts_fraction
+
+
+def _edge(stat, pair, low, high, threshold):
+    hits = (stat[low:high + 1] > threshold) | (pair[low:high + 1] > 2 * threshold)
     above = np.nonzero(hits)[0]
-    edge = low + int(above[0]) if len(above) else peak
-    tap = anchor(power, edge)
+    return low + int(above[0]) if len(above) else high
+
+
+def joint_first_path(h_pre, h_sts, settings=None):
+    """STS run: first path of both banks together, the STS bank's own first path and the STS check inputs.
+
+    Tap t of the STS bank is measured against the largest residue floor of t mod 8 and its neighbours.
+    The STS bank is paired with the preamble bank after the whole-chip shift between the two peak
+    times, and the fraction of the reported path is fitted on the preamble bank.
+    """
+    s = settings or JointSettings()
+    h_pre, h_sts = np.asarray(h_pre), np.asarray(h_sts)
+    taps = len(h_pre)
+    pre = first_path(h_pre, s.noise_start, s.noise_log2, s.noise_factor, s.peak_fraction, s.window)
+    p_pre = np.abs(h_pre) ** 2
+    p_sts = np.abs(h_sts) ** 2
+    pair_pre = np.abs(h_pre + np.append(h_pre[1:], 0)) ** 2
+    pair_sts = np.abs(h_sts + np.append(h_sts[1:], 0)) ** 2
+    floor = residue_norm(residue_floors(p_sts, s.noise_start, s.noise_log2))[np.arange(taps) % 8]
+    q_pre, qp_pre = p_pre / pre.noise, pair_pre / pre.noise
+    q_sts, qp_sts = p_sts / floor, pair_sts / floor
+    peak = pre.peak_tap
+    peak_sts = int(np.argmax(p_sts))
+
+    # whole-chip shift between the banks, from the preamble peak and the strongest STS tap near it
+    near_peak = [t for t in range(peak - 2, peak + 3) if 0 <= t < taps]
+    match = max(near_peak, key=lambda t: (p_sts[t], -t))
+    difference = (128 * match + subchip_fraction(h_sts, match)) - (128 * peak + subchip_fraction(h_pre, peak))
+    shift = int(np.sign(difference) * np.floor(abs(difference) / 128 + 0.5)) if abs(difference) <= 192 else 0
+    shift = max(-1, min(1, shift))
+    index = np.arange(taps) + shift
+    inside = (index >= 0) & (index < taps)
+    moved = np.where(inside, q_sts[np.clip(index, 0, taps - 1)], 0)
+    moved_pair = np.where(inside, qp_sts[np.clip(index, 0, taps - 1)], 0)
+
+    joint = q_sts[peak_sts] * 10 ** (s.fallback_db / 10) >= q_pre[peak]
+    if joint:
+        stat = q_pre + moved
+        threshold = max(s.noise_factor_joint, s.peak_fraction * (q_pre[peak] + q_sts[peak_sts]))
+        edge = _edge(stat, qp_pre + moved_pair, max(0, peak - s.window), peak, threshold)
+        tap = anchor(stat, edge)
+    else:
+        tap = pre.tap
     fraction = subchip_fraction(h_pre, tap)
-    return FirstPath(tap, fraction, peak, float(np.abs(h_pre[tap]) ** 2), pre.peak_power, pre.noise,
-                     float(threshold), edge)
+
+    # the STS bank's own first path
+    threshold = max(s.noise_factor_sts, s.peak_fraction_sts * q_sts[peak_sts])
+    edge = _edge(q_sts, qp_sts, max(0, peak_sts - s.window), peak_sts, threshold)
+    sts_tap = anchor(q_sts, edge)
+    sts_fraction = subchip_fraction(h_sts, sts_tap)
+
+    # presence at the reported tap or the neighbours the drift allows
+    near = [u for u in (tap + shift - 1, tap + shift, tap + shift + 1) if 0 <= u < taps]
+    present_tap = max(near, key=lambda u: (q_sts[u], -u))
+    present = (max(max(q_sts[u], qp_sts[u] / 2) for u in near) >= s.present and
+               q_sts[peak_sts] >= STS_PEAK_MIN)
+    return JointResult(tap, fraction, bool(joint), shift, pre, sts_tap, sts_fraction, present_tap,
+                       bool(present), float(p_sts[present_tap]),
+                       float(p_sts[peak_sts]), float(p_pre[tap]), float(p_pre[peak]))
+
+
+def sts_check_joint(result, settings=None):
+    """Failed tests of the STS check at the reported first path: presence, ratio and time."""
+    s = settings or JointSettings()
+    ratio = result.sts_power * result.pre_peak_power * (1 << s.ratio_log2) < result.pre_power * result.sts_peak_power
+    late = result.sts_ticks - result.pre.ticks > s.delta_max
+    return {"presence": not result.present, "ratio": bool(ratio), "time": bool(late)}
 
 
 def reference(phi):
@@ -206,10 +310,19 @@ def interpolation_energy(h, tap, phi):
     return float(np.abs(np.sum(np.where(valid, h[index], 0) * reference(phi))) ** 2)
 
 
+_REFERENCES = None
+
+
 def subchip_fraction(h, tap):
     """Exhaustive argmax of E(phi) over phi = -64..63, lowest phi on a tie."""
-    energies = [interpolation_energy(h, tap, phi) for phi in range(PHI_MIN, PHI_MAX + 1)]
-    return int(np.argmax(energies)) + PHI_MIN
+    global _REFERENCES
+    if _REFERENCES is None:
+        _REFERENCES = np.array([reference(phi) for phi in range(PHI_MIN, PHI_MAX + 1)])
+    h = np.asarray(h)
+    index = tap + np.arange(-2, 3)
+    valid = (index >= 0) & (index < len(h))
+    near = np.where(valid, h[np.clip(index, 0, len(h) - 1)], 0)
+    return int(np.argmax(np.abs(_REFERENCES @ near) ** 2)) + PHI_MIN
 
 
 def subchip_hierarchical(h, tap, steps=7):
@@ -277,7 +390,6 @@ def resample(x, ratio, count=None):
 @dataclass
 class RxSettings:
     noise_factor: float = 8.0
-    noise_factor_joint: float = 6.0
     peak_fraction: float = 0.25
     window: int = 48
     noise_start: int = 256
@@ -366,8 +478,10 @@ def receive(samples, config, settings=None):
     h_sts *= rotation * config.k / (s_count * config.n_sts)
     fp_sts = first_path(h_sts, settings.noise_start % symbol_len, settings.noise_log2,
                         settings.noise_factor, settings.peak_fraction, settings.window)
-    fp_joint = joint_first_path(h_pre, h_sts, fp_pre, fp_sts, settings.noise_factor_joint,
-                                settings.peak_fraction, settings.window)
+    h_sts_cir = np.pad(h_sts, (0, max(0, len(h_pre) - len(h_sts))))[:len(h_pre)]
+    fp_joint = joint_first_path(h_pre, h_sts_cir, JointSettings(
+        noise_start=settings.noise_start % symbol_len, noise_log2=settings.noise_log2, window=settings.window,
+        noise_factor=settings.noise_factor, peak_fraction=settings.peak_fraction))
     sts_fail = sts_check(fp_sts.ticks, fp_pre.ticks, settings.delta_max, fp_sts.fp_power, fp_sts.peak_power,
                          fp_pre.fp_power, fp_pre.peak_power, settings.ratio_log2)
 
