@@ -47,6 +47,8 @@ rtl/fp/npl_fp_pulse.v
 rtl/fp/npl_fp_db.v
 rtl/fp/npl_fp_energy.v
 rtl/fp/npl_fp_interp.v
+rtl/fp/npl_fp_norm.v
+rtl/fp/npl_fp_joint.v
 rtl/fp/npl_fp.v
 rtl/pay/npl_pay_enc.v
 rtl/pay/npl_pay_vit.v

@@ -30,9 +30,9 @@ module npl_fp_chk (
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || srst || rrc_abort) fp_done |-> !fp_busy ##1 !fp_done)
   else $error("%m: done while busy or longer than a cycle");
 
-  // a run ends within its stated length
+  // a run ends within its stated length, the STS run reading at most every row three times
   a_run_bounded :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || srst || rrc_abort) sfd_fp_start |-> ##[1:400] fp_done)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || srst || rrc_abort) sfd_fp_start |-> ##[1:1200] fp_done)
   else $error("%m: run did not finish");
 
   // an abort or soft reset ends the run in the next cycle, with no read and no result after it

@@ -31,6 +31,10 @@ module npl_fp #(
     fp_rake_tap,
     fp_rake_wi,
     fp_rake_wq,
+    fp_sts_time,
+    fp_sts_pow,
+    fp_sts_peak,
+    fp_present,
     fp_stat
 );
 
@@ -50,7 +54,8 @@ module npl_fp #(
   localparam BUF_W = 6;
   localparam RAKE_SPAN = 32;
   localparam [ROW_W-1:0] TAIL_ROWS = 5;
-  localparam NOISE_W = POW_W + 7;
+  localparam NOISE_W = POW_W + 10;
+  localparam TIME_W = NPL_TAP_W + NPL_TICK_CHIP_LOG2 + 1;
   localparam [2:0] PIPE_WAIT = 3'd6;
 
   localparam [3:0] ST_IDLE = 4'd0;
@@ -75,10 +80,10 @@ module npl_fp #(
   input wire [LANES*WORD_W-1:0] cir_fp_rdata;
   input wire [NPL_EXP_W-1:0] cir_exp_pre;
   input wire [NPL_EXP_W-1:0] cir_exp_sts;
-  output reg fp_cir_rd;
-  output reg fp_cir_bank;
-  output reg [ROW_W-1:0] fp_cir_row;
-  output reg fp_busy;
+  output wire fp_cir_rd;
+  output wire fp_cir_bank;
+  output wire [ROW_W-1:0] fp_cir_row;
+  output wire fp_busy;
   output reg fp_done;
   output reg fp_bank;
   output reg [NPL_TAP_W-1:0] fp_tap;
@@ -94,13 +99,17 @@ module npl_fp #(
   output reg [NPL_RAKE_N*NPL_TAP_W-1:0] fp_rake_tap;
   output reg [NPL_RAKE_N*NPL_RAKE_W-1:0] fp_rake_wi;
   output reg [NPL_RAKE_N*NPL_RAKE_W-1:0] fp_rake_wq;
+  output reg signed [TIME_W-1:0] fp_sts_time;
+  output reg [NPL_POW_W-1:0] fp_sts_pow;
+  output reg [NPL_POW_W-1:0] fp_sts_peak;
+  output reg fp_present;
   output wire [NPL_STS_BITS-1:0] fp_stat;
 
   // configuration
   // The bank exponents are not read, because every result is relative to taps of one bank.
   wire unused_inputs = &{1'b0, cfg, cir_exp_pre, cir_exp_sts, 1'b0};
   wire [NPL_TAP_W-1:0] cfg_noise_start = cfg[NPL_FP_NOISE_START_LSB+:NPL_FP_NOISE_START_W];
-  wire [2:0] cfg_noise_log2 = cfg[NPL_FP_NOISE_LOG2_LSB+:NPL_FP_NOISE_LOG2_W];
+  wire [3:0] cfg_noise_log2 = cfg[NPL_FP_NOISE_LOG2_LSB+:NPL_FP_NOISE_LOG2_W];
   wire [7:0] cfg_win = cfg[NPL_FP_WIN_LSB+:NPL_FP_WIN_W];
   wire [7:0] cfg_present = cfg[NPL_FP_PRESENT_LSB+:NPL_FP_PRESENT_W];
   wire [7:0] cfg_nf = cfg[NPL_FP_NF_LSB+:NPL_FP_NF_W];
@@ -111,12 +120,20 @@ module npl_fp #(
   wire [4:0] cfg_mp_win = cfg[NPL_FP_MP_WIN_LSB+:NPL_FP_MP_WIN_W];
   wire [4:0] cfg_nlos_db = cfg[NPL_FP_NLOS_DB_LSB+:NPL_FP_NLOS_DB_W];
   wire [4:0] cfg_rake_n = cfg[NPL_FP_RAKE_N_LSB+:NPL_FP_RAKE_N_W];
+  wire [7:0] cfg_nf_joint = cfg[NPL_FP_NF_JOINT_LSB+:NPL_FP_NF_JOINT_W];
+  wire [4:0] cfg_fallback = cfg[NPL_FP_FALLBACK_LSB+:NPL_FP_FALLBACK_W];
   wire [5:0] cfg_rake_win = cfg[NPL_FP_RAKE_WIN_LSB+:NPL_FP_RAKE_WIN_W];
 
   // An abort ends a run as the soft reset does and wins over a start in the same cycle.
   wire stop = srst || rrc_abort;
+  wire joint_start;
+  wire joint_busy;
+  wire joint_done;
 
   reg [3:0] state;
+  reg pre_busy;
+  reg pre_rd;
+  reg [ROW_W-1:0] pre_row;
   reg [ROW_W-1:0] issue_row;
   reg [ROW_W-1:0] issue_last;
   reg [ROW_W-1:0] ret_row;
@@ -162,7 +179,7 @@ module npl_fp #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pw_vld <= 1'b0;
-    else pw_vld <= read_back && fp_busy && !stop;
+    else pw_vld <= read_back && pre_busy && !stop;
   end
 
   // sums of neighbouring taps, one stage after the powers
@@ -216,13 +233,13 @@ module npl_fp #(
   reg [POW_W+3:0] noise_part;
   reg [NPL_TAP_W:0] tap_n;
   reg [NPL_TAP_W:0] noise_dist;
-  reg [7:0] noise_len;
+  reg [NPL_TAP_W:0] noise_len;
 
   always @(*) begin
     best       = pw[0];
     best_lane  = 3'd0;
     noise_part = {(POW_W + 4) {1'b0}};
-    noise_len  = 8'd1 << cfg_noise_log2;
+    noise_len  = {{NPL_TAP_W{1'b0}}, 1'b1} << cfg_noise_log2;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (pw[lane] > best) begin
         best      = pw[lane];
@@ -231,7 +248,7 @@ module npl_fp #(
       tap_n = {1'b0, pw_row, lane[2:0]};
       noise_dist = (tap_n >= {1'b0, cfg_noise_start}) ? tap_n - {1'b0, cfg_noise_start} :
                    tap_n + CIR_TAPS[NPL_TAP_W:0] - {1'b0, cfg_noise_start};
-      if (noise_dist < {3'd0, noise_len}) noise_part = noise_part + {4'd0, pw[lane]};
+      if (noise_dist < noise_len) noise_part = noise_part + {4'd0, pw[lane]};
     end
   end
 
@@ -266,11 +283,12 @@ module npl_fp #(
   reg found;
   reg anchored;
 
-  // preamble first-path tap of the current frame, where the STS run measures its bank
+  // preamble results kept for the STS run of the same frame
   reg keep_vld;
   reg [NPL_TAP_W-1:0] keep_tap;
-  reg at_keep;
-  reg [POW_W+7:0] present_level;
+  reg [NPL_TAP_W-1:0] keep_peak_tap;
+  reg [POW_W-1:0] keep_peak;
+  reg [POW_W-1:0] keep_noise;
 
   // leading edge of a row, a tap or the pair it starts above threshold
   reg [LANES-1:0] hit;
@@ -327,38 +345,9 @@ module npl_fp #(
     end
   end
 
-  // STS power at the kept tap, the tap or the pair it starts
-  wire [NPL_TAP_W:0] keep_next = {1'b0, edge_hit_tap} + 1'b1;
-  wire [WORD_W-1:0] keep_second = (keep_next < CIR_TAPS[NPL_TAP_W:0]) ? buf_tap[keep_next[BUF_W-1:0]] :
-                                                                       {WORD_W{1'b0}};
-  wire [PAIR_W-1:0] keep_pair = pair_power(buf_tap[edge_hit_tap[BUF_W-1:0]], keep_second);
-  wire [POW_W+3:0] present_tap = present_level[POW_W+7:4];
-  wire keep_present = {4'd0, buf_pow[edge_hit_tap[BUF_W-1:0]]} > present_tap ||
-                      {3'd0, keep_pair} > {present_tap, 1'b0};
-
-  // The STS may be sampled up to a chip away from the preamble CIR at a high relative offset, so a
-  // present path is placed on the strongest of the kept tap and its two neighbours, the lower on a tie.
-  wire [NPL_TAP_W-1:0] keep_prev = edge_hit_tap - 1'b1;
-  reg [NPL_TAP_W-1:0] keep_best;
-  reg [POW_W-1:0] keep_best_pow;
-
-  always @(*) begin
-    keep_best = edge_hit_tap;
-    keep_best_pow = buf_pow[edge_hit_tap[BUF_W-1:0]];
-    if (edge_hit_tap != {NPL_TAP_W{1'b0}} && buf_pow[keep_prev[BUF_W-1:0]] >= keep_best_pow) begin
-      keep_best = keep_prev;
-      keep_best_pow = buf_pow[keep_prev[BUF_W-1:0]];
-    end
-    if (keep_next < CIR_TAPS[NPL_TAP_W:0] && buf_pow[keep_next[BUF_W-1:0]] > keep_best_pow) begin
-      keep_best = keep_next[NPL_TAP_W-1:0];
-      keep_best_pow = buf_pow[keep_next[BUF_W-1:0]];
-    end
-  end
-
   // control
   wire [NPL_TAP_W:0] edge_lo_n = (peak_tap > {2'd0, cfg_win}) ? peak_tap - {2'd0, cfg_win} : {NPL_TAP_W + 1{1'b0}};
-  wire [NPL_TAP_W-1:0] edge_back = at_keep ? 10'd3 : 10'd2;
-  wire [NPL_TAP_W-1:0] edge_start = (edge_lo > edge_back) ? edge_lo - edge_back : 10'd0;
+  wire [NPL_TAP_W-1:0] edge_start = (edge_lo > 10'd2) ? edge_lo - 10'd2 : 10'd0;
   wire [ROW_W:0] peak_stop = {1'b0, peak_tap[NPL_TAP_W-1:3]} + {1'b0, TAIL_ROWS};
   wire [ROW_W:0] found_stop = {1'b0, edge_hit_tap[NPL_TAP_W-1:3]} + {1'b0, TAIL_ROWS};
   wire [ROW_W:0] stop_row = found ? found_stop : peak_stop;
@@ -376,10 +365,9 @@ module npl_fp #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state          <= ST_IDLE;
-      fp_busy        <= 1'b0;
-      fp_cir_rd      <= 1'b0;
-      fp_cir_bank    <= NPL_BANK_PRE;
-      fp_cir_row     <= {ROW_W{1'b0}};
+      pre_busy        <= 1'b0;
+      pre_rd      <= 1'b0;
+      pre_row     <= {ROW_W{1'b0}};
       issue_row      <= {ROW_W{1'b0}};
       issue_last     <= {ROW_W{1'b0}};
       ret_row        <= {ROW_W{1'b0}};
@@ -401,24 +389,26 @@ module npl_fp #(
       anchored       <= 1'b0;
       keep_vld       <= 1'b0;
       keep_tap       <= {NPL_TAP_W{1'b0}};
-      at_keep        <= 1'b0;
-      present_level  <= {(POW_W + 8) {1'b0}};
+      keep_peak_tap  <= {NPL_TAP_W{1'b0}};
+      keep_peak      <= {POW_W{1'b0}};
+      keep_noise     <= {POW_W{1'b0}};
       interp_go      <= 1'b0;
       interp_started <= 1'b0;
       rake_go        <= 1'b0;
       cycles         <= 16'd0;
     end else if (stop) begin
       state     <= ST_IDLE;
-      fp_busy   <= 1'b0;
-      fp_cir_rd <= 1'b0;
+      pre_busy   <= 1'b0;
+      pre_rd <= 1'b0;
       keep_vld  <= 1'b0;
       interp_go <= 1'b0;
       rake_go   <= 1'b0;
     end else begin
       interp_go <= 1'b0;
       rake_go   <= 1'b0;
-      if (read_back && fp_busy) ret_row <= ret_row + 1'b1;
+      if (read_back && pre_busy) ret_row <= ret_row + 1'b1;
       if (fp_busy) cycles <= cycles + 1'b1;
+      if (joint_start) cycles <= 16'd0;
       if (drain != 3'd0) drain <= drain - 1'b1;
 
       // peak and noise accumulation
@@ -443,7 +433,7 @@ module npl_fp #(
 
       // first path at the strongest of the edge tap and the two after it
       // The edge tap is known once the row after it is written, so every tap up to the edge tap + 4 is in.
-      if (edge_pass && found && !anchored && !at_keep) begin
+      if (edge_pass && found && !anchored) begin
         first_tap <= anchor_tap;
         anchored  <= 1'b1;
       end
@@ -456,12 +446,11 @@ module npl_fp #(
 
       case (state)
         ST_IDLE: begin
-          if (sfd_fp_start) begin
+          if (sfd_fp_start && sfd_fp_bank == NPL_BANK_PRE && !joint_busy) begin
             state          <= ST_PEAK;
-            fp_busy        <= 1'b1;
-            fp_cir_bank    <= sfd_fp_bank;
-            fp_cir_rd      <= 1'b1;
-            fp_cir_row     <= {ROW_W{1'b0}};
+            pre_busy        <= 1'b1;
+            pre_rd      <= 1'b1;
+            pre_row     <= {ROW_W{1'b0}};
             issue_row      <= {ROW_W{1'b0}};
             issue_last     <= ROWS[ROW_W-1:0] - 1'b1;
             ret_row        <= {ROW_W{1'b0}};
@@ -470,8 +459,7 @@ module npl_fp #(
             noise_sum      <= {NOISE_W{1'b0}};
             found          <= 1'b0;
             anchored       <= 1'b0;
-            at_keep        <= sfd_fp_bank == NPL_BANK_STS && keep_vld;
-            if (sfd_fp_bank == NPL_BANK_PRE) keep_vld <= 1'b0;
+            keep_vld       <= 1'b0;
             interp_started <= 1'b0;
             cycles         <= 16'd0;
           end
@@ -479,12 +467,12 @@ module npl_fp #(
 
         ST_PEAK: begin
           if (issue_row == issue_last) begin
-            fp_cir_rd <= 1'b0;
+            pre_rd <= 1'b0;
             drain     <= PIPE_WAIT;
             state     <= ST_PEAK_END;
           end else begin
             issue_row  <= issue_row + 1'b1;
-            fp_cir_row <= issue_row + 1'b1;
+            pre_row <= issue_row + 1'b1;
           end
         end
 
@@ -492,29 +480,24 @@ module npl_fp #(
 
         ST_NOISE: begin
           noise  <= noise_mean[POW_W-1:0];
-          nf_run <= (fp_cir_bank == NPL_BANK_STS) ? cfg_nf_sts : cfg_nf;
-          pf_run <= (fp_cir_bank == NPL_BANK_STS) ? cfg_pf_sts : cfg_pf;
+          nf_run <= cfg_nf;
+          pf_run <= cfg_pf;
           state  <= ST_THR;
         end
 
         ST_THR: begin
           thr_noise <= nf_run * noise;
-          present_level <= cfg_present * noise;
           thr_peak  <= pf_run * peak;
           thr_mp    <= cfg_mp_frac * peak;
-          edge_lo   <= at_keep ? keep_tap : edge_lo_n[NPL_TAP_W-1:0];
-          if (at_keep) begin
-            found        <= 1'b1;
-            edge_hit_tap <= keep_tap;
-          end
+          edge_lo   <= edge_lo_n[NPL_TAP_W-1:0];
           state     <= ST_THR_MAX;
         end
 
         ST_THR_MAX: begin
           thr <= ((thr_noise >> 4) > (thr_peak >> 8)) ? thr_noise[POW_W+3:4] : thr_peak[POW_W+7:8];
           state <= ST_EDGE;
-          fp_cir_rd <= 1'b1;
-          fp_cir_row <= edge_start[NPL_TAP_W-1:3];
+          pre_rd <= 1'b1;
+          pre_row <= edge_start[NPL_TAP_W-1:3];
           issue_row <= edge_start[NPL_TAP_W-1:3];
           ret_row <= edge_start[NPL_TAP_W-1:3];
         end
@@ -523,12 +506,12 @@ module npl_fp #(
         // interpolation taps and the rake span
         ST_EDGE: begin
           if (last_issue) begin
-            fp_cir_rd <= 1'b0;
+            pre_rd <= 1'b0;
             drain     <= PIPE_WAIT;
             state     <= ST_EDGE_END;
           end else begin
             issue_row  <= issue_row + 1'b1;
-            fp_cir_row <= issue_row + 1'b1;
+            pre_row <= issue_row + 1'b1;
           end
         end
 
@@ -537,16 +520,6 @@ module npl_fp #(
             if (!found) begin
               edge_hit_tap <= peak_tap;
               found        <= 1'b1;
-            end else if (at_keep && !anchored) begin
-              // a path that the STS bank does not hold at the kept tap sends the run back to its own search
-              if (keep_present) begin
-                first_tap <= keep_best;
-                anchored  <= 1'b1;
-              end else begin
-                at_keep <= 1'b0;
-                found   <= 1'b0;
-                state   <= ST_THR;
-              end
             end else if (anchored) begin
               state   <= ST_POST;
               rake_go <= 1'b1;
@@ -558,9 +531,12 @@ module npl_fp #(
 
         ST_DONE: begin
           state    <= ST_IDLE;
-          fp_busy  <= 1'b0;
-          keep_vld <= fp_cir_bank == NPL_BANK_PRE;
-          keep_tap <= first_tap;
+          pre_busy      <= 1'b0;
+          keep_vld      <= 1'b1;
+          keep_tap      <= first_tap;
+          keep_peak_tap <= peak_tap;
+          keep_peak     <= peak;
+          keep_noise    <= noise;
         end
 
         default: state <= ST_IDLE;
@@ -741,7 +717,7 @@ module npl_fp #(
   // upper bits are zero by the scaling, slots and rows by construction
   wire unused_bits = &{1'b0, first_scaled[POW_W-1:NPL_POW_W], peak_scaled[POW_W-1:NPL_POW_W],
                        noise_scaled[POW_W-1:NPL_POW_W], edge_lo_n[NPL_TAP_W], edge_start[2:0],
-                       noise_mean[NOISE_W-1:POW_W], present_level[3:0]};
+                       noise_mean[NOISE_W-1:POW_W], cfg_present, cfg_nf_sts, cfg_pf_sts, cfg_nf_joint, cfg_fallback};
   wire [15:0] nlos_scale;
   npl_fp_db u_db (
       .db   (cfg_nlos_db),
@@ -760,8 +736,98 @@ module npl_fp #(
     end
   end
 
+  // STS run: joint first path of both banks and the inputs of the STS check
+  assign joint_start = sfd_fp_start && sfd_fp_bank == NPL_BANK_STS && state == ST_IDLE && !joint_busy && !stop;
+  wire joint_rd;
+  wire joint_bank;
+  wire [ROW_W-1:0] joint_row;
+  wire [NPL_TAP_W-1:0] joint_tap;
+  wire [NPL_FRAC_W-1:0] joint_frac;
+  wire [POW_W-1:0] joint_fp_pow;
+  wire [NPL_TAP_W-1:0] joint_peak_tap;
+  wire [NPL_TAP_W-1:0] joint_sts_tap;
+  wire signed [TIME_W-1:0] joint_sts_time;
+  wire [POW_W-1:0] joint_sts_pow;
+  wire [POW_W-1:0] joint_sts_peak;
+  wire joint_present;
+  wire joint_used;
+  wire [1:0] joint_shift;
+
+  npl_fp_joint #(
+      .CIR_TAPS(CIR_TAPS)
+  ) u_joint (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .stop           (stop),
+      .start          (joint_start),
+      .cfg_noise_start(cfg_noise_start),
+      .cfg_noise_log2 (cfg_noise_log2),
+      .cfg_win        (cfg_win),
+      .cfg_pf         (cfg_pf),
+      .cfg_nf_sts     (cfg_nf_sts),
+      .cfg_pf_sts     (cfg_pf_sts),
+      .cfg_nf_joint   (cfg_nf_joint),
+      .cfg_present    (cfg_present),
+      .cfg_fallback   (cfg_fallback),
+      .keep_vld       (keep_vld),
+      .keep_tap       (keep_tap),
+      .keep_peak_tap  (keep_peak_tap),
+      .keep_peak      (keep_peak),
+      .keep_noise     (keep_noise),
+      .read_back      (read_back),
+      .rdata          (cir_fp_rdata),
+      .rd             (joint_rd),
+      .rd_bank        (joint_bank),
+      .rd_row         (joint_row),
+      .busy           (joint_busy),
+      .done           (joint_done),
+      .res_tap        (joint_tap),
+      .res_frac       (joint_frac),
+      .res_fp_pow     (joint_fp_pow),
+      .res_peak_tap   (joint_peak_tap),
+      .res_sts_tap    (joint_sts_tap),
+      .res_sts_time   (joint_sts_time),
+      .res_sts_pow    (joint_sts_pow),
+      .res_sts_peak   (joint_sts_peak),
+      .res_present    (joint_present),
+      .res_joint      (joint_used),
+      .res_shift      (joint_shift)
+  );
+
+  assign fp_busy     = pre_busy || joint_busy;
+  assign fp_cir_rd   = pre_rd || joint_rd;
+  assign fp_cir_bank = joint_busy ? joint_bank : NPL_BANK_PRE;
+  assign fp_cir_row  = joint_busy ? joint_row : pre_row;
+
+  // powers of each bank on a scale that fits its peak in 16 bits
+  function [4:0] scale_shift;
+    input [POW_W-1:0] value;
+    integer position;
+    begin
+      scale_shift = 5'd0;
+      for (position = NPL_POW_W; position < POW_W; position = position + 1) begin
+        if (value[position]) scale_shift = position[4:0] - (NPL_POW_W - 1);
+      end
+    end
+  endfunction
+
+  wire [4:0] keep_shift = scale_shift(keep_peak);
+  wire [4:0] sts_shift = scale_shift(joint_sts_peak);
+  wire [POW_W-1:0] joint_fp_scaled = joint_fp_pow >> keep_shift;
+  wire [POW_W-1:0] keep_peak_scaled = keep_peak >> keep_shift;
+  wire [POW_W-1:0] keep_noise_scaled = keep_noise >> keep_shift;
+  wire [POW_W-1:0] sts_pow_scaled = joint_sts_pow >> sts_shift;
+  wire [POW_W-1:0] sts_peak_scaled = joint_sts_peak >> sts_shift;
+  wire unused_scaled = &{1'b0, joint_fp_scaled[POW_W-1:NPL_POW_W], keep_peak_scaled[POW_W-1:NPL_POW_W],
+                         keep_noise_scaled[POW_W-1:NPL_POW_W], sts_pow_scaled[POW_W-1:NPL_POW_W],
+                         sts_peak_scaled[POW_W-1:NPL_POW_W], joint_peak_tap};
+
   integer finger;
   reg [15:0] runs;
+  reg [NPL_TAP_W-1:0] st_sts_tap;
+  reg [1:0] st_shift;
+  reg st_joint;
+  reg st_present;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -780,16 +846,43 @@ module npl_fp #(
       fp_rake_tap <= {NPL_RAKE_N * NPL_TAP_W{1'b0}};
       fp_rake_wi  <= {NPL_RAKE_N * NPL_RAKE_W{1'b0}};
       fp_rake_wq  <= {NPL_RAKE_N * NPL_RAKE_W{1'b0}};
+      fp_sts_time <= {TIME_W{1'b0}};
+      fp_sts_pow  <= {NPL_POW_W{1'b0}};
+      fp_sts_peak <= {NPL_POW_W{1'b0}};
+      fp_present  <= 1'b0;
+      st_sts_tap  <= {NPL_TAP_W{1'b0}};
+      st_shift    <= 2'd0;
+      st_joint    <= 1'b0;
+      st_present  <= 1'b0;
       runs        <= 16'd0;
     end else if (stop) begin
       fp_done     <= 1'b0;
       fp_rake_vld <= 1'b0;
     end else begin
-      fp_done <= state == ST_DONE;
+      fp_done <= state == ST_DONE || joint_done;
+      if (joint_done) begin
+        runs        <= runs + 1'b1;
+        fp_bank     <= NPL_BANK_STS;
+        fp_tap      <= joint_tap;
+        fp_frac     <= joint_frac;
+        fp_peak_tap <= keep_peak_tap;
+        fp_fp_pow   <= joint_fp_scaled[NPL_POW_W-1:0];
+        fp_peak_pow <= keep_peak_scaled[NPL_POW_W-1:0];
+        fp_noise    <= keep_noise_scaled[NPL_POW_W-1:0];
+        fp_nlos     <= {joint_fp_pow, 16'd0} < keep_peak * nlos_scale;
+        fp_sts_time <= joint_sts_time;
+        fp_sts_pow  <= sts_pow_scaled[NPL_POW_W-1:0];
+        fp_sts_peak <= sts_peak_scaled[NPL_POW_W-1:0];
+        fp_present  <= joint_present;
+        st_sts_tap  <= joint_sts_tap;
+        st_shift    <= joint_shift;
+        st_joint    <= joint_used;
+        st_present  <= joint_present;
+      end
       if (sfd_fp_start && state == ST_IDLE && sfd_fp_bank == NPL_BANK_PRE) fp_rake_vld <= 1'b0;
       if (state == ST_DONE) begin
         runs        <= runs + 1'b1;
-        fp_bank     <= fp_cir_bank;
+        fp_bank     <= NPL_BANK_PRE;
         fp_tap      <= first_tap;
         fp_frac     <= interp_phi;
         fp_peak_tap <= peak_tap;
@@ -798,7 +891,7 @@ module npl_fp #(
         fp_noise    <= noise_scaled[NPL_POW_W-1:0];
         fp_mpath    <= mpath_any;
         fp_nlos     <= {first_pow, 16'd0} < peak * nlos_scale;
-        if (fp_cir_bank == NPL_BANK_PRE) begin
+        begin
           fp_rake_vld <= 1'b1;
           fp_rake_n   <= rake_count;
           for (finger = 0; finger < NPL_RAKE_N; finger = finger + 1) begin
@@ -825,7 +918,11 @@ module npl_fp #(
     32'd0,
     runs,
     cycles,
-    22'd0,
+    8'd0,
+    st_present,
+    st_joint,
+    st_shift,
+    st_sts_tap,
     fp_peak_tap,
     7'd0,
     fp_rake_n,

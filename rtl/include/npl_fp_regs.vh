@@ -2,7 +2,7 @@
 localparam NPL_FP_NOISE_START_LSB = 0;
 localparam NPL_FP_NOISE_START_W = 10;
 localparam NPL_FP_NOISE_LOG2_LSB = 12;
-localparam NPL_FP_NOISE_LOG2_W = 3;
+localparam NPL_FP_NOISE_LOG2_W = 4;
 localparam NPL_FP_WIN_LSB = 16;
 localparam NPL_FP_WIN_W = 8;
 localparam NPL_FP_PRESENT_LSB = 24;
@@ -18,41 +18,30 @@ localparam NPL_FP_NF_STS_W = 8;
 localparam NPL_FP_PF_STS_LSB = 56;
 localparam NPL_FP_PF_STS_W = 8;
 
-// config word 2: multipath and nlos indicators
+// config word 2: multipath and nlos indicators, joint threshold
 localparam NPL_FP_MP_FRAC_LSB = 64;
 localparam NPL_FP_MP_FRAC_W = 8;
 localparam NPL_FP_MP_WIN_LSB = 72;
 localparam NPL_FP_MP_WIN_W = 5;
 localparam NPL_FP_NLOS_DB_LSB = 80;
 localparam NPL_FP_NLOS_DB_W = 5;
+localparam NPL_FP_NF_JOINT_LSB = 88;
+localparam NPL_FP_NF_JOINT_W = 8;
 
-// config word 3: rake fingers
+// config word 3: rake fingers, fallback of the joint search
 localparam NPL_FP_RAKE_N_LSB = 96;
 localparam NPL_FP_RAKE_N_W = 5;
 localparam NPL_FP_RAKE_WIN_LSB = 104;
 localparam NPL_FP_RAKE_WIN_W = 6;
+localparam NPL_FP_FALLBACK_LSB = 112;
+localparam NPL_FP_FALLBACK_W = 5;
 
 localparam [NPL_CFG_BITS-1:0] NPL_FP_CFG_RESET = {
   128'd0,
-  18'd0,
-  6'd32,
-  3'd0,
-  5'd8,
-  11'd0,
-  5'd6,
-  3'd0,
-  5'd31,
-  8'd64,
-  8'd32,
-  8'd128,
-  8'd13,
-  8'd128,
-  8'd64,
-  8'd32,
-  1'd0,
-  3'd7,
-  2'd0,
-  10'd256
+  32'h00032008,
+  32'hd0061f40,
+  32'h0d600d80,
+  32'h50208100
 };
 
 // status word 0: first path of the last run
@@ -63,6 +52,10 @@ localparam NPL_FP_ST_MPATH_LSB = 18;
 localparam NPL_FP_ST_NLOS_LSB = 19;
 localparam NPL_FP_ST_RAKE_N_LSB = 20;
 localparam NPL_FP_ST_PEAK_LSB = 32;
+localparam NPL_FP_ST_STS_TAP_LSB = 42;
+localparam NPL_FP_ST_SHIFT_LSB = 52;
+localparam NPL_FP_ST_JOINT_LSB = 54;
+localparam NPL_FP_ST_PRESENT_LSB = 55;
 
 // status word 2: run length in cycles and run count
 localparam NPL_FP_ST_CYCLES_LSB = 64;

@@ -25,6 +25,10 @@ module npl_sts (
     fp_frac,
     fp_fp_pow,
     fp_peak_pow,
+    fp_sts_time,
+    fp_sts_pow,
+    fp_sts_peak,
+    fp_present,
     sts_tx_rdy,
     sts_tx_pol,
     sts_tx_primed,
@@ -76,6 +80,10 @@ module npl_sts (
   input wire [NPL_FRAC_W-1:0] fp_frac;
   input wire [NPL_POW_W-1:0] fp_fp_pow;
   input wire [NPL_POW_W-1:0] fp_peak_pow;
+  input wire [NPL_TAP_W+NPL_TICK_CHIP_LOG2:0] fp_sts_time;
+  input wire [NPL_POW_W-1:0] fp_sts_pow;
+  input wire [NPL_POW_W-1:0] fp_sts_peak;
+  input wire fp_present;
   output wire sts_tx_rdy;
   output wire sts_tx_pol;
   output wire sts_tx_primed;
@@ -102,6 +110,7 @@ module npl_sts (
   wire stale;
   wire fail_delta;
   wire fail_power;
+  wire fail_presence;
   wire sts_alone;
 
   reg  st_key_err_q;
@@ -110,6 +119,7 @@ module npl_sts (
   reg  st_fail_q;
   reg  st_fail_delta_q;
   reg  st_fail_power_q;
+  reg  st_fail_presence_q;
   reg  st_stale_q;
   reg  st_alone_q;
 
@@ -122,6 +132,7 @@ module npl_sts (
       st_fail_q <= 1'b0;
       st_fail_delta_q <= 1'b0;
       st_fail_power_q <= 1'b0;
+      st_fail_presence_q <= 1'b0;
       st_stale_q <= 1'b0;
       st_alone_q <= 1'b0;
     end else begin
@@ -132,6 +143,7 @@ module npl_sts (
         st_fail_q <= 1'b0;
         st_fail_delta_q <= 1'b0;
         st_fail_power_q <= 1'b0;
+        st_fail_presence_q <= 1'b0;
         st_stale_q <= 1'b0;
         st_alone_q <= 1'b0;
       end
@@ -144,6 +156,7 @@ module npl_sts (
         st_fail_q <= sts_fail;
         st_fail_delta_q <= fail_delta;
         st_fail_power_q <= fail_power;
+        st_fail_presence_q <= fail_presence;
       end
     end
   end
@@ -155,7 +168,8 @@ module npl_sts (
     sts_key_ctr,
     16'd0,
     sts_fp_delta,
-    21'd0,
+    20'd0,
+    st_fail_presence_q,
     st_alone_q,
     seq,
     st_stale_q,
@@ -218,10 +232,15 @@ module npl_sts (
       .fp_frac    (fp_frac),
       .fp_fp_pow  (fp_fp_pow),
       .fp_peak_pow(fp_peak_pow),
+      .fp_sts_time(fp_sts_time),
+      .fp_sts_pow (fp_sts_pow),
+      .fp_sts_peak(fp_sts_peak),
+      .fp_present (fp_present),
       .chk_done   (sts_chk_done),
       .chk_fail   (sts_fail),
       .fail_delta (fail_delta),
       .fail_power (fail_power),
+      .fail_presence(fail_presence),
       .fp_delta   (sts_fp_delta),
       .sts_alone  (sts_alone)
   );

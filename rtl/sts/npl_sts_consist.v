@@ -10,10 +10,15 @@ module npl_sts_consist (
     fp_frac,
     fp_fp_pow,
     fp_peak_pow,
+    fp_sts_time,
+    fp_sts_pow,
+    fp_sts_peak,
+    fp_present,
     chk_done,
     chk_fail,
     fail_delta,
     fail_power,
+    fail_presence,
     fp_delta,
     sts_alone
 );
@@ -38,18 +43,22 @@ module npl_sts_consist (
   input wire [NPL_FRAC_W-1:0] fp_frac;
   input wire [NPL_POW_W-1:0] fp_fp_pow;
   input wire [NPL_POW_W-1:0] fp_peak_pow;
+  input wire signed [TIME_W-1:0] fp_sts_time;
+  input wire [NPL_POW_W-1:0] fp_sts_pow;
+  input wire [NPL_POW_W-1:0] fp_sts_peak;
+  input wire fp_present;
   output reg chk_done;
   output reg chk_fail;
   output reg fail_delta;
   output reg fail_power;
+  output reg fail_presence;
   output reg [15:0] fp_delta;
   output reg sts_alone;
 
   reg pre_have_q;
   reg signed [TIME_W-1:0] pre_time_q;
-  reg [NPL_POW_W-1:0] pre_fp_pow_q;
-  reg [NPL_POW_W-1:0] pre_peak_pow_q;
   reg check_s1;
+  reg absent_s1;
   reg signed [DELTA_W-1:0] delta_s1;
   reg [PRODUCT_W-1:0] sts_product_s1;
   reg [PRODUCT_W-1:0] pre_product_s1;
@@ -77,9 +86,8 @@ module npl_sts_consist (
     if (!rst_n) begin
       pre_have_q <= 1'b0;
       pre_time_q <= {TIME_W{1'b0}};
-      pre_fp_pow_q <= {NPL_POW_W{1'b0}};
-      pre_peak_pow_q <= {NPL_POW_W{1'b0}};
       check_s1 <= 1'b0;
+      absent_s1 <= 1'b0;
       delta_s1 <= {DELTA_W{1'b0}};
       sts_product_s1 <= {PRODUCT_W{1'b0}};
       pre_product_s1 <= {PRODUCT_W{1'b0}};
@@ -87,6 +95,7 @@ module npl_sts_consist (
       chk_fail <= 1'b0;
       fail_delta <= 1'b0;
       fail_power <= 1'b0;
+      fail_presence <= 1'b0;
       fp_delta <= 16'd0;
       sts_alone <= 1'b0;
     end else begin
@@ -99,22 +108,22 @@ module npl_sts_consist (
       end else if (pre_done) begin
         pre_have_q <= 1'b1;
         pre_time_q <= fp_time;
-        pre_fp_pow_q <= fp_fp_pow;
-        pre_peak_pow_q <= fp_peak_pow;
       end else if (sts_done) begin
         pre_have_q <= 1'b0;
         check_s1 <= pre_have_q;
         sts_alone <= !pre_have_q;
-        delta_s1 <= fp_time - pre_time_q;
-        sts_product_s1 <= fp_fp_pow * pre_peak_pow_q;
-        pre_product_s1 <= pre_fp_pow_q * fp_peak_pow;
+        absent_s1 <= !fp_present;
+        delta_s1 <= fp_sts_time - pre_time_q;
+        sts_product_s1 <= fp_sts_pow * fp_peak_pow;
+        pre_product_s1 <= fp_fp_pow * fp_sts_peak;
       end
 
       if (check_s1 && !clear) begin
         chk_done   <= 1'b1;
-        chk_fail   <= too_late || too_weak;
-        fail_delta <= too_late;
-        fail_power <= too_weak;
+        chk_fail      <= too_late || too_weak || absent_s1;
+        fail_delta    <= too_late;
+        fail_power    <= too_weak;
+        fail_presence <= absent_s1;
         if (delta_s1 > delta_high) fp_delta <= 16'h7FFF;
         else if (delta_s1 < delta_low) fp_delta <= 16'h8000;
         else fp_delta <= delta_s1[15:0];

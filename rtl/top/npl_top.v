@@ -160,6 +160,10 @@ module npl_top #(
   wire [NPL_RAKE_N*NPL_TAP_W-1:0]            fp_rake_tap;
   wire [NPL_RAKE_N*NPL_RAKE_W-1:0]           fp_rake_wi;
   wire [NPL_RAKE_N*NPL_RAKE_W-1:0]           fp_rake_wq;
+  wire [NPL_TAP_W+NPL_TICK_CHIP_LOG2:0]      fp_sts_time;
+  wire [NPL_POW_W-1:0]                       fp_sts_pow;
+  wire [NPL_POW_W-1:0]                       fp_sts_peak;
+  wire                                       fp_present;
   wire [NPL_STS_BITS-1:0]                    fp_stat;
 
   // sts unit
@@ -499,6 +503,10 @@ module npl_top #(
       .fp_rake_tap  (fp_rake_tap),
       .fp_rake_wi   (fp_rake_wi),
       .fp_rake_wq   (fp_rake_wq),
+      .fp_sts_time  (fp_sts_time),
+      .fp_sts_pow   (fp_sts_pow),
+      .fp_sts_peak  (fp_sts_peak),
+      .fp_present   (fp_present),
       .fp_stat      (fp_stat)
   );
 
@@ -531,6 +539,10 @@ module npl_top #(
       .fp_frac       (fp_frac),
       .fp_fp_pow     (fp_fp_pow),
       .fp_peak_pow   (fp_peak_pow),
+      .fp_sts_time   (fp_sts_time),
+      .fp_sts_pow    (fp_sts_pow),
+      .fp_sts_peak   (fp_sts_peak),
+      .fp_present    (fp_present),
       .sts_tx_rdy    (sts_tx_rdy),
       .sts_tx_pol    (sts_tx_pol),
       .sts_tx_primed (sts_tx_primed),

@@ -34,10 +34,15 @@ module npl_fp_target_tb #(
     fp_rake_wi,
     fp_rake_wq,
     fp_stat,
+    fp_sts_time,
+    fp_sts_pow,
+    fp_sts_peak,
+    fp_present,
     chk_done,
     chk_fail,
     fail_delta,
-    fail_power
+    fail_power,
+    fail_presence
 );
 
   `include "npl_defs.vh"
@@ -77,10 +82,15 @@ module npl_fp_target_tb #(
   output wire [NPL_RAKE_N*NPL_RAKE_W-1:0] fp_rake_wi;
   output wire [NPL_RAKE_N*NPL_RAKE_W-1:0] fp_rake_wq;
   output wire [NPL_STS_BITS-1:0] fp_stat;
+  output wire [NPL_TAP_W+NPL_TICK_CHIP_LOG2:0] fp_sts_time;
+  output wire [NPL_POW_W-1:0] fp_sts_pow;
+  output wire [NPL_POW_W-1:0] fp_sts_peak;
+  output wire fp_present;
   output wire chk_done;
   output wire chk_fail;
   output wire fail_delta;
   output wire fail_power;
+  output wire fail_presence;
 
   wire [15:0] fp_delta;
   wire sts_alone;
@@ -118,6 +128,10 @@ module npl_fp_target_tb #(
       .fp_rake_tap (fp_rake_tap),
       .fp_rake_wi  (fp_rake_wi),
       .fp_rake_wq  (fp_rake_wq),
+      .fp_sts_time (fp_sts_time),
+      .fp_sts_pow  (fp_sts_pow),
+      .fp_sts_peak (fp_sts_peak),
+      .fp_present  (fp_present),
       .fp_stat     (fp_stat)
   );
 
@@ -133,10 +147,15 @@ module npl_fp_target_tb #(
       .fp_frac    (fp_frac),
       .fp_fp_pow  (fp_fp_pow),
       .fp_peak_pow(fp_peak_pow),
+      .fp_sts_time(fp_sts_time),
+      .fp_sts_pow (fp_sts_pow),
+      .fp_sts_peak(fp_sts_peak),
+      .fp_present (fp_present),
       .chk_done   (chk_done),
       .chk_fail   (chk_fail),
       .fail_delta (fail_delta),
       .fail_power (fail_power),
+      .fail_presence(fail_presence),
       .fp_delta   (fp_delta),
       .sts_alone  (sts_alone)
   );

@@ -82,6 +82,10 @@ module npl_rx_backend_tb #(
   wire         fp_nlos;
   wire [127:0] fp_rake_wi;
   wire [127:0] fp_rake_wq;
+  wire [ 17:0] fp_sts_time;
+  wire [ 15:0] fp_sts_pow;
+  wire [ 15:0] fp_sts_peak;
+  wire         fp_present;
   wire [127:0] fp_stat;
 
   npl_cir #(
@@ -214,6 +218,10 @@ module npl_rx_backend_tb #(
       .fp_rake_tap (fp_rake_tap),
       .fp_rake_wi  (fp_rake_wi),
       .fp_rake_wq  (fp_rake_wq),
+      .fp_sts_time (fp_sts_time),
+      .fp_sts_pow  (fp_sts_pow),
+      .fp_sts_peak (fp_sts_peak),
+      .fp_present  (fp_present),
       .fp_stat     (fp_stat)
   );
 

@@ -1,0 +1,1097 @@
+module npl_fp_joint #(
+    parameter CIR_TAPS = 1016
+) (
+    clk,
+    rst_n,
+    stop,
+    start,
+    cfg_noise_start,
+    cfg_noise_log2,
+    cfg_win,
+    cfg_pf,
+    cfg_nf_sts,
+    cfg_pf_sts,
+    cfg_nf_joint,
+    cfg_present,
+    cfg_fallback,
+    keep_vld,
+    keep_tap,
+    keep_peak_tap,
+    keep_peak,
+    keep_noise,
+    read_back,
+    rdata,
+    rd,
+    rd_bank,
+    rd_row,
+    busy,
+    done,
+    res_tap,
+    res_frac,
+    res_fp_pow,
+    res_peak_tap,
+    res_sts_tap,
+    res_sts_time,
+    res_sts_pow,
+    res_sts_peak,
+    res_present,
+    res_joint,
+    res_shift
+);
+
+  `include "npl_defs.vh"
+
+  localparam LANES = NPL_LANES;
+  localparam CW = NPL_CIR_W;
+  localparam WORD_W = 2 * CW;
+  localparam POW_W = 2 * CW;
+  localparam TAP_W = NPL_TAP_W;
+  localparam ROWS = CIR_TAPS / 8;
+  localparam ROW_W = TAP_W - 3;
+  localparam SROW_W = ROW_W + 2;
+  localparam STAP_W = TAP_W + 2;
+  localparam Q_W = 30;
+  localparam J_W = Q_W + 1;
+  localparam INV_W = 17;
+  localparam SHIFT_W = 6;
+  localparam SUM_W = POW_W + 7;
+  localparam TIME_W = TAP_W + NPL_TICK_CHIP_LOG2 + 1;
+  localparam DIFF_W = TAP_W + NPL_TICK_CHIP_LOG2 + 2;
+  localparam CAP = 3 * LANES;
+  localparam [STAP_W-1:0] TAPS_SIZED = CIR_TAPS[STAP_W-1:0];
+  localparam [TAP_W-1:0] TAP_LAST = CIR_TAPS[TAP_W-1:0] - 1'b1;
+  localparam [2:0] PIPE_WAIT = 3'd7;
+  // An STS bank counts as present only with a peak 16 times (12 dB) over its floor, which the largest of 1016
+  // noise taps reaches on about one frame in 10,000.
+  localparam [Q_W-1:0] STS_PEAK_MIN = 30'd4096;
+
+  localparam [1:0] KIND_SCAN = 2'd0;
+  localparam [1:0] KIND_PEAKS = 2'd1;
+  localparam [1:0] KIND_PASS = 2'd2;
+
+  localparam [4:0] ST_IDLE = 5'd0;
+  localparam [4:0] ST_SCAN = 5'd1;
+  localparam [4:0] ST_SCAN_END = 5'd2;
+  localparam [4:0] ST_FLOOR = 5'd3;
+  localparam [4:0] ST_PEAKS = 5'd4;
+  localparam [4:0] ST_PEAKS_END = 5'd5;
+  localparam [4:0] ST_FIT_PEAK = 5'd6;
+  localparam [4:0] ST_FIT_MATCH = 5'd7;
+  localparam [4:0] ST_SHIFT = 5'd8;
+  localparam [4:0] ST_RECIP = 5'd9;
+  localparam [4:0] ST_RECIP_WAIT = 5'd10;
+  localparam [4:0] ST_LEVEL = 5'd11;
+  localparam [4:0] ST_LEVEL_PRODUCT = 5'd12;
+  localparam [4:0] ST_LEVEL_COMPARE = 5'd13;
+  localparam [4:0] ST_PASS = 5'd14;
+  localparam [4:0] ST_PASS_END = 5'd15;
+  localparam [4:0] ST_PICK = 5'd16;
+  localparam [4:0] ST_FIT_FIRST = 5'd17;
+  localparam [4:0] ST_FIT_OWN = 5'd18;
+  localparam [4:0] ST_DONE = 5'd19;
+
+  input wire clk;
+  input wire rst_n;
+  input wire stop;
+  input wire start;
+  input wire [TAP_W-1:0] cfg_noise_start;
+  input wire [3:0] cfg_noise_log2;
+  input wire [7:0] cfg_win;
+  input wire [7:0] cfg_pf;
+  input wire [7:0] cfg_nf_sts;
+  input wire [7:0] cfg_pf_sts;
+  input wire [7:0] cfg_nf_joint;
+  input wire [7:0] cfg_present;
+  input wire [4:0] cfg_fallback;
+  input wire keep_vld;
+  input wire [TAP_W-1:0] keep_tap;
+  input wire [TAP_W-1:0] keep_peak_tap;
+  input wire [POW_W-1:0] keep_peak;
+  input wire [POW_W-1:0] keep_noise;
+  input wire read_back;
+  input wire [LANES*WORD_W-1:0] rdata;
+  output reg rd;
+  output reg rd_bank;
+  output reg [ROW_W-1:0] rd_row;
+  output reg busy;
+  output reg done;
+  output reg [TAP_W-1:0] res_tap;
+  output reg [NPL_FRAC_W-1:0] res_frac;
+  output reg [POW_W-1:0] res_fp_pow;
+  output reg [TAP_W-1:0] res_peak_tap;
+  output reg [TAP_W-1:0] res_sts_tap;
+  output reg signed [TIME_W-1:0] res_sts_time;
+  output reg [POW_W-1:0] res_sts_pow;
+  output reg [POW_W-1:0] res_sts_peak;
+  output reg res_present;
+  output reg res_joint;
+  output reg [1:0] res_shift;
+
+  integer lane;
+  integer index;
+
+  reg [4:0] state;
+  reg [1:0] kind;
+  reg [ROW_W+1:0] issue_n;
+  reg [ROW_W+1:0] issue_last;
+  reg [ROW_W+1:0] ret_n;
+  reg [2:0] drain;
+  reg returned;
+  wire settled = returned && drain == 3'd0;
+
+  // rows of the pass
+  reg signed [SROW_W-1:0] peak_row;
+  reg signed [SROW_W-1:0] first_row;
+
+  // read read_order: the scan reads every STS row, the peak reads two preamble and two STS rows from
+  // peak_row, and the pass reads STS row first_row - 1 and then the STS and preamble rows of each row
+  function [SROW_W:0] read_order;
+    input [1:0] which;
+    input [ROW_W+1:0] n;
+    reg [ROW_W+1:0] half;
+    begin
+      half = (n - 1'b1) >> 1;
+      case (which)
+        KIND_SCAN: read_order = {NPL_BANK_STS, {2'b00, n[ROW_W-1:0]}};
+        KIND_PEAKS: read_order = {n[1] ? NPL_BANK_STS : NPL_BANK_PRE, peak_row + $signed({{(SROW_W - 1) {1'b0}}, n[0]})};
+        default: begin
+          if (n == {(ROW_W + 2) {1'b0}}) read_order = {NPL_BANK_STS, first_row - 1'b1};
+          else read_order = {n[0] ? NPL_BANK_STS : NPL_BANK_PRE, first_row + $signed(half[SROW_W-1:0])};
+        end
+      endcase
+    end
+  endfunction
+
+  wire [SROW_W:0] issue_seq = read_order(kind, issue_n + 1'b1);
+  wire [SROW_W:0] ret_seq = read_order(kind, ret_n);
+  wire signed [SROW_W-1:0] issue_row = issue_seq[SROW_W-1:0];
+  wire signed [SROW_W-1:0] ret_row = ret_seq[SROW_W-1:0];
+  localparam signed [SROW_W-1:0] ROWS_SIGNED = ROWS[SROW_W-1:0];
+  wire issue_inside = !issue_row[SROW_W-1] && issue_row < ROWS_SIGNED;
+  wire ret_inside = !ret_row[SROW_W-1] && ret_row < ROWS_SIGNED;
+  wire take = read_back && busy && !stop;
+
+  // powers and normalized values of the returned rows
+  reg [INV_W-1:0] inv_pre;
+  reg [SHIFT_W-1:0] shift_pre;
+  reg [LANES*INV_W-1:0] inv_sts;
+  reg [LANES*SHIFT_W-1:0] shift_sts;
+  wire pw_vld;
+  wire pw_bank;
+  wire [LANES*POW_W-1:0] pw_pow;
+  wire [LANES*WORD_W-1:0] pw_raw;
+  wire q_vld;
+  wire q_bank;
+  wire [LANES*Q_W-1:0] q_tap;
+  wire [LANES*Q_W-1:0] q_pair;
+  wire [LANES*WORD_W-1:0] q_raw;
+  wire [Q_W-1:0] q_carry;
+
+  npl_fp_norm #(
+      .CW     (CW),
+      .Q_W    (Q_W),
+      .INV_W  (INV_W),
+      .SHIFT_W(SHIFT_W)
+  ) u_norm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (stop),
+      .in_vld   (take),
+      .in_bank  (ret_seq[SROW_W]),
+      .in_zero  (!ret_inside),
+      .in_data  (rdata),
+      .inv_pre  (inv_pre),
+      .shift_pre(shift_pre),
+      .inv_sts  (inv_sts),
+      .shift_sts(shift_sts),
+      .pw_vld   (pw_vld),
+      .pw_bank  (pw_bank),
+      .pw_pow   (pw_pow),
+      .pw_raw   (pw_raw),
+      .q_vld    (q_vld),
+      .q_bank   (q_bank),
+      .q_tap    (q_tap),
+      .q_pair   (q_pair),
+      .q_raw    (q_raw),
+      .q_carry  (q_carry)
+  );
+
+  // row index and read count of each returned row, in step with the power and normalized stages
+  reg signed [SROW_W-1:0] row_line[0:3];
+  reg [1:0] count_line[0:1];
+
+  always @(posedge clk) begin
+    row_line[0]   <= ret_row;
+    row_line[1]   <= row_line[0];
+    row_line[2]   <= row_line[1];
+    row_line[3]   <= row_line[2];
+    count_line[0] <= ret_n[1:0];
+    count_line[1] <= count_line[0];
+  end
+
+  wire signed [SROW_W-1:0] pw_row = row_line[1];
+  wire signed [SROW_W-1:0] q_row = row_line[3];
+
+  // scan: STS peak, residue sums and the strongest STS tap near the preamble peak
+  reg scan_vld;
+  reg signed [SROW_W-1:0] scan_row;
+  reg [POW_W-1:0] scan_max;
+  reg [2:0] scan_lane;
+  reg [POW_W-1:0] scan_pow[0:LANES-1];
+  reg [LANES-1:0] scan_noise;
+  reg [POW_W-1:0] best_pow;
+  reg [2:0] best_lane;
+  reg [STAP_W-1:0] scan_tap;
+  reg [TAP_W:0] noise_dist;
+  wire [TAP_W:0] noise_len = {{TAP_W{1'b0}}, 1'b1} << cfg_noise_log2;
+
+  always @(*) begin
+    best_pow  = pw_pow[0+:POW_W];
+    best_lane = 3'd0;
+    for (lane = 1; lane < LANES; lane = lane + 1) begin
+      if (pw_pow[lane*POW_W+:POW_W] > best_pow) begin
+        best_pow  = pw_pow[lane*POW_W+:POW_W];
+        best_lane = lane[2:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scan_vld <= 1'b0;
+    else scan_vld <= pw_vld && kind == KIND_SCAN && busy && !stop;
+  end
+
+  reg [LANES-1:0] in_noise;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      scan_tap = {2'b00, pw_row[SROW_W-3:0], lane[2:0]};
+      noise_dist = (scan_tap[TAP_W-1:0] >= cfg_noise_start) ? scan_tap[TAP_W:0] - {1'b0, cfg_noise_start} :
+          scan_tap[TAP_W:0] + CIR_TAPS[TAP_W:0] - {1'b0, cfg_noise_start};
+      in_noise[lane] = noise_dist < noise_len;
+    end
+  end
+
+  always @(posedge clk) begin
+    scan_row   <= pw_row;
+    scan_max   <= best_pow;
+    scan_lane  <= best_lane;
+    scan_noise <= in_noise;
+    for (lane = 0; lane < LANES; lane = lane + 1) scan_pow[lane] <= pw_pow[lane*POW_W+:POW_W];
+  end
+
+  reg [POW_W-1:0] sts_peak;
+  reg [TAP_W-1:0] sts_peak_tap;
+  reg [SUM_W-1:0] residue_sum[0:LANES-1];
+  reg [POW_W-1:0] match_pow;
+  reg [TAP_W-1:0] match_tap;
+  reg match_seen;
+  reg [STAP_W-1:0] near_tap;
+  reg [STAP_W-1:0] peak_low;
+  reg [POW_W-1:0] near_pow;
+  reg [TAP_W-1:0] near_at;
+  reg near_any;
+
+  // strongest tap of the row within two taps of the preamble peak, the lowest on a tie
+  always @(*) begin
+    peak_low = {2'b00, keep_peak_tap} - 12'd2;
+    near_pow = {POW_W{1'b0}};
+    near_at  = {TAP_W{1'b0}};
+    near_any = 1'b0;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      near_tap = {2'b00, scan_row[SROW_W-3:0], lane[2:0]};
+      if ($signed(near_tap) >= $signed(peak_low) && near_tap <= {2'b00, keep_peak_tap} + 12'd2 &&
+          (!near_any || scan_pow[lane] > near_pow)) begin
+        near_pow = scan_pow[lane];
+        near_at  = near_tap[TAP_W-1:0];
+        near_any = 1'b1;
+      end
+    end
+  end
+
+  // control
+  reg signed [6:0] fit_phi_peak;
+  reg signed [6:0] fit_phi_match;
+  reg signed [1:0] shift;
+  reg [3:0] recip_n;
+  reg [POW_W-1:0] floor_max[0:LANES-1];
+  reg [INV_W-1:0] inv_all[0:LANES];
+  reg [SHIFT_W-1:0] shift_all[0:LANES];
+  reg div_start;
+  reg [15:0] div_den;
+  reg [4:0] den_lead;
+  wire div_done;
+  wire div_over;
+  wire div_busy;
+  wire [INV_W-1:0] div_quo;
+
+  // floors of the residues, each the largest of its own mean and its neighbours'
+  reg [POW_W-1:0] floor_mean[0:LANES-1];
+  reg [2:0] mean_shift;
+
+  reg [POW_W-1:0] floor_near[0:LANES-1];
+  reg [SUM_W-1:0] mean_wide;
+
+  always @(*) begin
+    mean_shift = (cfg_noise_log2 > 4'd3) ? cfg_noise_log2[2:0] - 3'd3 : 3'd0;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      mean_wide = residue_sum[lane] >> mean_shift;
+      floor_mean[lane] = (|mean_wide[SUM_W-1:POW_W]) ? {POW_W{1'b1}} : mean_wide[POW_W-1:0];
+    end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      floor_near[lane] = floor_mean[lane];
+      if (floor_mean[(lane+LANES-1)%LANES] > floor_near[lane]) floor_near[lane] = floor_mean[(lane+LANES-1)%LANES];
+      if (floor_mean[(lane+1)%LANES] > floor_near[lane]) floor_near[lane] = floor_mean[(lane+1)%LANES];
+    end
+  end
+
+  // reciprocal operand: the floor with its leading one moved to bit 15, and the shift of the product
+  reg [POW_W-1:0] den_source;
+  reg [POW_W-1:0] den_value;
+  reg [4:0] lead;
+
+  always @(*) begin
+    den_source = (recip_n == 4'd0) ? keep_noise : floor_max[recip_n[2:0]-1'b1];
+    if (recip_n == 4'd0) den_source = keep_noise;
+    den_value = (den_source == {POW_W{1'b0}}) ? {{(POW_W - 1) {1'b0}}, 1'b1} : den_source;
+    lead = 5'd0;
+    for (index = 0; index < POW_W; index = index + 1) begin
+      if (den_value[index]) lead = index[4:0];
+    end
+  end
+
+  wire [POW_W-1:0] den_mantissa = (lead >= 5'd15) ? den_value >> (lead - 5'd15) : den_value << (5'd15 - lead);
+  wire unused_mantissa = &{1'b0, den_mantissa[POW_W-1:16], div_over, div_busy};
+
+  npl_div #(
+      .NUM_W(48),
+      .DEN_W(16),
+      .QUO_W(INV_W)
+  ) u_div (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .div_start(div_start),
+      .div_abort(stop),
+      .div_num  (48'h0000_8000_0000),
+      .div_den  (div_den),
+      .div_busy (div_busy),
+      .div_done (div_done),
+      .div_over (div_over),
+      .div_quo  (div_quo)
+  );
+
+  // levels of the pass
+  reg [POW_W+INV_W-1:0] peak_product_pre;
+  reg [POW_W+INV_W-1:0] peak_product_sts;
+  reg [Q_W-1:0] q_peak_pre;
+  reg [Q_W-1:0] q_peak_sts;
+  reg [J_W+7:0] joint_level;
+  wire [J_W-1:0] q_peak_sum = {1'b0, q_peak_pre} + {1'b0, q_peak_sts};
+  reg [Q_W+7:0] own_level;
+  reg [Q_W+15:0] fallback_level;
+  reg [J_W-1:0] thr_joint;
+  wire [J_W-1:0] nf_joint_level = {{(J_W - 12) {1'b0}}, cfg_nf_joint, 4'd0};
+  wire [Q_W-1:0] nf_own_level = {{(Q_W - 12) {1'b0}}, cfg_nf_sts, 4'd0};
+  reg [Q_W-1:0] thr_own;
+  reg joint;
+  reg peak_present;
+  reg [STAP_W-1:0] low_joint;
+  reg [STAP_W-1:0] low_own;
+  reg [TAP_W-1:0] own_peak;
+  wire [15:0] fallback_scale;
+
+  npl_fp_db u_fallback_db (
+      .db   (cfg_fallback),
+      .scale(fallback_scale)
+  );
+
+  function [Q_W-1:0] level_saturate;
+    input [POW_W+INV_W-1:0] product;
+    input [SHIFT_W-1:0] amount;
+    reg [POW_W+INV_W-1:0] shifted;
+    begin
+      shifted = product >> amount;
+      if (|shifted[POW_W+INV_W-1:Q_W]) level_saturate = {Q_W{1'b1}};
+      else level_saturate = shifted[Q_W-1:0];
+    end
+  endfunction
+
+  // row registers of the pass: two preamble rows and three STS rows, normalized and raw
+  reg [Q_W-1:0] pre_q[0:2*LANES-1];
+  reg [Q_W-1:0] pre_qp[0:2*LANES-1];
+  reg [WORD_W-1:0] pre_raw[0:2*LANES-1];
+  reg [Q_W-1:0] sts_q[0:3*LANES-1];
+  reg [Q_W-1:0] sts_qp[0:3*LANES-1];
+  reg [WORD_W-1:0] sts_raw[0:3*LANES-1];
+  reg proc_go;
+  reg signed [SROW_W-1:0] proc_row;
+  wire pass_push = q_vld && kind == KIND_PASS && busy && !stop;
+
+  always @(posedge clk) begin
+    if (pass_push && q_bank == NPL_BANK_PRE) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        pre_q[lane]         <= pre_q[LANES+lane];
+        pre_qp[lane]        <= pre_qp[LANES+lane];
+        pre_raw[lane]       <= pre_raw[LANES+lane];
+        pre_q[LANES+lane]   <= q_tap[lane*Q_W+:Q_W];
+        pre_qp[LANES+lane]  <= q_pair[lane*Q_W+:Q_W];
+        pre_raw[LANES+lane] <= q_raw[lane*WORD_W+:WORD_W];
+      end
+      pre_qp[LANES-1] <= q_carry;
+    end
+    if (pass_push && q_bank == NPL_BANK_STS) begin
+      for (lane = 0; lane < 2 * LANES; lane = lane + 1) begin
+        sts_q[lane]   <= sts_q[LANES+lane];
+        sts_qp[lane]  <= sts_qp[LANES+lane];
+        sts_raw[lane] <= sts_raw[LANES+lane];
+      end
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        sts_q[2*LANES+lane]   <= q_tap[lane*Q_W+:Q_W];
+        sts_qp[2*LANES+lane]  <= q_pair[lane*Q_W+:Q_W];
+        sts_raw[2*LANES+lane] <= q_raw[lane*WORD_W+:WORD_W];
+      end
+      sts_qp[2*LANES-1] <= q_carry;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) proc_go <= 1'b0;
+    else proc_go <= pass_push && q_bank == NPL_BANK_PRE && q_row > first_row;
+  end
+
+  always @(posedge clk) begin
+    if (pass_push && q_bank == NPL_BANK_PRE) proc_row <= q_row - 1'b1;
+  end
+
+  // joint and STS statistics of the processed row, the STS bank moved by the shift
+  reg [Q_W-1:0] own_q[0:LANES-1];
+  reg [Q_W-1:0] own_qp[0:LANES-1];
+  reg [WORD_W-1:0] own_raw[0:LANES-1];
+  reg [J_W-1:0] sum_q[0:LANES-1];
+  reg [J_W-1:0] sum_qp[0:LANES-1];
+  reg [LANES-1:0] hit_joint;
+  reg [LANES-1:0] hit_own;
+  reg [STAP_W-1:0] proc_tap;
+  wire [J_W:0] thr_joint_pair = {thr_joint, 1'b0};
+  wire [Q_W:0] thr_own_pair = {thr_own, 1'b0};
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      case (shift)
+        -2'sd1: begin
+          own_q[lane]   = sts_q[LANES+lane-1];
+          own_qp[lane]  = sts_qp[LANES+lane-1];
+          own_raw[lane] = sts_raw[LANES+lane-1];
+        end
+        2'sd1: begin
+          own_q[lane]   = sts_q[LANES+lane+1];
+          own_qp[lane]  = sts_qp[LANES+lane+1];
+          own_raw[lane] = sts_raw[LANES+lane+1];
+        end
+        default: begin
+          own_q[lane]   = sts_q[LANES+lane];
+          own_qp[lane]  = sts_qp[LANES+lane];
+          own_raw[lane] = sts_raw[LANES+lane];
+        end
+      endcase
+      sum_q[lane] = {1'b0, pre_q[lane]} + {1'b0, own_q[lane]};
+      sum_qp[lane] = {1'b0, pre_qp[lane]} + {1'b0, own_qp[lane]};
+      proc_tap = {proc_row, lane[2:0]};
+      if (joint) begin
+        hit_joint[lane] = (proc_tap == {2'b00, keep_peak_tap}) ||
+            ($signed(proc_tap) >= $signed(low_joint) && $signed(proc_tap) <= $signed({2'b00, keep_peak_tap}) &&
+             (sum_q[lane] > thr_joint || {1'b0, sum_qp[lane]} > thr_joint_pair));
+      end else begin
+        hit_joint[lane] = proc_tap == {2'b00, keep_tap};
+      end
+      hit_own[lane] = (proc_tap == {2'b00, own_peak}) ||
+          ($signed(proc_tap) >= $signed(low_own) && $signed(proc_tap) <= $signed({2'b00, own_peak}) &&
+           (own_q[lane] > thr_own || {1'b0, own_qp[lane]} > thr_own_pair));
+    end
+  end
+
+  // history of the last three processed rows
+  reg hist_go;
+  reg signed [SROW_W-1:0] hist_row;
+  reg [J_W-1:0] hist_sum[0:CAP-1];
+  reg [Q_W-1:0] hist_q[0:CAP-1];
+  reg [Q_W-1:0] hist_qp[0:CAP-1];
+  reg [WORD_W-1:0] hist_pre[0:CAP-1];
+  reg [WORD_W-1:0] hist_sts[0:CAP-1];
+  reg [LANES-1:0] hist_hit_joint;
+  reg [LANES-1:0] hist_hit_own;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hist_go <= 1'b0;
+    else hist_go <= proc_go && !stop;
+  end
+
+  always @(posedge clk) begin
+    if (proc_go) begin
+      hist_row       <= proc_row;
+      hist_hit_joint <= hit_joint;
+      hist_hit_own   <= hit_own;
+      for (index = 0; index < 2 * LANES; index = index + 1) begin
+        hist_sum[index] <= hist_sum[index+LANES];
+        hist_q[index]   <= hist_q[index+LANES];
+        hist_qp[index]  <= hist_qp[index+LANES];
+        hist_pre[index] <= hist_pre[index+LANES];
+        hist_sts[index] <= hist_sts[index+LANES];
+      end
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        hist_sum[2*LANES+lane] <= sum_q[lane];
+        hist_q[2*LANES+lane]   <= own_q[lane];
+        hist_qp[2*LANES+lane]  <= own_qp[lane];
+        hist_pre[2*LANES+lane] <= pre_raw[lane];
+        hist_sts[2*LANES+lane] <= own_raw[lane];
+      end
+    end
+  end
+
+  // first hit of each search in tap order
+  reg [2:0] first_joint_lane;
+  reg [2:0] first_own_lane;
+
+  always @(*) begin
+    first_joint_lane = 3'd0;
+    first_own_lane   = 3'd0;
+    for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
+      if (hist_hit_joint[lane]) first_joint_lane = lane[2:0];
+      if (hist_hit_own[lane]) first_own_lane = lane[2:0];
+    end
+  end
+
+  // the rows around each edge are latched once the row after the edge is in the history
+  reg found_joint;
+  reg found_own;
+  reg wait_joint;
+  reg wait_own;
+  reg [2:0] edge_joint;
+  reg [2:0] edge_own;
+  reg signed [SROW_W-1:0] cap_joint_row;
+  reg signed [SROW_W-1:0] cap_own_row;
+  reg [J_W-1:0] cap_sum[0:CAP-1];
+  reg [Q_W-1:0] cap_q[0:CAP-1];
+  reg [Q_W-1:0] cap_qp[0:CAP-1];
+  reg [WORD_W-1:0] cap_pre[0:CAP-1];
+  reg [WORD_W-1:0] cap_sts[0:CAP-1];
+  reg [Q_W-1:0] cap_own_q[0:CAP-1];
+  reg [WORD_W-1:0] cap_own_sts[0:CAP-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_joint <= 1'b0;
+      found_own   <= 1'b0;
+      wait_joint  <= 1'b0;
+      wait_own    <= 1'b0;
+    end else if (stop || start) begin
+      found_joint <= 1'b0;
+      found_own   <= 1'b0;
+      wait_joint  <= 1'b0;
+      wait_own    <= 1'b0;
+    end else if (hist_go) begin
+      if (wait_joint) wait_joint <= 1'b0;
+      if (wait_own) wait_own <= 1'b0;
+      if (!found_joint && |hist_hit_joint) begin
+        found_joint <= 1'b1;
+        wait_joint  <= 1'b1;
+      end
+      if (!found_own && |hist_hit_own) begin
+        found_own <= 1'b1;
+        wait_own  <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hist_go && !found_joint && |hist_hit_joint) begin
+      edge_joint    <= first_joint_lane;
+      cap_joint_row <= hist_row - 1'b1;
+    end
+    if (hist_go && !found_own && |hist_hit_own) begin
+      edge_own    <= first_own_lane;
+      cap_own_row <= hist_row - 1'b1;
+    end
+    if (hist_go && wait_joint) begin
+      for (index = 0; index < CAP; index = index + 1) begin
+        cap_sum[index] <= hist_sum[index];
+        cap_q[index]   <= hist_q[index];
+        cap_qp[index]  <= hist_qp[index];
+        cap_pre[index] <= hist_pre[index];
+        cap_sts[index] <= hist_sts[index];
+      end
+    end
+    if (hist_go && wait_own) begin
+      for (index = 0; index < CAP; index = index + 1) begin
+        cap_own_q[index]   <= hist_q[index];
+        cap_own_sts[index] <= hist_sts[index];
+      end
+    end
+  end
+
+  // anchor steps on the latched rows, edge at slot 8 + lane
+  reg [4:0] pick_joint;
+  reg [4:0] pick_own;
+  reg [4:0] pick_present;
+  reg present_taps;
+  reg [STAP_W-1:0] slot_tap;
+  wire [STAP_W-1:0] joint_base = {cap_joint_row, 3'd0};
+  wire [STAP_W-1:0] own_base = {cap_own_row, 3'd0};
+  reg [4:0] first_slot;
+  reg [4:0] own_slot;
+  wire [STAP_W-1:0] joint_tap_pick = joint_base + {7'd0, first_slot};
+  wire [STAP_W-1:0] own_tap_pick = own_base + {7'd0, own_slot};
+
+  reg [4:0] anchor_slot;
+
+  always @(*) begin
+    pick_joint = {2'b01, edge_joint};
+    for (index = 1; index <= 2; index = index + 1) begin
+      anchor_slot = {2'b01, edge_joint} + index[4:0];
+      slot_tap = joint_base + {7'd0, anchor_slot};
+      if (joint && slot_tap < TAPS_SIZED && cap_sum[anchor_slot] > cap_sum[pick_joint]) pick_joint = anchor_slot;
+    end
+    pick_own = {2'b01, edge_own};
+    for (index = 1; index <= 2; index = index + 1) begin
+      anchor_slot = {2'b01, edge_own} + index[4:0];
+      slot_tap = own_base + {7'd0, anchor_slot};
+      if (slot_tap < TAPS_SIZED && cap_own_q[anchor_slot] > cap_own_q[pick_own]) pick_own = anchor_slot;
+    end
+  end
+
+  // presence at the first path and its neighbours, the lower tap on a tie
+  reg present_any;
+  reg [4:0] near_slot;
+  reg [STAP_W-1:0] near_slot_tap;
+  wire [Q_W-1:0] present_level = {{(Q_W - 12) {1'b0}}, cfg_present, 4'd0};
+
+  always @(*) begin
+    pick_present = first_slot;
+    present_any  = 1'b0;
+    present_taps = 1'b0;
+    for (index = 0; index < 3; index = index + 1) begin
+      near_slot = first_slot + index[4:0] - 5'd1;
+      near_slot_tap = joint_base + {7'd0, near_slot};
+      if (!near_slot_tap[STAP_W-1] && near_slot_tap < TAPS_SIZED) begin
+        if (!present_any || cap_q[near_slot] > cap_q[pick_present]) begin
+          pick_present = near_slot;
+          present_any  = 1'b1;
+        end
+        if (cap_q[near_slot] >= present_level || {1'b0, cap_qp[near_slot][Q_W-1:1]} >= present_level) begin
+          present_taps = 1'b1;
+        end
+      end
+    end
+  end
+
+  function [POW_W-1:0] tap_power;
+    input [WORD_W-1:0] tap;
+    reg signed [POW_W-1:0] square_i;
+    reg signed [POW_W-1:0] square_q;
+    begin
+      square_i  = $signed(tap[0+:CW]) * $signed(tap[0+:CW]);
+      square_q  = $signed(tap[CW+:CW]) * $signed(tap[CW+:CW]);
+      tap_power = square_i + square_q;
+    end
+  endfunction
+
+  // sub-chip fits, one at a time on five latched taps
+  reg fit_go;
+  reg [5*CW-1:0] fit_i;
+  reg [5*CW-1:0] fit_q;
+  wire fit_done;
+  wire [6:0] fit_phi;
+  reg [WORD_W-1:0] peak_pre_taps[0:2*LANES-1];
+  reg [WORD_W-1:0] peak_sts_taps[0:2*LANES-1];
+  wire peak_take = pw_vld && kind == KIND_PEAKS && busy && !stop;
+
+  always @(posedge clk) begin
+    if (peak_take) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (!count_line[1][1]) peak_pre_taps[{count_line[1][0], lane[2:0]}] <= pw_raw[lane*WORD_W+:WORD_W];
+        else peak_sts_taps[{count_line[1][0], lane[2:0]}] <= pw_raw[lane*WORD_W+:WORD_W];
+      end
+    end
+  end
+
+  npl_fp_interp #(
+      .CW(CW)
+  ) u_interp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .srst (stop),
+      .go   (fit_go),
+      .h_i  (fit_i),
+      .h_q  (fit_q),
+      .done (fit_done),
+      .phi  (fit_phi)
+  );
+
+  reg [STAP_W-1:0] peak_base;
+  reg signed [DIFF_W-1:0] peak_difference;
+  reg [DIFF_W-1:0] difference_size;
+  wire signed [STAP_W-1:0] peak_row_next = ($signed({2'b00, keep_peak_tap}) - 12'sd4) >>> 3;
+  wire [STAP_W-1:0] peak_offset = {2'b00, keep_peak_tap} - peak_base - 12'd2;
+  wire [STAP_W-1:0] match_offset = {2'b00, match_tap} - peak_base - 12'd2;
+  wire [3:0] peak_slot = peak_offset[3:0];
+  wire [3:0] match_slot = match_offset[3:0];
+
+  always @(*) begin
+    peak_base = {peak_row, 3'd0};
+    peak_difference = $signed({2'b00, match_tap, 7'd0}) + {{(DIFF_W - 7) {fit_phi_match[6]}}, fit_phi_match} -
+        $signed({2'b00, keep_peak_tap, 7'd0}) - {{(DIFF_W - 7) {fit_phi_peak[6]}}, fit_phi_peak};
+    difference_size = peak_difference[DIFF_W-1] ? -peak_difference : peak_difference;
+  end
+
+  reg [SROW_W-1:0] pass_low_row;
+  reg [SROW_W-1:0] pass_high_row;
+  wire [SROW_W-1:0] pass_span = pass_high_row - pass_low_row + 9'd4;
+  reg [STAP_W-1:0] low_all;
+  reg [TAP_W-1:0] high_all;
+  reg [STAP_W-1:0] own_peak_next;
+
+  always @(*) begin
+    own_peak_next = {2'b00, sts_peak_tap} - {{(STAP_W - 2) {shift[1]}}, shift};
+    low_all  = ($signed(low_joint) < $signed(low_own)) ? low_joint : low_own;
+    high_all = (keep_peak_tap > own_peak) ? keep_peak_tap : own_peak;
+    pass_low_row = low_all[STAP_W-1:3];
+    pass_high_row = {2'b00, high_all[TAP_W-1:3]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state          <= ST_IDLE;
+      kind           <= KIND_SCAN;
+      busy           <= 1'b0;
+      done           <= 1'b0;
+      rd             <= 1'b0;
+      rd_bank        <= NPL_BANK_STS;
+      rd_row         <= {ROW_W{1'b0}};
+      issue_n        <= {(ROW_W + 2) {1'b0}};
+      issue_last     <= {(ROW_W + 2) {1'b0}};
+      ret_n          <= {(ROW_W + 2) {1'b0}};
+      drain          <= 3'd0;
+      returned       <= 1'b0;
+      peak_row       <= {SROW_W{1'b0}};
+      first_row      <= {SROW_W{1'b0}};
+      sts_peak       <= {POW_W{1'b0}};
+      sts_peak_tap   <= {TAP_W{1'b0}};
+      match_pow      <= {POW_W{1'b0}};
+      match_tap      <= {TAP_W{1'b0}};
+      match_seen     <= 1'b0;
+      fit_phi_peak   <= 7'sd0;
+      fit_phi_match  <= 7'sd0;
+      shift          <= 2'sd0;
+      recip_n        <= 4'd0;
+      div_start      <= 1'b0;
+      div_den        <= 16'd0;
+      den_lead       <= 5'd0;
+      inv_pre        <= {INV_W{1'b0}};
+      shift_pre      <= {SHIFT_W{1'b0}};
+      inv_sts        <= {(LANES * INV_W) {1'b0}};
+      shift_sts      <= {(LANES * SHIFT_W) {1'b0}};
+      peak_product_pre <= {(POW_W + INV_W) {1'b0}};
+      peak_product_sts <= {(POW_W + INV_W) {1'b0}};
+      q_peak_pre     <= {Q_W{1'b0}};
+      q_peak_sts     <= {Q_W{1'b0}};
+      joint_level    <= {(J_W + 8) {1'b0}};
+      own_level      <= {(Q_W + 8) {1'b0}};
+      fallback_level <= {(Q_W + 16) {1'b0}};
+      thr_joint      <= {J_W{1'b0}};
+      thr_own        <= {Q_W{1'b0}};
+      joint          <= 1'b0;
+      peak_present   <= 1'b0;
+      low_joint      <= {STAP_W{1'b0}};
+      low_own        <= {STAP_W{1'b0}};
+      own_peak       <= {TAP_W{1'b0}};
+      first_slot     <= 5'd0;
+      own_slot       <= 5'd0;
+      fit_go         <= 1'b0;
+      fit_i          <= {(5 * CW) {1'b0}};
+      fit_q          <= {(5 * CW) {1'b0}};
+      res_tap        <= {TAP_W{1'b0}};
+      res_frac       <= {NPL_FRAC_W{1'b0}};
+      res_fp_pow     <= {POW_W{1'b0}};
+      res_peak_tap   <= {TAP_W{1'b0}};
+      res_sts_tap    <= {TAP_W{1'b0}};
+      res_sts_time   <= {TIME_W{1'b0}};
+      res_sts_pow    <= {POW_W{1'b0}};
+      res_sts_peak   <= {POW_W{1'b0}};
+      res_present    <= 1'b0;
+      res_joint      <= 1'b0;
+      res_shift      <= 2'd0;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        residue_sum[lane] <= {SUM_W{1'b0}};
+        floor_max[lane]   <= {POW_W{1'b0}};
+      end
+      for (index = 0; index <= LANES; index = index + 1) begin
+        inv_all[index]   <= {INV_W{1'b0}};
+        shift_all[index] <= {SHIFT_W{1'b0}};
+      end
+    end else if (stop) begin
+      state     <= ST_IDLE;
+      busy      <= 1'b0;
+      done      <= 1'b0;
+      rd        <= 1'b0;
+      div_start <= 1'b0;
+      fit_go    <= 1'b0;
+    end else begin
+      done      <= 1'b0;
+      div_start <= 1'b0;
+      fit_go    <= 1'b0;
+      if (take) ret_n <= ret_n + 1'b1;
+      if (take && ret_n == issue_last) begin
+        returned <= 1'b1;
+        drain    <= PIPE_WAIT;
+      end else if (drain != 3'd0) begin
+        drain <= drain - 1'b1;
+      end
+
+      // read issue, one row a cycle
+      if (rd) begin
+        if (issue_n == issue_last) begin
+          rd <= 1'b0;
+        end else begin
+          issue_n <= issue_n + 1'b1;
+        end
+      end
+      if (rd && issue_n != issue_last) begin
+        rd_bank <= issue_seq[SROW_W];
+        rd_row  <= issue_inside ? issue_row[ROW_W-1:0] : {ROW_W{1'b0}};
+      end
+
+      // scan accumulation
+      if (scan_vld) begin
+        if (scan_max > sts_peak) begin
+          sts_peak     <= scan_max;
+          sts_peak_tap <= {scan_row[ROW_W-1:0], scan_lane};
+        end
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          if (scan_noise[lane]) residue_sum[lane] <= residue_sum[lane] + {{(SUM_W - POW_W) {1'b0}}, scan_pow[lane]};
+        end
+        if (near_any && (!match_seen || near_pow > match_pow)) begin
+          match_pow  <= near_pow;
+          match_tap  <= near_at;
+          match_seen <= 1'b1;
+        end
+      end
+
+      case (state)
+        ST_IDLE: begin
+          if (start) begin
+            state        <= ST_SCAN;
+            busy         <= 1'b1;
+            kind         <= KIND_SCAN;
+            issue_n      <= {(ROW_W + 2) {1'b0}};
+            issue_last   <= ROWS[ROW_W+1:0] - 1'b1;
+            ret_n        <= {(ROW_W + 2) {1'b0}};
+            returned     <= 1'b0;
+            rd           <= 1'b1;
+            rd_bank      <= NPL_BANK_STS;
+            rd_row       <= {ROW_W{1'b0}};
+            sts_peak     <= {POW_W{1'b0}};
+            sts_peak_tap <= {TAP_W{1'b0}};
+            match_seen   <= 1'b0;
+            match_pow    <= {POW_W{1'b0}};
+            match_tap    <= keep_peak_tap;
+            for (lane = 0; lane < LANES; lane = lane + 1) residue_sum[lane] <= {SUM_W{1'b0}};
+          end
+        end
+
+        ST_SCAN: if (!rd) state <= ST_SCAN_END;
+
+        ST_SCAN_END: begin
+          if (settled) begin
+            for (lane = 0; lane < LANES; lane = lane + 1) floor_max[lane] <= floor_near[lane];
+            state <= ST_FLOOR;
+          end
+        end
+
+        ST_FLOOR: begin
+          peak_row <= peak_row_next[SROW_W-1:0];
+          state    <= ST_PEAKS;
+        end
+
+        ST_PEAKS: begin
+          kind       <= KIND_PEAKS;
+          issue_n    <= {(ROW_W + 2) {1'b0}};
+          issue_last <= 3;
+          ret_n      <= {(ROW_W + 2) {1'b0}};
+          returned   <= 1'b0;
+          rd         <= 1'b1;
+          rd_bank    <= NPL_BANK_PRE;
+          rd_row     <= (peak_row >= 0) ? peak_row[ROW_W-1:0] : {ROW_W{1'b0}};
+          state      <= ST_PEAKS_END;
+        end
+
+        ST_PEAKS_END: begin
+          if (settled) begin
+            state  <= ST_FIT_PEAK;
+            fit_go <= 1'b1;
+            for (index = 0; index < 5; index = index + 1) begin
+              fit_i[index*CW+:CW] <= peak_pre_taps[peak_slot+index[3:0]][0+:CW];
+              fit_q[index*CW+:CW] <= peak_pre_taps[peak_slot+index[3:0]][CW+:CW];
+            end
+          end
+        end
+
+        ST_FIT_PEAK: begin
+          if (fit_done) begin
+            fit_phi_peak <= fit_phi;
+            state        <= ST_FIT_MATCH;
+            fit_go       <= 1'b1;
+            for (index = 0; index < 5; index = index + 1) begin
+              fit_i[index*CW+:CW] <= peak_sts_taps[match_slot+index[3:0]][0+:CW];
+              fit_q[index*CW+:CW] <= peak_sts_taps[match_slot+index[3:0]][CW+:CW];
+            end
+          end
+        end
+
+        ST_FIT_MATCH: begin
+          if (fit_done) begin
+            fit_phi_match <= fit_phi;
+            state         <= ST_SHIFT;
+          end
+        end
+
+        ST_SHIFT: begin
+          if (!keep_vld || difference_size < 64) shift <= 2'sd0;
+          else shift <= peak_difference[DIFF_W-1] ? -2'sd1 : 2'sd1;
+          recip_n <= 4'd0;
+          state   <= ST_RECIP;
+        end
+
+        ST_RECIP: begin
+          den_lead  <= lead;
+          div_den   <= den_mantissa[15:0];
+          div_start <= 1'b1;
+          state     <= ST_RECIP_WAIT;
+        end
+
+        ST_RECIP_WAIT: begin
+          if (div_done) begin
+            inv_all[recip_n]   <= div_quo;
+            shift_all[recip_n] <= {1'b0, den_lead} + 6'd8;
+            if (recip_n == LANES) begin
+              state <= ST_LEVEL;
+            end else begin
+              recip_n <= recip_n + 1'b1;
+              state   <= ST_RECIP;
+            end
+          end
+        end
+
+        ST_LEVEL: begin
+          inv_pre   <= inv_all[0];
+          shift_pre <= shift_all[0];
+          for (lane = 0; lane < LANES; lane = lane + 1) begin
+            inv_sts[lane*INV_W+:INV_W]       <= inv_all[lane+1];
+            shift_sts[lane*SHIFT_W+:SHIFT_W] <= shift_all[lane+1];
+          end
+          peak_product_pre <= keep_peak * inv_all[0];
+          peak_product_sts <= sts_peak * inv_all[{1'b0, sts_peak_tap[2:0]}+1'b1];
+          own_peak         <= (own_peak_next[STAP_W-1]) ? {TAP_W{1'b0}} :
+                              (own_peak_next >= TAPS_SIZED) ? TAP_LAST : own_peak_next[TAP_W-1:0];
+          state            <= ST_LEVEL_PRODUCT;
+        end
+
+        ST_LEVEL_PRODUCT: begin
+          q_peak_pre <= level_saturate(peak_product_pre, shift_pre);
+          q_peak_sts <= level_saturate(peak_product_sts, shift_sts[sts_peak_tap[2:0]*SHIFT_W+:SHIFT_W]);
+          low_joint  <= ({2'b00, keep_peak_tap} > {4'd0, cfg_win}) ? {2'b00, keep_peak_tap} - {4'd0, cfg_win} :
+                        {STAP_W{1'b0}};
+          low_own    <= ({2'b00, own_peak} > {4'd0, cfg_win}) ? {2'b00, own_peak} - {4'd0, cfg_win} : {STAP_W{1'b0}};
+          state      <= ST_LEVEL_COMPARE;
+        end
+
+        ST_LEVEL_COMPARE: begin
+          joint_level    <= {8'd0, q_peak_sum} * {{J_W{1'b0}}, cfg_pf};
+          own_level      <= {8'd0, q_peak_sts} * {{Q_W{1'b0}}, cfg_pf_sts};
+          fallback_level <= {16'd0, q_peak_pre} * {{Q_W{1'b0}}, fallback_scale};
+          peak_present   <= q_peak_sts >= STS_PEAK_MIN;
+          state          <= ST_PASS;
+        end
+
+        ST_PASS: begin
+          thr_joint  <= (joint_level[J_W+7:8] > nf_joint_level) ? joint_level[J_W+7:8] : nf_joint_level;
+          thr_own    <= (own_level[Q_W+7:8] > nf_own_level) ? own_level[Q_W+7:8] : nf_own_level;
+          joint      <= keep_vld && q_peak_sts >= fallback_level[Q_W+15:16];
+          first_row  <= $signed(pass_low_row) - 1'b1;
+          kind       <= KIND_PASS;
+          issue_n    <= {(ROW_W + 2) {1'b0}};
+          issue_last <= {pass_span[ROW_W:0], 1'b0};
+          ret_n      <= {(ROW_W + 2) {1'b0}};
+          returned   <= 1'b0;
+          rd         <= 1'b1;
+          rd_bank    <= NPL_BANK_STS;
+          rd_row     <= (pass_low_row >= 9'd2) ? pass_low_row[ROW_W-1:0] - 7'd2 : {ROW_W{1'b0}};
+          state      <= ST_PASS_END;
+        end
+
+        ST_PASS_END: begin
+          if (settled && !proc_go && !hist_go && !wait_joint && !wait_own) begin
+            first_slot <= pick_joint;
+            own_slot   <= pick_own;
+            state      <= ST_PICK;
+          end
+        end
+
+        ST_PICK: begin
+          res_tap      <= joint_tap_pick[TAP_W-1:0];
+          res_sts_tap  <= own_tap_pick[TAP_W-1:0];
+          res_fp_pow   <= tap_power(cap_pre[first_slot]);
+          res_sts_pow  <= tap_power(cap_sts[pick_present]);
+          res_present  <= present_taps && peak_present;
+          state        <= ST_FIT_FIRST;
+          fit_go       <= 1'b1;
+          for (index = 0; index < 5; index = index + 1) begin
+            fit_i[index*CW+:CW] <= cap_pre[first_slot-5'd2+index[4:0]][0+:CW];
+            fit_q[index*CW+:CW] <= cap_pre[first_slot-5'd2+index[4:0]][CW+:CW];
+          end
+        end
+
+        ST_FIT_FIRST: begin
+          if (fit_done) begin
+            res_frac <= fit_phi;
+            state    <= ST_FIT_OWN;
+            fit_go   <= 1'b1;
+            for (index = 0; index < 5; index = index + 1) begin
+              fit_i[index*CW+:CW] <= cap_own_sts[own_slot-5'd2+index[4:0]][0+:CW];
+              fit_q[index*CW+:CW] <= cap_own_sts[own_slot-5'd2+index[4:0]][CW+:CW];
+            end
+          end
+        end
+
+        ST_FIT_OWN: begin
+          if (fit_done) begin
+            res_sts_time <= $signed({1'b0, res_sts_tap, 7'd0}) + $signed({{(TIME_W - 7) {fit_phi[6]}}, fit_phi});
+            if (!keep_vld) begin
+              res_tap  <= res_sts_tap;
+              res_frac <= fit_phi;
+            end
+            state <= ST_DONE;
+          end
+        end
+
+        ST_DONE: begin
+          state        <= ST_IDLE;
+          busy         <= 1'b0;
+          done         <= 1'b1;
+          res_peak_tap <= sts_peak_tap;
+          res_sts_peak <= sts_peak;
+          res_joint    <= joint;
+          res_shift    <= shift;
+        end
+
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Upper bits of these are zero or sign by construction, and the low bits of the levels are fractions.
+  wire unused_bits = &{1'b0, pw_bank, scan_row[SROW_W-1:SROW_W-2], scan_tap[STAP_W-1], joint_level[7:0], own_level[7:0],
+                       fallback_level[15:0], joint_tap_pick[STAP_W-1:TAP_W], own_tap_pick[STAP_W-1:TAP_W],
+                       peak_row_next[STAP_W-1:SROW_W], peak_offset[STAP_W-1:4], match_offset[STAP_W-1:4],
+                       pass_span[SROW_W-1], low_all[2:0], high_all[2:0]};
+
+endmodule
