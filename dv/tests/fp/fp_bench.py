@@ -23,18 +23,20 @@ TICKS_PER_CHIP = 128
 
 DEFAULTS = {
     "NOISE_START": 256,
-    "NOISE_LOG2": 7,
+    "NOISE_LOG2": 8,
     "WIN": 32,
-    "PRESENT": 64,
+    "PRESENT": 80,
     "NF": 128,
     "PF": 13,
-    "NF_STS": 128,
-    "PF_STS": 32,
+    "NF_STS": 96,
+    "PF_STS": 13,
     "MP_FRAC": 64,
     "MP_WIN": 31,
     "NLOS_DB": 6,
     "RAKE_N": 8,
     "RAKE_WIN": 32,
+    "NF_JOINT": 208,
+    "FALLBACK": 3,
 }
 
 
@@ -139,6 +141,153 @@ class Reference:
                 self.weights.append((w_i, w_q))
 
 
+def fit(h_i, h_q, tap):
+    """Hierarchical fraction search of the hardware on the five taps around tap, zero outside the bank."""
+    def energy(phi):
+        acc_i = acc_q = 0
+        for m in range(-2, 3):
+            t = tap + m
+            if 0 <= t < len(h_i):
+                r = int(TABLE[m + 2][phi + 64])
+                acc_i += int(h_i[t]) * r
+                acc_q += int(h_q[t]) * r
+        return (acc_i >> rx.REFERENCE_BITS) ** 2 + (acc_q >> rx.REFERENCE_BITS) ** 2
+
+    phi = 0
+    for step in (32, 16, 8, 4, 2, 1, 1):
+        low, high = max(-64, phi - step), min(63, phi + step)
+        e_low, e_mid, e_high = energy(low), energy(phi), energy(high)
+        if e_low >= e_mid and e_low >= e_high:
+            phi = low
+        elif e_mid < e_high:
+            phi = high
+    return phi
+
+
+def db_scale(db):
+    return 65535 if db == 0 else round(65536 * 10 ** (-db / 10))
+
+
+Q_MAX = (1 << 30) - 1
+
+
+def normalizer(floor):
+    """Reciprocal of a floor as the hardware forms it: a 16-bit mantissa, 2^31 over it, and a shift."""
+    floor = max(int(floor), 1)
+    lead = floor.bit_length() - 1
+    mantissa = floor >> (lead - 15) if lead >= 15 else floor << (15 - lead)
+    inverse = (1 << 31) // mantissa
+    return lambda power: min((int(power) * inverse) >> (lead + 8), Q_MAX)
+
+
+class JointReference:
+    """The STS run in the integer scaling of the hardware: joint first path, the STS bank's own first path
+    and the inputs of the STS check. pre is the Reference of the preamble run of the frame, or None."""
+
+    def __init__(self, pre_bank, sts_bank, cfg, pre):
+        taps = CIR_TAPS
+        hp_i, hp_q = [list(map(int, v)) for v in pre_bank]
+        hs_i, hs_q = [list(map(int, v)) for v in sts_bank]
+        p_pre = [i * i + q * q for i, q in zip(hp_i, hp_q)]
+        p_sts = [i * i + q * q for i, q in zip(hs_i, hs_q)]
+
+        def pair(h_i, h_q, t):
+            i_next, q_next = (h_i[t + 1], h_q[t + 1]) if t + 1 < taps else (0, 0)
+            return (h_i[t] + i_next) ** 2 + (h_q[t] + q_next) ** 2
+
+        # peak and residue floors of the STS bank
+        self.sts_peak_tap = max(range(taps), key=lambda t: (p_sts[t], -t))
+        peak_sts = p_sts[self.sts_peak_tap]
+        sums = [0] * 8
+        for n in range(1 << cfg["NOISE_LOG2"]):
+            t = (cfg["NOISE_START"] + n) % taps
+            sums[t % 8] += p_sts[t]
+        floors = [s >> (cfg["NOISE_LOG2"] - 3) for s in sums]
+        self.floors = [max(floors[(r - 1) % 8], floors[r], floors[(r + 1) % 8]) for r in range(8)]
+        norm_sts = [normalizer(f) for f in self.floors]
+
+        self.kept = pre is not None
+        peak_tap = pre.peak_tap if pre else 0
+        peak_pre = pre.peak if pre else 0
+        norm_pre = normalizer(pre.noise if pre else 1)
+
+        # whole-chip shift from the preamble peak and the strongest STS tap near it
+        near_peak = [t for t in range(peak_tap - 2, peak_tap + 3) if 0 <= t < taps]
+        self.match_tap = max(near_peak, key=lambda t: (p_sts[t], -t))
+        difference = (128 * self.match_tap + fit(hs_i, hs_q, self.match_tap)) - \
+            (128 * peak_tap + fit(hp_i, hp_q, peak_tap))
+        shift = min(1, (abs(difference) + 64) >> 7) * (1 if difference > 0 else -1)
+        self.shift = shift if self.kept else 0
+        d = self.shift
+
+        # normalized powers, the STS bank on preamble taps
+        def own(t):
+            return 0 <= t + d < taps
+
+        q_pre = [norm_pre(p) for p in p_pre]
+        qp_pre = [norm_pre(pair(hp_i, hp_q, t)) for t in range(taps)]
+        q_sts = [norm_sts[(t + d) % 8](p_sts[t + d]) if own(t) else 0 for t in range(taps)]
+        qp_sts = [norm_sts[(t + d) % 8](pair(hs_i, hs_q, t + d)) if own(t) else 0 for t in range(taps)]
+        self.q_pre_peak = norm_pre(peak_pre)
+        self.q_sts_peak = norm_sts[self.sts_peak_tap % 8](peak_sts)
+        self.joint = self.kept and self.q_sts_peak >= (self.q_pre_peak * db_scale(cfg["FALLBACK"])) >> 16
+
+        def search(stat, pairs, peak, threshold):
+            for t in range(max(0, peak - cfg["WIN"]), peak + 1):
+                if stat[t] > threshold or pairs[t] > 2 * threshold:
+                    return t
+            return peak
+
+        def strongest(stat, edge):
+            return max(range(edge, min(edge + 2, taps - 1) + 1), key=lambda t: (stat[t], -t))
+
+        # joint first path, or the preamble run's own
+        if self.joint:
+            j = [a + b for a, b in zip(q_pre, q_sts)]
+            jp = [a + b for a, b in zip(qp_pre, qp_sts)]
+            threshold = max(16 * cfg["NF_JOINT"], (cfg["PF"] * (self.q_pre_peak + self.q_sts_peak)) >> 8)
+            self.tap = strongest(j, search(j, jp, peak_tap, threshold))
+        else:
+            self.tap = pre.tap if pre else 0
+        self.frac = fit(hp_i, hp_q, self.tap)
+        self.joint_tap = self.tap
+
+        # the STS bank's own first path, on preamble taps
+        sts_peak = min(max(self.sts_peak_tap - d, 0), taps - 1)
+        threshold = max(16 * cfg["NF_STS"], (cfg["PF_STS"] * self.q_sts_peak) >> 8)
+        self.sts_tap = strongest(q_sts, search(q_sts, qp_sts, sts_peak, threshold))
+        a_i = [hs_i[t + d] if own(t) else 0 for t in range(taps)]
+        a_q = [hs_q[t + d] if own(t) else 0 for t in range(taps)]
+        self.sts_frac = fit(a_i, a_q, self.sts_tap)
+        self.sts_time = 128 * self.sts_tap + self.sts_frac
+        if not self.kept:
+            # without a preamble result the run reports the STS bank's own first path
+            self.tap, self.frac = self.sts_tap, self.sts_frac
+
+        # presence at the reported tap and its neighbours
+        near = [t for t in (self.tap - 1, self.tap, self.tap + 1) if 0 <= t < taps]
+        self.present_tap = max(near, key=lambda t: (q_sts[t], -t))
+        self.present = (max(max(q_sts[t], qp_sts[t] >> 1) for t in near) >= 16 * cfg["PRESENT"] and
+                        self.q_sts_peak >= 16 * 256)
+
+        # powers on the scale of each bank's peak
+        shift_pre = max(0, peak_pre.bit_length() - 16)
+        shift_sts = max(0, peak_sts.bit_length() - 16)
+        self.fp_pow = p_pre[self.tap] >> shift_pre
+        self.peak_pow = peak_pre >> shift_pre
+        self.noise_pow = (pre.noise if pre else 0) >> shift_pre
+        u = self.present_tap
+        self.sts_pow = (p_sts[u + d] if own(u) else 0) >> shift_sts
+        self.sts_peak_pow = peak_sts >> shift_sts
+        scale = 65535 if cfg["NLOS_DB"] == 0 else round(65536 * 10 ** (-cfg["NLOS_DB"] / 10))
+        self.nlos = p_pre[self.tap] * 65536 < peak_pre * scale
+
+    def check(self, pre_time, delta_max=STS_DELTA_MAX, ratio_log2=STS_RATIO_LOG2):
+        """Failed tests of the STS check: presence, ratio and time."""
+        ratio = self.sts_pow * self.peak_pow * (1 << ratio_log2) < self.fp_pow * self.sts_peak_pow
+        return {"presence": not self.present, "ratio": ratio, "time": self.sts_time - pre_time > delta_max}
+
+
 class FpBench:
     def __init__(self, dut):
         self.dut = dut
@@ -212,7 +361,12 @@ class FpBench:
             cycles += 1
             if int(dut.fp_done.value):
                 break
-            assert cycles < 2000, "first-path run did not finish"
+            if cycles >= 4000:
+                joint = dut.u_joint
+                raise AssertionError(f"first-path run did not finish, STS run state {int(joint.state.value)} "
+                                     f"returned {int(joint.returned.value)} found {int(joint.found_joint.value)}"
+                                     f"{int(joint.found_own.value)} wait {int(joint.wait_joint.value)}"
+                                     f"{int(joint.wait_own.value)} ret {int(joint.ret_n.value)} issue {int(joint.issue_n.value)} last {int(joint.issue_last.value)} drop {int(dut.reads_drop.value)} out {int(dut.reads_out.value)}")
         result = {
             "tap": int(dut.fp_tap.value),
             "frac": signed(int(dut.fp_frac.value), 7),
@@ -226,6 +380,17 @@ class FpBench:
             "cycles": cycles,
             "stat": int(dut.fp_stat.value),
         }
+        if bank:
+            stat = result["stat"]
+            result.update({
+                "sts_time": signed(int(dut.fp_sts_time.value), 18),
+                "sts_pow": int(dut.fp_sts_pow.value),
+                "sts_peak": int(dut.fp_sts_peak.value),
+                "present": int(dut.fp_present.value),
+                "sts_tap": (stat >> 42) & 0x3FF,
+                "shift": signed((stat >> 52) & 3, 2),
+                "joint": (stat >> 54) & 1,
+            })
         await FallingEdge(dut.clk)
         result["rake_vld"] = int(dut.fp_rake_vld.value)
         result["rake_n"] = int(dut.fp_rake_n.value)

@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge
 
-from fp_bench import CIR_TAPS, FpBench, Reference, channel_cir, config
+from fp_bench import CIR_TAPS, FpBench, JointReference, Reference, channel_cir, config
 
 # The preamble run starts about 16 cycles into the symbol after the last SFD symbol and must end before the
 # first data-mode output, 2 S + 16 cycles after that symbol starts, with a single STS symbol.
@@ -31,26 +31,21 @@ async def first_path_rule(dut):
     await bench.start(word)
     far = 0
     longest = 0
-    keep = None
     for trial in range(24):
         paths = [(0.0, 1.0)] if trial % 3 == 0 else [(0.0, 10 ** (-rng.uniform(0, 12) / 20)),
                                                     (rng.uniform(2, 12), 1.0), (rng.uniform(12, 30), 0.4)]
         delay = rng.uniform(40, 80)
         h_i, h_q = channel_cir(rng, delay, paths, rng.uniform(2000, 20000), rng.uniform(12, 30))
-        # STS runs right after a preamble run measure at its first path, the others search their own bank
-        bank = (0, 1, 1, 0)[trial % 4]
-        bench.bank[bank] = (h_i, h_q)
-        result = await bench.run(bank)
-        ref = Reference(h_i, h_q, cfg, bank, keep_tap=keep)
-        keep = ref.tap if bank == 0 else None
+        bench.bank[0] = (h_i, h_q)
+        result = await bench.run(0)
+        ref = Reference(h_i, h_q, cfg)
         compare(result, ref)
-        assert result["bank"] == bank
+        assert result["bank"] == 0
         far += abs(ref.exhaustive() - result["frac"]) > 2
         longest = max(longest, result["cycles"])
-        if bank == 0:
-            assert result["rake_vld"] == 1
-            assert result["fingers"] == ref.fingers, f"fingers {result['fingers']} expected {ref.fingers}"
-            assert result["weights"] == ref.weights, f"weights {result['weights']} expected {ref.weights}"
+        assert result["rake_vld"] == 1
+        assert result["fingers"] == ref.fingers, f"fingers {result['fingers']} expected {ref.fingers}"
+        assert result["weights"] == ref.weights, f"weights {result['weights']} expected {ref.weights}"
     dut._log.info("run length %d cycles, %d of 24 fractions more than 2 from the exhaustive argmax", longest, far)
     assert longest + SFD_DECISION_CYCLES <= 2 * (CIR_TAPS // 8) + 16, \
         f"run of {longest} cycles does not fit one STS symbol and its gap"
@@ -89,34 +84,23 @@ async def pair_and_anchor(dut):
         bench.bank[0] = (h_i, h_q)
         compare(await bench.run(0), Reference(h_i, h_q, cfg))
 
-    # a path 10 dB under the strongest is under PF_STS, so the STS bank alone misses it, and after the
-    # preamble run of its frame the STS run measures at the preamble first path instead
-    h_i, h_q = channel_cir(rng, 60.0, [(0.0, 10 ** (-10 / 20)), (6.0, 1.0)], 12000, 45)
-    bench.bank[0] = bench.bank[1] = (h_i, h_q)
-    alone = Reference(h_i, h_q, cfg, 1)
-    await bench.abort()
-    compare(await bench.run(1), alone)
-    results = [await bench.run(bank) for bank in (0, 1)]
-    refs = [Reference(h_i, h_q, cfg, 0)]
-    refs.append(Reference(h_i, h_q, cfg, 1, keep_tap=refs[0].tap))
-    for result, ref in zip(results, refs):
-        compare(result, ref)
-    assert alone.tap == 66 and refs[0].tap == 60 and refs[1].tap == 60, \
-        f"first paths {alone.tap}, {refs[0].tap} and {refs[1].tap}"
-
-    # noise factors alone, where the preamble threshold lets noise through and the STS one does not
-    word, cfg = config(NF=16, PF=0, NF_STS=255, PF_STS=0)
-    await FallingEdge(dut.clk)
-    dut.cfg.value = word
+    # a path 10 dB under the strongest, found by the joint search of both banks, and after an abort an STS
+    # run without the preamble result of its frame, which reports the STS bank's own first path
     h_i, h_q = channel_cir(rng, 60.0, [(0.0, 10 ** (-10 / 20)), (6.0, 1.0)], 12000, 30)
     bench.bank[0] = bench.bank[1] = (h_i, h_q)
+    pre = await bench.run(0)
+    ref_pre = Reference(h_i, h_q, cfg)
+    compare(pre, ref_pre)
+    result = await bench.run(1)
+    ref = JointReference((h_i, h_q), (h_i, h_q), cfg, ref_pre)
+    compare_joint(result, ref)
+    assert ref.joint and ref.tap == 60 and ref.present, f"joint first path {ref.tap}"
     await bench.abort()
-    results = [await bench.run(bank) for bank in (1, 0, 1)]
-    refs = [Reference(h_i, h_q, cfg, 1), Reference(h_i, h_q, cfg, 0)]
-    refs.append(Reference(h_i, h_q, cfg, 1, keep_tap=refs[1].tap))
-    for result, ref in zip(results, refs):
-        compare(result, ref)
-    assert refs[1].tap < 50 and refs[0].tap == 60, f"first paths {refs[1].tap} and {refs[0].tap}"
+    result = await bench.run(1)
+    alone = JointReference((h_i, h_q), (h_i, h_q), cfg, None)
+    assert (result["tap"], result["frac"]) == (alone.tap, alone.frac), \
+        f"first path {result['tap']}, {result['frac']} expected {alone.tap}, {alone.frac}"
+    assert result["joint"] == 0 and result["shift"] == 0
 
 
 @cocotb.test(timeout_time=50, timeout_unit="ms")
@@ -218,3 +202,44 @@ async def abort_reads_stop(dut):
             assert int(dut.fp_cir_rd.value) == 0, f"CIR read {cycle + 1} cycles after the abort"
             assert int(dut.fp_done.value) == 0, f"result {cycle + 1} cycles after the abort"
             await FallingEdge(dut.clk)
+
+
+def compare_joint(result, ref):
+    fields = {
+        "tap": ref.tap, "frac": ref.frac, "shift": ref.shift, "joint": int(ref.joint), "sts_tap": ref.sts_tap,
+        "sts_time": ref.sts_time, "present": int(ref.present), "fp_pow": ref.fp_pow, "peak_pow": ref.peak_pow,
+        "sts_pow": ref.sts_pow, "sts_peak": ref.sts_peak_pow, "noise": ref.noise_pow, "nlos": int(ref.nlos),
+    }
+    for name, expected in fields.items():
+        assert result[name] == expected, f"{name} {result[name]} expected {expected}"
+    assert result["bank"] == 1
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def sts_run_joint(dut):
+    """STS runs after the preamble run of their frame against the integer reference of the joint search."""
+    rng = np.random.default_rng(13)
+    word, cfg = config()
+    bench = FpBench(dut)
+    await bench.start(word)
+    joint = fallback = 0
+    for trial in range(12):
+        paths = [(0.0, 1.0)] if trial % 3 == 0 else [(0.0, 10 ** (-rng.uniform(0, 12) / 20)),
+                                                    (rng.uniform(2, 12), 1.0)]
+        delay = rng.uniform(40, 80)
+        drift = rng.uniform(-0.6, 0.6)
+        amplitude = rng.uniform(3000, 20000)
+        pre = channel_cir(rng, delay, paths, amplitude, 20)
+        sts = channel_cir(rng, delay + drift, paths, amplitude * rng.uniform(0.3, 1.0), rng.uniform(12, 22))
+        bench.bank[0], bench.bank[1] = pre, sts
+        first = await bench.run(0)
+        ref_pre = Reference(*pre, cfg)
+        compare(first, ref_pre)
+        result = await bench.run(1)
+        ref = JointReference(pre, sts, cfg, ref_pre)
+        compare_joint(result, ref)
+        joint += ref.joint
+        fallback += not ref.joint
+        dut._log.info("trial %d: joint %d shift %d tap %d sts tap %d present %d, %d cycles", trial, ref.joint,
+                      ref.shift, ref.tap, ref.sts_tap, ref.present, result["cycles"])
+    assert joint and fallback, f"{joint} joint and {fallback} fallback runs"

@@ -26,9 +26,13 @@ def fp_time(tap, frac):
 
 
 def check(pre, sts, delta_max, ratio_log2):
-    """(fail, delta_saturated) for preamble and STS results (tap, frac, fp_pow, peak_pow)."""
-    delta = fp_time(sts[0], sts[1]) - fp_time(pre[0], pre[1])
+    """(fail, delta_saturated, fail_delta, fail_power, fail_presence) for the preamble run's first path
+    (tap, frac) and the STS run's result: the preamble bank's power at the reported first path and its peak,
+    the STS bank's own first-path time, its power at the presence tap and its peak, and the presence flag."""
+    delta = sts["sts_time"] - fp_time(pre[0], pre[1])
     fail_delta = delta > delta_max
-    # fp_sts / peak_sts < (fp_pre / peak_pre) * 2^-r, in exact rationals
-    fail_power = sts[2] * pre[3] * 2**ratio_log2 < pre[2] * sts[3]
-    return fail_delta or fail_power, max(-32768, min(32767, delta)), fail_delta, fail_power
+    # sts_pow / sts_peak < (fp_pow / peak_pow) * 2^-r, in exact rationals
+    fail_power = sts["sts_pow"] * sts["peak_pow"] * 2**ratio_log2 < sts["fp_pow"] * sts["sts_peak"]
+    fail_presence = not sts["present"]
+    return (fail_delta or fail_power or fail_presence, max(-32768, min(32767, delta)), fail_delta, fail_power,
+            fail_presence)

@@ -111,18 +111,29 @@ async def test_rx_coef_late(dut):
 
 @cocotb.test()
 async def test_consistency_check(dut):
-    """STS_FAIL at both sides of the delta and power thresholds, and delta saturation."""
+    """STS_FAIL at both sides of the time and power thresholds, on presence, and delta saturation."""
     tb = StsBench(dut)
     await tb.start()
 
     async def run_check(pre, sts, order=("pre", "sts")):
         for which in order:
-            values = pre if which == "pre" else sts
             dut.fp_bank.value = 0 if which == "pre" else 1
-            dut.fp_tap.value = values[0]
-            dut.fp_frac.value = values[1] & 0x7F
-            dut.fp_fp_pow.value = values[2]
-            dut.fp_peak_pow.value = values[3]
+            if which == "pre":
+                dut.fp_tap.value = pre[0]
+                dut.fp_frac.value = pre[1] & 0x7F
+                dut.fp_fp_pow.value = random.getrandbits(16)
+                dut.fp_peak_pow.value = random.getrandbits(16)
+                dut.fp_sts_time.value = random.getrandbits(18)
+                dut.fp_present.value = random.getrandbits(1)
+            else:
+                dut.fp_tap.value = random.getrandbits(10)
+                dut.fp_frac.value = random.getrandbits(7)
+                dut.fp_fp_pow.value = sts["fp_pow"]
+                dut.fp_peak_pow.value = sts["peak_pow"]
+                dut.fp_sts_time.value = sts["sts_time"] & 0x3FFFF
+                dut.fp_sts_pow.value = sts["sts_pow"]
+                dut.fp_sts_peak.value = sts["sts_peak"]
+                dut.fp_present.value = int(sts["present"])
             dut.fp_done.value = 1
             await FallingEdge(dut.clk)
             dut.fp_done.value = 0
@@ -130,53 +141,68 @@ async def test_consistency_check(dut):
                 await tb.cycles(random.randint(0, 20))
         for _ in range(10):
             if int(dut.sts_chk_done.value):
-                return bool(int(dut.sts_fail.value)), dut.sts_fp_delta.value.to_signed()
+                fail, delta = bool(int(dut.sts_fail.value)), dut.sts_fp_delta.value.to_signed()
+                # the sticky status takes the flags one cycle later
+                await FallingEdge(dut.clk)
+                stat = int(dut.sts_stat.value)
+                return fail, delta, ((stat >> 6) & 1, (stat >> 7) & 1, (stat >> 11) & 1)
             await FallingEdge(dut.clk)
         return None
+
+    def expect(pre, sts, delta_max, ratio_log2):
+        fail, delta, *flags = sts_ref.check(pre, sts, delta_max, ratio_log2)
+        return fail, delta, tuple(int(flag) for flag in flags)
 
     cases = 0
     for _ in range(12):
         delta_max = random.randint(0, 2000)
         ratio_log2 = random.randint(0, 6)
         tb.set_cfg(delta_max=delta_max, ratio_log2=ratio_log2)
-        pre_tap = random.randint(20, 900)
-        pre = (pre_tap, random.randint(-64, 63), random.randint(100, 30000), 0)
-        pre = (pre[0], pre[1], pre[2], random.randint(pre[2], 65535))
-        base = sts_ref.fp_time(pre[0], pre[1])
+        pre = (random.randint(20, 900), random.randint(-64, 63))
+        base = sts_ref.fp_time(*pre)
+        power = random.randint(1000, 65535)
         for target in (delta_max, delta_max + 1):
-            time = base + target
-            tap, frac = divmod(time + 64, 128)
-            sts_fp = random.randint(1000, 65535)
-            sts = (tap, frac - 64, sts_fp, sts_fp)
-            expected = sts_ref.check(pre, sts, delta_max, ratio_log2)
-            assert expected[2] == (target > delta_max) and not expected[3]
+            sts = {"sts_time": base + target, "fp_pow": power, "peak_pow": power, "sts_pow": power,
+                   "sts_peak": power, "present": True}
+            expected = expect(pre, sts, delta_max, ratio_log2)
+            assert expected[2] == (int(target > delta_max), 0, 0)
             result = await run_check(pre, sts)
-            assert result == (expected[0], expected[1]), (target, result, expected)
+            assert result == expected, (target, result, expected)
             cases += 1
         # power ratio exactly at the bound, then one step under
-        peak_sts = random.randint(1 << 10, 65535)
+        fp_pow = random.randint(100, 30000)
+        peak_pow = random.randint(fp_pow, 65535)
+        sts_peak = random.randint(1 << 10, 65535)
         for step in (0, 1):
-            numerator = pre[2] * peak_sts
-            fp_sts = -(-numerator // (pre[3] << ratio_log2)) - step
-            if fp_sts < 0 or fp_sts > 65535:
+            sts_pow = -(-fp_pow * sts_peak // (peak_pow << ratio_log2)) - step
+            if sts_pow < 0 or sts_pow > 65535:
                 continue
-            sts = (pre[0], pre[1], fp_sts, peak_sts)
-            expected = sts_ref.check(pre, sts, delta_max, ratio_log2)
-            assert expected[3] == bool(step) or step == 0
+            sts = {"sts_time": base, "fp_pow": fp_pow, "peak_pow": peak_pow, "sts_pow": sts_pow,
+                   "sts_peak": sts_peak, "present": True}
+            expected = expect(pre, sts, delta_max, ratio_log2)
+            assert expected[2][1] == step
             result = await run_check(pre, sts)
-            assert result == (expected[0], expected[1]), ("power", step, result, expected)
+            assert result == expected, ("power", step, result, expected)
             cases += 1
+        # presence alone
+        sts = {"sts_time": base, "fp_pow": 1, "peak_pow": 1, "sts_pow": 1, "sts_peak": 1, "present": False}
+        expected = expect(pre, sts, delta_max, ratio_log2)
+        assert expected[0] and expected[2] == (0, 0, 1)
+        assert await run_check(pre, sts) == expected
+        cases += 1
 
     # saturation both ways
     tb.set_cfg(delta_max=100, ratio_log2=0)
-    for pre, sts in (((0, -64, 5, 10), (1015, 63, 5, 10)), ((1015, 63, 5, 10), (0, -64, 5, 10))):
-        expected = sts_ref.check(pre, sts, 100, 0)
+    for pre, time in (((0, -64), 1015 * 128 + 63), ((1015, 63), -64)):
+        sts = {"sts_time": time, "fp_pow": 5, "peak_pow": 10, "sts_pow": 5, "sts_peak": 10, "present": True}
+        expected = expect(pre, sts, 100, 0)
         result = await run_check(pre, sts)
-        assert result == (expected[0], expected[1]), (result, expected)
+        assert result == expected, (result, expected)
     dut._log.info("%d threshold cases checked", cases)
 
     # an STS result without a preamble result gives no check
-    assert await run_check(None, (5, 0, 1, 1), order=("sts",)) is None
+    sts = {"sts_time": 5, "fp_pow": 1, "peak_pow": 1, "sts_pow": 1, "sts_peak": 1, "present": True}
+    assert await run_check(None, sts, order=("sts",)) is None
 
 
 @cocotb.test()
