@@ -793,10 +793,9 @@ module npl_cir #(
       cir_busy <= 2'b00;
     end else begin
       acc_busy <= next_access;
-      cir_busy[0] <= phase_search || phase_accum || flight_bank[0] ||
-                     (fp_busy && fp_cir_bank == NPL_BANK_PRE);
-      cir_busy[1] <= phase_search || sts_running || flight_bank[1] ||
-                     (fp_busy && fp_cir_bank == NPL_BANK_STS);
+      // The STS run of the first-path unit reads the two banks in alternate cycles, so a run holds both.
+      cir_busy[0] <= phase_search || phase_accum || flight_bank[0] || fp_busy;
+      cir_busy[1] <= phase_search || sts_running || flight_bank[1] || fp_busy;
     end
   end
 
