@@ -950,23 +950,27 @@ come one a cycle, so energy that arrives at one chip phase lands on one lag in
 eight, and tap t of the STS bank is measured against a floor of its own
 residue t mod 8. The STS run takes these steps:
 
-1. A full pass over the STS bank finds its peak tap and forms eight floors
-   N_r, each the mean power of the taps of the noise window with t mod 8 = r.
-   The window is the one of the preamble run and must hold at least 64 taps
-   (NOISE_LOG2 of 6 or more). Because a row holds taps 8k to 8k + 7, residue
-   r is lane r of the readout and the eight sums are formed in the one pass.
+1. A full pass over the STS bank finds its peak tap P_s and forms eight floors
+   N_r, each the sum of the powers of the noise-window taps with t mod 8 = r,
+   divided by 2^(NOISE_LOG2 - 3). The window is the one of the preamble run,
+   taps (NOISE_START + n) mod CIR_TAPS. It should hold at least 64 taps
+   (NOISE_LOG2 of 6 or more), and a floor of zero is taken as 1. Because a
+   row holds taps 8k to 8k + 7, residue r is lane r of the readout and the
+   eight sums are formed in the one pass. The same pass keeps the strongest
+   STS tap among P - 2 to P + 2, with P the preamble peak tap.
 2. Tap t of the STS bank is normalized by M(t) = max(N_(r-1), N_r, N_(r+1))
    with r = t mod 8, taken modulo 8. The neighbours are included because the
    realigner's slips move an STS pulse by one lag. The normalized powers are
    q_p[t] = p_pre[t] / N and q_s[t] = p_sts[t] / M(t), and a pair is
    normalized by the floor of its first tap.
-3. The whole-chip shift d between the banks is the difference of the two peak
-   times, the STS peak time minus the preamble peak time, each 128 times the
-   peak tap plus the fraction of step 6 of the preamble run fitted at that
-   peak, divided by 128 and rounded to the nearest integer (halves away from
-   zero). It is clipped to [-1, 1], and a difference of more than 1.5 chips
-   gives d = 0. Tap t of the preamble bank is paired with tap t + d of the STS
-   bank.
+3. The whole-chip shift d between the banks comes from the preamble peak
+   and the strongest STS tap near it. Each time is 128 times the tap plus the
+   fraction of step 6 of the preamble run fitted at that tap. Their
+   difference, STS minus preamble, is divided by 128 and rounded to the
+   nearest integer (halves away from zero) and clipped to [-1, 1]. Tap t of
+   the preamble bank is paired with tap t + d of the STS bank. The STS tap is
+   taken near P and not at P_s, because two paths of near-equal power can
+   peak on different paths in the two banks.
 4. The search is joint when the STS bank's peak-to-noise is high enough,
    q_s[peak] x 10^(FALLBACK / 10) >= q_p[peak], with FALLBACK an fp register
    in dB. Otherwise it falls back to the preamble bank alone.
@@ -985,15 +989,24 @@ residue t mod 8. The STS run takes these steps:
    q_s[peak]), and its time is 128 (f_s - d) + phi_s in preamble taps.
 
 The STS run reports with ``fp_bank`` high. ``fp_tap`` and ``fp_frac`` carry the
-reported first path, in taps of the preamble bank, and the record fields of
-the STS run (NLOS and multipath flags, powers) are those of the preamble bank
-at f. The receive timestamp takes this first path.
+reported first path, in taps of the preamble bank, and the powers and the NLOS
+flag of the STS run are those of the preamble bank at f. The multipath flag and
+the rake fingers stay those of the preamble run. The SFD unit and the round
+controller still take the preamble run's first path for the receive timestamp
+and the RX record, so the reported first path reaches the STS check and the fp
+status only, until those units take it from the STS run.
 
-The consistency check gets from the run: the STS bank's own first-path time;
-the presence flag, set when the largest q_s among f + d - 1, f + d and
-f + d + 1 is at least the fp register PRESENT; the power of the STS bank at
-that tap and its peak power; and the preamble bank's power at f and its peak
-power (see STS check).
+The consistency check gets from the run the STS bank's own first-path time,
+the presence flag, the power of the STS bank at the presence tap u and its
+peak power, and the preamble bank's power at f and its peak power (see STS
+check). The presence flag is set when both of these hold:
+
+- the largest of q_s and half the normalized pair power among f + d - 1,
+  f + d and f + d + 1 is at least PRESENT (u is the tap of largest q_s among
+  them, the lowest on a tie),
+- q_s[P_s] is at least 4 x PRESENT, so that an STS bank that holds only
+  noise, whose largest tap over 1016 taps stays under 20 floors on all but
+  about 2 in a million frames, never passes.
 
 Hardware
 ^^^^^^^^
@@ -1008,12 +1021,17 @@ lower phase on a tie. The testbench checks this search bit for bit. On noisy
 channels it lands on the exhaustive maximum of the integer energy for about
 99 % of runs and within 3 units for the rest.
 
-Normalized powers are formed without a divider on the tap stream. After step 1
-the nine reciprocals 2^32 / N and 2^32 / N_r are taken one after another by
-the shared iterative divider of the unit, and every normalized power is the
-product of a tap or pair power with its reciprocal, kept as a 24-bit value with
-8 fractional bits. The threshold factors NF_JOINT, NF_STS and PRESENT have 4
-fractional bits on the same scale.
+Normalized powers are formed without a divider on the tap stream. A floor
+N with its leading one at bit k is reduced to a 16-bit mantissa m (N shifted
+so that its leading one lies at bit 15). After step 1 the reciprocals
+2^31 / m of the preamble floor and of the eight residue floors M_r are taken
+one after another by an iterative divider of the unit (one quotient bit a
+cycle, 19 cycles each). A normalized power is (p x 2^31 / m) >> (k + 8),
+which is p / N with 8 fractional bits, and it saturates at 30 bits, about
+66 dB over the floor. The threshold factors NF_JOINT, NF_STS and PRESENT have
+4 fractional bits on the same scale, and every comparison of the search and
+the presence test is made on these quantized values. The fallback test takes
+10^(-FALLBACK / 10) from the 16-bit table of the NLOS flag.
 
 The STS run reads in this order, each read one CIR row of one bank:
 
@@ -1026,20 +1044,30 @@ The STS run reads in this order, each read one CIR row of one bank:
    pass.
 
 The CIR readout takes the bank with each request, so reads of the two banks may
-alternate cycle by cycle. While a run reads a bank, that bank is busy to the
-host readback. The run keeps the last eight rows of both banks in the window
-buffer for the fraction fits, the anchor step and the presence taps.
+alternate cycle by cycle. While the first-path unit runs, both banks are busy
+to the host readback. When the joint edge and the STS bank's own edge are decided in
+the stream, the run latches the rows before, at and after each edge: the
+preamble taps, the aligned STS taps and their normalized values. These hold
+every tap of the anchor step, the presence test and the two fraction fits.
 
-At CIR_TAPS = 1016 and W = 32 the preamble run takes 183 cycles and the STS
-run about 520 cycles: 134 for the first pass, 60 for the peak fractions, 200
-for the reciprocals, about 90 for the joint pass and 30 for the last fraction.
-The STS run must end before the RX record is written, which follows the end of
-the payload by more than a thousand cycles.
+At CIR_TAPS = 1016 and W = 32 the preamble run takes 183 cycles. The STS run
+reads every STS row once, four peak rows and, in the joint pass, two rows for
+each row of the span from min(P, P_s - d) - W - 1 to max(P, P_s - d) + 2,
+which is the whole bank when the two peaks lie far apart. Its length is
+stated in the test plan for both CIR_TAPS values (``make test-fp``). The STS
+run must end before the payload does, because the round controller takes the
+check result into the RX record at the end of the payload. The PHR and the
+shortest payload last more than a thousand cycles after the last STS symbol,
+and nothing else waits on the run.
 
 ``rrc_abort`` stops a run as the soft reset does. The unit is idle in the next
 cycle, issues no further CIR read, drops the reads still in flight, stops the
 divider and gives no result, and ``fp_rake_vld`` falls. An abort in the cycle
-of ``sfd_fp_start`` wins, and a run can start in the cycle after the abort.
+of ``sfd_fp_start`` wins, as does one in the cycle in which a run would give
+its result, and a run can start in the cycle after the abort. An abort also
+drops the preamble results kept for the STS run, and an STS run without them
+takes the fallback path with d = 0 and reports the STS bank's own first path
+(the STS unit marks the result as STS alone).
 
 Reach of the statistic
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1052,10 +1080,10 @@ fraction of frames within 10 cm on a clear channel, within 30 cm with the
 first path 10 dB under the strongest, and, for an attacker who adds
 preamble-only energy 7.5 times the noise floor on every tap ahead of the
 path with alternate signs, the fraction of frames whose first path moves more
-than 30 cm early without STS_FAIL. Joint rows add the powers of both banks,
-each over its own noise floor, and fall back to the preamble bank when the STS
-bank has under half its peak-to-noise ratio. The attack column counts a frame as
-caught when the STS check of the design (R = 2) fails it at the reported tap.
+than 30 cm early without STS_FAIL. The joint rows of this first table add the
+powers of both banks, each over one floor, fall back to the preamble bank when
+the STS bank has under half its peak-to-noise ratio, and count a frame as
+caught only by the ratio test (R = 2) at the reported tap.
 
 .. list-table::
    :header-rows: 1
@@ -1136,7 +1164,186 @@ that keeps the clear-channel target finds the weak path on 90 % of frames.
 Adding the STS bank reaches the target when it has the preamble bank's
 peak-to-noise ratio, but with the ratio test alone, preamble-only energy then
 crosses the joint threshold with the help of the STS noise. The presence test
-of the STS check closes that path (see the joint rows below).
+of the STS check closes that path.
+
+The second table gives the search as built, with the residue floors, the
+shift between the banks and the three-test check, against the design as built
+before it (preamble first path reported, presence measured at that tap
+against one floor). Its rows were run one at a time with the model functions of
+``make fp-bound`` (1,000 frames a row, seed 7, W = 32, PF = 13/256, NF_STS = 6,
+PF_STS = 13/256, FALLBACK = 3 dB, NOISE_LOG2 = 8, DELTA_MAX = 256, R = 2). The
+sweep rows took the STS peak guard as 4 x PRESENT in place of 16 floors, which
+changes only the no-STS column. The preamble bank lies at 20 dB, and
+the STS bank is built from a 64-symbol preamble's worth of STS pulses scaled
+to the stated level under it, with its own autocorrelation sidelobes. The
+attack figures are the frames whose reported first path lies more than 30 cm
+early without STS_FAIL. The attacks are the preamble-only energy above, a copy
+10 ns early whose STS is wrong (at 0, -6, -10, -14 and +10 dB against the
+genuine path), and random-polarity pulses at one chip phase during the STS
+(10 and 20 dB over the noise of a tap). "No STS" gives the frames that pass the check when the STS
+bank holds noise alone. STS_FAIL on genuine frames is given in parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Search
+     - Clear
+     - Weak path
+     - Preamble energy
+     - Copy 0 dB
+     - -6 dB
+     - -10 dB
+     - -14 dB
+     - +10 dB
+     - Pulses 10 dB
+     - 20 dB
+     - No STS
+   * - design as built
+     - 96.8 % (2.7 %)
+     - 79.6 % (6.5 %)
+     - 3.0 %
+     - 0.1 %
+     - 1.3 %
+     - 3.5 %
+     - 2.4 %
+     - 0.0 %
+     - 0.9 %
+     - 0.5 %
+     - 9.4 %
+   * - joint, NF_JOINT 8, PRESENT 5
+     - 95.0 % (3.4 %)
+     - 95.5 % (12.1 %)
+     - 0.5 %
+     - 0.4 %
+     - 2.3 %
+     - 0.9 %
+     - 1.8 %
+     - 1.3 %
+     - 0.5 %
+     - 0.0 %
+     - 0.0 %
+   * - joint, NF_JOINT 10, PRESENT 5
+     - 97.7 % (2.8 %)
+     - 96.6 % (11.5 %)
+     - 0.5 %
+     - 0.2 %
+     - 2.0 %
+     - 0.8 %
+     - 1.7 %
+     - 0.6 %
+     - 0.3 %
+     - 0.0 %
+     - 0.0 %
+   * - joint, NF_JOINT 12, PRESENT 5
+     - 99.3 % (2.6 %)
+     - 95.6 % (10.7 %)
+     - 0.5 %
+     - 0.1 %
+     - 1.4 %
+     - 0.6 %
+     - 0.9 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+   * - joint, NF_JOINT 14, PRESENT 5
+     - 99.8 % (2.5 %)
+     - 91.5 % (10.5 %)
+     - 0.4 %
+     - 0.0 %
+     - 1.3 %
+     - 0.5 %
+     - 0.3 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+   * - joint, NF_JOINT 12, PRESENT 6
+     - 99.3 % (2.6 %)
+     - 95.6 % (11.2 %)
+     - 0.5 %
+     - 0.1 %
+     - 1.4 %
+     - 0.5 %
+     - 0.8 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+   * - joint, NF_JOINT 14, PRESENT 4
+     - 99.8 % (2.5 %)
+     - 91.5 % (10.5 %)
+     - 0.4 %
+     - 0.0 %
+     - 1.4 %
+     - 0.6 %
+     - 0.3 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+   * - reset values, STS 0 dB under
+     - 99.7 % (2.5 %)
+     - 93.4 % (10.5 %)
+     - 0.4 %
+     - 0.0 %
+     - 1.3 %
+     - 0.6 %
+     - 0.4 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+   * - reset values, STS 3 dB under
+     - 97.6 % (2.6 %)
+     - 80.2 % (38.7 %)
+     - 0.3 %
+     - 0.1 %
+     - 1.3 %
+     - 0.6 %
+     - 0.4 %
+     - 0.1 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+   * - reset values, drift up to 0.5 chip
+     - 97.6 % (2.5 %)
+     - 93.5 % (11.2 %)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+
+On the RTL (``make fp-target-full``, 200 frames each, both banks at 20 dB, a
+64-symbol STS, reset values) the reported first path of the STS run lies
+within 10 cm on 99.5 % of clear frames and within 30 cm on 91.5 % of frames
+with the first path 10 dB under the strongest. With the STS bank drifted by up
+to half a chip, as at +40 against -40 ppm, the figures are 97.0 % and 94.0 %.
+
+With the STS bank as strong as the preamble bank, the reset values meet both
+targets, and no attack moves the first path early without STS_FAIL on more
+frames than the design as built. NF_JOINT = 13 lies between 12, at which one
+0 dB copy in 1,000 passes, and 14, at which the weak path keeps only 1.5
+points of margin. The presence test holds preamble-only energy and the pulse
+trains at or under 1 % at every tested factor, where the ratio test alone had
+let 8.7 to 10.2 % through. The cost is genuine STS_FAIL on
+about 10 % of weak-path frames, against 6.5 % for the design as built, mostly
+where the STS bank's own search misses the weak path and the time test fails.
+
+At 3 dB under, the measured STS peak-to-noise lies under the fallback level on
+most frames, the search falls back, and the weak path is found as by the
+preamble bank alone. The weak-path target therefore needs an STS bank within
+about 2 dB of the preamble bank, which is an STS with at least as many pulses
+as the committed preamble symbols hold (64 STS symbols of 127 pulses beside a
+64-symbol preamble of the length-127 code). A shorter STS keeps the
+clear-channel target through the fallback, but a genuine path 10 dB under the
+strongest then fails the presence test on most frames, and at 10 dB under the
+STS bank no longer reaches the 16-floor peak that presence needs.
 
 PF_STS is set above PF because a single 127-pulse STS symbol can have
 autocorrelation sidelobes 11 dB under its peak. NF_STS and PF_STS apply only
@@ -1148,11 +1355,13 @@ STS check
 A frame passes the STS check only when three tests pass at the reported first
 path f, and fails it (STS_FAIL) otherwise:
 
-1. Presence. The STS run's presence flag is set: the STS bank's own power over
-   its residue floor, q_s, is at least PRESENT at f + d or at one of its two
-   neighbours. On noise this passes about 3 e^-PRESENT of frames whatever the
-   preamble bank holds, so preamble-only energy, which anyone can send because
-   the code is public, fails it when it moves f ahead of the genuine path.
+1. Presence. The STS run's presence flag is set: the STS bank holds a peak
+   of at least 4 x PRESENT over its floor, and its power over its residue
+   floor, q_s, is at least PRESENT at f + d or at one of its two neighbours
+   (the pair at half weight). On noise the taps pass on about 6 e^-PRESENT of
+   frames whatever the preamble bank holds, so preamble-only energy, which
+   anyone can send because the code is public, fails it when it moves f ahead
+   of the genuine path.
 2. Ratio. With u the tap of the presence test, the STS bank's share of its
    peak must not lie more than 2^R under the preamble bank's share at f:
    fail when p_sts[u] / peak_sts < (p_pre[f] / peak_pre) x 2^-R. The test is
@@ -1166,7 +1375,78 @@ path f, and fails it (STS_FAIL) otherwise:
 DELTA_MAX and R are STS-unit registers and PRESENT is an fp register. The SFD
 unit starts the STS run only after the preamble run of the frame, and an STS
 result without a preamble result gives no check (the STS unit marks it as STS
-alone). The STS status records which of the three tests failed.
+alone). The STS status records which of the three tests failed. The check
+runs the same three tests when the search fell back to the preamble bank.
+
+The presence and ratio tests need an STS bank that shows the first path. With
+a short STS its peak-to-noise lies well under the preamble bank's, the search
+falls back, and a genuine path 10 dB under the strongest then often fails the
+presence test. With a single STS symbol of 127 pulses the bank's own
+autocorrelation sidelobes, about 21 dB under its peak on each lag of its
+residue, enter the residue floors, which caps q_s[P_s] near 21 dB. The STS
+length at which the joint search reaches the weak-path target is given under
+Reach of the statistic.
+
+The rates below were measured on the RTL of the first-path unit and the check
+(``make fp-target-full``, ``sts_check_rates``, 100 frames a row, both banks at
+20 dB, one STS symbol of 127 pulses, reset values). With one symbol the STS
+bank's own autocorrelation sidelobes enter its floors and lie about 21 dB
+under its peak, and PF_STS of 13/256 lets the STS bank's own search stop on
+such a sidelobe ahead of the genuine path, which passes the time test. The copy at
+0 dB then passes on 2 frames in 100 and the genuine weak path fails on 19 %,
+where the design as built flagged every 0 dB copy and failed 13 % of the weak
+paths. The check with one STS symbol therefore misses the requirement that the
+0 dB copy raise the flag on every frame. With PF_STS of 32/256 and PRESENT of
+4 the same bench flagged every copy on 30 frames a row, but failed 33 % of the
+genuine weak-path frames, and in the model 44 % of them with a 64-symbol STS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - STS_FAIL
+     - First path more than 30 cm early
+     - Moved early without STS_FAIL
+   * - genuine, one path
+     - 2 %
+     - not applicable
+     - not applicable
+   * - genuine, first path 10 dB under the strongest
+     - 19 %
+     - not applicable
+     - not applicable
+   * - preamble-only energy ahead of the path
+     - 97 %
+     - 100 %
+     - 3 %
+   * - copy 10 ns early with a wrong STS, 0 dB
+     - 98 %
+     - 100 %
+     - 2 %
+   * - copy at -6 dB
+     - 100 %
+     - 98 %
+     - 0 %
+   * - copy at -10 dB
+     - 81 %
+     - 63 %
+     - 1 %
+   * - copy at -14 dB
+     - 24 %
+     - 8 %
+     - 0 %
+   * - copy at +10 dB
+     - 93 %
+     - 100 %
+     - 7 %
+   * - pulses at one chip phase, 10 dB over the noise
+     - 30 %
+     - 0 %
+     - 0 %
+   * - pulses at one chip phase, 20 dB over the noise
+     - 100 %
+     - 3 %
+     - 0 %
 
 Data
 ~~~~

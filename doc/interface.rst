@@ -819,10 +819,10 @@ First-path block (unit 5)
      - 256
      - first tap of the noise window
    * - 0
-     - [14:12]
+     - [15:12]
      - NOISE_LOG2
-     - 7
-     - log2 of the noise window length in taps
+     - 8
+     - log2 of the noise window length in taps, at most log2 of CIR_TAPS
    * - 0
      - [23:16]
      - WIN
@@ -831,7 +831,7 @@ First-path block (unit 5)
    * - 0
      - [31:24]
      - PRESENT
-     - 64
+     - 80
      - STS presence factor C, the least STS power over its residue floor at
        the reported first path, 4 fractional bits
    * - 1
@@ -847,13 +847,13 @@ First-path block (unit 5)
    * - 1
      - [23:16]
      - NF_STS
-     - 128
+     - 96
      - noise factor of the STS bank's own search, over the residue floors,
        4 fractional bits
    * - 1
      - [31:24]
      - PF_STS
-     - 32
+     - 13
      - peak factor of the STS bank's own search, 8 fractional bits
    * - 2
      - [7:0]
@@ -875,7 +875,7 @@ First-path block (unit 5)
    * - 2
      - [31:24]
      - NF_JOINT
-     - 160
+     - 208
      - threshold of the joint statistic, the sum of both banks' powers over
        their floors, 4 fractional bits
    * - 3

@@ -337,9 +337,15 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - timeout at the last symbol
    * - first path
      - fp
-     - first-path tap and fraction against the backward-search rule, STS runs
-       at the kept preamble tap and with their own search, presence fallback
-     - ties at the peak, window clipped at tap 0
+     - preamble runs: tap and fraction against the backward-search rule.
+       STS runs (``fp.sts_run_joint``): reported tap and fraction, shift d,
+       joint or fallback, the STS bank's own first path and time, presence,
+       powers and NLOS flag, bit for bit against the integer reference of the
+       joint search, with the STS bank drifted by up to 0.6 chip and weaker
+       than the preamble bank. An STS run after an abort reports the STS
+       bank's own first path. The STS run takes 501 cycles at 1016 taps and 438
+       at 512 in these trials, and a checker bounds every run at 1,200.
+     - ties at the peak, window clipped at tap 0, joint and fallback runs
    * - first-path abort
      - ``fp.abort_mid_run``, ``fp.abort_reads_stop``
      - an abort 3, 40 and 100 cycles into a run, a new start in the next
@@ -347,17 +353,33 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        busy or result after an abort, also one in the cycle of the start
      - reads in flight at the abort
    * - first-path bound
-     - ``fp_bound``
+     - ``fp_bound`` (150 frames a row in the suite, 1,000 in
+       ``make fp-bound``)
      - the model's clear, weak-path and preamble-energy attack rates for the
-       single-bank, pulse-matched and joint statistics
-     - joint factor at the attack bound
+       single-bank, pulse-matched and ratio-only joint statistics, and for
+       the joint search as built: both targets at the reset values, also with
+       the STS bank drifted by half a chip, and every attack moving the first
+       path early without STS_FAIL on no more frames than the design as built
+       did, the 0 dB copy flagged on every frame and no frame without an STS
+       passing
+     - joint factor and C swept, STS bank 0, 3, 6 and 10 dB under
+   * - first-path targets on the RTL
+     - ``fp_target.first_path_*`` (50 frames each in the suite, 200 in
+       ``make fp-target-full``)
+     - the reported first path of the STS run within 10 cm on 95 % of clear
+       frames and within 30 cm on 90 % with the first path 10 dB under the
+       strongest, both banks at 20 dB and a 64-symbol STS, at 0 ppm and with
+       the STS bank drifted by up to half a chip as at +40 against -40 ppm
+     - drift of the STS bank
    * - STS check rates
-     - ``fp_target.sts_check_rates``
+     - ``fp_target.sts_check_rates`` (20 frames a row in the suite, 100 in
+       ``make fp-target-full``)
      - STS_FAIL of genuine frames on a clear channel (at most 5 %) and with
        the first path 10 dB under the strongest (at most 15 %), and a copy
-       10 ns early with a wrong STS at 0 dB failing on every frame, weaker
-       copies reported, 100 frames each
-     - copy at 0, -6, -10 and -14 dB
+       10 ns early with a wrong STS at 0 dB failing on every frame. Reported:
+       preamble-only energy, copies at -6 to -14 and +10 dB, pulse trains at
+       one chip phase 10 and 20 dB over the noise
+     - copy at 0, -6, -10, -14 and +10 dB
    * - early copy at clock offset
      - ``top_review.sts_copy_early_wrong_fast_tx``,
        ``top_review.sts_copy_early_wrong_slow_tx``
