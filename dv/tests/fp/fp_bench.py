@@ -186,8 +186,9 @@ class JointReference:
 
     def __init__(self, pre_bank, sts_bank, cfg, pre):
         taps = CIR_TAPS
-        hp_i, hp_q = [list(map(int, v)) for v in pre_bank]
-        hs_i, hs_q = [list(map(int, v)) for v in sts_bank]
+        # a preamble bank shorter than the STS bank reads as zero past its last tap
+        hp_i, hp_q = [list(map(int, v)) + [0] * (taps - len(v)) for v in pre_bank]
+        hs_i, hs_q = [list(map(int, v)) + [0] * (taps - len(v)) for v in sts_bank]
         p_pre = [i * i + q * q for i, q in zip(hp_i, hp_q)]
         p_sts = [i * i + q * q for i, q in zip(hs_i, hs_q)]
 

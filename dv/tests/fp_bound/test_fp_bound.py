@@ -332,6 +332,11 @@ def test_joint_attacks_no_worse_than_built(joint_table):
     as built, the copy at 0 dB is flagged on every frame and a frame with no STS never passes."""
     values, built = joint_table[("chosen", 0)], joint_table["built"]
     for case in ATTACKS:
-        assert values[case] <= built[case], f"{case}: {100 * values[case]:.1f} % against {100 * built[case]:.1f} %"
+        # at the reduced count of the suite a row may lie two standard errors of the difference over the design
+        # as built, at the full count not at all
+        spread = np.sqrt((values[case] * (1 - values[case]) + built[case] * (1 - built[case])) / JOINT_FRAMES)
+        margin = 0.0 if FULL else 2 * spread
+        assert values[case] <= built[case] + margin, \
+            f"{case}: {100 * values[case]:.1f} % against {100 * built[case]:.1f} %"
     assert values["copy 0 fail"] == 1.0
     assert values["no sts"] == 0.0

@@ -12,7 +12,7 @@ for folder in ("cir", "sfd", "fp"):
     sys.path.insert(0, os.path.join(HERE, "..", folder))
 
 from cir_bench import BfpBank, cir_config  # noqa: E402
-from fp_bench import Reference, config as fp_config  # noqa: E402
+from fp_bench import JointReference, Reference, config as fp_config  # noqa: E402
 from sfd_bench import (DEFAULT_SFD, DEFS, MF_DATA, MF_PRE, MF_STS, PH, TERN, frame_config, pack, recip,  # noqa: E402
                        sfd_config, signed)
 from npl_model import pulse  # noqa: E402
@@ -221,14 +221,14 @@ async def frame_through_backend(dut):
     await ClockCycles(dut.clk, 4)
     await FallingEdge(dut.clk)
     assert int(dut.sfd_phase.value) == PH["DATA"]
-    for _ in range(400):
+    for _ in range(1200):
         await FallingEdge(dut.clk)
         if len([e for e in bench.events if e[0] == "fp_done"]) == 2:
             break
     done = [e for e in bench.events if e[0] == "fp_done"]
     assert len(done) == 2 and done[1][2] == 1, "no first path on the STS bank"
     sts_model = bank_model(sts, [1] * nsts, CIR_TAPS)
-    ref_sts = Reference(*full_bank(sts_model, CIR_TAPS), bench.fp_fields, bank=1)
+    ref_sts = JointReference(full_bank(pre, SYM_LEN), full_bank(sts_model, CIR_TAPS), bench.fp_fields, ref)
     assert (done[1][3], done[1][4]) == (ref_sts.tap, ref_sts.frac), \
         f"STS first path {done[1][3:]} expected {(ref_sts.tap, ref_sts.frac)}"
 
