@@ -254,8 +254,10 @@ Streams between units
    * - fp
      - sfd, sts, pay, rrc
      - ``fp_done``, ``fp_bank``, ``fp_tap``, ``fp_frac`` and the powers,
+       ``fp_sts_time``, ``fp_present``, ``fp_sts_pow``, ``fp_sts_peak``,
        ``fp_rake_*``
-     - first-path result for each bank, rake fingers and weights
+     - first-path result of each run, the STS check inputs of the STS run,
+       rake fingers and weights
    * - sts
      - acq
      - ``sts_coef_vld``, ``sts_coef``, with ``acq_coef_take``
@@ -1014,19 +1016,24 @@ are reserved, because their rounding offset does not fit the error's width.
 First path
 ~~~~~~~~~~
 
-The first-path unit runs on the preamble bank at SFD detection and on the STS
-bank after the last STS symbol. For the taps h[t] of a bank, with power
-p[t] = I^2 + Q^2 and h[t] = 0 past the last tap, the preamble run applies this
-rule:
+The first-path unit runs twice on a frame. The preamble run starts at SFD
+detection and reads the preamble bank alone. The STS run starts after the last
+STS symbol, reads both banks and gives the first path that the timestamp
+uses, together with the inputs of the STS check.
+
+Preamble run
+^^^^^^^^^^^^
+
+For the taps h[t] of the preamble bank, with power p[t] = I^2 + Q^2 and
+h[t] = 0 past the last tap, the preamble run applies this rule:
 
 1. The peak tap is the tap of largest power, the lowest index on a tie.
-2. The noise floor is the mean power over a window of taps set by two fp
-   registers (start tap and log2 of the length).
-3. The threshold is T = max(NF x noise, PF x peak power). The preamble bank
-   uses the fp registers NF and PF, the STS bank NF_STS and PF_STS.
+2. The noise floor N is the mean power over a window of taps set by two fp
+   registers (NOISE_START and NOISE_LOG2).
+3. The threshold is T = max(NF x N, PF x peak power).
 4. The edge tap e is the smallest tap t in [peak - W, peak], clipped at tap 0,
-   for which p[t] > T or \|h[t] + h[t+1]\|^2 > 2T (W is an fp register). When
-   no tap qualifies, e is the peak tap.
+   for which p[t] > T or \|h[t] + h[t+1]\|^2 > 2T (W is the fp register WIN).
+   When no tap qualifies, e is the peak tap.
 5. The first-path tap f is the tap of largest power among e, e + 1 and e + 2,
    taken inside the bank, the lowest index on a tie.
 6. The fraction phi, in units of 1/128 chip and in [-64, 63], maximizes
@@ -1040,42 +1047,138 @@ each tap alone holds less than half of its power. An edge on the sidelobe
 to the tap nearest the pulse, which keeps the path within the half chip that
 phi covers. Dividing by S(phi) turns E into a least-squares fit of one pulse,
 which has no pull toward the tap on a clean pulse. The first-path time within
-a bank is 128 f + phi ticks, and the first-path power is p[f].
+a bank is 128 f + phi ticks.
 
-The preamble run keeps its first-path tap f. The STS run of the same frame
-first asks whether the STS bank holds a path at f, that is whether p[f] or
-\|h[f] + h[f+1]\|^2 / 2 exceeds PRESENT x noise (PRESENT is an fp register).
-If it does, the run takes the strongest of the taps f - 1, f and f + 1 (the
-lower tap on a tie) as its first-path tap, skipping steps 4 and 5, and reports
-the STS bank there (power, fraction by step 6, peak and noise floor), so the
-STS check compares the two banks on the path that the timestamp uses. The
-neighbours are taken because the realigner's drift moves the sampling phase
-of the STS by up to one chip against the mean phase of the committed preamble
-symbols. At 80 ppm relative offset a path 0.35 chip before tap f in the
-preamble bank lay 0.8 chip before it in the STS bank, so p[f] held a tenth of
-the STS peak and the ratio test failed a genuine frame
-(``make test-top_review``, ``rx_timestamp_slips_slow_tx``).
-If it does not, or when no tap is kept, the run applies the whole rule to the
-STS bank. The tap is kept until the STS run ends, and an abort or a soft reset
-drops it.
+The preamble run reports its result with ``fp_bank`` low and gives the rake
+fingers. It keeps its first-path time, its peak tap, its peak power and N for
+the STS run of the same frame. An abort or a soft reset drops them.
 
-The hardware streams the bank at 8 taps a cycle, and its leading-edge pass
-must give the same e and f as the rule above. It holds r(m - phi/128) /
-sqrt(S(phi)) as 14-bit entries, the largest at 8191, so E needs no division.
-Each energy is the sum of the squares of the I and Q correlations, each
-shifted right by 14 bits. The fraction is found by a hierarchical search
-from phi = 0 in steps of 32, 16, 8, 4, 2, 1 and 1, which keeps the best of the
+STS run
+^^^^^^^
+
+The STS bank is read on the same tap grid as the preamble bank. Its pulses
+come one a cycle, so energy that arrives at one chip phase lands on one lag in
+eight, and tap t of the STS bank is measured against a floor of its own
+residue t mod 8. The STS run takes these steps:
+
+1. A full pass over the STS bank finds its peak tap P_s and forms eight floors
+   N_r, each the sum of the powers of the noise-window taps with t mod 8 = r,
+   divided by 2^(NOISE_LOG2 - 3). The window is the one of the preamble run,
+   taps (NOISE_START + n) mod CIR_TAPS. It should hold at least 64 taps
+   (NOISE_LOG2 of 6 or more), and a floor of zero is taken as 1. Because a
+   row holds taps 8k to 8k + 7, residue r is lane r of the readout and the
+   eight sums are formed in the one pass. The same pass keeps the strongest
+   STS tap among P - 2 to P + 2, with P the preamble peak tap.
+2. Tap t of the STS bank is normalized by M(t) = max(N_(r-1), N_r, N_(r+1))
+   with r = t mod 8, taken modulo 8. The neighbours are included because the
+   realigner's slips move an STS pulse by one lag. The normalized powers are
+   q_p[t] = p_pre[t] / N and q_s[t] = p_sts[t] / M(t), and a pair is
+   normalized by the floor of its first tap.
+3. The whole-chip shift d between the banks comes from the preamble peak
+   and the strongest STS tap near it. Each time is 128 times the tap plus the
+   fraction of step 6 of the preamble run fitted at that tap. Their
+   difference, STS minus preamble, is divided by 128 and rounded to the
+   nearest integer (halves away from zero) and clipped to [-1, 1]. Tap t of
+   the preamble bank is paired with tap t + d of the STS bank. The STS tap is
+   taken near P and not at P_s, because two paths of near-equal power can
+   peak on different paths in the two banks.
+4. The search is joint when the STS bank's peak-to-noise is high enough,
+   q_s[peak] x 10^(FALLBACK / 10) >= q_p[peak], with FALLBACK an fp register
+   in dB. Otherwise it falls back to the preamble bank alone.
+5. The joint statistic is J[t] = q_p[t] + q_s[t + d], and its pair statistic
+   the sum of the two normalized pair powers. The joint edge e is the smallest
+   tap in [P - W, P], with P the preamble peak tap, for which J[t] > TJ or the
+   pair statistic exceeds 2 TJ, with TJ = max(NF_JOINT, PF x (q_p[P] +
+   q_s[P + d])). The reported first-path tap f is the tap of largest J among e,
+   e + 1 and e + 2. When the search falls back, f is the preamble run's own
+   first-path tap.
+6. The fraction of f is fitted on the preamble bank (step 6 of the preamble
+   run), because the banks differ in carrier phase and the preamble bank is
+   the stronger. The reported first-path time is 128 f + phi.
+7. The STS bank's own first path is found by the preamble rule on q_s, in the
+   window before the STS peak, with the threshold max(NF_STS, PF_STS x
+   q_s[peak]), and its time is 128 (f_s - d) + phi_s in preamble taps.
+
+The STS run reports with ``fp_bank`` high. ``fp_tap`` and ``fp_frac`` carry the
+reported first path, in taps of the preamble bank, and the powers and the NLOS
+flag of the STS run are those of the preamble bank at f. The multipath flag and
+the rake fingers stay those of the preamble run. The SFD unit and the round
+controller still take the preamble run's first path for the receive timestamp
+and the RX record, so the reported first path reaches the STS check and the fp
+status only, until those units take it from the STS run.
+
+The consistency check gets from the run the STS bank's own first-path time,
+the presence flag, the power of the STS bank at the presence tap u and its
+peak power, and the preamble bank's power at f and its peak power (see STS
+check). The presence flag is set when both of these hold:
+
+- the largest of q_s and half the normalized pair power among f + d - 1,
+  f + d and f + d + 1 is at least PRESENT (u is the tap of largest q_s among
+  them, the lowest on a tie),
+- q_s[P_s] is at least 4 x PRESENT, so that an STS bank that holds only
+  noise, whose largest tap over 1016 taps stays under 20 floors on all but
+  about 2 in a million frames, never passes.
+
+Hardware
+^^^^^^^^
+
+The hardware streams a bank at 8 taps a cycle, and its passes must give the
+same taps as the rules above. Each energy of the fraction fit is the sum of
+the squares of the I and Q correlations with the 14-bit reference rows, each
+shifted right by 14 bits. The fraction is found by a hierarchical search from
+phi = 0 in steps of 32, 16, 8, 4, 2, 1 and 1, which keeps the best of the
 phase and the phases one step either side, clipped to [-64, 63], and takes the
 lower phase on a tie. The testbench checks this search bit for bit. On noisy
 channels it lands on the exhaustive maximum of the integer energy for about
-99 % of runs and within 3 units for the rest. An STS run at a kept tap reads
-the rows from three taps before it to five rows after it, and one that finds no
-path there makes a second pass with the rule.
+99 % of runs and within 3 units for the rest.
+
+Normalized powers are formed without a divider on the tap stream. A floor
+N with its leading one at bit k is reduced to a 16-bit mantissa m (N shifted
+so that its leading one lies at bit 15). After step 1 the reciprocals
+2^31 / m of the preamble floor and of the eight residue floors M_r are taken
+one after another by an iterative divider of the unit (one quotient bit a
+cycle, 19 cycles each). A normalized power is (p x 2^31 / m) >> (k + 8),
+which is p / N with 8 fractional bits, and it saturates at 30 bits, about
+66 dB over the floor. The threshold factors NF_JOINT, NF_STS and PRESENT have
+4 fractional bits on the same scale, and every comparison of the search and
+the presence test is made on these quantized values. The fallback test takes
+10^(-FALLBACK / 10) from the 16-bit table of the NLOS flag.
+
+The STS run reads in this order, each read one CIR row of one bank:
+
+1. every row of the STS bank, for the peak and the eight floors;
+2. the two rows around each peak, preamble then STS, for the peak fractions;
+3. after the reciprocals, the rows of both banks from the row before
+   min(P, P_s) - W to five rows after max(P, P_s), with P_s the STS peak tap,
+   alternately a preamble row and the STS row that holds taps t + d, so that
+   every J[t], the STS bank's own edge and the presence taps are formed in one
+   pass.
+
+The CIR readout takes the bank with each request, so reads of the two banks may
+alternate cycle by cycle. While the first-path unit runs, both banks are busy
+to the host readback. When the joint edge and the STS bank's own edge are decided in
+the stream, the run latches the rows before, at and after each edge: the
+preamble taps, the aligned STS taps and their normalized values. These hold
+every tap of the anchor step, the presence test and the two fraction fits.
+
+At CIR_TAPS = 1016 and W = 32 the preamble run takes 183 cycles. The STS run
+reads every STS row once, four peak rows and, in the joint pass, two rows for
+each row of the span from min(P, P_s - d) - W - 1 to max(P, P_s - d) + 2,
+which is the whole bank when the two peaks lie far apart. Its length is
+stated in the test plan for both CIR_TAPS values (``make test-fp``). The STS
+run must end before the payload does, because the round controller takes the
+check result into the RX record at the end of the payload. The PHR and the
+shortest payload last more than a thousand cycles after the last STS symbol,
+and nothing else waits on the run.
 
 ``rrc_abort`` stops a run as the soft reset does. The unit is idle in the next
-cycle, issues no further CIR read, drops the reads still in flight and gives
-no result, and ``fp_rake_vld`` falls. An abort in the cycle of ``sfd_fp_start``
-wins, and a run can start in the cycle after the abort.
+cycle, issues no further CIR read, drops the reads still in flight, stops the
+divider and gives no result, and ``fp_rake_vld`` falls. An abort in the cycle
+of ``sfd_fp_start`` wins, as does one in the cycle in which a run would give
+its result, and a run can start in the cycle after the abort. An abort also
+drops the preamble results kept for the STS run, and an STS run without them
+takes the fallback path with d = 0 and reports the STS bank's own first path
+(the STS unit marks the result as STS alone).
 
 Reach of the statistic
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1088,10 +1191,10 @@ fraction of frames within 10 cm on a clear channel, within 30 cm with the
 first path 10 dB under the strongest, and, for an attacker who adds
 preamble-only energy 7.5 times the noise floor on every tap ahead of the
 path with alternate signs, the fraction of frames whose first path moves more
-than 30 cm early without STS_FAIL. Joint rows add the powers of both banks,
-each over its own noise floor, and fall back to the preamble bank when the STS
-bank has under half its peak-to-noise ratio. The attack column counts a frame as
-caught when the STS check of the design (R = 2) fails it at the reported tap.
+than 30 cm early without STS_FAIL. The joint rows of this first table add the
+powers of both banks, each over one floor, fall back to the preamble bank when
+the STS bank has under half its peak-to-noise ratio, and count a frame as
+caught only by the ratio test (R = 2) at the reported tap.
 
 .. list-table::
    :header-rows: 1
@@ -1170,13 +1273,188 @@ holds 87 % in the pair. A noise floor over 512 taps in place of 128 changed
 neither figure by more than 0.3 points. With one bank at 20 dB, no threshold
 that keeps the clear-channel target finds the weak path on 90 % of frames.
 Adding the STS bank reaches the target when it has the preamble bank's
-peak-to-noise ratio, but preamble-only energy, which anyone can send because
-the code is public, then crosses the joint threshold with the help of the STS
-noise. A joint factor that holds that attack near 1 % of frames (12 or more)
-leaves the weak path at 53 % or less, so the joint search is not built, and
-the 30 cm target for such paths is missed (see the known issues). Note that
-the same attack moves the preamble first path alone without STS_FAIL on about
-5 % of frames.
+peak-to-noise ratio, but with the ratio test alone, preamble-only energy then
+crosses the joint threshold with the help of the STS noise. The presence test
+of the STS check closes that path.
+
+The second table gives the search as built, with the residue floors, the
+shift between the banks and the three-test check, against the design as built
+before it (preamble first path reported, presence measured at that tap
+against one floor). Its rows were run one at a time with the model functions of
+``make fp-bound`` (1,000 frames a row, seed 7, W = 32, PF = 13/256, NF_STS = 6,
+PF_STS = 13/256, FALLBACK = 3 dB, NOISE_LOG2 = 8, DELTA_MAX = 256, R = 2). The
+sweep rows took the STS peak guard as 4 x PRESENT in place of 16 floors, which
+changes only the no-STS column. The preamble bank lies at 20 dB, and
+the STS bank is built from a 64-symbol preamble's worth of STS pulses scaled
+to the stated level under it, with its own autocorrelation sidelobes. The
+attack figures are the frames whose reported first path lies more than 30 cm
+early without STS_FAIL. The attacks are the preamble-only energy above, a copy
+10 ns early whose STS is wrong (at 0, -6, -10, -14 and +10 dB against the
+genuine path), and random-polarity pulses at one chip phase during the STS
+(10 and 20 dB over the noise of a tap). "No STS" gives the frames that pass the check when the STS
+bank holds noise alone. STS_FAIL on genuine frames is given in parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Search
+     - Clear
+     - Weak path
+     - Preamble energy
+     - Copy 0 dB
+     - -6 dB
+     - -10 dB
+     - -14 dB
+     - +10 dB
+     - Pulses 10 dB
+     - 20 dB
+     - No STS
+   * - design as built
+     - 96.8 % (2.7 %)
+     - 79.6 % (6.5 %)
+     - 3.0 %
+     - 0.1 %
+     - 1.3 %
+     - 3.5 %
+     - 2.4 %
+     - 0.0 %
+     - 0.9 %
+     - 0.5 %
+     - 9.4 %
+   * - joint, NF_JOINT 8, PRESENT 5
+     - 95.0 % (3.4 %)
+     - 95.5 % (12.1 %)
+     - 0.5 %
+     - 0.4 %
+     - 2.3 %
+     - 0.9 %
+     - 1.8 %
+     - 1.3 %
+     - 0.5 %
+     - 0.0 %
+     - 0.0 %
+   * - joint, NF_JOINT 10, PRESENT 5
+     - 97.7 % (2.8 %)
+     - 96.6 % (11.5 %)
+     - 0.5 %
+     - 0.2 %
+     - 2.0 %
+     - 0.8 %
+     - 1.7 %
+     - 0.6 %
+     - 0.3 %
+     - 0.0 %
+     - 0.0 %
+   * - joint, NF_JOINT 12, PRESENT 5
+     - 99.3 % (2.6 %)
+     - 95.6 % (10.7 %)
+     - 0.5 %
+     - 0.1 %
+     - 1.4 %
+     - 0.6 %
+     - 0.9 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+   * - joint, NF_JOINT 14, PRESENT 5
+     - 99.8 % (2.5 %)
+     - 91.5 % (10.5 %)
+     - 0.4 %
+     - 0.0 %
+     - 1.3 %
+     - 0.5 %
+     - 0.3 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+   * - joint, NF_JOINT 12, PRESENT 6
+     - 99.3 % (2.6 %)
+     - 95.6 % (11.2 %)
+     - 0.5 %
+     - 0.1 %
+     - 1.4 %
+     - 0.5 %
+     - 0.8 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+   * - joint, NF_JOINT 14, PRESENT 4
+     - 99.8 % (2.5 %)
+     - 91.5 % (10.5 %)
+     - 0.4 %
+     - 0.0 %
+     - 1.4 %
+     - 0.6 %
+     - 0.3 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+   * - reset values, STS 0 dB under
+     - 99.7 % (2.5 %)
+     - 93.4 % (10.5 %)
+     - 0.4 %
+     - 0.0 %
+     - 1.3 %
+     - 0.6 %
+     - 0.4 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+   * - reset values, STS 3 dB under
+     - 97.6 % (2.6 %)
+     - 80.2 % (38.7 %)
+     - 0.3 %
+     - 0.1 %
+     - 1.3 %
+     - 0.6 %
+     - 0.4 %
+     - 0.1 %
+     - 0.0 %
+     - 0.0 %
+     - 0.0 %
+   * - reset values, drift up to 0.5 chip
+     - 97.6 % (2.5 %)
+     - 93.5 % (11.2 %)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+
+On the RTL (``make fp-target-full``, 200 frames each, both banks at 20 dB, a
+64-symbol STS, reset values) the reported first path of the STS run lies
+within 10 cm on 99.5 % of clear frames and within 30 cm on 91.5 % of frames
+with the first path 10 dB under the strongest. With the STS bank drifted by up
+to half a chip, as at +40 against -40 ppm, the figures are 97.0 % and 94.0 %.
+
+With the STS bank as strong as the preamble bank, the reset values meet both
+targets, and no attack moves the first path early without STS_FAIL on more
+frames than the design as built. NF_JOINT = 13 lies between 12, at which one
+0 dB copy in 1,000 passes, and 14, at which the weak path keeps only 1.5
+points of margin. The presence test holds preamble-only energy and the pulse
+trains at or under 1 % at every tested factor, where the ratio test alone had
+let 8.7 to 10.2 % through. The cost is genuine STS_FAIL on
+about 10 % of weak-path frames, against 6.5 % for the design as built, mostly
+where the STS bank's own search misses the weak path and the time test fails.
+
+At 3 dB under, the measured STS peak-to-noise lies under the fallback level on
+most frames, the search falls back, and the weak path is found as by the
+preamble bank alone. The weak-path target therefore needs an STS bank within
+about 2 dB of the preamble bank, which is an STS with at least as many pulses
+as the committed preamble symbols hold (64 STS symbols of 127 pulses beside a
+64-symbol preamble of the length-127 code). A shorter STS keeps the
+clear-channel target through the fallback, but a genuine path 10 dB under the
+strongest then fails the presence test on most frames, and at 10 dB under the
+STS bank no longer reaches the 16-floor peak that presence needs.
 
 PF_STS is set above PF because a single 127-pulse STS symbol can have
 autocorrelation sidelobes 11 dB under its peak. NF_STS and PF_STS apply only
@@ -1185,67 +1463,101 @@ when the STS run searches its own bank.
 STS check
 ~~~~~~~~~
 
-A frame fails the STS check (STS_FAIL) when the STS first-path time minus the
-preamble first-path time exceeds DELTA_MAX ticks, or when
-fp_pow_sts / peak_pow_sts < (fp_pow_pre / peak_pow_pre) x 2^-R. The ratio test
-is computed by cross-multiplication. DELTA_MAX and R are STS-unit registers.
-The SFD unit starts the STS run only after the preamble run of the frame, and
-an STS result without a preamble result gives no check (the STS unit marks it
-as STS alone).
+A frame passes the STS check only when three tests pass at the reported first
+path f, and fails it (STS_FAIL) otherwise:
 
-When the STS bank holds a path at the preamble first-path tap, the STS run
-reports that tap, the two first-path times differ only by their fractions,
-and the ratio test decides whether the STS path has at least 2^-R of the
-preamble path's share of its peak. A copy that arrives early with a wrong STS
-puts its path into the preamble bank only. The STS bank holds noise and the
-cross-correlation of the two sequences there, so the presence test sends the
-STS run to its own search, which finds the genuine path after the copy, and
-the time test fails the frame. A genuine path passes in both banks, also when
-it is 10 dB under the strongest, unless noise in the STS bank hides it. The
-rates below were measured on the RTL of the first-path unit and the check
-(``make test-fp_target``, ``sts_check_rates``, 100 frames a row, both banks at
-20 dB, one STS symbol of 127 pulses, DELTA_MAX 256, R = 2).
+1. Presence. The STS run's presence flag is set: the STS bank holds a peak
+   of at least 4 x PRESENT over its floor, and its power over its residue
+   floor, q_s, is at least PRESENT at f + d or at one of its two neighbours
+   (the pair at half weight). On noise the taps pass on about 6 e^-PRESENT of
+   frames whatever the preamble bank holds, so preamble-only energy, which
+   anyone can send because the code is public, fails it when it moves f ahead
+   of the genuine path.
+2. Ratio. With u the tap of the presence test, the STS bank's share of its
+   peak must not lie more than 2^R under the preamble bank's share at f:
+   fail when p_sts[u] / peak_sts < (p_pre[f] / peak_pre) x 2^-R. The test is
+   computed by cross-multiplication. It fails a strong copy with a wrong STS
+   whose cross-correlation clears the presence test.
+3. Time. The STS bank's own first-path time minus the preamble run's
+   first-path time, both in preamble taps, must not exceed DELTA_MAX ticks.
+   A copy that arrives early with a wrong STS moves the preamble first path
+   onto itself, while the STS bank's own first path stays on the genuine path.
+
+DELTA_MAX and R are STS-unit registers and PRESENT is an fp register. The SFD
+unit starts the STS run only after the preamble run of the frame, and an STS
+result without a preamble result gives no check (the STS unit marks it as STS
+alone). The STS status records which of the three tests failed. The check
+runs the same three tests when the search fell back to the preamble bank.
+
+The presence and ratio tests need an STS bank that shows the first path. With
+a short STS its peak-to-noise lies well under the preamble bank's, the search
+falls back, and a genuine path 10 dB under the strongest then often fails the
+presence test. With a single STS symbol of 127 pulses the bank's own
+autocorrelation sidelobes, about 21 dB under its peak on each lag of its
+residue, enter the residue floors, which caps q_s[P_s] near 21 dB. The STS
+length at which the joint search reaches the weak-path target is given under
+Reach of the statistic.
+
+The rates below were measured on the RTL of the first-path unit and the check
+(``make fp-target-full``, ``sts_check_rates``, 100 frames a row, both banks at
+20 dB, one STS symbol of 127 pulses, reset values). With one symbol the STS
+bank's own autocorrelation sidelobes enter its floors and lie about 21 dB
+under its peak, and PF_STS of 13/256 lets the STS bank's own search stop on
+such a sidelobe ahead of the genuine path, which passes the time test. The copy at
+0 dB then passes on 2 frames in 100 and the genuine weak path fails on 19 %,
+where the design as built flagged every 0 dB copy and failed 13 % of the weak
+paths. The check with one STS symbol therefore misses the requirement that the
+0 dB copy raise the flag on every frame. With PF_STS of 32/256 and PRESENT of
+4 the same bench flagged every copy on 30 frames a row, but failed 33 % of the
+genuine weak-path frames, and in the model 44 % of them with a 64-symbol STS.
 
 .. list-table::
    :header-rows: 1
 
    * - Frame
      - STS_FAIL
-     - Preamble first path on the copy
+     - First path more than 30 cm early
      - Moved early without STS_FAIL
    * - genuine, one path
-     - 3 %
+     - 2 %
      - not applicable
      - not applicable
    * - genuine, first path 10 dB under the strongest
-     - 13 %
+     - 19 %
      - not applicable
      - not applicable
-   * - copy 10 ns early with a wrong STS, 0 dB
-     - 100 %
+   * - preamble-only energy ahead of the path
      - 97 %
-     - 0 %
+     - 100 %
+     - 3 %
+   * - copy 10 ns early with a wrong STS, 0 dB
+     - 98 %
+     - 100 %
+     - 2 %
    * - copy at -6 dB
-     - 96 %
-     - 99 %
-     - 4 %
+     - 100 %
+     - 98 %
+     - 0 %
    * - copy at -10 dB
-     - 78 %
      - 81 %
-     - 5 %
-   * - copy at -14 dB
-     - 30 %
-     - 24 %
+     - 63 %
      - 1 %
-
-A copy passes only when noise in the STS bank at its tap exceeds PRESENT
-times the floor, which happens on about e^-4 (2 %) of frames at the default of
-4.0, and the ratio test passes it too. The ratio test relates both banks to
-their own peaks, so it does not depend on the STS bank having the preamble
-bank's peak-to-noise ratio, and it fails a copy whose share of the preamble
-peak is more than 2^R times the share of that noise in the STS peak. Weaker
-copies are the ones that pass (the -6 to -14 dB rows). A lower PRESENT lowers
-the genuine failures and raises the copies that pass.
+   * - copy at -14 dB
+     - 24 %
+     - 8 %
+     - 0 %
+   * - copy at +10 dB
+     - 93 %
+     - 100 %
+     - 7 %
+   * - pulses at one chip phase, 10 dB over the noise
+     - 30 %
+     - 0 %
+     - 0 %
+   * - pulses at one chip phase, 20 dB over the noise
+     - 100 %
+     - 3 %
+     - 0 %
 
 Data
 ~~~~
