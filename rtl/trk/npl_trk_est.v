@@ -621,7 +621,8 @@ module npl_trk_est (
       if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM)) begin
         symbol_index <= symbol_index_next;
       end
-      if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM) && settle_left == 8'd0) begin
+      // a z_k in the cycle of a frequency load or phase add comes before the settle count starts
+      if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM) && settle_left == 8'd0 && !freq_load && !phase_add) begin
         if (zk_pending) begin
           zk_missed <= 1'b1;
         end
