@@ -431,20 +431,27 @@ clean:
 ranging-long:
 	@NPL_RANGING_LONG=1 $(MAKE) --no-print-directory test-top_ranging
 
-# formal: bounded proofs of the round controller with the result FIFO, the stop of one
-# session against the other session's updates and the induction of the slot rule on the
-# scheduler, all at two sessions, in CI
+# formal: the record and transmission proofs of the round controller with the result FIFO,
+# the scheduler's hand-over rules, the bounded tasks with the whole scheduler, the stop of
+# one session and the slot rule at both ends of the slot length and count, all at two
+# sessions, in CI
 FORMAL_JOBS ?= 2
+FORMAL_SLOT_POINTS ?= 8383,3 16777215,15
 .PHONY: formal formal-slot formal-stop
 formal:
-	@$(MAKE) --no-print-directory formal-run FORMAL_DIR=build/formal FORMAL_TASKS="prove reach"
+	@$(MAKE) --no-print-directory formal-run FORMAL_DIR=build/formal FORMAL_TASKS="rec rec_reach sched_out prove reach"
 	@$(MAKE) --no-print-directory formal-stop
 	@$(MAKE) --no-print-directory formal-slot
 
 formal-slot:
-	@echo "formal slot rule (SESSIONS 2)"
-	@rm -rf build/formal_slot
-	@TMPDIR=/tmp $(PYTHON) scripts/formal_slot.py build/formal_slot $(FORMAL_JOBS)
+	@for point in $(FORMAL_SLOT_POINTS); do \
+	  dir=build/formal_slot_$$(echo $$point | tr , _); \
+	  echo "formal slot rule at SLOT_LEN,SLOTS $$point (SESSIONS 2)"; \
+	  rm -rf $$dir; \
+	  TMPDIR=/tmp $(PYTHON) scripts/formal_slot.py $$dir $(FORMAL_JOBS) --slot $$point > $$dir.log 2>&1 \
+	    || { cat $$dir.log; exit 1; }; \
+	  tail -n 1 $$dir.log; \
+	done
 
 formal-stop:
 	@$(MAKE) --no-print-directory formal-run FORMAL_DIR=build/formal_stop FORMAL_TASKS="stop_one"

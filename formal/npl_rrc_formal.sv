@@ -54,6 +54,18 @@ module npl_rrc_formal (
   localparam int SESSIONS = 2;
   localparam logic [2:0] PH_SEARCH = 3'd1;
   localparam logic [3:0] TYPE_RX = 4'd1;
+  localparam logic [3:0] TYPE_TX = 4'd2;
+  localparam logic [3:0] TYPE_SKIP = 4'd4;
+  localparam logic [3:0] TYPE_ERR = 4'd5;
+  localparam logic [3:0] ST_SLOT_MISSED = 4'd13;
+  localparam logic [1:0] KIND_TX = 2'd0;
+  localparam logic [1:0] KIND_RX = 2'd1;
+  localparam logic [1:0] KIND_REC = 2'd2;
+  localparam logic [7:0] SCHED_RX_RESERVE = 8'd47;
+  localparam logic [7:0] SCHED_TX_RESERVE = 8'd11;
+  localparam logic [7:0] SKIP_RESERVE = 8'd10;
+  localparam logic [7:0] MISS_RESERVE = 8'd9;
+  localparam logic [7:0] ERR_RESERVE = 8'd2;
   localparam logic [7:0] RX_RESERVE = 8'd39;
   localparam int CMD_SRST = 0;
   localparam int CMD_TX_ARM = 3;
@@ -291,6 +303,7 @@ module npl_rrc_formal (
   logic [7:0] words_left;
   wire        header_now = rrc_rec_push && words_left == 8'd0;
   wire        rx_header = header_now && rrc_rec_data[31:28] == TYPE_RX;
+  wire        rx_missed = rx_header && rrc_rec_data[27:24] == ST_SLOT_MISSED;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,7 +319,7 @@ module npl_rrc_formal (
         op_rx_host <= host_recent != '0;
         op_rx <= rrc_fifo_rsv_words >= RX_RESERVE;
         op_rx_records <= '0;
-      end else if (rx_header && op_rx_records != 4'hF) begin
+      end else if (rx_header && op_rx && op_rx_records != 4'hF) begin
         op_rx_records <= op_rx_records + 1'b1;
       end
       if (rrc_rec_push) words_left <= header_now ? rrc_rec_data[7:0] : words_left - 1'b1;
@@ -316,9 +329,95 @@ module npl_rrc_formal (
   always_comb begin
     if (rst_n) begin
       if (rrc_fifo_rel) assert (op_open && op_rx_records == (op_rx ? 4'd1 : 4'd0));
-      if (rx_header) assert (op_open && op_rx && op_rx_records == 4'd0 && !rrc_fifo_rsv);
+      // a slot that the sequencer missed is reported as an RX or TX record of its own
+      if (rx_header) assert (op_open && !rrc_fifo_rsv && (op_rx ? op_rx_records == 4'd0 : rx_missed));
       if (rrc_rx_arm || rrc_rx_on) assert (op_open && op_rx);
       if (rrc_fifo_rsv) assert (!op_open || rrc_fifo_rel);
+    end
+  end
+
+  // lemmas of the record induction: the header tracker follows the record writer
+  localparam logic [2:0] ST_RECORD = 3'd5;
+  localparam logic [2:0] ST_RANGE = 3'd7;
+  localparam logic [2:0] ST_TX = 3'd1;
+  localparam logic [2:0] ST_RX_WAIT = 3'd2;
+  localparam logic [2:0] ST_RX_WIN = 3'd3;
+  localparam logic [2:0] ST_FRAME = 3'd4;
+  localparam logic [3:0] TYPE_RANGE = 4'd3;
+  logic       writing_last;
+  logic [7:0] index_last;
+  logic [7:0] len_last;
+  logic [3:0] type_last;
+  logic [3:0] status_last;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writing_last <= 1'b0;
+      index_last <= '0;
+      len_last <= '0;
+      type_last <= '0;
+      status_last <= '0;
+    end else begin
+      writing_last <= u_rrc.u_seq.state == ST_RECORD;
+      index_last <= u_rrc.u_seq.rec_index;
+      len_last <= u_rrc.u_seq.rec_len;
+      type_last <= u_rrc.u_seq.rec_type;
+      status_last <= u_rrc.u_seq.rec_status;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      aux_push : assert (rrc_rec_push == writing_last);
+      if (!rrc_rec_push) aux_between : assert (words_left == 8'd0);
+      if (rrc_rec_push) begin
+        aux_index : assert (index_last <= len_last);
+        aux_words : assert (words_left == (index_last == 8'd0 ? 8'd0 : len_last - index_last + 8'd1));
+        if (index_last == 8'd0) aux_header : assert (rrc_rec_data[7:0] == len_last && rrc_rec_data[31:28] == type_last);
+      end
+      if (u_rrc.u_seq.state == ST_RECORD) aux_writer : assert (u_rrc.u_seq.rec_index <= u_rrc.u_seq.rec_len);
+      if (u_rrc.u_seq.in_flight) aux_flight : assert (u_rrc.u_seq.rec_index == 8'd0);
+      if (rrc_rec_push && index_last == 8'd0) aux_status : assert (rrc_rec_data[27:24] == status_last);
+    end
+  end
+
+  // the operation that the tracker holds open is the sequencer's, and its RX record is
+  // counted once the header has gone out
+  wire       seq_rx = u_rrc.u_seq.rx_op;
+  wire [2:0] seq_state = u_rrc.u_seq.state;
+  wire [3:0] seq_type = u_rrc.u_seq.rec_type;
+  wire       seq_release = u_rrc.u_seq.release_q;
+  wire [3:0] rx_counted = op_rx_records + 4'(rx_header && op_rx);
+
+  always_comb begin
+    if (rst_n) begin
+      if (u_rrc.arm_go || u_rrc.sch_go) aux_go_idle : assert (!u_rrc.seq_busy);
+      if (rrc_fifo_rsv) aux_rsv : assert (u_rrc.seq_busy && (rrc_fifo_rsv_words >= RX_RESERVE) == seq_rx);
+      if (u_rrc.seq_busy) aux_busy_open : assert (op_open || rrc_fifo_rsv);
+      if (op_open && !rrc_fifo_rsv) aux_op_kind : assert (op_rx == seq_rx);
+      if (op_open && !u_rrc.seq_busy) aux_done : assert (seq_release || rrc_fifo_rel);
+      if (seq_release) aux_release : assert (!u_rrc.seq_busy && op_open && !rrc_fifo_rsv && !rrc_fifo_rel);
+      if (rrc_fifo_rel) aux_rel : assert (op_open && (!u_rrc.seq_busy || rrc_fifo_rsv));
+      aux_count : assert (op_rx_records <= 4'd1 && (op_rx || op_rx_records == 4'd0));
+      if (u_rrc.seq_busy && !seq_rx && seq_type == TYPE_RX) begin
+        aux_missed : assert (u_rrc.u_seq.rec_op && u_rrc.u_seq.rec_status == ST_SLOT_MISSED);
+      end
+      if (u_rrc.seq_busy && seq_rx) begin
+        aux_rx_type : assert (seq_type == TYPE_RX || seq_type == TYPE_RANGE && seq_state == ST_RECORD);
+      end
+      if (srst && u_rrc.srst_q) aux_srst : assert (!u_rrc.u_seq.in_flight || u_rrc.abort_late_q);
+      if (tx_live) aux_tx_live : assert (seq_state == ST_TX || rrc_abort && seq_state == ST_RECORD);
+      if (seq_state == ST_TX) aux_tx_state : assert (!seq_rx && !u_rrc.u_seq.rec_op && (tx_live || rrc_tx_arm));
+      if (rrc_tx_arm) aux_tx_arm : assert (seq_state == ST_TX);
+      if (rrc_rx_on) aux_rx_on : assert (seq_state == ST_RX_WIN || seq_state == ST_FRAME);
+      if (rrc_rx_arm) aux_rx_arm : assert (seq_state == ST_RX_WIN);
+      if (seq_state == ST_RX_WAIT || seq_state == ST_RX_WIN || seq_state == ST_FRAME) aux_rx_state : assert (seq_rx);
+      if (op_open && !rrc_fifo_rsv && op_rx) begin
+        if (u_rrc.u_seq.in_flight) aux_rx_flight : assert (rx_counted == 4'd0 && seq_type == TYPE_RX);
+        if (seq_state == ST_RECORD && seq_type == TYPE_RX) aux_rx_writing : assert (rx_counted == 4'(u_rrc.u_seq.rec_index != 8'd0));
+        if (seq_state == ST_RECORD && seq_type != TYPE_RX || seq_state == ST_RANGE || !u_rrc.seq_busy) begin
+          aux_rx_written : assert (rx_counted == 4'd1);
+        end
+      end
     end
   end
 
@@ -374,12 +473,43 @@ module npl_rrc_formal (
   always_comb begin
     if (rst_n) begin
       if (sch_go_last) assert (u_rrc.seq_busy && u_rrc.seq_sched);
+`ifndef NPL_FREE_SCHED
       if (u_rrc.act_vld) assert (u_rrc.seq_busy && u_rrc.seq_sched && sched_open);
       if (u_rrc.act_vld && sched_anchored) assert (u_rrc.act_kind == 2'd0);
       if (u_rrc.draw_done) assert (u_rrc.draw_req && u_rrc.draw_value < u_rrc.draw_count);
       if (u_rrc.draw_err) assert (u_rrc.draw_done);
+`endif
     end
   end
+
+`ifdef NPL_FREE_SCHED
+  // Scheduler outputs are cut to free values in this task. Task sched_out proves on the
+  // scheduler alone that its hand-over keeps to these rules.
+  wire  sched_hold = srst || u_rrc.abort_cause || host_cmd[CMD_TX_ARM] || host_cmd[CMD_RX_ARM];
+  logic go_allowed;
+  logic [10:0] free_last;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_allowed <= 1'b0;
+      free_last <= '0;
+    end else begin
+      go_allowed <= !u_rrc.seq_busy && !sched_hold && !u_rrc.sch_go;
+      free_last <= {1'b0, fifo_free};
+    end
+  end
+
+  always_comb begin
+    if (rst_n && u_rrc.sch_go) begin
+      assume (go_allowed && free_last >= {3'd0, u_rrc.sch_reserve});
+      assume (u_rrc.sch_kind == KIND_TX && u_rrc.sch_reserve == SCHED_TX_RESERVE ||
+              u_rrc.sch_kind == KIND_RX && u_rrc.sch_reserve == SCHED_RX_RESERVE ||
+              u_rrc.sch_kind == KIND_REC && (u_rrc.sch_rtype == TYPE_ERR && u_rrc.sch_reserve == ERR_RESERVE ||
+              u_rrc.sch_rtype == TYPE_SKIP && u_rrc.sch_reserve == SKIP_RESERVE ||
+              (u_rrc.sch_rtype == TYPE_RX || u_rrc.sch_rtype == TYPE_TX) &&
+              u_rrc.sch_status == ST_SLOT_MISSED && u_rrc.sch_reserve == MISS_RESERVE));
+    end
+  end
+`endif
 
   // scheduled initiator transmissions and scheduled receives, for the covers
   logic [511:0] sess_run;
@@ -418,10 +548,20 @@ module npl_rrc_formal (
     end
   end
 
+`ifdef NPL_FREE_SCHED
+  // operations of both origins are reachable under the hand-over rules (task rec_reach)
+  always_comb begin
+    cover (rst_n && rrc_fifo_rel && op_rx && op_rx_records == 4'd1 && !op_rx_host);
+    cover (rst_n && rrc_fifo_rel && op_rx && op_rx_records == 4'd1 && op_rx_host);
+    cover (rst_n && rrc_tx_arm && sched_op_q);
+    cover (rst_n && rx_missed);
+  end
+`else
   // scheduled operations are reachable within the depth (task reach)
   always_comb begin
     cover (rst_n && rrc_tx_arm && tx_scheduled_initiator);
     cover (rst_n && rx_header && !op_rx_host);
   end
+`endif
 
 endmodule

@@ -22,10 +22,17 @@ module npl_rrc_sched_formal (
   `include "npl_defs.vh"
   `include "npl_regs.vh"
   `include "npl_rrc_regs.vh"
+  `include "npl_rec.vh"
 
   localparam int SESSIONS = 2;
-  localparam logic [23:0] SLOT_LEN_FIXED = 24'd10156;
-  localparam logic [3:0] SLOTS_FIXED = 4'd5;
+`ifndef NPL_SLOT_LEN
+  `define NPL_SLOT_LEN 10156
+`endif
+`ifndef NPL_SLOTS
+  `define NPL_SLOTS 5
+`endif
+  localparam logic [23:0] SLOT_LEN_FIXED = 24'(`NPL_SLOT_LEN);
+  localparam logic [3:0] SLOTS_FIXED = 4'(`NPL_SLOTS);
   localparam logic [39:0] ARM_LEAD_TICKS = 40'(NPL_RRC_ARM_LEAD) * 40'd1024;
   localparam logic [3:0] PL_IDLE = 4'd0;
   localparam logic [3:0] PL_CHECK = 4'd1;
@@ -212,7 +219,7 @@ module npl_rrc_sched_formal (
 
   always_comb begin
     assume (sess_cfg == sess_cfg_q && frm_cfg == frm_cfg_q);
-    // SLOT_LEN and SLOTS of both sessions are fixed (10,156 cycles, 5 slots), because the
+    // SLOT_LEN and SLOTS of both sessions are fixed (NPL_SLOT_LEN, NPL_SLOTS), because the
     // solver does not relate the round and slot multiples of free lengths from one cycle
     // to the next within minutes. Every other session word and the frame format are free.
     for (int s = 0; s < SESSIONS; s++) begin
@@ -682,6 +689,39 @@ module npl_rrc_sched_formal (
     cover (rst_n && tx_go && !op_role);
     cover (rst_n && tx_go && op_role && anchored);
   end
+
+`ifdef NPL_SCHED_OUT
+  // hand-over rules that the round controller's record proof assumes, on free inputs
+  localparam logic [7:0] RX_RESERVE = 8'(NPL_RX_MAX_WORDS + 1) + NPL_RRC_RANGE_RESERVE;
+  localparam logic [7:0] TX_RESERVE = 8'(NPL_TX_WORDS + 1) + NPL_RRC_RANGE_RESERVE;
+  localparam logic [7:0] SKIP_RESERVE = NPL_RRC_SKIP_RESERVE + NPL_RRC_RANGE_RESERVE;
+  localparam logic [7:0] MISS_RESERVE = NPL_RRC_MISS_RESERVE + NPL_RRC_RANGE_RESERVE;
+
+  logic go_allowed;
+  logic [10:0] free_last;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_allowed <= 1'b0;
+      free_last <= '0;
+    end else begin
+      go_allowed <= !seq_busy && !host_hold && !op_go;
+      free_last <= fifo_free;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && op_go) begin
+      out_go_allowed : assert (go_allowed);
+      out_go_room : assert (free_last >= {3'd0, op_reserve});
+      out_go_reserve : assert (op_kind == NPL_OPK_TX && op_reserve == TX_RESERVE ||
+                               op_kind == NPL_OPK_RX && op_reserve == RX_RESERVE ||
+                               op_kind == NPL_OPK_REC && (op_rtype == NPL_RTYPE_ERR && op_reserve == NPL_RRC_SKIP_RESERVE ||
+                               op_rtype == NPL_RTYPE_SKIP && op_reserve == SKIP_RESERVE ||
+                               (op_rtype == NPL_RTYPE_RX || op_rtype == NPL_RTYPE_TX) &&
+                               op_status == NPL_ST_SLOT_MISSED && op_reserve == MISS_RESERVE));
+    end
+  end
+`endif
 
 `ifdef NPL_STOP_ONE
   // a session that was started, not refused by its checks and never stopped keeps running

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Prove the slot rule of the scheduler by induction, one assertion of the wrapper at a time.
 
-  formal_slot.py BUILD_FOLDER [JOBS [PATTERN]]
+  formal_slot.py BUILD_FOLDER [JOBS [PATTERN]] [--slot LEN,SLOTS]
 
 PATTERN, a regular expression, limits the run to the assertions whose names it matches.
+--slot sets the fixed SLOT_LEN in cycles and SLOTS of both sessions (10156,5 unless given).
 
 Every assertion of formal/npl_rrc_sched_formal.sv is checked in its own one-step induction,
 with the assertions before it in GROUPS order assumed in the same cycle and the ones after
@@ -55,7 +56,7 @@ def yosys(script, log):
 
 def build_base(folder, name, defines, remove_labels, covers=False):
     """Elaborate the wrapper into an RTLIL file ready for the per-assertion models."""
-    define_args = " ".join(f"-D {d}" for d in defines)
+    define_args = " ".join(f"-D {d}" for d in defines + SLOT_DEFINES)
     files = " ".join(str(ROOT / f) for f in SOURCES)
     lines = [
         f"read_slang {define_args} --top {TOP} -I {ROOT / 'rtl/include'} {files}",
@@ -121,10 +122,19 @@ def check_one(folder, base, names, index):
     return (name, "induction 1") + smtbmc(smt2, folder / f"{tag}.log", 1, True)
 
 
+SLOT_DEFINES = []
+
+
 def main():
-    folder = Path(sys.argv[1]).resolve()
-    jobs = int(sys.argv[2]) if len(sys.argv) > 2 else 2
-    only = re.compile(sys.argv[3]) if len(sys.argv) > 3 else None
+    args = sys.argv[1:]
+    if "--slot" in args:
+        at = args.index("--slot")
+        length, slots = args[at + 1].split(",")
+        SLOT_DEFINES.extend([f"NPL_SLOT_LEN={int(length)}", f"NPL_SLOTS={int(slots)}"])
+        del args[at:at + 2]
+    folder = Path(args[0]).resolve()
+    jobs = int(args[1]) if len(args) > 1 else 2
+    only = re.compile(args[2]) if len(args) > 2 else None
     folder.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
 
@@ -156,7 +166,8 @@ def main():
     lines = [f"{name:40s} {kind:13s} {'pass' if ok else 'FAIL'} {seconds:6.1f} s  {last}"
              for name, kind, ok, seconds, last in checks]
     lines.append(f"{len(checks) - len(failed)} passed, {len(failed)} failed, "
-                 f"{time.monotonic() - start:.0f} s with {jobs} jobs, solver {SOLVER}")
+                 f"{time.monotonic() - start:.0f} s with {jobs} jobs, solver {SOLVER}"
+                 + (f", {' '.join(SLOT_DEFINES)}" if SLOT_DEFINES else ""))
     (folder / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 1 if failed else 0
