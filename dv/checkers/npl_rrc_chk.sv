@@ -18,7 +18,18 @@ module npl_rrc_chk (
     input logic        seq_busy,
     input logic        seq_wait,
     input logic        rng_done,
-    input logic        act_vld
+    input logic        act_vld,
+    input logic [ 1:0] act_kind,
+    input logic        anchor_vld,
+    input logic        seq_sched,
+    input logic [ 1:0] sch_kind,
+    input logic        sch_role,
+    input logic [ 7:0] sch_msg,
+    input logic        draw_req,
+    input logic        draw_done,
+    input logic        draw_err,
+    input logic [ 4:0] draw_value,
+    input logic [ 4:0] draw_count
 );
 
   localparam logic [7:0] RX_RESERVE = 8'd39;
@@ -168,6 +179,58 @@ module npl_rrc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) seq_wait |-> seq_busy)
   else $error("%m: sequencer waits for a RANGE decision while idle");
 
+  // sequencer, exchange and draw handshakes that the scheduler's slot proof assumes
+  localparam logic [1:0] OPK_RX = 2'd1;
+  localparam logic [1:0] ACT_NEXT = 2'd0;
+  localparam logic [7:0] MSG_POLL = 8'd1;
+
+  logic sched_open;
+  logic sched_anchored;
+  logic anchor_allowed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_open <= 1'b0;
+      sched_anchored <= 1'b0;
+      anchor_allowed <= 1'b0;
+    end else begin
+      if (sch_go) sched_open <= 1'b1;
+      else if (act_vld) sched_open <= 1'b0;
+      if (sch_go) begin
+        sched_anchored <= 1'b0;
+        anchor_allowed <= sch_kind == OPK_RX && sch_role && sch_msg == MSG_POLL;
+      end else if (anchor_vld) begin
+        sched_anchored <= 1'b1;
+        anchor_allowed <= 1'b0;
+      end
+    end
+  end
+
+  a_go_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_go |=> seq_busy && seq_sched)
+  else $error("%m: sequencer not holding a scheduled operation after its hand-over");
+
+  a_act_held :
+  assert property (@(posedge clk) disable iff (!rst_n) act_vld |-> seq_busy && seq_sched && sched_open)
+  else $error("%m: outcome without a scheduled operation that still owes one");
+
+  a_act_after_anchor :
+  assert property (@(posedge clk) disable iff (!rst_n) act_vld && sched_anchored |-> act_kind == ACT_NEXT)
+  else $error("%m: outcome %0d after an anchor", act_kind);
+
+  a_anchor_poll :
+  assert property (@(posedge clk) disable iff (!rst_n) anchor_vld |->
+      seq_busy && seq_sched && sched_open && anchor_allowed && !act_vld)
+  else $error("%m: anchor outside a responder's POLL receive");
+
+  a_draw_done :
+  assert property (@(posedge clk) disable iff (!rst_n) draw_done |-> draw_req && draw_value < draw_count)
+  else $error("%m: draw result %0d without a request or not below %0d", draw_value, draw_count);
+
+  a_draw_err :
+  assert property (@(posedge clk) disable iff (!rst_n) draw_err |-> draw_done)
+  else $error("%m: draw error without a result");
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {rrc_rx_on, rrc_abort, rrc_fifo_rsv, rrc_fifo_rel, rrc_rec_push, rrc_busy}
@@ -196,7 +259,18 @@ bind npl_rrc npl_rrc_chk u_rrc_chk (
     .seq_busy          (seq_busy),
     .seq_wait          (seq_wait),
     .rng_done          (rng_done),
-    .act_vld           (act_vld)
+    .act_vld           (act_vld),
+    .act_kind          (act_kind),
+    .anchor_vld        (anchor_vld),
+    .seq_sched         (seq_sched),
+    .sch_kind          (sch_kind),
+    .sch_role          (sch_role),
+    .sch_msg           (sch_msg),
+    .draw_req          (draw_req),
+    .draw_done         (draw_done),
+    .draw_err          (draw_err),
+    .draw_value        (draw_value),
+    .draw_count        (draw_count)
 );
 
 // ranging invariants: every armed receive ends in exactly one RX record, transmissions
@@ -228,6 +302,7 @@ module npl_rrc_rng_chk #(
 
   localparam logic [7:0] RX_RESERVE = 8'd39;
   localparam logic [3:0] TYPE_RX = 4'd1;
+  localparam logic [3:0] ST_SLOT_MISSED = 4'd13;
   localparam int CMD_TX_ARM = 3;
   localparam int CMD_RX_ARM = 4;
   localparam int CMD_SESS_START = 7;
@@ -262,7 +337,7 @@ module npl_rrc_rng_chk #(
         op_rx <= rrc_fifo_rsv_words >= RX_RESERVE;
         op_host <= host_arm_q;
         op_rx_records <= '0;
-      end else if (rx_header && op_rx_records != 4'hF) begin
+      end else if (rx_header && op_rx && op_rx_records != 4'hF) begin
         op_rx_records <= op_rx_records + 4'd1;
       end
       if (rrc_rec_push) words_left <= header_now ? rrc_rec_data[7:0] : words_left - 8'd1;
@@ -324,9 +399,11 @@ module npl_rrc_rng_chk #(
       rrc_fifo_rel |-> op_open && (op_rx_records == (op_rx ? 4'd1 : 4'd0)))
   else $error("%m: operation ended with %0d RX records", op_rx_records);
 
+  // a slot that the sequencer missed is reported as an RX record of its own, header only
   a_rng_rx_header_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_header |-> op_open && op_rx && (op_rx_records == 4'd0))
+      rx_header |-> op_open && !rrc_fifo_rsv &&
+      (op_rx ? op_rx_records == 4'd0 : rrc_rec_data[27:24] == ST_SLOT_MISSED))
   else $error("%m: RX record outside a receive, or a second one");
 
   a_rng_rx_on_owned :

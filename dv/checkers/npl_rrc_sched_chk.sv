@@ -14,7 +14,15 @@ module npl_rrc_sched_chk #(
     input logic                pick_fresh,
     input logic [         7:0] due_q,
     input logic [         7:0] plan_new_q,
-    input logic [         2:0] pick_index
+    input logic [         2:0] pick_index,
+    input logic                seq_busy,
+    input logic                hold,
+    input logic [        10:0] fifo_free,
+    input logic                op_go,
+    input logic [         1:0] op_kind,
+    input logic [         7:0] op_reserve,
+    input logic [         3:0] op_rtype,
+    input logic [         3:0] op_status
 );
 
   localparam logic [3:0] PL_CHECK = 4'd1;
@@ -23,6 +31,19 @@ module npl_rrc_sched_chk #(
   localparam logic [3:0] PL_LIMITS = 4'd10;
   localparam logic [3:0] PL_HOP = 4'd12;
   localparam logic [1:0] ACT_NEXT = 2'd0;
+  localparam logic [1:0] OPK_TX = 2'd0;
+  localparam logic [1:0] OPK_RX = 2'd1;
+  localparam logic [1:0] OPK_REC = 2'd2;
+  localparam logic [3:0] RTYPE_RX = 4'd1;
+  localparam logic [3:0] RTYPE_TX = 4'd2;
+  localparam logic [3:0] RTYPE_SKIP = 4'd4;
+  localparam logic [3:0] RTYPE_ERR = 4'd5;
+  localparam logic [3:0] ST_SLOT_MISSED = 4'd13;
+  localparam logic [7:0] RX_RESERVE = 8'd47;
+  localparam logic [7:0] TX_RESERVE = 8'd11;
+  localparam logic [7:0] SKIP_RESERVE = 8'd10;
+  localparam logic [7:0] MISS_RESERVE = 8'd9;
+  localparam logic [7:0] ERR_RESERVE = 8'd2;
 
   wire loads = (pl_state == PL_LIMITS) || (pl_state == PL_ROUND);
   wire steps = (pl_state == PL_CHECK) || (pl_state == PL_HOP);
@@ -49,6 +70,25 @@ module npl_rrc_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (pick_fresh && due_q[pick_index]) |-> !plan_new_q[pick_index])
   else $error("%m: session %0d picked in the cycle after its plan", pick_index);
 
+  // hand-over rules that the round controller's record proof assumes (task sched_out)
+  a_go_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) op_go |-> $past(!seq_busy && !hold && !op_go))
+  else $error("%m: hand-over after a cycle with the sequencer busy, a hold or a hand-over");
+
+  a_go_room :
+  assert property (@(posedge clk) disable iff (!rst_n) op_go |-> $past(fifo_free) >= 11'(op_reserve))
+  else $error("%m: hand-over reserves %0d words with %0d free", op_reserve, $past(fifo_free));
+
+  a_go_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) op_go |->
+      op_kind == OPK_TX && op_reserve == TX_RESERVE ||
+      op_kind == OPK_RX && op_reserve == RX_RESERVE ||
+      op_kind == OPK_REC && (op_rtype == RTYPE_ERR && op_reserve == ERR_RESERVE ||
+      op_rtype == RTYPE_SKIP && op_reserve == SKIP_RESERVE ||
+      (op_rtype == RTYPE_RX || op_rtype == RTYPE_TX) && op_status == ST_SLOT_MISSED && op_reserve == MISS_RESERVE))
+  else $error("%m: hand-over of kind %0d, type %0d, status %0d with %0d words", op_kind, op_rtype, op_status,
+              op_reserve);
+
 endmodule
 
 bind npl_rrc_sched npl_rrc_sched_chk #(
@@ -67,5 +107,13 @@ bind npl_rrc_sched npl_rrc_sched_chk #(
     .pick_fresh  (pick_fresh),
     .due_q       (8'(due_q)),
     .plan_new_q  (8'(plan_new_q)),
-    .pick_index  (pick_index)
+    .pick_index  (pick_index),
+    .seq_busy    (seq_busy),
+    .hold        (hold),
+    .fifo_free   (fifo_free),
+    .op_go       (op_go),
+    .op_kind     (op_kind),
+    .op_reserve  (op_reserve),
+    .op_rtype    (op_rtype),
+    .op_status   (op_status)
 );
