@@ -1478,8 +1478,9 @@ records, unless all of these hold at the system time of the command:
 
 Every transmitted frame therefore lies inside its slot by construction.
 ``make formal-slot`` proves this for every transmission that the scheduler
-hands over, at SLOT_LEN 10,156 cycles and 5 slots (test plan, Formal proofs),
-under conditions that the design does not enforce:
+hands over, at the shortest accepted slot (8,383 cycles, 3 slots) and at the
+longest (16,777,215 cycles, 15 slots) (test plan, Formal proofs), under
+conditions that the design does not enforce:
 
 * the frame format is not written while a session runs, because the
   scheduler takes the lead and the tail from it in every cycle and a write

@@ -831,61 +831,39 @@ here. The tests compute the weights from the recorded intervals.
 Formal proofs
 -------------
 
-``make formal`` is the CI target. It runs the bounded tasks prove and reach of
-``formal/npl_rrc.sby`` on ``npl_rrc`` with ``npl_hif_fifo``, two at a time
-(``FORMAL_JOBS``), and then ``make formal-slot``, the induction of the slot
-rule on ``npl_rrc_sched`` with ``npl_rrc_pick`` (``scripts/formal_slot.py``).
-All run at SESSIONS = 2. A task that is undecided, times out or ends in
-anything but a pass fails the target. ``make formal`` passed in 581 s of wall
-time with two jobs on a machine with a load of about 15, of which the prove
-task took 80 s and ``make formal-slot`` 496 s for its 120 checks. The slot
-run lists each check with its time in ``build/formal_slot/summary.txt``. The
-longest were the covers (199 s), the lead proof (84 s) and the first stage of
-an anchor (up to 23 s).
+``make formal`` is the CI target. It runs the tasks rec, rec_reach, sched_out,
+prove and reach of ``formal/npl_rrc.sby`` two at a time (``FORMAL_JOBS``), then
+``make formal-stop`` and ``make formal-slot``, the slot rule on ``npl_rrc_sched``
+with ``npl_rrc_pick`` (``scripts/formal_slot.py``) at both ends of the accepted
+slot length and count. All run at SESSIONS = 2. A task that is undecided, times
+out or ends in anything but a pass fails the target. ``formal/README.rst``
+lists every proof with its engine and depth, and every assumption with the
+proof or checker assertion that discharges it.
 
-.. list-table::
-   :header-rows: 1
+The record invariant and the transmission rules are proved unbounded on
+``npl_rrc`` with ``npl_hif_fifo`` (task rec). The scheduler's outputs are cut to
+free values there, constrained by three hand-over rules that task sched_out
+proves on the scheduler with every input free. The transmitter, the receive
+units and the key unit are free inputs under the handshake rules of the
+interface manual. The exchange, the AES client and the sequencer are the RTL.
+Lemmas that tie the wrapper's header tracker to the sequencer's record writer
+make the properties inductive at depth 4. Task prove checks the same
+properties with the whole scheduler to depth 20, together with the outcome
+and draw handshakes that the slot proof assumes.
 
-   * - Proof
-     - Design
-     - Method
-     - Checks
-   * - prove
-     - ``npl_rrc`` with ``npl_hif_fifo``
-     - bounded, depth 20
-     - every armed receive ends in exactly one RX record, the receiver is on
-       only inside a receive, no transmission is armed while another runs or
-       while the receiver is on, and a scheduled transmission is armed at the
-       RMARKER time that the scheduler handed over
-   * - reach
-     - as prove
-     - cover, depth 20
-     - a scheduled initiator transmission and the RX record of a scheduled
-       receive, both reached at cycle 18
-   * - slot
-     - ``npl_rrc_sched`` with ``npl_rrc_pick``
-     - induction of depth 1 over 116 assertions, base case depth 4
-     - every transmission that the scheduler hands over lies inside its own
-       slot: the frame from RMARKER less the lead to RMARKER plus the tail of
-       its message falls between the slot start and the slot end, and the
-       slot is the current block's, below SLOTS in a round below ROUNDS
-   * - slot reach
-     - as slot
-     - cover, depth 34
-     - an initiator transmission (reached at cycle 15) and a responder
-       transmission after an anchor (cycle 32), under the assumptions of slot
-   * - lead
-     - as slot
-     - induction of depth 3, base case depth 4
-     - the lead and the STS part of the tail that the scheduler holds do not
-       change from the fourth cycle while the frame format does not
+The wrapper counts the RX records of each reservation. A scheduled operation
+whose slot the sequencer missed writes a header-only RX or TX record with
+status SLOT_MISSED under a bookkeeping reservation of 9 words, so an RX
+record outside a receive is allowed with that status only. The checker
+assertion ``a_rng_rx_header_owned`` of ``npl_rrc_rng_chk`` states the same
+rule.
 
-The prove wrapper drives the radio, key and host inputs freely under the
-assumptions of the interface manual: results only while a receive runs,
-``sfd_rx_end`` only after a detection, ``tx_done`` or ``tx_late`` once for
-each armed transmission, one key response for each grant, the soft reset 16
-cycles long, a session table that holds still while a session is active, one
-SESS_START, and ``sts_key_err`` free.
+``make formal`` with ``FORMAL_JOBS=2`` ran on a shared machine with a load
+average of about 30 on 8 cores, so its times are far above those of an idle
+machine. The SymbiYosys tasks took 697 s of wall time two at a time (rec 133 s,
+rec_reach 172 s, sched_out 275 s, reach 559 s, prove 697 s), stop_one 25 s,
+the slot run at 8,383 cycles and 3 slots 2,144 s for its 120 checks, and the
+run at 16,777,215 cycles and 15 slots 2,550 s, 5,433 s in all.
 
 Slot rule
 ~~~~~~~~~
@@ -914,51 +892,22 @@ same cycle and those after it in the cycle before. With the base case this is th
 same induction as one call over all of them, but each call stays small
 enough for the solver. The system time takes any value in every cycle, and
 FIFO space, transmit margin, hold, outcome kinds, anchor times and draw
-values are free. SLOT_LEN is fixed at 10,156 cycles and SLOTS at 5 for both
-sessions, because with free lengths the solver did not decide the round
-starts within ten minutes. The frame format and every other session word are
-free.
+values are free. The frame format and every session word but SLOT_LEN and
+SLOTS are free.
 
-The slot proof assumes the following. The first two are stated in the
-design manual (Slot plan). A stop of one session alone (ABORT with
-ABORT_ONE) and a stop of both are free.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Assumption
-     - Reason
-   * - one SESS_START in a run
-     - a restart while an operation is held leaves a stale outcome, which
-       the invariants do not describe
-   * - the session table and the frame format hold still for the run
-     - the grid is read from the words, and a frame-format write between two
-       operations of a session is accepted (Known issues)
-   * - the sequencer is busy from the cycle after a hand-over, gives one
-       outcome per operation while it is busy, and an anchor only for a
-       responder's POLL receive before its outcome
-     - the sequencer and exchange are not part of the proof
-   * - the outcome that follows an anchor is NEXT
-     - the scheduler moves its grid three cycles after an anchor and takes
-       the next round and block starts from sums one cycle later, so it steps
-       a round or block correctly only after the move (design manual, Timing)
-   * - a draw result comes only for a pending draw request, below its count,
-       and an error only with a result
-     - the AES client is not part of the proof
-
-The lead proof discharges the assumption of the slot proof that the lead and
-STS tail hold still. The prove task asserts on ``npl_rrc`` that the sequencer
-holds a scheduled operation in the cycle after its hand-over, that an outcome
-comes only while it holds one, that the outcome after an anchor is NEXT, and
-that a draw result comes only for a pending request and below its count.
-Within its depth of 20 only the hand-over is reached, so the others hold
-there without being exercised, and the rule that an anchor comes only for a
-responder's POLL receive is not checked.
+SLOT_LEN and SLOTS are fixed in each run, because with free lengths the
+solver did not decide the round starts within ten minutes. The runs are at
+8,383 cycles with 3 slots and at 16,777,215 cycles (the largest value of the
+field) with 15 slots (``FORMAL_SLOT_POINTS``). 8,383 cycles, the shortest REPLY of
+704 cycles (arm lead and receive end) plus the shortest FINAL tail of 7,679
+cycles, is the shortest slot that the start check can accept, and 3 slots is the smallest count that
+holds a POLL, a contention slot and a FINAL. Each run lists its checks with
+their times in ``build/formal_slot_LEN_SLOTS/summary.txt``.
 
 ``make formal-stop`` (task stop_one, bounded, depth 12) asserts on the
 scheduler that a session which was started, was not refused by its start
 check and was never stopped keeps running while the other session is stopped
-alone. It passed in 12 s of wall time and runs in ``make formal``.
+alone.
 
 That the transmitter's frame lasts the lead plus the tail that the scheduler
 uses is not proved. The transmitter tests (``tx`` test_frame_formats and
@@ -968,7 +917,6 @@ test ``ranging_model`` test_frame_lead_and_tail checks the lead and tail
 formulas. The concurrent assertion ``a_slot_tx_inside`` of the round
 controller's checker states the slot rule with the lead and tail taken from
 the frame format, and runs in every simulation that contains the scheduler.
-It held in the 36 tests of ``make test-rrc``.
 
 Lint
 ----
