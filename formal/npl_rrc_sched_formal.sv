@@ -102,6 +102,7 @@ module npl_rrc_sched_formal (
       .clk          (clk),
       .rst_n        (rst_n),
       .systime      (systime),
+      .sfd_ok       (1'b1),
       .start        (host_start),
       .stop         (host_stop),
       .hold         (host_hold),
