@@ -50,7 +50,7 @@ SYN_KEEP_REGISTERS ?= 0
 
 # $(1) top module, $(2) sources and file-list words, $(3) SDC, $(4) output folder,
 # which gets the netlist, the reports and summary.txt
-synth_run = TMPDIR=/tmp gatesyn tools/synth.tcl --top $(1) --out $(4) --sdc $(3) \
+synth_run = TMPDIR=/tmp gatesyn tools/synth.tcl --top $(1) --out $(4) --sdc $(3) --stages $(4)/stages \
   --threads $(SYN_THREADS) $(foreach f,$(syn_libs),--lib $(f)) \
   $(foreach f,$(syn_lefs),--lef $(f)) $(foreach c,$(syn_dont_use),--dont-use $(c)) \
   $(if $(filter 1,$(SYN_KEEP_REGISTERS)),--keep-registers) \
@@ -68,21 +68,49 @@ synth_table = awk 'BEGIN { printf "%-8s %8s %10s %7s %14s %13s\n", "$(1)", "cell
     if ($$9 < 0) bad = 1 } END { exit bad }' $(addsuffix /summary.txt,$(2))
 
 # layout: the stock OpenROAD flow scripts with laypnr in place of openroad
-# $(1) config.mk, $(2) work folder, $(3) unit
+# $(1) config.mk, $(2) work folder, $(3) variables of the config (NAME=VALUE words),
+# $(4) targets of the flow
+PNR_THREADS ?= $(shell nproc)
 pnr_run = $(MAKE) --no-print-directory -C $(2) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(1) NPL_UNIT=$(3) OPENROAD_EXE=$(shell command -v laypnr) \
-  NUM_CORES=$(shell nproc) WORK_HOME=$(abspath $(2)) > $(2)/flow.log 2>&1
+  DESIGN_CONFIG=$(1) $(3) OPENROAD_EXE=$(shell command -v laypnr) \
+  NUM_CORES=$(PNR_THREADS) WORK_HOME=$(abspath $(2)) $(4) > $(2)/flow.log 2>&1
 
-# Prints the final metrics of a layout in $(1) and fails on a negative slack at either
-# corner, a router DRC violation or an antenna violation. $(2) design name
-pnr_summary = $(PYTHON) -c 'import json, sys; \
-  report = json.load(open("$(1)/logs/ihp-sg13g2/$(2)/base/6_report.json")); \
-  route = json.load(open("$(1)/logs/ihp-sg13g2/$(2)/base/5_2_route.json")); \
-  figures = [("setup slack (ns)", report["finish__timing__setup__ws"]), \
-    ("hold slack (ns)", report["finish__timing__hold__ws"]), \
-    ("router DRC violations", route["detailedroute__route__drc_errors"]), \
-    ("antenna nets", route["detailedroute__antenna__violating__nets"]), \
-    ("cells", report["finish__design__instance__count__stdcell"]), \
-    ("cell area (um2)", report["finish__design__instance__area__stdcell"])]; \
-  [print("%-22s %s" % item) for item in figures]; \
-  sys.exit(figures[0][1] < 0 or figures[1][1] < 0 or figures[2][1] > 0 or figures[3][1] > 0)'
+# equivalence: gatesyn writes the source as a flat reference, eqcheck proves a netlist
+# against it with the stages of the synthesis run as hints
+# $(1) top, $(2) sources and file-list words, $(3) reference file
+eq_reference = TMPDIR=/tmp gatesyn ref --top $(1) $(foreach f,$(syn_libs),--lib $(f)) \
+  --ignore-assertions --findings $(3).findings -o $(3) -D NPL_SYNTH_MACROS $(2)
+
+# The check runs in folder $(1) on in/ref.v, in/net.v and the stages in in/stages, because
+# eqcheck refuses inputs in its working folder and paths through symbolic links. Fill and
+# antenna cells have no function and are left out. Reads past the end of an array give x
+# in the reference (SV-276), so an x there may take any value. Only exit 0 passes.
+# $(1) work folder, $(2) top, $(3) time limit in seconds
+EQ_IGNORED := sg13g2_fill_1 sg13g2_fill_2 sg13g2_decap_4 sg13g2_decap_8 sg13g2_antennanp
+eq_run = cd $(1) && { \
+  echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(2)'"; \
+  echo "verilog_design2_top: '$(2)'"; \
+  echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach f,$(syn_libs),'$(f)'))]"; \
+  echo "mode: replace"; \
+  echo "golden_x: dont_care"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['clk']"; \
+  echo "hints: ['in/stages']"; \
+  echo "ignored_cells: [$(subst $(space),$(comma) ,$(EQ_IGNORED))]"; \
+  echo "threads: $(EQ_THREADS)"; \
+  echo "budget_wall_s: $(3)"; \
+  echo "report_json: report.json"; \
+  } > job.yaml && eqcheck --config job.yaml > eqcheck.log 2>&1
+EQ_THREADS ?= 4
+
+# gate-level run of a netlist from unknown values, with cocotb, the kit's cell models and
+# no timing checks
+# $(1) top module, $(2) parameter words, $(3) sources, $(4) log
+SIM_CELLS := $(SYN_STDCELL)/verilog/sg13g2_udp.v $(SYN_STDCELL)/verilog/sg13g2_stdcell.v
+sim_gate = PYGPI_PYTHON_BIN='$(COCOTB_PYTHON)' GPI_USERS='$(COCOTB_GPI_USERS)' \
+  poppy sim $(3) $(SIM_CELLS) --top $(1) $(2) -nospecify \
+  --timescale 1ns/1ps --threads $(SIM_THREADS) --stop-after-errors 1 \
+  -vpi $(COCOTB_VPI) > $(4) 2>&1

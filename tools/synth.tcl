@@ -32,13 +32,14 @@ set defines {}
 set params {}
 set includes {}
 set sources {}
+set stages ""
 
 set pending $argv
 while {[llength $pending] > 0} {
   set word [lindex $pending 0]
   set pending [lrange $pending 1 end]
   switch -glob -- $word {
-    --top - --out - --sdc - --lib - --lef - --threads - --dont-use - -D - -f {
+    --top - --out - --sdc - --lib - --lef - --threads - --dont-use - --stages - -D - -f {
       if {[llength $pending] == 0} {
         usage "$word needs a value"
       }
@@ -52,6 +53,7 @@ while {[llength $pending] > 0} {
         --lef { lappend lefs $value }
         --threads { set threads $value }
         --dont-use { lappend dont_use $value }
+        --stages { set stages $value }
         -D { lappend defines $value }
         -f { set pending [concat [read_list $value] $pending] }
       }
@@ -111,7 +113,12 @@ if {$keep_registers} {
 }
 read_sdc $sdc
 
-synthesize
+# the inner stages guide the equivalence check of this netlist and of its layout
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # results
 write_netlist $out/$top.v
