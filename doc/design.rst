@@ -789,6 +789,12 @@ so it tolerates the noisy empty symbols, but a residual frequency error that
 turns the symbols by tens of degrees a symbol spreads the window, and the
 counting test, whose reference follows the turn, is kept for that case.
 
+The table entry that each stored symbol meets, and whether the symbol lies in
+the window or the guard, is decoded from the SFD table and N_sfd into registers
+a cycle ahead. Both are locked while a receive is armed, so the sums start from
+registers alone and not from the configuration word, whose path through the
+table select missed the clock at the top by 2.5 ns (``make synth``).
+
 The decision comes 4 cycles after the classification of the last SFD symbol.
 ``sfd_sfd_det``, the move to STS, the preamble first-path run and the SFD
 timeout follow it, and a match wins over a timeout on the same symbol. The

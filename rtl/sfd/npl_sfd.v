@@ -695,14 +695,47 @@ module npl_sfd #(
     end
   end
 
-  // entry e of the table meets the symbol N_sfd - 1 - e places before the newest
+  // Entry e of the table meets the symbol N_sfd - 1 - e places before the newest. The table
+  // and N_sfd cannot change while a receive is armed, so the class that each stored symbol
+  // must match is decoded a cycle ahead and registered, off the path from the history.
+  reg [NPL_SFD_MAX*NPL_CLASS_W-1:0] slot_class_next;
+  reg [NPL_SFD_MAX-1:0] slot_used_next;
+  reg [NPL_SFD_MAX+GUARD-1:0] slot_guard_next;
+  reg [3:0] table_entry;
+
+  always @(*) begin
+    for (entry = 0; entry < NPL_SFD_MAX; entry = entry + 1) begin
+      table_entry = frm_nsfd[3:0] - 4'd1 - entry[3:0];
+      slot_used_next[entry] = entry[4:0] < frm_nsfd;
+      slot_class_next[NPL_CLASS_W*entry+:NPL_CLASS_W] =
+          slot_used_next[entry] ? hif_sfd_tbl[NPL_CLASS_W*table_entry+:NPL_CLASS_W] : NPL_CLASS_ZERO;
+    end
+    for (entry = 0; entry < NPL_SFD_MAX + GUARD; entry = entry + 1) begin
+      slot_guard_next[entry] = (entry[4:0] == frm_nsfd[4:0]) || (entry[4:0] == frm_nsfd[4:0] + 5'd1);
+    end
+  end
+
+  reg [NPL_SFD_MAX*NPL_CLASS_W-1:0] slot_class;
+  reg [NPL_SFD_MAX-1:0] slot_used;
+  reg [NPL_SFD_MAX+GUARD-1:0] slot_guard;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_class <= {NPL_SFD_MAX * NPL_CLASS_W{1'b0}};
+      slot_used  <= {NPL_SFD_MAX{1'b0}};
+      slot_guard <= {NPL_SFD_MAX + GUARD{1'b0}};
+    end else begin
+      slot_class <= slot_class_next;
+      slot_used  <= slot_used_next;
+      slot_guard <= slot_guard_next;
+    end
+  end
+
   reg signed [C_W-1:0] pattern_i;
   reg signed [C_W-1:0] pattern_q;
   reg [ES_W-1:0] window_energy;
   reg [4:0] pattern_weight;
-  reg [3:0] position;
-  wire [4:0] guard_first = frm_nsfd[4:0];
-  wire guard_ok = (hist_class[guard_first] != NPL_CLASS_ZERO) && (hist_class[guard_first+5'd1] != NPL_CLASS_ZERO);
+  reg guard_ok;
   reg [4:0] mismatches;
 
   always @(*) begin
@@ -712,24 +745,27 @@ module npl_sfd #(
     pattern_weight = 5'd0;
     mismatches = 5'd0;
     for (entry = 0; entry < NPL_SFD_MAX; entry = entry + 1) begin
-      position = frm_nsfd[3:0] - 4'd1 - entry[3:0];
-      if (entry[4:0] < frm_nsfd) begin
-        if (hist_class[{1'b0, position}] != hif_sfd_tbl[2*entry+:2]) mismatches = mismatches + 5'd1;
-        window_energy = window_energy + {4'd0, hist_energy[position]};
-        case (hif_sfd_tbl[2*entry+:2])
+      if (slot_used[entry]) begin
+        if (hist_class[entry] != slot_class[NPL_CLASS_W*entry+:NPL_CLASS_W]) mismatches = mismatches + 5'd1;
+        window_energy = window_energy + {4'd0, hist_energy[entry]};
+        case (slot_class[NPL_CLASS_W*entry+:NPL_CLASS_W])
           NPL_CLASS_POS: begin
-            pattern_i = pattern_i + {{5{hist_z_i[position][ZS_W-1]}}, hist_z_i[position]};
-            pattern_q = pattern_q + {{5{hist_z_q[position][ZS_W-1]}}, hist_z_q[position]};
+            pattern_i = pattern_i + {{5{hist_z_i[entry][ZS_W-1]}}, hist_z_i[entry]};
+            pattern_q = pattern_q + {{5{hist_z_q[entry][ZS_W-1]}}, hist_z_q[entry]};
             pattern_weight = pattern_weight + 5'd1;
           end
           NPL_CLASS_NEG: begin
-            pattern_i = pattern_i - {{5{hist_z_i[position][ZS_W-1]}}, hist_z_i[position]};
-            pattern_q = pattern_q - {{5{hist_z_q[position][ZS_W-1]}}, hist_z_q[position]};
+            pattern_i = pattern_i - {{5{hist_z_i[entry][ZS_W-1]}}, hist_z_i[entry]};
+            pattern_q = pattern_q - {{5{hist_z_q[entry][ZS_W-1]}}, hist_z_q[entry]};
             pattern_weight = pattern_weight + 5'd1;
           end
           default: ;
         endcase
       end
+    end
+    guard_ok = 1'b1;
+    for (entry = 0; entry < NPL_SFD_MAX + GUARD; entry = entry + 1) begin
+      if (slot_guard[entry] && hist_class[entry] == NPL_CLASS_ZERO) guard_ok = 1'b0;
     end
   end
 
