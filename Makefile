@@ -357,13 +357,17 @@ UNITS := fe trk acq cir sfd fp sts pay tx rrc key hif \
 
 .PHONY: synth synth-units $(addprefix synth-,$(UNITS))
 
+# the top of another build (BUILD=small or wide) goes to build/syn/npl_top_<build>
+syn_top := $(SYN_ROOT)/npl_top$(if $(filter-out default,$(BUILD)),_$(BUILD))
+
 synth:
-	@rm -rf $(SYN_ROOT)/npl_top && mkdir -p $(SYN_ROOT)/npl_top
-	@echo "synth npl_top (default)"
-	@$(call synth_run,npl_top,-f rtl/npl_default.f,syn/npl_top.sdc,$(SYN_ROOT)/npl_top) \
-	  || { tail -n 40 $(SYN_ROOT)/npl_top/synth.log; exit 1; }
-	@cat $(SYN_ROOT)/npl_top/clock.txt
-	@$(call synth_table,top,$(SYN_ROOT)/npl_top)
+	@rm -rf $(syn_top) && mkdir -p $(syn_top)
+	@echo "synth npl_top ($(BUILD))"
+	@$(call synth_run,npl_top,-f rtl/npl_$(BUILD).f,syn/npl_top.sdc,$(syn_top)) \
+	  || { tail -n 40 $(syn_top)/synth.log; exit 1; }
+	@cat $(syn_top)/clock.txt
+	@$(PYTHON) syn/unit_table.py $(syn_top)/npl_top.v
+	@$(call synth_table,top,$(syn_top))
 
 synth-units: $(addprefix synth-,$(UNITS))
 	@$(call synth_table,unit,$(addprefix $(SYN_ROOT)/,$(UNITS)))
@@ -374,18 +378,129 @@ $(addprefix synth-,$(UNITS)): synth-%:
 	@$(call synth_run,npl_$*,-f rtl/npl_files.f $(call param_words,npl_$*,$(call build_values,default),$(rtl_files)),syn/npl_unit.sdc,$(SYN_ROOT)/$*) \
 	  || { tail -n 40 $(SYN_ROOT)/$*/synth.log; exit 1; }
 
-# pnr: layout of one unit from its synth-<unit> netlist, outside CI
+# layout: the top, or one unit alone with LAYOUT_UNIT=<unit>, from its synthesis netlist
+# to GDS, then the PDK's DRC and LVS on the GDS and the table of results, outside CI
+LAYOUT_UNIT ?=
+LAYOUT_ROOT := build/layout
+DRC_THREADS ?= 4
+layout_name := npl_$(or $(LAYOUT_UNIT),top)
+layout_syn := $(SYN_ROOT)/$(or $(LAYOUT_UNIT),npl_top)
+layout_dir := $(LAYOUT_ROOT)/$(layout_name)
+layout_results := $(ROOT)/$(layout_dir)/results/ihp-sg13g2/$(layout_name)/base
+layout_vars := NPL_DESIGN=$(layout_name) NPL_NETLIST=$(ROOT)/$(layout_syn)/$(layout_name).v \
+  NPL_SDC=$(ROOT)/syn/$(if $(LAYOUT_UNIT),npl_unit,npl_top).sdc
+KIT_TECH := $(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/tech
+layout_cdl := $(SYN_STDCELL)/cdl/sg13g2_stdcell.cdl $(wildcard $(SYN_SRAM)/cdl/RM_IHPSG13_1P_*_bm_bist.cdl)
+
+.PHONY: layout layout-flow layout-drc layout-lvs layout-report
+
+layout:
+	@$(MAKE) --no-print-directory layout-flow
+	@$(MAKE) --no-print-directory layout-drc
+	@$(MAKE) --no-print-directory layout-lvs
+	@$(MAKE) --no-print-directory layout-report
+
+$(SYN_ROOT)/npl_top/npl_top.v:
+	@$(MAKE) --no-print-directory synth
+
+$(SYN_ROOT)/%.v:
+	@$(MAKE) --no-print-directory synth-$(firstword $(subst /, ,$*))
+
+layout-flow: | $(layout_syn)/$(layout_name).v
+	@rm -rf $(layout_dir) && mkdir -p $(layout_dir)
+	@echo "layout $(layout_name)"
+	@$(call pnr_run,$(ROOT)/syn/layout/config.mk,$(layout_dir),$(layout_vars),all $(layout_results)/6_final.cdl) \
+	  || { tail -n 40 $(layout_dir)/flow.log; exit 1; }
+
+# The PDK's deck runs on the GDS as the flow merged it. Decap cells are kept out of the
+# rows by FILL_CELLS, and a violation does not stop the target, which the table judges.
+layout-drc:
+	@rm -rf $(layout_dir)/drc && mkdir -p $(layout_dir)/drc
+	@echo "drc $(layout_name)"
+	@$(PYTHON) $(KIT_TECH)/drc/run_drc.py --path=$(layout_results)/6_final.gds \
+	  --topcell=$(layout_name) --run_dir=$(ROOT)/$(layout_dir)/drc --mp=$(DRC_THREADS) \
+	  > $(layout_dir)/drc/drc.log 2>&1; \
+	  ls $(layout_dir)/drc/*.lyrdb > /dev/null 2>&1 || { tail -n 20 $(layout_dir)/drc/drc.log; exit 1; }
+
+layout-lvs:
+	@rm -rf $(layout_dir)/lvs && mkdir -p $(layout_dir)/lvs
+	@echo "lvs $(layout_name)"
+	@cat $(layout_results)/6_final.cdl $(layout_cdl) > $(layout_dir)/lvs/$(layout_name).cdl
+	@$(PYTHON) $(KIT_TECH)/lvs/run_lvs.py --layout=$(layout_results)/6_final.gds \
+	  --netlist=$(ROOT)/$(layout_dir)/lvs/$(layout_name).cdl --topcell=$(layout_name) \
+	  --run_dir=$(ROOT)/$(layout_dir)/lvs --run_mode=deep > $(layout_dir)/lvs/lvs.log 2>&1; \
+	  ls $(layout_dir)/lvs/*.lvsdb > /dev/null 2>&1 || { tail -n 20 $(layout_dir)/lvs/lvs.log; exit 1; }
+
+layout-report:
+	@$(PYTHON) syn/layout_report.py $(layout_dir) $(layout_name)
+
+# pnr: layout of one unit alone to GDS, without DRC and LVS
 PNR_UNIT ?= sfd
-PNR_ROOT := $(SYN_ROOT)/pnr
 
 .PHONY: pnr
 
-pnr: synth-$(PNR_UNIT)
-	@rm -rf $(PNR_ROOT)/$(PNR_UNIT) && mkdir -p $(PNR_ROOT)/$(PNR_UNIT)
-	@echo "pnr npl_$(PNR_UNIT)"
-	@$(call pnr_run,$(ROOT)/syn/layout/config.mk,$(PNR_ROOT)/$(PNR_UNIT),$(PNR_UNIT)) \
-	  || { tail -n 40 $(PNR_ROOT)/$(PNR_UNIT)/flow.log; exit 1; }
-	@$(call pnr_summary,$(PNR_ROOT)/$(PNR_UNIT),npl_$(PNR_UNIT))
+pnr:
+	@$(MAKE) --no-print-directory layout-flow LAYOUT_UNIT=$(PNR_UNIT)
+
+# eqcheck: the routed netlist of the top, or of the unit LAYOUT_UNIT, against its source,
+# with the stages of the synthesis run that made it, outside CI
+EQ_ROOT := build/eq
+EQ_NETLIST ?= $(layout_results)/6_final.v
+EQ_SECONDS ?= 7200
+eq_dir := $(EQ_ROOT)/$(layout_name)
+eq_sources := $(if $(LAYOUT_UNIT),-f rtl/npl_files.f $(call param_words,$(layout_name),$(call build_values,default),$(rtl_files)),-f rtl/npl_default.f)
+
+.PHONY: eqcheck
+
+eqcheck:
+	@rm -rf $(eq_dir) && mkdir -p $(eq_dir)/in
+	@echo "eqcheck $(layout_name)"
+	@test -f $(EQ_NETLIST) && test -d $(layout_syn)/stages \
+	  || { echo "eqcheck: $(EQ_NETLIST) or the stages in $(layout_syn) missing"; exit 1; }
+	@cp $(EQ_NETLIST) $(eq_dir)/in/net.v
+	@cp -r $(layout_syn)/stages $(eq_dir)/in/stages
+	@$(call eq_reference,$(layout_name),$(eq_sources),$(eq_dir)/in/ref.v) \
+	  > $(eq_dir)/reference.log 2>&1 || { tail -n 20 $(eq_dir)/reference.log; exit 1; }
+	@$(call eq_run,$(eq_dir),$(layout_name),$(EQ_SECONDS)) || { tail -n 20 $(eq_dir)/eqcheck.log; exit 1; }
+	@tail -n 3 $(eq_dir)/eqcheck.log
+
+# gl-test: the reset check on the synthesis and routed netlists of the top and the frame
+# test on the routed one, each from unknown values with the PDK's cell models and the
+# project's own SRAM models, outside CI
+GL_ROOT := build/gl
+GL_SYNTH_NETLIST ?= $(ROOT)/$(SYN_ROOT)/npl_top/npl_top.v
+GL_ROUTED_NETLIST ?= $(layout_results)/6_final.v
+gl_models := $(ROOT)/dv/models/npl_sram_model.v $(ROOT)/dv/models/npl_sram_macros.v
+gl_path := $(subst $(space),:,$(ROOT)/dv/tests/top $(ROOT)/dv/tests $(ROOT)/dv/model)
+
+.PHONY: gl-test gl-reset-synth gl-reset-routed gl-frame
+
+gl-test:
+	@rm -rf $(GL_ROOT)
+	@status=0; for step in gl-reset-synth gl-reset-routed gl-frame; do \
+	  $(MAKE) --no-print-directory $$step || status=1; done; exit $$status
+
+# every output must be known from the second edge after the release of rst_n
+gl-reset-synth gl-reset-routed: gl-reset-%:
+	@echo "gl-test reset ($*)"
+	@run=$(ROOT)/$(GL_ROOT)/reset_$*; rm -rf $$run && mkdir -p $$run; \
+	netlist=$(if $(filter synth,$*),$(GL_SYNTH_NETLIST),$(GL_ROUTED_NETLIST)); \
+	test -f $$netlist || { echo "gl-test: $$netlist missing"; exit 1; }; \
+	cd $$run && $(call sim_gate_plain,npl_top_reset_tb,,$(gl_models) \
+	  $(ROOT)/dv/tests/top/npl_top_reset_tb.sv $$netlist,sim.log) \
+	  && grep -q '^outputs known' sim.log || { tail -n 5 sim.log; exit 1; }
+
+gl-frame:
+	@echo "gl-test first_frame_0ppm (routed)"
+	@run=$(ROOT)/$(GL_ROOT)/frame; rm -rf $$run && mkdir -p $$run/test_top.first_frame_0ppm; \
+	test -f $(GL_ROUTED_NETLIST) || { echo "gl-test: $(GL_ROUTED_NETLIST) missing"; exit 1; }; \
+	( cd $$run/test_top.first_frame_0ppm && COCOTB_TEST_MODULES=test_top COCOTB_TOPLEVEL=npl_top_tb \
+	  COCOTB_TEST_FILTER='^test_top\.first_frame_0ppm\b' COCOTB_RESULTS_FILE=$$run/test_top.first_frame_0ppm/results.xml \
+	  PYTHONPATH=$(gl_path) NPL_BUILD=default \
+	  $(call sim_gate,npl_top_tb,,+define+NPL_GATE_LEVEL $(gl_models) $(ROOT)/dv/tests/top/npl_top_tb.sv \
+	    $(GL_ROUTED_NETLIST),sim.log); echo $$? > rc ); \
+	$(PYTHON) scripts/cocotb_tests.py count $$run test_top.first_frame_0ppm \
+	  && $(PYTHON) scripts/cocotb_tests.py total $$run
 
 # acquisition target at its full count, outside the suite
 .PHONY: acq-target
