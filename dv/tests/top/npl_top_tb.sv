@@ -60,6 +60,15 @@ module npl_top_tb #(
     end
   end
 
+  // The netlist has neither the parameters nor the net sfd_systime, so on a gate-level run
+  // the testbench keeps the time base itself. It clears while rst_n is low and counts from
+  // the second edge after the release, as the reset synchronizer lets the block go.
+`ifdef NPL_GATE_LEVEL
+  `define NPL_TOP_PARAMS
+`else
+  `define NPL_TOP_PARAMS #(.SESSIONS(SESSIONS), .CIR_TAPS(CIR_TAPS), .ADC_WIDTH(ADC_WIDTH))
+`endif
+
   // instance a
   wire        rx_en_a;
   wire [5:0]  rx_gain_a;
@@ -71,11 +80,7 @@ module npl_top_tb #(
   wire        pslverr_a;
   wire        irq_a;
 
-  npl_top #(
-      .SESSIONS (SESSIONS),
-      .CIR_TAPS (CIR_TAPS),
-      .ADC_WIDTH(ADC_WIDTH)
-  ) u_a (
+  npl_top `NPL_TOP_PARAMS u_a (
       .clk      (clk_a),
       .rst_n    (rst_a_n),
       .adc_i    (adc_a_i),
@@ -107,11 +112,7 @@ module npl_top_tb #(
   wire        pslverr_b;
   wire        irq_b;
 
-  npl_top #(
-      .SESSIONS (SESSIONS),
-      .CIR_TAPS (CIR_TAPS),
-      .ADC_WIDTH(ADC_WIDTH)
-  ) u_b (
+  npl_top `NPL_TOP_PARAMS u_b (
       .clk      (clk_b),
       .rst_n    (rst_b_n),
       .adc_i    (adc_b_i),
@@ -132,8 +133,42 @@ module npl_top_tb #(
       .irq      (irq_b)
   );
 
+  `undef NPL_TOP_PARAMS
+
+`ifdef NPL_GATE_LEVEL
+  localparam TICKS_PER_CYCLE = 1024;
+
+  reg [1:0] release_a;
+  reg [1:0] release_b;
+  reg [SYSTIME_W-1:0] systime_a;
+  reg [SYSTIME_W-1:0] systime_b;
+
+  always @(posedge clk_a or negedge rst_a_n) begin
+    if (!rst_a_n) release_a <= 2'b00;
+    else release_a <= {release_a[0], 1'b1};
+  end
+
+  always @(posedge clk_a or negedge release_a[1]) begin
+    if (!release_a[1]) systime_a <= {SYSTIME_W{1'b0}};
+    else systime_a <= systime_a + TICKS_PER_CYCLE;
+  end
+
+  always @(posedge clk_b or negedge rst_b_n) begin
+    if (!rst_b_n) release_b <= 2'b00;
+    else release_b <= {release_b[0], 1'b1};
+  end
+
+  always @(posedge clk_b or negedge release_b[1]) begin
+    if (!release_b[1]) systime_b <= {SYSTIME_W{1'b0}};
+    else systime_b <= systime_b + TICKS_PER_CYCLE;
+  end
+`else
+  wire [SYSTIME_W-1:0] systime_a = u_a.sfd_systime;
+  wire [SYSTIME_W-1:0] systime_b = u_b.sfd_systime;
+`endif
+
   // what the radio bench reads after each rising edge, in one word per instance
-  wire [SYSTIME_W+22:0] radio_a = {u_a.sfd_systime, rx_gain_a, tx_active_a, tx_chip_a};
-  wire [SYSTIME_W+22:0] radio_b = {u_b.sfd_systime, rx_gain_b, tx_active_b, tx_chip_b};
+  wire [SYSTIME_W+22:0] radio_a = {systime_a, rx_gain_a, tx_active_a, tx_chip_a};
+  wire [SYSTIME_W+22:0] radio_b = {systime_b, rx_gain_b, tx_active_b, tx_chip_b};
 
 endmodule
