@@ -390,7 +390,8 @@ layout_results := $(ROOT)/$(layout_dir)/results/ihp-sg13g2/$(layout_name)/base
 layout_vars := NPL_DESIGN=$(layout_name) NPL_NETLIST=$(ROOT)/$(layout_syn)/$(layout_name).v \
   NPL_SDC=$(ROOT)/syn/$(if $(LAYOUT_UNIT),npl_unit,npl_top).sdc
 KIT_TECH := $(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/tech
-layout_cdl := $(SYN_STDCELL)/cdl/sg13g2_stdcell.cdl $(wildcard $(SYN_SRAM)/cdl/RM_IHPSG13_1P_*_bm_bist.cdl)
+layout_macros = $(sort $(shell grep -ohE '\<RM_IHPSG13_1P_[0-9]+x[0-9]+_c[0-9]_bm_bist\>' $(layout_results)/6_final.v))
+layout_cdl = $(SYN_STDCELL)/cdl/sg13g2_stdcell.cdl $(foreach m,$(layout_macros),$(SYN_SRAM)/cdl/$(m).cdl)
 
 .PHONY: layout layout-flow layout-drc layout-lvs layout-report
 
@@ -422,10 +423,12 @@ layout-drc:
 	  > $(layout_dir)/drc/drc.log 2>&1; \
 	  ls $(layout_dir)/drc/*.lyrdb > /dev/null 2>&1 || { tail -n 20 $(layout_dir)/drc/drc.log; exit 1; }
 
+# The SRAM netlists share their leaf cells, so a subcircuit that was read already is left out.
 layout-lvs:
 	@rm -rf $(layout_dir)/lvs && mkdir -p $(layout_dir)/lvs
 	@echo "lvs $(layout_name)"
-	@cat $(layout_results)/6_final.cdl $(layout_cdl) > $(layout_dir)/lvs/$(layout_name).cdl
+	@awk 'toupper($$1) == ".SUBCKT" { skip = seen[$$2]++ } !skip { print } toupper($$1) == ".ENDS" { skip = 0 }' \
+	  $(layout_results)/6_final.cdl $(layout_cdl) > $(layout_dir)/lvs/$(layout_name).cdl
 	@$(PYTHON) $(KIT_TECH)/lvs/run_lvs.py --layout=$(layout_results)/6_final.gds \
 	  --netlist=$(ROOT)/$(layout_dir)/lvs/$(layout_name).cdl --topcell=$(layout_name) \
 	  --run_dir=$(ROOT)/$(layout_dir)/lvs --run_mode=deep > $(layout_dir)/lvs/lvs.log 2>&1; \
