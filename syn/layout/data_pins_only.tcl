@@ -1,7 +1,6 @@
 # Resets, soft resets and other nets of over a thousand loads leave synthesis unbuffered,
 # so their delays mean nothing until placement has buffered them. Until then only the
 # data paths are timed, and the floorplan does not size cells for these nets.
-set ::npl_reset_pins [all_registers -async_pins]
 set ::npl_driver_names {}
 foreach net [[ord::get_db_block] getNets] {
   if {[$net getSigType] ne "SIGNAL"} {
@@ -17,7 +16,7 @@ foreach net [[ord::get_db_block] getNets] {
     }
   }
 }
-set_disable_timing $::npl_reset_pins
+set_disable_timing [all_registers -async_pins]
 foreach name $::npl_driver_names {
   set_disable_timing [get_pins $name]
 }
