@@ -103,7 +103,7 @@ eq_run = cd $(1) && { \
   echo "threads: $(EQ_THREADS)"; \
   echo "budget_wall_s: $(3)"; \
   echo "report_json: report.json"; \
-  } > job.yaml && eqcheck --config job.yaml > eqcheck.log 2>&1
+  } > job.yaml && eqcheck --config job.yaml > proof.log 2>&1
 EQ_THREADS ?= 4
 
 # gate-level runs of a netlist from unknown values, with the PDK's cell models and no
