@@ -464,8 +464,8 @@ eqcheck:
 	@cp -r $(layout_syn)/stages $(eq_dir)/in/stages
 	@$(call eq_reference,$(layout_name),$(eq_sources),$(eq_dir)/in/ref.v) \
 	  > $(eq_dir)/reference.log 2>&1 || { tail -n 20 $(eq_dir)/reference.log; exit 1; }
-	@$(call eq_run,$(eq_dir),$(layout_name),$(EQ_SECONDS)) || { tail -n 20 $(eq_dir)/eqcheck.log; exit 1; }
-	@tail -n 3 $(eq_dir)/eqcheck.log
+	@$(call eq_run,$(eq_dir),$(layout_name),$(EQ_SECONDS)) || { tail -n 20 $(eq_dir)/proof.log; exit 1; }
+	@tail -n 3 $(eq_dir)/proof.log
 
 # gl-test: the reset check on the synthesis and routed netlists of the top and the frame
 # test on the routed one, each from unknown values with the PDK's cell models and the
