@@ -1,0 +1,25 @@
+[gold]
+read_verilog -sv -I gold/include gold/rrc/npl_rrc_seq.v
+prep -top npl_rrc_seq
+flatten
+memory_map
+
+[gate]
+read_verilog -sv -I gate/include gate/rrc/npl_rrc_seq.v
+prep -top npl_rrc_seq
+flatten
+memory_map
+
+[match *]
+gold-nomatch res_phr_ok
+gate-nomatch res_phr_ok
+gold-nomatch state
+gate-nomatch state
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy pdr]
+use sby
+engine abc pdr
