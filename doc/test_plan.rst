@@ -117,6 +117,21 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        count, reservation released, receiver off within two cycles
      - refusal before the window opens, inside an open window, and the flag
        of the operation before in the cycle after ``rrc_sts_arm``
+   * - message header and PHR capture
+     - ``rrc`` (``test_mutant_kills``)
+     - a POLL of the right length whose header names round 1 in round 0 gives
+       an RX record with status OK and is refused, so no RESP is armed. The
+       PHR and its check result are taken only in the cycle of
+       ``pay_rx_phr_vld``: with both inputs inverted in every other cycle,
+       each receive outcome still gives the model's RX record
+     - every RX status with the PHR inputs inverted outside the strobe, POLL
+       of another round
+   * - exchange anchors
+     - every test that contains ``npl_rrc_xchg`` (checker bound into it)
+     - ``anchor_vld`` only after a responder's POLL receive that ended OK and
+       before the next end event, with ``anchor_ts`` equal to the timestamp of
+       that end
+     - responder exchanges of the ``rrc`` tests
    * - key activation block
      - ``key``
      - a pending set becomes active at the first scheduled boundary whose
