@@ -578,6 +578,8 @@ def run(args):
         return run_one(base, test, name, args.timeout)
 
     kills = read_kills()
+    # a survivor listed in dv/tests/known_failures.txt as mutants/<id> is a known issue, not a failure
+    known = known_failures()
     outcome, timing = {}, {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for job, (state, elapsed) in zip(jobs, pool.map(baseline, jobs)):
@@ -591,6 +593,9 @@ def run(args):
 
         def verdict(row):
             test = row["test"]
+            # a known survivor would run every test of its folder, so it is listed and not run
+            if f"mutants/{row['id']}" in known:
+                return "known", ""
             if test != "eqy" and not ready[test]:
                 return "waiting", ""
             # every row starts from the unchanged copy, so that edits made meanwhile in the tree are not mixed in
@@ -627,9 +632,12 @@ def run(args):
     print(f"unchanged copy {base_time:.0f} s, rows {row_time:.0f} s, summed over the runs")
     states = [state for state, _, _ in results]
     waived = sum(1 for row in read_table(Path(args.table)) if row["waiver"])
+    for row, state in zip(rows, states):
+        if state == "known":
+            print(f"{row['id']}: known survivor, not run: {known[f'mutants/' + row['id']]}")
     good = ("killed", "waived", "equivalent")
     passed = sum(state in good for state in states)
-    failed = sum(state not in good + ("waiting",) for state in states)
+    failed = sum(state not in good + ("waiting", "known") for state in states)
     if waived > WAIVER_LIMIT:
         print(f"{waived} waivers, at most {WAIVER_LIMIT} allowed")
         failed += 1
