@@ -1712,7 +1712,7 @@ derotation is measured in the model only and is not built.
      - minor
      - The oscillator changes only from LOCK on, after the search.
      - none
-   * - 900
+   * - 224
      - The refusal of FINE_D8 = 1 leaves the same reach of +-9.5 ppm at
        P = 1016 with D = 4, which is accepted, and D = 4 at P = 508 reaches
        only 18.9 ppm against the 24 ppm that the coarse branch check allows.
@@ -1725,21 +1725,21 @@ derotation is measured in the model only and is not built.
        (Configuration lock) and the coarse error since the bias fix has not
        been measured.
      - none
-   * - 901
+   * - 225
      - A bad SFD table at SESS_START is not checked, and the lock then holds
        it for the whole run, so every scheduled operation ends in CFG_ERR.
      - minor
      - The SFD check joins the SESS_START checks, which refuse every session
        started with one ERR record.
      - ``rrc`` sess_start_with_bad_sfd_table
-   * - 902
+   * - 226
      - A write after an ABORT that stops the last session is not always
        taken: a scheduled operation handed over in the cycle of the ABORT is
        armed first and holds the lock until its ABORTED record.
      - minor
      - The rule names that case, and a row of Where requests meet gives it.
      - ``rrc`` lock_after_abort_at_handover
-   * - 903
+   * - 227
      - The order of the FIFO room check, the SFD table check and the key
        check was given only by cycle numbers, so a test written from the
        errors table expects a CFG_ERR record where the arm ends as an
@@ -1749,14 +1749,14 @@ derotation is measured in the model only and is not built.
        stated.
      - ``rrc`` sfd_table_refused_at_arm (overrun first, reservation and
        release)
-   * - 904
+   * - 228
      - The 4-bit index N_sfd - 1 wraps for N_sfd of 0 or 17, so such a
        frame format can pass the check.
      - minor
      - The check requires N_sfd of 8 or 16 and tests entry 7 or 15, for
        receive and transmit arms and at SESS_START.
      - ``rrc`` sess_start_with_bad_sfd_table (N_sfd 12)
-   * - 900
+   * - 229
      - The false-alarm rule of ``make acq-target`` (upper end of the two-sided
        95% interval under 0.1% on 10,000 windows) allows at most 3 alarms,
        and DTHR 360 lies near the 1-in-1,000 point, so the rule passes only on
@@ -1767,7 +1767,7 @@ derotation is measured in the model only and is not built.
        design manual states that a run with other seeds can fail the rule at
        the reset DTHR. A higher DTHR or more windows was not tried.
      - ``make acq-target`` with ``NPL_ACQ_TARGET_SEEDS=1`` and ``2``
-   * - 901
+   * - 230
      - The derotated model figure (99.63%) comes from exact angles, not the
        sector rule and coefficients that are built, and the RTL figure was
        missing, while the plain RTL (38 misses) fails the new detection rule.
@@ -1778,7 +1778,7 @@ derotation is measured in the model only and is not built.
        bit. The model keeps exact angles, which the manual states.
      - ``make acq-target``, ``acq`` derotated_values tests, reference
        decisions of ``acq_target``
-   * - 902
+   * - 231
      - The target is claimed for one format, but channel 9 at P = 508 (turn
        beyond 5/16), P = 992 and 1016 (plain sums) and the length-31 code keep
        the loss of the plain method.
@@ -1788,21 +1788,21 @@ derotation is measured in the model only and is not built.
        false alarm in 10,000 windows). Channel 9 and P = 992 and 1016 were not
        measured, and a third turn step for channel 9 was not built.
      - ``make acq-target-k31``
-   * - 903
+   * - 232
      - A turned rail can reach about 84,000, over the 17-bit range of a plain
        value, so a 17-bit path would wrap.
      - minor
      - The turned value is kept in 18 bits and the products in 28, stated in
        the design manual.
      - ``acq`` derotated_values tests
-   * - 904
+   * - 233
      - The cost counts only the 2,032 bits of entries, not the entry reads,
        the multiplies and the pipeline stages.
      - minor
      - The reads, multiplies and stage widths are listed, and synthesis of
        the unit meets the clock by the layout estimate.
      - ``make synth-acq``
-   * - 905
+   * - 234
      - The text named the first three symbols where four are plain counting
        the partial one, mixed "beyond 5/16" and "5/16 or more", and said the
        NCO takes no frequency before LOCK.
@@ -1810,7 +1810,7 @@ derotation is measured in the model only and is not built.
      - Worded as the RTL does it: stored symbols 1 to 3 are plain, a turn
        beyond 5/16 gives none, and the NCO takes no frequency before the
        search ends.
-   * - 900
+   * - 235
      - The time test compared the preamble run's first path with the STS bank's
        own first path, found with PF_STS at -9 dB. A genuine path 10 dB under
        the strongest then failed the check on about half of the frames.
@@ -1819,7 +1819,7 @@ derotation is measured in the model only and is not built.
        search reaches the weak path about as often as the preamble run does. The
        weak-path STS_FAIL rate is measured and stated.
      - ``fp_bound`` joint rows (genuine STS_FAIL), ``fp_target`` sts_check_rates
-   * - 901
+   * - 236
      - Random-polarity pulses sent in only the first STS pulse slots reach lags
        under 256 and none of the noise window, so the residue floors miss them
        and the reported first path can move early with every test passing.
@@ -1827,7 +1827,7 @@ derotation is measured in the model only and is not built.
      - Not fixed. A floor window beside the search window has no room, because
        the grid places the peak at tap 64. Listed in the known issues.
      - none
-   * - 902
+   * - 237
      - On clean frames a joint noise crossing ahead of the path passes presence
        more often than e^-C, because q_s is conditioned on J crossing TJ.
      - serious
@@ -1835,14 +1835,14 @@ derotation is measured in the model only and is not built.
        30 cm early without STS_FAIL are counted in the model (0.1 % against 0.2
        % for the design as built).
      - ``fp_bound`` joint rows
-   * - 903
+   * - 238
      - A frame with no STS passed the check on about 1 % of frames, because the
        ratio test measured noise against a noise peak.
      - serious
      - Presence also needs the STS peak at 16 floors (12 dB) or more, which
        noise over 1016 taps reaches on about one frame in 10,000.
      - ``fp_bound`` no-STS column, ``fp`` sts_run_joint
-   * - 904
+   * - 239
      - With a short STS the search falls back, and presence then fails most
        genuine weak-path frames.
      - serious
@@ -1850,21 +1850,21 @@ derotation is measured in the model only and is not built.
        the genuine STS_FAIL rates at 3, 6 and 10 dB under are stated in the
        design manual and the known issues.
      - ``fp_bound`` rows at 3, 6 and 10 dB under
-   * - 905
+   * - 240
      - The reach table could not come from the rule as written, and the reset
        NF_JOINT was not in it.
      - serious
      - The table is regenerated by ``make fp-bound`` with the rule as built, the
        residue floors and the three-test check, and contains the reset values.
      - ``fp_bound``
-   * - 906
+   * - 241
      - The residue floors contain the bank's own autocorrelation sidelobes,
        which caps q_s near 21 dB for one 127-pulse STS symbol.
      - minor
      - Stated in the design manual. The one-symbol row of the bound shows its
        effect.
      - ``fp_bound`` one-symbol row
-   * - 907
+   * - 242
      - The run length was given as "about" and the rows needed by the fits
        could leave the eight-row buffer.
      - minor
@@ -1872,21 +1872,44 @@ derotation is measured in the model only and is not built.
        measured and stated for both CIR_TAPS values, and a checker bounds every
        run at 1,200 cycles.
      - ``fp`` sts_run_joint, ``npl_fp_chk`` a_run_bounded
-   * - 908
+   * - 243
      - Normalized powers of 24 bits overflow at 48 dB peak-to-noise.
      - minor
      - Widened to 30 bits, saturating, about 66 dB.
      - ``fp`` sts_run_joint (bit-true reference, saturation not reached)
-   * - 909
+   * - 244
      - The shift d is wrong when the two banks peak on different paths of
        near-equal power.
      - minor
      - d is taken from the strongest STS tap within two taps of the preamble
        peak.
      - ``fp`` sts_run_joint
-   * - 910
+   * - 245
      - A noise window of zero floor or too few taps had no defined outcome.
      - minor
      - A floor of zero is taken as 1, the window wraps modulo CIR_TAPS, and
        NOISE_LOG2 is widened to 4 bits with the legal range stated.
+     - none
+   * - 246
+     - The preamble budget counted one symbol to settle after an oscillator
+       change, where the settle window is P/8 + 12 cycles and the first fine
+       z_k comes 1.2 to 2.2 symbols later at P = 508, so the lock of a
+       16-symbol preamble can come 0.2 symbol before its limit.
+     - minor
+     - None this round. The drop of the z_k in the cycle of a load adds at
+       most one dropped symbol to the cases the window already drops.
+     - ``trk`` zk_in_the_cycle_of_the_coarse_load
+   * - 247
+     - The example that motivates the drop of the z_k in the cycle of the
+       coarse load fits neither fine configuration, so the directed test has
+       no stated pass bound beyond the fine decision.
+     - minor
+     - None this round. The test checks that the fine decision waits for
+       five good z_k.
+     - ``trk`` zk_in_the_cycle_of_the_coarse_load
+   * - 248
+     - The preamble paragraph gives two limits for the latest detection that
+       disagree by about two symbols.
+     - minor
+     - None this round.
      - none

@@ -4,7 +4,9 @@ Known issues
 Every failing test named here is listed in ``dv/tests/known_failures.txt``.
 It still runs in ``make test`` and its failure is printed, but it is counted
 apart and does not fail the suite. Lines that begin with ``verilator:`` apply
-to the Verilator runs only.
+to the Verilator runs only. A mutant row listed there as ``mutants/<id>`` is
+a known survivor: ``make mutants`` lists it without running it and does not
+count it as a failure.
 
 Features not complete
 ---------------------
@@ -15,62 +17,50 @@ Features not complete
 
    * - Issue
      - Reason
+   * - The receive timestamp and the RX record take the first path of the
+       preamble run. The joint first path of both banks reaches only the STS
+       check and the first-path unit's status.
+     - The SFD unit and the round controller were not changed to take the
+       STS run's result, so the first-path figures of ``make
+       fp-target-full`` hold for the first-path unit and not yet for the
+       timestamp.
+   * - The top is not laid out. Whole-chip timing after routing, the kit's
+       DRC and LVS, the equivalence of the routed top and the gate-level
+       frame test have not run.
+     - The top (1,072,023 cells, 22 SRAM macros) reached global placement
+       (``make layout``) on a machine loaded to about 30 runnable processes.
+       One unit, ``npl_pay`` with one macro, was laid out and its routed
+       netlist proved equivalent (``make layout-flow LAYOUT_UNIT=pay``,
+       ``make eqcheck LAYOUT_UNIT=pay``). Its kit DRC and LVS did not finish
+       in 80 minutes. The gate-level frame test of two synthesized tops grew
+       the simulator past 10 GB and was stopped. The wide build's synthesis
+       was stopped before it finished.
    * - The long ranging scenarios (``make ranging-long``) have not all run on
        the final design.
-     - On the final design 27 of the 28 scenarios were run by name and
-       passed. trim_update_held_40ppm failed at first, because the automatic
-       trim now takes only a full fit and its 16-symbol preambles never reach
-       the reset FIT_MIN. The scenario now lowers FIT_MIN to 3, and it passes
-       (ToF error -8.29 ticks against 21.68).
-       eight_sessions_slow_host passed in this round only before the round
-       controller's register stages (16 exchanges, ToF errors -2.17 to -0.67
-       ticks), and was not run again because it takes about two hours.
+     - eight_sessions_slow_host takes about two hours and last passed before
+       the round controller's register stages. The other scenarios were run
+       by name on the design of the last round.
    * - A session across the 2^40 wrap of the system time is tested in the
        round controller's unit bench only (``rrc``
        initiator_rounds_across_time_wrap and
        initiator_exchange_across_time_wrap).
      - The top level reaches the wrap only 17.2 s after reset, because the
        time base cannot be preset from the host.
-   * - Round-controller cases without a test.
-     - A refusal with eight sessions queued, a write of ANT_DELAY in the cycle
-       after a RESP receive, a receive window that closes exactly on a cycle
-       boundary and SESS_START together with ABORT in one write have no
-       directed test. The interface manual states each outcome.
-   * - The slot rule is proved only at one slot length and slot count, and
-       under stated assumptions.
-     - ``make formal`` (in CI) proves by induction on the scheduler that every
-       transmission it hands over lies inside its own slot (``make
-       formal-slot``, 120 checks, 496 s with two jobs), at SLOT_LEN 10,156
-       cycles and SLOTS 5 only. With free lengths the round-start steps did not
-       finish in 6 to 10 minutes. It assumes one SESS_START, a session table
-       and frame format that hold still, that an anchor comes only for a
-       responder's POLL receive, and that the outcome after an anchor is NEXT.
-       The prove task asserts the last rule and the sequencer and draw
-       handshakes only to depth 20, where no anchor, outcome or draw is
-       reached. That the transmitter's frame lasts the scheduler's lead plus
-       tail is tested (``tx`` test_frame_formats and test_rmarker_timing) and
-       not proved.
-   * - After empty receive windows a POLL at 0 ppm was detected and stayed
-       locked without accumulating, and it ended as NO_FRAME about 1,700
-       cycles after its last chip.
-     - Seen in ``make ranging-long`` (hopping_after_anchor) before the
-       tracker's timing loop was merged. The scenario passes on the final
-       design, but the cause was not analysed.
-   * - The Verilator runs of the final design are partial.
-     - Every folder passed on Verilator at the state before the last merges
-       (``make vtest-NAME``), except three that were stopped for time without
-       a failure: ``top_review`` hardware_reset_alone_mid_traffic,
-       ``top_ranging`` hopping_drawn_round and both ``ppm_target`` tests. The
-       shared divider and the scheduler, tracker and SFD changes of the last
-       merges have not run on Verilator.
-   * - The coverage figures predate the last merges, and ``rtl/top`` has no
-       figure.
-     - ``make coverage`` ran before the shared divider and the scheduler,
-       tracker and SFD changes were merged, and without the three runs
-       stopped above. ``rtl/top`` holds only instances and one continuous
-       assignment, so Verilator counts no line or branch there. Coverage stays
-       outside ``.ci/run`` because building the Verilator models of every
-       folder takes about an hour on two cores.
+   * - The slot rule is proved at two points of its range only, SLOT_LEN 8,383
+       cycles with 3 slots and 16,777,215 cycles with 15 slots.
+     - A proof with the slot length and count free did not finish. The frame
+       length of the transmitter against the scheduler's lead and tail is
+       tested (``tx`` test_frame_formats and test_rmarker_timing) and neither
+       proved nor asserted on the transmitter. The outcome, NEXT-after-anchor
+       and draw handshakes are proved to depth 20 and asserted in every
+       simulation of the round controller.
+   * - The coverage figures come from a partial run, and the top-level
+       covergroup bins were not measured.
+     - ``make coverage`` merged 323 runs of the unit folders, rx_backend and
+       three top_ranging tests, before this round's merges of the first-path,
+       acquisition, lock and tracker changes. The top-level folders did not
+       run for time. The covergroups were fixed (each instance samples its
+       own) after the last Verilator build.
    * - A payload underrun is tested at the unit level only.
      - Forcing the payload codec's ready signal at the top level trips that
        unit's own checker.
@@ -84,77 +74,85 @@ Targets missed or not shown
 
    * - Issue
      - Reason
-   * - Acquisition at the reset values (``make acq-target``, 4,000 trials and
-       10,000 windows): 99.05 % detection within 16 symbols at -15 dB per
-       pulse (38 missed) and 9 false alarms in 10,000 windows of 64 symbols,
-       against 99 % and under 0.1 %. Both are met, without the margin that a
-       run with other seeds needs.
-     - The model of the same method reaches 99.18 % with 3 false alarms
-       (``make acq-bound``). The missing decibel is the carrier turning within
-       a symbol at 40 ppm. Undoing it per tap needs the differential-sum angle
-       when a value is stored, seven cycles before the CIR unit delivers it,
-       and is not built. Only K = 127, P = 508 was measured. The length-31
-       codes carry 6 dB less energy a symbol and cannot meet the figure, and
-       their false-alarm rate was not measured.
-   * - A derotation of the stored search values (each quarter sum turned
-       back by the differential angle of the symbol before) is not built.
-     - In the model it reaches 99.63 % (15 missed of 4,000: 9 at +40 ppm and
-       6 at -40 ppm) with 3 false alarms in 10,000 windows, against 99.18 %
-       (16 and 17 missed) for the method as built (``make acq-bound``,
-       test_derotated_search_in_model). The design manual lists what building
-       it needs: a sector memory addressed by tap, slip and first-symbol
-       flags, a search tag on both write paths and 32 quarter rotations a
-       cycle.
-   * - First path 10 dB under the strongest (``make test-fp_target``,
-       first_path_weak): 79.0 % of 200 frames within 30 cm, against 90 %.
-       Best figure after the attempts listed in the design manual.
-     - In the model (``make test-fp_bound``) no single-bank statistic that
-       keeps the clear-channel target exceeds 82.7 %. A joint search over
-       the preamble and STS banks reaches 93.5 % but lets preamble-only
-       energy move the first path without STS_FAIL on 10.2 % of frames, and
-       at an attack rate near 1 % it reaches 53.0 %, so it was not built.
    * - Clock offset at -10 dB per pulse over a 64-symbol preamble: under
-       0.1 ppm rms is not shown over every frame.
-     - Two longer runs on the final tracker and SFD unit (``make
-       test-ppm_target`` with ``NPL_PPM_TARGET_TRIALS=25``) gave 0.0669 ppm
-       rms over 24 of 25 frames at seed 300, with one frame lost (below), and
-       0.0541 ppm rms over 22 frames at seed 200 (the run was cut at frame
-       22). At seed 100, frame 18 alone was rerun and ended with PHR_ERROR and
-       an estimate 0.71 ppm off. It was not traced. The bench judges the rms
-       over every frame and fails a frame without an estimate. The suite's 8
-       frames give 0.0574 ppm, all from a full fit. The 200-frame ``make
-       ppm-target`` was not run. The late locks of the earlier runs (0.122 ppm
-       over 86 frames) were traced to a sign fault in the tracker's timing
-       loop, now fixed. The frame of those runs that was 0.97 ppm off was not
-       found again, and its cause is not confirmed.
-   * - At -10 dB per pulse frame 15 of seed 300 (25 frames) ended as NO_FRAME
-       after a normal lock, against every frame reaching its SFD.
-     - Not traced. The earlier losses at seeds 200 and 300 came from a sign
-       fault in the tracker's timing loop and from SFD misses under the count
-       of class errors. Both are fixed, by the sign of the drift term and by
-       the match by distance.
-   * - 16-symbol preambles at the top-level SNR, +-40 ppm and the reset
-       settings: 99 % must report a timestamp. Shown at reduced counts only.
-     - ``make test-top_rxfront`` (4 frames in the suite) and ``make
-       test-ppm_target`` pass. The full counts (``make rxfront-full``, ``make
-       ppm-target``) were not run on the final design.
-   * - Data frame error rate at its full count (``make data-fer``).
-     - Not completed. Reduced counts on the same samples give the RTL 1 and
-       the model 1 frame error of 8 at -10 dB per pulse, and none of 4 for
-       either at -4 and +2 dB (``make test-data_fer`` with
-       ``NPL_DATA_FER_FRAMES`` and ``NPL_DATA_FER_SNR``).
+       0.1 ppm rms over every frame is missed. ``make ppm-target`` reached 121
+       of 200 trials (0 to 100 and 133 to 152) and gave 0.0660 ppm rms over
+       120 frames, largest 0.173 ppm, with trial 85 (-34.7 ppm) NO_FRAME. Best
+       figure after two attempts.
+     - The run was cut for time. Trial 85 was not traced. The two frames
+       traced this round (below) come from the fine stage taking z_k before
+       the timing correction converges, and from a late second timing
+       correction. Neither cause is fixed.
+   * - ``ppm_target`` lost_after_lock_seed300_trial15: NO_FRAME.
+     - The fine stage started with the pulse about a sample off the window.
+       The second timing correction, at gain 1/4, corrected 0.11 of a
+       measured 0.44 sample, and a drift slip three symbols before the SFD
+       left the pulse about a sample early. The SFD lost about 8 dB.
+   * - ``ppm_target`` phr_error_seed100_trial18: the estimate is 0.48 ppm off,
+       against the one-frame bound of 0.329 ppm.
+     - Two of the four fine pairs started on z_k taken before the timing
+       correction, so the fine estimate was 4.45 ppm off, the SFD reference
+       lagged and two -1 SFD symbols were committed.
+   * - Length-31 codes (P = 496): 2.82 % detection within 16 symbols at
+       -15 dB per pulse, against 99 % (``make acq-target-k31``). The
+       false-alarm limit holds (1 in 10,000 windows).
+     - A length-31 symbol carries 6 dB less energy than a length-127 one. The
+       model bound is 1 to 2 % on 100 trials.
+   * - The acquisition figures hold for K = 127, P = 508 on channel 5.
+     - On channel 9 the 40 ppm turn lies beyond 5/16 turn and is not applied,
+       and P = 992 and 1016 keep the plain sums. Neither was measured.
+   * - STS attacks (``make sts-attacks``, 100 frames a row, one STS symbol,
+       20 dB): a copy 10 ns early with a wrong STS passes the check with its
+       first path about 3 m early on 1 % of frames at 0, -6 and -10 dB and on
+       2 % at +10 dB. Preamble energy 10 ns early passes on 1 %, and pulses
+       at 10 dB a pulse on 3 %.
+     - The requirement asks that the early copy raise the flag. In the model,
+       a wrong-STS copy 10 dB over the frame passes the ratio test on 5.8 %
+       of frames, because with 127 STS pulses its cross-correlation share
+       often exceeds the ratio's limit.
+   * - ``fp_target`` sts_check_rates: with one 127-pulse STS symbol the 0 dB
+       copy is flagged on 98 of 100 frames and weak genuine frames fail on
+       19 %, against 100 and 15.
+     - The PF_STS trade-off in the weaknesses below.
+   * - ``top_ranging`` eight_sessions_one_block: the POLL of session 5 reaches
+       a at 20 dB per pulse inside its open receive window, and a records
+       NO_FRAME and ends the session with RETRY_LIMIT. Under another noise
+       seed all eight exchanges pass.
+     - Not traced. It fails at the same record on both simulators.
+   * - 16-symbol preambles at the top-level SNR, +-40 ppm: 99 % must report a
+       timestamp. Shown at reduced counts only.
+     - ``make test-top_rxfront`` passes. ``make rxfront-full`` was not run on
+       the final design.
+   * - The data frame error rate at +2 dB was not run at its full count.
+     - ``make data-fer`` was run one SNR at a time: RTL 2 and model 3 frame
+       errors of 20 at -10 dB, none of 20 for either at -4 dB.
 
-Failing tests
--------------
+Failing tests and surviving mutants
+-----------------------------------
 
 .. list-table::
    :header-rows: 1
    :widths: 45 55
 
-   * - Test
+   * - Test or row
      - Reason
-   * - ``fp_target`` first_path_weak
-     - The missed target above.
+   * - ``ppm_target`` lost_after_lock_seed300_trial15 and
+       phr_error_seed100_trial18, ``fp_target`` sts_check_rates,
+       ``top_ranging`` eight_sessions_one_block
+     - The missed targets above.
+   * - ``verilator:top_ranging`` key_change_between_blocks
+     - The key checker's a_ctr_never_repeats fires on Verilator at the first
+       counter under the new key set. The simulator passes with every STS
+       checked and warns that the checker mixes blocking deletes with
+       nonblocking writes on its table.
+   * - Mutant rows m35, m44, m47 and m50.
+     - Each changes a register of the round controller only while it is in
+       reset or before its first write (the reset of hi_pos_q, chk_round and
+       cur_blk dropped, rec_status reset to all ones), so no test sees it.
+       Equivalence proofs of the module alone start the unmatched registers
+       from free values and did not close, and a miter started from reset
+       was not finished. They are listed and not run, because each would run
+       every test of the round controller's folder.
 
 CI time
 -------
@@ -165,21 +163,19 @@ CI time
 
    * - Issue
      - Reason
-   * - The test step of ``.ci/run`` would take about 3,230 s on two cores,
-       against its limit of 3,000 s, and took 858 s on 8 cores against the
-       aim of ten minutes. Best figures after two attempts.
-     - The last clean-clone run of ``.ci/run`` (409 runs, 590 tests passed,
-       0 failed) added up to 6,458 s of processor time (``make test-times``),
-       which gives the two-core figure. It was not run on two cores. The
-       bench changes of this round cut the processor time of the benches they
-       touch by 20 to 75 %, and the suite's statistical tests run fewer
-       frames, but this round also added 61 runs (mostly the round
-       controller's exchange and session-index tests, on both builds). The
-       two-instance benches still dominate (``top_review`` 1,550 s,
-       ``top_ranging`` 656 s, ``top`` 656 s). In the same run the mutant step
-       took 742 s and the formal step 243 s on 8 cores. Each mutant row now
-       stops at its first killing test, which gives an estimate of 1,200 to
-       1,430 s on two cores against its limit of 2,700 s.
+   * - ``.ci/run`` does not finish in 6,000 s on two cores. A clean-clone run
+       pinned to two cores with make -j2, on the state before this round's
+       merges with the mutant step's reuse of the suite's results, ran lint
+       in 86 s and elab in 11 s, and its test step reached the 3,000 s limit
+       after 199 of about 430 runs, which had taken 5,934 s of processor
+       time. Best figure after two attempts.
+     - The two-instance top-level benches dominate, and this round added
+       about 2,500 s of processor time to the suite (the corner cases in
+       make test, the lock, attack and mutant-kill tests). The formal step
+       now proves the slot rule at two points, about 1,200 s with two jobs
+       on an idle machine. The step limits in ``.ci/run`` are set so that the
+       run fits the landing's 7,200 s on 8 cores; on two cores the test step
+       would overrun its limit.
 
 Weaknesses found by probes and reviews
 --------------------------------------
@@ -213,42 +209,16 @@ Weaknesses found by probes and reviews
      - The exchange sets the anchor together with NEXT. The slot proof assumes
        the rule, and the bounded proof asserts it only to depth 20, where no
        anchor is reached.
-   * - A write of the frame format between two operations of a running
-       session is accepted. It changes the lead and tail without the
-       SESS_START checks, so a frame can leave its slot.
-     - Found by reasoning during the slot proof. Not tested.
    * - Only the time-of-flight unit uses the shared divider ``npl_div``.
      - The payload unit's position divider and the tracker's timing divider
        keep their own serial dividers.
-   * - The last SFD symbol enters the preamble CIR when it is classified +1,
-       because the distance match is decided 4 cycles after its
-       classification. A loaded SFD table must end in -1, which the hardware
-       does not enforce.
-     - The tracker drops that symbol from the clock-offset fit.
    * - The front-end bench keeps cocotb's Python clock.
      - Its reset counts the clock's edge at time zero, and the clock of the
        simulator interface moved the reset by one cycle.
-   * - The STS check passes a copy 10 ns early without STS_FAIL and with its
-       first path moved early on 5 % of frames at -10 dB, and fails genuine
-       frames on 3 % (clear channel) and 13 % (first path 10 dB under)
-       (``make test-fp_target``, sts_check_rates).
-     - The ratio test takes the single-tap power of the strongest of the kept
-       tap and its two neighbours in the STS bank. A pulse-matched energy at
-       the fitted fraction and a noise-normalized form are not built.
-   * - Preamble-only energy just under the threshold moves the first path
-       without STS_FAIL on 5.1 % of frames in the model
-       (``make test-fp_bound``).
-     - A property of the single-bank statistic.
    * - The coarse-branch range check (104 ppm) catches a wrong branch only
        for true offsets under about 45 ppm with P = 508.
      - Above that the branch rests on the quarter sums. Their error rate at
        80 ppm has not been measured.
-   * - The sample-timing loop corrects nothing with ZK_WIN = 1, so the +-40
-       ppm corner is then unmet, and it under-corrects large offsets with
-       ZK_WIN 3 or 4. With FINE_D8 = 1 the fine stage takes only 9.5 ppm of
-       coarse error.
-     - The reset values (ZK_WIN 2, FINE_D8 0) are the settings that the tests
-       use. Other values are not refused.
    * - In multipath whose strongest two taps hold under about 40 % of the
        energy, the strong detection passes only after 4 to 6 stored symbols.
      - Leaving a span of taps out of the floor would need more reads per
@@ -256,9 +226,6 @@ Weaknesses found by probes and reviews
    * - At high SNR the stored 4-bit search values clip on each rail, so the
        DFT bin leans toward multiples of 8.
      - The coarse step refines the offset with the differential-sum angle.
-   * - A change of the frame format during a preamble search is not handled.
-     - The stored shift is taken when the search starts. The host must not
-       change the format while a receive is armed.
    * - One soft bit per realigner slip in the data loses up to about half its
        size, and the rake's finger lags are valid from 1 to 125.
      - The rake position is taken once a symbol.
@@ -274,3 +241,57 @@ Weaknesses found by probes and reviews
      - Width warnings in ``npl_key_chk.sv`` and ``npl_acq_chk.sv``, the
        21-cycle ``$past`` in ``npl_pay_chk.sv``, and the FIFO checker inside
        ``npl_hif_chk.sv``.
+   * - With P = 1016 (and 992) the fine spacing D = 4 reaches only +-9.5
+       ppm, like D = 8 at P = 508, which is refused, and D = 4 at P = 508
+       reaches 18.9 ppm. The pair is accepted.
+     - Refusing it would leave those formats without a fine spacing, and D
+       derived from P is a tracker change that was not made. The coarse error
+       since the bias fix has not been measured.
+   * - ZK_WIN 3 or 4 under-corrects large offsets in the sample-timing loop.
+     - ZK_WIN 0, 1 and 5 to 7 and FINE_D8 = 1 are refused when written. The
+       reset values (ZK_WIN 2, FINE_D8 0) are the settings that the tests use.
+   * - The STS noise floors miss pulses sent only in the early STS slots,
+       whose lags stay under the floor window. A short STS makes the joint
+       search fall back, and weak genuine paths then fail the presence test.
+     - Review findings of the joint search that were not fixed (rows of the
+       design review on the first path).
+   * - Genuine frames with one STS symbol fail the STS check on 25 % with the
+       first path 10 dB under the strongest, and on 3 % clear (``make
+       sts-attacks``). With a long STS the model gives 10.5 %, against 6.5 %
+       for the check as built before.
+     - PF_STS 13/256 lets the STS bank's own search stop on autocorrelation
+       sidelobes. PF_STS 32/256 with PRESENT 4 flags every copy but raises
+       the weak genuine rate to 33 %.
+   * - ``npl_fp`` takes 312,671 cells (``make synth-fp``), and the whole top
+       1,072,023 cells and 16.96 mm2 (``make synth``).
+     - The row buffers of the joint search are latched in registers, and the
+       joint pass uses 16 multipliers.
+   * - The acquisition false-alarm rule of ``make acq-target`` allows at most
+       3 alarms in 10,000 windows, and both seed sets raised exactly 3.
+     - DTHR 360 lies near the 1-in-1,000 point. A higher DTHR was not tried
+       against the detection figure.
+   * - The acquisition model derotates with exact angles, not the sector rule
+       of the hardware (tangent 53/128).
+     - The unit and target benches use references that are bit-true to the
+       hardware rule. The full ``make acq-bound`` was not rerun.
+   * - The derotation of the stored search values was built before its
+       review came back. The review's findings are in the design review
+       table and did not change the RTL.
+     - The description changed while it was built (4 bits a tap, 3 cycles to
+       the history, a rule in place of the search tag).
+   * - The fine stage of the tracker takes z_k from before the timing
+       correction converges. In the model 2.3 % of frames at -10 dB per pulse
+       then have a fine estimate over 4 ppm off.
+     - Taking the fine pairs after the correction, or tracking the frequency
+       through accumulation, is a method change that was not built.
+   * - The record proof cuts the scheduler's outputs free under three
+       hand-over rules, and the proofs assume one SESS_START and a session
+       table that holds still while a session runs.
+     - The hand-over rules are proved on the scheduler (task sched_out). The
+       configuration lock keeps the frame format still while a session runs,
+       but the proofs do not check it.
+   * - The m45 kill rests on the random start value of ``anchor_vld`` under
+       each test's seed.
+     - The exchange checker allows an anchor only after a responder's POLL
+       receive that ended OK, and a dropped reset shows only when the start
+       value is 1.
