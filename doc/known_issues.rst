@@ -114,11 +114,6 @@ Targets missed or not shown
        copy is flagged on 98 of 100 frames and weak genuine frames fail on
        19 %, against 100 and 15.
      - The PF_STS trade-off in the weaknesses below.
-   * - ``top_ranging`` eight_sessions_one_block: the POLL of session 5 reaches
-       a at 20 dB per pulse inside its open receive window, and a records
-       NO_FRAME and ends the session with RETRY_LIMIT. Under another noise
-       seed all eight exchanges pass.
-     - Not traced. It fails at the same record on both simulators.
    * - 16-symbol preambles at the top-level SNR, +-40 ppm: 99 % must report a
        timestamp. Shown at reduced counts only.
      - ``make test-top_rxfront`` passes. ``make rxfront-full`` was not run on
@@ -137,8 +132,7 @@ Failing tests and surviving mutants
    * - Test or row
      - Reason
    * - ``ppm_target`` lost_after_lock_seed300_trial15 and
-       phr_error_seed100_trial18, ``fp_target`` sts_check_rates,
-       ``top_ranging`` eight_sessions_one_block
+       phr_error_seed100_trial18, ``fp_target`` sts_check_rates
      - The missed targets above.
    * - ``verilator:top_ranging`` key_change_between_blocks
      - The key checker's a_ctr_never_repeats fires on Verilator at the first

@@ -851,8 +851,8 @@ single runs on the shared machine at a load of 14 to 22.
      - 452
    * - ``eight_sessions_one_block``
      - ``make test``
-     - 2.63 (fails)
-     - 836
+     - 4.00
+     - 958
    * - ``full_round_report_0ppm``
      - ``make ranging-long``
      - 0.66

@@ -111,8 +111,7 @@ that run each step, and their versions, are listed in `tools/README.rst`.
 | STS check, 10 ns early copy with a wrong STS, one STS symbol | consistency flag raised | flagged on 99, 99, 67 and 19 of 100 copies at 0, -6, -10 and -14 dB; first path moved early without the flag on 1, 1, 1 and 0; genuine frames flagged on 3 % (clear) and 25 % (first path 10 dB under) | `make sts-attacks` |
 | STS check, other attacks, one STS symbol | no first path moved early without the flag | +10 dB wrong-STS copy 2 %, preamble energy 10 ns early 1 %, pulses at one chip phase 3 % (10 dB a pulse) and 0 % (20 dB) | `make sts-attacks` |
 | DS-TWR round between two instances, 18 m | ToF within the tolerance derived from the timestamp accuracy | -0.11 ticks at 0 ppm (tolerance 21.38), -1.29 ticks at +40 against -40 ppm (tolerance 21.68), on the design of the last round | `make test-top_ranging` |
-| Two responders in one contention slot, key change between blocks | every record as the model expects | both pass | `make test-top_ranging` |
-| Eight sessions over one block | every record as the model expects | fails at session 5 (known issue) | `make test-top_ranging` |
+| Two responders in one contention slot, key change between blocks, eight sessions over one block | every record as the model expects | all three pass | `make test-top_ranging` |
 | Time of flight from the four intervals | | within 0.0031 m over 120 exchanges up to 100 m at +-40 ppm | `make test-rrc_tof` |
 | Data frames at -10 and -4 dB per pulse, +-40 ppm | | RTL 2 and model 3 frame errors of 20 at -10 dB, none of 20 for either at -4 dB | `make data-fer` |
 
