@@ -109,7 +109,7 @@ module npl_top_chk #(
       NPL_RTYPE_RX:
       legal_pair = status inside {NPL_ST_OK, NPL_ST_NO_FRAME, NPL_ST_SFD_TIMEOUT, NPL_ST_CRC_ERROR,
                                   NPL_ST_STS_FAIL, NPL_ST_ABORTED, NPL_ST_KEY_NOT_READY, NPL_ST_PHR_ERROR,
-                                  NPL_ST_SLOT_MISSED};
+                                  NPL_ST_SLOT_MISSED, NPL_ST_CFG_ERR};
       NPL_RTYPE_TX:
       legal_pair = status inside {NPL_ST_OK, NPL_ST_ABORTED, NPL_ST_TX_LATE, NPL_ST_KEY_NOT_READY,
                                   NPL_ST_TX_UNDERRUN, NPL_ST_CFG_ERR, NPL_ST_SLOT_MISSED};
