@@ -134,6 +134,11 @@ Failing tests and surviving mutants
    * - ``ppm_target`` lost_after_lock_seed300_trial15 and
        phr_error_seed100_trial18, ``fp_target`` sts_check_rates
      - The missed targets above.
+   * - ``fp_target`` first_path_weak: 88.0 % of the suite's 50 frames within
+       30 cm with the first path 10 dB under the strongest, against 90 %.
+     - The 200-frame run of ``make fp-target-full`` gave 91.5 %, so the
+       first-path unit meets the figure with little margin, and 50 frames
+       cannot show it.
    * - ``verilator:top_ranging`` key_change_between_blocks
      - The key checker's a_ctr_never_repeats fires on Verilator at the first
        counter under the new key set. The simulator passes with every STS

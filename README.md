@@ -105,7 +105,7 @@ that run each step, and their versions, are listed in `tools/README.rst`.
 | 16-symbol preambles at 20 dB, +-40 ppm, reset settings | 99 % report a timestamp | 8 of 8 tests of the suite pass; the full count has not run on the final design | `make test-top_rxfront` |
 | Frames at +40 against -40 ppm, every frame format | received, timestamp within 10 cm | 64 of 64 frames of 16 to 64 symbols and P = 124 to 1016, within 3.8 cm, on the design of an earlier round; the suite runs 8 of them | `make rxfront-full` |
 | First path at 20 dB peak-to-noise, first-path unit | 95 % of frames within 10 cm | 99.5 % of 200 frames, 97.0 % with the STS bank drifted up to 0.5 chip | `make fp-target-full` |
-| First path 10 dB under the strongest, first-path unit | 90 % of frames within 30 cm | 91.5 % of 200 frames, 94.0 % with drift; the timestamp still takes the preamble run's first path (known issue) | `make fp-target-full` |
+| First path 10 dB under the strongest, first-path unit | 90 % of frames within 30 cm | 91.5 % of 200 frames, 94.0 % with drift; the suite's 50 frames gave 88.0 % (known failure), and the timestamp still takes the preamble run's first path (known issue) | `make fp-target-full` |
 | Clock offset, 64-symbol preamble at -10 dB per pulse | under 0.1 ppm rms over every frame | 0.0660 ppm rms over 120 of the 121 trials reached of 200, trial 85 lost (missed) | `make ppm-target` |
 | Transmit timing | RMARKER on the programmed chip | 48 of 48 delayed transmits, 6 at each chip offset | `make test-tx` |
 | STS check, 10 ns early copy with a wrong STS, one STS symbol | consistency flag raised | flagged on 99, 99, 67 and 19 of 100 copies at 0, -6, -10 and -14 dB; first path moved early without the flag on 1, 1, 1 and 0; genuine frames flagged on 3 % (clear) and 25 % (first path 10 dB under) | `make sts-attacks` |
