@@ -168,7 +168,10 @@ CI time
        in 86 s and elab in 11 s, and its test step reached the 3,000 s limit
        after 199 of about 430 runs, which had taken 5,934 s of processor
        time. Best figure after two attempts.
-     - The two-instance top-level benches dominate, and this round added
+     - The clean-clone run of this round's design on 8 cores took 1,643 s
+       for its test step, 452 runs with 10,513 s of processor time (``make
+       test-times``), which alone gives about 5,260 s on two cores.
+       The two-instance top-level benches dominate, and this round added
        about 2,500 s of processor time to the suite (the corner cases in
        make test, the lock, attack and mutant-kill tests). The formal step
        now proves the slot rule at two points, about 1,200 s with two jobs
