@@ -155,8 +155,15 @@ the fast corner and no router DRC violation (`make layout-flow
 LAYOUT_UNIT=pay`), and its routed netlist is proved equal to its source
 (`make eqcheck LAYOUT_UNIT=pay`).
 
-A clean-clone `.ci/run` pinned to two cores with make -j2, on the state
-before this round's merges, ran lint in 86 s and elab in 11 s, and its test
-step reached its 3,000 s limit after 199 of about 430 runs. The whole run
-does not fit 6,000 s on two cores; this is listed in `doc/known_issues.rst`
-with the figures.
+The last `.ci/run` on a clean clone of this round's design, on 8 cores with
+an empty HOME, took 2,835 s: lint 50 s, elab 7 s, `make test` 1,643 s
+(639 passed, 2 failed, 2 known failures; 10,513 s of processor time), the
+mutant step 817 s (44 rows passed, none failed, four known survivors not
+run) and `make formal` 313 s. The two failures were fixed after that run:
+the top checker did not yet take the RX record with CFG_ERR that the
+interface manual gives, and the weak-path first-path test at the suite's 50
+frames gave 88.0 % and is now a known failure. Those two folders were not run
+again in full; the fixed lock test passes alone. A clean-clone run pinned to
+two cores with make -j2, on the state before this round's merges, reached the
+3,000 s limit of its test step after 199 of about 430 runs, so the whole run
+does not fit 6,000 s on two cores. Both are in `doc/known_issues.rst`.
