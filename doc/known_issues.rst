@@ -110,9 +110,10 @@ Targets missed or not shown
        a wrong-STS copy 10 dB over the frame passes the ratio test on 5.8 %
        of frames, because with 127 STS pulses its cross-correlation share
        often exceeds the ratio's limit.
-   * - ``fp_target`` sts_check_rates: with one 127-pulse STS symbol the 0 dB
-       copy is flagged on 98 of 100 frames and weak genuine frames fail on
-       19 %, against 100 and 15.
+   * - ``fp_target`` sts_check_rates at its full count (``make
+       fp-target-full``, 100 frames a row): with one 127-pulse STS symbol the
+       0 dB copy is flagged on 98 of 100 frames and weak genuine frames fail
+       on 19 %, against 100 and 15. The suite's reduced count passes.
      - The PF_STS trade-off in the weaknesses below.
    * - 16-symbol preambles at the top-level SNR, +-40 ppm: 99 % must report a
        timestamp. Shown at reduced counts only.
@@ -132,7 +133,7 @@ Failing tests and surviving mutants
    * - Test or row
      - Reason
    * - ``ppm_target`` lost_after_lock_seed300_trial15 and
-       phr_error_seed100_trial18, ``fp_target`` sts_check_rates
+       phr_error_seed100_trial18
      - The missed targets above.
    * - ``fp_target`` first_path_weak: 88.0 % of the suite's 50 frames within
        30 cm with the first path 10 dB under the strongest, against 90 %.
