@@ -162,8 +162,9 @@ mutant step 817 s (44 rows passed, none failed, four known survivors not
 run) and `make formal` 313 s. The two failures were fixed after that run:
 the top checker did not yet take the RX record with CFG_ERR that the
 interface manual gives, and the weak-path first-path test at the suite's 50
-frames gave 88.0 % and is now a known failure. Those two folders were not run
-again in full; the fixed lock test passes alone. A clean-clone run pinned to
+frames gave 88.0 % and is now a known failure. Both folders were run again
+after the fixes (`make test-fp_target test-top_review`): 5 and 29 passed,
+none failed, one known failure. A clean-clone run pinned to
 two cores with make -j2, on the state before this round's merges, reached the
 3,000 s limit of its test step after 199 of about 430 runs, so the whole run
 does not fit 6,000 s on two cores. Both are in `doc/known_issues.rst`.
