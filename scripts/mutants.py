@@ -462,13 +462,17 @@ def run_test(folder, test, timeout):
     elapsed, timed_out = make_target(folder, f"test-{test}", f"test-{test}.log", timeout)
     if timed_out:
         return "timeout", elapsed
+    return folder_state(folder / "build/test" / test), elapsed
+
+
+def folder_state(run_folder):
+    """'passed', 'failed' or 'no build' of a test folder's run, from its counts."""
     # counts holds passed, failed and known failures; a listed known failure is no kill
-    counts = folder / "build/test" / test / "counts"
+    counts = run_folder / "counts"
     passed, failed, known = ([int(w) for w in counts.read_text().split()] + [0])[:3] if counts.exists() else (0, 1, 0)
     if failed == 0 and passed + known > 0:
-        return "passed", elapsed
-    results = list((folder / "build/test" / test).glob("*/results.xml"))
-    return ("failed" if results else "no build"), elapsed
+        return "passed"
+    return "failed" if list(run_folder.glob("*/results.xml")) else "no build"
 
 
 def plan(folder, test):
@@ -484,13 +488,17 @@ def run_one(folder, test, name, timeout):
     elapsed, timed_out = make_target(folder, f"job.{test}.{name}", f"test-{test}.{name}.log", timeout)
     if timed_out:
         return "timeout", elapsed
-    run_folder = folder / "build/test" / test
+    return run_state(folder / "build/test" / test, test, name), elapsed
+
+
+def run_state(run_folder, test, name):
+    """'passed', 'failed' or 'no build' of one simulation; a listed known failure is no kill."""
     passed, failed, _ = count_run(run_folder, name)
     if failed and f"{test}/{name}" in known_failures():
-        return "passed", elapsed
+        return "passed"
     if failed == 0 and passed > 0:
-        return "passed", elapsed
-    return ("failed" if (run_folder / name / "results.xml").exists() else "no build"), elapsed
+        return "passed"
+    return "failed" if (run_folder / name / "results.xml").exists() else "no build"
 
 
 def prove(folder, base, row, timeout):
@@ -517,20 +525,16 @@ def earlier_result(folder, test, name):
     """State and time of a run of the suite on the same tree, or None where it kept none."""
     run_folder = folder / test
     if name is None:
-        counts, walls = run_folder / "counts", list(run_folder.glob("*/wall"))
-        if not counts.exists() or not walls:
+        walls = list(run_folder.glob("*/wall"))
+        if not (run_folder / "counts").exists() or not walls:
             return None
-        passed, failed, known = ([int(w) for w in counts.read_text().split()] + [0])[:3]
         start, end = (float(word) for word in walls[0].read_text().split())
-        return ("passed" if failed == 0 and passed + known > 0 else "failed"), end - start
+        return folder_state(run_folder), end - start
     wall = run_folder / name / "wall"
     if not wall.exists() or not (run_folder / name / "results.xml").exists():
         return None
-    passed, failed, _ = count_run(run_folder, name)
     start, end = (float(word) for word in wall.read_text().split())
-    if failed and f"{test}/{name}" in known_failures():
-        return "passed", end - start
-    return ("passed" if failed == 0 and passed > 0 else "failed"), end - start
+    return run_state(run_folder, test, name), end - start
 
 
 def read_kills():
