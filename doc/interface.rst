@@ -1645,6 +1645,16 @@ AUTH_FAIL.
    * - 2
      - [9:0], [16:10], [26:17]
      - first-path tap, fraction (signed, 1/128 chip), peak tap
+   * - 2
+     - [27]
+     - FP_JOINT, the timestamp and the first-path fields come from the joint
+       search of both banks
+   * - 2
+     - [29:28]
+     - STS_CHK, outcome of the STS check (table below)
+   * - 2
+     - [31:30]
+     - PPM_SRC, source of the clock-offset estimate (table below)
    * - 3
      - [15:0], [31:16]
      - first-path power, peak power
@@ -1670,6 +1680,33 @@ clock-offset figure, and host software should trim the crystal only from such
 records. Frames with a 16-symbol preamble never reach FIT_MIN with the reset
 settings, so their records never have the flag. No other record is computed
 from the estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - STS_CHK
+     - Outcome
+     - PPM_SRC
+     - Estimate
+   * - 0
+     - NONE, the frame has no STS
+     - 0
+     - COARSE, the coarse stage
+   * - 1
+     - PASS
+     - 1
+     - FINE, the fine stage
+   * - 2
+     - FAIL
+     - 2
+     - FIT, the least-squares fit
+   * - 3
+     - UNVERIFIED, flagged, the STS bank is too weak for the check
+     - 3
+     - reserved
+
+The STS_FAIL flag and the STS_FAIL status are given for FAIL and for
+UNVERIFIED, and STS_CHK tells the two apart.
 
 The CRC is not part of the payload words. Words 2 to 4 hold the preamble-bank
 first path and the STS check result. An RX record is at most

@@ -35,6 +35,7 @@ module npl_fp #(
     fp_sts_pow,
     fp_sts_peak,
     fp_present,
+    fp_joint,
     fp_stat
 );
 
@@ -103,6 +104,7 @@ module npl_fp #(
   output reg [NPL_POW_W-1:0] fp_sts_pow;
   output reg [NPL_POW_W-1:0] fp_sts_peak;
   output reg fp_present;
+  output reg fp_joint;
   output wire [NPL_STS_BITS-1:0] fp_stat;
 
   // configuration
@@ -850,6 +852,7 @@ module npl_fp #(
       fp_sts_pow  <= {NPL_POW_W{1'b0}};
       fp_sts_peak <= {NPL_POW_W{1'b0}};
       fp_present  <= 1'b0;
+      fp_joint    <= 1'b0;
       st_sts_tap  <= {NPL_TAP_W{1'b0}};
       st_shift    <= 2'd0;
       st_joint    <= 1'b0;
@@ -874,6 +877,7 @@ module npl_fp #(
         fp_sts_pow  <= sts_pow_scaled[NPL_POW_W-1:0];
         fp_sts_peak <= sts_peak_scaled[NPL_POW_W-1:0];
         fp_present  <= joint_present;
+        fp_joint    <= joint_used;
         st_sts_tap  <= joint_sts_tap;
         st_shift    <= joint_shift;
         st_joint    <= joint_used;
@@ -883,6 +887,7 @@ module npl_fp #(
       if (state == ST_DONE) begin
         runs        <= runs + 1'b1;
         fp_bank     <= NPL_BANK_PRE;
+        fp_joint    <= 1'b0;
         fp_tap      <= first_tap;
         fp_frac     <= interp_phi;
         fp_peak_tap <= peak_tap;

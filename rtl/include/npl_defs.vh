@@ -135,3 +135,16 @@ localparam NPL_CMD_RX_ARM = 4;
 localparam NPL_CMD_KDF = 5;
 localparam NPL_CMD_TRIM_LOAD = 6;
 localparam NPL_CMD_SESS_START = 7;
+
+// sts check outcome
+localparam NPL_STS_CHK_W = 2;
+localparam [1:0] NPL_STS_CHK_NONE = 2'd0;
+localparam [1:0] NPL_STS_CHK_PASS = 2'd1;
+localparam [1:0] NPL_STS_CHK_FAIL = 2'd2;
+localparam [1:0] NPL_STS_CHK_UNVERIFIED = 2'd3;
+
+// source of the clock-offset estimate
+localparam NPL_PPM_SRC_W = 2;
+localparam [1:0] NPL_PPM_SRC_COARSE = 2'd0;
+localparam [1:0] NPL_PPM_SRC_FINE = 2'd1;
+localparam [1:0] NPL_PPM_SRC_FIT = 2'd2;

@@ -28,10 +28,13 @@ localparam NPL_RX_FLAG_PHR_ERR = 13;
 localparam NPL_RX_FLAG_FIT_FULL = 14;
 localparam NPL_RX_PPM_LSB = 16;
 
-// fp word: first-path tap, fraction, peak tap
+// fp word: first-path tap, fraction, peak tap, sources
 localparam NPL_RX_FP_TAP_LSB = 0;
 localparam NPL_RX_FP_FRAC_LSB = 10;
 localparam NPL_RX_FP_PEAK_LSB = 17;
+localparam NPL_RX_FP_JOINT = 27;
+localparam NPL_RX_STS_CHK_LSB = 28;
+localparam NPL_RX_PPM_SRC_LSB = 30;
 
 // pow word: first-path and peak power
 localparam NPL_RX_POW_FP_LSB = 0;

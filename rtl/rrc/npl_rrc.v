@@ -24,6 +24,7 @@ module npl_rrc #(
     input  wire                    trk_ppm_vld,
     input  wire [            15:0] trk_ppm,
     input  wire                    trk_ppm_full,
+    input  wire [             1:0] trk_ppm_src,
     input  wire                    fp_done,
     input  wire                    fp_bank,
     input  wire [             9:0] fp_tap,
@@ -34,8 +35,10 @@ module npl_rrc #(
     input  wire [            15:0] fp_noise,
     input  wire                    fp_mpath,
     input  wire                    fp_nlos,
+    input  wire                    fp_joint,
     input  wire                    sts_chk_done,
     input  wire                    sts_fail,
+    input  wire [             1:0] sts_chk_res,
     input  wire [            15:0] sts_fp_delta,
     input  wire                    pay_rx_phr_vld,
     input  wire [            15:0] pay_rx_phr,
@@ -94,6 +97,7 @@ module npl_rrc #(
     output wire [             4:0] rrc_pay_raddr,
     output wire                    rrc_evt_tx_done,
     output wire                    rrc_evt_rx_done,
+    output wire                    rrc_trim_take,
     output wire [           127:0] rrc_stat
 );
 
@@ -316,6 +320,7 @@ module npl_rrc #(
       .trk_ppm_vld       (trk_ppm_vld),
       .trk_ppm           (trk_ppm),
       .trk_ppm_full      (trk_ppm_full),
+      .trk_ppm_src       (trk_ppm_src),
       .fp_done           (fp_done),
       .fp_bank           (fp_bank),
       .fp_tap            (fp_tap),
@@ -326,8 +331,10 @@ module npl_rrc #(
       .fp_noise          (fp_noise),
       .fp_mpath          (fp_mpath),
       .fp_nlos           (fp_nlos),
+      .fp_joint          (fp_joint),
       .sts_chk_done      (sts_chk_done),
       .sts_fail          (sts_fail),
+      .sts_chk_res       (sts_chk_res),
       .sts_fp_delta      (sts_fp_delta),
       .pay_rx_phr_vld    (pay_rx_phr_vld),
       .pay_rx_phr        (pay_rx_phr),
@@ -651,5 +658,7 @@ module npl_rrc #(
     refused_count,
     stat_state
   };
+
+  assign rrc_trim_take = 1'b0;
 
 endmodule

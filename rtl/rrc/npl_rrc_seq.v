@@ -31,6 +31,7 @@ module npl_rrc_seq #(
     input  wire                trk_ppm_vld,
     input  wire [        15:0] trk_ppm,
     input  wire                trk_ppm_full,
+    input  wire [         1:0] trk_ppm_src,
     input  wire                fp_done,
     input  wire                fp_bank,
     input  wire [         9:0] fp_tap,
@@ -41,8 +42,10 @@ module npl_rrc_seq #(
     input  wire [        15:0] fp_noise,
     input  wire                fp_mpath,
     input  wire                fp_nlos,
+    input  wire                fp_joint,
     input  wire                sts_chk_done,
     input  wire                sts_fail,
+    input  wire [         1:0] sts_chk_res,
     input  wire [        15:0] sts_fp_delta,
     input  wire                pay_rx_phr_vld,
     input  wire [        15:0] pay_rx_phr,
@@ -156,6 +159,9 @@ module npl_rrc_seq #(
   reg [NPL_TS_W-1:0] res_ts;
   reg [NPL_PPM_W-1:0] res_ppm;
   reg res_ppm_full;
+  reg [NPL_PPM_SRC_W-1:0] res_ppm_src;
+  reg res_fp_joint;
+  reg [NPL_STS_CHK_W-1:0] res_sts_chk;
   reg [NPL_TAP_W-1:0] res_fp_tap;
   reg [NPL_FRAC_W-1:0] res_fp_frac;
   reg [NPL_TAP_W-1:0] res_peak_tap;
@@ -259,7 +265,9 @@ module npl_rrc_seq #(
     res_sts_fail,
     res_ts[39:32]
   };
-  wire [31:0] word_fp = {5'd0, res_peak_tap, res_fp_frac, res_fp_tap};
+  // the record still takes the preamble run's first path
+  wire unused_fp_joint = fp_joint;
+  wire [31:0] word_fp = {res_ppm_src, res_sts_chk, res_fp_joint, res_peak_tap, res_fp_frac, res_fp_tap};
   wire [31:0] word_pow = {res_peak_pow, res_fp_pow};
   wire [31:0] word_sts = {res_sts_delta, res_noise};
   wire [31:0] word_phr = {9'd0, end_payload_len, res_phr};
@@ -552,6 +560,9 @@ module npl_rrc_seq #(
       res_ts <= {NPL_TS_W{1'b0}};
       res_ppm <= {NPL_PPM_W{1'b0}};
       res_ppm_full <= 1'b0;
+      res_ppm_src <= NPL_PPM_SRC_COARSE;
+      res_fp_joint <= 1'b0;
+      res_sts_chk <= NPL_STS_CHK_NONE;
       res_fp_tap <= {NPL_TAP_W{1'b0}};
       res_fp_frac <= {NPL_FRAC_W{1'b0}};
       res_peak_tap <= {NPL_TAP_W{1'b0}};
@@ -573,6 +584,9 @@ module npl_rrc_seq #(
       res_ts <= {NPL_TS_W{1'b0}};
       res_ppm <= {NPL_PPM_W{1'b0}};
       res_ppm_full <= 1'b0;
+      res_ppm_src <= NPL_PPM_SRC_COARSE;
+      res_fp_joint <= 1'b0;
+      res_sts_chk <= NPL_STS_CHK_NONE;
       res_fp_tap <= {NPL_TAP_W{1'b0}};
       res_fp_frac <= {NPL_FRAC_W{1'b0}};
       res_peak_tap <= {NPL_TAP_W{1'b0}};
@@ -597,6 +611,7 @@ module npl_rrc_seq #(
       if (trk_ppm_vld) begin
         res_ppm <= trk_ppm;
         res_ppm_full <= trk_ppm_full;
+        res_ppm_src <= trk_ppm_src;
       end
       if (fp_done & (fp_bank == NPL_BANK_PRE)) begin
         res_fp_tap <= fp_tap;
@@ -613,6 +628,7 @@ module npl_rrc_seq #(
       end
       if (sts_chk_done) begin
         res_sts_fail  <= sts_fail;
+        res_sts_chk   <= sts_chk_res;
         res_sts_delta <= sts_fp_delta;
       end
       if (pay_rx_phr_vld) begin

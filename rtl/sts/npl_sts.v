@@ -41,6 +41,7 @@ module npl_sts (
     sts_key_tag,
     sts_chk_done,
     sts_fail,
+    sts_chk_res,
     sts_fp_delta,
     sts_stat
 );
@@ -96,6 +97,7 @@ module npl_sts (
   output wire [NPL_TAG_W-1:0] sts_key_tag;
   output wire sts_chk_done;
   output wire sts_fail;
+  output wire [NPL_STS_CHK_W-1:0] sts_chk_res;
   output wire [15:0] sts_fp_delta;
   output wire [NPL_STS_BITS-1:0] sts_stat;
 
@@ -244,5 +246,7 @@ module npl_sts (
       .fp_delta   (sts_fp_delta),
       .sts_alone  (sts_alone)
   );
+
+  assign sts_chk_res = sts_fail ? NPL_STS_CHK_FAIL : NPL_STS_CHK_PASS;
 
 endmodule

@@ -80,6 +80,7 @@ module npl_top #(
   wire                                       trk_ppm_vld;
   wire [NPL_PPM_W-1:0]                       trk_ppm;
   wire                                       trk_ppm_full;
+  wire [NPL_PPM_SRC_W-1:0]                   trk_ppm_src;
   wire [NPL_STS_BITS-1:0]                    trk_stat;
 
   // acquisition and matched filter
@@ -164,6 +165,7 @@ module npl_top #(
   wire [NPL_POW_W-1:0]                       fp_sts_pow;
   wire [NPL_POW_W-1:0]                       fp_sts_peak;
   wire                                       fp_present;
+  wire                                       fp_joint;
   wire [NPL_STS_BITS-1:0]                    fp_stat;
 
   // sts unit
@@ -179,6 +181,7 @@ module npl_top #(
   wire [NPL_TAG_W-1:0]                       sts_key_tag;
   wire                                       sts_chk_done;
   wire                                       sts_fail;
+  wire [NPL_STS_CHK_W-1:0]                   sts_chk_res;
   wire [15:0]                                sts_fp_delta;
   wire [NPL_STS_BITS-1:0]                    sts_stat;
 
@@ -242,6 +245,7 @@ module npl_top #(
   wire [4:0]                                 rrc_pay_raddr;
   wire                                       rrc_evt_tx_done;
   wire                                       rrc_evt_rx_done;
+  wire                                       rrc_trim_take;
   wire [NPL_STS_BITS-1:0]                    rrc_stat;
 
   // key unit
@@ -296,6 +300,7 @@ module npl_top #(
       .cfg_frm        (hif_cfg_frm),
       .hif_cmd        (hif_cmd),
       .rrc_trim_hold  (|rrc_sess_active),
+      .rrc_trim_take  (rrc_trim_take),
       .fe_vld         (fe_vld),
       .fe_i           (fe_i),
       .fe_q           (fe_q),
@@ -331,6 +336,7 @@ module npl_top #(
       .trk_ppm_vld    (trk_ppm_vld),
       .trk_ppm        (trk_ppm),
       .trk_ppm_full   (trk_ppm_full),
+      .trk_ppm_src    (trk_ppm_src),
       .trk_trim       (xtal_trim),
       .trk_stat       (trk_stat)
   );
@@ -508,6 +514,7 @@ module npl_top #(
       .fp_sts_pow   (fp_sts_pow),
       .fp_sts_peak  (fp_sts_peak),
       .fp_present   (fp_present),
+      .fp_joint     (fp_joint),
       .fp_stat      (fp_stat)
   );
 
@@ -556,6 +563,7 @@ module npl_top #(
       .sts_key_tag   (sts_key_tag),
       .sts_chk_done  (sts_chk_done),
       .sts_fail      (sts_fail),
+      .sts_chk_res   (sts_chk_res),
       .sts_fp_delta  (sts_fp_delta),
       .sts_stat      (sts_stat)
   );
@@ -661,6 +669,7 @@ module npl_top #(
       .trk_ppm_vld        (trk_ppm_vld),
       .trk_ppm            (trk_ppm),
       .trk_ppm_full       (trk_ppm_full),
+      .trk_ppm_src        (trk_ppm_src),
       .fp_done            (fp_done),
       .fp_bank            (fp_bank),
       .fp_tap             (fp_tap),
@@ -671,8 +680,10 @@ module npl_top #(
       .fp_noise           (fp_noise),
       .fp_mpath           (fp_mpath),
       .fp_nlos            (fp_nlos),
+      .fp_joint           (fp_joint),
       .sts_chk_done       (sts_chk_done),
       .sts_fail           (sts_fail),
+      .sts_chk_res        (sts_chk_res),
       .sts_fp_delta       (sts_fp_delta),
       .pay_rx_phr_vld     (pay_rx_phr_vld),
       .pay_rx_phr         (pay_rx_phr),
@@ -729,6 +740,7 @@ module npl_top #(
       .rrc_pay_raddr      (rrc_pay_raddr),
       .rrc_evt_tx_done    (rrc_evt_tx_done),
       .rrc_evt_rx_done    (rrc_evt_rx_done),
+      .rrc_trim_take      (rrc_trim_take),
       .rrc_stat           (rrc_stat)
   );
 

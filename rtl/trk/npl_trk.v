@@ -6,6 +6,7 @@ module npl_trk (
     cfg_frm,
     hif_cmd,
     rrc_trim_hold,
+    rrc_trim_take,
     fe_vld,
     fe_i,
     fe_q,
@@ -41,6 +42,7 @@ module npl_trk (
     trk_ppm_vld,
     trk_ppm,
     trk_ppm_full,
+    trk_ppm_src,
     trk_trim,
     trk_stat
 );
@@ -58,6 +60,7 @@ module npl_trk (
   input wire [NPL_CFG_BITS-1:0] cfg_frm;
   input wire [NPL_CMD_W-1:0] hif_cmd;
   input wire rrc_trim_hold;
+  input wire rrc_trim_take;
   input wire fe_vld;
   input wire [NPL_LANES*NPL_FE_W-1:0] fe_i;
   input wire [NPL_LANES*NPL_FE_W-1:0] fe_q;
@@ -93,6 +96,7 @@ module npl_trk (
   output wire trk_ppm_vld;
   output wire [NPL_PPM_W-1:0] trk_ppm;
   output wire trk_ppm_full;
+  output wire [NPL_PPM_SRC_W-1:0] trk_ppm_src;
   output wire [NPL_TRIM_W-1:0] trk_trim;
   output wire [NPL_STS_BITS-1:0] trk_stat;
 
@@ -329,5 +333,8 @@ module npl_trk (
   assign trk_stat[63:32]  = {{(32 - FREQ_W) {nco_freq[FREQ_W-1]}}, nco_freq};
   assign trk_stat[95:64]  = fit_slope;
   assign trk_stat[127:96] = {timing_last, trk_trim, fill, fit_count};
+
+  assign trk_ppm_src = trk_ppm_full ? NPL_PPM_SRC_FIT : NPL_PPM_SRC_COARSE;
+  wire unused_trim_take = rrc_trim_take;
 
 endmodule
