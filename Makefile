@@ -376,11 +376,14 @@ synth:
 synth-units: $(addprefix synth-,$(UNITS))
 	@$(call synth_table,unit,$(addprefix $(SYN_ROOT)/,$(UNITS)))
 
+# a unit at another build's parameters (BUILD=small or wide) goes to build/syn/<unit>_<build>
+syn_unit = $(SYN_ROOT)/$(1)$(if $(filter-out default,$(BUILD)),_$(BUILD))
+
 $(addprefix synth-,$(UNITS)): synth-%:
-	@rm -rf $(SYN_ROOT)/$* && mkdir -p $(SYN_ROOT)/$*
-	@echo "synth npl_$* (default)"
-	@$(call synth_run,npl_$*,-f rtl/npl_files.f $(call param_words,npl_$*,$(call build_values,default),$(rtl_files)),syn/npl_unit.sdc,$(SYN_ROOT)/$*) \
-	  || { tail -n 40 $(SYN_ROOT)/$*/synth.log; exit 1; }
+	@rm -rf $(call syn_unit,$*) && mkdir -p $(call syn_unit,$*)
+	@echo "synth npl_$* ($(BUILD))"
+	@$(call synth_run,npl_$*,-f rtl/npl_files.f $(call param_words,npl_$*,$(call build_values,$(BUILD)),$(rtl_files)),syn/npl_unit.sdc,$(call syn_unit,$*)) \
+	  || { tail -n 40 $(call syn_unit,$*)/synth.log; exit 1; }
 
 # layout: the top, or one unit alone with LAYOUT_UNIT=<unit>, from its synthesis netlist
 # to GDS, then the PDK's DRC and LVS on the GDS and the table of results, outside CI

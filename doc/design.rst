@@ -245,8 +245,10 @@ Streams between units
    * - sfd
      - fp, pay, rrc
      - ``sfd_sfd_det``, ``sfd_fp_start``, ``sfd_fp_bank``, ``sfd_data_sym``,
-       ``sfd_rx_end``, ``sfd_rx_status``, ``sfd_ts_vld``, ``sfd_ts``
-     - timeline events, end of reception and the receive timestamp
+       ``sfd_rx_end``, ``sfd_rx_status``, ``sfd_end_wait``, ``sfd_ts_vld``,
+       ``sfd_ts``, ``sfd_ts_joint``
+     - timeline events, end of reception (held while the timestamp is
+       pending) and the receive timestamp with its first-path source
    * - cir
      - fp
      - ``cir_fp_rvld``, ``cir_fp_rdata``
@@ -1776,7 +1778,8 @@ the sum of these terms, all in ticks:
 
 1. the boundary of the symbol after the last SFD symbol on the unslipped grid
    (system time less the slips since lock),
-2. the preamble first-path time 128 f + phi,
+2. the first-path time 128 f + phi, from the joint search or the preamble
+   run (below),
 3. the mean slip count over the committed symbols times 128, computed as the
    sum of the slip count at each committed symbol times the 1/N constant of
    the least-squares table, so that a fraction of a chip is kept,
@@ -1796,6 +1799,58 @@ starts at the system time of the first accumulated beat less the samples that
 the realigner held when it sent that word (``trk_fill``). The realignment at
 lock leaves 0 to 7 samples in its buffer, and each of them delays the stream
 by one chip.
+
+First-path source. The first-path time of term 2 is added once, after the
+last first-path run of the frame. For a frame with an STS (NSTS not zero) the
+SFD unit waits for the STS run. When that run reports ``fp_joint`` high, the
+timestamp takes its ``fp_tap`` and ``fp_frac`` (the joint first path, on the
+preamble grid, with the preamble bank's fraction). When it reports
+``fp_joint`` low, which means the search fell back to the preamble bank, the
+timestamp takes the preamble run's first path. A frame without an STS takes
+the preamble run's first path as soon as that run and the clock-offset
+estimate are in. ``sfd_ts_joint`` is valid with ``sfd_ts_vld`` and tells the
+round controller which source was used, so the RX record's first-path word
+and FP_JOINT always match the timestamp, and Ra, Rb, Da and Db take the same
+timestamp.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - STS run result (``fp_done`` with ``fp_bank`` high)
+     - F
+   * - ``sfd_ts_vld``, ``sfd_ts``, ``sfd_ts_joint``
+     - F + 9
+   * - ``sfd_rx_end`` of a frame whose own end came earlier
+     - F + 10
+   * - RX record header word (``rrc_rec_push``)
+     - F + 12
+
+End of reception. The frame ends at the payload end, at a failed PHR check
+or when the data phase overruns. The SFD unit then returns to IDLE, so the
+receive units are free, but it gives ``sfd_rx_end`` only once the timestamp
+of a frame whose SFD was matched is out. Until then ``sfd_end_wait`` is high
+and holds the end status. The round controller counts the wait as part of the
+frame and writes the record after ``sfd_rx_end`` as before. An SFD timeout
+has no timestamp and ends at once. An abort, a soft reset or
+``rrc_rx_stop`` clears the wait and gives no ``sfd_rx_end``, so the round
+controller's own ABORTED record (or NO_FRAME for a stop) stays the only
+record of the receive.
+
+Record bound. With E the cycle of the frame's own end (``pay_rx_done``, a PHR
+check that fails, or the data-phase overrun) and S the cycle of
+``sfd_fp_start`` for the STS bank, the RX record header is pushed no later than
+max(E + 3, S + 1,212). The STS run's figure is the 1,200 cycles that the
+first-path unit's checker allows every run (``make test-fp`` measured 501
+cycles at 1016 taps and 438 at 512). A frame with a short PHR and no payload
+ends about 960 cycles after its STS, so the STS run can be the later of the
+two. The wait has a guard of its own, so the bound does not rest on the
+first-path unit alone: if ``sfd_end_wait`` has been high for
+END_WAIT = 1,024 cycles, the timestamp is computed at once from the
+preamble run (``sfd_ts_joint`` low) and the end follows 10 cycles later. The
+record header is therefore never later than E + 1,037, whatever the
+first-path unit does. The top checker asserts both bounds.
 
 Ranging
 -------
@@ -2856,6 +2911,20 @@ result. A TRIM_LOAD command that arrives while any session has an exchange in
 progress (``rrc_sess_active`` not zero) is held in the tracker's trim unit
 (``rrc_trim_hold``) and takes effect in the first cycle in which no exchange
 is in progress. The tracker's own trim update is held in the same way.
+
+Only a frame that the session's own exchange expects, and that passed the STS
+check with a fitted estimate, may move the trim, because preamble-only frames
+of a third party could otherwise walk the trim toward its limit. The round
+controller pulses ``rrc_trim_take`` for one cycle, in the cycle after the last
+word of an RX record, when all of these hold:
+
+- the receive was armed by the scheduler for a session (not a host RX_ARM),
+- the record status is OK,
+- STS_CHK is PASS,
+- PPM_SRC is FIT and FIT_FULL is set.
+
+The tracker takes the estimate of that frame, which it still holds because no
+other receive can have started, and applies the step limit and the clamp.
 
 Errors and resets
 -----------------

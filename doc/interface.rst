@@ -1676,8 +1676,7 @@ the coarse or fine estimate and for a shorter fit. The round controller takes
 operation and clears both when it is idle, so the flag always belongs to the
 estimate beside it. The fit at SFD detection is the last ``trk_ppm_vld`` of a
 receive. Only an estimate with FIT_FULL is held to the specification's
-clock-offset figure, and host software should trim the crystal only from such
-records. Frames with a 16-symbol preamble never reach FIT_MIN with the reset
+clock-offset figure. Frames with a 16-symbol preamble never reach FIT_MIN with the reset
 settings, so their records never have the flag. No other record is computed
 from the estimate.
 
@@ -1708,9 +1707,18 @@ from the estimate.
 The STS_FAIL flag and the STS_FAIL status are given for FAIL and for
 UNVERIFIED, and STS_CHK tells the two apart.
 
-The CRC is not part of the payload words. Words 2 to 4 hold the preamble-bank
-first path and the STS check result. An RX record is at most
-NPL_RX_MAX_WORDS = 38 words after its header.
+The receive timestamp and the first-path tap, fraction, first-path power and
+NLOS flag come from the STS run when its search was joint (FP_JOINT set), and
+from the preamble run otherwise. The peak tap, peak power, noise floor and
+MPATH flag always come from the preamble run. The record of a frame with an
+STS waits for the STS run (design manual, Timestamps). The CRC is not part of
+the payload words. An RX record is at most NPL_RX_MAX_WORDS = 38 words after
+its header.
+
+A record qualifies the frame for a crystal-trim update (``rrc_trim_take``)
+only when the receive was scheduled for a session, its status is OK, STS_CHK
+is PASS, PPM_SRC is FIT and FIT_FULL is set. Host software that trims the
+crystal itself should apply the same rule.
 
 Other records
 ~~~~~~~~~~~~~
