@@ -43,6 +43,8 @@ rtl/cir/npl_cir_ctl.v
 rtl/cir/npl_cir.v
 rtl/sfd/npl_sfd_recip.v
 rtl/sfd/npl_sfd_ts.v
+rtl/sfd/npl_sfd_window.v
+rtl/sfd/npl_sfd_match.v
 rtl/sfd/npl_sfd.v
 rtl/fp/npl_fp_pulse.v
 rtl/fp/npl_fp_db.v

@@ -316,225 +316,42 @@ module npl_sfd #(
   wire beat_end = vld_s1 && (tap_ext + 11'd8 >= mode_len);
   wire [NPL_TAP_W:0] start_lane = (tap_s1 == {NPL_TAP_W{1'b0}}) ? 11'd0 : mode_len - tap_ext;
 
-  // peak window sum
-  reg [LANES-1:0] in_win;
-  reg [LANES-1:0] win_last;
-  integer lane;
-  reg [NPL_TAP_W:0] lane_tap;
-  reg [NPL_TAP_W:0] win_end;
+  // peak and noise windows
+  wire signed [NPL_ZK_W-1:0] z_i;
+  wire signed [NPL_ZK_W-1:0] z_q;
+  wire signed [NPL_ZK_W-1:0] dz_i;
+  wire signed [NPL_ZK_W-1:0] dz_q;
+  wire z_done;
+  wire signed [NPL_ZK_W-1:0] noise_i;
+  wire signed [NPL_ZK_W-1:0] noise_q;
+  wire noise_done;
+  wire signed [NPL_ZK_W-1:0] noise_hold_i;
+  wire signed [NPL_ZK_W-1:0] noise_hold_q;
 
-  // noise window of the same width half a symbol from the peak window
-  reg [LANES-1:0] in_noise;
-  reg [LANES-1:0] noise_last;
-  reg [NPL_TAP_W:0] noise_start;
-  reg [NPL_TAP_W:0] noise_end;
-
-  // early and late halves of the peak window, the middle tap of an odd window in neither
-  reg [LANES-1:0] in_early;
-  reg [LANES-1:0] in_late;
-  reg [NPL_TAP_W:0] half_low;
-  reg [NPL_TAP_W:0] half_high;
-
-  always @(*) begin
-    win_end = {1'b0, trk_peak_tap} + {8'd0, cfg_zk_win};
-    half_low = {1'b0, trk_peak_tap} + {9'd0, cfg_zk_win[NPL_SFD_ZK_WIN_W-1:1]};
-    half_high = win_end - {9'd0, cfg_zk_win[NPL_SFD_ZK_WIN_W-1:1]};
-    noise_start = {1'b0, trk_peak_tap} + {1'b0, sym_len[NPL_TAP_W:1]};
-    if (noise_start >= sym_len) noise_start = noise_start - sym_len;
-    noise_end = noise_start + {8'd0, cfg_zk_win};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_tap = tap_ext + lane[NPL_TAP_W:0];
-      if (lane_tap >= sym_len) lane_tap = lane_tap - sym_len;
-      in_win[lane] = vld_s1 && (mode_s1 == NPL_MF_PRE) && (lane_tap >= {1'b0, trk_peak_tap}) && (lane_tap < win_end);
-      win_last[lane] = in_win[lane] && (lane_tap + 1'b1 == win_end);
-      in_early[lane] = in_win[lane] && (lane_tap < half_low);
-      in_late[lane] = in_win[lane] && (lane_tap >= half_high);
-      in_noise[lane] = vld_s1 && (mode_s1 == NPL_MF_PRE) && (lane_tap >= noise_start) && (lane_tap < noise_end);
-      noise_last[lane] = in_noise[lane] && (lane_tap + 1'b1 == noise_end);
-    end
-  end
-
-  localparam PAIR_W = NPL_MF_W + 1;
-  reg signed [PAIR_W-1:0] pair_i_s2[0:3];
-  reg signed [PAIR_W-1:0] pair_q_s2[0:3];
-  reg any_s2;
-  reg last_s2;
-
-  function signed [NPL_MF_W-1:0] lane_value;
-    input [LANES*NPL_MF_W-1:0] bus;
-    input [LANES-1:0] mask;
-    input integer index;
-    begin
-      lane_value = mask[index] ? bus[index*NPL_MF_W+:NPL_MF_W] : {NPL_MF_W{1'b0}};
-    end
-  endfunction
-
-  reg noise_any_s2;
-  reg noise_last_s2;
-  reg signed [NPL_ZK_W-1:0] noise_i_s2;
-  reg signed [NPL_ZK_W-1:0] noise_q_s2;
-  reg signed [NPL_ZK_W-1:0] noise_i_sum;
-  reg signed [NPL_ZK_W-1:0] noise_q_sum;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      any_s2        <= 1'b0;
-      last_s2       <= 1'b0;
-      noise_any_s2  <= 1'b0;
-      noise_last_s2 <= 1'b0;
-    end else begin
-      any_s2        <= |in_win;
-      last_s2       <= |win_last;
-      noise_any_s2  <= |in_noise;
-      noise_last_s2 <= |noise_last;
-    end
-  end
-
-  function signed [NPL_ZK_W-1:0] lane_wide;
-    input [LANES*NPL_MF_W-1:0] bus;
-    input [LANES-1:0] mask;
-    input integer index;
-    reg [NPL_MF_W-1:0] value;
-    begin
-      value = mask[index] ? bus[index*NPL_MF_W+:NPL_MF_W] : {NPL_MF_W{1'b0}};
-      lane_wide = {{(NPL_ZK_W - NPL_MF_W) {value[NPL_MF_W-1]}}, value};
-    end
-  endfunction
-
-  always @(*) begin
-    noise_i_sum = {NPL_ZK_W{1'b0}};
-    noise_q_sum = {NPL_ZK_W{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      noise_i_sum = noise_i_sum + lane_wide(mf_i_s1, in_noise, lane);
-      noise_q_sum = noise_q_sum + lane_wide(mf_q_s1, in_noise, lane);
-    end
-  end
-
-  always @(posedge clk) begin
-    noise_i_s2 <= noise_i_sum;
-    noise_q_s2 <= noise_q_sum;
-  end
-
-  reg signed [NPL_ZK_W-1:0] half_i_sum;
-  reg signed [NPL_ZK_W-1:0] half_q_sum;
-  reg signed [NPL_ZK_W-1:0] half_i_s2;
-  reg signed [NPL_ZK_W-1:0] half_q_s2;
-
-  always @(*) begin
-    half_i_sum = {NPL_ZK_W{1'b0}};
-    half_q_sum = {NPL_ZK_W{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      half_i_sum = half_i_sum + lane_wide(mf_i_s1, in_late, lane) - lane_wide(mf_i_s1, in_early, lane);
-      half_q_sum = half_q_sum + lane_wide(mf_q_s1, in_late, lane) - lane_wide(mf_q_s1, in_early, lane);
-    end
-  end
-
-  always @(posedge clk) begin
-    half_i_s2 <= half_i_sum;
-    half_q_s2 <= half_q_sum;
-  end
-
-  always @(posedge clk) begin
-    for (lane = 0; lane < 4; lane = lane + 1) begin
-      pair_i_s2[lane] <= lane_value(
-          mf_i_s1, in_win, 2 * lane
-      ) + lane_value(
-          mf_i_s1, in_win, 2 * lane + 1
-      );
-      pair_q_s2[lane] <= lane_value(
-          mf_q_s1, in_win, 2 * lane
-      ) + lane_value(
-          mf_q_s1, in_win, 2 * lane + 1
-      );
-    end
-  end
-
-  reg signed [NPL_ZK_W-1:0] z_i;
-  reg signed [NPL_ZK_W-1:0] z_q;
-  reg signed [NPL_ZK_W-1:0] dz_i;
-  reg signed [NPL_ZK_W-1:0] dz_q;
-  reg z_open;
-  reg z_done;
-  function signed [NPL_ZK_W-1:0] pair_ext;
-    input signed [PAIR_W-1:0] value;
-    begin
-      pair_ext = {{(NPL_ZK_W - PAIR_W) {value[PAIR_W-1]}}, value};
-    end
-  endfunction
-
-  wire signed [NPL_ZK_W-1:0] quad_i = pair_ext(
-      pair_i_s2[0]
-  ) + pair_ext(
-      pair_i_s2[1]
-  ) + pair_ext(
-      pair_i_s2[2]
-  ) + pair_ext(
-      pair_i_s2[3]
-  );
-  wire signed [NPL_ZK_W-1:0] quad_q = pair_ext(
-      pair_q_s2[0]
-  ) + pair_ext(
-      pair_q_s2[1]
-  ) + pair_ext(
-      pair_q_s2[2]
-  ) + pair_ext(
-      pair_q_s2[3]
+  npl_sfd_window u_window (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .srst        (srst),
+      .vld_s1      (vld_s1),
+      .tap_s1      (tap_s1),
+      .mode_s1     (mode_s1),
+      .mf_i_s1     (mf_i_s1),
+      .mf_q_s1     (mf_q_s1),
+      .sym_len     (sym_len),
+      .trk_peak_tap(trk_peak_tap),
+      .cfg_zk_win  (cfg_zk_win),
+      .z_i         (z_i),
+      .z_q         (z_q),
+      .dz_i        (dz_i),
+      .dz_q        (dz_q),
+      .z_done      (z_done),
+      .noise_i     (noise_i),
+      .noise_q     (noise_q),
+      .noise_done  (noise_done),
+      .noise_hold_i(noise_hold_i),
+      .noise_hold_q(noise_hold_q)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      z_i    <= {NPL_ZK_W{1'b0}};
-      z_q    <= {NPL_ZK_W{1'b0}};
-      dz_i   <= {NPL_ZK_W{1'b0}};
-      dz_q   <= {NPL_ZK_W{1'b0}};
-      z_open <= 1'b0;
-      z_done <= 1'b0;
-    end else if (srst) begin
-      z_open <= 1'b0;
-      z_done <= 1'b0;
-    end else begin
-      z_done <= any_s2 && last_s2;
-      if (any_s2) begin
-        z_i    <= (z_open ? z_i : {NPL_ZK_W{1'b0}}) + quad_i;
-        z_q    <= (z_open ? z_q : {NPL_ZK_W{1'b0}}) + quad_q;
-        dz_i   <= (z_open ? dz_i : {NPL_ZK_W{1'b0}}) + half_i_s2;
-        dz_q   <= (z_open ? dz_q : {NPL_ZK_W{1'b0}}) + half_q_s2;
-        z_open <= !last_s2;
-      end
-    end
-  end
-
-  reg signed [NPL_ZK_W-1:0] noise_i;
-  reg signed [NPL_ZK_W-1:0] noise_q;
-  reg signed [NPL_ZK_W-1:0] noise_hold_i;
-  reg signed [NPL_ZK_W-1:0] noise_hold_q;
-  reg noise_open;
-  reg noise_done;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      noise_i    <= {NPL_ZK_W{1'b0}};
-      noise_q    <= {NPL_ZK_W{1'b0}};
-      noise_open <= 1'b0;
-      noise_hold_i <= {NPL_ZK_W{1'b0}};
-      noise_hold_q <= {NPL_ZK_W{1'b0}};
-      noise_done <= 1'b0;
-    end else if (srst) begin
-      noise_open <= 1'b0;
-      noise_done <= 1'b0;
-    end else begin
-      noise_done <= noise_any_s2 && noise_last_s2;
-      if (noise_done) begin
-        noise_hold_i <= noise_i;
-        noise_hold_q <= noise_q;
-      end
-      if (noise_any_s2) begin
-        noise_i    <= (noise_open ? noise_i : {NPL_ZK_W{1'b0}}) + noise_i_s2;
-        noise_q    <= (noise_open ? noise_q : {NPL_ZK_W{1'b0}}) + noise_q_s2;
-        noise_open <= !noise_last_s2;
-      end
-    end
-  end
 
   // classification against the phase reference
   reg signed [R_W-1:0] ref_i;
@@ -663,238 +480,34 @@ module npl_sfd #(
   wire classify = done_s4 && in_accum && !skipping;
   wire commit_now = classify && (sym_class == NPL_CLASS_POS);
 
-  // SFD match: distance of the last N_sfd symbols from the pattern at the reference amplitude, any phase
-  integer entry;
-  localparam C_W = ZS_W + 5;
-  localparam ES_W = E_W + 4;
-  localparam CC_W = 2 * C_W;
-  localparam AN_W = 12;
-  localparam EN_W = 20;
-  localparam CN_W = 20;
-  localparam L_W = EN_W + 4;
+  // SFD match
+  wire match_now;
+  wire match_decided;
 
-  // values and classes of the classified symbols, newest first
-  localparam GUARD = 2;
-  reg [NPL_CLASS_W-1:0] hist_class[0:NPL_SFD_MAX+GUARD-1];
-  reg signed [ZS_W-1:0] hist_z_i[0:NPL_SFD_MAX-1];
-  reg signed [ZS_W-1:0] hist_z_q[0:NPL_SFD_MAX-1];
-  reg [E_W-1:0] hist_energy[0:NPL_SFD_MAX-1];
-
-  always @(posedge clk) begin
-    if (classify) begin
-      hist_class[0] <= sym_class;
-      for (entry = 1; entry < NPL_SFD_MAX + GUARD; entry = entry + 1) hist_class[entry] <= hist_class[entry-1];
-      hist_z_i[0] <= z_i_s4[NPL_ZK_W-1:NPL_ZK_W-ZS_W];
-      hist_z_q[0] <= z_q_s4[NPL_ZK_W-1:NPL_ZK_W-ZS_W];
-      hist_energy[0] <= energy;
-      for (entry = 1; entry < NPL_SFD_MAX; entry = entry + 1) begin
-        hist_z_i[entry] <= hist_z_i[entry-1];
-        hist_z_q[entry] <= hist_z_q[entry-1];
-        hist_energy[entry] <= hist_energy[entry-1];
-      end
-    end
-  end
-
-  // Entry e of the table meets the symbol N_sfd - 1 - e places before the newest. The table
-  // and N_sfd cannot change while a receive is armed, so the class that each stored symbol
-  // must match is decoded a cycle ahead and registered, off the path from the history.
-  reg [NPL_SFD_MAX*NPL_CLASS_W-1:0] slot_class_next;
-  reg [NPL_SFD_MAX-1:0] slot_used_next;
-  reg [NPL_SFD_MAX+GUARD-1:0] slot_guard_next;
-  reg [3:0] table_entry;
-
-  always @(*) begin
-    for (entry = 0; entry < NPL_SFD_MAX; entry = entry + 1) begin
-      table_entry = frm_nsfd[3:0] - 4'd1 - entry[3:0];
-      slot_used_next[entry] = entry[4:0] < frm_nsfd;
-      slot_class_next[NPL_CLASS_W*entry+:NPL_CLASS_W] =
-          slot_used_next[entry] ? hif_sfd_tbl[NPL_CLASS_W*table_entry+:NPL_CLASS_W] : NPL_CLASS_ZERO;
-    end
-    for (entry = 0; entry < NPL_SFD_MAX + GUARD; entry = entry + 1) begin
-      slot_guard_next[entry] = (entry[4:0] == frm_nsfd[4:0]) || (entry[4:0] == frm_nsfd[4:0] + 5'd1);
-    end
-  end
-
-  reg [NPL_SFD_MAX*NPL_CLASS_W-1:0] slot_class;
-  reg [NPL_SFD_MAX-1:0] slot_used;
-  reg [NPL_SFD_MAX+GUARD-1:0] slot_guard;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_class <= {NPL_SFD_MAX * NPL_CLASS_W{1'b0}};
-      slot_used  <= {NPL_SFD_MAX{1'b0}};
-      slot_guard <= {NPL_SFD_MAX + GUARD{1'b0}};
-    end else begin
-      slot_class <= slot_class_next;
-      slot_used  <= slot_used_next;
-      slot_guard <= slot_guard_next;
-    end
-  end
-
-  reg signed [C_W-1:0] pattern_i;
-  reg signed [C_W-1:0] pattern_q;
-  reg [ES_W-1:0] window_energy;
-  reg [4:0] pattern_weight;
-  reg guard_ok;
-  reg [4:0] mismatches;
-
-  always @(*) begin
-    pattern_i = {C_W{1'b0}};
-    pattern_q = {C_W{1'b0}};
-    window_energy = {ES_W{1'b0}};
-    pattern_weight = 5'd0;
-    mismatches = 5'd0;
-    for (entry = 0; entry < NPL_SFD_MAX; entry = entry + 1) begin
-      if (slot_used[entry]) begin
-        if (hist_class[entry] != slot_class[NPL_CLASS_W*entry+:NPL_CLASS_W]) mismatches = mismatches + 5'd1;
-        window_energy = window_energy + {4'd0, hist_energy[entry]};
-        case (slot_class[NPL_CLASS_W*entry+:NPL_CLASS_W])
-          NPL_CLASS_POS: begin
-            pattern_i = pattern_i + {{5{hist_z_i[entry][ZS_W-1]}}, hist_z_i[entry]};
-            pattern_q = pattern_q + {{5{hist_z_q[entry][ZS_W-1]}}, hist_z_q[entry]};
-            pattern_weight = pattern_weight + 5'd1;
-          end
-          NPL_CLASS_NEG: begin
-            pattern_i = pattern_i - {{5{hist_z_i[entry][ZS_W-1]}}, hist_z_i[entry]};
-            pattern_q = pattern_q - {{5{hist_z_q[entry][ZS_W-1]}}, hist_z_q[entry]};
-            pattern_weight = pattern_weight + 5'd1;
-          end
-          default: ;
-        endcase
-      end
-    end
-    guard_ok = 1'b1;
-    for (entry = 0; entry < NPL_SFD_MAX + GUARD; entry = entry + 1) begin
-      if (slot_guard[entry] && hist_class[entry] == NPL_CLASS_ZERO) guard_ok = 1'b0;
-    end
-  end
-
-  // stage 6: pattern sum, window energy, reference energy and the count of class errors
-  reg classify_s5;
-  reg accum_s5;
-  reg classify_s6;
-  reg accum_s6;
-  reg classify_s7;
-  reg accum_s7;
-  reg classify_s8;
-  reg accum_s8;
-  reg signed [C_W-1:0] pattern_i_s6;
-  reg signed [C_W-1:0] pattern_q_s6;
-  reg [ES_W-1:0] window_energy_s6;
-  reg [E_W-1:0] reference_s6;
-  reg [4:0] weight_s6;
-  reg guard_s6;
-  reg hard_s6;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      classify_s5 <= 1'b0;
-      accum_s5    <= 1'b0;
-      classify_s6 <= 1'b0;
-      accum_s6    <= 1'b0;
-      classify_s7 <= 1'b0;
-      accum_s7    <= 1'b0;
-      classify_s8 <= 1'b0;
-      accum_s8    <= 1'b0;
-    end else if (srst || !in_accum) begin
-      classify_s5 <= 1'b0;
-      accum_s5    <= 1'b0;
-      classify_s6 <= 1'b0;
-      accum_s6    <= 1'b0;
-      classify_s7 <= 1'b0;
-      accum_s7    <= 1'b0;
-      classify_s8 <= 1'b0;
-      accum_s8    <= 1'b0;
-    end else begin
-      classify_s5 <= classify;
-      accum_s5    <= done_s4;
-      classify_s6 <= classify_s5;
-      accum_s6    <= accum_s5;
-      classify_s7 <= classify_s6;
-      accum_s7    <= accum_s6;
-      classify_s8 <= classify_s7;
-      accum_s8    <= accum_s7;
-    end
-  end
-
-  always @(posedge clk) begin
-    pattern_i_s6     <= pattern_i;
-    pattern_q_s6     <= pattern_q;
-    window_energy_s6 <= window_energy;
-    reference_s6     <= energy_avg;
-    weight_s6        <= pattern_weight;
-    guard_s6         <= guard_ok;
-    hard_s6          <= mismatches <= {3'd0, cfg_max_err};
-  end
-
-  // stage 7: every energy shifted by the amount that brings the reference under 2^12
-  function [5:0] top_bit;
-    input [E_W-1:0] value;
-    integer b;
-    begin
-      top_bit = 6'd0;
-      for (b = 0; b < E_W; b = b + 1) begin
-        if (value[b]) top_bit = b[5:0];
-      end
-    end
-  endfunction
-
-  wire [5:0] reference_top = top_bit(reference_s6);
-  wire [5:0] norm_shift = (reference_top > 6'd10) ? reference_top - 6'd10 : 6'd0;
-  wire [CC_W-1:0] pattern_energy = pattern_i_s6 * pattern_i_s6 + pattern_q_s6 * pattern_q_s6;
-  wire [E_W-1:0] reference_moved = reference_s6 >> norm_shift;
-  wire [ES_W-1:0] window_moved = window_energy_s6 >> norm_shift;
-  wire [CC_W-1:0] pattern_moved = pattern_energy >> norm_shift;
-  reg [AN_W-1:0] reference_s7;
-  reg [EN_W-1:0] window_s7;
-  reg [CN_W-1:0] pattern_s7;
-  reg [4:0] weight_s7;
-  reg guard_s7;
-  reg hard_s7;
-
-  always @(posedge clk) begin
-    reference_s7 <= reference_moved[AN_W-1:0];
-    window_s7    <= (window_moved >= (1 << EN_W)) ? {EN_W{1'b1}} : window_moved[EN_W-1:0];
-    pattern_s7   <= (pattern_moved >= (1 << CN_W)) ? {CN_W{1'b1}} : pattern_moved[CN_W-1:0];
-    weight_s7    <= weight_s6;
-    guard_s7     <= guard_s6;
-    hard_s7      <= hard_s6;
-  end
-
-  // stage 8: with A the reference, E the window energy, c the pattern sum and K its weight, the squared
-  // distance E - 2 sqrt(A) |c| + K A is at most SOFT_K N_sfd A / 32 when 32 E + (32 K - SOFT_K N_sfd) A is
-  // negative or its square is at most 4096 A |c|^2. The pattern sum must also reach half of K sqrt(A), and the
-  // two symbols before the window must be classified nonzero, so that no window without preamble energy
-  // matches by distance. A match by the count of class errors needs neither.
-  wire [8:0] limit_weight = cfg_soft_k * frm_nsfd[4:0];
-  wire signed [10:0] excess_weight = $signed({1'b0, weight_s7, 5'd0}) - $signed({2'b00, limit_weight});
-  wire signed [L_W+8:0] excess = $signed({8'd0, window_s7, 5'd0}) + excess_weight * $signed({1'b0, reference_s7});
-  wire [AN_W+CN_W-1:0] pattern_product = reference_s7 * pattern_s7;
-  wire [AN_W+9:0] floor_product = weight_s7 * weight_s7 * reference_s7;
-  reg signed [L_W+8:0] excess_s8;
-  reg [2*(L_W+8)-1:0] excess_sq_s8;
-  reg [AN_W+CN_W+11:0] pattern_bound_s8;
-  reg floor_ok_s8;
-  reg guard_s8;
-  reg hard_s8;
-  reg reference_ok_s8;
-
-  always @(posedge clk) begin
-    excess_s8        <= excess;
-    excess_sq_s8     <= excess[L_W+7:0] * excess[L_W+7:0];
-    pattern_bound_s8 <= {pattern_product, 12'd0};
-    floor_ok_s8      <= {pattern_s7, 2'b00} >= floor_product;
-    guard_s8         <= guard_s7;
-    hard_s8          <= hard_s7;
-    reference_ok_s8  <= reference_s7 != {AN_W{1'b0}};
-  end
-
-  wire close_enough = excess_s8[L_W+8] ||
-                      (excess_sq_s8 <= {{(2 * (L_W + 8) - AN_W - CN_W - 12) {1'b0}}, pattern_bound_s8});
-  wire soft_match = have_ref && reference_ok_s8 && (hist_count >= frm_nsfd + GUARD) && guard_s8 && floor_ok_s8 &&
-                    close_enough;
-  wire hard_match = (hist_count >= frm_nsfd) && hard_s8;
-  wire match_now = classify_s8 && in_accum && (hard_match || soft_match);
+  npl_sfd_match #(
+      .ZS_W(ZS_W),
+      .E_W (E_W)
+  ) u_match (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .srst       (srst),
+      .in_accum   (in_accum),
+      .symbol_done(done_s4),
+      .classify   (classify),
+      .sym_class  (sym_class),
+      .z_i        (z_i_s4[NPL_ZK_W-1:NPL_ZK_W-ZS_W]),
+      .z_q        (z_q_s4[NPL_ZK_W-1:NPL_ZK_W-ZS_W]),
+      .energy     (energy),
+      .energy_avg (energy_avg),
+      .have_ref   (have_ref),
+      .hist_count (hist_count),
+      .frm_nsfd   (frm_nsfd),
+      .hif_sfd_tbl(hif_sfd_tbl),
+      .cfg_max_err(cfg_max_err),
+      .cfg_soft_k (cfg_soft_k),
+      .decided    (match_decided),
+      .match_now  (match_now)
+  );
 
   // symbol start times and slip counts
   reg [NPL_TS_W-1:0] start_ts;
@@ -929,7 +542,7 @@ module npl_sfd #(
   wire [NPL_CYC_W-1:0] rel_cyc = start_cyc - first_cyc;
 
   // lanes are 0 to 7, the history keeps 15 older classes and offsets stay under 2^24 cycles
-  wire unused_bits = &{1'b0, slip_span[3:0], start_lane[NPL_TAP_W:3], energy_step[E_W], reference_moved[E_W-1:AN_W],
+  wire unused_bits = &{1'b0, slip_span[3:0], noise_i[NPL_ZK_W-ZS_W-1:0], noise_q[NPL_ZK_W-ZS_W-1:0], start_lane[NPL_TAP_W:3], energy_step[E_W],
                        rel_cyc[NPL_CYC_W-1:CYC_W]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -1024,7 +637,7 @@ module npl_sfd #(
       sfd_commit     <= commit_now;
       sfd_sfd_det    <= match_now;
       matched        <= match_now;
-      timed_out      <= accum_s8 && in_accum && (acc_syms >= cfg_timeout) && !match_now;
+      timed_out      <= match_decided && in_accum && (acc_syms >= cfg_timeout) && !match_now;
 
       // reference scaled to the multiplier width
       if (ref_fits_narrow) begin
