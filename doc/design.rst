@@ -908,9 +908,12 @@ The table entry that each stored symbol meets, and whether the symbol lies in
 the window or the guard, is decoded from the SFD table and N_sfd into registers
 a cycle ahead. Both are locked while a receive is armed, so the sums start from
 registers alone and not from the configuration word, whose path through the
-table select missed the clock at the top by 2.5 ns (``make synth``).
+table select missed the clock at the top by 2.5 ns (``make synth``). The sums
+over the window take two stages, first over groups of four entries and then
+over the groups, because the single 16-entry sum missed the clock of the small
+build by 0.17 ns.
 
-The decision comes 4 cycles after the classification of the last SFD symbol.
+The decision comes 5 cycles after the classification of the last SFD symbol.
 ``sfd_sfd_det``, the move to STS, the preamble first-path run and the SFD
 timeout follow it, and a match wins over a timeout on the same symbol. The
 timestamp boundary is the start time of the symbol, latched at its first beat

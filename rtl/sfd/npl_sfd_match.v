@@ -114,36 +114,44 @@ module npl_sfd_match #(
     end
   end
 
-  reg signed [C_W-1:0] pattern_i;
-  reg signed [C_W-1:0] pattern_q;
-  reg [ES_W-1:0] window_energy;
-  reg [4:0] pattern_weight;
+  // stage 6: sums over each group of four entries
+  localparam GROUPS = NPL_SFD_MAX / 4;
+  localparam GC_W = ZS_W + 3;
+  localparam GE_W = E_W + 2;
+  integer group;
+  reg signed [GC_W-1:0] group_i[0:GROUPS-1];
+  reg signed [GC_W-1:0] group_q[0:GROUPS-1];
+  reg [GE_W-1:0] group_energy[0:GROUPS-1];
+  reg [2:0] group_weight[0:GROUPS-1];
+  reg [2:0] group_errors[0:GROUPS-1];
   reg guard_ok;
-  reg [4:0] mismatches;
 
   always @(*) begin
-    pattern_i = {C_W{1'b0}};
-    pattern_q = {C_W{1'b0}};
-    window_energy = {ES_W{1'b0}};
-    pattern_weight = 5'd0;
-    mismatches = 5'd0;
-    for (entry = 0; entry < NPL_SFD_MAX; entry = entry + 1) begin
-      if (slot_used[entry]) begin
-        if (hist_class[entry] != slot_class[NPL_CLASS_W*entry+:NPL_CLASS_W]) mismatches = mismatches + 5'd1;
-        window_energy = window_energy + {4'd0, hist_energy[entry]};
-        case (slot_class[NPL_CLASS_W*entry+:NPL_CLASS_W])
-          NPL_CLASS_POS: begin
-            pattern_i = pattern_i + {{5{hist_z_i[entry][ZS_W-1]}}, hist_z_i[entry]};
-            pattern_q = pattern_q + {{5{hist_z_q[entry][ZS_W-1]}}, hist_z_q[entry]};
-            pattern_weight = pattern_weight + 5'd1;
-          end
-          NPL_CLASS_NEG: begin
-            pattern_i = pattern_i - {{5{hist_z_i[entry][ZS_W-1]}}, hist_z_i[entry]};
-            pattern_q = pattern_q - {{5{hist_z_q[entry][ZS_W-1]}}, hist_z_q[entry]};
-            pattern_weight = pattern_weight + 5'd1;
-          end
-          default: ;
-        endcase
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_i[group] = {GC_W{1'b0}};
+      group_q[group] = {GC_W{1'b0}};
+      group_energy[group] = {GE_W{1'b0}};
+      group_weight[group] = 3'd0;
+      group_errors[group] = 3'd0;
+      for (entry = 4 * group; entry < 4 * group + 4; entry = entry + 1) begin
+        if (slot_used[entry]) begin
+          if (hist_class[entry] != slot_class[NPL_CLASS_W*entry+:NPL_CLASS_W])
+            group_errors[group] = group_errors[group] + 3'd1;
+          group_energy[group] = group_energy[group] + {2'd0, hist_energy[entry]};
+          case (slot_class[NPL_CLASS_W*entry+:NPL_CLASS_W])
+            NPL_CLASS_POS: begin
+              group_i[group] = group_i[group] + {{3{hist_z_i[entry][ZS_W-1]}}, hist_z_i[entry]};
+              group_q[group] = group_q[group] + {{3{hist_z_q[entry][ZS_W-1]}}, hist_z_q[entry]};
+              group_weight[group] = group_weight[group] + 3'd1;
+            end
+            NPL_CLASS_NEG: begin
+              group_i[group] = group_i[group] - {{3{hist_z_i[entry][ZS_W-1]}}, hist_z_i[entry]};
+              group_q[group] = group_q[group] - {{3{hist_z_q[entry][ZS_W-1]}}, hist_z_q[entry]};
+              group_weight[group] = group_weight[group] + 3'd1;
+            end
+            default: ;
+          endcase
+        end
       end
     end
     guard_ok = 1'b1;
@@ -152,7 +160,48 @@ module npl_sfd_match #(
     end
   end
 
-  // stage 6: pattern sum, window energy, reference energy and the count of class errors
+  reg signed [GC_W-1:0] group_i_s6[0:GROUPS-1];
+  reg signed [GC_W-1:0] group_q_s6[0:GROUPS-1];
+  reg [GE_W-1:0] group_energy_s6[0:GROUPS-1];
+  reg [2:0] group_weight_s6[0:GROUPS-1];
+  reg [2:0] group_errors_s6[0:GROUPS-1];
+  reg [E_W-1:0] reference_s6;
+  reg guard_s6;
+
+  always @(posedge clk) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_i_s6[group]      <= group_i[group];
+      group_q_s6[group]      <= group_q[group];
+      group_energy_s6[group] <= group_energy[group];
+      group_weight_s6[group] <= group_weight[group];
+      group_errors_s6[group] <= group_errors[group];
+    end
+    reference_s6 <= energy_avg;
+    guard_s6     <= guard_ok;
+  end
+
+  // stage 7: pattern sum, window energy, reference energy and the count of class errors
+  reg signed [C_W-1:0] pattern_i;
+  reg signed [C_W-1:0] pattern_q;
+  reg [ES_W-1:0] window_energy;
+  reg [4:0] pattern_weight;
+  reg [4:0] mismatches;
+
+  always @(*) begin
+    pattern_i = {C_W{1'b0}};
+    pattern_q = {C_W{1'b0}};
+    window_energy = {ES_W{1'b0}};
+    pattern_weight = 5'd0;
+    mismatches = 5'd0;
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      pattern_i = pattern_i + {{(C_W - GC_W) {group_i_s6[group][GC_W-1]}}, group_i_s6[group]};
+      pattern_q = pattern_q + {{(C_W - GC_W) {group_q_s6[group][GC_W-1]}}, group_q_s6[group]};
+      window_energy = window_energy + {{(ES_W - GE_W) {1'b0}}, group_energy_s6[group]};
+      pattern_weight = pattern_weight + {2'd0, group_weight_s6[group]};
+      mismatches = mismatches + {2'd0, group_errors_s6[group]};
+    end
+  end
+
   reg classify_s5;
   reg accum_s5;
   reg classify_s6;
@@ -161,13 +210,15 @@ module npl_sfd_match #(
   reg accum_s7;
   reg classify_s8;
   reg accum_s8;
-  reg signed [C_W-1:0] pattern_i_s6;
-  reg signed [C_W-1:0] pattern_q_s6;
-  reg [ES_W-1:0] window_energy_s6;
-  reg [E_W-1:0] reference_s6;
-  reg [4:0] weight_s6;
-  reg guard_s6;
-  reg hard_s6;
+  reg classify_s9;
+  reg accum_s9;
+  reg signed [C_W-1:0] pattern_i_s7;
+  reg signed [C_W-1:0] pattern_q_s7;
+  reg [ES_W-1:0] window_energy_s7;
+  reg [E_W-1:0] reference_s7;
+  reg [4:0] weight_s7;
+  reg guard_s7;
+  reg hard_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,6 +230,8 @@ module npl_sfd_match #(
       accum_s7    <= 1'b0;
       classify_s8 <= 1'b0;
       accum_s8    <= 1'b0;
+      classify_s9 <= 1'b0;
+      accum_s9    <= 1'b0;
     end else if (srst || !in_accum) begin
       classify_s5 <= 1'b0;
       accum_s5    <= 1'b0;
@@ -188,6 +241,8 @@ module npl_sfd_match #(
       accum_s7    <= 1'b0;
       classify_s8 <= 1'b0;
       accum_s8    <= 1'b0;
+      classify_s9 <= 1'b0;
+      accum_s9    <= 1'b0;
     end else begin
       classify_s5 <= classify;
       accum_s5    <= symbol_done;
@@ -197,20 +252,22 @@ module npl_sfd_match #(
       accum_s7    <= accum_s6;
       classify_s8 <= classify_s7;
       accum_s8    <= accum_s7;
+      classify_s9 <= classify_s8;
+      accum_s9    <= accum_s8;
     end
   end
 
   always @(posedge clk) begin
-    pattern_i_s6     <= pattern_i;
-    pattern_q_s6     <= pattern_q;
-    window_energy_s6 <= window_energy;
-    reference_s6     <= energy_avg;
-    weight_s6        <= pattern_weight;
-    guard_s6         <= guard_ok;
-    hard_s6          <= mismatches <= {3'd0, cfg_max_err};
+    pattern_i_s7     <= pattern_i;
+    pattern_q_s7     <= pattern_q;
+    window_energy_s7 <= window_energy;
+    reference_s7     <= reference_s6;
+    weight_s7        <= pattern_weight;
+    guard_s7         <= guard_s6;
+    hard_s7          <= mismatches <= {3'd0, cfg_max_err};
   end
 
-  // stage 7: every energy shifted by the amount that brings the reference under 2^12
+  // stage 8: every energy shifted by the amount that brings the reference under 2^12
   function [5:0] top_bit;
     input [E_W-1:0] value;
     integer b;
@@ -222,63 +279,63 @@ module npl_sfd_match #(
     end
   endfunction
 
-  wire [5:0] reference_top = top_bit(reference_s6);
+  wire [5:0] reference_top = top_bit(reference_s7);
   wire [5:0] norm_shift = (reference_top > 6'd10) ? reference_top - 6'd10 : 6'd0;
-  wire [CC_W-1:0] pattern_energy = pattern_i_s6 * pattern_i_s6 + pattern_q_s6 * pattern_q_s6;
-  wire [E_W-1:0] reference_moved = reference_s6 >> norm_shift;
-  wire [ES_W-1:0] window_moved = window_energy_s6 >> norm_shift;
+  wire [CC_W-1:0] pattern_energy = pattern_i_s7 * pattern_i_s7 + pattern_q_s7 * pattern_q_s7;
+  wire [E_W-1:0] reference_moved = reference_s7 >> norm_shift;
+  wire [ES_W-1:0] window_moved = window_energy_s7 >> norm_shift;
   wire [CC_W-1:0] pattern_moved = pattern_energy >> norm_shift;
-  reg [AN_W-1:0] reference_s7;
-  reg [EN_W-1:0] window_s7;
-  reg [CN_W-1:0] pattern_s7;
-  reg [4:0] weight_s7;
-  reg guard_s7;
-  reg hard_s7;
+  reg [AN_W-1:0] reference_s8;
+  reg [EN_W-1:0] window_s8;
+  reg [CN_W-1:0] pattern_s8;
+  reg [4:0] weight_s8;
+  reg guard_s8;
+  reg hard_s8;
 
   always @(posedge clk) begin
-    reference_s7 <= reference_moved[AN_W-1:0];
-    window_s7    <= (window_moved >= (1 << EN_W)) ? {EN_W{1'b1}} : window_moved[EN_W-1:0];
-    pattern_s7   <= (pattern_moved >= (1 << CN_W)) ? {CN_W{1'b1}} : pattern_moved[CN_W-1:0];
-    weight_s7    <= weight_s6;
-    guard_s7     <= guard_s6;
-    hard_s7      <= hard_s6;
+    reference_s8 <= reference_moved[AN_W-1:0];
+    window_s8    <= (window_moved >= (1 << EN_W)) ? {EN_W{1'b1}} : window_moved[EN_W-1:0];
+    pattern_s8   <= (pattern_moved >= (1 << CN_W)) ? {CN_W{1'b1}} : pattern_moved[CN_W-1:0];
+    weight_s8    <= weight_s7;
+    guard_s8     <= guard_s7;
+    hard_s8      <= hard_s7;
   end
 
-  // stage 8: with A the reference, E the window energy, c the pattern sum and K its weight, the squared
+  // stage 9: with A the reference, E the window energy, c the pattern sum and K its weight, the squared
   // distance E - 2 sqrt(A) |c| + K A is at most SOFT_K N_sfd A / 32 when 32 E + (32 K - SOFT_K N_sfd) A is
   // negative or its square is at most 4096 A |c|^2. The pattern sum must also reach half of K sqrt(A), and the
   // two symbols before the window must be classified nonzero, so that no window without preamble energy
   // matches by distance. A match by the count of class errors needs neither.
   wire [8:0] limit_weight = cfg_soft_k * frm_nsfd[4:0];
-  wire signed [10:0] excess_weight = $signed({1'b0, weight_s7, 5'd0}) - $signed({2'b00, limit_weight});
-  wire signed [L_W+8:0] excess = $signed({8'd0, window_s7, 5'd0}) + excess_weight * $signed({1'b0, reference_s7});
-  wire [AN_W+CN_W-1:0] pattern_product = reference_s7 * pattern_s7;
-  wire [AN_W+9:0] floor_product = weight_s7 * weight_s7 * reference_s7;
-  reg signed [L_W+8:0] excess_s8;
-  reg [2*(L_W+8)-1:0] excess_sq_s8;
-  reg [AN_W+CN_W+11:0] pattern_bound_s8;
-  reg floor_ok_s8;
-  reg guard_s8;
-  reg hard_s8;
-  reg reference_ok_s8;
+  wire signed [10:0] excess_weight = $signed({1'b0, weight_s8, 5'd0}) - $signed({2'b00, limit_weight});
+  wire signed [L_W+8:0] excess = $signed({8'd0, window_s8, 5'd0}) + excess_weight * $signed({1'b0, reference_s8});
+  wire [AN_W+CN_W-1:0] pattern_product = reference_s8 * pattern_s8;
+  wire [AN_W+9:0] floor_product = weight_s8 * weight_s8 * reference_s8;
+  reg signed [L_W+8:0] excess_s9;
+  reg [2*(L_W+8)-1:0] excess_sq_s9;
+  reg [AN_W+CN_W+11:0] pattern_bound_s9;
+  reg floor_ok_s9;
+  reg guard_s9;
+  reg hard_s9;
+  reg reference_ok_s9;
 
   always @(posedge clk) begin
-    excess_s8        <= excess;
-    excess_sq_s8     <= excess[L_W+7:0] * excess[L_W+7:0];
-    pattern_bound_s8 <= {pattern_product, 12'd0};
-    floor_ok_s8      <= {pattern_s7, 2'b00} >= floor_product;
-    guard_s8         <= guard_s7;
-    hard_s8          <= hard_s7;
-    reference_ok_s8  <= reference_s7 != {AN_W{1'b0}};
+    excess_s9        <= excess;
+    excess_sq_s9     <= excess[L_W+7:0] * excess[L_W+7:0];
+    pattern_bound_s9 <= {pattern_product, 12'd0};
+    floor_ok_s9      <= {pattern_s8, 2'b00} >= floor_product;
+    guard_s9         <= guard_s8;
+    hard_s9          <= hard_s8;
+    reference_ok_s9  <= reference_s8 != {AN_W{1'b0}};
   end
 
-  wire close_enough = excess_s8[L_W+8] ||
-                      (excess_sq_s8 <= {{(2 * (L_W + 8) - AN_W - CN_W - 12) {1'b0}}, pattern_bound_s8});
-  wire soft_match = have_ref && reference_ok_s8 && (hist_count >= frm_nsfd + GUARD) && guard_s8 && floor_ok_s8 &&
+  wire close_enough = excess_s9[L_W+8] ||
+                      (excess_sq_s9 <= {{(2 * (L_W + 8) - AN_W - CN_W - 12) {1'b0}}, pattern_bound_s9});
+  wire soft_match = have_ref && reference_ok_s9 && (hist_count >= frm_nsfd + GUARD) && guard_s9 && floor_ok_s9 &&
                     close_enough;
-  wire hard_match = (hist_count >= frm_nsfd) && hard_s8;
-  assign match_now = classify_s8 && in_accum && (hard_match || soft_match);
-  assign decided = accum_s8;
+  wire hard_match = (hist_count >= frm_nsfd) && hard_s9;
+  assign match_now = classify_s9 && in_accum && (hard_match || soft_match);
+  assign decided = accum_s9;
 
   wire unused_bits = &{1'b0, reference_moved[E_W-1:AN_W]};
 
