@@ -306,7 +306,14 @@ module npl_sfd_match #(
   // negative or its square is at most 4096 A |c|^2. The pattern sum must also reach half of K sqrt(A), and the
   // two symbols before the window must be classified nonzero, so that no window without preamble energy
   // matches by distance. A match by the count of class errors needs neither.
-  wire [8:0] limit_weight = cfg_soft_k * frm_nsfd[4:0];
+  // SOFT_K and N_sfd are locked while a receive is armed, so their product is registered
+  reg [8:0] limit_weight;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) limit_weight <= 9'd0;
+    else limit_weight <= cfg_soft_k * frm_nsfd[4:0];
+  end
+
   wire signed [10:0] excess_weight = $signed({1'b0, weight_s8, 5'd0}) - $signed({2'b00, limit_weight});
   wire signed [L_W+8:0] excess = $signed({8'd0, window_s8, 5'd0}) + excess_weight * $signed({1'b0, reference_s8});
   wire [AN_W+CN_W-1:0] pattern_product = reference_s8 * pattern_s8;

@@ -2,9 +2,9 @@ module npl_sfd_window (
     clk,
     rst_n,
     srst,
-    vld_s1,
-    tap_s1,
-    mode_s1,
+    vld_s0,
+    tap_s0,
+    mode_s0,
     mf_i_s1,
     mf_q_s1,
     sym_len,
@@ -31,9 +31,9 @@ module npl_sfd_window (
   input wire clk;
   input wire rst_n;
   input wire srst;
-  input wire vld_s1;
-  input wire [NPL_TAP_W-1:0] tap_s1;
-  input wire [NPL_MF_MODE_W-1:0] mode_s1;
+  input wire vld_s0;
+  input wire [NPL_TAP_W-1:0] tap_s0;
+  input wire [NPL_MF_MODE_W-1:0] mode_s0;
   input wire [LANES*NPL_MF_W-1:0] mf_i_s1;
   input wire [LANES*NPL_MF_W-1:0] mf_q_s1;
   input wire [NPL_TAP_W:0] sym_len;
@@ -50,24 +50,24 @@ module npl_sfd_window (
   output reg signed [NPL_ZK_W-1:0] noise_hold_i;
   output reg signed [NPL_ZK_W-1:0] noise_hold_q;
 
-  wire [NPL_TAP_W:0] tap_ext = {1'b0, tap_s1};
+  wire [NPL_TAP_W:0] tap_ext = {1'b0, tap_s0};
 
   // peak window sum
-  reg [LANES-1:0] in_win;
-  reg [LANES-1:0] win_last;
+  reg [LANES-1:0] in_win_next;
+  reg [LANES-1:0] win_last_next;
   integer lane;
   reg [NPL_TAP_W:0] lane_tap;
   reg [NPL_TAP_W:0] win_end;
 
   // noise window of the same width half a symbol from the peak window
-  reg [LANES-1:0] in_noise;
-  reg [LANES-1:0] noise_last;
+  reg [LANES-1:0] in_noise_next;
+  reg [LANES-1:0] noise_last_next;
   reg [NPL_TAP_W:0] noise_start;
   reg [NPL_TAP_W:0] noise_end;
 
   // early and late halves of the peak window, the middle tap of an odd window in neither
-  reg [LANES-1:0] in_early;
-  reg [LANES-1:0] in_late;
+  reg [LANES-1:0] in_early_next;
+  reg [LANES-1:0] in_late_next;
   reg [NPL_TAP_W:0] half_low;
   reg [NPL_TAP_W:0] half_high;
 
@@ -81,12 +81,39 @@ module npl_sfd_window (
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_tap = tap_ext + lane[NPL_TAP_W:0];
       if (lane_tap >= sym_len) lane_tap = lane_tap - sym_len;
-      in_win[lane] = vld_s1 && (mode_s1 == NPL_MF_PRE) && (lane_tap >= {1'b0, trk_peak_tap}) && (lane_tap < win_end);
-      win_last[lane] = in_win[lane] && (lane_tap + 1'b1 == win_end);
-      in_early[lane] = in_win[lane] && (lane_tap < half_low);
-      in_late[lane] = in_win[lane] && (lane_tap >= half_high);
-      in_noise[lane] = vld_s1 && (mode_s1 == NPL_MF_PRE) && (lane_tap >= noise_start) && (lane_tap < noise_end);
-      noise_last[lane] = in_noise[lane] && (lane_tap + 1'b1 == noise_end);
+      in_win_next[lane] = vld_s0 && (mode_s0 == NPL_MF_PRE) && (lane_tap >= {1'b0, trk_peak_tap}) &&
+          (lane_tap < win_end);
+      win_last_next[lane] = in_win_next[lane] && (lane_tap + 1'b1 == win_end);
+      in_early_next[lane] = in_win_next[lane] && (lane_tap < half_low);
+      in_late_next[lane] = in_win_next[lane] && (lane_tap >= half_high);
+      in_noise_next[lane] = vld_s0 && (mode_s0 == NPL_MF_PRE) && (lane_tap >= noise_start) && (lane_tap < noise_end);
+      noise_last_next[lane] = in_noise_next[lane] && (lane_tap + 1'b1 == noise_end);
+    end
+  end
+
+  // The lane masks are decided from the correlator tap a stage ahead, off the path into the sums.
+  reg [LANES-1:0] in_win;
+  reg [LANES-1:0] win_last;
+  reg [LANES-1:0] in_noise;
+  reg [LANES-1:0] noise_last;
+  reg [LANES-1:0] in_early;
+  reg [LANES-1:0] in_late;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_win     <= {LANES{1'b0}};
+      win_last   <= {LANES{1'b0}};
+      in_noise   <= {LANES{1'b0}};
+      noise_last <= {LANES{1'b0}};
+      in_early   <= {LANES{1'b0}};
+      in_late    <= {LANES{1'b0}};
+    end else begin
+      in_win     <= in_win_next;
+      win_last   <= win_last_next;
+      in_noise   <= in_noise_next;
+      noise_last <= noise_last_next;
+      in_early   <= in_early_next;
+      in_late    <= in_late_next;
     end
   end
 
