@@ -14,7 +14,9 @@ module npl_rrc_formal (
     input logic [  2:0] sfd_phase,
     input logic         sfd_rx_end,
     input logic [  3:0] sfd_rx_status,
+    input logic         sfd_end_wait,
     input logic         sfd_ts_vld,
+    input logic         sfd_ts_joint,
     input logic [ 39:0] sfd_ts,
     input logic         trk_ppm_vld,
     input logic [ 15:0] trk_ppm,
@@ -163,7 +165,9 @@ module npl_rrc_formal (
       .sfd_phase         (sfd_phase),
       .sfd_rx_end        (sfd_rx_end),
       .sfd_rx_status     (sfd_rx_status),
+      .sfd_end_wait      (sfd_end_wait),
       .sfd_ts_vld        (sfd_ts_vld),
+      .sfd_ts_joint      (sfd_ts_joint),
       .sfd_ts            (sfd_ts),
       .trk_ppm_vld       (trk_ppm_vld),
       .trk_ppm           (trk_ppm),
@@ -264,6 +268,19 @@ module npl_rrc_formal (
     sess_seen <= rst_n;
   end
 
+  logic end_wait_q;
+  logic [2:0] phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_wait_q <= 1'b0;
+      phase_q    <= 3'd0;
+    end else begin
+      end_wait_q <= sfd_end_wait;
+      phase_q    <= sfd_phase;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_live  <= 1'b0;
@@ -287,7 +304,10 @@ module npl_rrc_formal (
         assume (!sfd_rx_end && !sfd_ts_vld && !trk_ppm_vld && !fp_done && !sts_chk_done);
         assume (!pay_rx_phr_vld && !pay_rx_done);
       end
-      if (sfd_rx_end) assume (sfd_phase > PH_SEARCH);
+      if (sfd_rx_end) assume (sfd_phase > PH_SEARCH || end_wait_q);
+      // a frame that has ended waits in IDLE for its timestamp
+      if (sfd_end_wait) assume (rx_live && sfd_phase == 3'd0);
+      if (sfd_end_wait && !end_wait_q) assume (phase_q > PH_SEARCH);
       assume (!(tx_done && tx_late));
       if (tx_done || tx_late) assume (tx_live && !rrc_tx_arm);
       if (key_rrc_gnt) assume (rrc_key_req && !key_open);

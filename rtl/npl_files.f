@@ -13,6 +13,7 @@ rtl/key/npl_key.v
 rtl/rrc/npl_rrc_tof.v
 rtl/rrc/npl_rrc_pick.v
 rtl/rrc/npl_rrc_aes.v
+rtl/rrc/npl_rrc_frame.v
 rtl/rrc/npl_rrc_seq.v
 rtl/rrc/npl_rrc_sched.v
 rtl/rrc/npl_rrc_xchg.v
@@ -45,6 +46,8 @@ rtl/sfd/npl_sfd_recip.v
 rtl/sfd/npl_sfd_ts.v
 rtl/sfd/npl_sfd_window.v
 rtl/sfd/npl_sfd_match.v
+rtl/sfd/npl_sfd_result.v
+rtl/sfd/npl_sfd_timeline.v
 rtl/sfd/npl_sfd.v
 rtl/fp/npl_fp_pulse.v
 rtl/fp/npl_fp_db.v

@@ -32,7 +32,8 @@ module npl_rrc_chk (
     input logic        draw_done,
     input logic        draw_err,
     input logic [ 4:0] draw_value,
-    input logic [ 4:0] draw_count
+    input logic [ 4:0] draw_count,
+    input logic        rrc_trim_take
 );
 
   localparam logic [7:0] RX_RESERVE = 8'd39;
@@ -266,6 +267,44 @@ module npl_rrc_chk (
   ))
   else $error("%m: control output unknown");
 
+
+  // crystal trim only from a scheduled RX record with status OK, STS_CHK PASS and a full fit
+  logic [7:0] record_word;
+  logic [3:0] record_type;
+  logic [3:0] record_status;
+  logic       record_fit_full;
+  logic [3:0] record_sources;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_word <= 8'd0;
+      record_type <= 4'd0;
+      record_status <= 4'd0;
+      record_fit_full <= 1'b0;
+      record_sources <= 4'd0;
+    end else if (rrc_rec_push) begin
+      record_word <= header_now ? 8'd1 : record_word + 8'd1;
+      if (header_now) begin
+        record_type <= rrc_rec_data[31:28];
+        record_status <= rrc_rec_data[27:24];
+        record_fit_full <= 1'b0;
+        record_sources <= 4'd0;
+      end
+      if (!header_now && record_word == 8'd2) record_fit_full <= rrc_rec_data[14];
+      if (!header_now && record_word == 8'd3) record_sources <= rrc_rec_data[31:28];
+    end
+  end
+
+  a_trim_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rrc_trim_take |-> seq_sched && record_type == TYPE_RX && record_status == 4'd0 && record_fit_full &&
+      record_sources == 4'b1001 && rrc_rec_push && words_left == 8'd1)
+  else $error("%m: crystal trim from a record that does not qualify");
+
+  a_trim_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rrc_trim_take |=> !rrc_trim_take)
+  else $error("%m: crystal-trim strobe longer than a cycle");
+
 endmodule
 
 bind npl_rrc npl_rrc_chk u_rrc_chk (
@@ -302,7 +341,8 @@ bind npl_rrc npl_rrc_chk u_rrc_chk (
     .draw_done         (draw_done),
     .draw_err          (draw_err),
     .draw_value        (draw_value),
-    .draw_count        (draw_count)
+    .draw_count        (draw_count),
+    .rrc_trim_take     (rrc_trim_take)
 );
 
 // ranging invariants: every armed receive ends in exactly one RX record, transmissions

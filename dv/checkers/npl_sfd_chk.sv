@@ -13,6 +13,7 @@ module npl_sfd_chk (
     input logic        sfd_zk_commit,
     input logic        sfd_fp_start,
     input logic        sfd_rx_end,
+    input logic        sfd_end_wait,
     input logic        sfd_ts_vld,
     input logic        sfd_sfd_det
 );
@@ -53,13 +54,33 @@ module npl_sfd_chk (
 
   // stop requests win within a cycle
   a_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) srst || rrc_abort || rrc_rx_stop |=> sfd_phase == IDLE && !sfd_rx_end)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    srst || rrc_abort || rrc_rx_stop |=> sfd_phase == IDLE && !sfd_rx_end && !sfd_end_wait)
   else $error("%m: receive not stopped");
 
   // pulses and qualifiers
   a_rx_end_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) sfd_rx_end |-> sfd_phase == IDLE && $past(sfd_phase) != IDLE)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sfd_rx_end |-> sfd_phase == IDLE && ($past(sfd_phase) != IDLE || $past(sfd_end_wait)))
   else $error("%m: end of receive outside a receive");
+
+  // the end that waits for the timestamp
+  a_wait_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sfd_end_wait |-> sfd_phase == IDLE && !sfd_rx_end)
+  else $error("%m: end wait outside IDLE");
+
+  a_wait_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(sfd_end_wait) |-> $past(sfd_phase) != IDLE)
+  else $error("%m: end wait without a frame");
+
+  a_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(sfd_end_wait) |-> ##[1:1033] !sfd_end_wait)
+  else $error("%m: end wait past its guard");
+
+  a_wait_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $fell(sfd_end_wait) |-> sfd_rx_end || $past(srst || rrc_abort || rrc_rx_stop))
+  else $error("%m: end wait dropped without an end of receive");
 
   a_commit_qualified :
   assert property (@(posedge clk) disable iff (!rst_n) (sfd_commit |-> sfd_commit_vld) and (sfd_zk_commit |-> sfd_zk_vld))
@@ -93,6 +114,7 @@ bind npl_sfd npl_sfd_chk u_npl_sfd_chk (
     .sfd_zk_commit (sfd_zk_commit),
     .sfd_fp_start  (sfd_fp_start),
     .sfd_rx_end    (sfd_rx_end),
+    .sfd_end_wait  (sfd_end_wait),
     .sfd_ts_vld    (sfd_ts_vld),
     .sfd_sfd_det   (sfd_sfd_det)
 );

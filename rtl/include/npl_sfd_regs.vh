@@ -54,3 +54,7 @@ localparam NPL_SFD_ST_TS_HI_LSB = 64;
 localparam NPL_SFD_ST_POS_LSB = 96;
 localparam NPL_SFD_ST_NEG_LSB = 104;
 localparam NPL_SFD_ST_ZERO_LSB = 112;
+
+// longest wait of the end of reception for the timestamp, in cycles
+localparam NPL_SFD_END_WAIT_W = 11;
+localparam [NPL_SFD_END_WAIT_W-1:0] NPL_SFD_END_WAIT = 11'd1024;

@@ -19,8 +19,10 @@ module npl_rrc #(
     input  wire [             2:0] sfd_phase,
     input  wire                    sfd_rx_end,
     input  wire [             3:0] sfd_rx_status,
+    input  wire                    sfd_end_wait,
     input  wire                    sfd_ts_vld,
     input  wire [            39:0] sfd_ts,
+    input  wire                    sfd_ts_joint,
     input  wire                    trk_ppm_vld,
     input  wire [            15:0] trk_ppm,
     input  wire                    trk_ppm_full,
@@ -315,8 +317,11 @@ module npl_rrc #(
       .sfd_phase         (sfd_phase),
       .sfd_rx_end        (sfd_rx_end),
       .sfd_rx_status     (sfd_rx_status),
+      .frm_sts           (hif_cfg_frm[NPL_FRM_NSTS_LSB+:NPL_FRM_NSTS_W] != {NPL_FRM_NSTS_W{1'b0}}),
+      .sfd_end_wait      (sfd_end_wait),
       .sfd_ts_vld        (sfd_ts_vld),
       .sfd_ts            (sfd_ts),
+      .sfd_ts_joint      (sfd_ts_joint),
       .trk_ppm_vld       (trk_ppm_vld),
       .trk_ppm           (trk_ppm),
       .trk_ppm_full      (trk_ppm_full),
@@ -391,6 +396,7 @@ module npl_rrc #(
       .seq_pay_word      (seq_pay_word),
       .seq_wait          (seq_wait),
       .seq_rec_done      (seq_rec_done),
+      .seq_trim_take     (rrc_trim_take),
       .seq_rec_status    (seq_rec_status),
       .seq_rec_type      (seq_rec_type),
       .seq_abort_count   (abort_count),
@@ -659,6 +665,5 @@ module npl_rrc #(
     stat_state
   };
 
-  assign rrc_trim_take = 1'b0;
 
 endmodule

@@ -26,8 +26,11 @@ module npl_rrc_seq #(
     input  wire [         2:0] sfd_phase,
     input  wire                sfd_rx_end,
     input  wire [         3:0] sfd_rx_status,
+    input  wire                frm_sts,
+    input  wire                sfd_end_wait,
     input  wire                sfd_ts_vld,
     input  wire [        39:0] sfd_ts,
+    input  wire                sfd_ts_joint,
     input  wire                trk_ppm_vld,
     input  wire [        15:0] trk_ppm,
     input  wire                trk_ppm_full,
@@ -104,6 +107,7 @@ module npl_rrc_seq #(
     output reg                 seq_rec_done,
     output reg  [         3:0] seq_rec_status,
     output reg  [         3:0] seq_rec_type,
+    output reg                 seq_trim_take,
     output reg  [        15:0] seq_abort_count,
     output wire                seq_key_stop
 );
@@ -156,29 +160,29 @@ module npl_rrc_seq #(
   reg [31:0] op_blk_q;
 
   // frame results
-  reg [NPL_TS_W-1:0] res_ts;
-  reg [NPL_PPM_W-1:0] res_ppm;
-  reg res_ppm_full;
-  reg [NPL_PPM_SRC_W-1:0] res_ppm_src;
-  reg res_fp_joint;
-  reg [NPL_STS_CHK_W-1:0] res_sts_chk;
-  reg [NPL_TAP_W-1:0] res_fp_tap;
-  reg [NPL_FRAC_W-1:0] res_fp_frac;
-  reg [NPL_TAP_W-1:0] res_peak_tap;
-  reg [NPL_POW_W-1:0] res_fp_pow;
-  reg [NPL_POW_W-1:0] res_peak_pow;
-  reg [NPL_POW_W-1:0] res_noise;
-  reg res_mpath;
-  reg res_nlos;
-  reg res_clip;
-  reg res_sts_fail;
-  reg [15:0] res_sts_delta;
-  reg res_phr_seen;
-  reg res_phr_ok;
-  reg [NPL_PHR_W-1:0] res_phr;
-  reg res_done_seen;
-  reg res_crc_ok;
-  reg [6:0] res_len;
+  wire [NPL_TS_W-1:0] res_ts;
+  wire [NPL_PPM_W-1:0] res_ppm;
+  wire res_ppm_full;
+  wire [NPL_PPM_SRC_W-1:0] res_ppm_src;
+  wire res_fp_joint;
+  wire [NPL_STS_CHK_W-1:0] res_sts_chk;
+  wire [NPL_TAP_W-1:0] res_fp_tap;
+  wire [NPL_FRAC_W-1:0] res_fp_frac;
+  wire [NPL_TAP_W-1:0] res_peak_tap;
+  wire [NPL_POW_W-1:0] res_fp_pow;
+  wire [NPL_POW_W-1:0] res_peak_pow;
+  wire [NPL_POW_W-1:0] res_noise;
+  wire res_mpath;
+  wire res_nlos;
+  wire res_clip;
+  wire res_sts_fail;
+  wire [15:0] res_sts_delta;
+  wire res_phr_seen;
+  wire res_phr_ok;
+  wire [NPL_PHR_W-1:0] res_phr;
+  wire res_done_seen;
+  wire res_crc_ok;
+  wire [6:0] res_len;
   reg end_phr_err;
   reg end_crc_err;
   reg [6:0] end_payload_len;
@@ -210,7 +214,7 @@ module npl_rrc_seq #(
   // window start compare, one cycle ahead
   wire [NPL_TS_W-1:0] open_diff = rx_open_time - sfd_systime;
   wire open_due = rx_imm | open_diff[NPL_TS_W-1] | (open_diff == {NPL_TS_W{1'b0}});
-  wire detected = (sfd_phase != NPL_PH_IDLE) & (sfd_phase != NPL_PH_SEARCH);
+  wire detected = ((sfd_phase != NPL_PH_IDLE) & (sfd_phase != NPL_PH_SEARCH)) | sfd_end_wait;
   wire window_last = (window_left <= 32'd1);
 
   // The STS unit clears its key error one cycle after rrc_sts_arm, so the flag of the
@@ -265,8 +269,6 @@ module npl_rrc_seq #(
     res_sts_fail,
     res_ts[39:32]
   };
-  // the record still takes the preamble run's first path
-  wire unused_fp_joint = fp_joint;
   wire [31:0] word_fp = {res_ppm_src, res_sts_chk, res_fp_joint, res_peak_tap, res_fp_frac, res_fp_tap};
   wire [31:0] word_pow = {res_peak_pow, res_fp_pow};
   wire [31:0] word_sts = {res_sts_delta, res_noise};
@@ -297,6 +299,10 @@ module npl_rrc_seq #(
   end
 
   wire record_last = (rec_index == rec_len);
+
+  // a scheduled frame that passed the STS check with a full fit may move the crystal trim
+  wire trim_ok = sched_op & rx_op & (rec_type == NPL_RTYPE_RX) & (rec_status == NPL_ST_OK) &
+      (res_sts_chk == NPL_STS_CHK_PASS) & (res_ppm_src == NPL_PPM_SRC_FIT) & res_ppm_full;
 
   // sequencer
   always @(posedge clk or negedge rst_n) begin
@@ -555,94 +561,66 @@ module npl_rrc_seq #(
   end
 
   // frame result capture
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      res_ts <= {NPL_TS_W{1'b0}};
-      res_ppm <= {NPL_PPM_W{1'b0}};
-      res_ppm_full <= 1'b0;
-      res_ppm_src <= NPL_PPM_SRC_COARSE;
-      res_fp_joint <= 1'b0;
-      res_sts_chk <= NPL_STS_CHK_NONE;
-      res_fp_tap <= {NPL_TAP_W{1'b0}};
-      res_fp_frac <= {NPL_FRAC_W{1'b0}};
-      res_peak_tap <= {NPL_TAP_W{1'b0}};
-      res_fp_pow <= {NPL_POW_W{1'b0}};
-      res_peak_pow <= {NPL_POW_W{1'b0}};
-      res_noise <= {NPL_POW_W{1'b0}};
-      res_mpath <= 1'b0;
-      res_nlos <= 1'b0;
-      res_clip <= 1'b0;
-      res_sts_fail <= 1'b0;
-      res_sts_delta <= 16'd0;
-      res_phr_seen <= 1'b0;
-      res_phr_ok <= 1'b0;
-      res_phr <= {NPL_PHR_W{1'b0}};
-      res_done_seen <= 1'b0;
-      res_crc_ok <= 1'b0;
-      res_len <= 7'd0;
-    end else if (state == ST_IDLE) begin
-      res_ts <= {NPL_TS_W{1'b0}};
-      res_ppm <= {NPL_PPM_W{1'b0}};
-      res_ppm_full <= 1'b0;
-      res_ppm_src <= NPL_PPM_SRC_COARSE;
-      res_fp_joint <= 1'b0;
-      res_sts_chk <= NPL_STS_CHK_NONE;
-      res_fp_tap <= {NPL_TAP_W{1'b0}};
-      res_fp_frac <= {NPL_FRAC_W{1'b0}};
-      res_peak_tap <= {NPL_TAP_W{1'b0}};
-      res_fp_pow <= {NPL_POW_W{1'b0}};
-      res_peak_pow <= {NPL_POW_W{1'b0}};
-      res_noise <= {NPL_POW_W{1'b0}};
-      res_mpath <= 1'b0;
-      res_nlos <= 1'b0;
-      res_clip <= 1'b0;
-      res_sts_fail <= 1'b0;
-      res_sts_delta <= 16'd0;
-      res_phr_seen <= 1'b0;
-      res_phr_ok <= 1'b0;
-      res_phr <= {NPL_PHR_W{1'b0}};
-      res_done_seen <= 1'b0;
-      res_crc_ok <= 1'b0;
-      res_len <= 7'd0;
-    end else if ((state == ST_RX_WIN) | (state == ST_FRAME)) begin
-      if (sfd_ts_vld) begin
-        res_ts <= sfd_ts;
-      end
-      if (trk_ppm_vld) begin
-        res_ppm <= trk_ppm;
-        res_ppm_full <= trk_ppm_full;
-        res_ppm_src <= trk_ppm_src;
-      end
-      if (fp_done & (fp_bank == NPL_BANK_PRE)) begin
-        res_fp_tap <= fp_tap;
-        res_fp_frac <= fp_frac;
-        res_peak_tap <= fp_peak_tap;
-        res_fp_pow <= fp_fp_pow;
-        res_peak_pow <= fp_peak_pow;
-        res_noise <= fp_noise;
-        res_mpath <= fp_mpath;
-        res_nlos <= fp_nlos;
-      end
-      if (fe_clip_evt) begin
-        res_clip <= 1'b1;
-      end
-      if (sts_chk_done) begin
-        res_sts_fail  <= sts_fail;
-        res_sts_chk   <= sts_chk_res;
-        res_sts_delta <= sts_fp_delta;
-      end
-      if (pay_rx_phr_vld) begin
-        res_phr_seen <= 1'b1;
-        res_phr_ok <= pay_rx_phr_ok;
-        res_phr <= pay_rx_phr;
-      end
-      if (pay_rx_done) begin
-        res_done_seen <= 1'b1;
-        res_crc_ok <= pay_rx_crc_ok;
-        res_len <= pay_rx_len;
-      end
-    end
-  end
+  npl_rrc_frame u_frame (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (state == ST_IDLE),
+      .capture       ((state == ST_RX_WIN) | (state == ST_FRAME)),
+      .detected      (detected),
+      .sts_expected  (frm_sts),
+      .sfd_ts        (sfd_ts),
+      .sfd_ts_vld    (sfd_ts_vld),
+      .sfd_ts_joint  (sfd_ts_joint),
+      .trk_ppm_vld   (trk_ppm_vld),
+      .trk_ppm       (trk_ppm),
+      .trk_ppm_full  (trk_ppm_full),
+      .trk_ppm_src   (trk_ppm_src),
+      .fp_done       (fp_done),
+      .fp_bank       (fp_bank),
+      .fp_tap        (fp_tap),
+      .fp_frac       (fp_frac),
+      .fp_peak_tap   (fp_peak_tap),
+      .fp_fp_pow     (fp_fp_pow),
+      .fp_peak_pow   (fp_peak_pow),
+      .fp_noise      (fp_noise),
+      .fp_mpath      (fp_mpath),
+      .fp_nlos       (fp_nlos),
+      .fp_joint      (fp_joint),
+      .sts_chk_done  (sts_chk_done),
+      .sts_fail      (sts_fail),
+      .sts_chk_res   (sts_chk_res),
+      .sts_fp_delta  (sts_fp_delta),
+      .pay_rx_phr_vld(pay_rx_phr_vld),
+      .pay_rx_phr    (pay_rx_phr),
+      .pay_rx_phr_ok (pay_rx_phr_ok),
+      .pay_rx_done   (pay_rx_done),
+      .pay_rx_crc_ok (pay_rx_crc_ok),
+      .pay_rx_len    (pay_rx_len),
+      .fe_clip_evt   (fe_clip_evt),
+      .res_ts        (res_ts),
+      .res_ppm       (res_ppm),
+      .res_ppm_full  (res_ppm_full),
+      .res_ppm_src   (res_ppm_src),
+      .res_fp_joint  (res_fp_joint),
+      .res_sts_chk   (res_sts_chk),
+      .res_fp_tap    (res_fp_tap),
+      .res_fp_frac   (res_fp_frac),
+      .res_peak_tap  (res_peak_tap),
+      .res_fp_pow    (res_fp_pow),
+      .res_peak_pow  (res_peak_pow),
+      .res_noise     (res_noise),
+      .res_mpath     (res_mpath),
+      .res_nlos      (res_nlos),
+      .res_clip      (res_clip),
+      .res_sts_fail  (res_sts_fail),
+      .res_sts_delta (res_sts_delta),
+      .res_phr_seen  (res_phr_seen),
+      .res_phr_ok    (res_phr_ok),
+      .res_phr       (res_phr),
+      .res_done_seen (res_done_seen),
+      .res_crc_ok    (res_crc_ok),
+      .res_len       (res_len)
+  );
 
   // end of the radio step, for the exchange
   always @(posedge clk or negedge rst_n) begin
@@ -678,6 +656,7 @@ module npl_rrc_seq #(
       seq_rec_done <= 1'b0;
       seq_rec_status <= {NPL_STAT_W{1'b0}};
       seq_rec_type <= {NPL_RTYPE_W{1'b0}};
+      seq_trim_take <= 1'b0;
     end else begin
       rrc_rec_push <= (state == ST_RECORD);
       rrc_rec_data <= (state == ST_RECORD) ? word_next : 32'd0;
@@ -706,6 +685,7 @@ module npl_rrc_seq #(
       rrc_evt_rx_done <= release_q & release_rx_q;
 
       seq_rec_done <= (state == ST_RECORD) & record_last;
+      seq_trim_take <= (state == ST_RECORD) & record_last & trim_ok;
       if ((state == ST_RECORD) & record_last) begin
         rec_seq <= rec_seq + 1'b1;
         seq_rec_status <= rec_status;

@@ -26,6 +26,7 @@ module npl_sfd #(
     fp_bank,
     fp_tap,
     fp_frac,
+    fp_joint,
     sts_chk_done,
     pay_rx_phr_vld,
     pay_rx_phr_ok,
@@ -52,8 +53,10 @@ module npl_sfd #(
     sfd_data_sym,
     sfd_rx_end,
     sfd_rx_status,
+    sfd_end_wait,
     sfd_ts_vld,
     sfd_ts,
+    sfd_ts_joint,
     sfd_stat
 );
 
@@ -72,8 +75,6 @@ module npl_sfd #(
   localparam E_W = 2 * ZS_W + 1;
   localparam PROJ_W = NPL_ZK_W + RN_W + 1;
   localparam R_W = NPL_ZK_W + 8;
-  localparam FP_STS_DELAY = 10;
-  localparam [11:0] DATA_SYM_MAX = 12'd2200;
   localparam [3:0] LOSS_LAST = 4'd15;
   localparam REF_LEAK = 3;
   localparam LOSS_W = E_W + 5;
@@ -104,6 +105,7 @@ module npl_sfd #(
   input wire fp_bank;
   input wire [NPL_TAP_W-1:0] fp_tap;
   input wire [NPL_FRAC_W-1:0] fp_frac;
+  input wire fp_joint;
   input wire sts_chk_done;
   input wire pay_rx_phr_vld;
   input wire pay_rx_phr_ok;
@@ -125,13 +127,15 @@ module npl_sfd #(
   output reg [NPL_ZK_W-1:0] sfd_zk_noise_q;
   output reg sfd_zk_split;
   output reg sfd_sfd_det;
-  output reg sfd_fp_start;
-  output reg sfd_fp_bank;
+  output wire sfd_fp_start;
+  output wire sfd_fp_bank;
   output wire sfd_data_sym;
-  output reg sfd_rx_end;
-  output reg [NPL_STAT_W-1:0] sfd_rx_status;
+  output wire sfd_rx_end;
+  output wire [NPL_STAT_W-1:0] sfd_rx_status;
+  output wire sfd_end_wait;
   output wire sfd_ts_vld;
   output wire [NPL_TS_W-1:0] sfd_ts;
+  output wire sfd_ts_joint;
   output wire [NPL_STS_BITS-1:0] sfd_stat;
 
   // configuration, with the inputs this unit does not read gathered for lint
@@ -205,10 +209,9 @@ module npl_sfd #(
   reg matched;
   reg timed_out;
   reg lost;
-  reg last_sts_end;
-  reg gap_start;
-  reg fp_sts_due;
-  reg [11:0] data_syms;
+  wire last_sts_end;
+  wire gap_start;
+  wire data_over;
   wire stop = srst || rrc_abort || rrc_rx_stop;
 
   always @(*) begin
@@ -236,7 +239,7 @@ module npl_sfd #(
         if (pay_rx_done) begin
           phase_n = NPL_PH_IDLE;
           end_n   = 1'b1;
-        end else if ((pay_rx_phr_vld && !pay_rx_phr_ok) || data_syms > DATA_SYM_MAX) begin
+        end else if ((pay_rx_phr_vld && !pay_rx_phr_ok) || data_over) begin
           phase_n  = NPL_PH_IDLE;
           end_n    = 1'b1;
           status_n = NPL_ST_PHR_ERROR;
@@ -252,14 +255,10 @@ module npl_sfd #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sfd_phase     <= NPL_PH_IDLE;
-      sfd_mf_mode   <= NPL_MF_OFF;
-      sfd_rx_end    <= 1'b0;
-      sfd_rx_status <= NPL_ST_OK;
+      sfd_phase   <= NPL_PH_IDLE;
+      sfd_mf_mode <= NPL_MF_OFF;
     end else begin
-      sfd_phase  <= phase_n;
-      sfd_rx_end <= end_n;
-      if (end_n) sfd_rx_status <= status_n;
+      sfd_phase <= phase_n;
       case (phase_n)
         NPL_PH_SEARCH, NPL_PH_LOCK, NPL_PH_ACCUM: sfd_mf_mode <= NPL_MF_PRE;
         NPL_PH_STS, NPL_PH_GAP: sfd_mf_mode <= NPL_MF_STS;
@@ -529,15 +528,8 @@ module npl_sfd #(
   wire [NPL_TS_W-1:0] beat_grid_time = grid_run ? grid_time + NPL_TICK_CYCLE :
                                                   time_s1 - {{(NPL_TS_W - 14) {1'b0}}, fill_s1, 7'd0};
   reg [CYC_W-1:0] bnd_rel_cyc;
-  reg [7:0] sts_syms;
-  reg sts_started;
-  reg [4:0] fp_sts_count;
-  reg [NPL_TAP_W-1:0] fp_pre_tap;
-  reg [NPL_FRAC_W-1:0] fp_pre_frac;
-  reg fp_pre_seen;
-  reg [NPL_PPM_W-1:0] ppm;
-  reg ppm_seen;
-  reg ts_armed;
+  wire fp_pre_seen;
+  wire [NPL_PPM_W-1:0] ppm;
   wire ts_go;
   wire [NPL_CYC_W-1:0] rel_cyc = start_cyc - first_cyc;
 
@@ -688,105 +680,63 @@ module npl_sfd #(
     end
   end
 
-  // sts and gap on the correlator stream, then the data mode
-  // The first STS-mode outputs are windows that began inside the SFD, so their tap wrap
-  // is lag 0 of STS symbol 0 and not the end of a symbol.
-  wire sts_end = beat_end && sts_started;
+  // STS, gap and data timeline and the first-path runs
+  npl_sfd_timeline u_timeline (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .srst        (srst),
+      .stop        (stop),
+      .phase       (sfd_phase),
+      .vld_s1      (vld_s1),
+      .mode_s1     (mode_s1),
+      .beat_start  (beat_start),
+      .beat_end    (beat_end),
+      .data_sym    (sfd_data_sym),
+      .frm_nsts    (frm_nsts),
+      .match_now   (match_now),
+      .fp_pre_seen (fp_pre_seen),
+      .gap_start   (gap_start),
+      .last_sts_end(last_sts_end),
+      .data_over   (data_over),
+      .fp_start    (sfd_fp_start),
+      .fp_bank     (sfd_fp_bank)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sts_syms     <= 8'd0;
-      sts_started  <= 1'b0;
-      gap_start    <= 1'b0;
-      last_sts_end <= 1'b0;
-      fp_sts_due   <= 1'b0;
-      fp_sts_count <= 5'd0;
-      data_syms    <= 12'd0;
-    end else if (stop || sfd_phase == NPL_PH_IDLE) begin
-      sts_syms     <= 8'd0;
-      sts_started  <= 1'b0;
-      gap_start    <= 1'b0;
-      last_sts_end <= 1'b0;
-      fp_sts_due   <= 1'b0;
-      fp_sts_count <= 5'd0;
-      data_syms    <= 12'd0;
-    end else begin
-      gap_start    <= 1'b0;
-      last_sts_end <= 1'b0;
-      if ((sfd_phase == NPL_PH_STS || sfd_phase == NPL_PH_GAP) && mode_s1 == NPL_MF_STS && vld_s1) begin
-        if (beat_start) sts_started <= 1'b1;
-        if (beat_start && sts_syms + sts_end + 1'b1 == {1'b0, frm_nsts}) gap_start <= 1'b1;
-        if (sts_end) begin
-          sts_syms <= sts_syms + 1'b1;
-          if (sts_syms + 1'b1 == {1'b0, frm_nsts}) begin
-            last_sts_end <= 1'b1;
-            gap_start    <= sfd_phase == NPL_PH_STS;
-            fp_sts_due   <= 1'b1;
-            fp_sts_count <= FP_STS_DELAY;
-          end
-        end
-      end
-      if (fp_sts_due) begin
-        if (fp_sts_count != 5'd0) fp_sts_count <= fp_sts_count - 1'b1;
-        else if (fp_pre_seen) fp_sts_due <= 1'b0;
-      end
-      if (sfd_phase == NPL_PH_DATA && sfd_data_sym) data_syms <= data_syms + 1'b1;
-    end
-  end
+  // first-path source, timestamp start and end of reception
+  wire [NPL_TAP_W-1:0] ts_tap;
+  wire [NPL_FRAC_W-1:0] ts_frac;
 
-  // First path runs. The preamble run starts two cycles after the match, so that the last reads of the
-  // abandoned accumulation have left the bank. The STS run waits for the end of the preamble run.
-  wire fp_sts_fire = fp_sts_due && fp_sts_count == 5'd0 && fp_pre_seen;
-  reg [1:0] fp_pre_due;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fp_pre_due <= 2'b00;
-    else if (stop) fp_pre_due <= 2'b00;
-    else fp_pre_due <= {fp_pre_due[0], match_now};
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sfd_fp_start <= 1'b0;
-      sfd_fp_bank  <= NPL_BANK_PRE;
-    end else if (srst) begin
-      sfd_fp_start <= 1'b0;
-    end else begin
-      sfd_fp_start <= fp_pre_due[1] || fp_sts_fire;
-      if (fp_pre_due[1]) sfd_fp_bank <= NPL_BANK_PRE;
-      else if (fp_sts_fire) sfd_fp_bank <= NPL_BANK_STS;
-    end
-  end
-
-  // timestamp inputs
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fp_pre_tap  <= {NPL_TAP_W{1'b0}};
-      fp_pre_frac <= {NPL_FRAC_W{1'b0}};
-      fp_pre_seen <= 1'b0;
-      ppm         <= {NPL_PPM_W{1'b0}};
-      ppm_seen    <= 1'b0;
-      ts_armed    <= 1'b0;
-    end else if (srst || sfd_phase == NPL_PH_SEARCH || (sfd_phase == NPL_PH_IDLE && rrc_rx_arm)) begin
-      fp_pre_seen <= 1'b0;
-      ppm_seen    <= 1'b0;
-      ts_armed    <= 1'b0;
-    end else begin
-      if (fp_done && fp_bank == NPL_BANK_PRE && ts_armed) begin
-        fp_pre_tap  <= fp_tap;
-        fp_pre_frac <= fp_frac;
-        fp_pre_seen <= 1'b1;
-      end
-      if (trk_ppm_vld) begin
-        ppm      <= trk_ppm;
-        ppm_seen <= 1'b1;
-      end
-      if (match_now) ts_armed <= 1'b1;
-      else if (ts_go) ts_armed <= 1'b0;
-    end
-  end
-
-  assign ts_go = ts_armed && fp_pre_seen && ppm_seen;
+  npl_sfd_result u_result (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .srst         (srst),
+      .stop         (stop),
+      .arm_clear    (srst || sfd_phase == NPL_PH_SEARCH || (sfd_phase == NPL_PH_IDLE && rrc_rx_arm)),
+      .phase_idle   (sfd_phase == NPL_PH_IDLE),
+      .match_now    (match_now),
+      .sts_expected (frm_nsts != {NPL_FRM_NSTS_W{1'b0}}),
+      .end_now      (end_n),
+      .end_status   (status_n),
+      .fp_start     (sfd_fp_start),
+      .fp_start_bank(sfd_fp_bank),
+      .fp_done      (fp_done),
+      .fp_bank      (fp_bank),
+      .fp_tap       (fp_tap),
+      .fp_frac      (fp_frac),
+      .fp_joint     (fp_joint),
+      .trk_ppm_vld  (trk_ppm_vld),
+      .trk_ppm      (trk_ppm),
+      .ts_vld       (sfd_ts_vld),
+      .fp_pre_seen  (fp_pre_seen),
+      .ts_go        (ts_go),
+      .ts_tap       (ts_tap),
+      .ts_frac      (ts_frac),
+      .ts_ppm       (ppm),
+      .ts_joint     (sfd_ts_joint),
+      .rx_end       (sfd_rx_end),
+      .rx_status    (sfd_rx_status),
+      .end_wait     (sfd_end_wait)
+  );
 
   // The tap 0 output of the last SFD symbol leaves the matched filter (K - 1) L chips after its window
   // starts, so the next symbol boundary is L chips after it.
@@ -809,8 +759,8 @@ module npl_sfd #(
       .sum_cyc    (sum_cyc),
       .commits    (commits),
       .sym_len    (sym_len),
-      .fp_tap     (fp_pre_tap),
-      .fp_frac    (fp_pre_frac),
+      .fp_tap     (ts_tap),
+      .fp_frac    (ts_frac),
       .ppm        (ppm),
       .rx_lat     (cfg_rx_lat),
       .ant_delay  (cfg_ant_delay),

@@ -138,6 +138,8 @@ module npl_top #(
   wire                                       sfd_rx_end;
   wire [NPL_STAT_W-1:0]                      sfd_rx_status;
   wire                                       sfd_ts_vld;
+  wire                                       sfd_ts_joint;
+  wire                                       sfd_end_wait;
   wire [NPL_TS_W-1:0]                        sfd_ts;
   wire [NPL_STS_BITS-1:0]                    sfd_stat;
 
@@ -446,6 +448,7 @@ module npl_top #(
       .fp_bank          (fp_bank),
       .fp_tap           (fp_tap),
       .fp_frac          (fp_frac),
+      .fp_joint         (fp_joint),
       .sts_chk_done     (sts_chk_done),
       .pay_rx_phr_vld   (pay_rx_phr_vld),
       .pay_rx_phr_ok    (pay_rx_phr_ok),
@@ -472,8 +475,10 @@ module npl_top #(
       .sfd_data_sym     (sfd_data_sym),
       .sfd_rx_end       (sfd_rx_end),
       .sfd_rx_status    (sfd_rx_status),
+      .sfd_end_wait     (sfd_end_wait),
       .sfd_ts_vld       (sfd_ts_vld),
       .sfd_ts           (sfd_ts),
+      .sfd_ts_joint     (sfd_ts_joint),
       .sfd_stat         (sfd_stat)
   );
 
@@ -664,8 +669,10 @@ module npl_top #(
       .sfd_phase          (sfd_phase),
       .sfd_rx_end         (sfd_rx_end),
       .sfd_rx_status      (sfd_rx_status),
+      .sfd_end_wait       (sfd_end_wait),
       .sfd_ts_vld         (sfd_ts_vld),
       .sfd_ts             (sfd_ts),
+      .sfd_ts_joint       (sfd_ts_joint),
       .trk_ppm_vld        (trk_ppm_vld),
       .trk_ppm            (trk_ppm),
       .trk_ppm_full       (trk_ppm_full),

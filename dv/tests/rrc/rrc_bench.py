@@ -17,6 +17,9 @@ PH_IDLE, PH_SEARCH, PH_LOCK, PH_ACCUM, PH_STS, PH_GAP, PH_DATA = range(7)
 # record types and status codes
 TYPE_RX, TYPE_TX = 1, 2
 OK, NO_FRAME, SFD_TIMEOUT, CRC_ERROR, STS_FAIL = 0, 1, 2, 3, 4
+# STS check outcomes and clock-offset sources of RX record word 2
+CHK_NONE, CHK_PASS, CHK_FAIL, CHK_UNVERIFIED = 0, 1, 2, 3
+SRC_COARSE, SRC_FINE, SRC_FIT = 0, 1, 2
 ABORTED, TX_LATE, KEY_NOT_READY, PHR_ERROR = 5, 6, 7, 9
 
 RX_RESERVE = 39
@@ -55,21 +58,41 @@ class Frame:
         self.phr = self.length
         self.phr_ok = kind != "phr_error"
         self.crc_ok = kind != "crc_error"
+        # the STS run's own first path, which the record takes when the search was joint
+        self.joint = rng.getrandbits(1)
+        self.sts_tap = rng.getrandbits(10)
+        self.sts_frac = rng.getrandbits(7)
+        self.sts_fp_pow = rng.getrandbits(16)
+        self.unverified = rng.getrandbits(1)
+        self.ppm_src = rng.choice((SRC_COARSE, SRC_FINE, SRC_FIT))
+        self.ppm_full = rng.getrandbits(1)
         gap = [rng.randint(1, 6) for _ in range(8)]
         start = self.detect
         self.at = {}
-        for name, step in zip(["ts", "ppm", "fp_pre", "fp_sts", "sts", "phr", "done", "end"], gap):
+        # the timestamp follows the last first-path run, and the end follows the timestamp
+        for name, step in zip(["ppm", "fp_pre", "fp_sts", "sts", "ts", "phr", "done", "end"], gap):
             start += step
             self.at[name] = start
+
+    @property
+    def sts_chk(self):
+        if not self.sts_fail:
+            return CHK_PASS
+        return CHK_UNVERIFIED if self.unverified else CHK_FAIL
+
+    @property
+    def sts_nlos(self):
+        # the STS run reports the NLOS flag of the preamble bank at its first path
+        return self.nlos
 
     def events(self):
         """Cycle offsets from the receive arm to each reported event."""
         if self.kind == "no_frame":
             return {}
         if self.kind == "sfd_timeout":
-            return {"end": self.at["ts"]}
+            return {"end": self.at["ppm"]}
         if self.kind == "phr_error":
-            keep = ["ts", "ppm", "fp_pre", "fp_sts", "sts", "phr", "end"]
+            keep = ["ppm", "fp_pre", "fp_sts", "sts", "ts", "phr", "end"]
             return {k: self.at[k] for k in keep}
         return dict(self.at)
 
@@ -99,19 +122,23 @@ class Frame:
         else:
             status = OK
         length = 0 if phr_error else self.length
+        tap, frac, fp_pow, nlos = self.fp_tap, self.fp_frac, self.fp_pow, self.nlos
+        if self.joint:
+            tap, frac, fp_pow, nlos = self.sts_tap, self.sts_frac, self.sts_fp_pow, self.sts_nlos
         flags = (
             self.sts_fail
             | crc_error << 1
-            | self.nlos << 2
+            | nlos << 2
             | self.mpath << 3
             | int(self.clip) << 4
             | phr_error << 5
+            | self.ppm_full << 6
         )
         words = [
             self.ts & 0xFFFFFFFF,
             (self.ts >> 32) | flags << 8 | self.ppm << 16,
-            self.fp_tap | self.fp_frac << 10 | self.peak_tap << 17,
-            self.fp_pow | self.peak_pow << 16,
+            tap | frac << 10 | self.peak_tap << 17 | self.joint << 27 | self.sts_chk << 28 | self.ppm_src << 30,
+            fp_pow | self.peak_pow << 16,
             self.noise | self.sts_delta << 16,
             self.phr | length << 16,
         ]
@@ -189,6 +216,7 @@ class RrcBench:
         self.bounds = []
         self.rx_on = []
         self.rx_ends = []
+        self.trim_takes = []
         self.locked = []
 
     def time_at(self, cycle):
@@ -226,7 +254,8 @@ class RrcBench:
         self.put("hif_fifo_free", FIFO_DEPTH)
         self.put("sfd_systime", self.now)
         for name in [
-            "sfd_phase", "sfd_rx_end", "sfd_rx_status", "sfd_ts_vld", "sfd_ts",
+            "sfd_phase", "sfd_rx_end", "sfd_rx_status", "sfd_end_wait", "sfd_ts_vld", "sfd_ts", "sfd_ts_joint",
+            "fp_joint", "sts_chk_res", "trk_ppm_src",
             "trk_ppm_vld", "trk_ppm", "trk_ppm_full", "fp_done", "fp_bank", "fp_tap", "fp_frac",
             "fp_peak_tap", "fp_fp_pow", "fp_peak_pow", "fp_noise", "fp_mpath", "fp_nlos",
             "sts_chk_done", "sts_fail", "sts_fp_delta", "pay_rx_phr_vld", "pay_rx_phr",
@@ -328,6 +357,9 @@ class RrcBench:
             self.releases.append((c, words))
             self.reserved -= words
             assert self.reserved >= 0, "released more words than reserved"
+        if int(dut.rrc_trim_take.value):
+            # the strobe comes with the last word of the record that qualifies
+            self.trim_takes.append((c, len(self.records)))
         if int(dut.rrc_rec_push.value):
             self.push(c, int(dut.rrc_rec_data.value))
             assert self.reserved > 0, "record word pushed without a reserved word"
@@ -423,23 +455,28 @@ class RrcBench:
             if events.get("ts") == offset:
                 strobes["sfd_ts_vld"] = 1
                 self.put("sfd_ts", frame.ts)
+                self.put("sfd_ts_joint", frame.joint)
             if events.get("ppm") == offset:
                 strobes["trk_ppm_vld"] = 1
                 self.put("trk_ppm", frame.ppm)
+                self.put("trk_ppm_full", frame.ppm_full)
+                self.put("trk_ppm_src", frame.ppm_src)
             if events.get("fp_pre") == offset:
                 self.drive_fp(0, frame.fp_tap, frame.fp_frac, frame.peak_tap, frame.fp_pow,
                               frame.peak_pow, frame.noise, frame.mpath, frame.nlos)
                 strobes["fp_done"] = 1
                 self.phase = PH_STS
             if events.get("fp_sts") == offset:
-                bits = [self.rng.getrandbits(16) for _ in range(6)]
-                self.drive_fp(1, bits[0] & 0x3FF, bits[1] & 0x7F, bits[2] & 0x3FF, bits[3],
-                              bits[4], bits[5], 1 - frame.mpath, 1 - frame.nlos)
+                bits = [self.rng.getrandbits(16) for _ in range(3)]
+                self.drive_fp(1, frame.sts_tap, frame.sts_frac, bits[0] & 0x3FF, frame.sts_fp_pow,
+                              bits[1], bits[2], 1 - frame.mpath, frame.sts_nlos)
+                self.put("fp_joint", frame.joint)
                 strobes["fp_done"] = 1
                 self.phase = PH_DATA
             if events.get("sts") == offset:
                 strobes["sts_chk_done"] = 1
                 self.put("sts_fail", frame.sts_fail)
+                self.put("sts_chk_res", frame.sts_chk)
                 self.put("sts_fp_delta", frame.sts_delta)
             if events.get("phr") == offset:
                 strobes["pay_rx_phr_vld"] = 1

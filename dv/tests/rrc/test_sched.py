@@ -10,7 +10,7 @@ import cocotb
 from cryptography.hazmat.primitives import cmac
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 
-from rrc_bench import Frame, NO_FRAME, OK, RrcBench, TICKS_PER_CYCLE, TS_MASK, TYPE_RX, TYPE_TX
+from rrc_bench import Frame, NO_FRAME, OK, RrcBench, SRC_FIT, TICKS_PER_CYCLE, TS_MASK, TYPE_RX, TYPE_TX
 
 CMD_SESS_START = 7
 TYPE_RANGE, TYPE_ERR = 3, 5
@@ -229,8 +229,9 @@ def le32(value):
 
 @cocotb.test()
 async def initiator_exchange_without_report(dut):
-    """POLL, an accepted RESP, FINAL with Ra, Da, RESP_ID and its tag, then RANGE OK."""
-    await initiator_exchange(dut)
+    """POLL, an accepted RESP, FINAL with Ra, Da, RESP_ID and its tag, then RANGE OK. RESP has a full fit and
+    moves the crystal trim."""
+    await initiator_exchange(dut, trim=True)
 
 
 @cocotb.test()
@@ -239,7 +240,7 @@ async def initiator_exchange_across_time_wrap(dut):
     await initiator_exchange(dut, wrap=lambda session: 5000 + session.slot_len + 100)
 
 
-async def initiator_exchange(dut, wrap=None):
+async def initiator_exchange(dut, wrap=None, trim=False):
     bench = RrcBench(dut, watchdog=400000)
     if wrap is not None:
         wrap_time(bench, wrap(Session(0)))
@@ -261,7 +262,10 @@ async def initiator_exchange(dut, wrap=None):
     if wrap is not None:
         assert rx_resp < tx_poll, f"no wrap between POLL {tx_poll:#x} and RESP {rx_resp:#x}"
     resp = bytes([2, session.ident, block & 0xFF, rnd]) + le32(session.resp_id)
-    bench.frames.append(message_frame(bench, resp, rx_resp))
+    frame = message_frame(bench, resp, rx_resp)
+    frame.ppm_src = SRC_FIT
+    frame.ppm_full = int(trim)
+    bench.frames.append(frame)
 
     await run_until(bench, lambda: any(r.rtype == TYPE_RANGE for r in bench.records),
                     2 * session.blk_len)
@@ -279,6 +283,9 @@ async def initiator_exchange(dut, wrap=None):
 
     types = [(r.rtype, r.status) for r in bench.records]
     assert types[:4] == [(TYPE_TX, OK), (TYPE_RX, OK), (TYPE_TX, OK), (TYPE_RANGE, OK)], types
+    # RESP is a scheduled frame of the exchange with STS_CHK PASS, so a full fit moves the crystal trim
+    assert bench.trim_takes == ([(bench.records[1].cycle + bench.records[1].length, 1)] if trim else []), \
+        f"trim strobes {bench.trim_takes}"
     words = bench.records[3].words
     assert words[:5] == [0, ra, 0, da, 0], [hex(w) for w in words]
     assert words[5] == block, hex(words[5])

@@ -119,7 +119,7 @@ class SfdBench:
         dut.hif_sfd_tbl.value = pack([TERN[v] for v in self.sfd], 2)
         for name in ("rrc_rx_arm", "rrc_rx_stop", "rrc_abort", "acq_mf_vld", "acq_mf_i", "acq_mf_q", "acq_mf_tap",
                      "acq_det", "trk_lock", "trk_slip", "trk_slip_dir", "trk_fill", "trk_ppm_vld", "trk_ppm", "fp_done",
-                     "fp_bank", "fp_tap", "fp_frac", "sts_chk_done", "pay_rx_phr_vld", "pay_rx_phr_ok",
+                     "fp_bank", "fp_tap", "fp_frac", "fp_joint", "sts_chk_done", "pay_rx_phr_vld", "pay_rx_phr_ok",
                      "pay_rx_len", "pay_rx_done"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk, 3)

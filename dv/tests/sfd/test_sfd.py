@@ -10,6 +10,7 @@ ST_SFD_TIMEOUT = DEFS["NPL_ST_SFD_TIMEOUT"]
 ST_PHR_ERROR = DEFS["NPL_ST_PHR_ERROR"]
 BANK_PRE = 0
 BANK_STS = 1
+END_WAIT = DEFS["NPL_SFD_END_WAIT"]
 
 
 async def wait_for(dut, predicate, limit, what):
@@ -55,7 +56,8 @@ def slip_sigma(bench, time):
 
 
 async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=DEFAULT_SFD, nsts=1, data=6,
-                gap_prob=0.0, sym_len=508, phr_error=False, slip_before_grid=None):
+                gap_prob=0.0, sym_len=508, phr_error=False, slip_before_grid=None, joint=True, sts_tap=61,
+                sts_frac=22, end_first=False, in_wait=None):
     bench = SfdBench(dut, sym_len=sym_len, sfd=sfd, nsts=nsts, rx_lat=20000, ant_delay=300)
     await bench.start()
     await lock(bench)
@@ -83,27 +85,29 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
     assert len(dets) == 1 and len(starts) == 1 and starts[0][2] == BANK_PRE
     assert starts[0][0] == dets[0][0] + 2, "preamble run not started two cycles after the match"
 
-    # timestamp once the first path and the clock offset are in
+    # the clock offset and the preamble run, after which the timestamp still waits for the STS run
     dut.trk_ppm.value = ppm & 0xFFFF
     await bench.pulse("trk_ppm_vld")
     dut.fp_tap.value = fp_tap
     dut.fp_frac.value = fp_frac & 0x7F
     dut.fp_bank.value = BANK_PRE
     await bench.pulse("fp_done")
-    await wait_for(dut, lambda: any(e[1] == "sfd_ts_vld" for e in bench.events), 40, "timestamp")
+    await ClockCycles(dut.clk, 20)
+    await FallingEdge(dut.clk)
+    assert not [e for e in bench.events if e[1] == "sfd_ts_vld"], "timestamp before the STS run"
     for index, entry in enumerate(record):
         entry["commit"] = want[index]
         entry["match"] = index == len(record) - 1
         entry["sigma"] = slip_sigma(bench, entry["time"])
-    expected = reference_timestamp(record, bench.fields, bench.sym_len, fp_tap, fp_frac, ppm)
-    got = int(dut.sfd_ts.value)
-    assert got == expected, f"timestamp {got} expected {expected} (difference {got - expected})"
-    stat = int(dut.sfd_stat.value)
-    assert (stat >> 32) & ((1 << 40) - 1) == got, "timestamp in the status words"
-    assert (stat >> 8) & 0xFF == sum(want), "commit count in the status word"
+    if joint:
+        expected = reference_timestamp(record, bench.fields, bench.sym_len, sts_tap, sts_frac, ppm)
+    else:
+        expected = reference_timestamp(record, bench.fields, bench.sym_len, fp_tap, fp_frac, ppm)
 
     # sts symbols, then the gap, then data
-    await ClockCycles(dut.clk, CIR_TAPS // 8)
+    stat = int(dut.sfd_stat.value)
+    assert (stat >> 8) & 0xFF == sum(want), "commit count in the status word"
+    await ClockCycles(dut.clk, CIR_TAPS // 8 - 10)
     await FallingEdge(dut.clk)
     await bench.play_mode(CIR_TAPS, nsts - 1, MF_STS)
     assert int(dut.sfd_phase.value) == PH["STS"] or nsts == 1
@@ -115,6 +119,8 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
     await FallingEdge(dut.clk)
     starts = [e for e in bench.events if e[1] == "sfd_fp_start"]
     assert len(starts) == 2 and starts[1][2] == BANK_STS, "no first-path run on the STS bank"
+    if not end_first:
+        await sts_run_result(bench, joint, sts_tap, sts_frac, expected)
     await bench.play_mode(128, data, MF_DATA)
     await FallingEdge(dut.clk)
     marks = [e for e in bench.events if e[1] == "sfd_data_sym"]
@@ -124,11 +130,66 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
         await bench.pulse("pay_rx_phr_vld")
     else:
         await bench.pulse("pay_rx_done")
-    await FallingEdge(dut.clk)
-    ends = [e for e in bench.events if e[1] == "sfd_rx_end"]
-    assert len(ends) == 1 and ends[0][3] == (ST_PHR_ERROR if phr_error else ST_OK), f"ends {ends}"
+    end_cycle = bench.cycle
+    status = ST_PHR_ERROR if phr_error else ST_OK
+    if end_first:
+        # the frame is over, and its end waits in IDLE for the timestamp
+        await ClockCycles(dut.clk, 30)
+        await FallingEdge(dut.clk)
+        assert not [e for e in bench.events if e[1] == "sfd_rx_end"], "end of receive before the timestamp"
+        assert int(dut.sfd_end_wait.value) and int(dut.sfd_phase.value) == PH["IDLE"]
+        if in_wait in ("rrc_abort", "srst", "rrc_rx_stop"):
+            await bench.pulse(in_wait)
+            await ClockCycles(dut.clk, END_WAIT + 40)
+            await FallingEdge(dut.clk)
+            assert not [e for e in bench.events if e[1] in ("sfd_rx_end", "sfd_ts_vld")], "end after a stop"
+            assert not int(dut.sfd_end_wait.value)
+            await bench.pulse("rrc_rx_arm")
+            assert int(dut.sfd_phase.value) == PH["SEARCH"], "no arm after the stop"
+            return bench
+        if in_wait == "guard":
+            # no STS run result: the guard takes the preamble run's first path
+            guard = reference_timestamp(record, bench.fields, bench.sym_len, fp_tap, fp_frac, ppm)
+            await wait_for(dut, lambda: any(e[1] == "sfd_rx_end" for e in bench.events), END_WAIT + 40, "end")
+            stamps = [e for e in bench.events if e[1] == "sfd_ts_vld"]
+            ends = [e for e in bench.events if e[1] == "sfd_rx_end"]
+            assert len(stamps) == 1 and stamps[0][0] == end_cycle + END_WAIT + 8, f"timestamp {stamps} end {end_cycle}"
+            assert int(dut.sfd_ts.value) == guard and not int(dut.sfd_ts_joint.value), "timestamp of the guard"
+            assert len(ends) == 1 and ends[0][0] == end_cycle + END_WAIT + 9 and ends[0][3] == status
+        else:
+            result = await sts_run_result(bench, joint, sts_tap, sts_frac, expected)
+            await FallingEdge(dut.clk)
+            ends = [e for e in bench.events if e[1] == "sfd_rx_end"]
+            assert len(ends) == 1 and ends[0][0] == result + 9, f"end {ends} for an STS run result at {result}"
+            assert ends[0][3] == status
+    else:
+        await FallingEdge(dut.clk)
+        ends = [e for e in bench.events if e[1] == "sfd_rx_end"]
+        assert len(ends) == 1 and ends[0][0] == end_cycle and ends[0][3] == status, f"ends {ends} end {end_cycle}"
     assert int(dut.sfd_phase.value) == PH["IDLE"] and not int(dut.sfd_frame_active.value)
+    assert not int(dut.sfd_end_wait.value)
     return bench
+
+
+async def sts_run_result(bench, joint, sts_tap, sts_frac, expected):
+    """Gives the STS run's result and checks the timestamp that follows it; returns the result's cycle."""
+    dut = bench.dut
+    dut.fp_tap.value = sts_tap
+    dut.fp_frac.value = sts_frac & 0x7F
+    dut.fp_bank.value = BANK_STS
+    dut.fp_joint.value = int(joint)
+    await bench.pulse("fp_done")
+    result = bench.cycle
+    dut.fp_joint.value = 0
+    await wait_for(dut, lambda: any(e[1] == "sfd_ts_vld" for e in bench.events), 40, "timestamp")
+    stamps = [e for e in bench.events if e[1] == "sfd_ts_vld"]
+    assert len(stamps) == 1 and stamps[0][0] == result + 8, f"timestamp at {stamps} for a result at {result}"
+    got = int(dut.sfd_ts.value)
+    assert got == expected, f"timestamp {got} expected {expected} (difference {got - expected})"
+    assert int(dut.sfd_ts_joint.value) == int(joint), "first-path source of the timestamp"
+    stat = int(dut.sfd_stat.value)
+    assert (stat >> 32) & ((1 << 40) - 1) == got, "timestamp in the status words"
+    return result
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -154,7 +215,8 @@ async def timestamp_with_slips(dut):
             beats = {"before": [20], "inside": [64 * 9], "after": [64 * 23], "all": [20, 64 * 9, 64 * 15, 64 * 23]}
             slips = {beat + random.randint(0, 30): direction for beat in beats[place]}
             await frame(dut, 14, slip_at=slips, ppm=ppm, fp_tap=random.randint(40, 90),
-                        fp_frac=random.randint(-64, 63), data=1, gap_prob=0.02)
+                        fp_frac=random.randint(-64, 63), data=1, gap_prob=0.02, joint=place in ("inside", "all"),
+                        sts_tap=random.randint(40, 90), sts_frac=random.randint(-64, 63))
             dut.trk_lock.value = 0
 
 
@@ -282,3 +344,30 @@ async def no_match_on_silence_or_weak_sfd(dut):
     weak = [0.3 * value for value in DEFAULT_SFD]
     await bench.play_symbols([1] * (skip + 10) + [0] * 6 + weak + [0] * 4)
     assert not [e for e in bench.events if e[1] == "sfd_sfd_det"], "SFD matched on silence or a weak pattern"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def fallback_timestamp(dut):
+    """An STS run that fell back leaves the timestamp on the preamble run's first path."""
+    await frame(dut, 12, joint=False, fp_tap=70, fp_frac=40, sts_tap=20, sts_frac=-60)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def end_waits_for_sts_run(dut):
+    """A frame that ends before its STS run gives its end after the timestamp, joint and fallback, also on a
+    header error."""
+    await frame(dut, 12, data=2, end_first=True)
+    await frame(dut, 12, data=2, end_first=True, joint=False, phr_error=True)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def end_wait_guard(dut):
+    """An STS run that never reports lets the end through after the guard, on the preamble first path."""
+    await frame(dut, 12, data=2, end_first=True, in_wait="guard")
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def stop_while_end_waits(dut):
+    """An abort, a soft reset or a stop while the end waits gives no end of receive and frees the receiver."""
+    for action in ("rrc_abort", "srst", "rrc_rx_stop"):
+        await frame(dut, 12, data=2, end_first=True, in_wait=action)
