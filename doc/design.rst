@@ -1835,11 +1835,12 @@ or when the data phase overruns. The SFD unit then returns to IDLE, so the
 receive units are free, but it gives ``sfd_rx_end`` only once the timestamp
 of a frame whose SFD was matched is out. Until then ``sfd_end_wait`` is high
 and holds the end status. The round controller counts the wait as part of the
-frame and writes the record after ``sfd_rx_end`` as before. An SFD timeout
-has no timestamp and ends at once. An abort, a soft reset or
-``rrc_rx_stop`` clears the wait and gives no ``sfd_rx_end``, so the round
-controller's own ABORTED record (or NO_FRAME for a stop) stays the only
-record of the receive.
+frame and writes the record after ``sfd_rx_end`` as before. In particular it
+gives no ``rrc_rx_stop`` while ``sfd_end_wait`` is high, so a window that
+closes during the wait does not turn a received frame into NO_FRAME. An SFD
+timeout has no timestamp and ends at once. An abort or a soft reset clears
+the wait and gives no ``sfd_rx_end``, so the round controller's own ABORTED
+record stays the only record of the receive.
 
 Record bound. With E the cycle of the frame's own end (``pay_rx_done``, a PHR
 check that fails, or the data-phase overrun) and S the cycle of
@@ -1849,11 +1850,16 @@ first-path unit's checker allows every run (``make test-fp`` measured 501
 cycles at 1016 taps and 438 at 512). A frame with a short PHR and no payload
 ends about 960 cycles after its STS, so the STS run can be the later of the
 two. The wait has a guard of its own, so the bound does not rest on the
-first-path unit alone: if ``sfd_end_wait`` has been high for
-END_WAIT = 1,024 cycles, the timestamp is computed at once from the
-preamble run (``sfd_ts_joint`` low) and the end follows 10 cycles later. The
-record header is therefore never later than E + 1,037, whatever the
-first-path unit does. The top checker asserts both bounds.
+first-path unit alone. When ``sfd_end_wait`` has been high for
+END_WAIT = 1,024 cycles, the timestamp is started from the preamble run's
+first path (``sfd_ts_joint`` low). ``sfd_ts_vld`` then comes at E + 1,033,
+``sfd_rx_end`` at E + 1,034 and the record header at E + 1,036, whatever the
+first-path unit does. The top checker should assert both bounds. A frame
+whose timestamp came through the guard has no STS check result, and its
+record gives STS_CHK UNVERIFIED with STS_FAIL. The round controller takes an
+STS-bank result and a check result only after the preamble of its own receive
+was detected, and the SFD unit takes the STS run only after starting it, so a
+result that comes after the record cannot reach the next receive.
 
 Ranging
 -------
@@ -2918,8 +2924,8 @@ is in progress. The tracker's own trim update is held in the same way.
 Only a frame that the session's own exchange expects, and that passed the STS
 check with a fitted estimate, may move the trim, because preamble-only frames
 of a third party could otherwise walk the trim toward its limit. The round
-controller pulses ``rrc_trim_take`` for one cycle, in the cycle after the last
-word of an RX record, when all of these hold:
+controller pulses ``rrc_trim_take`` for one cycle, in the cycle in which the
+last word of an RX record is pushed, when all of these hold:
 
 - the receive was armed by the scheduler for a session (not a host RX_ARM),
 - the record status is OK,
@@ -3219,7 +3225,7 @@ First-path latency. The payload unit takes the rake fingers of the preamble
 run whenever they come, also in the DATA phase, and it needs them when it
 captures the first finger of the first PHR symbol. That capture follows the
 start of the PHR by at least the 16 cycles of a data symbol window. The SFD is
-detected at most 16 cycles after the RMARKER and the PHR starts (N_sts + 1) S
+detected at most 17 cycles after the RMARKER and the PHR starts (N_sts + 1) S
 cycles after it, so the run on the preamble bank must end no later than
 2 S cycles after ``sfd_fp_start`` for N_sts of 1, and every longer STS leaves
 more time. The run takes 120 cycles at 512 taps and 183 at 1016 with W = 32,

@@ -1913,3 +1913,51 @@ derotation is measured in the model only and is not built.
      - minor
      - None this round.
      - none
+   * - 270
+     - The record bound assumed thousands of cycles after the STS. A frame
+       with a short PHR and no payload ends about 960 cycles after its STS,
+       while the STS run takes about 500 to 1,000 cycles, so the record of
+       such a frame could be written before the timestamp that it carries.
+     - minor
+     - The end of reception waits in IDLE (``sfd_end_wait``) until the
+       timestamp of the matched frame is out. The RX record header comes
+       no later than max(E + 3, S + 1,212), with E the frame end and S the
+       start of the STS run, and a guard of 1,024 cycles bounds the wait at
+       E + 1,036 whatever the first-path unit does.
+     - ``sfd`` end_waits_for_sts_run, end_wait_guard and
+       stop_while_end_waits. The top-level assertion on a frame with no
+       payload is the top checker's and was not run here.
+   * - 271
+     - The timestamp takes the joint first path f, while the time test of the
+       STS check compares the STS bank's own first path with the preamble
+       run's. A preamble-only copy 8 taps early, under the preamble run's
+       threshold, can move the joint edge onto itself with 12 noise floors in
+       the STS bank and pass all three tests, with the timestamp 4.8 m short.
+     - serious
+     - The time test must also compare the STS bank's own first path with
+       the first path that the timestamp takes (128 f + phi of the STS run
+       when ``fp_joint`` is high). The test belongs to the STS check and is
+       not made in the SFD unit or the round controller, so it is left to
+       that unit and listed in the known issues until it is in.
+     - none here
+   * - 272
+     - The END_WAIT guard gives a timestamp and a record without an STS check
+       result, with no defined STS_CHK, and a late STS-bank result or check
+       could reach the next receive.
+     - minor
+     - A frame with an STS whose timestamp came without a check result is
+       recorded UNVERIFIED with STS_FAIL. The round controller takes STS-bank
+       results and check results only after the preamble of its own receive
+       was detected, and the SFD unit takes the STS run only after it has
+       started it.
+     - ``sfd`` end_wait_guard, ``rrc`` rx_record_per_status (RX words 1
+       and 2 of every status)
+   * - 273
+     - A stop during the wait would record NO_FRAME for a frame that was
+       received.
+     - minor
+     - The round controller counts the wait as part of the frame and gives
+       no ``rrc_rx_stop`` during it, which the design manual now states. The
+       SFD unit still clears the wait on a stop.
+     - ``sfd`` stop_while_end_waits, and the record proof of ``make formal``
+       with the wait in its assumptions

@@ -1705,7 +1705,8 @@ from the estimate.
      - reserved
 
 The STS_FAIL flag and the STS_FAIL status are given for FAIL and for
-UNVERIFIED, and STS_CHK tells the two apart.
+UNVERIFIED, and STS_CHK tells the two apart. A frame with an STS (NSTS not
+zero) whose timestamp came without a check result is recorded UNVERIFIED.
 
 The receive timestamp and the first-path tap, fraction, first-path power and
 NLOS flag come from the STS run when its search was joint (FP_JOINT set), and
@@ -1857,8 +1858,9 @@ reset is in progress.
 A preamble counts as detected once the receive phase has left SEARCH. When the
 window closes in the same cycle as a detection, the window end wins and the
 record is NO_FRAME. After the window has closed, a frame whose receive phase
-returns to IDLE or SEARCH for two cycles without ``sfd_rx_end`` also ends as
-NO_FRAME.
+returns to IDLE or SEARCH for two cycles without ``sfd_rx_end`` and with
+``sfd_end_wait`` low also ends as NO_FRAME. While ``sfd_end_wait`` is high the
+frame has ended and its ``sfd_rx_end`` is still to come.
 
 A receive also ends when the key unit refuses one of its STS requests (session
 without keys, or a counter at or below the session's counter floor). The STS
@@ -1911,9 +1913,10 @@ session stops no session.
 The received payload is read from the payload codec with ``rrc_pay_raddr``,
 and ``pay_rx_rdata`` holds the addressed word in the same cycle. The
 receive results are taken from their strobes while the operation runs
-(``sfd_ts_vld``, ``trk_ppm_vld``, ``fp_done`` for the preamble bank,
-``sts_chk_done``, ``pay_rx_phr_vld``, ``pay_rx_done``) and must all come
-before ``sfd_rx_end``.
+(``sfd_ts_vld`` with ``sfd_ts_joint``, ``trk_ppm_vld``, ``fp_done`` for each
+bank, ``sts_chk_done``, ``pay_rx_phr_vld``, ``pay_rx_done``) and must all come
+before ``sfd_rx_end``. The STS run's first path is taken into the record only
+when ``sfd_ts_joint`` says that the timestamp used it.
 
 The transmitter ends every arm that it accepts with one pulse, ``tx_done``
 after the last chip of a frame that has started, or ``tx_late`` for an arm

@@ -17,13 +17,13 @@ Features not complete
 
    * - Issue
      - Reason
-   * - The receive timestamp and the RX record take the first path of the
-       preamble run. The joint first path of both banks reaches only the STS
-       check and the first-path unit's status.
-     - The SFD unit and the round controller were not changed to take the
-       STS run's result, so the first-path figures of ``make
-       fp-target-full`` hold for the first-path unit and not yet for the
-       timestamp.
+   * - The receive timestamp takes the joint first path, but the time test
+       of the STS check still compares the STS bank's own first path with the
+       preamble run's, so it does not cover the first path in the timestamp
+       (design review row 271).
+     - The second comparison belongs to the STS check and was not made in
+       this change. Until it is, a preamble-only copy under the preamble
+       run's threshold can move a joint timestamp early without STS_FAIL.
    * - The top is not laid out. Whole-chip timing after routing, the kit's
        DRC and LVS, the equivalence of the routed top and the gate-level
        frame test have not run.

@@ -332,6 +332,28 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        symbols of the end of the signal, no end of receive, the next lock
        matches its SFD
      - empty symbols inside the preamble
+   * - timestamp source and end of reception
+     - ``sfd.frame_timeline``, ``sfd.fallback_timestamp``,
+       ``sfd.timestamp_with_slips``, ``sfd.end_waits_for_sts_run``,
+       ``sfd.end_wait_guard``, ``sfd.stop_while_end_waits``
+     - the timestamp against the timestamp rule with the STS run's first
+       path when the bench drives ``fp_joint`` high and the preamble run's
+       when low, no timestamp before the STS run, the timestamp 9 cycles and
+       ``sfd_rx_end`` 10 cycles after the STS run's result when the frame
+       ended first, the guard's timestamp and end at E + 1,033 and
+       E + 1,034 on the preamble path, and no end after an abort, a soft
+       reset or a stop in the wait
+     - a header error that ends the frame before the STS run, slips with
+       both sources
+   * - RX record fields and crystal trim
+     - ``rrc.rx_record_per_status``, ``rrc.random_operations``,
+       ``rrc.initiator_exchange_without_report``, ``npl_rrc_chk``
+     - FP_JOINT and the STS run's tap, fraction, power and NLOS flag when
+       ``sfd_ts_joint`` is high, STS_CHK with the STS_FAIL flag and status
+       for FAIL and UNVERIFIED, PPM_SRC and FIT_FULL, and one
+       ``rrc_trim_take`` with the last word of a scheduled RX record that
+       qualifies (the checker fails any strobe from a record that does not)
+     - host and scheduled receives
    * - SFD match by distance
      - ``sfd.noisy_empty_symbols``, ``sfd.no_match_on_full_symbols``,
        ``sfd.no_match_on_silence_or_weak_sfd``,
