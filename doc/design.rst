@@ -911,7 +911,9 @@ registers alone and not from the configuration word, whose path through the
 table select missed the clock at the top by 2.5 ns (``make synth``). The sums
 over the window take two stages, first over groups of four entries and then
 over the groups, because the single 16-entry sum missed the clock of the small
-build by 0.17 ns.
+build by 0.17 ns. With the two stages, and with the window lane masks and the
+distance limit decided a stage ahead, the small build meets the clock with
+0.32 ns to spare by the layout estimate (``make synth BUILD=small``).
 
 The decision comes 5 cycles after the classification of the last SFD symbol.
 ``sfd_sfd_det``, the move to STS, the preamble first-path run and the SFD
