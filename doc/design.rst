@@ -536,13 +536,7 @@ offset f is seen at f +- 151.4 less one wrap of 300.4 ppm, and the check
 catches it only for true offsets under 45 ppm. Above that the branch rests on
 the quarter sums. On another channel the turn scales with RATIO (123 ppm on
 channel 9 at P = 508) and the caught range shrinks accordingly.
-The fine estimate is the angle of z_k conj(z_(k-D)) over symbols D apart (D is
-4 or 8). After a strong detection the fine stage skips no symbol and takes a single
-pair over D = 2, whatever FINE_D8 says, so that the lock comes two symbols
-earlier. Its range of 37.8 ppm covers the coarse error at the SNR of a strong
-detection. The symbols formed partly at the old frequency are dropped in
-either case, because every z_k within P/8 + 12 cycles of an oscillator change
-is dropped.
+The fine stage (below) refines the coarse frequency before the lock.
 
 .. list-table:: Coarse branch
    :header-rows: 1
@@ -744,6 +738,70 @@ cycles earlier, because the grid of that beat already holds them through
 timestamp whenever a slip came in the last SLIP_DELAY cycles before the
 accumulation. This also drops the slips of an earlier receive.
 
+Fine stage
+~~~~~~~~~~
+
+The fine estimate is the mean angle of M pairs z_k conj(z_(k-D)), each of
+two symbols D apart. A pair is formed only from two z_k taken with the same
+peak window and after the last timing correction of the lock phase, so the
+fine stage runs after the timing loop (Sample timing) and not beside it. The
+ring of fine-stage angles is cleared, and the pairs taken so far with it,
+whenever the timing loop applies a correction. It is cleared without the
+pairs when a z_k arrives whose window took a sample slip, and that z_k is not
+taken. A z_k within P/8 + 12 cycles of an oscillator change never reaches
+the stage. A pair therefore never straddles a timing correction, a slip that
+moves the window or an NCO change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detection
+     - D at P <= 508
+     - D at P = 992, 1016
+     - M
+     - Timing blocks x measured z_k
+     - Reach
+   * - not strong
+     - 4
+     - 2
+     - 2^FINE_PAIRS
+     - 2 x 4 (1 x 4 when M = 1)
+     - +-18.9 ppm
+   * - strong
+     - 2
+     - 1
+     - 1
+     - 1 x 2
+     - +-37.8 ppm
+
+D spans about 2,032 samples in every format, so the reach is the same at
+P = 1016 as at P = 508 (+-18.9 ppm on channel 5). FINE_D8 = 1 stays refused.
+After a strong detection ZK_SKIP is taken as 0.
+
+The stage has a deadline. Counted in z_k from the coarse step, it is
+
+    W = ZK_SKIP + B x L + D + M + 3
+
+with B timing blocks of L measured z_k. The 3 symbols cover the z_k dropped
+after the coarse load and two spare symbols. W is 21 with the reset settings,
+12 with the short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0) and 8 after a
+strong detection. When the M-th pair has not come by the W-th z_k, the lock
+exits on the coarse estimate, and the z_k in the ring then enter the fit
+unchanged. On a 16-symbol preamble at 20 dB per pulse the strong detection
+comes 4.3 to 5.3 symbols into the preamble and the coarse step 2.4 symbols
+later, so the lock comes by symbol 13.7 with a pair and by symbol 15.7 at the
+deadline, and accumulation starts at the latest on the first SFD symbol.
+
+The source of the clock-offset estimate (``trk_ppm_src``, record field
+PPM_SRC) is FIT when the least-squares fit ran, FINE when the lock took the
+fine estimate and no fit ran, and COARSE when the lock exited at the deadline
+and no fit ran.
+
+The fit count N is not the divisor of the slip mean of the timestamp. The
+SFD unit divides the slip sum by the committed-symbol count (Timestamps),
+which exceeds N when z_k were dropped from the fit, and at 80 ppm relative
+the fit's count would put the timestamp 12 to 27 cm off.
+
 Sample timing
 ~~~~~~~~~~~~~
 
@@ -770,11 +828,9 @@ sample half a symbol after the peak tap leaves it, the middle of the window
 of the next z_k, and flags a window that a slip entered between two passes
 of the peak tap.
 
-Every z_k that the fine stage takes after ZK_SKIP, up to the one that
-completes the fine estimate, is measured, unless its window took a slip or
-``sfd_zk_split`` is low. A block closes after four measured z_k, and the
-fine decision closes a block of two or three. The z_k that completes the
-fine estimate is not measured. z, dz and n are shifted right so that the
+After ZK_SKIP, the lock phase measures every z_k whose window took no slip
+while ``sfd_zk_split`` is high, in B blocks of L z_k (Fine stage). Fine pairs
+start only after the last block. z, dz and n are shifted right so that the
 larger rail of the block's first z keeps 12 bits, and saturated to 16 bits.
 For each measured z_k the tracker adds, on its shared multiplier:
 
@@ -829,22 +885,16 @@ block, after the latch of the next window, so that window pairs its offset
 with the d it was formed under, or is left out when the correction slipped
 inside it.
 
-Corrections are made only in the fine stage. Between drift slips the pulse
+Corrections are made only in the lock phase. Between drift slips the pulse
 sweeps one sample of the grid, and the drift slips keep that range in place,
 while a correction moves it. One made during accumulation would spread the
-preamble CIR over two taps against the STS bank. The fine decision waits for the correction of the block it closes,
-about 12 cycles, so that every correction slips before the lock and none falls
-inside a committed symbol, where it would smear that symbol over two taps. From the lock on the
+preamble CIR over two taps against the STS bank. The last correction lands
+before the fine stage takes its first z_k, so none falls inside a committed
+symbol or between the two z_k of a fine pair. From the lock on the
 accumulator runs at the fine rate, whose error moves the pulse by under
-0.001 sample a symbol. With the reset settings the fine stage measures seven
-z_k in two blocks, with the short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0)
-four in one block, and after a strong detection two. The coarse stage takes
-about 2.4 symbols after the detection and the fine stage with the
-short-preamble settings about 6.2, or 4.2 after a strong detection, so a
-16-symbol preamble reaches its SFD only when the detection comes by about
-symbol 6 (symbol 8 after a strong detection). The sums and a division
-in progress are cleared at every coarse step and whenever the receive phase
-is IDLE or SEARCH, and the latch while the realigner is unlocked.
+0.001 sample a symbol. The sums and a division in progress are cleared at
+every coarse step and whenever the receive phase is IDLE or SEARCH, and the
+latch while the realigner is unlocked.
 
 With ZK_WIN = 1 there is no correction, and the +40 against -40 ppm corner
 then loses frames as before. With ZK_WIN 3 or 4 the ratio has a slope of
@@ -2218,13 +2268,9 @@ ST_KEY still wins and gives ABORTED. A soft reset does not touch the flag or
 the lock. ZEROIZE and ABORT stop sessions, so the lock clears once the
 operation in flight has written its record.
 
-The refusal of FINE_D8 covers D = 8 only. With P = 1016 (K = 127, L = 8) the
-fine stage with D = 4 also spans only +-9.5 ppm, because the reach scales with
-1/(D P), and the coarse branch check allows 24 ppm. The pair is not refused,
-because that would leave the formats of 992 and 1016 samples without a fine
-spacing, and a spacing derived from P is a tracker change that is not made.
-The coarse error that the fine reach must cover has not been measured since
-the differential-sum bias was removed.
+The refusal of FINE_D8 covers D = 8 only. At P = 992 and 1016 the tracker
+halves the spacing (Fine stage), so every accepted setting reaches +-18.9 ppm
+on channel 5 and no frame format needs a refusal of its own.
 
 DS-TWR exchange
 ~~~~~~~~~~~~~~~
@@ -2850,12 +2896,39 @@ controller aborts the operation in flight.
 Crystal trim
 ~~~~~~~~~~~~
 
-The crystal-trim code changes only between exchanges, because a change in the
-middle of a DS-TWR exchange scales one end's reply time and biases the
-result. A TRIM_LOAD command that arrives while any session has an exchange in
-progress (``rrc_sess_active`` not zero) is held in the tracker's trim unit
-(``rrc_trim_hold``) and takes effect in the first cycle in which no exchange
-is in progress. The tracker's own trim update is held in the same way.
+The crystal-trim code (``xtal_trim``) moves by the host's TRIM_LOAD or by
+the tracker's own update. The update takes the estimate of one frame, only
+when all of the following hold:
+
+* TRIM_AUTO is set,
+* the estimate came from a full fit (``trk_ppm_full``, at least FIT_MIN
+  fitted z_k),
+* the round controller marks the frame on ``rrc_trim_take``, which it does
+  for a frame of the session's own exchange whose STS check passed.
+
+The step is the estimate times TRIM_GAIN, rounded toward minus infinity to
+whole codes and limited to +-TRIM_STEP codes, and the new code is clamped to
+[TRIM_MIN, TRIM_MAX], the crystal's pull range. The estimate is kept from its
+fit until the strobe and is dropped when the next receive starts its search,
+so a strobe never applies the estimate of another frame. Preamble-only frames
+from a third party have no passing STS check and cannot move the trim.
+
+A change waits for the end of the frame being received and of every
+exchange, because a change in the middle of a DS-TWR exchange scales one
+end's reply time and biases the result. A TRIM_LOAD or an update that
+arrives while any session has an exchange in progress (``rrc_sess_active``
+not zero) is held (``rrc_trim_hold``) and takes effect in the first cycle in
+which no exchange is in progress. A TRIM_LOAD wins over an update pending in
+the same cycle.
+
+Convergence. With TRIM_GAIN set so that the estimate times TRIM_GAIN is the
+code change that removes the measured offset, each qualifying frame removes min(E,
+TRIM_STEP) codes of a trim error of E codes, so the error ends after
+ceil(E / TRIM_STEP) frames within the estimate's error times TRIM_GAIN. The
+reset TRIM_STEP of 8 codes walks a pull range of 128 codes, half of the
+code space, in 16 frames, so a trim loop on 64-symbol preambles (full fits)
+converges within 20 frames from any start in the range, and one wrong
+estimate moves the trim by at most 8 codes.
 
 Errors and resets
 -----------------
@@ -3085,63 +3158,22 @@ length-127 codes of the default format only, and the length-31 codes meet the
 false-alarm limit.
 
 Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
-SNR, so one z_k has a phase error of about 0.2 rad rms. A fit over N
-consecutive symbols then has a slope error of
-sqrt(12 x 0.04 / (N (N^2 - 1))) rad a symbol, 0.05 ppm at N = 48 and 0.08 ppm
-at N = 35 for P = 508, against the 0.1 ppm target. Over a 300 us
-reply, 0.1 ppm is 30 ps. The fit counts the fine stage, so with detection 8 to
-10 symbols into a 64-symbol preamble (the reset values DTHR 360, QSHIFT 10,
-PROD_SHIFT 12) it takes about 50 symbols. A length-31
-code has at most 31 pulses a symbol, 6 dB less, which doubles the slope error,
-so the 0.1 ppm figure holds for the length-127 codes of the default format.
-The reduced bench measured 0.057 ppm rms over 8 frames (``make
-test-ppm_target``, clock_offset_target), all with a full fit. Runs of
-``make test-ppm_target`` with ``NPL_PPM_TARGET_TRIALS=25`` gave, for
-``NPL_PPM_TARGET_SEED=300``, 24 of 25 frames with an estimate at 0.067 ppm rms
-(largest 0.130 ppm, one frame NO_FRAME), and for seed 200 the first 22 frames
-at 0.054 ppm rms (largest 0.097 ppm), every estimate a full fit.
+SNR, so one z_k has a phase error of about 0.2 rad rms, and the reduced bench
+showed 0.25 rad with every other error of the chain included. A fit over N
+consecutive symbols has a slope error of sigma sqrt(12 / (N (N^2 - 1))) rad a
+symbol, and one radian a symbol is 24.1 ppm at P = 508 on channel 5. Over a
+300 us reply, 0.1 ppm is 30 ps.
 
-Frames lost at -10 dB. Two frames of the bench were traced, trial 15 of
-``NPL_PPM_TARGET_SEED=300`` and trial 18 of seed 100, which the replays
-lost_after_lock_seed300_trial15 and phr_error_seed100_trial18 play alone
-(``make test-ppm_target``). Both start the fine stage with the pulse about a
-sample from the window centre. The first timing block corrects 0.86 and 0.99
-sample. The second block, at gain 1/4, measures a further 0.44 and 0.48 sample
-and corrects only 0.11 and 0.12, so the lock comes with the pulse about a
-third of a sample from its target.
-
-In trial 15 (-22.5 ppm) the sweep of the pulse therefore reaches about a
-sample early instead of 0.75 sample. A drift slip 3 symbols before the SFD
-moved the pulse to that end, and the peak-window energy of the last preamble
-symbols and the SFD fell by about 8 dB, against 4.7 dB at the early end of the
-intended sweep. Four SFD symbols were classified 0 or with the wrong sign,
-neither match test passed, and the receive ended NO_FRAME after the loss of
-signal. The model receiver decodes the payload from the same samples and
-estimates the offset within 0.003 ppm.
-
-In trial 18 (-29.9 ppm) two of the four fine pairs begin on z_k taken before
-the correction, with under 2 % of the energy of a centred pulse, and the mean
-of the pair angles weighs them like the others. The fine estimate was 4.45 ppm
-off, so the symbols turn by about 10 degrees a symbol through the
-accumulation. The preamble CIR is then summed over more than a turn, the SFD
-reference lags the drift by up to a quarter turn, and the two -1 symbols at
-the end of the SFD were classified +1 and committed. The SFD still matched by
-distance on its last symbol, but the fit reported the offset 0.48 ppm off and
-the frame ended PHR_ERROR. The model receiver also fails the payload of these
-samples.
-
-In the model of the fine estimate (``make test-model``,
-test_fine_estimate_spread_at_minus_10_db) the four pairs at 11 dB give
-0.86 ppm rms and exceed 3 ppm on 0.06 % of frames, while with the four earlier
-z_k 7 dB down 2.3 % of frames exceed 4 ppm. The method as built therefore
-loses some frames in a hundred at -10 dB. Every frame needs fine pairs taken
-only after the timing correction has converged, or the residual frequency
-tracked through the accumulation. Neither is built.
-
-``make ppm-target`` reached 121 of its 200 trials (0 to 100 and 133 to 152)
-before it was cut for time. 120 frames gave 0.066 ppm rms, largest 0.173 ppm,
-118 of them from a full fit. Trial 85 (-34.7 ppm) ended NO_FRAME and was not
-traced. The figure over every frame is therefore missed.
+Bound of the method. With a detection 8 to 10 symbols into a 64-symbol
+preamble, the coarse step 2.4 symbols later and the reset lock phase of up to
+21 symbols, the fit holds the 8 fine-stage z_k and the committed symbols from
+about symbol 34 to the last SFD symbol, about 41 z_k over 47 symbol indices.
+At a sigma of 0.25 rad that gives 0.08 ppm rms, and a detection at symbol 10
+with every fine pair taken gives 0.09 ppm. The method therefore meets the
+0.1 ppm target with about 10 % of margin and no more, and a frame whose lock
+phase runs to its deadline or whose detection is late can exceed 0.1 ppm on
+its own. The bound is computed by the model (``make test-trk``,
+fit_bound_at_minus_10_db).
 
 First-path latency. The payload unit takes the rake fingers of the preamble
 run whenever they come, also in the DATA phase, and it needs them when it
@@ -3159,20 +3191,15 @@ Preamble length. Accumulation must start while preamble symbols remain,
 because the first classified symbol becomes the phase reference and the SFD
 match needs N_sfd classified symbols. The preamble is detected one to two
 symbols after NMIN stored symbols, the coarse frequency and the realignment
-take about 150 cycles, and the fine estimate then needs one symbol to settle
-and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
-accumulated. With the reset values and a detection that is not strong this
-adds up to about 22 symbols at P = 508. At high SNR the strong test declares
-the preamble at the second stored symbol that the preamble fills, and the fine
-stage then takes one pair over D = 2 with no skip. On the clock-offset bench
-with the reset values at 20 dB per pulse, ``acq_det`` came 4.3 or 5.3 symbols
-into a 16-symbol preamble, the coarse step 2.4 symbols later and the lock 10.9
-to 11.9 symbols in, and all 6 frames reported a timestamp (``make
-test-ppm_target``, ``short_preamble_frames``). Because an
-empty SFD symbol never becomes the reference, the frame is
+take about 150 cycles, and the lock phase then needs up to W symbols (Fine
+stage), after which ACC_SKIP symbols are not accumulated. With the reset
+values and a detection that is not strong this adds up to about 33 symbols at
+P = 508. At high SNR the strong test declares the preamble at the second
+stored symbol that the preamble fills, and the lock phase then takes one
+timing block of two z_k and one pair over D = 2 with no skip, 8 symbols at
+most. Because an empty SFD symbol never becomes the reference, the frame is
 still received when accumulation starts as late as the first SFD symbol, with
-the CIR then taken from the +1 symbols of the SFD. A detection later than
-about six symbols after the start of the preamble ends in SFD_TIMEOUT.
+the CIR then taken from the +1 symbols of the SFD.
 
 The tracker drops every z_k that arrives within P/8 + 12 cycles of an
 oscillator change, because its window began before the change and mixes two
