@@ -533,8 +533,8 @@ Tracker block (unit 1)
      - [16]
      - FINE_D8
      - 0
-     - fine estimator spacing D, 0 for 4 symbols and 1 for 8. A write of 1
-       is refused (Configuration lock)
+     - fine estimator spacing D, 0 for 4 symbols (2 at P = 992 and 1016)
+       and 1 for 8. A write of 1 is refused (Configuration lock)
    * - 0
      - [19:18]
      - FINE_PAIRS
@@ -585,12 +585,18 @@ Tracker block (unit 1)
      - [24]
      - TRIM_AUTO
      - 0
-     - trim stepped from the ppm estimate of every frame
+     - trim stepped from the full-fit estimate of a frame that the round
+       controller marks on ``rrc_trim_take``
    * - 3
      - [15:0]
      - TRIM_GAIN
      - 0
      - trim codes per ppm, signed, 2^-8 code per ppm
+   * - 3
+     - [23:16]
+     - TRIM_STEP
+     - 8
+     - largest trim step of one update, in codes
 
 .. list-table::
    :header-rows: 1
@@ -625,7 +631,8 @@ arm. Bits [9:0] of tracker word 0 and SFD word 0 and bits [22:16] of SFD
 word 1 are unused.
 
 A trim change, from TRIM_LOAD or from the automatic update, waits for the end
-of the frame being received.
+of the frame being received. The update rule, its limits and its convergence
+are given in the design manual (Crystal trim).
 
 Acquisition block (unit 2)
 """"""""""""""""""""""""""
