@@ -63,6 +63,8 @@ rtl/trk/npl_trk_recip.v
 rtl/trk/npl_trk_atan.v
 rtl/trk/npl_trk_nco.v
 rtl/trk/npl_trk_align.v
+rtl/trk/npl_trk_timing.v
+rtl/trk/npl_trk_fit.v
 rtl/trk/npl_trk_est.v
 rtl/trk/npl_trk_trim.v
 rtl/trk/npl_trk.v

@@ -1,0 +1,197 @@
+module npl_trk_fit (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        clear,
+    input  wire        restart,
+    input  wire        add_go,
+    input  wire        solve_go,
+    input  wire [15:0] angle,
+    input  wire [ 7:0] index,
+    input  wire [67:0] mul_p,
+    output reg  [49:0] mul_a,
+    output reg  [17:0] mul_b,
+    output wire        owns,
+    output wire        done,
+    output reg  [ 8:0] count,
+    output reg  [15:0] sum_x,
+    output reg  [23:0] sum_xx,
+    output wire [49:0] slope
+);
+
+  localparam ANG_W = 16;
+  localparam MUL_A_W = 50;
+  localparam MUL_B_W = 18;
+  localparam PROD_W = 68;
+  localparam Y_W = 24;
+  localparam SY_W = 34;
+  localparam SXY_W = 42;
+  localparam X_W = 8;
+  localparam SX_W = 16;
+  localparam SXX_W = 24;
+  localparam NUM_W = 56;
+  localparam DEN_W = 34;
+  localparam QUO_W = 22;
+  localparam REM_W = NUM_W + 5;
+  localparam [8:0] COUNT_MAX = 9'd256;
+
+  localparam [3:0] F_IDLE = 4'd0;
+  localparam [3:0] F_WAIT = 4'd1;
+  localparam [3:0] F_SUM = 4'd2;
+  localparam [3:0] F_SQ = 4'd3;
+  localparam [3:0] F_SXX = 4'd4;
+  localparam [3:0] F_DEN = 4'd5;
+  localparam [3:0] F_SXY = 4'd6;
+  localparam [3:0] F_NUM = 4'd7;
+  localparam [3:0] F_DIV = 4'd8;
+
+  reg [3:0] state;
+  reg [3:0] resume;
+  reg [ANG_W-1:0] last_angle;
+  reg signed [Y_W-1:0] phase_y;
+  reg signed [SY_W-1:0] sum_y;
+  reg signed [SXY_W-1:0] sum_xy;
+  reg [PROD_W-1:0] part;
+  reg [DEN_W-1:0] den;
+  reg [REM_W-1:0] rem;
+  reg [QUO_W-1:0] quo;
+  reg [4:0] step;
+  reg negative;
+
+  // phase unwrapped against the last fitted angle
+  wire signed [ANG_W-1:0] unwrap_step = $signed(angle - last_angle);
+  wire signed [Y_W-1:0] phase_next = (count == 9'd0) ? {{(Y_W - ANG_W) {angle[ANG_W-1]}}, angle}
+                                                      : phase_y + {{(Y_W - ANG_W) {unwrap_step[ANG_W-1]}}, unwrap_step};
+
+  // slope N Sxy - Sx Sy over N Sxx - Sx^2, by long division of the magnitudes
+  wire signed [PROD_W-1:0] num = $signed(part) - $signed(mul_p);
+  wire [PROD_W-1:0] num_mag = num[PROD_W-1] ? -num : num;
+  wire num_over = |num_mag[PROD_W-1:NUM_W-1];
+  wire [REM_W-1:0] trial = {{(REM_W - DEN_W) {1'b0}}, den} << step;
+  wire take = rem >= trial;
+  wire [QUO_W-1:0] half = {1'b0, quo[QUO_W-1:1]} + {{(QUO_W - 1) {1'b0}}, quo[0]};
+  wire signed [MUL_A_W-1:0] slope_mag = {{(MUL_A_W - QUO_W) {1'b0}}, half};
+
+  wire add_now = add_go && state == F_IDLE;
+  wire full = (count == COUNT_MAX);
+
+  assign slope = negative ? -slope_mag : slope_mag;
+  assign owns = (state != F_IDLE);
+  assign done = (add_now && full) || state == F_SQ || (state == F_DIV && step == 5'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state      <= F_IDLE;
+      resume     <= F_IDLE;
+      mul_a      <= {MUL_A_W{1'b0}};
+      mul_b      <= {MUL_B_W{1'b0}};
+      count      <= 9'd0;
+      last_angle <= {ANG_W{1'b0}};
+      phase_y    <= {Y_W{1'b0}};
+      sum_y      <= {SY_W{1'b0}};
+      sum_xy     <= {SXY_W{1'b0}};
+      sum_x      <= {SX_W{1'b0}};
+      sum_xx     <= {SXX_W{1'b0}};
+      part       <= {PROD_W{1'b0}};
+      den        <= {DEN_W{1'b0}};
+      rem        <= {REM_W{1'b0}};
+      quo        <= {QUO_W{1'b0}};
+      step       <= 5'd0;
+      negative   <= 1'b0;
+    end else if (clear) begin
+      state <= F_IDLE;
+      count <= 9'd0;
+    end else if (restart) begin
+      count  <= 9'd0;
+      sum_y  <= {SY_W{1'b0}};
+      sum_xy <= {SXY_W{1'b0}};
+      sum_x  <= {SX_W{1'b0}};
+      sum_xx <= {SXX_W{1'b0}};
+    end else begin
+      case (state)
+        // the solve_go starts on the operands that the sequencer set, N Sxx
+        F_IDLE: begin
+          if (add_now && !full) begin
+            last_angle <= angle;
+            phase_y    <= phase_next;
+            sum_y      <= sum_y + {{(SY_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
+            sum_x      <= sum_x + {{(SX_W - X_W) {1'b0}}, index};
+            mul_a      <= {{(MUL_A_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
+            mul_b      <= {{(MUL_B_W - X_W) {1'b0}}, index};
+            resume     <= F_SUM;
+            state      <= F_WAIT;
+          end else if (solve_go) begin
+            state <= F_SXX;
+          end
+        end
+
+        F_WAIT: begin
+          state <= resume;
+        end
+
+        F_SUM: begin
+          sum_xy <= sum_xy + mul_p[SXY_W-1:0];
+          mul_a  <= {{(MUL_A_W - X_W) {1'b0}}, index};
+          mul_b  <= {{(MUL_B_W - X_W) {1'b0}}, index};
+          resume <= F_SQ;
+          state  <= F_WAIT;
+        end
+
+        F_SQ: begin
+          sum_xx <= sum_xx + mul_p[SXX_W-1:0];
+          count  <= count + 9'd1;
+          state  <= F_IDLE;
+        end
+
+        F_SXX: begin
+          part   <= mul_p;
+          mul_a  <= {{(MUL_A_W - SX_W) {1'b0}}, sum_x};
+          mul_b  <= {{(MUL_B_W - SX_W) {1'b0}}, sum_x};
+          resume <= F_DEN;
+          state  <= F_WAIT;
+        end
+
+        F_DEN: begin
+          den    <= part[DEN_W-1:0] - mul_p[DEN_W-1:0];
+          mul_a  <= {{(MUL_A_W - SXY_W) {sum_xy[SXY_W-1]}}, sum_xy};
+          mul_b  <= {9'd0, count};
+          resume <= F_SXY;
+          state  <= F_WAIT;
+        end
+
+        F_SXY: begin
+          part   <= mul_p;
+          mul_a  <= {{(MUL_A_W - SY_W) {sum_y[SY_W-1]}}, sum_y};
+          mul_b  <= {{(MUL_B_W - SX_W) {1'b0}}, sum_x};
+          resume <= F_NUM;
+          state  <= F_WAIT;
+        end
+
+        // the quotient is taken in 2^-21 turn and rounded
+        F_NUM: begin
+          negative <= num[PROD_W-1];
+          rem      <= num_over ? {REM_W{1'b1}} : {num_mag[REM_W-6:0], 5'd0};
+          quo      <= {QUO_W{1'b0}};
+          step     <= QUO_W - 1;
+          state    <= F_DIV;
+        end
+
+        F_DIV: begin
+          quo <= {quo[QUO_W-2:0], take};
+          if (take) begin
+            rem <= rem - trial;
+          end
+          if (step == 5'd0) begin
+            state <= F_IDLE;
+          end else begin
+            step <= step - 5'd1;
+          end
+        end
+
+        default: begin
+          state <= F_IDLE;
+        end
+      endcase
+    end
+  end
+
+endmodule
