@@ -3165,14 +3165,14 @@ symbol, and one radian a symbol is 24.1 ppm at P = 508 on channel 5. Over a
 300 us reply, 0.1 ppm is 30 ps.
 
 Bound of the method. With a detection 8 to 10 symbols into a 64-symbol
-preamble, the coarse step 2.4 symbols later and the reset lock phase of up to
-21 symbols, the fit holds the 8 fine-stage z_k and the committed symbols from
-about symbol 34 to the last SFD symbol, about 41 z_k over 47 symbol indices.
-At a sigma of 0.25 rad that gives 0.08 ppm rms, and a detection at symbol 10
-with every fine pair taken gives 0.09 ppm. The method therefore meets the
-0.1 ppm target with about 10 % of margin and no more, and a frame whose lock
-phase runs to its deadline or whose detection is late can exceed 0.1 ppm on
-its own. The bound is computed by the model (``make test-trk``,
+preamble and the coarse step 2.4 symbols later, the reset lock phase takes
+19 symbols when every fine pair is taken and 21 at its deadline. The fit then
+holds the 8 fine-stage z_k and the committed preamble and SFD symbols, 41 to
+43 z_k over about 46 symbol indices. At a sigma of 0.25 rad the slope error is
+0.072 to 0.077 ppm rms, and 0.079 ppm for a lock at the deadline after a
+detection at symbol 9. The method therefore meets the 0.1 ppm target with
+about 20 % of margin, which a frame with a late detection or dropped z_k
+uses up. These figures come from the model of the fit (``make test-trk``,
 fit_bound_at_minus_10_db).
 
 First-path latency. The payload unit takes the rake fingers of the preamble

@@ -96,6 +96,38 @@ def phase_fit(phases):
     return float(intercept), float(slope)
 
 
+def lock_length(zk_skip=2, blocks=2, block_len=4, lag=4, pairs=4):
+    """Symbols from the coarse step to the lock when every fine pair is taken: the z_k dropped after
+    the coarse load, the skip, the timing blocks and the pairs after the last correction."""
+    return 1 + zk_skip + blocks * block_len + lag + pairs
+
+
+def lock_deadline(zk_skip=2, blocks=2, block_len=4, lag=4, pairs=4):
+    """Symbols from the coarse step after which the lock exits on the coarse estimate."""
+    return zk_skip + blocks * block_len + lag + pairs + 3
+
+
+def fit_indices(detection, preamble=64, sfd=None, coarse_symbols=2.4, lock_symbols=None, ring=8,
+                acc_skip=1):
+    """Symbol indices since the coarse step of the z_k that the fit takes: the fine-stage angles
+    in the ring, the committed preamble symbols and the +1 SFD symbols before the last one."""
+    sfd = sfd if sfd is not None else [0, 1, 0, -1, 1, 0, 0, -1]
+    lock_symbols = lock_length() if lock_symbols is None else lock_symbols
+    coarse = int(np.ceil(detection + coarse_symbols))
+    fine = list(range(max(lock_symbols - ring, 1), lock_symbols))
+    first = lock_symbols + acc_skip
+    committed = list(range(first, preamble - coarse))
+    committed += [preamble - coarse + k for k, value in enumerate(sfd[:-1]) if value > 0]
+    return np.asarray(fine + committed, dtype=float)
+
+
+def fit_slope_error_ppm(indices, sigma_rad, ppm_per_rad=24.1):
+    """Standard deviation of the least-squares slope over the given abscissas, in ppm, for
+    independent phase errors of sigma_rad on each z_k."""
+    x = np.asarray(indices, dtype=float)
+    return float(sigma_rad / np.sqrt(np.sum((x - x.mean()) ** 2)) * ppm_per_rad)
+
+
 def frequency_to_ppm(offset_hz, carrier_hz=timing.CARRIER_HZ):
     """Transmitter clock less receiver clock, in ppm of the receiver's."""
     return offset_hz / carrier_hz * 1e6
