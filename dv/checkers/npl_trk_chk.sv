@@ -12,7 +12,17 @@ module npl_trk_chk (
     input logic       trk_slip,
     input logic       trk_lock,
     input logic       trk_ppm_vld,
-    input logic       trk_ppm_full
+    input logic       trk_ppm_full,
+    input logic [1:0] trk_ppm_src,
+    input logic       frame_active,
+    input logic       load_pending,
+    input logic [7:0] trk_trim,
+    input logic [7:0] trim_min,
+    input logic [7:0] trim_max,
+    input logic [7:0] trim_step,
+    input logic       adjust_vld,
+    input logic       fine_stage,
+    input logic [3:0] ring_count
 );
 
   logic [9:0] last_tap;
@@ -81,6 +91,31 @@ module npl_trk_chk (
     @(posedge clk) disable iff (!rst_n || srst)
       trk_ppm_full && $past(trk_ppm_full) |-> !trk_ppm_vld);
 
+  // the estimate names its source, and a full fit is a fit
+  a_ppm_src_legal : assert property (
+    @(posedge clk) disable iff (!rst_n || srst)
+      trk_ppm_vld |-> trk_ppm_src != 2'd3 && (!trk_ppm_full || trk_ppm_src == 2'd2));
+
+  // the trim moves only between frames, into the pull range, and an update by at most TRIM_STEP
+  a_trim_between_frames : assert property (
+    @(posedge clk) disable iff (!rst_n || srst)
+      trk_trim != $past(trk_trim) |-> !$past(frame_active));
+
+  a_trim_in_range : assert property (
+    @(posedge clk) disable iff (!rst_n || srst)
+      trk_trim != $past(trk_trim) |-> trk_trim >= $past(trim_min) && trk_trim <= $past(trim_max));
+
+  a_trim_step : assert property (
+    @(posedge clk) disable iff (!rst_n || srst)
+      trk_trim != $past(trk_trim) && !$past(load_pending) && $past(trk_trim) >= $past(trim_min)
+        && $past(trk_trim) <= $past(trim_max) |->
+        ((trk_trim > $past(trk_trim)) ? trk_trim - $past(trk_trim) : $past(trk_trim) - trk_trim) <= $past(trim_step));
+
+  // no fine pair straddles a timing correction
+  a_ring_cleared : assert property (
+    @(posedge clk) disable iff (!rst_n || srst)
+      adjust_vld && fine_stage |=> ring_count == 4'd0);
+
 endmodule
 
 bind npl_trk npl_trk_chk u_npl_trk_chk (
@@ -97,5 +132,15 @@ bind npl_trk npl_trk_chk u_npl_trk_chk (
     .trk_slip   (trk_slip),
     .trk_lock   (trk_lock),
     .trk_ppm_vld(trk_ppm_vld),
-    .trk_ppm_full(trk_ppm_full)
+    .trk_ppm_full(trk_ppm_full),
+    .trk_ppm_src(trk_ppm_src),
+    .frame_active(frame_active),
+    .load_pending(u_trim.load_pending),
+    .trk_trim(trk_trim),
+    .trim_min(trim_min),
+    .trim_max(trim_max),
+    .trim_step(trim_step),
+    .adjust_vld(adjust_vld),
+    .fine_stage(u_est.mode == 2'd1),
+    .ring_count(u_est.ring_count)
 );

@@ -21,13 +21,15 @@ localparam NPL_TRK_TRIM_MIN_LSB = 72;
 localparam NPL_TRK_TRIM_MAX_LSB = 80;
 localparam NPL_TRK_TRIM_AUTO = 88;
 
-// word 3: trim codes per ppm, signed, 2^-8 code per ppm
+// word 3: trim codes per ppm, signed, 2^-8 code per ppm, and the largest step in codes
 localparam NPL_TRK_TRIM_GAIN_LSB = 96;
 localparam NPL_TRK_TRIM_GAIN_W = 16;
+localparam NPL_TRK_TRIM_STEP_LSB = 112;
+localparam NPL_TRK_TRIM_STEP_W = 8;
 
 localparam [NPL_CFG_BITS-1:0] NPL_TRK_CFG_RESET = {
   128'd0,
-  32'h0000_0000,
+  32'h0008_0000,
   32'h00FF_0080,
   32'h0000_0000,
   32'h3128_0028

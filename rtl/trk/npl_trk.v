@@ -119,6 +119,7 @@ module npl_trk (
   wire [          7:0] trim_max = cfg[NPL_TRK_TRIM_MAX_LSB+:8];
   wire                 trim_auto = cfg[NPL_TRK_TRIM_AUTO];
   wire [         15:0] trim_gain = cfg[NPL_TRK_TRIM_GAIN_LSB+:NPL_TRK_TRIM_GAIN_W];
+  wire [          7:0] trim_step = cfg[NPL_TRK_TRIM_STEP_LSB+:NPL_TRK_TRIM_STEP_W];
   wire [          6:0] code_len = cfg_frm[NPL_FRM_K_LSB+:NPL_FRM_K_W];
   wire [          2:0] spread_log2 = cfg_frm[NPL_FRM_LLOG2_LSB+:NPL_FRM_LLOG2_W];
   wire [         15:0] ratio = cfg_frm[NPL_FRM_RATIO_LSB+:NPL_FRM_RATIO_W];
@@ -215,6 +216,7 @@ module npl_trk (
       .ppm_vld        (trk_ppm_vld),
       .ppm            (trk_ppm),
       .ppm_full       (trk_ppm_full),
+      .ppm_src        (trk_ppm_src),
       .drift_rate     (drift_rate),
       .adjust_vld     (adjust_vld),
       .adjust         (adjust),
@@ -307,11 +309,14 @@ module npl_trk (
       .hold        (rrc_trim_hold),
       .auto_en     (trim_auto),
       .frame_active(frame_active),
+      .searching   (searching),
       .trim_value  (trim_value),
       .trim_min    (trim_min),
       .trim_max    (trim_max),
+      .trim_step   (trim_step),
       .delta_vld   (trim_vld),
       .delta       (trim_delta),
+      .take        (rrc_trim_take),
       .trim        (trk_trim)
   );
 
@@ -333,8 +338,5 @@ module npl_trk (
   assign trk_stat[63:32]  = {{(32 - FREQ_W) {nco_freq[FREQ_W-1]}}, nco_freq};
   assign trk_stat[95:64]  = fit_slope;
   assign trk_stat[127:96] = {timing_last, trk_trim, fill, fit_count};
-
-  assign trk_ppm_src = trk_ppm_full ? NPL_PPM_SRC_FIT : NPL_PPM_SRC_COARSE;
-  wire unused_trim_take = rrc_trim_take;
 
 endmodule

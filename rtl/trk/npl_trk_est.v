@@ -44,6 +44,7 @@ module npl_trk_est (
     output reg         ppm_vld,
     output reg  [15:0] ppm,
     output reg         ppm_full,
+    output wire [ 1:0] ppm_src,
     output reg  [41:0] drift_rate,
     output wire        adjust_vld,
     output wire [41:0] adjust,
@@ -56,6 +57,8 @@ module npl_trk_est (
     output wire [ 8:0] fit_count,
     output reg  [31:0] fit_slope
 );
+
+  `include "npl_defs.vh"
 
   localparam QSUM_W = 18;
   localparam ANG_W = 16;
@@ -100,7 +103,6 @@ module npl_trk_est (
   localparam [5:0] ST_PPM_SET = 6'd19;
   localparam [5:0] ST_TRIM = 6'd20;
   localparam [5:0] ST_TIMING = 6'd28;
-  localparam [5:0] ST_OFF_HOLD = 6'd38;
 
   integer k;
 
@@ -216,7 +218,9 @@ module npl_trk_est (
   reg [3:0] pairs;
   reg signed [ANG_W+3:0] fine_sum;
   reg det_strong;
-  wire [3:0] fine_d = det_strong ? 4'd2 : fine_d8 ? 4'd8 : 4'd4;
+  // D spans about 2,032 samples, so long symbols take half the spacing
+  wire [3:0] fine_d = det_strong ? (half_segment ? 4'd1 : 4'd2) : fine_d8 ? 4'd8 : half_segment ? 4'd2 : 4'd4;
+  wire [5:0] fine_d_log2 = det_strong ? (half_segment ? 6'd0 : 6'd1) : fine_d8 ? 6'd3 : half_segment ? 6'd1 : 6'd2;
   wire [3:0] fine_m = det_strong ? 4'd1 : 4'd1 << fine_pairs_log2;
   wire signed [ANG_W-1:0] fine_step = $signed(atan_angle - ring[fine_d-1]);
   wire signed [ANG_W+3:0] fine_sum_next = fine_sum + {{4{fine_step[ANG_W-1]}}, fine_step};
@@ -242,10 +246,22 @@ module npl_trk_est (
   reg signed [23:0] freq_step;
   reg from_fit;
   wire fit_full = from_fit && (fit_count >= {1'b0, fit_min});
+  assign ppm_src = from_fit ? NPL_PPM_SRC_FIT : fine_taken ? NPL_PPM_SRC_FINE : NPL_PPM_SRC_COARSE;
 
   reg off_measure;
-  reg off_decide;
-  reg signed [ANG_W+3:0] off_fine_mean;
+  reg zk_was_slip;
+  reg zk_was_split;
+
+  // lock phase: timing blocks, then fine pairs, with a deadline counted in z_k from the coarse step
+  localparam [5:0] DEADLINE_SPARE = 6'd3;
+  reg [1:0] timing_left;
+  reg [5:0] fine_left;
+  reg fine_taken;
+  wire [1:0] timing_blocks_set = (fine_m == 4'd1) ? 2'd1 : 2'd2;
+  wire [2:0] timing_length = det_strong ? 3'd2 : 3'd4;
+  wire [3:0] skip_set = det_strong ? 4'd0 : zk_skip;
+  wire [5:0] deadline_set = {2'd0, skip_set} + ((fine_m == 4'd1) ? {3'd0, timing_length} : {2'd0, timing_length, 1'b0})
+                          + {2'd0, fine_d} + {2'd0, fine_m} + DEADLINE_SPARE;
 
   // pending events
   reg det_pending;
@@ -259,11 +275,13 @@ module npl_trk_est (
   reg [21:0] zk_hold_ni;
   reg [21:0] zk_hold_nq;
   reg zk_hold_use;
+  reg zk_hold_slip;
+  reg zk_hold_split;
   reg sfd_pending;
 
 
   wire [5:0] coarse_shift = {1'b0, recip_shift} + {3'd0, spread_log2} - {5'd0, half_segment};
-  wire [5:0] fine_shift = {1'b0, recip_shift} + {3'd0, spread_log2} + (det_strong ? 6'd1 : fine_d8 ? 6'd3 : 6'd2);
+  wire [5:0] fine_shift = {1'b0, recip_shift} + {3'd0, spread_log2} + fine_d_log2;
   wire [5:0] freq_shift = {1'b0, recip_shift} + {3'd0, spread_log2};
   wire signed [PROD_W-1:0] product = mul_p >>> mul_shift;
   wire ppm_over = (product > 68'sd32767) || (product < -68'sd32768);
@@ -315,9 +333,8 @@ module npl_trk_est (
   wire       zk_fine_step = (state == ST_ZK) && atan_done && skip_left == 4'd0 && mode == MODE_FINE;
   wire       ring_full = (ring_count >= fine_d);
   wire       fine_last = (pairs + 4'd1 == fine_m);
-  wire [2:0] timing_blocks;
-  wire       timing_close = zk_fine_step && ring_full && fine_last && timing_blocks >= 3'd2;
-  wire       timing_measure = zk_fine_step && off_measure && !(ring_full && fine_last);
+  wire       timing_measure = zk_fine_step && off_measure && timing_left != 2'd0;
+  wire       timing_block_end;
   wire       zk_take = (state == ST_IDLE) && !det_pending && feed_left == 4'd0 && !sfd_pending && zk_pending;
   wire       seq_clear = srst || idle || (searching && mode != MODE_NONE);
   wire       timing_done;
@@ -337,13 +354,13 @@ module npl_trk_est (
       .z_re        (atan_re),
       .z_im        (atan_im),
       .measure     (timing_measure),
-      .close       (timing_close),
+      .length      (timing_length),
       .mul_p       (mul_p[46:0]),
       .mul_a       (timing_mul_a),
       .mul_b       (timing_mul_b),
       .done        (timing_done),
       .busy        (timing_busy),
-      .count       (timing_blocks),
+      .block_end   (timing_block_end),
       .adjust_vld  (adjust_vld),
       .adjust      (adjust),
       .timing_last (timing_last),
@@ -434,6 +451,8 @@ module npl_trk_est (
       zk_hold_ni     <= 22'd0;
       zk_hold_nq     <= 22'd0;
       zk_hold_use    <= 1'b0;
+      zk_hold_slip   <= 1'b0;
+      zk_hold_split  <= 1'b0;
       sfd_pending    <= 1'b0;
       freq_load      <= 1'b0;
       freq_est       <= 24'd0;
@@ -446,8 +465,11 @@ module npl_trk_est (
       ppm_full       <= 1'b0;
       drift_rate     <= 42'd0;
       off_measure    <= 1'b0;
-      off_decide     <= 1'b0;
-      off_fine_mean  <= {(ANG_W + 4) {1'b0}};
+      zk_was_slip    <= 1'b0;
+      zk_was_split   <= 1'b0;
+      timing_left    <= 2'd0;
+      fine_left      <= 6'd0;
+      fine_taken     <= 1'b0;
       trim_vld       <= 1'b0;
       trim_delta     <= 16'd0;
       fine_done      <= 1'b0;
@@ -471,7 +493,6 @@ module npl_trk_est (
       ppm_vld     <= 1'b0;
       ppm_full    <= 1'b0;
       drift_rate  <= 42'd0;
-      off_decide  <= 1'b0;
       trim_vld    <= 1'b0;
       fine_done   <= 1'b0;
       if (srst) begin
@@ -500,6 +521,12 @@ module npl_trk_est (
       if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM)) begin
         symbol_index <= symbol_index_next;
       end
+      if (zk_vld && mode == MODE_FINE && fine_left != 6'd0) begin
+        fine_left <= fine_left - 6'd1;
+      end
+      if (timing_block_end && timing_left != 2'd0) begin
+        timing_left <= timing_left - 2'd1;
+      end
       // a z_k in the cycle of a frequency load or phase add comes before the settle count starts
       if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM) && settle_left == 8'd0 && !freq_load && !phase_add) begin
         if (zk_pending) begin
@@ -516,6 +543,8 @@ module npl_trk_est (
         zk_hold_ni     <= zk_noise_i;
         zk_hold_nq     <= zk_noise_q;
         zk_hold_use    <= zk_split && !window_slip;
+        zk_hold_slip   <= window_slip;
+        zk_hold_split  <= zk_split;
       end
       // the last SFD symbol is the newest z_k, whose index the counter may have passed already
       if (sfd_det && mode == MODE_ACCUM) begin
@@ -552,10 +581,19 @@ module npl_trk_est (
             zk_was_commit <= zk_hold_commit;
             zk_index      <= zk_hold_index;
             off_measure   <= zk_hold_use;
+            zk_was_slip   <= zk_hold_slip;
+            zk_was_split  <= zk_hold_split;
             atan_start    <= 1'b1;
             atan_re       <= {{2{zk_hold_i[21]}}, zk_hold_i};
             atan_im       <= {{2{zk_hold_q[21]}}, zk_hold_q};
             state         <= ST_ZK;
+          end else if (mode == MODE_FINE && fine_left == 6'd0 && !timing_busy) begin
+            // no fine estimate by the deadline: the lock keeps the coarse frequency
+            mul_a     <= {MUL_A_W{1'b0}};
+            mul_b     <= recip_b;
+            mul_shift <= fine_shift;
+            resume    <= ST_FINE_SET;
+            state     <= ST_WAIT;
           end
         end
 
@@ -620,7 +658,10 @@ module npl_trk_est (
           freq_load  <= 1'b1;
           lock_req   <= 1'b1;
           mode       <= MODE_FINE;
-          skip_left  <= det_strong ? 4'd0 : zk_skip;
+          skip_left  <= skip_set;
+          timing_left <= timing_blocks_set;
+          fine_left  <= deadline_set;
+          fine_taken <= 1'b0;
           ring_count <= 4'd0;
           pairs      <= 4'd0;
           fine_sum   <= {(ANG_W + 4) {1'b0}};
@@ -636,7 +677,16 @@ module npl_trk_est (
             state <= ST_IDLE;
             if (skip_left != 4'd0) begin
               skip_left <= skip_left - 4'd1;
+            end else if (mode == MODE_FINE && timing_left != 2'd0 && zk_was_split) begin
+              // a z_k of the timing blocks is measured and never paired
+            end else if (mode == MODE_FINE && zk_was_slip) begin
+              // the window moved, so the next pair starts after it
+              ring_count <= 4'd0;
+              fine_count <= 4'd0;
+              ring_span  <= 14'd0;
             end else if (mode == MODE_FINE) begin
+              // without a timing measurement the pairs start at once
+              timing_left <= 2'd0;
               for (k = 1; k < 8; k = k + 1) begin
                 ring[k] <= ring[k-1];
               end
@@ -649,21 +699,16 @@ module npl_trk_est (
               if (!ring_full) begin
                 ring_count <= ring_count + 4'd1;
               end else begin
-                fine_sum      <= fine_sum_next;
-                pairs         <= pairs + 4'd1;
-                off_fine_mean <= fine_mean;
-                if (fine_last && timing_blocks >= 3'd2) begin
-                  off_decide <= 1'b1;
-                end else if (fine_last) begin
-                  mul_a     <= {{(MUL_A_W - ANG_W - 20) {fine_mean[ANG_W+3]}}, fine_mean, 16'd0};
-                  mul_b     <= recip_b;
-                  mul_shift <= fine_shift;
-                  resume    <= ST_FINE_SET;
-                  state     <= ST_WAIT;
+                fine_sum <= fine_sum_next;
+                pairs    <= pairs + 4'd1;
+                if (fine_last) begin
+                  fine_taken <= 1'b1;
+                  mul_a      <= {{(MUL_A_W - ANG_W - 20) {fine_mean[ANG_W+3]}}, fine_mean, 16'd0};
+                  mul_b      <= recip_b;
+                  mul_shift  <= fine_shift;
+                  resume     <= ST_FINE_SET;
+                  state      <= ST_WAIT;
                 end
-              end
-              if (timing_measure || timing_close) begin
-                state <= ST_TIMING;
               end
             end else if (mode == MODE_ACCUM) begin
               if (zk_was_commit) begin
@@ -675,26 +720,16 @@ module npl_trk_est (
                 state <= ST_FIT_ADD;
               end
             end
+            if (timing_measure) begin
+              state <= ST_TIMING;
+            end
           end
         end
 
         // the timing loop owns the multiplier
         ST_TIMING: begin
           if (timing_done) begin
-            state <= off_decide ? ST_OFF_HOLD : ST_IDLE;
-          end
-        end
-
-        // The lock waits for the correction of a block that the fine decision closed, so that its slips come
-        // before the accumulation and not inside a committed symbol.
-        ST_OFF_HOLD: begin
-          if (!timing_busy) begin
-            off_decide <= 1'b0;
-            mul_a      <= {{(MUL_A_W - ANG_W - 20) {off_fine_mean[ANG_W+3]}}, off_fine_mean, 16'd0};
-            mul_b      <= recip_b;
-            mul_shift  <= fine_shift;
-            resume     <= ST_FINE_SET;
-            state      <= ST_WAIT;
+            state <= ST_IDLE;
           end
         end
 
@@ -828,6 +863,15 @@ module npl_trk_est (
           state <= ST_IDLE;
         end
       endcase
+
+      // a correction moves the window, so no pair may straddle it
+      if (adjust_vld && mode == MODE_FINE) begin
+        ring_count <= 4'd0;
+        fine_count <= 4'd0;
+        ring_span  <= 14'd0;
+        pairs      <= 4'd0;
+        fine_sum   <= {(ANG_W + 4) {1'b0}};
+      end
     end
   end
 

@@ -12,13 +12,13 @@ module npl_trk_timing (
     input  wire [23:0] z_re,
     input  wire [23:0] z_im,
     input  wire        measure,
-    input  wire        close,
+    input  wire [ 2:0] length,
     input  wire [46:0] mul_p,
     output reg  [35:0] mul_a,
     output reg  [17:0] mul_b,
     output wire        done,
     output wire        busy,
-    output reg  [ 2:0] count,
+    output wire        block_end,
     output reg         adjust_vld,
     output reg  [41:0] adjust,
     output reg  [ 7:0] timing_last,
@@ -31,7 +31,6 @@ module npl_trk_timing (
   localparam W_W = 46;
   localparam NUM_W = 47;
   localparam REM_W = 48;
-  localparam [2:0] BLOCK = 3'd4;
   // G = 35/64 sample in 2^-8 sample, and the largest correction, one sample
   localparam signed [17:0] GAIN = 18'sd140;
   localparam [9:0] LIMIT = 10'd256;
@@ -50,6 +49,7 @@ module npl_trk_timing (
   localparam [3:0] T_WAIT = 4'd11;
 
   reg [3:0] state;
+  reg [2:0] count;
   reg [3:0] resume;
   reg first;
   reg [3:0] shift;
@@ -132,7 +132,8 @@ module npl_trk_timing (
   wire signed [D_W+1:0] limit_wide = {{(D_W - 8) {1'b0}}, LIMIT};
   wire signed [9:0] c = (c_gain > limit_wide) ? $signed(LIMIT) : (c_gain < -limit_wide) ? -$signed(LIMIT) : c_gain[9:0];
 
-  assign done = (state == T_W && count + 3'd1 != BLOCK) || state == T_BLOCK;
+  assign done = (state == T_W && count + 3'd1 != length) || state == T_BLOCK;
+  assign block_end = (state == T_BLOCK);
   assign busy = div_run || div_done;
 
   always @(posedge clk or negedge rst_n) begin
@@ -219,11 +220,6 @@ module npl_trk_timing (
         T_IDLE: begin
           if (measure) begin
             state <= T_START;
-          end else if (close) begin
-            mul_a  <= sum_p;
-            mul_b  <= GAIN;
-            resume <= T_BLOCK;
-            state  <= T_WAIT;
           end
         end
 
@@ -303,7 +299,7 @@ module npl_trk_timing (
 
         T_W: begin
           sum_w <= sum_w + $signed(mul_p[W_W-1:0]);
-          if (count + 3'd1 == BLOCK) begin
+          if (count + 3'd1 == length) begin
             mul_a  <= sum_p;
             mul_b  <= GAIN;
             resume <= T_BLOCK;

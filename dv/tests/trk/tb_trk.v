@@ -7,6 +7,7 @@ module tb_trk #(
     input  wire [255:0] cfg,
     input  wire [255:0] cfg_frm,
     input  wire [  7:0] hif_cmd,
+    input  wire         rrc_trim_take,
     input  wire         fe_vld,
     input  wire [ 79:0] fe_i,
     input  wire [ 79:0] fe_q,
@@ -40,6 +41,7 @@ module tb_trk #(
     output wire         trk_ppm_vld,
     output wire [ 15:0] trk_ppm,
     output wire         trk_ppm_full,
+    output wire [  1:0] trk_ppm_src,
     output wire [  7:0] trk_trim,
     output wire [127:0] trk_stat,
     input  wire         atan_start,
@@ -59,6 +61,7 @@ module tb_trk #(
       .cfg_frm       (cfg_frm),
       .hif_cmd       (hif_cmd),
       .rrc_trim_hold (1'b0),
+      .rrc_trim_take (rrc_trim_take),
       .fe_vld        (fe_vld),
       .fe_i          (fe_i),
       .fe_q          (fe_q),
@@ -92,6 +95,7 @@ module tb_trk #(
       .trk_ppm_vld   (trk_ppm_vld),
       .trk_ppm       (trk_ppm),
       .trk_ppm_full  (trk_ppm_full),
+      .trk_ppm_src   (trk_ppm_src),
       .trk_trim      (trk_trim),
       .trk_stat      (trk_stat)
   );

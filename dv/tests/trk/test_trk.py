@@ -4,6 +4,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge
 
+from npl_model import rx
 from trk_bench import (
     CMD_TRIM_LOAD,
     LANES,
@@ -12,7 +13,11 @@ from trk_bench import (
     PH_LOCK,
     PH_SEARCH,
     RATIO,
+    SRC_COARSE,
+    SRC_FINE,
+    SRC_FIT,
     TrkBench,
+    frame_word,
     pack_lanes,
     peak_tap,
     ppm_model,
@@ -23,6 +28,10 @@ from trk_bench import (
 RATIO_REAL = RATIO / 65536.0
 # samples from the centre of a correlation window to the z_k that it gives, beyond half a symbol
 ZK_LATENCY = 160
+
+
+# z_k that a lock may need: skip, two timing blocks of four, and four pairs over D = 4, with room
+LOCK_ZK_MAX = 24
 
 
 def rng():
@@ -73,9 +82,10 @@ async def pulse(bench, signal, cycles=1):
     signal.value = 0
 
 
-async def detect(bench, freq, tap, gen, quarter_freq=None):
+async def detect(bench, freq, tap, gen, quarter_freq=None, segment=None):
     """Present a detection whose quarter sums, bin and adjacent-period product carry the carrier offset.
-    The quarter sums may carry another offset, which moves the branch of the coarse estimate."""
+    The quarter sums may carry another offset, which moves the branch of the coarse estimate. The
+    adjacent-period product and the bin span one search segment, half the symbol at P = 1016."""
     dut = bench.dut
     period = bench.period
     start = gen.random()
@@ -86,7 +96,7 @@ async def detect(bench, freq, tap, gen, quarter_freq=None):
         value = 20000 * np.exp(2j * np.pi * (start + quarter_freq * period / 4 * quarter)) + gen.normal(0, 300, 2) @ [1, 1j]
         qsum_i |= (int(round(value.real)) & 0x3FFFF) << (18 * quarter)
         qsum_q |= (int(round(value.imag)) & 0x3FFFF) << (18 * quarter)
-    turn = freq * period
+    turn = freq * (segment or period)
     diff = 2_000_000 * np.exp(2j * np.pi * turn) + gen.normal(0, 2e4, 2) @ [1, 1j]
     dut.acq_det_qsum_i.value = qsum_i
     dut.acq_det_qsum_q.value = qsum_q
@@ -136,7 +146,7 @@ def carrier_phase(bench, freq_true, phase0, time):
 async def send_carrier_zk(bench, freq_true, phase0, gen, noise, commit=0, gap=64):
     """A z_k built from the carrier model, recorded with its window time and noise."""
     time = window_time(bench)
-    error = gen.normal(0, noise)
+    error = gen.normal(0, noise) + getattr(bench, "zk_extra", {}).get(len(bench.sent), 0.0)
     bench.sent.append({"time": time, "noise": error, "commit": commit})
     await send_zk(bench, carrier_phase(bench, freq_true, phase0, time) + error, commit=commit, gap=gap)
 
@@ -149,7 +159,7 @@ async def wait_for(bench, signal, limit):
     return False
 
 
-async def lock(bench, freq_true, tap, gen, fine_d=4, fine_pairs=4):
+async def lock(bench, freq_true, tap, gen):
     """Search, detection, coarse, fine: returns the oscillator words after coarse and after fine."""
     dut = bench.dut
     dut.sfd_phase.value = PH_SEARCH
@@ -160,13 +170,12 @@ async def lock(bench, freq_true, tap, gen, fine_d=4, fine_pairs=4):
     coarse = bench.nco_freq()
     bench.phase0 = gen.random()
     bench.sent = []
-    skip = bench.config["zk_skip"]
     locked = False
-    for symbol in range(skip + fine_d + fine_pairs + 2):
+    # the timing blocks come first when the bench sends window halves, then the fine pairs
+    for _ in range(LOCK_ZK_MAX):
         await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.0005)
         if bench.status(0) >> 17 & 1:
             locked = True
-        if symbol >= skip + fine_d + fine_pairs - 1 and locked:
             break
     for _ in range(200):
         if locked:
@@ -249,6 +258,7 @@ async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, sfd_gap=
     assert abs(fine - freq_true * 2**32) < 4000, "fine frequency"
     assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(fine)
     assert not dut.trk_ppm_full.value, "fine estimate flagged as a full fit"
+    assert dut.trk_ppm_src.value.to_unsigned() == SRC_FINE, "lock estimate not from the fine stage"
     skip = bench.config["zk_skip"]
     fed = list(range(len(bench.sent)))[skip:][-8:]
 
@@ -272,6 +282,7 @@ async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, sfd_gap=
     assert step is not None, "no phase step after the fit"
     assert await wait_for(bench, dut.trk_ppm_vld, 300), "no ppm after the fit"
     full = bool(dut.trk_ppm_full.value)
+    assert dut.trk_ppm_src.value.to_unsigned() == SRC_FIT, "estimate after the fit not from the fit"
     trim_before = bench.status(3) >> 16 & 0xFF
     await bench.tick(5)
 
@@ -330,20 +341,69 @@ async def fit_below_minimum(dut):
     assert fitted == minimum - 1 and not full, f"{fitted} fitted z_k, flag {full}"
     dut.sfd_phase.value = PH_IDLE
     await bench.tick(5)
+    await pulse(bench, dut.rrc_trim_take)
+    await bench.tick(5)
     assert bench.status(3) >> 16 & 0xFF == trim_before == 128, "trim moved by an estimate without a full fit"
 
 
 @cocotb.test()
 async def fit_at_minimum(dut):
-    """A fit of exactly FIT_MIN z_k is a full fit, and the automatic trim takes it."""
+    """A fit of exactly FIT_MIN z_k is a full fit. The automatic trim takes it only on the round
+    controller's strobe, by at most TRIM_STEP codes."""
+    await trim_run(dut, 11.0, {}, expected=128 + 8)
+
+
+def trim_model(ppm_raw, gain, step, trim, low=0, high=255):
+    """Trim code after one update: ppm times gain floored to codes, limited to the step, clamped."""
+    delta = (ppm_raw * gain) >> 16
+    delta = max(-step, min(step, delta))
+    return max(low, min(high, trim + delta))
+
+
+async def trim_run(dut, ppm, config, expected, search_before_take=False):
     bench = TrkBench(dut)
     minimum = bench.config["fit_min"]
-    bench, fitted, full, trim_before = await fit_run(dut, 11.0, 1.0, minimum - 8, carrier_tolerance=1000,
-                                                    trim_auto=1, trim_gain=0x0100)
+    settings = {"trim_auto": 1, "trim_gain": 0x0100}
+    settings.update(config)
+    bench, fitted, full, trim_before = await fit_run(dut, ppm, 1.0, minimum - 8, carrier_tolerance=1000, **settings)
     assert fitted == minimum and full, f"{fitted} fitted z_k, flag {full}"
+    ppm_raw = signed(dut.trk_ppm.value.to_unsigned(), 16)
     dut.sfd_phase.value = PH_IDLE
     await bench.tick(5)
-    assert bench.status(3) >> 16 & 0xFF != 128, "full fit left the trim"
+    assert bench.status(3) >> 16 & 0xFF == 128, "trim moved without the round controller's strobe"
+    if search_before_take:
+        dut.sfd_phase.value = PH_SEARCH
+        await bench.tick(3)
+        dut.sfd_phase.value = PH_IDLE
+        await bench.tick(3)
+    await pulse(bench, dut.rrc_trim_take)
+    await bench.tick(5)
+    trim = bench.status(3) >> 16 & 0xFF
+    model = 128 if search_before_take else trim_model(ppm_raw, bench.config["trim_gain"], bench.config["trim_step"],
+                                                      128, bench.config.get("trim_min", 0), bench.config["trim_max"])
+    dut._log.info("estimate %d (2^-8 ppm), trim %d, model %d, expected %d", ppm_raw, trim, model, expected)
+    assert trim == model == expected, f"trim {trim}, model {model}, expected {expected}"
+    await pulse(bench, dut.rrc_trim_take)
+    await bench.tick(5)
+    assert bench.status(3) >> 16 & 0xFF == trim, "a second strobe moved the trim again"
+
+
+@cocotb.test()
+async def trim_step_limit_register(dut):
+    """With TRIM_STEP 20 the same estimate moves the trim by its whole 11 codes."""
+    await trim_run(dut, 11.0, {"trim_step": 20}, expected=128 + 11)
+
+
+@cocotb.test()
+async def trim_clamped_to_pull_range(dut):
+    """The trim code stays inside [TRIM_MIN, TRIM_MAX] after an update, here a negative one."""
+    await trim_run(dut, -11.0, {"trim_min": 124}, expected=124)
+
+
+@cocotb.test()
+async def trim_estimate_dropped_at_next_search(dut):
+    """A strobe after the next receive has started its search finds no estimate and leaves the trim."""
+    await trim_run(dut, 11.0, {}, expected=128, search_before_take=True)
 
 
 async def coarse_branch_run(dut, ppm, quarter_turns, expected_turns):
@@ -644,11 +704,11 @@ async def timing_loop_noisy_window(dut):
     noisy_index = skip + 5
     bench, first, count, _, slips = await timing_run(dut, -0.3, noisy={noisy_index: 1.2})
     assert first is not None and count == 2, f"{count} corrections, expected two"
-    block = bench.timing["sent"][skip + 4:skip + 7]
+    block = bench.timing["sent"][skip + 4:skip + 8]
     # each window of the second block pairs with the drift before or after the first correction
     bounds = []
-    for mask in range(8):
-        drifts = [first if mask >> k & 1 else 0 for k in range(3)]
+    for mask in range(16):
+        drifts = [first if mask >> k & 1 else 0 for k in range(4)]
         bounds.append(timing_model(block, first=False, drifts=drifts))
     assert None not in bounds, "model block too weak"
     low, high = min(bounds) >> 2, max(bounds) >> 2
@@ -656,3 +716,118 @@ async def timing_loop_noisy_window(dut):
     dut._log.info("second correction %d (2^-6 sample), model %d to %d", last, low, high)
     assert low - 1 <= last <= high + 1, f"second correction {last} (2^-6 sample) outside the model's {low} to {high}"
     assert not slips, f"slips {slips}"
+
+
+async def deadline_run(dut, strong, expected):
+    """z_k that all fall within the settle time of the coarse load leave no fine pair, and the lock exits
+    on the coarse estimate at the W-th z_k after the coarse step."""
+    bench = TrkBench(dut)
+    await bench.start()
+    gen = rng()
+    freq_true = carrier_for_ppm(7.0)
+    dut.sfd_phase.value = PH_SEARCH
+    await bench.tick(20)
+    dut.acq_det_strong.value = int(strong)
+    await detect(bench, freq_true, 100, gen)
+    dut.acq_det_strong.value = 0
+    dut.sfd_phase.value = PH_LOCK
+    estimator = dut.u_trk.u_est
+    assert await wait_for(bench, estimator.freq_load, 400), "no coarse frequency load"
+    await bench.tick(2)
+    coarse = bench.nco_freq()
+    for _ in range(expected - 1):
+        await send_zk(bench, gen.random(), gap=3)
+    await bench.tick(30)
+    assert not bench.status(0) >> 17 & 1, f"lock before the deadline of {expected} z_k"
+    await send_zk(bench, gen.random(), gap=3)
+    await bench.tick(80)
+    assert bench.status(0) >> 17 & 1, f"no lock at the deadline of {expected} z_k"
+    assert dut.trk_ppm_src.value.to_unsigned() == SRC_COARSE, "estimate source not the coarse stage"
+    assert bench.nco_freq() == coarse, "oscillator moved at a lock without a fine estimate"
+
+
+@cocotb.test()
+async def lock_exits_on_coarse_at_deadline(dut):
+    """Reset settings: W = ZK_SKIP + 2 x 4 + D + M + 3 = 21 z_k."""
+    await deadline_run(dut, False, rx.lock_deadline(zk_skip=2, blocks=2, block_len=4, lag=4, pairs=4))
+
+
+@cocotb.test()
+async def lock_exits_on_coarse_after_strong_detection(dut):
+    """After a strong detection: W = 0 + 1 x 2 + 2 + 1 + 3 = 8 z_k."""
+    await deadline_run(dut, True, rx.lock_deadline(zk_skip=0, blocks=1, block_len=2, lag=2, pairs=1))
+
+
+@cocotb.test()
+async def fine_pairs_after_last_correction(dut):
+    """The z_k of the timing blocks carry a large phase error each. A fine pair that took one of them, or
+    straddled a correction, would put the oscillator ppm off, so the lock shows that every pair comes from
+    the z_k after the second correction."""
+    bench = TrkBench(dut)
+    await bench.start()
+    gen = rng()
+    bench.timing = {"ratio": 1.82 * 0.75, "noise": 0.0, "noisy": {}, "sent": []}
+    skip = bench.config["zk_skip"]
+    bench.zk_extra = {skip + k: (0.12 if k % 2 else -0.12) for k in range(8)}
+    stream = Stream(bench, lambda n: 300 * np.exp(0.3j) + 0 * n)
+    cocotb.start_soon(stream.run())
+    await bench.tick(30)
+    freq_true = carrier_for_ppm(5.0)
+    coarse, fine = await lock(bench, freq_true, 100, gen)
+    corrections = bench.status(0) >> 20 & 0xF
+    error_ppm = (fine / 2**32 - freq_true) / carrier_for_ppm(1.0)
+    dut._log.info("%d corrections, %d z_k to the lock, fine oscillator %+.3f ppm from the carrier", corrections,
+                  len(bench.sent), error_ppm)
+    assert corrections == 2, f"{corrections} timing corrections, expected two"
+    # a z_k whose window took the slip of a correction is neither measured nor paired
+    assert skip + 16 <= len(bench.sent) <= skip + 18, f"lock after {len(bench.sent)} z_k"
+    assert dut.trk_ppm_src.value.to_unsigned() == SRC_FINE
+    assert abs(error_ppm) < 0.5, f"fine estimate {error_ppm:+.3f} ppm off"
+
+
+@cocotb.test()
+async def fine_reach_at_long_symbols(dut):
+    """P = 1016 takes D = 2, which spans as many samples as D = 4 at P = 508: a coarse estimate 12 ppm off,
+    beyond the 9.5 ppm of D = 4 at this length, is still corrected."""
+    bench = TrkBench(dut)
+    await bench.start()
+    dut.cfg_frm.value = frame_word(llog2=3)
+    bench.period = 127 << 3
+    gen = rng()
+    stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
+    cocotb.start_soon(stream.run())
+    await bench.tick(30)
+    freq_true = carrier_for_ppm(-20.0)
+    dut.sfd_phase.value = PH_SEARCH
+    await bench.tick(20)
+    await detect(bench, freq_true + carrier_for_ppm(12.0), 100, gen, segment=bench.period // 2)
+    dut.sfd_phase.value = PH_LOCK
+    await bench.tick(400)
+    coarse = bench.nco_freq()
+    bench.phase0 = gen.random()
+    bench.sent = []
+    for _ in range(LOCK_ZK_MAX):
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.0005, gap=127)
+        if bench.status(0) >> 17 & 1:
+            break
+    assert bench.status(0) >> 17 & 1, "no lock"
+    await bench.tick(200)
+    coarse_ppm = (coarse / 2**32 - freq_true) / carrier_for_ppm(1.0)
+    error_ppm = (bench.nco_freq() / 2**32 - freq_true) / carrier_for_ppm(1.0)
+    dut._log.info("coarse %+.2f ppm off, fine %+.3f ppm off after %d z_k", coarse_ppm, error_ppm, len(bench.sent))
+    assert abs(coarse_ppm) > 10, "coarse estimate not far enough off to need the reach"
+    assert dut.trk_ppm_src.value.to_unsigned() == SRC_FINE
+    assert abs(error_ppm) < 0.5, f"fine estimate {error_ppm:+.3f} ppm off"
+
+
+@cocotb.test()
+async def fit_bound_at_minus_10_db(dut):
+    """Model bound of the clock-offset method: slope error of the least-squares fit over the z_k that the
+    lock schedule leaves in a 64-symbol preamble, at the 0.25 rad a z_k seen at -10 dB per pulse."""
+    del dut
+    bounds = {d: rx.fit_slope_error_ppm(rx.fit_indices(d), 0.25) for d in (8, 9, 10)}
+    late = rx.fit_slope_error_ppm(rx.fit_indices(9, lock_symbols=rx.lock_deadline()), 0.25)
+    counts = {d: len(rx.fit_indices(d)) for d in (8, 9, 10)}
+    cocotb.log.info("fit bound %s ppm rms over %s z_k, at the deadline %.4f ppm", bounds, counts, late)
+    assert rx.lock_length() == 19 and rx.lock_deadline() == 21
+    assert max(bounds.values()) < 0.08 and late < 0.08

@@ -9,6 +9,7 @@ SAMPLE_W = 10
 WATCHDOG_CYCLES = 400_000
 
 PH_IDLE, PH_SEARCH, PH_LOCK, PH_ACCUM = 0, 1, 2, 3
+SRC_COARSE, SRC_FINE, SRC_FIT = 0, 1, 2
 CMD_TRIM_LOAD = 6
 
 # configuration fields: (bit position, width)
@@ -26,6 +27,7 @@ FIELDS = {
     "trim_max": (80, 8),
     "trim_auto": (88, 1),
     "trim_gain": (96, 16),
+    "trim_step": (112, 8),
 }
 
 DEFAULTS = {
@@ -37,6 +39,7 @@ DEFAULTS = {
     "slip_en": 1,
     "trim_value": 128,
     "trim_max": 255,
+    "trim_step": 8,
 }
 
 K_DEFAULT = 127
@@ -102,7 +105,7 @@ class TrkBench:
         dut.fe_i.value = random.getrandbits(80)
         dut.fe_q.value = random.getrandbits(80)
         dut.sfd_phase.value = PH_IDLE
-        for name in ("acq_det", "acq_det_strong", "sfd_zk_vld", "sfd_zk_commit", "sfd_zk_split", "sfd_sfd_det",
+        for name in ("acq_det", "acq_det_strong", "rrc_trim_take", "sfd_zk_vld", "sfd_zk_commit", "sfd_zk_split", "sfd_sfd_det",
                      "atan_start"):
             getattr(dut, name).value = 0
         for name, width in (
