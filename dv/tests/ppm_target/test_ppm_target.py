@@ -217,8 +217,9 @@ class LockWatch:
 
 @cocotb.test(timeout_time=4000, timeout_unit="sec")
 async def clock_offset_target(dut):
-    """Clock-offset error over a 64-symbol preamble at -10 dB per pulse, random offset in
-    [-40, +40] ppm between the ends and random sampling phase."""
+    """Clock-offset error over a 64-symbol preamble at -10 dB per pulse and random sampling phase. Even
+    trials put the receiver at 0 ppm and the transmitter at a random offset in [-40, +40] ppm, odd trials
+    one end at +40 ppm and the other at -40 ppm, in turn."""
     bench = PlaybackBench(dut)
     await bench.start()
     if TRACE:
@@ -244,8 +245,13 @@ async def clock_offset_target(dut):
         if trial < FIRST:
             bench.skip()
             continue
+        # the corner trials keep the draw, so every trial has the same stimulus in any split of the run
+        tx_ppm, rx_ppm = ppm, 0.0
+        if trial % 2:
+            tx_ppm, rx_ppm = (PPM_MAX, -PPM_MAX) if trial // 2 % 2 == 0 else (-PPM_MAX, PPM_MAX)
+            ppm = (tx_ppm - rx_ppm) / (1 + rx_ppm * 1e-6)
         config = bench.frame_config()
-        i, q = bench.samples(frame.build_chips(config).chips, ppm)
+        i, q = bench.samples(frame.build_chips(config).chips, tx_ppm, rx_ppm)
         watch.symbol = None
         record, stuck = await bench.receive(i, q)
         if stuck is not None:
@@ -306,6 +312,13 @@ TARGET_SEED = 1169721000
 async def replay(dut, seed, trial, logged_ppm):
     bench = PlaybackBench(dut, gen_seed=TARGET_SEED + seed)
     await bench.start()
+    if TRACE:
+        top = dut.u_b
+        for name, signal in (("detection", top.acq_det), ("coarse", top.u_trk.u_est.lock_req),
+                             ("lock", top.trk_lock), ("sfd", top.sfd_sfd_det), ("timeout", top.u_sfd.timed_out),
+                             ("loss", top.u_sfd.lost), ("correction", top.u_trk.u_est.adjust_vld),
+                             ("slip", top.trk_slip)):
+            cocotb.start_soon(trace(bench, name, signal))
     for _ in range(trial):
         bench.gen.uniform(-PPM_MAX, PPM_MAX)
         bench.skip()
@@ -332,6 +345,12 @@ async def replay(dut, seed, trial, logged_ppm):
 async def lost_after_lock_seed300_trial15(dut):
     """-22.5 ppm: locked normally, then ended NO_FRAME without matching the SFD."""
     await replay(dut, 300, 15, -22.488287)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def no_frame_seed0_trial85(dut):
+    """-34.7 ppm: NO_FRAME in the full run of make ppm-target."""
+    await replay(dut, 0, 85, -34.740487)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
