@@ -225,8 +225,9 @@ Streams between units
        the clock offset
    * - trk
      - rrc
-     - ``trk_ppm_vld``, ``trk_ppm``, ``trk_ppm_full``
-     - clock offset, and whether it comes from a fit of at least FIT_MIN z_k
+     - ``trk_ppm_vld``, ``trk_ppm``, ``trk_ppm_full``, ``trk_ppm_src``
+     - clock offset, whether it comes from a fit of at least FIT_MIN z_k, and
+       its source (coarse stage, fine stage or fit)
    * - trk
      - pay
      - ``trk_slip``, ``trk_slip_dir``, ``trk_drift_rate``
@@ -996,7 +997,8 @@ slope alone, so its error is that of a straight-line slope. Each fitted z_k is
 the phase of a different symbol, the fine-stage angles included, and N counts
 them. The fit needs N of 3 or more, and with fewer the fine estimate stays in
 ``trk_ppm``. An estimate is full when N is at least FIT_MIN, and only then is
-``trk_ppm_full`` high with ``trk_ppm_vld`` and the automatic trim stepped. The
+``trk_ppm_full`` high with ``trk_ppm_vld`` and the estimate offered to the
+automatic trim (Crystal trim). The
 coarse and fine estimates and a shorter fit carry it low, and so does every
 estimate while LS_EN is low. LS_EN and FIT_MIN are read at SFD detection, so
 the host must not write them during a receive.

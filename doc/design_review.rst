@@ -1913,3 +1913,43 @@ derotation is measured in the model only and is not built.
      - minor
      - None this round.
      - none
+   * - 290
+     - A 16-symbol preamble left no fine pair after the last timing
+       correction. With D = 8 there was none and lock would never end, so
+       every top-level frame would end in SFD_TIMEOUT.
+     - serious
+     - Fine pairs start after the last timing block and are discarded at a
+       correction or a window slip. The lock exits on the coarse estimate
+       after W = ZK_SKIP + B L + D + M + 3 z_k (21 with the reset settings,
+       8 after a strong detection).
+     - ``trk`` lock_exits_on_coarse_at_deadline,
+       lock_exits_on_coarse_after_strong_detection and
+       fine_pairs_after_last_correction, ``top`` first_frame_40ppm,
+       ``top_rxfront`` short_preamble_reset_defaults
+   * - 291
+     - The slip mean of the timestamp could take the fit's count as its
+       divisor. With z_k left out of the fit the timestamp would be 12 to
+       27 cm off at 80 ppm relative.
+     - serious
+     - The SFD unit keeps dividing the slip sum by the committed-symbol
+       count. The tracker's fit count goes only to the fit and its status.
+     - ``sfd`` timestamp_with_slips
+   * - 292
+     - The crystal trim followed frames that failed the STS check, so
+       preamble-only frames from a third party at -10 ppm could walk the
+       trim to its limit.
+     - serious
+     - The trim moves only on ``rrc_trim_take`` with the full-fit estimate
+       of the frame just recorded, by at most TRIM_STEP codes (reset 8), and
+       is clamped to [TRIM_MIN, TRIM_MAX]. The estimate is dropped when the
+       next search starts.
+     - ``trk`` fit_at_minimum, fit_below_minimum, trim_step_limit_register,
+       trim_clamped_to_pull_range and trim_estimate_dropped_at_next_search,
+       ``top_trim`` (the trim loop over 20 frames and the preamble-only
+       frames that must leave the trim)
+   * - 293
+     - No top-level test exercised the trim, because 16-symbol frames have
+       no fitted estimate.
+     - minor
+     - A trim test on 64-symbol frames at the top level.
+     - ``top_trim``

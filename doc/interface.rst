@@ -609,9 +609,9 @@ Tracker block (unit 1)
      - clock offset estimate (``trk_ppm``)
    * - 0
      - [16], [17], [18], [19], [23:20], [31:24]
-     - locked, fine estimate done, realigner overflow, z_k missed, timing
-       corrections applied since the last coarse step (saturating at 15),
-       slips
+     - locked, lock phase done (by the fine estimate or at the deadline),
+       realigner overflow, z_k missed, timing corrections applied since the
+       last coarse step (saturating at 15), slips
    * - 1
      - [31:0]
      - oscillator frequency, signed, 2^-32 turn per sample

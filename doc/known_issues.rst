@@ -244,12 +244,6 @@ Weaknesses found by probes and reviews
      - Width warnings in ``npl_key_chk.sv`` and ``npl_acq_chk.sv``, the
        21-cycle ``$past`` in ``npl_pay_chk.sv``, and the FIFO checker inside
        ``npl_hif_chk.sv``.
-   * - With P = 1016 (and 992) the fine spacing D = 4 reaches only +-9.5
-       ppm, like D = 8 at P = 508, which is refused, and D = 4 at P = 508
-       reaches 18.9 ppm. The pair is accepted.
-     - Refusing it would leave those formats without a fine spacing, and D
-       derived from P is a tracker change that was not made. The coarse error
-       since the bias fix has not been measured.
    * - ZK_WIN 3 or 4 under-corrects large offsets in the sample-timing loop.
      - ZK_WIN 0, 1 and 5 to 7 and FINE_D8 = 1 are refused when written. The
        reset values (ZK_WIN 2, FINE_D8 0) are the settings that the tests use.
@@ -282,11 +276,12 @@ Weaknesses found by probes and reviews
        table and did not change the RTL.
      - The description changed while it was built (4 bits a tap, 3 cycles to
        the history, a rule in place of the search tag).
-   * - The fine stage of the tracker takes z_k from before the timing
-       correction converges. In the model 2.3 % of frames at -10 dB per pulse
-       then have a fine estimate over 4 ppm off.
-     - Taking the fine pairs after the correction, or tracking the frequency
-       through accumulation, is a method change that was not built.
+   * - The automatic trim moves only on ``rrc_trim_take``, which the round
+       controller drives from its own qualification of the frame.
+     - Until the round controller drives the strobe, TRIM_AUTO moves nothing
+       at the top level, and ``top_ranging`` trim_update_held_40ppm, which
+       expects a move after a RESP on a 16-symbol preamble with FIT_MIN 3,
+       needs the strobe for a frame that passed the STS check.
    * - The record proof cuts the scheduler's outputs free under three
        hand-over rules, and the proofs assume one SESS_START and a session
        table that holds still while a session runs.
