@@ -102,6 +102,7 @@ module npl_trk_est (
   localparam [5:0] ST_PPM = 6'd18;
   localparam [5:0] ST_PPM_SET = 6'd19;
   localparam [5:0] ST_TRIM = 6'd20;
+  localparam [5:0] ST_FINE_PART = 6'd10;
   localparam [5:0] ST_TIMING = 6'd28;
 
   integer k;
@@ -218,13 +219,15 @@ module npl_trk_est (
   reg [3:0] pairs;
   reg signed [ANG_W+3:0] fine_sum;
   reg det_strong;
-  // D spans about 2,032 samples, so long symbols take half the spacing
-  wire [3:0] fine_d = det_strong ? (half_segment ? 4'd1 : 4'd2) : fine_d8 ? 4'd8 : half_segment ? 4'd2 : 4'd4;
-  wire [5:0] fine_d_log2 = det_strong ? (half_segment ? 6'd0 : 6'd1) : fine_d8 ? 6'd3 : half_segment ? 6'd1 : 6'd2;
-  wire [3:0] fine_m = det_strong ? 4'd1 : 4'd1 << fine_pairs_log2;
+  // A strong detection and the short-preamble settings take the single-pair lock phase. D spans
+  // about 2,032 samples, so long symbols take half the spacing.
+  wire single = det_strong || fine_pairs_log2 == 2'd0;
+  wire [3:0] fine_d = single ? (half_segment ? 4'd1 : 4'd2) : fine_d8 ? 4'd8 : half_segment ? 4'd2 : 4'd4;
+  wire [5:0] fine_d_log2 = single ? (half_segment ? 6'd0 : 6'd1) : fine_d8 ? 6'd3 : half_segment ? 6'd1 : 6'd2;
+  wire [3:0] fine_m = single ? 4'd1 : 4'd1 << fine_pairs_log2;
   wire signed [ANG_W-1:0] fine_step = $signed(atan_angle - ring[fine_d-1]);
   wire signed [ANG_W+3:0] fine_sum_next = fine_sum + {{4{fine_step[ANG_W-1]}}, fine_step};
-  wire signed [ANG_W+3:0] fine_mean = fine_sum_next >>> (det_strong ? 2'd0 : fine_pairs_log2);
+  wire signed [ANG_W+3:0] fine_mean = fine_sum_next >>> (single ? 2'd0 : fine_pairs_log2);
   reg [ANG_W-1:0] fit_angle;
   reg [X_W-1:0] symbol_index;
   reg [X_W-1:0] zk_hold_index;
@@ -254,14 +257,32 @@ module npl_trk_est (
 
   // lock phase: timing blocks, then fine pairs, with a deadline counted in z_k from the coarse step
   localparam [5:0] DEADLINE_SPARE = 6'd3;
+  // at P = 124 the last correction lands after the first fine z_k and costs one more
+  localparam [9:0] SHORT_SYMBOL = 10'd200;
+  wire [9:0] period_samples = {3'd0, code_len} << spread_log2;
   reg [1:0] timing_left;
   reg [5:0] fine_left;
   reg fine_taken;
-  wire [1:0] timing_blocks_set = (fine_m == 4'd1) ? 2'd1 : 2'd2;
-  wire [2:0] timing_length = det_strong ? 3'd2 : 3'd4;
+  wire [1:0] timing_blocks_set = single ? 2'd1 : 2'd2;
+  wire [2:0] timing_length = single ? 3'd2 : 3'd4;
   wire [3:0] skip_set = det_strong ? 4'd0 : zk_skip;
-  wire [5:0] deadline_set = {2'd0, skip_set} + ((fine_m == 4'd1) ? {3'd0, timing_length} : {2'd0, timing_length, 1'b0})
-                          + {2'd0, fine_d} + {2'd0, fine_m} + DEADLINE_SPARE;
+  wire [5:0] deadline_set = {2'd0, skip_set} + (single ? {3'd0, timing_length} : {2'd0, timing_length, 1'b0})
+                          + {2'd0, fine_d} + {2'd0, fine_m} + DEADLINE_SPARE + {5'd0, period_samples < SHORT_SYMBOL};
+
+  // 1/n in 2^-16 for the mean of the pairs taken by the deadline
+  reg [17:0] pair_recip;
+
+  always @(*) begin
+    case (pairs[2:0])
+      3'd1: pair_recip = 18'd65536;
+      3'd2: pair_recip = 18'd32768;
+      3'd3: pair_recip = 18'd21845;
+      3'd4: pair_recip = 18'd16384;
+      3'd5: pair_recip = 18'd13107;
+      3'd6: pair_recip = 18'd10923;
+      default: pair_recip = 18'd9362;
+    endcase
+  end
 
   // pending events
   reg det_pending;
@@ -285,6 +306,7 @@ module npl_trk_est (
   wire [5:0] freq_shift = {1'b0, recip_shift} + {3'd0, spread_log2};
   wire signed [PROD_W-1:0] product = mul_p >>> mul_shift;
   wire ppm_over = (product > 68'sd32767) || (product < -68'sd32768);
+  wire [15:0] trim_round = mul_p[31:16] + {15'd0, mul_p[15]};
 
   wire [X_W+3:0] extrap_index = {4'd0, sfd_index} + {{X_W{1'b0}}, lead};
   wire [X_W-1:0] symbol_index_next = (symbol_index == {X_W{1'b1}}) ? symbol_index : symbol_index + 1'b1;
@@ -587,8 +609,15 @@ module npl_trk_est (
             atan_re       <= {{2{zk_hold_i[21]}}, zk_hold_i};
             atan_im       <= {{2{zk_hold_q[21]}}, zk_hold_q};
             state         <= ST_ZK;
+          end else if (mode == MODE_FINE && fine_left == 6'd0 && !timing_busy && pairs != 4'd0) begin
+            // at the deadline the pairs taken so far give the fine estimate
+            mul_a     <= {{(MUL_A_W - ANG_W - 4) {fine_sum[ANG_W+3]}}, fine_sum};
+            mul_b     <= pair_recip;
+            mul_shift <= 6'd16;
+            resume    <= ST_FINE_PART;
+            state     <= ST_WAIT;
           end else if (mode == MODE_FINE && fine_left == 6'd0 && !timing_busy) begin
-            // no fine estimate by the deadline: the lock keeps the coarse frequency
+            // without a pair the lock keeps the coarse frequency
             mul_a     <= {MUL_A_W{1'b0}};
             mul_b     <= recip_b;
             mul_shift <= fine_shift;
@@ -853,8 +882,18 @@ module npl_trk_est (
           end
         end
 
+        ST_FINE_PART: begin
+          fine_taken <= 1'b1;
+          mul_a      <= {{(MUL_A_W - ANG_W - 20) {product[ANG_W+3]}}, product[ANG_W+3:0], 16'd0};
+          mul_b      <= recip_b;
+          mul_shift  <= fine_shift;
+          resume     <= ST_FINE_SET;
+          state      <= ST_WAIT;
+        end
+
+        // the step is rounded to the nearest code
         ST_TRIM: begin
-          trim_delta <= product[15:0];
+          trim_delta <= trim_round;
           trim_vld   <= 1'b1;
           state      <= ST_IDLE;
         end

@@ -2,6 +2,7 @@ import random
 
 import cocotb
 import numpy as np
+from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge
 
 from npl_model import rx
@@ -354,8 +355,8 @@ async def fit_at_minimum(dut):
 
 
 def trim_model(ppm_raw, gain, step, trim, low=0, high=255):
-    """Trim code after one update: ppm times gain floored to codes, limited to the step, clamped."""
-    delta = (ppm_raw * gain) >> 16
+    """Trim code after one update: ppm times gain rounded to codes, limited to the step, clamped."""
+    delta = (ppm_raw * gain + (1 << 15)) >> 16
     delta = max(-step, min(step, delta))
     return max(low, min(high, trim + delta))
 
@@ -604,7 +605,7 @@ async def zk_in_the_cycle_of_the_coarse_load(dut):
             done_after = index + 1
     error_ppm = (bench.nco_freq() / 2**32 - freq_true) / carrier_for_ppm(1.0)
     dut._log.info("fine decision after %s good z_k, oscillator %+.3f ppm from the carrier", done_after, error_ppm)
-    assert done_after == 5, f"fine decision after {done_after} good z_k, expected 5 (4 in the ring and 1 pair)"
+    assert done_after == 3, f"fine decision after {done_after} good z_k, expected 3 (2 in the ring and 1 pair)"
     assert abs(error_ppm) < 0.5, f"oscillator {error_ppm:+.3f} ppm from the carrier"
 
 
@@ -831,3 +832,38 @@ async def fit_bound_at_minus_10_db(dut):
     cocotb.log.info("fit bound %s ppm rms over %s z_k, at the deadline %.4f ppm", bounds, counts, late)
     assert rx.lock_length() == 19 and rx.lock_deadline() == 21
     assert max(bounds.values()) < 0.08 and late < 0.08
+
+
+@cocotb.test()
+async def lock_at_deadline_on_pairs_taken(dut):
+    """Two of four pairs are taken, then every window takes a slip. At the deadline the lock takes the
+    mean of the two pairs, not the coarse estimate."""
+    bench = TrkBench(dut)
+    await bench.start()
+    gen = rng()
+    freq_true = carrier_for_ppm(9.0)
+    dut.sfd_phase.value = PH_SEARCH
+    await bench.tick(20)
+    await detect(bench, freq_true + carrier_for_ppm(3.0), 100, gen)
+    dut.sfd_phase.value = PH_LOCK
+    await bench.tick(400)
+    coarse = bench.nco_freq()
+    bench.phase0 = gen.random()
+    bench.sent = []
+    skip = bench.config["zk_skip"]
+    for _ in range(skip + 4 + 2):
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.0005)
+    dut.u_trk.window_slip.value = Force(1)
+    deadline = rx.lock_deadline()
+    while len(bench.sent) < deadline + 2 and not bench.status(0) >> 17 & 1:
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.0005)
+    dut.u_trk.window_slip.value = Release()
+    await bench.tick(200)
+    coarse_ppm = (coarse / 2**32 - freq_true) / carrier_for_ppm(1.0)
+    error_ppm = (bench.nco_freq() / 2**32 - freq_true) / carrier_for_ppm(1.0)
+    dut._log.info("lock after %d z_k, coarse %+.2f ppm off, lock %+.3f ppm off", len(bench.sent), coarse_ppm,
+                  error_ppm)
+    assert bench.status(0) >> 17 & 1, "no lock"
+    assert len(bench.sent) == deadline, f"lock after {len(bench.sent)} z_k, deadline {deadline}"
+    assert dut.trk_ppm_src.value.to_unsigned() == SRC_FINE, "lock not on the pairs taken"
+    assert abs(coarse_ppm) > 1.5 and abs(error_ppm) < 0.5, "lock not on the mean of the pairs"
