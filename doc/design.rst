@@ -756,47 +756,62 @@ moves the window or an NCO change.
 .. list-table::
    :header-rows: 1
 
-   * - Detection
+   * - Lock phase
      - D at P <= 508
      - D at P = 992, 1016
      - M
      - Timing blocks x measured z_k
-     - Reach
-   * - not strong
+     - Reach on channel 5
+   * - paired, detection not strong and FINE_PAIRS 1 to 3
      - 4
      - 2
      - 2^FINE_PAIRS
-     - 2 x 4 (1 x 4 when M = 1)
+     - 2 x 4
      - +-18.9 ppm
-   * - strong
+   * - single, a strong detection or FINE_PAIRS 0
      - 2
      - 1
      - 1
      - 1 x 2
      - +-37.8 ppm
 
-D spans about 2,032 samples in every format, so the reach is the same at
-P = 1016 as at P = 508 (+-18.9 ppm on channel 5). FINE_D8 = 1 stays refused.
-After a strong detection ZK_SKIP is taken as 0.
+D spans about 2,032 samples at P = 496, 508, 992 and 1016, so the reach is
+the same at P = 1016 as at P = 508. At P = 124 and 248 D = 4 spans 496 and
+992 samples, and the reach is four and two times larger. FINE_D8 = 1 stays
+refused. After a strong detection ZK_SKIP is taken as 0, and the
+short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0) take the single lock phase
+whatever the detection, so that a 16-symbol preamble needs no strong
+detection.
 
 The stage has a deadline. Counted in z_k from the coarse step, it is
 
     W = ZK_SKIP + B x L + D + M + 3
 
 with B timing blocks of L measured z_k. The 3 symbols cover the z_k dropped
-after the coarse load and two spare symbols. W is 21 with the reset settings,
-12 with the short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0) and 8 after a
-strong detection. When the M-th pair has not come by the W-th z_k, the lock
-exits on the coarse estimate, and the z_k in the ring then enter the fit
-unchanged. On a 16-symbol preamble at 20 dB per pulse the strong detection
-comes 4.3 to 5.3 symbols into the preamble and the coarse step 2.4 symbols
-later, so the lock comes by symbol 13.7 with a pair and by symbol 15.7 at the
-deadline, and accumulation starts at the latest on the first SFD symbol.
+after the coarse load and two spare symbols. At P = 124 a symbol lasts 15.5
+cycles, so the last correction lands after the first fine z_k and clears the
+ring, and W takes one more symbol there. W is 21 with the reset settings and
+8 in the single lock phase. When the M-th pair has not come by the W-th z_k,
+the lock takes the mean of the pairs taken so far (the sum times 1/n from a
+table of seven entries), or the coarse estimate when there is none. The z_k
+in the ring then enter the fit with the same correction as after a full fine
+stage. With the reset settings one slip anywhere in the fine stage still
+leaves at least one pair by the deadline. In the single lock phase a slip on
+the first z_k of the ring leaves none, and the lock keeps the coarse
+estimate.
+
+On a 16-symbol preamble the coarse step comes 2.4 symbols after the
+detection and the single lock phase takes 6 symbols with its pair and 8 at
+the deadline, and accumulation must start by the first SFD symbol. The
+detection must therefore come by symbol 6.6 of the preamble, or by symbol
+4.6 when the pair is lost. The strong detection at 20 dB per pulse comes 4.3
+to 5.3 symbols in, so the lock comes by symbol 13.7 with a pair and by symbol
+15.7 at the deadline.
 
 The source of the clock-offset estimate (``trk_ppm_src``, record field
-PPM_SRC) is FIT when the least-squares fit ran, FINE when the lock took the
-fine estimate and no fit ran, and COARSE when the lock exited at the deadline
-and no fit ran.
+PPM_SRC) is FIT when the least-squares fit ran, FINE when the lock took a
+fine estimate (all M pairs or those taken by the deadline) and no fit ran,
+and COARSE when the lock kept the coarse estimate and no fit ran.
 
 The fit count N is not the divisor of the slip mean of the timestamp. The
 SFD unit divides the slip sum by the committed-symbol count (Timestamps),
@@ -890,8 +905,9 @@ Corrections are made only in the lock phase. Between drift slips the pulse
 sweeps one sample of the grid, and the drift slips keep that range in place,
 while a correction moves it. One made during accumulation would spread the
 preamble CIR over two taps against the STS bank. The last correction lands
-before the fine stage takes its first z_k, so none falls inside a committed
-symbol or between the two z_k of a fine pair. From the lock on the
+before the fine stage takes its first z_k, or at P = 124 clears the ring
+that the first one started, so none falls inside a committed symbol or
+between the two z_k of a fine pair. From the lock on the
 accumulator runs at the fine rate, whose error moves the pulse by under
 0.001 sample a symbol. The sums and a division in progress are cleared at
 every coarse step and whenever the receive phase is IDLE or SEARCH, and the
@@ -2908,12 +2924,16 @@ when all of the following hold:
 * the round controller marks the frame on ``rrc_trim_take``, which it does
   for a frame of the session's own exchange whose STS check passed.
 
-The step is the estimate times TRIM_GAIN, rounded toward minus infinity to
-whole codes and limited to +-TRIM_STEP codes, and the new code is clamped to
-[TRIM_MIN, TRIM_MAX], the crystal's pull range. The estimate is kept from its
-fit until the strobe and is dropped when the next receive starts its search,
-so a strobe never applies the estimate of another frame. Preamble-only frames
-from a third party have no passing STS check and cannot move the trim.
+The step is the estimate times TRIM_GAIN, rounded to the nearest code and
+limited to +-TRIM_STEP codes, and the new code is clamped to [TRIM_MIN,
+TRIM_MAX], the crystal's pull range. The estimate is kept from its fit until
+the strobe and is dropped when the next receive starts its search, so a
+strobe never applies the estimate of another frame. A step taken while
+another is held replaces it, and the held step is added to the code in force
+when it is applied, so two frames of one exchange, both measured at the same
+code, move the trim once. A third party's frame moves the trim only when its
+STS check passes falsely, at the rate of the STS check (STS check), and then
+by at most TRIM_STEP codes.
 
 A change waits for the end of the frame being received and of every
 exchange, because a change in the middle of a DS-TWR exchange scales one
@@ -2924,13 +2944,17 @@ which no exchange is in progress. A TRIM_LOAD wins over an update pending in
 the same cycle.
 
 Convergence. With TRIM_GAIN set so that the estimate times TRIM_GAIN is the
-code change that removes the measured offset, each qualifying frame removes min(E,
-TRIM_STEP) codes of a trim error of E codes, so the error ends after
-ceil(E / TRIM_STEP) frames within the estimate's error times TRIM_GAIN. The
-reset TRIM_STEP of 8 codes walks a pull range of 128 codes, half of the
-code space, in 16 frames, so a trim loop on 64-symbol preambles (full fits)
-converges within 20 frames from any start in the range, and one wrong
-estimate moves the trim by at most 8 codes.
+code change that removes the measured offset, each qualifying frame removes
+min(E, TRIM_STEP) codes of a trim error of E codes, so the error ends after
+ceil(E / TRIM_STEP) frames within half a code plus the estimate's error times
+TRIM_GAIN. The reset TRIM_STEP of 8 codes walks a pull range of 128 codes,
+half of the code space, in 16 frames, so a trim loop on 64-symbol preambles
+(full fits) converges within 20 frames from any start in the range, and one
+wrong estimate moves the trim by at most 8 codes. This holds when every
+qualifying frame comes from peers on one frequency. Sessions whose peers
+differ by more than TRIM_STEP codes pull the trim back and forth between
+them, so the host should set TRIM_AUTO only while one session's peer is the
+reference.
 
 Errors and resets
 -----------------
@@ -3197,9 +3221,9 @@ take about 150 cycles, and the lock phase then needs up to W symbols (Fine
 stage), after which ACC_SKIP symbols are not accumulated. With the reset
 values and a detection that is not strong this adds up to about 33 symbols at
 P = 508. At high SNR the strong test declares the preamble at the second
-stored symbol that the preamble fills, and the lock phase then takes one
-timing block of two z_k and one pair over D = 2 with no skip, 8 symbols at
-most. Because an empty SFD symbol never becomes the reference, the frame is
+stored symbol that the preamble fills, and the single lock phase then takes
+one timing block of two z_k and one pair over D = 2 with no skip, 8 symbols
+at most. Because an empty SFD symbol never becomes the reference, the frame is
 still received when accumulation starts as late as the first SFD symbol, with
 the CIR then taken from the +1 symbols of the SFD.
 
@@ -3208,15 +3232,12 @@ oscillator change, because its window began before the change and mixes two
 frequencies. ZK_SKIP counts the z_k dropped after that. ACC_SKIP = 1 is
 enough because the lock always comes within half a symbol after a z_k.
 
-The drop must also cover the cycle in which the new frequency is loaded, and
-the RTL does not do so yet, because the settle count starts one cycle after
-the load. A z_k taken in that cycle was formed wholly on the old grid, which
-at the coarse step is not yet on the pulse, and with ZK_SKIP 0 it enters the
-cleared ring as a fine-stage angle. Paired with the fourth z_k after it, it
-put the fine estimate 11.5 ppm off for a POLL at 0 ppm in the ranging scenario
-hopping_after_anchor on an earlier state of the design, which then missed its
-SFD. The test zk_in_the_cycle_of_the_coarse_load (``make test-trk``) fails
-until such a z_k is dropped.
+The drop also covers the cycle in which the new frequency is loaded, although
+the settle count starts one cycle after the load. A z_k taken in that cycle
+was formed wholly on the old grid, which at the coarse step is not yet on the
+pulse, and without a timing measurement it would enter the ring as a
+fine-stage angle (test zk_in_the_cycle_of_the_coarse_load, ``make
+test-trk``).
 
 Targets
 ~~~~~~~

@@ -1953,3 +1953,64 @@ derotation is measured in the model only and is not built.
      - minor
      - A trim test on 64-symbol frames at the top level.
      - ``top_trim``
+   * - 294
+     - One drift slip in the fine stage sent the lock to its deadline and out
+       on the coarse estimate on about a quarter of the frames at +40 against
+       -40 ppm, although pairs had been taken, and the coarse error then
+       turns the accumulated symbols.
+     - serious
+     - At the deadline the lock takes the mean of the pairs taken so far
+       (the sum times 1/n from a table), and the coarse estimate only with
+       none. With the reset settings every single slip leaves a pair. In the
+       single lock phase a slip on the first ring z_k still leaves none
+       (known issues).
+     - ``trk`` lock_at_deadline_on_pairs_taken, ``make ppm-target`` (odd
+       trials at +40 against -40 ppm)
+   * - 295
+     - With a detection that is not strong, a 16-symbol preamble on the
+       short-preamble settings could no longer reach its SFD, because the
+       lock phase took two blocks of four and a pair over D = 4.
+     - serious
+     - FINE_PAIRS 0 takes the single lock phase (one block of two, D = 2,
+       M = 1, W = 8) whatever the detection, and the latest detection
+       (symbol 6.6, 4.6 when the pair is lost) is stated.
+     - ``trk`` zk_in_the_cycle_of_the_coarse_load, ``top_rxfront``
+       short_preamble_reset_defaults, ``top`` first_frame_40ppm
+   * - 296
+     - The trim step was rounded toward minus infinity, so the loop stopped
+       with up to one code of one-sided error.
+     - minor
+     - The step is rounded to the nearest code.
+     - ``trk`` fit_at_minimum, trim_step_limit_register and
+       trim_clamped_to_pull_range (model with rounding)
+   * - 297
+     - Two sessions whose peers differ in frequency make the trim hunt
+       between them, against the stated convergence.
+     - minor
+     - The manual states that convergence needs one reference frequency and
+       that the host sets TRIM_AUTO for one session's peer. A per-session
+       enable is not built (known issues).
+     - none
+   * - 298
+     - The outcome of a second update while one is held was not given. Adding
+       both would make the loop oscillate.
+     - minor
+     - A new step replaces the held one and is added to the code in force
+       when applied. This is what the trim unit did, now stated.
+     - ``trk`` fit_at_minimum (a second strobe moves nothing)
+   * - 299
+     - Preamble-only or wrong-STS frames of a third party can move the trim
+       when their STS check passes falsely, against the claim that they
+       cannot.
+     - minor
+     - The claim is restated as the false-pass rate of the STS check, each
+       pass moving the trim by at most TRIM_STEP. Two passing frames before
+       an update are not required (known issues).
+     - ``top_trim`` (preamble-only frames that must leave the trim)
+   * - 300
+     - At P = 124 the last correction lands after the first fine z_k, so
+       the ring is cleared on every frame and a spare symbol is used.
+     - minor
+     - W takes one more symbol when P is under 200 samples, and the reach of
+       D at P = 124 and 248 is stated.
+     - none (P = 124 is not simulated in the tracker bench)

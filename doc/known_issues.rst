@@ -282,6 +282,17 @@ Weaknesses found by probes and reviews
        at the top level, and ``top_ranging`` trim_update_held_40ppm, which
        expects a move after a RESP on a 16-symbol preamble with FIT_MIN 3,
        needs the strobe for a frame that passed the STS check.
+   * - In the single lock phase (a strong detection or FINE_PAIRS 0) a slip
+       in the window of the first ring z_k leaves no pair by the deadline,
+       and the lock keeps the coarse estimate.
+     - A 16-symbol preamble has no room for more spare symbols. At 80 ppm
+       relative a drift slip comes every 24.6 symbols, so about 4 % of such
+       frames lock on the coarse estimate.
+   * - The automatic trim hunts between sessions whose peers differ in
+       frequency, and a third party's frame whose STS check passes falsely
+       moves it by up to TRIM_STEP codes.
+     - A per-session trim enable and a rule of two passing frames before an
+       update were not built. The manual states both limits.
    * - The record proof cuts the scheduler's outputs free under three
        hand-over rules, and the proofs assume one SESS_START and a session
        table that holds still while a session runs.
