@@ -53,7 +53,7 @@ module npl_trk_est (
     output reg         trim_vld,
     output reg  [15:0] trim_delta,
     output reg         fine_done,
-    output reg         zk_missed,
+    output wire        zk_missed,
     output wire [ 8:0] fit_count,
     output reg  [31:0] fit_slope
 );
@@ -165,51 +165,16 @@ module npl_trk_est (
       .angle(atan_angle)
   );
 
-  // captured detection
-  reg [4:0] det_bin;
-  reg [23:0] det_diff_i;
-  reg [23:0] det_diff_q;
-  reg [71:0] det_qsum_i;
-  reg [71:0] det_qsum_q;
-  reg [1:0] quarter;
-  reg [ANG_W-1:0] quarter_angle[0:3];
-  reg [QSUM_W-1:0] next_qsum_i;
-  reg [QSUM_W-1:0] next_qsum_q;
-
-  always @(*) begin
-    case (quarter)
-      2'd0: begin
-        next_qsum_i = det_qsum_i[1*QSUM_W+:QSUM_W];
-        next_qsum_q = det_qsum_q[1*QSUM_W+:QSUM_W];
-      end
-      2'd1: begin
-        next_qsum_i = det_qsum_i[2*QSUM_W+:QSUM_W];
-        next_qsum_q = det_qsum_q[2*QSUM_W+:QSUM_W];
-      end
-      default: begin
-        next_qsum_i = det_qsum_i[3*QSUM_W+:QSUM_W];
-        next_qsum_q = det_qsum_q[3*QSUM_W+:QSUM_W];
-      end
-    endcase
-  end
-
-  // coarse branch choice: quarter sums, then the search bin, then the adjacent-period angle
-  wire signed [ANG_W-1:0] quarter_step_1 = $signed(quarter_angle[1] - quarter_angle[0]);
-  wire signed [ANG_W-1:0] quarter_step_2 = $signed(quarter_angle[2] - quarter_angle[1]);
-  wire signed [ANG_W-1:0] quarter_step_3 = $signed(quarter_angle[3] - quarter_angle[2]);
-  wire signed [ANG_W+2:0] quarter_total = {{3{quarter_step_1[ANG_W-1]}}, quarter_step_1[ANG_W-1:0]}
-                                        + {{3{quarter_step_2[ANG_W-1]}}, quarter_step_2[ANG_W-1:0]}
-                                        + {{3{quarter_step_3[ANG_W-1]}}, quarter_step_3[ANG_W-1:0]};
-  wire signed [ANG_W+2:0] quarter_third = (quarter_total >>> 2) + (quarter_total >>> 4) + (quarter_total >>> 6)
-                                        + (quarter_total >>> 8) + (quarter_total >>> 10);
-  wire signed [ANG_W+5:0] segment_quarter = half_segment ? {{2{quarter_third[ANG_W+2]}}, quarter_third, 1'b0}
-                                                         : {{1{quarter_third[ANG_W+2]}}, quarter_third, 2'b00};
-  wire signed [ANG_W+5:0] bin_angle = {{6{1'b0}}, det_bin, 11'd0};
-  wire signed [ANG_W+5:0] bin_turns = (segment_quarter - bin_angle + 22'sd32768) >>> ANG_W;
-  wire signed [ANG_W+5:0] segment_bin = bin_angle + (bin_turns <<< ANG_W);
-  wire signed [ANG_W+5:0] diff_angle = {{6{atan_angle[ANG_W-1]}}, atan_angle};
-  wire signed [ANG_W+5:0] diff_turns = (segment_bin - diff_angle + 22'sd32768) >>> ANG_W;
-  wire signed [ANG_W+5:0] segment_angle = diff_angle + (diff_turns <<< ANG_W);
+  // captured detection and the coarse branch
+  wire                    det_strong;
+  wire        [     23:0] det_diff_i;
+  wire        [     23:0] det_diff_q;
+  wire        [QSUM_W-1:0] first_qsum_i;
+  wire        [QSUM_W-1:0] first_qsum_q;
+  wire        [QSUM_W-1:0] next_qsum_i;
+  wire        [QSUM_W-1:0] next_qsum_q;
+  wire        [      1:0] quarter;
+  wire signed [ANG_W+5:0] segment_angle;
 
   // fine estimate over symbols D apart, and the fit of the committed symbols
   reg [1:0] mode;
@@ -218,7 +183,6 @@ module npl_trk_est (
   reg [3:0] ring_count;
   reg [3:0] pairs;
   reg signed [ANG_W+3:0] fine_sum;
-  reg det_strong;
   // A strong detection and the short-preamble settings take the single-pair lock phase. D spans
   // about 2,032 samples, so long symbols take half the spacing.
   wire single = det_strong || fine_pairs_log2 == 2'd0;
@@ -229,8 +193,8 @@ module npl_trk_est (
   wire signed [ANG_W+3:0] fine_sum_next = fine_sum + {{4{fine_step[ANG_W-1]}}, fine_step};
   wire signed [ANG_W+3:0] fine_mean = fine_sum_next >>> (single ? 2'd0 : fine_pairs_log2);
   reg [ANG_W-1:0] fit_angle;
-  reg [X_W-1:0] symbol_index;
-  reg [X_W-1:0] zk_hold_index;
+  wire [X_W-1:0] symbol_index;
+  wire [X_W-1:0] zk_hold_index;
   reg [X_W-1:0] zk_index;
   reg [X_W-1:0] sfd_index;
   reg zk_was_commit;
@@ -242,7 +206,7 @@ module npl_trk_est (
   reg [3:0] feed_left;
   reg [2:0] feed_pos;
   reg [23:0] fine_df;
-  reg [7:0] zk_age;
+  wire [7:0] zk_age;
   reg [13:0] ring_span;
   reg [13:0] feed_time;
   reg signed [MUL_A_W-1:0] slope;
@@ -286,18 +250,18 @@ module npl_trk_est (
 
   // pending events
   reg det_pending;
-  reg zk_pending;
-  reg [21:0] zk_hold_i;
-  reg [21:0] zk_hold_q;
-  reg zk_hold_commit;
-  reg [21:0] zk_hold_di;
-  reg [21:0] zk_hold_dq;
-  reg [9:0] zk_hold_mid;
-  reg [21:0] zk_hold_ni;
-  reg [21:0] zk_hold_nq;
-  reg zk_hold_use;
-  reg zk_hold_slip;
-  reg zk_hold_split;
+  wire zk_pending;
+  wire [21:0] zk_hold_i;
+  wire [21:0] zk_hold_q;
+  wire zk_hold_commit;
+  wire [21:0] zk_hold_di;
+  wire [21:0] zk_hold_dq;
+  wire [9:0] zk_hold_mid;
+  wire [21:0] zk_hold_ni;
+  wire [21:0] zk_hold_nq;
+  wire zk_hold_use;
+  wire zk_hold_slip;
+  wire zk_hold_split;
   reg sfd_pending;
 
 
@@ -309,40 +273,12 @@ module npl_trk_est (
   wire [15:0] trim_round = mul_p[31:16] + {15'd0, mul_p[15]};
 
   wire [X_W+3:0] extrap_index = {4'd0, sfd_index} + {{X_W{1'b0}}, lead};
-  wire [X_W-1:0] symbol_index_next = (symbol_index == {X_W{1'b1}}) ? symbol_index : symbol_index + 1'b1;
   wire [9:0] symbol_samples = {3'd0, code_len} << spread_log2;
 
   // A coarse branch beyond 104 ppm is taken one segment turn nearer zero. The limit leaves 24 ppm above the
   // 80 ppm corner for the error of the adjacent-period angle.
   wire signed [ANG_W+5:0] coarse_turned = mul_p[PROD_W-1] ? coarse_angle + SEGMENT_TURN : coarse_angle - SEGMENT_TURN;
   wire coarse_out_of_range = (mul_p > DRIFT_LIMIT) || (mul_p < -DRIFT_LIMIT);
-
-  // A z_k whose window began before an oscillator change mixes two frequencies. Every z_k that arrives
-  // within one symbol and the correlator and peak-window latency of a change is dropped, whatever the
-  // phase of the change within the symbol, and ZK_SKIP counts the ones after that.
-  localparam [7:0] ZK_SETTLE = 8'd12;
-  wire [9:0] symbol_chips = {3'd0, code_len} << spread_log2;
-  reg  [7:0] settle_left;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_left <= 8'd0;
-    end else if (freq_load || phase_add) begin
-      settle_left <= {1'b0, symbol_chips[9:3]} + {7'd0, |symbol_chips[2:0]} + ZK_SETTLE;
-    end else if (settle_left != 8'd0) begin
-      settle_left <= settle_left - 8'd1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zk_age <= 8'd0;
-    end else if (zk_vld) begin
-      zk_age <= 8'd0;
-    end else if (zk_age != 8'hFF) begin
-      zk_age <= zk_age + 8'd1;
-    end
-  end
 
   always @(*) begin
     case (state)
@@ -361,6 +297,71 @@ module npl_trk_est (
   wire       seq_clear = srst || idle || (searching && mode != MODE_NONE);
   wire       timing_done;
   wire       timing_busy;
+
+  npl_trk_branch u_branch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .capture       (acq_det && searching && mode == MODE_NONE && !seq_clear),
+      .acq_det_strong(acq_det_strong),
+      .acq_det_bin   (acq_det_bin),
+      .acq_det_diff_i(acq_det_diff_i),
+      .acq_det_diff_q(acq_det_diff_q),
+      .acq_det_qsum_i(acq_det_qsum_i),
+      .acq_det_qsum_q(acq_det_qsum_q),
+      .half_segment  (half_segment),
+      .quarter_clear (!seq_clear && state == ST_IDLE && det_pending),
+      .quarter_take  (!seq_clear && state == ST_QSUM && atan_done),
+      .angle         (atan_angle),
+      .det_strong    (det_strong),
+      .det_diff_i    (det_diff_i),
+      .det_diff_q    (det_diff_q),
+      .first_qsum_i  (first_qsum_i),
+      .first_qsum_q  (first_qsum_q),
+      .next_qsum_i   (next_qsum_i),
+      .next_qsum_q   (next_qsum_q),
+      .quarter       (quarter),
+      .segment_angle (segment_angle)
+  );
+
+  // z_k input, held while the sequencer is busy
+  npl_trk_zkin u_zkin (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .srst          (srst),
+      .clear         (seq_clear),
+      .tracking      (mode == MODE_FINE || mode == MODE_ACCUM),
+      .restart       (state == ST_COARSE_SET),
+      .take          (zk_take),
+      .osc_change    (freq_load || phase_add),
+      .symbol_samples(symbol_samples),
+      .zk_vld        (zk_vld),
+      .zk_i          (zk_i),
+      .zk_q          (zk_q),
+      .zk_commit     (zk_commit),
+      .zk_diff_i     (zk_diff_i),
+      .zk_diff_q     (zk_diff_q),
+      .zk_noise_i    (zk_noise_i),
+      .zk_noise_q    (zk_noise_q),
+      .zk_split      (zk_split),
+      .drift_mid     (drift_mid),
+      .window_slip   (window_slip),
+      .pending       (zk_pending),
+      .missed        (zk_missed),
+      .hold_i        (zk_hold_i),
+      .hold_q        (zk_hold_q),
+      .hold_commit   (zk_hold_commit),
+      .hold_index    (zk_hold_index),
+      .hold_di       (zk_hold_di),
+      .hold_dq       (zk_hold_dq),
+      .hold_mid      (zk_hold_mid),
+      .hold_ni       (zk_hold_ni),
+      .hold_nq       (zk_hold_nq),
+      .hold_use      (zk_hold_use),
+      .hold_slip     (zk_hold_slip),
+      .hold_split    (zk_hold_split),
+      .symbol_index  (symbol_index),
+      .zk_age        (zk_age)
+  );
 
   npl_trk_timing u_timing (
       .clk         (clk),
@@ -426,16 +427,6 @@ module npl_trk_est (
       atan_start <= 1'b0;
       atan_re    <= {ATAN_IN_W{1'b0}};
       atan_im    <= {ATAN_IN_W{1'b0}};
-      det_bin    <= 5'd0;
-      det_strong <= 1'b0;
-      det_diff_i <= 24'd0;
-      det_diff_q <= 24'd0;
-      det_qsum_i <= 72'd0;
-      det_qsum_q <= 72'd0;
-      quarter    <= 2'd0;
-      for (k = 0; k < 4; k = k + 1) begin
-        quarter_angle[k] <= {ANG_W{1'b0}};
-      end
       for (k = 0; k < 8; k = k + 1) begin
         ring[k] <= {ANG_W{1'b0}};
       end
@@ -443,8 +434,6 @@ module npl_trk_est (
       ring_count     <= 4'd0;
       pairs          <= 4'd0;
       fine_sum       <= {(ANG_W + 4) {1'b0}};
-      symbol_index   <= {X_W{1'b0}};
-      zk_hold_index  <= {X_W{1'b0}};
       zk_index       <= {X_W{1'b0}};
       sfd_index      <= {X_W{1'b0}};
       coarse_angle   <= {(ANG_W + 6) {1'b0}};
@@ -463,18 +452,6 @@ module npl_trk_est (
       freq_step      <= 24'd0;
       from_fit       <= 1'b0;
       det_pending    <= 1'b0;
-      zk_pending     <= 1'b0;
-      zk_hold_i      <= 22'd0;
-      zk_hold_q      <= 22'd0;
-      zk_hold_commit <= 1'b0;
-      zk_hold_di     <= 22'd0;
-      zk_hold_dq     <= 22'd0;
-      zk_hold_mid    <= 10'd0;
-      zk_hold_ni     <= 22'd0;
-      zk_hold_nq     <= 22'd0;
-      zk_hold_use    <= 1'b0;
-      zk_hold_slip   <= 1'b0;
-      zk_hold_split  <= 1'b0;
       sfd_pending    <= 1'b0;
       freq_load      <= 1'b0;
       freq_est       <= 24'd0;
@@ -495,7 +472,6 @@ module npl_trk_est (
       trim_vld       <= 1'b0;
       trim_delta     <= 16'd0;
       fine_done      <= 1'b0;
-      zk_missed      <= 1'b0;
       fit_slope      <= 32'd0;
     end else if (seq_clear) begin
       // a receive that lost its lock searches again from the start frequency
@@ -503,7 +479,6 @@ module npl_trk_est (
       mode        <= MODE_NONE;
       atan_start  <= 1'b0;
       det_pending <= 1'b0;
-      zk_pending  <= 1'b0;
       sfd_pending <= 1'b0;
       feed_left   <= 4'd0;
       // the oscillator itself clears on a soft reset, and takes the start frequency in the next idle cycle
@@ -517,9 +492,6 @@ module npl_trk_est (
       drift_rate  <= 42'd0;
       trim_vld    <= 1'b0;
       fine_done   <= 1'b0;
-      if (srst) begin
-        zk_missed <= 1'b0;
-      end
     end else begin
       atan_start <= 1'b0;
       freq_load  <= 1'b0;
@@ -532,41 +504,12 @@ module npl_trk_est (
       // events wait while the sequencer is busy
       if (acq_det && searching && mode == MODE_NONE) begin
         det_pending <= 1'b1;
-        det_bin     <= acq_det_bin;
-        det_strong  <= acq_det_strong;
-        det_diff_i  <= acq_det_diff_i;
-        det_diff_q  <= acq_det_diff_q;
-        det_qsum_i  <= acq_det_qsum_i;
-        det_qsum_q  <= acq_det_qsum_q;
-      end
-      // every symbol since lock has an index, the ones dropped or skipped too
-      if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM)) begin
-        symbol_index <= symbol_index_next;
       end
       if (zk_vld && mode == MODE_FINE && fine_left != 6'd0) begin
         fine_left <= fine_left - 6'd1;
       end
       if (timing_block_end && timing_left != 2'd0) begin
         timing_left <= timing_left - 2'd1;
-      end
-      // a z_k in the cycle of a frequency load or phase add comes before the settle count starts
-      if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM) && settle_left == 8'd0 && !freq_load && !phase_add) begin
-        if (zk_pending) begin
-          zk_missed <= 1'b1;
-        end
-        zk_pending     <= 1'b1;
-        zk_hold_i      <= zk_i;
-        zk_hold_q      <= zk_q;
-        zk_hold_commit <= zk_commit;
-        zk_hold_index  <= symbol_index;
-        zk_hold_di     <= zk_diff_i;
-        zk_hold_dq     <= zk_diff_q;
-        zk_hold_mid    <= drift_mid;
-        zk_hold_ni     <= zk_noise_i;
-        zk_hold_nq     <= zk_noise_q;
-        zk_hold_use    <= zk_split && !window_slip;
-        zk_hold_slip   <= window_slip;
-        zk_hold_split  <= zk_split;
       end
       // the last SFD symbol is the newest z_k, whose index the counter may have passed already
       if (sfd_det && mode == MODE_ACCUM) begin
@@ -578,10 +521,9 @@ module npl_trk_est (
         ST_IDLE: begin
           if (det_pending) begin
             det_pending <= 1'b0;
-            quarter     <= 2'd0;
             atan_start  <= 1'b1;
-            atan_re     <= {{(ATAN_IN_W - QSUM_W) {det_qsum_i[QSUM_W-1]}}, det_qsum_i[QSUM_W-1:0]};
-            atan_im     <= {{(ATAN_IN_W - QSUM_W) {det_qsum_q[QSUM_W-1]}}, det_qsum_q[QSUM_W-1:0]};
+            atan_re     <= {{(ATAN_IN_W - QSUM_W) {first_qsum_i[QSUM_W-1]}}, first_qsum_i};
+            atan_im     <= {{(ATAN_IN_W - QSUM_W) {first_qsum_q[QSUM_W-1]}}, first_qsum_q};
             state       <= ST_QSUM;
           end else if (feed_left != 4'd0) begin
             mul_a     <= {{(MUL_A_W - 24) {fine_df[23]}}, fine_df};
@@ -599,7 +541,6 @@ module npl_trk_est (
               state     <= ST_SOLVE;
             end
           end else if (zk_pending) begin
-            zk_pending    <= 1'b0;
             zk_was_commit <= zk_hold_commit;
             zk_index      <= zk_hold_index;
             off_measure   <= zk_hold_use;
@@ -632,14 +573,12 @@ module npl_trk_est (
 
         ST_QSUM: begin
           if (atan_done) begin
-            quarter_angle[quarter] <= atan_angle;
             atan_start <= 1'b1;
             if (quarter == 2'd3) begin
               atan_re <= det_diff_i;
               atan_im <= det_diff_q;
               state   <= ST_DIFF;
             end else begin
-              quarter <= quarter + 2'd1;
               atan_re <= {{(ATAN_IN_W - QSUM_W) {next_qsum_i[QSUM_W-1]}}, next_qsum_i};
               atan_im <= {{(ATAN_IN_W - QSUM_W) {next_qsum_q[QSUM_W-1]}}, next_qsum_q};
             end
@@ -696,7 +635,6 @@ module npl_trk_est (
           fine_sum   <= {(ANG_W + 4) {1'b0}};
           fine_count <= 4'd0;
           ring_span  <= 14'd0;
-          symbol_index <= {X_W{1'b0}};
           from_fit   <= 1'b0;
           state      <= ST_RATE;
         end
