@@ -3201,6 +3201,21 @@ about 20 % of margin, which a frame with a late detection or dropped z_k
 uses up. These figures come from the model of the fit (``make test-trk``,
 fit_bound_at_minus_10_db).
 
+Frames lost at -10 dB. Three frames of earlier runs are replayed alone
+(``make test-ppm_target``). Trial 18 of ``NPL_PPM_TARGET_SEED=100`` took two
+fine pairs from before the timing correction and left the fine stage
+4.45 ppm off. With the pairs taken after the last correction it reports the
+offset 0.073 ppm off. Trial 85 of the seed-0 run ended NO_FRAME in a run of
+every trial. Replayed alone it reaches its SFD on the design of the commit
+that recorded that run, on
+the design before this fine stage and on this one (0.010 ppm off), so its loss
+came from the state that the frames before it left in the receiver, which a
+replay does not rebuild. Trial 15 of seed 300 is still lost. Its lock comes
+with the pulse about a third of a sample off the timing target, because the
+second timing block corrects a quarter of what it measures, and a drift slip
+inside the SFD then leaves the SFD symbols about a sample early in the
+two-tap window.
+
 First-path latency. The payload unit takes the rake fingers of the preamble
 run whenever they come, also in the DATA phase, and it needs them when it
 captures the first finger of the first PHR symbol. That capture follows the

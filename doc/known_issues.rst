@@ -83,16 +83,14 @@ Targets missed or not shown
        traced this round (below) come from the fine stage taking z_k before
        the timing correction converges, and from a late second timing
        correction. Neither cause is fixed.
-   * - ``ppm_target`` lost_after_lock_seed300_trial15: NO_FRAME.
-     - The fine stage started with the pulse about a sample off the window.
-       The second timing correction, at gain 1/4, corrected 0.11 of a
-       measured 0.44 sample, and a drift slip three symbols before the SFD
-       left the pulse about a sample early. The SFD lost about 8 dB.
-   * - ``ppm_target`` phr_error_seed100_trial18: the estimate is 0.48 ppm off,
-       against the one-frame bound of 0.329 ppm.
-     - Two of the four fine pairs started on z_k taken before the timing
-       correction, so the fine estimate was 4.45 ppm off, the SFD reference
-       lagged and two -1 SFD symbols were committed.
+   * - ``ppm_target`` lost_after_lock_seed300_trial15: NO_FRAME, also after
+       the fine stage moved behind the timing loop.
+     - Traced again with the new lock phase: detection at symbol 9.3, timing
+       corrections at 19.3 and 24.3, lock at 31.9, a drift slip at 67.4
+       inside the SFD and loss of signal at 79.4. The second block's gain of
+       1/4 leaves the pulse about a third of a sample off its target, and
+       after the slip the SFD symbols sit about a sample early in the two-tap
+       window. The timing loop's gain is not changed by this round's work.
    * - Length-31 codes (P = 496): 2.82 % detection within 16 symbols at
        -15 dB per pulse, against 99 % (``make acq-target-k31``). The
        false-alarm limit holds (1 in 10,000 windows).
@@ -132,9 +130,11 @@ Failing tests and surviving mutants
 
    * - Test or row
      - Reason
-   * - ``ppm_target`` lost_after_lock_seed300_trial15 and
-       phr_error_seed100_trial18
-     - The missed targets above.
+   * - ``ppm_target`` lost_after_lock_seed300_trial15
+     - The missed target above.
+   * - ``top_ranging`` trim_update_held_40ppm (``NPL_RANGING_LONG``)
+     - The automatic trim waits for ``rrc_trim_take``, which the round
+       controller does not drive on this branch.
    * - ``fp_target`` first_path_weak: 88.0 % of the suite's 50 frames within
        30 cm with the first path 10 dB under the strongest, against 90 %.
      - The 200-frame run of ``make fp-target-full`` gave 91.5 %, so the

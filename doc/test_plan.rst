@@ -256,9 +256,35 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - ``trk.zk_in_the_cycle_of_the_coarse_load``
      - with ZK_SKIP 0 and one fine pair, a z_k of random phase that reaches
        the tracker in the cycle of the coarse frequency load is dropped: the
-       fine decision comes after the fifth carrier z_k and leaves the
-       oscillator within 0.5 ppm of the carrier
+       fine decision comes after the third carrier z_k (D = 2 in the single
+       lock phase) and leaves the oscillator within 0.5 ppm of the carrier
      - the one cycle before the settle count starts
+   * - fine pairs and deadline
+     - ``trk.fine_pairs_after_last_correction``,
+       ``lock_exits_on_coarse_at_deadline``,
+       ``lock_exits_on_coarse_after_strong_detection``,
+       ``lock_at_deadline_on_pairs_taken``, ``fine_reach_at_long_symbols``
+     - the z_k of the timing blocks carry 0.12 turn of phase error and the
+       fine estimate stays within 0.5 ppm; with no pair the lock comes at the
+       W-th z_k (21, and 8 after a strong detection) on the coarse frequency
+       with PPM_SRC COARSE; with two pairs and then a slip in every window the
+       lock at the deadline takes their mean; at P = 1016 a coarse error of
+       12 ppm is corrected by D = 2
+     - reset and single lock phases, P = 508 and 1016
+   * - crystal trim
+     - ``trk.fit_at_minimum``, ``trim_step_limit_register``,
+       ``trim_clamped_to_pull_range``,
+       ``trim_estimate_dropped_at_next_search``, ``top_trim``
+     - the trim moves only on ``rrc_trim_take`` after a full fit, by the
+       rounded estimate times TRIM_GAIN limited to TRIM_STEP and clamped to
+       [TRIM_MIN, TRIM_MAX] against a model, a second strobe moves nothing,
+       and a strobe after the next search finds no estimate
+     - TRIM_STEP 8 and 20, a negative step into TRIM_MIN
+   * - clock-offset bound
+     - ``trk.fit_bound_at_minus_10_db``
+     - the model's slope error over the z_k that the lock schedule leaves in
+       a 64-symbol preamble stays under 0.08 ppm at 0.25 rad a z_k
+     - detection at symbols 8 to 10, lock at the deadline
    * - long symbols at the offset corner
      - ``ppm_target.long_symbol_lock``,
        ``top_review.rx_long_symbols_fast_tx``, ``_slow_tx``
@@ -343,14 +369,16 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - both signs on the empty symbols, a pattern without preamble before it
    * - frames lost at -10 dB
      - ``ppm_target.lost_after_lock_seed300_trial15``,
-       ``ppm_target.phr_error_seed100_trial18``
-     - the two frames of ``clock_offset_target`` that were lost or far off,
+       ``ppm_target.phr_error_seed100_trial18``,
+       ``ppm_target.no_frame_seed0_trial85``
+     - the three frames of ``clock_offset_target`` that were lost or far off,
        replayed alone with their own stimulus, report a clock offset within
        0.329 ppm of the channel model's (the one-frame bound of the suite),
        and end OK with the payload where the model receiver decodes it from
-       the same samples
+       the same samples, with the STS outcome logged and not judged
      - a drift slip just before the SFD after a late timing correction, a
-       fine estimate about 4.5 ppm off
+       fine estimate about 4.5 ppm off, a frame lost only in a run of every
+       trial
    * - short preambles
      - ``ppm_target.short_preamble_frames``
      - 16-symbol preambles at 20 dB with the reset settings and up to +40
@@ -1277,7 +1305,10 @@ counts in ``make acq-target``, ``make acq-target-k31``, ``make acq-bound`` and
 ``make ppm-target``, outside CI. CI runs ``make mutants`` as a step of its own after the tests,
 with every row.
 
-``make ppm-target`` splits the 200 trials of ``clock_offset_target`` into
+Even trials of ``clock_offset_target`` put the receiver at 0 ppm and the
+transmitter at a random offset within 40 ppm, odd trials one end at +40 ppm
+and the other at -40 ppm, in turn. ``make ppm-target`` splits the 200 trials
+of ``clock_offset_target`` into
 PPM_PARTS simulations (3 by default) of consecutive trials, set by
 ``NPL_PPM_TARGET_FRAMES=FIRST:END``. A run skips the trials before FIRST by
 drawing their random values without playing them, so every trial keeps the
