@@ -75,8 +75,8 @@ module npl_trk_fit (
   wire full = (count == COUNT_MAX);
 
   assign slope = negative ? -slope_mag : slope_mag;
-  assign owns = (state != F_IDLE);
-  assign done = (add_now && full) || state == F_SQ || (state == F_DIV && step == 5'd0);
+  assign owns  = (state != F_IDLE);
+  assign done  = (add_now && full) || state == F_SQ || (state == F_DIV && step == 5'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -41,7 +41,7 @@ module npl_trk_zkin (
   // within one symbol and the correlator and peak-window latency of a change is dropped, whatever the
   // phase of the change within the symbol, and ZK_SKIP counts the ones after that.
   localparam [7:0] ZK_SETTLE = 8'd12;
-  reg [7:0] settle_left;
+  reg  [7:0] settle_left;
 
   wire [7:0] index_next = (symbol_index == 8'hFF) ? symbol_index : symbol_index + 8'd1;
 
