@@ -213,7 +213,6 @@ module npl_trk_est (
   reg signed [23:0] freq_step;
   reg from_fit;
   wire fit_full = from_fit && (fit_count >= {1'b0, fit_min});
-  assign ppm_src = from_fit ? NPL_PPM_SRC_FIT : fine_taken ? NPL_PPM_SRC_FINE : NPL_PPM_SRC_COARSE;
 
   reg off_measure;
   reg zk_was_slip;
@@ -232,6 +231,8 @@ module npl_trk_est (
   wire [3:0] skip_set = det_strong ? 4'd0 : zk_skip;
   wire [5:0] deadline_set = {2'd0, skip_set} + (single ? {3'd0, timing_length} : {2'd0, timing_length, 1'b0})
                           + {2'd0, fine_d} + {2'd0, fine_m} + DEADLINE_SPARE + {5'd0, period_samples < SHORT_SYMBOL};
+
+  assign ppm_src = from_fit ? NPL_PPM_SRC_FIT : fine_taken ? NPL_PPM_SRC_FINE : NPL_PPM_SRC_COARSE;
 
   // 1/n in 2^-16 for the mean of the pairs taken by the deadline
   reg [17:0] pair_recip;
