@@ -183,11 +183,13 @@ module npl_trk_est (
   reg [3:0] ring_count;
   reg [3:0] pairs;
   reg signed [ANG_W+3:0] fine_sum;
-  // A strong detection and the short-preamble settings take the single-pair lock phase. D spans
-  // about 2,032 samples, so long symbols take half the spacing.
+  // A strong detection and the short-preamble settings take the single-pair lock phase, a strong one
+  // over consecutive symbols. D spans about 2,032 samples, so long symbols take half the spacing.
   wire single = det_strong || fine_pairs_log2 == 2'd0;
-  wire [3:0] fine_d = single ? (half_segment ? 4'd1 : 4'd2) : fine_d8 ? 4'd8 : half_segment ? 4'd2 : 4'd4;
-  wire [5:0] fine_d_log2 = single ? (half_segment ? 6'd0 : 6'd1) : fine_d8 ? 6'd3 : half_segment ? 6'd1 : 6'd2;
+  wire [3:0] fine_d = det_strong ? 4'd1 : single ? (half_segment ? 4'd1 : 4'd2) : fine_d8 ? 4'd8
+                    : half_segment ? 4'd2 : 4'd4;
+  wire [5:0] fine_d_log2 = det_strong ? 6'd0 : single ? (half_segment ? 6'd0 : 6'd1) : fine_d8 ? 6'd3
+                         : half_segment ? 6'd1 : 6'd2;
   wire [3:0] fine_m = single ? 4'd1 : 4'd1 << fine_pairs_log2;
   wire signed [ANG_W-1:0] fine_step = $signed(atan_angle - ring[fine_d-1]);
   wire signed [ANG_W+3:0] fine_sum_next = fine_sum + {{4{fine_step[ANG_W-1]}}, fine_step};
@@ -227,7 +229,7 @@ module npl_trk_est (
   reg [5:0] fine_left;
   reg fine_taken;
   wire [1:0] timing_blocks_set = single ? 2'd1 : 2'd2;
-  wire [2:0] timing_length = single ? 3'd2 : 3'd4;
+  wire [2:0] timing_length = det_strong ? 3'd1 : single ? 3'd2 : 3'd4;
   wire [3:0] skip_set = det_strong ? 4'd0 : zk_skip;
   wire [5:0] deadline_set = {2'd0, skip_set} + (single ? {3'd0, timing_length} : {2'd0, timing_length, 1'b0})
                           + {2'd0, fine_d} + {2'd0, fine_m} + DEADLINE_SPARE + {5'd0, period_samples < SHORT_SYMBOL};

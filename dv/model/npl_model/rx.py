@@ -98,8 +98,9 @@ def phase_fit(phases):
 
 def lock_length(zk_skip=2, blocks=2, block_len=4, lag=4, pairs=4):
     """Symbols from the coarse step to the lock when every fine pair is taken: the z_k dropped after
-    the coarse load, the skip, the timing blocks and the pairs after the last correction."""
-    return 1 + zk_skip + blocks * block_len + lag + pairs
+    the coarse load, the skip, the timing blocks, the z_k that comes while the last correction is
+    computed, and the pairs after it."""
+    return 1 + zk_skip + blocks * block_len + 1 + lag + pairs
 
 
 def lock_deadline(zk_skip=2, blocks=2, block_len=4, lag=4, pairs=4):

@@ -755,8 +755,8 @@ async def lock_exits_on_coarse_at_deadline(dut):
 
 @cocotb.test()
 async def lock_exits_on_coarse_after_strong_detection(dut):
-    """After a strong detection: W = 0 + 1 x 2 + 2 + 1 + 3 = 8 z_k."""
-    await deadline_run(dut, True, rx.lock_deadline(zk_skip=0, blocks=1, block_len=2, lag=2, pairs=1))
+    """After a strong detection: W = 0 + 1 x 1 + 1 + 1 + 3 = 6 z_k."""
+    await deadline_run(dut, True, rx.lock_deadline(zk_skip=0, blocks=1, block_len=1, lag=1, pairs=1))
 
 
 @cocotb.test()
@@ -830,7 +830,7 @@ async def fit_bound_at_minus_10_db(dut):
     late = rx.fit_slope_error_ppm(rx.fit_indices(9, lock_symbols=rx.lock_deadline()), 0.25)
     counts = {d: len(rx.fit_indices(d)) for d in (8, 9, 10)}
     cocotb.log.info("fit bound %s ppm rms over %s z_k, at the deadline %.4f ppm", bounds, counts, late)
-    assert rx.lock_length() == 19 and rx.lock_deadline() == 21
+    assert rx.lock_length() == 20 and rx.lock_deadline() == 21
     assert max(bounds.values()) < 0.08 and late < 0.08
 
 
