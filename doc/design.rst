@@ -768,12 +768,18 @@ moves the window or an NCO change.
      - 2^FINE_PAIRS
      - 2 x 4
      - +-18.9 ppm
-   * - single, a strong detection or FINE_PAIRS 0
+   * - single, FINE_PAIRS 0 and a detection that is not strong
      - 2
      - 1
      - 1
      - 1 x 2
      - +-37.8 ppm
+   * - single, a strong detection
+     - 1
+     - 1
+     - 1
+     - 1 x 1
+     - +-75.6 ppm (+-37.8 ppm at P = 1016)
 
 D spans about 2,032 samples at P = 496, 508, 992 and 1016, so the reach is
 the same at P = 1016 as at P = 508. At P = 124 and 248 D = 4 spans 496 and
@@ -788,25 +794,33 @@ The stage has a deadline. Counted in z_k from the coarse step, it is
     W = ZK_SKIP + B x L + D + M + 3
 
 with B timing blocks of L measured z_k. The 3 symbols cover the z_k dropped
-after the coarse load and two spare symbols. At P = 124 a symbol lasts 15.5
-cycles, so the last correction lands after the first fine z_k and clears the
-ring, and W takes one more symbol there. W is 21 with the reset settings and
-8 in the single lock phase. When the M-th pair has not come by the W-th z_k,
+after the coarse load, the z_k that arrives while the last block's
+correction is computed, and one spare symbol. That z_k was formed before the
+correction, so the correction clears it from the ring. At P = 124 a symbol
+lasts 15.5 cycles, so one more z_k arrives before the correction lands, and W
+takes one more symbol there. W is 21 with the reset settings, 8 with
+FINE_PAIRS 0 and 6 after a strong detection. When the M-th pair has not come by the W-th z_k,
 the lock takes the mean of the pairs taken so far (the sum times 1/n from a
 table of seven entries), or the coarse estimate when there is none. The z_k
 in the ring then enter the fit with the same correction as after a full fine
 stage. With the reset settings one slip anywhere in the fine stage still
 leaves at least one pair by the deadline. In the single lock phase a slip on
 the first z_k of the ring leaves none, and the lock keeps the coarse
-estimate.
+estimate. A strong detection takes its pair over consecutive symbols and its
+timing block from one z_k, because its SNR makes both exact enough, and a
+16-symbol preamble has no symbol to spare.
 
 On a 16-symbol preamble the coarse step comes 2.4 symbols after the
-detection and the single lock phase takes 6 symbols with its pair and 8 at
-the deadline, and accumulation must start by the first SFD symbol. The
-detection must therefore come by symbol 6.6 of the preamble, or by symbol
-4.6 when the pair is lost. The strong detection at 20 dB per pulse comes 4.3
-to 5.3 symbols in, so the lock comes by symbol 13.7 with a pair and by symbol
-15.7 at the deadline.
+detection, and accumulation must start by the first SFD symbol. With
+FINE_PAIRS 0 the lock phase takes 7 symbols with its pair and 8 at the
+deadline, so a detection that is not strong must come by symbol 5.6 of the
+preamble, or 4.6 when the pair is lost. After a strong detection the lock
+phase takes 5 symbols and 6 at the deadline. The strong detection at 20 dB
+per pulse comes 4.3 to 5.3 symbols in, so the lock comes by symbol 12.7 with
+a pair and by symbol 13.7 at the deadline. A strong lock phase of one block
+of two z_k and a pair over D = 2 ended on its deadline at symbol 14.9 to
+15.9, and a frame at -40 against +40 ppm then missed its SFD
+(``ppm_target`` short_preamble_frames).
 
 The source of the clock-offset estimate (``trk_ppm_src``, record field
 PPM_SRC) is FIT when the least-squares fit ran, FINE when the lock took a
@@ -3192,14 +3206,22 @@ symbol, and one radian a symbol is 24.1 ppm at P = 508 on channel 5. Over a
 
 Bound of the method. With a detection 8 to 10 symbols into a 64-symbol
 preamble and the coarse step 2.4 symbols later, the reset lock phase takes
-19 symbols when every fine pair is taken and 21 at its deadline. The fit then
-holds the 8 fine-stage z_k and the committed preamble and SFD symbols, 41 to
-43 z_k over about 46 symbol indices. At a sigma of 0.25 rad the slope error is
-0.072 to 0.077 ppm rms, and 0.079 ppm for a lock at the deadline after a
+20 symbols when every fine pair is taken and 21 at its deadline. The fit then
+holds the 8 fine-stage z_k and the committed preamble and SFD symbols, 40 to
+42 z_k over about 45 symbol indices. At a sigma of 0.25 rad the slope error is
+0.074 to 0.079 ppm rms, and 0.079 ppm for a lock at the deadline after a
 detection at symbol 9. The method therefore meets the 0.1 ppm target with
 about 20 % of margin, which a frame with a late detection or dropped z_k
-uses up. These figures come from the model of the fit (``make test-trk``,
+uses up. A fit under FIT_MIN = 40 z_k is not flagged full, so a detection
+after symbol 10 gives no full fit. These figures come from the model of the fit (``make test-trk``,
 fit_bound_at_minus_10_db).
+
+Measured figure. ``make ppm-target`` reached 65 of its 200 trials before it
+was stopped for time. The even trials, the receiver at 0 ppm, gave 0.071 ppm
+rms over 32 frames, inside the bound above. The odd trials, one end at +40
+ppm and the other at -40 ppm, lost two frames (NO_FRAME) and one frame ended
+with the estimate 6.8 ppm off, so the target is missed at that corner (known
+issues). The other 30 corner frames gave 0.070 ppm rms.
 
 Frames lost at -10 dB. Three frames of earlier runs are replayed alone
 (``make test-ppm_target``). Trial 18 of ``NPL_PPM_TARGET_SEED=100`` took two
@@ -3237,8 +3259,8 @@ stage), after which ACC_SKIP symbols are not accumulated. With the reset
 values and a detection that is not strong this adds up to about 33 symbols at
 P = 508. At high SNR the strong test declares the preamble at the second
 stored symbol that the preamble fills, and the single lock phase then takes
-one timing block of two z_k and one pair over D = 2 with no skip, 8 symbols
-at most. Because an empty SFD symbol never becomes the reference, the frame is
+one timing block of one z_k and one pair of consecutive symbols with no
+skip, 6 symbols at most. Because an empty SFD symbol never becomes the reference, the frame is
 still received when accumulation starts as late as the first SFD symbol, with
 the CIR then taken from the +1 symbols of the SFD.
 

@@ -1921,11 +1921,12 @@ derotation is measured in the model only and is not built.
      - Fine pairs start after the last timing block and are discarded at a
        correction or a window slip. The lock exits on the coarse estimate
        after W = ZK_SKIP + B L + D + M + 3 z_k (21 with the reset settings,
-       8 after a strong detection).
+       6 after a strong detection, whose pair is over consecutive symbols).
      - ``trk`` lock_exits_on_coarse_at_deadline,
        lock_exits_on_coarse_after_strong_detection and
        fine_pairs_after_last_correction, ``top`` first_frame_40ppm,
-       ``top_rxfront`` short_preamble_reset_defaults
+       ``top_rxfront`` short_preamble_reset_defaults, ``ppm_target``
+       short_preamble_frames
    * - 291
      - The slip mean of the timestamp could take the fit's count as its
        divisor. With z_k left out of the fit the timestamp would be 12 to
@@ -1973,7 +1974,7 @@ derotation is measured in the model only and is not built.
      - serious
      - FINE_PAIRS 0 takes the single lock phase (one block of two, D = 2,
        M = 1, W = 8) whatever the detection, and the latest detection
-       (symbol 6.6, 4.6 when the pair is lost) is stated.
+       (symbol 5.6, 4.6 when the pair is lost) is stated.
      - ``trk`` zk_in_the_cycle_of_the_coarse_load, ``top_rxfront``
        short_preamble_reset_defaults, ``top`` first_frame_40ppm
    * - 296

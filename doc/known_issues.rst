@@ -75,14 +75,21 @@ Targets missed or not shown
    * - Issue
      - Reason
    * - Clock offset at -10 dB per pulse over a 64-symbol preamble: under
-       0.1 ppm rms over every frame is missed. ``make ppm-target`` reached 121
-       of 200 trials (0 to 100 and 133 to 152) and gave 0.0660 ppm rms over
-       120 frames, largest 0.173 ppm, with trial 85 (-34.7 ppm) NO_FRAME. Best
-       figure after two attempts.
-     - The run was cut for time. Trial 85 was not traced. The two frames
-       traced this round (below) come from the fine stage taking z_k before
-       the timing correction converges, and from a late second timing
-       correction. Neither cause is fixed.
+       0.1 ppm rms over every frame is missed. ``make ppm-target`` on the
+       fine stage of this round reached 65 of its 200 trials (0 to 21, 66 to
+       87 and 133 to 153) before its parts were stopped to free the machine
+       for other tests. The 32 trials with the receiver at 0 ppm gave
+       0.071 ppm rms, every frame with an estimate. Of the 33 trials at +40
+       against -40 ppm, 137 and 149 ended NO_FRAME and trial 7 ended
+       PHR_ERROR with the estimate 6.8 ppm off, and the other 30 gave
+       0.070 ppm rms. Over all 63 estimates the figure is 0.863 ppm rms.
+     - The losses at +40 against -40 ppm were not traced. Trial 7 locked 26
+       symbols before the SFD, near the deadline, and classified 10 symbols
+       -1 and 10 as 0, and trial 137 locked with the tracker 4.7 ppm off,
+       which points to fine pairs taken where the pulse sweep leaves z_k
+       several dB down. The run played the design before the strong lock
+       phase took consecutive symbols, a change that reaches only frames
+       with a strong detection.
    * - ``ppm_target`` lost_after_lock_seed300_trial15: NO_FRAME, also after
        the fine stage moved behind the timing loop.
      - Traced again with the new lock phase: detection at symbol 9.3, timing

@@ -266,7 +266,7 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        ``lock_at_deadline_on_pairs_taken``, ``fine_reach_at_long_symbols``
      - the z_k of the timing blocks carry 0.12 turn of phase error and the
        fine estimate stays within 0.5 ppm; with no pair the lock comes at the
-       W-th z_k (21, and 8 after a strong detection) on the coarse frequency
+       W-th z_k (21, and 6 after a strong detection) on the coarse frequency
        with PPM_SRC COARSE; with two pairs and then a slip in every window the
        lock at the deadline takes their mean; at P = 1016 a coarse error of
        12 ppm is corrected by D = 2
