@@ -300,6 +300,12 @@ Weaknesses found by probes and reviews
        moves it by up to TRIM_STEP codes.
      - A per-session trim enable and a rule of two passing frames before an
        update were not built. The manual states both limits.
+   * - Every frame of the partial ``make ppm-target`` run (-10 dB per pulse,
+       one STS symbol) and the three replays ended with the STS_FAIL status,
+       with the estimate and, where the model decodes it, the payload right.
+     - The STS check with one 127-pulse STS symbol at -10 dB was not part of
+       this round's tracker work. The clock-offset bench logs the outcome and
+       does not judge it.
    * - The record proof cuts the scheduler's outputs free under three
        hand-over rules, and the proofs assume one SESS_START and a session
        table that holds still while a session runs.
