@@ -301,7 +301,8 @@ Weaknesses found by probes and reviews
      - A per-session trim enable and a rule of two passing frames before an
        update were not built. The manual states both limits.
    * - Every frame of the partial ``make ppm-target`` run (-10 dB per pulse,
-       one STS symbol) and the three replays ended with the STS_FAIL status,
+       one STS symbol) with a record and the two replays that reach one ended
+       with the STS_FAIL status,
        with the estimate and, where the model decodes it, the payload right.
      - The STS check with one 127-pulse STS symbol at -10 dB was not part of
        this round's tracker work. The clock-offset bench logs the outcome and
