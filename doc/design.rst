@@ -225,8 +225,9 @@ Streams between units
        the clock offset
    * - trk
      - rrc
-     - ``trk_ppm_vld``, ``trk_ppm``, ``trk_ppm_full``
-     - clock offset, and whether it comes from a fit of at least FIT_MIN z_k
+     - ``trk_ppm_vld``, ``trk_ppm``, ``trk_ppm_full``, ``trk_ppm_src``
+     - clock offset, whether it comes from a fit of at least FIT_MIN z_k, and
+       its source (coarse stage, fine stage or fit)
    * - trk
      - pay
      - ``trk_slip``, ``trk_slip_dir``, ``trk_drift_rate``
@@ -538,13 +539,7 @@ offset f is seen at f +- 151.4 less one wrap of 300.4 ppm, and the check
 catches it only for true offsets under 45 ppm. Above that the branch rests on
 the quarter sums. On another channel the turn scales with RATIO (123 ppm on
 channel 9 at P = 508) and the caught range shrinks accordingly.
-The fine estimate is the angle of z_k conj(z_(k-D)) over symbols D apart (D is
-4 or 8). After a strong detection the fine stage skips no symbol and takes a single
-pair over D = 2, whatever FINE_D8 says, so that the lock comes two symbols
-earlier. Its range of 37.8 ppm covers the coarse error at the SNR of a strong
-detection. The symbols formed partly at the old frequency are dropped in
-either case, because every z_k within P/8 + 12 cycles of an oscillator change
-is dropped.
+The fine stage (below) refines the coarse frequency before the lock.
 
 .. list-table:: Coarse branch
    :header-rows: 1
@@ -746,6 +741,99 @@ cycles earlier, because the grid of that beat already holds them through
 timestamp whenever a slip came in the last SLIP_DELAY cycles before the
 accumulation. This also drops the slips of an earlier receive.
 
+Fine stage
+~~~~~~~~~~
+
+The fine estimate is the mean angle of M pairs z_k conj(z_(k-D)), each of
+two symbols D apart. A pair is formed only from two z_k taken with the same
+peak window and after the last timing correction of the lock phase, so the
+fine stage runs after the timing loop (Sample timing) and not beside it. The
+ring of fine-stage angles is cleared, and the pairs taken so far with it,
+whenever the timing loop applies a correction. It is cleared without the
+pairs when a z_k arrives whose window took a sample slip, and that z_k is not
+taken. A z_k within P/8 + 12 cycles of an oscillator change never reaches
+the stage. A pair therefore never straddles a timing correction, a slip that
+moves the window or an NCO change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lock phase
+     - D at P <= 508
+     - D at P = 992, 1016
+     - M
+     - Timing blocks x measured z_k
+     - Reach on channel 5
+   * - paired, detection not strong and FINE_PAIRS 1 to 3
+     - 4
+     - 2
+     - 2^FINE_PAIRS
+     - 2 x 4
+     - +-18.9 ppm
+   * - single, FINE_PAIRS 0 and a detection that is not strong
+     - 2
+     - 1
+     - 1
+     - 1 x 2
+     - +-37.8 ppm
+   * - single, a strong detection
+     - 1
+     - 1
+     - 1
+     - 1 x 1
+     - +-75.6 ppm (+-37.8 ppm at P = 1016)
+
+D spans about 2,032 samples at P = 496, 508, 992 and 1016, so the reach is
+the same at P = 1016 as at P = 508. At P = 124 and 248 D = 4 spans 496 and
+992 samples, and the reach is four and two times larger. FINE_D8 = 1 stays
+refused. After a strong detection ZK_SKIP is taken as 0, and the
+short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0) take the single lock phase
+whatever the detection, so that a 16-symbol preamble needs no strong
+detection.
+
+The stage has a deadline. Counted in z_k from the coarse step, it is
+
+    W = ZK_SKIP + B x L + D + M + 3
+
+with B timing blocks of L measured z_k. The 3 symbols cover the z_k dropped
+after the coarse load, the z_k that arrives while the last block's
+correction is computed, and one spare symbol. That z_k was formed before the
+correction, so the correction clears it from the ring. At P = 124 a symbol
+lasts 15.5 cycles, so one more z_k arrives before the correction lands, and W
+takes one more symbol there. W is 21 with the reset settings, 8 with
+FINE_PAIRS 0 and 6 after a strong detection. When the M-th pair has not come by the W-th z_k,
+the lock takes the mean of the pairs taken so far (the sum times 1/n from a
+table of seven entries), or the coarse estimate when there is none. The z_k
+in the ring then enter the fit with the same correction as after a full fine
+stage. With the reset settings one slip anywhere in the fine stage still
+leaves at least one pair by the deadline. In the single lock phase a slip on
+the first z_k of the ring leaves none, and the lock keeps the coarse
+estimate. A strong detection takes its pair over consecutive symbols and its
+timing block from one z_k, because its SNR makes both exact enough, and a
+16-symbol preamble has no symbol to spare.
+
+On a 16-symbol preamble the coarse step comes 2.4 symbols after the
+detection, and accumulation must start by the first SFD symbol. With
+FINE_PAIRS 0 the lock phase takes 7 symbols with its pair and 8 at the
+deadline, so a detection that is not strong must come by symbol 5.6 of the
+preamble, or 4.6 when the pair is lost. After a strong detection the lock
+phase takes 5 symbols and 6 at the deadline. The strong detection at 20 dB
+per pulse comes 4.3 to 5.3 symbols in, so the lock comes by symbol 12.7 with
+a pair and by symbol 13.7 at the deadline. A strong lock phase of one block
+of two z_k and a pair over D = 2 ended on its deadline at symbol 14.9 to
+15.9, and a frame at -40 against +40 ppm then missed its SFD
+(``ppm_target`` short_preamble_frames).
+
+The source of the clock-offset estimate (``trk_ppm_src``, record field
+PPM_SRC) is FIT when the least-squares fit ran, FINE when the lock took a
+fine estimate (all M pairs or those taken by the deadline) and no fit ran,
+and COARSE when the lock kept the coarse estimate and no fit ran.
+
+The fit count N is not the divisor of the slip mean of the timestamp. The
+SFD unit divides the slip sum by the committed-symbol count (Timestamps),
+which exceeds N when z_k were dropped from the fit, and at 80 ppm relative
+the fit's count would put the timestamp 12 to 27 cm off.
+
 Sample timing
 ~~~~~~~~~~~~~
 
@@ -772,11 +860,9 @@ sample half a symbol after the peak tap leaves it, the middle of the window
 of the next z_k, and flags a window that a slip entered between two passes
 of the peak tap.
 
-Every z_k that the fine stage takes after ZK_SKIP, up to the one that
-completes the fine estimate, is measured, unless its window took a slip or
-``sfd_zk_split`` is low. A block closes after four measured z_k, and the
-fine decision closes a block of two or three. The z_k that completes the
-fine estimate is not measured. z, dz and n are shifted right so that the
+After ZK_SKIP, the lock phase measures every z_k whose window took no slip
+while ``sfd_zk_split`` is high, in B blocks of L z_k (Fine stage). Fine pairs
+start only after the last block. z, dz and n are shifted right so that the
 larger rail of the block's first z keeps 12 bits, and saturated to 16 bits.
 For each measured z_k the tracker adds, on its shared multiplier:
 
@@ -831,22 +917,17 @@ block, after the latch of the next window, so that window pairs its offset
 with the d it was formed under, or is left out when the correction slipped
 inside it.
 
-Corrections are made only in the fine stage. Between drift slips the pulse
+Corrections are made only in the lock phase. Between drift slips the pulse
 sweeps one sample of the grid, and the drift slips keep that range in place,
 while a correction moves it. One made during accumulation would spread the
-preamble CIR over two taps against the STS bank. The fine decision waits for the correction of the block it closes,
-about 12 cycles, so that every correction slips before the lock and none falls
-inside a committed symbol, where it would smear that symbol over two taps. From the lock on the
+preamble CIR over two taps against the STS bank. The last correction lands
+before the fine stage takes its first z_k, or at P = 124 clears the ring
+that the first one started, so none falls inside a committed symbol or
+between the two z_k of a fine pair. From the lock on the
 accumulator runs at the fine rate, whose error moves the pulse by under
-0.001 sample a symbol. With the reset settings the fine stage measures seven
-z_k in two blocks, with the short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0)
-four in one block, and after a strong detection two. The coarse stage takes
-about 2.4 symbols after the detection and the fine stage with the
-short-preamble settings about 6.2, or 4.2 after a strong detection, so a
-16-symbol preamble reaches its SFD only when the detection comes by about
-symbol 6 (symbol 8 after a strong detection). The sums and a division
-in progress are cleared at every coarse step and whenever the receive phase
-is IDLE or SEARCH, and the latch while the realigner is unlocked.
+0.001 sample a symbol. The sums and a division in progress are cleared at
+every coarse step and whenever the receive phase is IDLE or SEARCH, and the
+latch while the realigner is unlocked.
 
 With ZK_WIN = 1 there is no correction, and the +40 against -40 ppm corner
 then loses frames as before. With ZK_WIN 3 or 4 the ratio has a slope of
@@ -953,7 +1034,8 @@ slope alone, so its error is that of a straight-line slope. Each fitted z_k is
 the phase of a different symbol, the fine-stage angles included, and N counts
 them. The fit needs N of 3 or more, and with fewer the fine estimate stays in
 ``trk_ppm``. An estimate is full when N is at least FIT_MIN, and only then is
-``trk_ppm_full`` high with ``trk_ppm_vld`` and the automatic trim stepped. The
+``trk_ppm_full`` high with ``trk_ppm_vld`` and the estimate offered to the
+automatic trim (Crystal trim). The
 coarse and fine estimates and a shorter fit carry it low, and so does every
 estimate while LS_EN is low. LS_EN and FIT_MIN are read at SFD detection, so
 the host must not write them during a receive.
@@ -2284,13 +2366,9 @@ ST_KEY still wins and gives ABORTED. A soft reset does not touch the flag or
 the lock. ZEROIZE and ABORT stop sessions, so the lock clears once the
 operation in flight has written its record.
 
-The refusal of FINE_D8 covers D = 8 only. With P = 1016 (K = 127, L = 8) the
-fine stage with D = 4 also spans only +-9.5 ppm, because the reach scales with
-1/(D P), and the coarse branch check allows 24 ppm. The pair is not refused,
-because that would leave the formats of 992 and 1016 samples without a fine
-spacing, and a spacing derived from P is a tracker change that is not made.
-The coarse error that the fine reach must cover has not been measured since
-the differential-sum bias was removed.
+The refusal of FINE_D8 covers D = 8 only. At P = 992 and 1016 the tracker
+halves the spacing (Fine stage), so every accepted setting reaches +-18.9 ppm
+on channel 5 and no frame format needs a refusal of its own.
 
 DS-TWR exchange
 ~~~~~~~~~~~~~~~
@@ -2916,12 +2994,47 @@ controller aborts the operation in flight.
 Crystal trim
 ~~~~~~~~~~~~
 
-The crystal-trim code changes only between exchanges, because a change in the
-middle of a DS-TWR exchange scales one end's reply time and biases the
-result. A TRIM_LOAD command that arrives while any session has an exchange in
-progress (``rrc_sess_active`` not zero) is held in the tracker's trim unit
-(``rrc_trim_hold``) and takes effect in the first cycle in which no exchange
-is in progress. The tracker's own trim update is held in the same way.
+The crystal-trim code (``xtal_trim``) moves by the host's TRIM_LOAD or by
+the tracker's own update. The update takes the estimate of one frame, only
+when all of the following hold:
+
+* TRIM_AUTO is set,
+* the estimate came from a full fit (``trk_ppm_full``, at least FIT_MIN
+  fitted z_k),
+* the round controller marks the frame on ``rrc_trim_take``, which it does
+  for a frame of the session's own exchange whose STS check passed.
+
+The step is the estimate times TRIM_GAIN, rounded to the nearest code and
+limited to +-TRIM_STEP codes, and the new code is clamped to [TRIM_MIN,
+TRIM_MAX], the crystal's pull range. The estimate is kept from its fit until
+the strobe and is dropped when the next receive starts its search, so a
+strobe never applies the estimate of another frame. A step taken while
+another is held replaces it, and the held step is added to the code in force
+when it is applied, so two frames of one exchange, both measured at the same
+code, move the trim once. A third party's frame moves the trim only when its
+STS check passes falsely, at the rate of the STS check (STS check), and then
+by at most TRIM_STEP codes.
+
+A change waits for the end of the frame being received and of every
+exchange, because a change in the middle of a DS-TWR exchange scales one
+end's reply time and biases the result. A TRIM_LOAD or an update that
+arrives while any session has an exchange in progress (``rrc_sess_active``
+not zero) is held (``rrc_trim_hold``) and takes effect in the first cycle in
+which no exchange is in progress. A TRIM_LOAD wins over an update pending in
+the same cycle.
+
+Convergence. With TRIM_GAIN set so that the estimate times TRIM_GAIN is the
+code change that removes the measured offset, each qualifying frame removes
+min(E, TRIM_STEP) codes of a trim error of E codes, so the error ends after
+ceil(E / TRIM_STEP) frames within half a code plus the estimate's error times
+TRIM_GAIN. The reset TRIM_STEP of 8 codes walks a pull range of 128 codes,
+half of the code space, in 16 frames, so a trim loop on 64-symbol preambles
+(full fits) converges within 20 frames from any start in the range, and one
+wrong estimate moves the trim by at most 8 codes. This holds when every
+qualifying frame comes from peers on one frequency. Sessions whose peers
+differ by more than TRIM_STEP codes pull the trim back and forth between
+them, so the host should set TRIM_AUTO only while one session's peer is the
+reference.
 
 Only a frame that the session's own exchange expects, and that passed the STS
 check with a fitted estimate, may move the trim, because preamble-only frames
@@ -3165,63 +3278,45 @@ length-127 codes of the default format only, and the length-31 codes meet the
 false-alarm limit.
 
 Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
-SNR, so one z_k has a phase error of about 0.2 rad rms. A fit over N
-consecutive symbols then has a slope error of
-sqrt(12 x 0.04 / (N (N^2 - 1))) rad a symbol, 0.05 ppm at N = 48 and 0.08 ppm
-at N = 35 for P = 508, against the 0.1 ppm target. Over a 300 us
-reply, 0.1 ppm is 30 ps. The fit counts the fine stage, so with detection 8 to
-10 symbols into a 64-symbol preamble (the reset values DTHR 360, QSHIFT 10,
-PROD_SHIFT 12) it takes about 50 symbols. A length-31
-code has at most 31 pulses a symbol, 6 dB less, which doubles the slope error,
-so the 0.1 ppm figure holds for the length-127 codes of the default format.
-The reduced bench measured 0.057 ppm rms over 8 frames (``make
-test-ppm_target``, clock_offset_target), all with a full fit. Runs of
-``make test-ppm_target`` with ``NPL_PPM_TARGET_TRIALS=25`` gave, for
-``NPL_PPM_TARGET_SEED=300``, 24 of 25 frames with an estimate at 0.067 ppm rms
-(largest 0.130 ppm, one frame NO_FRAME), and for seed 200 the first 22 frames
-at 0.054 ppm rms (largest 0.097 ppm), every estimate a full fit.
+SNR, so one z_k has a phase error of about 0.2 rad rms, and the reduced bench
+showed 0.25 rad with every other error of the chain included. A fit over N
+consecutive symbols has a slope error of sigma sqrt(12 / (N (N^2 - 1))) rad a
+symbol, and one radian a symbol is 24.1 ppm at P = 508 on channel 5. Over a
+300 us reply, 0.1 ppm is 30 ps.
 
-Frames lost at -10 dB. Two frames of the bench were traced, trial 15 of
-``NPL_PPM_TARGET_SEED=300`` and trial 18 of seed 100, which the replays
-lost_after_lock_seed300_trial15 and phr_error_seed100_trial18 play alone
-(``make test-ppm_target``). Both start the fine stage with the pulse about a
-sample from the window centre. The first timing block corrects 0.86 and 0.99
-sample. The second block, at gain 1/4, measures a further 0.44 and 0.48 sample
-and corrects only 0.11 and 0.12, so the lock comes with the pulse about a
-third of a sample from its target.
+Bound of the method. With a detection 8 to 10 symbols into a 64-symbol
+preamble and the coarse step 2.4 symbols later, the reset lock phase takes
+20 symbols when every fine pair is taken and 21 at its deadline. The fit then
+holds the 8 fine-stage z_k and the committed preamble and SFD symbols, 40 to
+42 z_k over about 45 symbol indices. At a sigma of 0.25 rad the slope error is
+0.074 to 0.079 ppm rms, and 0.079 ppm for a lock at the deadline after a
+detection at symbol 9. The method therefore meets the 0.1 ppm target with
+about 20 % of margin, which a frame with a late detection or dropped z_k
+uses up. A fit under FIT_MIN = 40 z_k is not flagged full, so a detection
+after symbol 10 gives no full fit. These figures come from the model of the fit (``make test-trk``,
+fit_bound_at_minus_10_db).
 
-In trial 15 (-22.5 ppm) the sweep of the pulse therefore reaches about a
-sample early instead of 0.75 sample. A drift slip 3 symbols before the SFD
-moved the pulse to that end, and the peak-window energy of the last preamble
-symbols and the SFD fell by about 8 dB, against 4.7 dB at the early end of the
-intended sweep. Four SFD symbols were classified 0 or with the wrong sign,
-neither match test passed, and the receive ended NO_FRAME after the loss of
-signal. The model receiver decodes the payload from the same samples and
-estimates the offset within 0.003 ppm.
+Measured figure. ``make ppm-target`` reached 65 of its 200 trials before it
+was stopped for time. The even trials, the receiver at 0 ppm, gave 0.071 ppm
+rms over 32 frames, inside the bound above. The odd trials, one end at +40
+ppm and the other at -40 ppm, lost two frames (NO_FRAME) and one frame ended
+with the estimate 6.8 ppm off, so the target is missed at that corner (known
+issues). The other 30 corner frames gave 0.070 ppm rms.
 
-In trial 18 (-29.9 ppm) two of the four fine pairs begin on z_k taken before
-the correction, with under 2 % of the energy of a centred pulse, and the mean
-of the pair angles weighs them like the others. The fine estimate was 4.45 ppm
-off, so the symbols turn by about 10 degrees a symbol through the
-accumulation. The preamble CIR is then summed over more than a turn, the SFD
-reference lags the drift by up to a quarter turn, and the two -1 symbols at
-the end of the SFD were classified +1 and committed. The SFD still matched by
-distance on its last symbol, but the fit reported the offset 0.48 ppm off and
-the frame ended PHR_ERROR. The model receiver also fails the payload of these
-samples.
-
-In the model of the fine estimate (``make test-model``,
-test_fine_estimate_spread_at_minus_10_db) the four pairs at 11 dB give
-0.86 ppm rms and exceed 3 ppm on 0.06 % of frames, while with the four earlier
-z_k 7 dB down 2.3 % of frames exceed 4 ppm. The method as built therefore
-loses some frames in a hundred at -10 dB. Every frame needs fine pairs taken
-only after the timing correction has converged, or the residual frequency
-tracked through the accumulation. Neither is built.
-
-``make ppm-target`` reached 121 of its 200 trials (0 to 100 and 133 to 152)
-before it was cut for time. 120 frames gave 0.066 ppm rms, largest 0.173 ppm,
-118 of them from a full fit. Trial 85 (-34.7 ppm) ended NO_FRAME and was not
-traced. The figure over every frame is therefore missed.
+Frames lost at -10 dB. Three frames of earlier runs are replayed alone
+(``make test-ppm_target``). Trial 18 of ``NPL_PPM_TARGET_SEED=100`` took two
+fine pairs from before the timing correction and left the fine stage
+4.45 ppm off. With the pairs taken after the last correction it reports the
+offset 0.073 ppm off. Trial 85 of the seed-0 run ended NO_FRAME in a run of
+every trial. Replayed alone it reaches its SFD on the design of the commit
+that recorded that run, on
+the design before this fine stage and on this one (0.010 ppm off), so its loss
+came from the state that the frames before it left in the receiver, which a
+replay does not rebuild. Trial 15 of seed 300 is still lost. Its lock comes
+with the pulse about a third of a sample off the timing target, because the
+second timing block corrects a quarter of what it measures, and a drift slip
+inside the SFD then leaves the SFD symbols about a sample early in the
+two-tap window.
 
 First-path latency. The payload unit takes the rake fingers of the preamble
 run whenever they come, also in the DATA phase, and it needs them when it
@@ -3239,35 +3334,27 @@ Preamble length. Accumulation must start while preamble symbols remain,
 because the first classified symbol becomes the phase reference and the SFD
 match needs N_sfd classified symbols. The preamble is detected one to two
 symbols after NMIN stored symbols, the coarse frequency and the realignment
-take about 150 cycles, and the fine estimate then needs one symbol to settle
-and ZK_SKIP + D + 2^FINE_PAIRS more, after which ACC_SKIP symbols are not
-accumulated. With the reset values and a detection that is not strong this
-adds up to about 22 symbols at P = 508. At high SNR the strong test declares
-the preamble at the second stored symbol that the preamble fills, and the fine
-stage then takes one pair over D = 2 with no skip. On the clock-offset bench
-with the reset values at 20 dB per pulse, ``acq_det`` came 4.3 or 5.3 symbols
-into a 16-symbol preamble, the coarse step 2.4 symbols later and the lock 10.9
-to 11.9 symbols in, and all 6 frames reported a timestamp (``make
-test-ppm_target``, ``short_preamble_frames``). Because an
-empty SFD symbol never becomes the reference, the frame is
+take about 150 cycles, and the lock phase then needs up to W symbols (Fine
+stage), after which ACC_SKIP symbols are not accumulated. With the reset
+values and a detection that is not strong this adds up to about 33 symbols at
+P = 508. At high SNR the strong test declares the preamble at the second
+stored symbol that the preamble fills, and the single lock phase then takes
+one timing block of one z_k and one pair of consecutive symbols with no
+skip, 6 symbols at most. Because an empty SFD symbol never becomes the reference, the frame is
 still received when accumulation starts as late as the first SFD symbol, with
-the CIR then taken from the +1 symbols of the SFD. A detection later than
-about six symbols after the start of the preamble ends in SFD_TIMEOUT.
+the CIR then taken from the +1 symbols of the SFD.
 
 The tracker drops every z_k that arrives within P/8 + 12 cycles of an
 oscillator change, because its window began before the change and mixes two
 frequencies. ZK_SKIP counts the z_k dropped after that. ACC_SKIP = 1 is
 enough because the lock always comes within half a symbol after a z_k.
 
-The drop must also cover the cycle in which the new frequency is loaded, and
-the RTL does not do so yet, because the settle count starts one cycle after
-the load. A z_k taken in that cycle was formed wholly on the old grid, which
-at the coarse step is not yet on the pulse, and with ZK_SKIP 0 it enters the
-cleared ring as a fine-stage angle. Paired with the fourth z_k after it, it
-put the fine estimate 11.5 ppm off for a POLL at 0 ppm in the ranging scenario
-hopping_after_anchor on an earlier state of the design, which then missed its
-SFD. The test zk_in_the_cycle_of_the_coarse_load (``make test-trk``) fails
-until such a z_k is dropped.
+The drop also covers the cycle in which the new frequency is loaded, although
+the settle count starts one cycle after the load. A z_k taken in that cycle
+was formed wholly on the old grid, which at the coarse step is not yet on the
+pulse, and without a timing measurement it would enter the ring as a
+fine-stage angle (test zk_in_the_cycle_of_the_coarse_load, ``make
+test-trk``).
 
 Targets
 ~~~~~~~

@@ -1961,3 +1961,105 @@ derotation is measured in the model only and is not built.
        SFD unit still clears the wait on a stop.
      - ``sfd`` stop_while_end_waits, and the record proof of ``make formal``
        with the wait in its assumptions
+   * - 290
+     - A 16-symbol preamble left no fine pair after the last timing
+       correction. With D = 8 there was none and lock would never end, so
+       every top-level frame would end in SFD_TIMEOUT.
+     - serious
+     - Fine pairs start after the last timing block and are discarded at a
+       correction or a window slip. The lock exits on the coarse estimate
+       after W = ZK_SKIP + B L + D + M + 3 z_k (21 with the reset settings,
+       6 after a strong detection, whose pair is over consecutive symbols).
+     - ``trk`` lock_exits_on_coarse_at_deadline,
+       lock_exits_on_coarse_after_strong_detection and
+       fine_pairs_after_last_correction, ``top`` first_frame_40ppm,
+       ``top_rxfront`` short_preamble_reset_defaults, ``ppm_target``
+       short_preamble_frames
+   * - 291
+     - The slip mean of the timestamp could take the fit's count as its
+       divisor. With z_k left out of the fit the timestamp would be 12 to
+       27 cm off at 80 ppm relative.
+     - serious
+     - The SFD unit keeps dividing the slip sum by the committed-symbol
+       count. The tracker's fit count goes only to the fit and its status.
+     - ``sfd`` timestamp_with_slips
+   * - 292
+     - The crystal trim followed frames that failed the STS check, so
+       preamble-only frames from a third party at -10 ppm could walk the
+       trim to its limit.
+     - serious
+     - The trim moves only on ``rrc_trim_take`` with the full-fit estimate
+       of the frame just recorded, by at most TRIM_STEP codes (reset 8), and
+       is clamped to [TRIM_MIN, TRIM_MAX]. The estimate is dropped when the
+       next search starts.
+     - ``trk`` fit_at_minimum, fit_below_minimum, trim_step_limit_register,
+       trim_clamped_to_pull_range and trim_estimate_dropped_at_next_search,
+       ``top_trim`` (the trim loop over 20 frames and the preamble-only
+       frames that must leave the trim)
+   * - 293
+     - No top-level test exercised the trim, because 16-symbol frames have
+       no fitted estimate.
+     - minor
+     - A trim test on 64-symbol frames at the top level.
+     - ``top_trim``
+   * - 294
+     - One drift slip in the fine stage sent the lock to its deadline and out
+       on the coarse estimate on about a quarter of the frames at +40 against
+       -40 ppm, although pairs had been taken, and the coarse error then
+       turns the accumulated symbols.
+     - serious
+     - At the deadline the lock takes the mean of the pairs taken so far
+       (the sum times 1/n from a table), and the coarse estimate only with
+       none. With the reset settings every single slip leaves a pair. In the
+       single lock phase a slip on the first ring z_k still leaves none
+       (known issues).
+     - ``trk`` lock_at_deadline_on_pairs_taken, ``make ppm-target`` (odd
+       trials at +40 against -40 ppm)
+   * - 295
+     - With a detection that is not strong, a 16-symbol preamble on the
+       short-preamble settings could no longer reach its SFD, because the
+       lock phase took two blocks of four and a pair over D = 4.
+     - serious
+     - FINE_PAIRS 0 takes the single lock phase (one block of two, D = 2,
+       M = 1, W = 8) whatever the detection, and the latest detection
+       (symbol 5.6, 4.6 when the pair is lost) is stated.
+     - ``trk`` zk_in_the_cycle_of_the_coarse_load, ``top_rxfront``
+       short_preamble_reset_defaults, ``top`` first_frame_40ppm
+   * - 296
+     - The trim step was rounded toward minus infinity, so the loop stopped
+       with up to one code of one-sided error.
+     - minor
+     - The step is rounded to the nearest code.
+     - ``trk`` fit_at_minimum, trim_step_limit_register and
+       trim_clamped_to_pull_range (model with rounding)
+   * - 297
+     - Two sessions whose peers differ in frequency make the trim hunt
+       between them, against the stated convergence.
+     - minor
+     - The manual states that convergence needs one reference frequency and
+       that the host sets TRIM_AUTO for one session's peer. A per-session
+       enable is not built (known issues).
+     - none
+   * - 298
+     - The outcome of a second update while one is held was not given. Adding
+       both would make the loop oscillate.
+     - minor
+     - A new step replaces the held one and is added to the code in force
+       when applied. This is what the trim unit did, now stated.
+     - ``trk`` fit_at_minimum (a second strobe moves nothing)
+   * - 299
+     - Preamble-only or wrong-STS frames of a third party can move the trim
+       when their STS check passes falsely, against the claim that they
+       cannot.
+     - minor
+     - The claim is restated as the false-pass rate of the STS check, each
+       pass moving the trim by at most TRIM_STEP. Two passing frames before
+       an update are not required (known issues).
+     - ``top_trim`` (preamble-only frames that must leave the trim)
+   * - 300
+     - At P = 124 the last correction lands after the first fine z_k, so
+       the ring is cleared on every frame and a spare symbol is used.
+     - minor
+     - W takes one more symbol when P is under 200 samples, and the reach of
+       D at P = 124 and 248 is stated.
+     - none (P = 124 is not simulated in the tracker bench)

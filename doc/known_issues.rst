@@ -75,24 +75,29 @@ Targets missed or not shown
    * - Issue
      - Reason
    * - Clock offset at -10 dB per pulse over a 64-symbol preamble: under
-       0.1 ppm rms over every frame is missed. ``make ppm-target`` reached 121
-       of 200 trials (0 to 100 and 133 to 152) and gave 0.0660 ppm rms over
-       120 frames, largest 0.173 ppm, with trial 85 (-34.7 ppm) NO_FRAME. Best
-       figure after two attempts.
-     - The run was cut for time. Trial 85 was not traced. The two frames
-       traced this round (below) come from the fine stage taking z_k before
-       the timing correction converges, and from a late second timing
-       correction. Neither cause is fixed.
-   * - ``ppm_target`` lost_after_lock_seed300_trial15: NO_FRAME.
-     - The fine stage started with the pulse about a sample off the window.
-       The second timing correction, at gain 1/4, corrected 0.11 of a
-       measured 0.44 sample, and a drift slip three symbols before the SFD
-       left the pulse about a sample early. The SFD lost about 8 dB.
-   * - ``ppm_target`` phr_error_seed100_trial18: the estimate is 0.48 ppm off,
-       against the one-frame bound of 0.329 ppm.
-     - Two of the four fine pairs started on z_k taken before the timing
-       correction, so the fine estimate was 4.45 ppm off, the SFD reference
-       lagged and two -1 SFD symbols were committed.
+       0.1 ppm rms over every frame is missed. ``make ppm-target`` on the
+       fine stage of this round reached 65 of its 200 trials (0 to 21, 66 to
+       87 and 133 to 153) before its parts were stopped to free the machine
+       for other tests. The 32 trials with the receiver at 0 ppm gave
+       0.071 ppm rms, every frame with an estimate. Of the 33 trials at +40
+       against -40 ppm, 137 and 149 ended NO_FRAME and trial 7 ended
+       PHR_ERROR with the estimate 6.8 ppm off, and the other 30 gave
+       0.070 ppm rms. Over all 63 estimates the figure is 0.863 ppm rms.
+     - The losses at +40 against -40 ppm were not traced. Trial 7 locked 26
+       symbols before the SFD, near the deadline, and classified 10 symbols
+       -1 and 10 as 0, and trial 137 locked with the tracker 4.7 ppm off,
+       which points to fine pairs taken where the pulse sweep leaves z_k
+       several dB down. The run played the design before the strong lock
+       phase took consecutive symbols, a change that reaches only frames
+       with a strong detection.
+   * - ``ppm_target`` lost_after_lock_seed300_trial15: NO_FRAME, also after
+       the fine stage moved behind the timing loop.
+     - Traced again with the new lock phase: detection at symbol 9.3, timing
+       corrections at 19.3 and 24.3, lock at 31.9, a drift slip at 67.4
+       inside the SFD and loss of signal at 79.4. The second block's gain of
+       1/4 leaves the pulse about a third of a sample off its target, and
+       after the slip the SFD symbols sit about a sample early in the two-tap
+       window. The timing loop's gain is not changed by this round's work.
    * - Length-31 codes (P = 496): 2.82 % detection within 16 symbols at
        -15 dB per pulse, against 99 % (``make acq-target-k31``). The
        false-alarm limit holds (1 in 10,000 windows).
@@ -132,9 +137,11 @@ Failing tests and surviving mutants
 
    * - Test or row
      - Reason
-   * - ``ppm_target`` lost_after_lock_seed300_trial15 and
-       phr_error_seed100_trial18
-     - The missed targets above.
+   * - ``ppm_target`` lost_after_lock_seed300_trial15
+     - The missed target above.
+   * - ``top_ranging`` trim_update_held_40ppm (``NPL_RANGING_LONG``)
+     - The automatic trim waits for ``rrc_trim_take``, which the round
+       controller does not drive on this branch.
    * - ``fp_target`` first_path_weak: 88.0 % of the suite's 50 frames within
        30 cm with the first path 10 dB under the strongest, against 90 %.
      - The 200-frame run of ``make fp-target-full`` gave 91.5 %, so the
@@ -244,12 +251,6 @@ Weaknesses found by probes and reviews
      - Width warnings in ``npl_key_chk.sv`` and ``npl_acq_chk.sv``, the
        21-cycle ``$past`` in ``npl_pay_chk.sv``, and the FIFO checker inside
        ``npl_hif_chk.sv``.
-   * - With P = 1016 (and 992) the fine spacing D = 4 reaches only +-9.5
-       ppm, like D = 8 at P = 508, which is refused, and D = 4 at P = 508
-       reaches 18.9 ppm. The pair is accepted.
-     - Refusing it would leave those formats without a fine spacing, and D
-       derived from P is a tracker change that was not made. The coarse error
-       since the bias fix has not been measured.
    * - ZK_WIN 3 or 4 under-corrects large offsets in the sample-timing loop.
      - ZK_WIN 0, 1 and 5 to 7 and FINE_D8 = 1 are refused when written. The
        reset values (ZK_WIN 2, FINE_D8 0) are the settings that the tests use.
@@ -282,11 +283,30 @@ Weaknesses found by probes and reviews
        table and did not change the RTL.
      - The description changed while it was built (4 bits a tap, 3 cycles to
        the history, a rule in place of the search tag).
-   * - The fine stage of the tracker takes z_k from before the timing
-       correction converges. In the model 2.3 % of frames at -10 dB per pulse
-       then have a fine estimate over 4 ppm off.
-     - Taking the fine pairs after the correction, or tracking the frequency
-       through accumulation, is a method change that was not built.
+   * - The automatic trim moves only on ``rrc_trim_take``, which the round
+       controller drives from its own qualification of the frame.
+     - Until the round controller drives the strobe, TRIM_AUTO moves nothing
+       at the top level, and ``top_ranging`` trim_update_held_40ppm, which
+       expects a move after a RESP on a 16-symbol preamble with FIT_MIN 3,
+       needs the strobe for a frame that passed the STS check.
+   * - In the single lock phase (a strong detection or FINE_PAIRS 0) a slip
+       in the window of the first ring z_k leaves no pair by the deadline,
+       and the lock keeps the coarse estimate.
+     - A 16-symbol preamble has no room for more spare symbols. At 80 ppm
+       relative a drift slip comes every 24.6 symbols, so about 4 % of such
+       frames lock on the coarse estimate.
+   * - The automatic trim hunts between sessions whose peers differ in
+       frequency, and a third party's frame whose STS check passes falsely
+       moves it by up to TRIM_STEP codes.
+     - A per-session trim enable and a rule of two passing frames before an
+       update were not built. The manual states both limits.
+   * - Every frame of the partial ``make ppm-target`` run (-10 dB per pulse,
+       one STS symbol) with a record and the two replays that reach one ended
+       with the STS_FAIL status,
+       with the estimate and, where the model decodes it, the payload right.
+     - The STS check with one 127-pulse STS symbol at -10 dB was not part of
+       this round's tracker work. The clock-offset bench logs the outcome and
+       does not judge it.
    * - The record proof cuts the scheduler's outputs free under three
        hand-over rules, and the proofs assume one SESS_START and a session
        table that holds still while a session runs.

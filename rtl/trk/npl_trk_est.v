@@ -44,18 +44,21 @@ module npl_trk_est (
     output reg         ppm_vld,
     output reg  [15:0] ppm,
     output reg         ppm_full,
+    output wire [ 1:0] ppm_src,
     output reg  [41:0] drift_rate,
-    output reg         adjust_vld,
-    output reg  [41:0] adjust,
-    output reg  [ 7:0] timing_last,
-    output reg  [ 3:0] timing_count,
+    output wire        adjust_vld,
+    output wire [41:0] adjust,
+    output wire [ 7:0] timing_last,
+    output wire [ 3:0] timing_count,
     output reg         trim_vld,
     output reg  [15:0] trim_delta,
     output reg         fine_done,
-    output reg         zk_missed,
-    output reg  [ 8:0] fit_count,
+    output wire        zk_missed,
+    output wire [ 8:0] fit_count,
     output reg  [31:0] fit_slope
 );
+
+  `include "npl_defs.vh"
 
   localparam QSUM_W = 18;
   localparam ANG_W = 16;
@@ -63,16 +66,9 @@ module npl_trk_est (
   localparam MUL_A_W = 50;
   localparam MUL_B_W = 18;
   localparam PROD_W = MUL_A_W + MUL_B_W;
-  localparam Y_W = 24;
-  localparam SY_W = 34;
-  localparam SXY_W = 42;
   localparam X_W = 8;
   localparam SX_W = 16;
   localparam SXX_W = 24;
-  localparam NUM_W = 56;
-  localparam DEN_W = 34;
-  localparam QUO_W = 22;
-  localparam REM_W = NUM_W + 5;
   localparam [15:0] PPM_SCALE = 16'd15625;
   // samples from the centre of a correlation window to its z_k, less half a symbol
   localparam [9:0] ZK_LATENCY = 10'd160;
@@ -90,49 +86,49 @@ module npl_trk_est (
   localparam [5:0] ST_DIFF = 6'd2;
   localparam [5:0] ST_COARSE_SET = 6'd4;
   localparam [5:0] ST_ZK = 6'd5;
-  localparam [5:0] ST_ZK_SUM = 6'd6;
   localparam [5:0] ST_WAIT = 6'd7;
   localparam [5:0] ST_FINE_SET = 6'd8;
-  localparam [5:0] ST_LS_DEN = 6'd9;
-  localparam [5:0] ST_LS_SXY = 6'd10;
-  localparam [5:0] ST_LS_NUM = 6'd12;
   localparam [5:0] ST_LS_FREQ = 6'd13;
-  localparam [5:0] ST_LS_DIV = 6'd14;
   localparam [5:0] ST_LS_PHASE = 6'd15;
   localparam [5:0] ST_LS_SLOPE = 6'd16;
   localparam [5:0] ST_COARSE_RANGE = 6'd3;
-  localparam [5:0] ST_ZK_SQ = 6'd21;
-  localparam [5:0] ST_LS_SXX = 6'd22;
   localparam [5:0] ST_LS_CENTRE = 6'd23;
   localparam [5:0] ST_LS_OFFSET = 6'd24;
   localparam [5:0] ST_COARSE_CHECK = 6'd25;
   localparam [5:0] ST_FEED = 6'd26;
   localparam [5:0] ST_FIT_ADD = 6'd27;
+  localparam [5:0] ST_SOLVE = 6'd9;
   localparam [5:0] ST_RATE = 6'd17;
   localparam [5:0] ST_PPM = 6'd18;
   localparam [5:0] ST_PPM_SET = 6'd19;
   localparam [5:0] ST_TRIM = 6'd20;
-  localparam [5:0] ST_OFF_START = 6'd28;
-  localparam [5:0] ST_OFF_P1 = 6'd29;
-  localparam [5:0] ST_OFF_P2 = 6'd30;
-  localparam [5:0] ST_OFF_E1 = 6'd31;
-  localparam [5:0] ST_OFF_E2 = 6'd32;
-  localparam [5:0] ST_OFF_N1 = 6'd33;
-  localparam [5:0] ST_OFF_N2 = 6'd34;
-  localparam [5:0] ST_OFF_N3 = 6'd35;
-  localparam [5:0] ST_OFF_BLOCK = 6'd36;
-  localparam [5:0] ST_OFF_W = 6'd37;
-  localparam [5:0] ST_OFF_HOLD = 6'd38;
+  localparam [5:0] ST_FINE_PART = 6'd10;
+  localparam [5:0] ST_TIMING = 6'd28;
 
   integer k;
+
+  reg [5:0] state;
+  reg [5:0] resume;
+  reg [5:0] mul_shift;
 
   // shared multiplier, one cycle from operands to product
   reg signed [MUL_A_W-1:0] mul_a;
   reg signed [MUL_B_W-1:0] mul_b;
   reg signed [PROD_W-1:0] mul_p;
 
+  // the timing loop and the fit drive the operands while the sequencer waits for them
+  wire [35:0] timing_mul_a;
+  wire [17:0] timing_mul_b;
+  wire timing_owns = (state == ST_TIMING);
+  wire [MUL_A_W-1:0] fit_mul_a;
+  wire [MUL_B_W-1:0] fit_mul_b;
+  wire fit_owns;
+  wire signed [MUL_A_W-1:0] mul_in_a = timing_owns ? {{(MUL_A_W - 36) {timing_mul_a[35]}}, timing_mul_a}
+                                     : fit_owns ? fit_mul_a : mul_a;
+  wire signed [MUL_B_W-1:0] mul_in_b = timing_owns ? timing_mul_b : fit_owns ? fit_mul_b : mul_b;
+
   always @(posedge clk) begin
-    mul_p <= mul_a * mul_b;
+    mul_p <= mul_in_a * mul_in_b;
   end
 
   // reciprocal table, addressed by the step in progress
@@ -169,51 +165,16 @@ module npl_trk_est (
       .angle(atan_angle)
   );
 
-  // captured detection
-  reg [4:0] det_bin;
-  reg [23:0] det_diff_i;
-  reg [23:0] det_diff_q;
-  reg [71:0] det_qsum_i;
-  reg [71:0] det_qsum_q;
-  reg [1:0] quarter;
-  reg [ANG_W-1:0] quarter_angle[0:3];
-  reg [QSUM_W-1:0] next_qsum_i;
-  reg [QSUM_W-1:0] next_qsum_q;
-
-  always @(*) begin
-    case (quarter)
-      2'd0: begin
-        next_qsum_i = det_qsum_i[1*QSUM_W+:QSUM_W];
-        next_qsum_q = det_qsum_q[1*QSUM_W+:QSUM_W];
-      end
-      2'd1: begin
-        next_qsum_i = det_qsum_i[2*QSUM_W+:QSUM_W];
-        next_qsum_q = det_qsum_q[2*QSUM_W+:QSUM_W];
-      end
-      default: begin
-        next_qsum_i = det_qsum_i[3*QSUM_W+:QSUM_W];
-        next_qsum_q = det_qsum_q[3*QSUM_W+:QSUM_W];
-      end
-    endcase
-  end
-
-  // coarse branch choice: quarter sums, then the search bin, then the adjacent-period angle
-  wire signed [ANG_W-1:0] quarter_step_1 = $signed(quarter_angle[1] - quarter_angle[0]);
-  wire signed [ANG_W-1:0] quarter_step_2 = $signed(quarter_angle[2] - quarter_angle[1]);
-  wire signed [ANG_W-1:0] quarter_step_3 = $signed(quarter_angle[3] - quarter_angle[2]);
-  wire signed [ANG_W+2:0] quarter_total = {{3{quarter_step_1[ANG_W-1]}}, quarter_step_1[ANG_W-1:0]}
-                                        + {{3{quarter_step_2[ANG_W-1]}}, quarter_step_2[ANG_W-1:0]}
-                                        + {{3{quarter_step_3[ANG_W-1]}}, quarter_step_3[ANG_W-1:0]};
-  wire signed [ANG_W+2:0] quarter_third = (quarter_total >>> 2) + (quarter_total >>> 4) + (quarter_total >>> 6)
-                                        + (quarter_total >>> 8) + (quarter_total >>> 10);
-  wire signed [ANG_W+5:0] segment_quarter = half_segment ? {{2{quarter_third[ANG_W+2]}}, quarter_third, 1'b0}
-                                                         : {{1{quarter_third[ANG_W+2]}}, quarter_third, 2'b00};
-  wire signed [ANG_W+5:0] bin_angle = {{6{1'b0}}, det_bin, 11'd0};
-  wire signed [ANG_W+5:0] bin_turns = (segment_quarter - bin_angle + 22'sd32768) >>> ANG_W;
-  wire signed [ANG_W+5:0] segment_bin = bin_angle + (bin_turns <<< ANG_W);
-  wire signed [ANG_W+5:0] diff_angle = {{6{atan_angle[ANG_W-1]}}, atan_angle};
-  wire signed [ANG_W+5:0] diff_turns = (segment_bin - diff_angle + 22'sd32768) >>> ANG_W;
-  wire signed [ANG_W+5:0] segment_angle = diff_angle + (diff_turns <<< ANG_W);
+  // captured detection and the coarse branch
+  wire                    det_strong;
+  wire        [     23:0] det_diff_i;
+  wire        [     23:0] det_diff_q;
+  wire        [QSUM_W-1:0] first_qsum_i;
+  wire        [QSUM_W-1:0] first_qsum_q;
+  wire        [QSUM_W-1:0] next_qsum_i;
+  wire        [QSUM_W-1:0] next_qsum_q;
+  wire        [      1:0] quarter;
+  wire signed [ANG_W+5:0] segment_angle;
 
   // fine estimate over symbols D apart, and the fit of the committed symbols
   reg [1:0] mode;
@@ -222,33 +183,23 @@ module npl_trk_est (
   reg [3:0] ring_count;
   reg [3:0] pairs;
   reg signed [ANG_W+3:0] fine_sum;
-  reg det_strong;
-  wire [3:0] fine_d = det_strong ? 4'd2 : fine_d8 ? 4'd8 : 4'd4;
-  wire [3:0] fine_m = det_strong ? 4'd1 : 4'd1 << fine_pairs_log2;
+  // A strong detection and the short-preamble settings take the single-pair lock phase, a strong one
+  // over consecutive symbols. D spans about 2,032 samples, so long symbols take half the spacing.
+  wire single = det_strong || fine_pairs_log2 == 2'd0;
+  wire [3:0] fine_d = det_strong ? 4'd1 : single ? (half_segment ? 4'd1 : 4'd2) : fine_d8 ? 4'd8
+                    : half_segment ? 4'd2 : 4'd4;
+  wire [5:0] fine_d_log2 = det_strong ? 6'd0 : single ? (half_segment ? 6'd0 : 6'd1) : fine_d8 ? 6'd3
+                         : half_segment ? 6'd1 : 6'd2;
+  wire [3:0] fine_m = single ? 4'd1 : 4'd1 << fine_pairs_log2;
   wire signed [ANG_W-1:0] fine_step = $signed(atan_angle - ring[fine_d-1]);
   wire signed [ANG_W+3:0] fine_sum_next = fine_sum + {{4{fine_step[ANG_W-1]}}, fine_step};
-  wire signed [ANG_W+3:0] fine_mean = fine_sum_next >>> (det_strong ? 2'd0 : fine_pairs_log2);
-  reg [ANG_W-1:0] last_angle;
+  wire signed [ANG_W+3:0] fine_mean = fine_sum_next >>> (single ? 2'd0 : fine_pairs_log2);
   reg [ANG_W-1:0] fit_angle;
-  reg signed [Y_W-1:0] phase_y;
-  wire signed [ANG_W-1:0] unwrap_step = $signed(fit_angle - last_angle);
-  wire signed [Y_W-1:0] phase_next = (fit_count == 9'd0) ? {{(Y_W - ANG_W) {fit_angle[ANG_W-1]}}, fit_angle}
-                                                          : phase_y + {{(Y_W - ANG_W) {unwrap_step[ANG_W-1]}}, unwrap_step};
-  reg signed [SY_W-1:0] sum_y;
-  reg signed [SXY_W-1:0] sum_xy;
-  reg [SX_W-1:0] sum_x;
-  reg [SXX_W-1:0] sum_xx;
-  reg [X_W-1:0] symbol_index;
-  reg [X_W-1:0] zk_hold_index;
+  wire [X_W-1:0] symbol_index;
+  wire [X_W-1:0] zk_hold_index;
   reg [X_W-1:0] zk_index;
   reg [X_W-1:0] sfd_index;
   reg zk_was_commit;
-  reg [PROD_W-1:0] fit_part;
-  reg [DEN_W-1:0] fit_den;
-  reg [REM_W-1:0] div_rem;
-  reg [QUO_W-1:0] div_quo;
-  reg [4:0] div_step;
-  reg div_neg;
   reg signed [ANG_W+5:0] coarse_angle;
   reg coarse_checked;
   reg [X_W-1:0] fit_x;
@@ -257,7 +208,7 @@ module npl_trk_est (
   reg [3:0] feed_left;
   reg [2:0] feed_pos;
   reg [23:0] fine_df;
-  reg [7:0] zk_age;
+  wire [7:0] zk_age;
   reg [13:0] ring_span;
   reg [13:0] feed_time;
   reg signed [MUL_A_W-1:0] slope;
@@ -265,141 +216,66 @@ module npl_trk_est (
   reg from_fit;
   wire fit_full = from_fit && (fit_count >= {1'b0, fit_min});
 
-  // sample timing loop: blocks of four z_k, each giving the offset of the pulse from the window centre
-  localparam OFF_W = 16;
-  localparam OFF_S_W = 36;
-  localparam OFF_D_W = 12;
-  localparam OFF_W_W = 46;
-  localparam OFF_NUM_W = 47;
-  localparam OFF_REM_W = 48;
-  localparam [2:0] OFF_BLOCK = 3'd4;
-  // G = 35/64 sample in 2^-8 sample, and the largest correction, one sample
-  localparam signed [MUL_B_W-1:0] OFF_GAIN = 18'sd140;
-  localparam [9:0] OFF_LIMIT = 10'd256;
-
-  reg [2:0] off_count;
-  reg off_first;
-  reg [3:0] off_shift;
   reg off_measure;
-  reg off_then_fit;
-  reg signed [21:0] off_work_di;
-  reg signed [21:0] off_work_dq;
-  reg signed [21:0] off_work_ni;
-  reg signed [21:0] off_work_nq;
-  reg signed [9:0] off_work_mid;
-  reg signed [OFF_W-1:0] off_zi;
-  reg signed [OFF_W-1:0] off_zq;
-  reg signed [OFF_W-1:0] off_di;
-  reg signed [OFF_W-1:0] off_dq;
-  reg signed [OFF_W-1:0] off_ni;
-  reg signed [OFF_W-1:0] off_nq;
-  reg signed [OFF_S_W-1:0] off_sum_p;
-  reg signed [OFF_S_W-1:0] off_sum_e;
-  reg [OFF_S_W-1:0] off_sum_z;
-  reg signed [OFF_W_W-1:0] off_sum_w;
-  reg [31:0] off_energy;
-  reg signed [32:0] off_weight;
-  // The weight is extended from its own sign. A window whose noise outweighs its peak window
-  // turns the weight negative only at the last subtraction.
-  wire signed [32:0] off_weight_last = off_weight - {1'b0, mul_p[31:0]};
-  reg off_decide;
-  reg signed [ANG_W+3:0] off_fine_mean;
+  reg zk_was_slip;
+  reg zk_was_split;
 
-  // divider, which runs beside the sequencer
-  reg div_run;
-  reg div_done;
-  reg div_neg_x;
-  reg [1:0] div_gain;
-  reg [OFF_REM_W-1:0] off_rem;
-  reg [OFF_S_W-1:0] off_den;
-  reg [9:0] off_quo;
-  reg [3:0] off_step;
+  // lock phase: timing blocks, then fine pairs, with a deadline counted in z_k from the coarse step
+  localparam [5:0] DEADLINE_SPARE = 6'd3;
+  // at P = 124 the last correction lands after the first fine z_k and costs one more
+  localparam [9:0] SHORT_SYMBOL = 10'd200;
+  wire [9:0] period_samples = {3'd0, code_len} << spread_log2;
+  reg [1:0] timing_left;
+  reg [5:0] fine_left;
+  reg fine_taken;
+  wire [1:0] timing_blocks_set = single ? 2'd1 : 2'd2;
+  wire [2:0] timing_length = det_strong ? 3'd1 : single ? 3'd2 : 3'd4;
+  wire [3:0] skip_set = det_strong ? 4'd0 : zk_skip;
+  wire [5:0] deadline_set = {2'd0, skip_set} + (single ? {3'd0, timing_length} : {2'd0, timing_length, 1'b0})
+                          + {2'd0, fine_d} + {2'd0, fine_m} + DEADLINE_SPARE + {5'd0, period_samples < SHORT_SYMBOL};
 
-  function [4:0] leading_one;
-    input [21:0] value;
-    integer b;
-    begin
-      leading_one = 5'd0;
-      for (b = 0; b < 22; b = b + 1) begin
-        if (value[b]) leading_one = b[4:0];
-      end
-    end
-  endfunction
+  assign ppm_src = from_fit ? NPL_PPM_SRC_FIT : fine_taken ? NPL_PPM_SRC_FINE : NPL_PPM_SRC_COARSE;
 
-  function signed [OFF_W-1:0] scaled;
-    input signed [23:0] value;
-    input [3:0] shift;
-    reg signed [23:0] moved;
-    begin
-      moved = value >>> shift;
-      if (moved > 24'sd32767) scaled = 16'sd32767;
-      else if (moved < -24'sd32768) scaled = -16'sd32768;
-      else scaled = moved[OFF_W-1:0];
-    end
-  endfunction
+  // 1/n in 2^-16 for the mean of the pairs taken by the deadline
+  reg [17:0] pair_recip;
 
-  wire [21:0] zk_mag_i = atan_re[23] ? -atan_re[21:0] : atan_re[21:0];
-  wire [21:0] zk_mag_q = atan_im[23] ? -atan_im[21:0] : atan_im[21:0];
-  wire [4:0] zk_lead = leading_one(zk_mag_i | zk_mag_q);
-  wire [3:0] off_shift_first = (zk_lead > 5'd10) ? zk_lead[3:0] - 4'd10 : 4'd0;
-  wire [3:0] off_shift_use = (off_count == 3'd0) ? off_shift_first : off_shift;
-  wire signed [OFF_NUM_W-1:0] off_num = $signed(mul_p[OFF_NUM_W-1:0]) + {off_sum_w[OFF_W_W-1], off_sum_w};
-  wire [OFF_REM_W-1:0] off_num_mag = off_num[OFF_NUM_W-1] ? -{{(OFF_REM_W - OFF_NUM_W) {off_num[OFF_NUM_W-1]}}, off_num}
-                                                           : {{(OFF_REM_W - OFF_NUM_W) {1'b0}}, off_num};
-  wire [OFF_REM_W-1:0] off_den_wide = {{(OFF_REM_W - OFF_S_W) {1'b0}}, off_sum_e[OFF_S_W-1:0]};
-  wire off_weak = off_sum_e[OFF_S_W-1] || (off_sum_e[OFF_S_W-1:0] <= {3'd0, off_sum_z[OFF_S_W-1:3]});
-  // signal at least 6 dB over the window noise: 5 Se >= 4 Sz
-  wire off_strong = ({off_sum_e, 2'b00} + {2'b00, off_sum_e}) >= {off_sum_z, 2'b00};
-  wire off_over = off_num_mag >= (off_den_wide << 10);
-  wire [OFF_REM_W-1:0] off_trial = {{(OFF_REM_W - OFF_S_W) {1'b0}}, off_den} << off_step;
-  wire off_take = off_rem >= off_trial;
-
-  // c = -g ((G Sp + Sw) / Se - x_t) in 2^-8 sample, g of 1, 1/2 or 1/4, clipped to one sample. The target
-  // x_t holds the pulse a quarter sample from the window centre toward the peak tap, so that the preamble
-  // first path lies near a tap and not between two, where the STS bank taken at another point of the
-  // drift can hold it on the other tap.
-  localparam signed [OFF_D_W+1:0] OFF_TARGET = -14'sd64;
-  wire signed [OFF_D_W+1:0] off_c_full = (div_neg_x ? $signed({4'd0, off_quo}) : -$signed({4'd0, off_quo})) + OFF_TARGET;
-  wire signed [OFF_D_W+1:0] off_c_gain = off_c_full >>> div_gain;
-  wire signed [OFF_D_W+1:0] off_limit_wide = {{(OFF_D_W - 8) {1'b0}}, OFF_LIMIT};
-  wire signed [9:0] off_c = (off_c_gain > off_limit_wide) ? $signed(OFF_LIMIT) :
-                            (off_c_gain < -off_limit_wide) ? -$signed(OFF_LIMIT) : off_c_gain[9:0];
+  always @(*) begin
+    case (pairs[2:0])
+      3'd1: pair_recip = 18'd65536;
+      3'd2: pair_recip = 18'd32768;
+      3'd3: pair_recip = 18'd21845;
+      3'd4: pair_recip = 18'd16384;
+      3'd5: pair_recip = 18'd13107;
+      3'd6: pair_recip = 18'd10923;
+      default: pair_recip = 18'd9362;
+    endcase
+  end
 
   // pending events
   reg det_pending;
-  reg zk_pending;
-  reg [21:0] zk_hold_i;
-  reg [21:0] zk_hold_q;
-  reg zk_hold_commit;
-  reg [21:0] zk_hold_di;
-  reg [21:0] zk_hold_dq;
-  reg [9:0] zk_hold_mid;
-  reg [21:0] zk_hold_ni;
-  reg [21:0] zk_hold_nq;
-  reg zk_hold_use;
+  wire zk_pending;
+  wire [21:0] zk_hold_i;
+  wire [21:0] zk_hold_q;
+  wire zk_hold_commit;
+  wire [21:0] zk_hold_di;
+  wire [21:0] zk_hold_dq;
+  wire [9:0] zk_hold_mid;
+  wire [21:0] zk_hold_ni;
+  wire [21:0] zk_hold_nq;
+  wire zk_hold_use;
+  wire zk_hold_slip;
+  wire zk_hold_split;
   reg sfd_pending;
 
-  reg [5:0] state;
-  reg [5:0] resume;
-  reg [5:0] mul_shift;
 
   wire [5:0] coarse_shift = {1'b0, recip_shift} + {3'd0, spread_log2} - {5'd0, half_segment};
-  wire [5:0] fine_shift = {1'b0, recip_shift} + {3'd0, spread_log2} + (det_strong ? 6'd1 : fine_d8 ? 6'd3 : 6'd2);
+  wire [5:0] fine_shift = {1'b0, recip_shift} + {3'd0, spread_log2} + fine_d_log2;
   wire [5:0] freq_shift = {1'b0, recip_shift} + {3'd0, spread_log2};
   wire signed [PROD_W-1:0] product = mul_p >>> mul_shift;
   wire ppm_over = (product > 68'sd32767) || (product < -68'sd32768);
+  wire [15:0] trim_round = mul_p[31:16] + {15'd0, mul_p[15]};
 
-  // least-squares slope N Sxy - Sx Sy over N Sxx - Sx^2, by long division of the magnitudes
-  wire signed [PROD_W-1:0] fit_num = $signed(fit_part) - mul_p;
-  wire [PROD_W-1:0] fit_num_mag = fit_num[PROD_W-1] ? -fit_num : fit_num;
-  wire fit_num_over = |fit_num_mag[PROD_W-1:NUM_W-1];
-  wire [REM_W-1:0] div_trial_den = {{(REM_W - DEN_W) {1'b0}}, fit_den} << div_step;
-  wire div_take = div_rem >= div_trial_den;
-  wire [QUO_W-1:0] div_half = {1'b0, div_quo[QUO_W-1:1]} + {{(QUO_W - 1) {1'b0}}, div_quo[0]};
-  wire signed [MUL_A_W-1:0] fit_slope_mag = {{(MUL_A_W - QUO_W) {1'b0}}, div_half};
-  wire signed [MUL_A_W-1:0] fit_slope_value = div_neg ? -fit_slope_mag : fit_slope_mag;
   wire [X_W+3:0] extrap_index = {4'd0, sfd_index} + {{X_W{1'b0}}, lead};
-  wire [X_W-1:0] symbol_index_next = (symbol_index == {X_W{1'b1}}) ? symbol_index : symbol_index + 1'b1;
   wire [9:0] symbol_samples = {3'd0, code_len} << spread_log2;
 
   // A coarse branch beyond 104 ppm is taken one segment turn nearer zero. The limit leaves 24 ppm above the
@@ -407,39 +283,141 @@ module npl_trk_est (
   wire signed [ANG_W+5:0] coarse_turned = mul_p[PROD_W-1] ? coarse_angle + SEGMENT_TURN : coarse_angle - SEGMENT_TURN;
   wire coarse_out_of_range = (mul_p > DRIFT_LIMIT) || (mul_p < -DRIFT_LIMIT);
 
-  // A z_k whose window began before an oscillator change mixes two frequencies. Every z_k that arrives
-  // within one symbol and the correlator and peak-window latency of a change is dropped, whatever the
-  // phase of the change within the symbol, and ZK_SKIP counts the ones after that.
-  localparam [7:0] ZK_SETTLE = 8'd12;
-  wire [9:0] symbol_chips = {3'd0, code_len} << spread_log2;
-  reg  [7:0] settle_left;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_left <= 8'd0;
-    end else if (freq_load || phase_add) begin
-      settle_left <= {1'b0, symbol_chips[9:3]} + {7'd0, |symbol_chips[2:0]} + ZK_SETTLE;
-    end else if (settle_left != 8'd0) begin
-      settle_left <= settle_left - 8'd1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zk_age <= 8'd0;
-    end else if (zk_vld) begin
-      zk_age <= 8'd0;
-    end else if (zk_age != 8'hFF) begin
-      zk_age <= zk_age + 8'd1;
-    end
-  end
-
   always @(*) begin
     case (state)
       ST_LS_CENTRE: recip_count = fit_count;
       default: recip_count = {2'b00, code_len};
     endcase
   end
+
+  // sample timing loop
+  wire       zk_fine_step = (state == ST_ZK) && atan_done && skip_left == 4'd0 && mode == MODE_FINE;
+  wire       ring_full = (ring_count >= fine_d);
+  wire       fine_last = (pairs + 4'd1 == fine_m);
+  wire       timing_measure = zk_fine_step && off_measure && timing_left != 2'd0;
+  wire       timing_block_end;
+  wire       zk_take = (state == ST_IDLE) && !det_pending && feed_left == 4'd0 && !sfd_pending && zk_pending;
+  wire       seq_clear = srst || idle || (searching && mode != MODE_NONE);
+  wire       timing_done;
+  wire       timing_busy;
+
+  npl_trk_branch u_branch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .capture       (acq_det && searching && mode == MODE_NONE && !seq_clear),
+      .acq_det_strong(acq_det_strong),
+      .acq_det_bin   (acq_det_bin),
+      .acq_det_diff_i(acq_det_diff_i),
+      .acq_det_diff_q(acq_det_diff_q),
+      .acq_det_qsum_i(acq_det_qsum_i),
+      .acq_det_qsum_q(acq_det_qsum_q),
+      .half_segment  (half_segment),
+      .quarter_clear (!seq_clear && state == ST_IDLE && det_pending),
+      .quarter_take  (!seq_clear && state == ST_QSUM && atan_done),
+      .angle         (atan_angle),
+      .det_strong    (det_strong),
+      .det_diff_i    (det_diff_i),
+      .det_diff_q    (det_diff_q),
+      .first_qsum_i  (first_qsum_i),
+      .first_qsum_q  (first_qsum_q),
+      .next_qsum_i   (next_qsum_i),
+      .next_qsum_q   (next_qsum_q),
+      .quarter       (quarter),
+      .segment_angle (segment_angle)
+  );
+
+  // z_k input, held while the sequencer is busy
+  npl_trk_zkin u_zkin (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .srst          (srst),
+      .clear         (seq_clear),
+      .tracking      (mode == MODE_FINE || mode == MODE_ACCUM),
+      .restart       (state == ST_COARSE_SET),
+      .take          (zk_take),
+      .osc_change    (freq_load || phase_add),
+      .symbol_samples(symbol_samples),
+      .zk_vld        (zk_vld),
+      .zk_i          (zk_i),
+      .zk_q          (zk_q),
+      .zk_commit     (zk_commit),
+      .zk_diff_i     (zk_diff_i),
+      .zk_diff_q     (zk_diff_q),
+      .zk_noise_i    (zk_noise_i),
+      .zk_noise_q    (zk_noise_q),
+      .zk_split      (zk_split),
+      .drift_mid     (drift_mid),
+      .window_slip   (window_slip),
+      .pending       (zk_pending),
+      .missed        (zk_missed),
+      .hold_i        (zk_hold_i),
+      .hold_q        (zk_hold_q),
+      .hold_commit   (zk_hold_commit),
+      .hold_index    (zk_hold_index),
+      .hold_di       (zk_hold_di),
+      .hold_dq       (zk_hold_dq),
+      .hold_mid      (zk_hold_mid),
+      .hold_ni       (zk_hold_ni),
+      .hold_nq       (zk_hold_nq),
+      .hold_use      (zk_hold_use),
+      .hold_slip     (zk_hold_slip),
+      .hold_split    (zk_hold_split),
+      .symbol_index  (symbol_index),
+      .zk_age        (zk_age)
+  );
+
+  npl_trk_timing u_timing (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (seq_clear),
+      .restart     (state == ST_COARSE_SET),
+      .zk_take     (zk_take),
+      .zk_diff_i   (zk_hold_di),
+      .zk_diff_q   (zk_hold_dq),
+      .zk_noise_i  (zk_hold_ni),
+      .zk_noise_q  (zk_hold_nq),
+      .zk_mid      (zk_hold_mid),
+      .z_re        (atan_re),
+      .z_im        (atan_im),
+      .measure     (timing_measure),
+      .length      (timing_length),
+      .mul_p       (mul_p[46:0]),
+      .mul_a       (timing_mul_a),
+      .mul_b       (timing_mul_b),
+      .done        (timing_done),
+      .busy        (timing_busy),
+      .block_end   (timing_block_end),
+      .adjust_vld  (adjust_vld),
+      .adjust      (adjust),
+      .timing_last (timing_last),
+      .timing_count(timing_count)
+  );
+
+  // least-squares fit of phase against symbol index
+  wire        fit_done;
+  wire [15:0] fit_sum_x;
+  wire [23:0] fit_sum_xx;
+  wire [49:0] fit_slope_value;
+
+  npl_trk_fit u_fit (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (seq_clear),
+      .restart(state == ST_FINE_SET),
+      .add_go (state == ST_FIT_ADD),
+      .solve_go(state == ST_SOLVE),
+      .angle  (fit_angle),
+      .index  (fit_x),
+      .mul_p  (mul_p),
+      .mul_a  (fit_mul_a),
+      .mul_b  (fit_mul_b),
+      .owns   (fit_owns),
+      .done   (fit_done),
+      .count  (fit_count),
+      .sum_x  (fit_sum_x),
+      .sum_xx (fit_sum_xx),
+      .slope  (fit_slope_value)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -452,16 +430,6 @@ module npl_trk_est (
       atan_start <= 1'b0;
       atan_re    <= {ATAN_IN_W{1'b0}};
       atan_im    <= {ATAN_IN_W{1'b0}};
-      det_bin    <= 5'd0;
-      det_strong <= 1'b0;
-      det_diff_i <= 24'd0;
-      det_diff_q <= 24'd0;
-      det_qsum_i <= 72'd0;
-      det_qsum_q <= 72'd0;
-      quarter    <= 2'd0;
-      for (k = 0; k < 4; k = k + 1) begin
-        quarter_angle[k] <= {ANG_W{1'b0}};
-      end
       for (k = 0; k < 8; k = k + 1) begin
         ring[k] <= {ANG_W{1'b0}};
       end
@@ -469,22 +437,8 @@ module npl_trk_est (
       ring_count     <= 4'd0;
       pairs          <= 4'd0;
       fine_sum       <= {(ANG_W + 4) {1'b0}};
-      last_angle     <= {ANG_W{1'b0}};
-      phase_y        <= {Y_W{1'b0}};
-      sum_y          <= {SY_W{1'b0}};
-      sum_xy         <= {SXY_W{1'b0}};
-      sum_x          <= {SX_W{1'b0}};
-      sum_xx         <= {SXX_W{1'b0}};
-      symbol_index   <= {X_W{1'b0}};
-      zk_hold_index  <= {X_W{1'b0}};
       zk_index       <= {X_W{1'b0}};
       sfd_index      <= {X_W{1'b0}};
-      fit_part       <= {PROD_W{1'b0}};
-      fit_den        <= {DEN_W{1'b0}};
-      div_rem        <= {REM_W{1'b0}};
-      div_quo        <= {QUO_W{1'b0}};
-      div_step       <= 5'd0;
-      div_neg        <= 1'b0;
       coarse_angle   <= {(ANG_W + 6) {1'b0}};
       coarse_checked <= 1'b0;
       fit_angle      <= {ANG_W{1'b0}};
@@ -501,16 +455,6 @@ module npl_trk_est (
       freq_step      <= 24'd0;
       from_fit       <= 1'b0;
       det_pending    <= 1'b0;
-      zk_pending     <= 1'b0;
-      zk_hold_i      <= 22'd0;
-      zk_hold_q      <= 22'd0;
-      zk_hold_commit <= 1'b0;
-      zk_hold_di     <= 22'd0;
-      zk_hold_dq     <= 22'd0;
-      zk_hold_mid    <= 10'd0;
-      zk_hold_ni     <= 22'd0;
-      zk_hold_nq     <= 22'd0;
-      zk_hold_use    <= 1'b0;
       sfd_pending    <= 1'b0;
       freq_load      <= 1'b0;
       freq_est       <= 24'd0;
@@ -522,55 +466,22 @@ module npl_trk_est (
       ppm            <= 16'd0;
       ppm_full       <= 1'b0;
       drift_rate     <= 42'd0;
-      adjust_vld     <= 1'b0;
-      adjust         <= 42'd0;
-      timing_last    <= 8'd0;
-      timing_count   <= 4'd0;
-      off_count      <= 3'd0;
-      off_first      <= 1'b0;
-      off_shift      <= 4'd0;
       off_measure    <= 1'b0;
-      off_then_fit   <= 1'b0;
-      off_work_di    <= 22'd0;
-      off_work_dq    <= 22'd0;
-      off_work_ni    <= 22'd0;
-      off_work_nq    <= 22'd0;
-      off_work_mid   <= 10'd0;
-      off_zi         <= {OFF_W{1'b0}};
-      off_zq         <= {OFF_W{1'b0}};
-      off_di         <= {OFF_W{1'b0}};
-      off_dq         <= {OFF_W{1'b0}};
-      off_ni         <= {OFF_W{1'b0}};
-      off_nq         <= {OFF_W{1'b0}};
-      off_sum_p      <= {OFF_S_W{1'b0}};
-      off_sum_e      <= {OFF_S_W{1'b0}};
-      off_sum_z      <= {OFF_S_W{1'b0}};
-      off_sum_w      <= {OFF_W_W{1'b0}};
-      off_energy     <= 32'd0;
-      off_weight     <= 33'd0;
-      off_decide     <= 1'b0;
-      off_fine_mean  <= {(ANG_W + 4) {1'b0}};
-      div_run        <= 1'b0;
-      div_done       <= 1'b0;
-      div_neg_x      <= 1'b0;
-      div_gain       <= 2'd0;
-      off_rem        <= {OFF_REM_W{1'b0}};
-      off_den        <= {OFF_S_W{1'b0}};
-      off_quo        <= 10'd0;
-      off_step       <= 4'd0;
+      zk_was_slip    <= 1'b0;
+      zk_was_split   <= 1'b0;
+      timing_left    <= 2'd0;
+      fine_left      <= 6'd0;
+      fine_taken     <= 1'b0;
       trim_vld       <= 1'b0;
       trim_delta     <= 16'd0;
       fine_done      <= 1'b0;
-      zk_missed      <= 1'b0;
-      fit_count      <= 9'd0;
       fit_slope      <= 32'd0;
-    end else if (srst || idle || (searching && mode != MODE_NONE)) begin
+    end else if (seq_clear) begin
       // a receive that lost its lock searches again from the start frequency
       state       <= ST_IDLE;
       mode        <= MODE_NONE;
       atan_start  <= 1'b0;
       det_pending <= 1'b0;
-      zk_pending  <= 1'b0;
       sfd_pending <= 1'b0;
       feed_left   <= 4'd0;
       // the oscillator itself clears on a soft reset, and takes the start frequency in the next idle cycle
@@ -582,21 +493,8 @@ module npl_trk_est (
       ppm_vld     <= 1'b0;
       ppm_full    <= 1'b0;
       drift_rate  <= 42'd0;
-      adjust_vld  <= 1'b0;
-      div_run     <= 1'b0;
-      div_done    <= 1'b0;
-      off_count   <= 3'd0;
-      off_sum_p   <= {OFF_S_W{1'b0}};
-      off_sum_e   <= {OFF_S_W{1'b0}};
-      off_sum_z   <= {OFF_S_W{1'b0}};
-      off_sum_w   <= {OFF_W_W{1'b0}};
-      off_decide  <= 1'b0;
       trim_vld    <= 1'b0;
       fine_done   <= 1'b0;
-      fit_count   <= 9'd0;
-      if (srst) begin
-        zk_missed <= 1'b0;
-      end
     end else begin
       atan_start <= 1'b0;
       freq_load  <= 1'b0;
@@ -605,38 +503,16 @@ module npl_trk_est (
       lock_pulse <= 1'b0;
       ppm_vld    <= 1'b0;
       trim_vld   <= 1'b0;
-      adjust_vld <= 1'b0;
 
       // events wait while the sequencer is busy
       if (acq_det && searching && mode == MODE_NONE) begin
         det_pending <= 1'b1;
-        det_bin     <= acq_det_bin;
-        det_strong  <= acq_det_strong;
-        det_diff_i  <= acq_det_diff_i;
-        det_diff_q  <= acq_det_diff_q;
-        det_qsum_i  <= acq_det_qsum_i;
-        det_qsum_q  <= acq_det_qsum_q;
       end
-      // every symbol since lock has an index, the ones dropped or skipped too
-      if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM)) begin
-        symbol_index <= symbol_index_next;
+      if (zk_vld && mode == MODE_FINE && fine_left != 6'd0) begin
+        fine_left <= fine_left - 6'd1;
       end
-      // a z_k in the cycle of a frequency load or phase add comes before the settle count starts
-      if (zk_vld && (mode == MODE_FINE || mode == MODE_ACCUM) && settle_left == 8'd0 && !freq_load && !phase_add) begin
-        if (zk_pending) begin
-          zk_missed <= 1'b1;
-        end
-        zk_pending     <= 1'b1;
-        zk_hold_i      <= zk_i;
-        zk_hold_q      <= zk_q;
-        zk_hold_commit <= zk_commit;
-        zk_hold_index  <= symbol_index;
-        zk_hold_di     <= zk_diff_i;
-        zk_hold_dq     <= zk_diff_q;
-        zk_hold_mid    <= drift_mid;
-        zk_hold_ni     <= zk_noise_i;
-        zk_hold_nq     <= zk_noise_q;
-        zk_hold_use    <= zk_split && !window_slip;
+      if (timing_block_end && timing_left != 2'd0) begin
+        timing_left <= timing_left - 2'd1;
       end
       // the last SFD symbol is the newest z_k, whose index the counter may have passed already
       if (sfd_det && mode == MODE_ACCUM) begin
@@ -644,33 +520,13 @@ module npl_trk_est (
         sfd_index   <= zk_vld ? symbol_index : symbol_index - {{(X_W - 1) {1'b0}}, 1'b1};
       end
 
-      if (div_run) begin
-        if (off_take) begin
-          off_rem <= off_rem - off_trial;
-          off_quo <= off_quo | (10'd1 << off_step);
-        end
-        if (off_step == 4'd0) begin
-          div_run <= 1'b0;
-        end else begin
-          off_step <= off_step - 4'd1;
-        end
-      end
-      div_done <= div_run && off_step == 4'd0;
-      if (div_done) begin
-        adjust_vld   <= 1'b1;
-        adjust       <= {off_c[9:0], 32'd0};
-        timing_last  <= off_c[9:2];
-        timing_count <= (timing_count == 4'hF) ? timing_count : timing_count + 4'd1;
-      end
-
       case (state)
         ST_IDLE: begin
           if (det_pending) begin
             det_pending <= 1'b0;
-            quarter     <= 2'd0;
             atan_start  <= 1'b1;
-            atan_re     <= {{(ATAN_IN_W - QSUM_W) {det_qsum_i[QSUM_W-1]}}, det_qsum_i[QSUM_W-1:0]};
-            atan_im     <= {{(ATAN_IN_W - QSUM_W) {det_qsum_q[QSUM_W-1]}}, det_qsum_q[QSUM_W-1:0]};
+            atan_re     <= {{(ATAN_IN_W - QSUM_W) {first_qsum_i[QSUM_W-1]}}, first_qsum_i};
+            atan_im     <= {{(ATAN_IN_W - QSUM_W) {first_qsum_q[QSUM_W-1]}}, first_qsum_q};
             state       <= ST_QSUM;
           end else if (feed_left != 4'd0) begin
             mul_a     <= {{(MUL_A_W - 24) {fine_df[23]}}, fine_df};
@@ -682,26 +538,35 @@ module npl_trk_est (
             sfd_pending <= 1'b0;
             mode        <= MODE_DONE;
             if (ls_en && fit_count >= 9'd3) begin
-              mul_a     <= {{(MUL_A_W - SXX_W) {1'b0}}, sum_xx};
+              mul_a     <= {{(MUL_A_W - SXX_W) {1'b0}}, fit_sum_xx};
               mul_b     <= {9'd0, fit_count};
               mul_shift <= 6'd0;
-              resume    <= ST_LS_SXX;
-              state     <= ST_WAIT;
+              state     <= ST_SOLVE;
             end
           end else if (zk_pending) begin
-            zk_pending    <= 1'b0;
             zk_was_commit <= zk_hold_commit;
             zk_index      <= zk_hold_index;
-            off_work_di   <= zk_hold_di;
-            off_work_dq   <= zk_hold_dq;
-            off_work_mid  <= zk_hold_mid;
-            off_work_ni   <= zk_hold_ni;
-            off_work_nq   <= zk_hold_nq;
             off_measure   <= zk_hold_use;
+            zk_was_slip   <= zk_hold_slip;
+            zk_was_split  <= zk_hold_split;
             atan_start    <= 1'b1;
             atan_re       <= {{2{zk_hold_i[21]}}, zk_hold_i};
             atan_im       <= {{2{zk_hold_q[21]}}, zk_hold_q};
             state         <= ST_ZK;
+          end else if (mode == MODE_FINE && fine_left == 6'd0 && !timing_busy && pairs != 4'd0) begin
+            // at the deadline the pairs taken so far give the fine estimate
+            mul_a     <= {{(MUL_A_W - ANG_W - 4) {fine_sum[ANG_W+3]}}, fine_sum};
+            mul_b     <= pair_recip;
+            mul_shift <= 6'd16;
+            resume    <= ST_FINE_PART;
+            state     <= ST_WAIT;
+          end else if (mode == MODE_FINE && fine_left == 6'd0 && !timing_busy) begin
+            // without a pair the lock keeps the coarse frequency
+            mul_a     <= {MUL_A_W{1'b0}};
+            mul_b     <= recip_b;
+            mul_shift <= fine_shift;
+            resume    <= ST_FINE_SET;
+            state     <= ST_WAIT;
           end
         end
 
@@ -711,14 +576,12 @@ module npl_trk_est (
 
         ST_QSUM: begin
           if (atan_done) begin
-            quarter_angle[quarter] <= atan_angle;
             atan_start <= 1'b1;
             if (quarter == 2'd3) begin
               atan_re <= det_diff_i;
               atan_im <= det_diff_q;
               state   <= ST_DIFF;
             end else begin
-              quarter <= quarter + 2'd1;
               atan_re <= {{(ATAN_IN_W - QSUM_W) {next_qsum_i[QSUM_W-1]}}, next_qsum_i};
               atan_im <= {{(ATAN_IN_W - QSUM_W) {next_qsum_q[QSUM_W-1]}}, next_qsum_q};
             end
@@ -766,23 +629,16 @@ module npl_trk_est (
           freq_load  <= 1'b1;
           lock_req   <= 1'b1;
           mode       <= MODE_FINE;
-          skip_left  <= det_strong ? 4'd0 : zk_skip;
+          skip_left  <= skip_set;
+          timing_left <= timing_blocks_set;
+          fine_left  <= deadline_set;
+          fine_taken <= 1'b0;
           ring_count <= 4'd0;
           pairs      <= 4'd0;
           fine_sum   <= {(ANG_W + 4) {1'b0}};
           fine_count <= 4'd0;
           ring_span  <= 14'd0;
-          symbol_index <= {X_W{1'b0}};
           from_fit   <= 1'b0;
-          off_count  <= 3'd0;
-          off_first  <= 1'b1;
-          off_sum_p  <= {OFF_S_W{1'b0}};
-          off_sum_e  <= {OFF_S_W{1'b0}};
-          off_sum_z  <= {OFF_S_W{1'b0}};
-          off_sum_w  <= {OFF_W_W{1'b0}};
-          div_run    <= 1'b0;
-          div_done   <= 1'b0;
-          timing_count <= 4'd0;
           state      <= ST_RATE;
         end
 
@@ -791,7 +647,16 @@ module npl_trk_est (
             state <= ST_IDLE;
             if (skip_left != 4'd0) begin
               skip_left <= skip_left - 4'd1;
+            end else if (mode == MODE_FINE && timing_left != 2'd0 && zk_was_split) begin
+              // a z_k of the timing blocks is measured and never paired
+            end else if (mode == MODE_FINE && zk_was_slip) begin
+              // the window moved, so the next pair starts after it
+              ring_count <= 4'd0;
+              fine_count <= 4'd0;
+              ring_span  <= 14'd0;
             end else if (mode == MODE_FINE) begin
+              // without a timing measurement the pairs start at once
+              timing_left <= 2'd0;
               for (k = 1; k < 8; k = k + 1) begin
                 ring[k] <= ring[k-1];
               end
@@ -801,31 +666,18 @@ module npl_trk_est (
                 fine_count <= fine_count + 4'd1;
                 ring_span  <= (fine_count == 4'd0) ? 14'd0 : ring_span + {4'd0, symbol_samples};
               end
-              if (ring_count < fine_d) begin
+              if (!ring_full) begin
                 ring_count <= ring_count + 4'd1;
-                off_then_fit <= 1'b0;
-                if (off_measure) begin
-                  state <= ST_OFF_START;
-                end
               end else begin
                 fine_sum <= fine_sum_next;
                 pairs    <= pairs + 4'd1;
-                off_then_fit <= 1'b0;
-                off_fine_mean <= fine_mean;
-                if (pairs + 4'd1 == fine_m && off_count >= 3'd2) begin
-                  off_decide <= 1'b1;
-                  mul_a      <= {{(MUL_A_W - OFF_S_W) {off_sum_p[OFF_S_W-1]}}, off_sum_p};
-                  mul_b      <= OFF_GAIN;
-                  resume     <= ST_OFF_BLOCK;
+                if (fine_last) begin
+                  fine_taken <= 1'b1;
+                  mul_a      <= {{(MUL_A_W - ANG_W - 20) {fine_mean[ANG_W+3]}}, fine_mean, 16'd0};
+                  mul_b      <= recip_b;
+                  mul_shift  <= fine_shift;
+                  resume     <= ST_FINE_SET;
                   state      <= ST_WAIT;
-                end else if (pairs + 4'd1 == fine_m) begin
-                  mul_a     <= {{(MUL_A_W - ANG_W - 20) {fine_mean[ANG_W+3]}}, fine_mean, 16'd0};
-                  mul_b     <= recip_b;
-                  mul_shift <= fine_shift;
-                  resume    <= ST_FINE_SET;
-                  state     <= ST_WAIT;
-                end else if (off_measure) begin
-                  state <= ST_OFF_START;
                 end
               end
             end else if (mode == MODE_ACCUM) begin
@@ -838,129 +690,16 @@ module npl_trk_est (
                 state <= ST_FIT_ADD;
               end
             end
+            if (timing_measure) begin
+              state <= ST_TIMING;
+            end
           end
         end
 
-        // timing loop: seven products a z_k, then the numerator of the block
-        ST_OFF_START: begin
-          off_shift <= off_shift_use;
-          off_zi    <= scaled(atan_re, off_shift_use);
-          off_zq    <= scaled(atan_im, off_shift_use);
-          off_di    <= scaled({{2{off_work_di[21]}}, off_work_di}, off_shift_use);
-          off_dq    <= scaled({{2{off_work_dq[21]}}, off_work_dq}, off_shift_use);
-          off_ni    <= scaled({{2{off_work_ni[21]}}, off_work_ni}, off_shift_use);
-          off_nq    <= scaled({{2{off_work_nq[21]}}, off_work_nq}, off_shift_use);
-          state     <= ST_OFF_P1;
-        end
-
-        ST_OFF_P1: begin
-          mul_a     <= {{(MUL_A_W - OFF_W) {off_zi[OFF_W-1]}}, off_zi};
-          mul_b     <= {{(MUL_B_W - OFF_W) {off_di[OFF_W-1]}}, off_di};
-          mul_shift <= 6'd0;
-          resume    <= ST_OFF_P2;
-          state     <= ST_WAIT;
-        end
-
-        ST_OFF_P2: begin
-          off_sum_p <= off_sum_p + {{(OFF_S_W - 32) {mul_p[31]}}, mul_p[31:0]};
-          mul_a     <= {{(MUL_A_W - OFF_W) {off_zq[OFF_W-1]}}, off_zq};
-          mul_b     <= {{(MUL_B_W - OFF_W) {off_dq[OFF_W-1]}}, off_dq};
-          resume    <= ST_OFF_E1;
-          state     <= ST_WAIT;
-        end
-
-        ST_OFF_E1: begin
-          off_sum_p <= off_sum_p + {{(OFF_S_W - 32) {mul_p[31]}}, mul_p[31:0]};
-          mul_a     <= {{(MUL_A_W - OFF_W) {off_zi[OFF_W-1]}}, off_zi};
-          mul_b     <= {{(MUL_B_W - OFF_W) {off_zi[OFF_W-1]}}, off_zi};
-          resume    <= ST_OFF_E2;
-          state     <= ST_WAIT;
-        end
-
-        ST_OFF_E2: begin
-          off_energy <= mul_p[31:0];
-          mul_a      <= {{(MUL_A_W - OFF_W) {off_zq[OFF_W-1]}}, off_zq};
-          mul_b      <= {{(MUL_B_W - OFF_W) {off_zq[OFF_W-1]}}, off_zq};
-          resume     <= ST_OFF_N1;
-          state      <= ST_WAIT;
-        end
-
-        ST_OFF_N1: begin
-          off_sum_z  <= off_sum_z + {{(OFF_S_W - 32) {1'b0}}, off_energy + mul_p[31:0]};
-          off_sum_e  <= off_sum_e + {{(OFF_S_W - 32) {1'b0}}, off_energy + mul_p[31:0]};
-          off_weight <= {1'b0, off_energy + mul_p[31:0]};
-          mul_a      <= {{(MUL_A_W - OFF_W) {off_ni[OFF_W-1]}}, off_ni};
-          mul_b      <= {{(MUL_B_W - OFF_W) {off_ni[OFF_W-1]}}, off_ni};
-          resume     <= ST_OFF_N2;
-          state      <= ST_WAIT;
-        end
-
-        ST_OFF_N2: begin
-          off_sum_e  <= off_sum_e - {{(OFF_S_W - 32) {1'b0}}, mul_p[31:0]};
-          off_weight <= off_weight - {1'b0, mul_p[31:0]};
-          mul_a     <= {{(MUL_A_W - OFF_W) {off_nq[OFF_W-1]}}, off_nq};
-          mul_b     <= {{(MUL_B_W - OFF_W) {off_nq[OFF_W-1]}}, off_nq};
-          resume    <= ST_OFF_N3;
-          state     <= ST_WAIT;
-        end
-
-        ST_OFF_N3: begin
-          off_sum_e  <= off_sum_e - {{(OFF_S_W - 32) {1'b0}}, mul_p[31:0]};
-          off_weight <= off_weight_last;
-          mul_a      <= {{(MUL_A_W - 33) {off_weight_last[32]}}, off_weight_last};
-          mul_b      <= {{(MUL_B_W - 10) {off_work_mid[9]}}, off_work_mid};
-          resume     <= ST_OFF_W;
-          state      <= ST_WAIT;
-        end
-
-        ST_OFF_W: begin
-          off_sum_w <= off_sum_w + $signed(mul_p[OFF_W_W-1:0]);
-          if (off_count + 3'd1 == OFF_BLOCK) begin
-            mul_a  <= {{(MUL_A_W - OFF_S_W) {off_sum_p[OFF_S_W-1]}}, off_sum_p};
-            mul_b  <= OFF_GAIN;
-            resume <= ST_OFF_BLOCK;
-            state  <= ST_WAIT;
-          end else begin
-            off_count <= off_count + 3'd1;
-            state     <= off_then_fit ? ST_FIT_ADD : ST_IDLE;
-          end
-        end
-
-        // The division of the block runs beside the sequencer. A weak block makes no correction, and the
-        // fine decision that closed a short block follows.
-        ST_OFF_BLOCK: begin
-          off_count  <= 3'd0;
-          off_sum_p  <= {OFF_S_W{1'b0}};
-          off_sum_e  <= {OFF_S_W{1'b0}};
-          off_sum_z  <= {OFF_S_W{1'b0}};
-          off_sum_w  <= {OFF_W_W{1'b0}};
-          if (!off_weak) begin
-            div_run   <= 1'b1;
-            div_neg_x <= off_num[OFF_NUM_W-1];
-            div_gain  <= !off_first ? 2'd2 : off_strong ? 2'd0 : 2'd1;
-            off_first <= 1'b0;
-            off_rem   <= off_over ? {OFF_REM_W{1'b0}} : off_num_mag;
-            off_den   <= off_sum_e;
-            off_quo   <= off_over ? 10'h3FF : 10'd0;
-            off_step  <= 4'd9;
-          end
-          if (off_decide) begin
-            state <= ST_OFF_HOLD;
-          end else begin
-            state <= off_then_fit ? ST_FIT_ADD : ST_IDLE;
-          end
-        end
-
-        // The lock waits for the correction of a block that the fine decision closed, so that its slips come
-        // before the accumulation and not inside a committed symbol.
-        ST_OFF_HOLD: begin
-          if (!div_run && !div_done) begin
-            off_decide <= 1'b0;
-            mul_a      <= {{(MUL_A_W - ANG_W - 20) {off_fine_mean[ANG_W+3]}}, off_fine_mean, 16'd0};
-            mul_b      <= recip_b;
-            mul_shift  <= fine_shift;
-            resume     <= ST_FINE_SET;
-            state      <= ST_WAIT;
+        // the timing loop owns the multiplier
+        ST_TIMING: begin
+          if (timing_done) begin
+            state <= ST_IDLE;
           end
         end
 
@@ -974,34 +713,11 @@ module npl_trk_est (
           state     <= ST_FIT_ADD;
         end
 
+        // the fit owns the multiplier until the sums are updated
         ST_FIT_ADD: begin
-          if (fit_count != 9'd256) begin
-            last_angle <= fit_angle;
-            phase_y    <= phase_next;
-            sum_y      <= sum_y + {{(SY_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
-            sum_x      <= sum_x + {{(SX_W - X_W) {1'b0}}, fit_x};
-            mul_a      <= {{(MUL_A_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
-            mul_b      <= {{(MUL_B_W - X_W) {1'b0}}, fit_x};
-            mul_shift  <= 6'd0;
-            resume     <= ST_ZK_SUM;
-            state      <= ST_WAIT;
-          end else begin
+          if (fit_done) begin
             state <= ST_IDLE;
           end
-        end
-
-        ST_ZK_SUM: begin
-          sum_xy <= sum_xy + mul_p[SXY_W-1:0];
-          mul_a  <= {{(MUL_A_W - X_W) {1'b0}}, fit_x};
-          mul_b  <= {{(MUL_B_W - X_W) {1'b0}}, fit_x};
-          resume <= ST_ZK_SQ;
-          state  <= ST_WAIT;
-        end
-
-        ST_ZK_SQ: begin
-          sum_xx    <= sum_xx + mul_p[SXX_W-1:0];
-          fit_count <= fit_count + 9'd1;
-          state     <= ST_IDLE;
         end
 
         ST_FINE_SET: begin
@@ -1015,58 +731,14 @@ module npl_trk_est (
           feed_left    <= fine_count;
           feed_pos     <= fine_count[2:0] - 3'd1;
           feed_time    <= ring_span + {3'd0, zk_age, 3'd0} + 14'd8 + {5'd0, symbol_samples[9:1]} + {4'd0, ZK_LATENCY};
-          fit_count    <= 9'd0;
-          sum_y        <= {SY_W{1'b0}};
-          sum_xy       <= {SXY_W{1'b0}};
-          sum_x        <= {SX_W{1'b0}};
-          sum_xx       <= {SXX_W{1'b0}};
           from_fit     <= 1'b0;
           state       <= ST_RATE;
         end
 
         // slope in 2^-20 turn per symbol, with the symbol index since lock as abscissa
-        ST_LS_SXX: begin
-          fit_part <= mul_p;
-          mul_a    <= {{(MUL_A_W - SX_W) {1'b0}}, sum_x};
-          mul_b    <= {{(MUL_B_W - SX_W) {1'b0}}, sum_x};
-          resume   <= ST_LS_DEN;
-          state    <= ST_WAIT;
-        end
-
-        ST_LS_DEN: begin
-          fit_den <= fit_part[DEN_W-1:0] - mul_p[DEN_W-1:0];
-          mul_a   <= {{(MUL_A_W - SXY_W) {sum_xy[SXY_W-1]}}, sum_xy};
-          mul_b   <= {9'd0, fit_count};
-          resume  <= ST_LS_SXY;
-          state   <= ST_WAIT;
-        end
-
-        ST_LS_SXY: begin
-          fit_part <= mul_p;
-          mul_a    <= {{(MUL_A_W - SY_W) {sum_y[SY_W-1]}}, sum_y};
-          mul_b    <= {{(MUL_B_W - SX_W) {1'b0}}, sum_x};
-          resume   <= ST_LS_NUM;
-          state    <= ST_WAIT;
-        end
-
-        // the quotient is taken in 2^-21 turn and rounded
-        ST_LS_NUM: begin
-          div_neg  <= fit_num[PROD_W-1];
-          div_rem  <= fit_num_over ? {REM_W{1'b1}} : {fit_num_mag[REM_W-6:0], 5'd0};
-          div_quo  <= {QUO_W{1'b0}};
-          div_step <= QUO_W - 1;
-          state    <= ST_LS_DIV;
-        end
-
-        ST_LS_DIV: begin
-          div_quo <= {div_quo[QUO_W-2:0], div_take};
-          if (div_take) begin
-            div_rem <= div_rem - div_trial_den;
-          end
-          if (div_step == 5'd0) begin
+        ST_SOLVE: begin
+          if (fit_done) begin
             state <= ST_LS_SLOPE;
-          end else begin
-            div_step <= div_step - 5'd1;
           end
         end
 
@@ -1091,7 +763,7 @@ module npl_trk_est (
 
         // distance from the centre of the fit to the extrapolation point, 2^-4 symbol
         ST_LS_CENTRE: begin
-          mul_a     <= mul_p[MUL_A_W-1:0] - {{(MUL_A_W - SX_W) {1'b0}}, sum_x};
+          mul_a     <= mul_p[MUL_A_W-1:0] - {{(MUL_A_W - SX_W) {1'b0}}, fit_sum_x};
           mul_b     <= recip_b;
           mul_shift <= {1'b0, recip_shift} - 6'd4;
           resume    <= ST_LS_OFFSET;
@@ -1151,8 +823,18 @@ module npl_trk_est (
           end
         end
 
+        ST_FINE_PART: begin
+          fine_taken <= 1'b1;
+          mul_a      <= {{(MUL_A_W - ANG_W - 20) {product[ANG_W+3]}}, product[ANG_W+3:0], 16'd0};
+          mul_b      <= recip_b;
+          mul_shift  <= fine_shift;
+          resume     <= ST_FINE_SET;
+          state      <= ST_WAIT;
+        end
+
+        // the step is rounded to the nearest code
         ST_TRIM: begin
-          trim_delta <= product[15:0];
+          trim_delta <= trim_round;
           trim_vld   <= 1'b1;
           state      <= ST_IDLE;
         end
@@ -1161,6 +843,15 @@ module npl_trk_est (
           state <= ST_IDLE;
         end
       endcase
+
+      // a correction moves the window, so no pair may straddle it
+      if (adjust_vld && mode == MODE_FINE) begin
+        ring_count <= 4'd0;
+        fine_count <= 4'd0;
+        ring_span  <= 14'd0;
+        pairs      <= 4'd0;
+        fine_sum   <= {(ANG_W + 4) {1'b0}};
+      end
     end
   end
 
