@@ -175,8 +175,8 @@ bind npl_key npl_key_chk #(
     .key_ready    (key_ready)
 );
 
-// no counter value repeats under one key: every served counter of a session is kept
-// until a new key set becomes active or the keys are wiped
+// no counter value repeats under one key: every served counter of a session is kept,
+// tagged with the key set it was served under, until the keys are wiped
 module npl_key_ctr_chk #(
     parameter SESSIONS = 8
 ) (
@@ -189,19 +189,25 @@ module npl_key_ctr_chk #(
     input logic                wipe
 );
 
-  bit   used       [SESSIONS][int unsigned];
-  logic repeat_seen;
+  bit          used       [SESSIONS][longint unsigned];
+  logic [31:0] key_set    [SESSIONS];
+  logic        repeat_seen;
 
+  // A new key set moves the session to a new tag instead of deleting its entries. The
+  // second simulator commits nonblocking writes to an associative array as a copy of the
+  // whole array, which brought back the entries that a blocking delete had just removed.
   always_ff @(posedge clk) begin
     if (!rst_n || wipe) begin
-      for (int s = 0; s < SESSIONS; s++) used[s].delete();
+      for (int s = 0; s < SESSIONS; s++) key_set[s] <= key_set[s] + 32'd1;
     end else begin
-      for (int s = 0; s < SESSIONS; s++) if (activate[s]) used[s].delete();
-      if (ctr_wr && !activate[ctr_sess]) used[ctr_sess][ctr_value] <= 1'b1;
+      for (int s = 0; s < SESSIONS; s++) if (activate[s]) key_set[s] <= key_set[s] + 32'd1;
+      if (ctr_wr && !activate[ctr_sess]) used[ctr_sess][{key_set[ctr_sess], ctr_value}] <= 1'b1;
     end
   end
 
-  always_comb repeat_seen = ctr_wr && (int'(ctr_sess) < SESSIONS) && used[ctr_sess].exists(ctr_value);
+  always_comb
+    repeat_seen = ctr_wr && (int'(ctr_sess) < SESSIONS)
+        && used[ctr_sess].exists({key_set[ctr_sess], ctr_value});
 
   a_ctr_never_repeats :
   assert property (@(posedge clk) disable iff (!rst_n || wipe) !repeat_seen)
