@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants into the table, or run the table.
 
-  mutants.py draw [--seed TEXT] [--control N] [--datapath N] [--files F,...] [--match RE] [--table FILE]
+  mutants.py draw [--seed TEXT] [--control N] [--datapath N] [--files F,...] [--match RE] [--since COMMIT]
+                  [--ref COMMIT] [--table FILE]
   mutants.py run [-j N] [--only ID,...] [--skip-units UNIT,...] [--timeout S] [--baseline DIR] [--table FILE]
 """
 
 import argparse
 import concurrent.futures
 import hashlib
+import json
 import os
 import re
 import shutil
@@ -23,11 +25,13 @@ ROOT = Path(__file__).resolve().parent.parent
 UNITS = "fe trk acq cir sfd fp sts pay tx rrc key hif".split()
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 PROOFS = ROOT / "dv/mutants/eqy"
+MITERS = ROOT / "dv/mutants/miter"
 KILLS = ROOT / "dv/mutants/kills.txt"
 WORK = ROOT / "build/mutants"
 COPIED = ["rtl", "dv", "scripts", "tools", "lint", "sw", "Makefile"]
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
 WAIVER_LIMIT = 2
+PROOF_KINDS = ("eqy", "miter")
 
 OPERATORS = ["eq_ne", "lt_le", "gt_ge", "invert", "and_or", "add_sub",
              "off_by_one", "stuck", "ternary_swap", "drop_reset"]
@@ -258,9 +262,9 @@ def mutations(parts, code, in_reset, one_bit):
     return {name: [n for n in news if n.strip() != code.strip()] for name, news in found.items() if news}
 
 
-def scan(path):
+def scan(path, text=None):
     """Candidate lines of one RTL file: (line number, code, class, mutations)."""
-    lines = path.read_text().splitlines()
+    lines = (path.read_text() if text is None else text).splitlines()
     if lines and "generated" in lines[0] and "do not edit" in lines[0]:
         return []
     text = "\n".join(lines)
@@ -375,6 +379,17 @@ def shuffled(entries, count, random_source):
     return [index[key] for key in chosen]
 
 
+def added_lines(relative, since, ref):
+    """Numbers of the lines of the file at ref that are not in it at commit since."""
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", since, ref or "HEAD", "--", relative],
+                          capture_output=True, text=True, check=True).stdout
+    added = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        added.update(range(first, first + count))
+    return added
+
+
 def draw(args):
     table = Path(args.table)
     rows = read_table(table)
@@ -389,8 +404,15 @@ def draw(args):
         relative = str(path.relative_to(ROOT))
         # with --files every file draws its own quota, otherwise the units share one pool
         group = relative if args.files else "all"
-        for number, code, kind, options in scan(path):
+        text = None
+        if args.ref:
+            text = subprocess.run(["git", "-C", str(ROOT), "show", f"{args.ref}:{relative}"],
+                                  capture_output=True, text=True, check=True).stdout
+        fresh = added_lines(relative, args.since, args.ref) if args.since else None
+        for number, code, kind, options in scan(path, text):
             if (relative, squeeze(code)) in taken or (wanted and not wanted.search(code)):
+                continue
+            if fresh is not None and number not in fresh:
                 continue
             pools.setdefault(group, {"control": [], "datapath": []})[kind].append((relative, number, code, options))
     random_source = seed_file(args.seed)
@@ -521,6 +543,75 @@ def prove(folder, base, row, timeout):
     return "equivalent" if process.returncode == 0 else "not proved"
 
 
+def miter_source(top, ports):
+    """A wrapper that drives both copies from the same inputs, starts them in reset and
+    asserts that every output agrees in every cycle."""
+    inputs = [name for name, port in ports.items() if port["direction"] == "input"]
+    outputs = [name for name, port in ports.items() if port["direction"] == "output"]
+
+    def width(name):
+        bits = len(ports[name]["bits"])
+        return f"[{bits - 1}:0] " if bits > 1 else ""
+
+    lines = ["module npl_miter ("]
+    lines += [f"    input wire {width(name)}{name}," for name in inputs[:-1]]
+    lines += [f"    input wire {width(inputs[-1])}{inputs[-1]}", ");", ""]
+    for side in ("gold", "gate"):
+        lines += [f"  wire {width(name)}{side}_{name};" for name in outputs]
+    for side in ("gold", "gate"):
+        connections = [f"      .{name}({name})" for name in inputs] + [f"      .{name}({side}_{name})" for name in outputs]
+        lines += ["", f"  npl_{side} u_{side} (", ",\n".join(connections), "  );"]
+    lines += ["", "  reg started = 1'b0;", "", "  always @(posedge clk) started <= 1'b1;", "",
+              "  always @* begin", "    if (!started) assume (!rst_n);"]
+    lines += [f"    assert (gold_{name} == gate_{name});" for name in outputs]
+    lines += ["  end", "", "endmodule", ""]
+    return "\n".join(lines)
+
+
+def prove_miter(folder, base, row, timeout):
+    """Return 'equivalent' when the mutated copy, started in reset, gives the outputs of the
+    unchanged one for every input sequence (abc pdr on a miter of the two)."""
+    work = folder / "miter"
+    work.mkdir()
+    shutil.copytree(base / "rtl", work / "gold")
+    shutil.copytree(folder / "rtl", work / "gate")
+    spec = dict(line.split(None, 1) for line in (MITERS / f"{row['id']}.txt").read_text().splitlines()
+                if line.strip() and not line.startswith("#"))
+    top, files = spec["top"].strip(), spec["files"].split()
+    params = " ".join(f"-set {word.replace('=', ' ')}" for word in spec.get("params", "").split())
+
+    def read(side):
+        paths = " ".join(str(work / side / name) for name in files)
+        script = [f"read_verilog -sv -I {work / side / 'include'} {paths}"]
+        if params:
+            script.append(f"chparam {params} {top}")
+        # undriven and x bits, those of part selects out of range among them, read as zero on
+        # both sides, so that they cannot differ
+        return script + [f"prep -top {top}", "flatten", "techmap t:$shiftx", "opt_expr",
+                         "setundef -undriven -zero", "setundef -zero"]
+
+    probe = read("gold") + [f"write_json {work / 'ports.json'}"]
+    log = open(folder / "miter.log", "w")
+    if subprocess.run(["yosys", "-q", "-p", "; ".join(probe)], stdout=log, stderr=subprocess.STDOUT).returncode:
+        return "no build"
+    ports = json.loads((work / "ports.json").read_text())["modules"][top]["ports"]
+    (work / "npl_miter.sv").write_text(miter_source(top, ports))
+    script = (read("gold") + [f"rename {top} npl_gold", "design -stash gold"] + read("gate")
+              + [f"rename {top} npl_gate", "design -copy-from gold -as npl_gold npl_gold",
+                 f"read_verilog -sv -formal {work / 'npl_miter.sv'}", "prep -top npl_miter"])
+    (work / "miter.sby").write_text("[options]\nmode prove\n\n[engines]\n" + spec.get("engine", "abc pdr").strip()
+                                    + "\n\n[script]\n" + "\n".join(script) + "\n")
+    process = subprocess.Popen(["sby", "-f", "miter.sby"], cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                               start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
+    try:
+        process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return "timeout"
+    return "equivalent" if process.returncode == 0 else "not proved"
+
+
 def earlier_result(folder, test, name):
     """State and time of a run of the suite on the same tree, or None where it kept none."""
     run_folder = folder / test
@@ -558,7 +649,7 @@ def run(args):
     WORK.mkdir(parents=True, exist_ok=True)
     base = WORK / "base"
     make_copy(base)
-    tests = sorted({row["test"] for row in rows if row["test"] != "eqy"})
+    tests = sorted({row["test"] for row in rows if row["test"] not in PROOF_KINDS})
     names = {test: plan(base, test) for test in tests}
 
     # every simulation of the unchanged copy is a job of its own, longest first by the table of
@@ -600,7 +691,7 @@ def run(args):
             # a known survivor would run every test of its folder, so it is listed and not run
             if f"mutants/{row['id']}" in known:
                 return "known", ""
-            if test != "eqy" and not ready[test]:
+            if test not in PROOF_KINDS and not ready[test]:
                 return "waiting", ""
             # every row starts from the unchanged copy, so that edits made meanwhile in the tree are not mixed in
             folder = WORK / row["id"]
@@ -609,6 +700,8 @@ def run(args):
                 return "line gone", ""
             if test == "eqy":
                 return prove(folder, base, row, args.timeout), ""
+            if test == "miter":
+                return prove_miter(folder, base, row, args.timeout), ""
             if names[test] is None:
                 limit = min(args.timeout, max(120, 5 * timing[(test, None)]))
                 state = run_test(folder, test, limit)[0]
@@ -663,6 +756,8 @@ def main():
     draw_parser.add_argument("--table", default=str(TABLE))
     draw_parser.add_argument("--files", default="", help="comma-separated RTL files, each drawing its own quota")
     draw_parser.add_argument("--match", default="", help="only lines whose code matches this expression")
+    draw_parser.add_argument("--since", default="", help="only lines added after this commit")
+    draw_parser.add_argument("--ref", default="", help="draw from the files of this commit or branch")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--only", default="")
