@@ -639,6 +639,8 @@ def read_kills():
 
 
 def run(args):
+    global WORK
+    WORK = Path(args.work).resolve()
     rows = read_table(Path(args.table))
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
@@ -764,6 +766,7 @@ def main():
     run_parser.add_argument("--skip-units", default="")
     run_parser.add_argument("--timeout", type=float, default=900)
     run_parser.add_argument("--table", default=str(TABLE))
+    run_parser.add_argument("--work", default=str(WORK), help="folder of the copies, so that two runs can go on at once")
     run_parser.add_argument("--baseline", default="", help="run folder of the suite on the same tree, whose results stand for the unchanged copy")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
