@@ -590,6 +590,8 @@ def prove_miter(folder, base, row, timeout):
         return script + [f"prep -top {top}", "flatten", "techmap t:$shiftx", "opt_expr",
                          "setundef -undriven -zero", "setundef -zero"]
 
+    if "unmatched" in spec:
+        return prove_induction(work, read, top, spec["unmatched"].split(), folder, timeout)
     probe = read("gold") + [f"write_json {work / 'ports.json'}"]
     log = open(folder / "miter.log", "w")
     if subprocess.run(["yosys", "-q", "-p", "; ".join(probe)], stdout=log, stderr=subprocess.STDOUT).returncode:
@@ -610,6 +612,27 @@ def prove_miter(folder, base, row, timeout):
         process.wait()
         return "timeout"
     return "equivalent" if process.returncode == 0 else "not proved"
+
+
+def prove_induction(work, read, top, unmatched, folder, timeout):
+    """Equivalence by induction of depth 2 over every signal of the two copies except the
+    changed register and its combinational cone, which are left unmatched. Every register
+    of the unchanged copy must have an asynchronous reset, so that both copies agree on
+    every matched register from reset on."""
+    (work / "unmatched.txt").write_text("".join(f"{name}\n" for name in unmatched))
+    reset_only = "select -assert-none t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$dlatch"
+    script = (read("gold") + [reset_only, "async2sync", f"rename {top} gold", "design -stash gold"]
+              + read("gate") + ["async2sync", f"rename {top} gate", "design -copy-from gold -as gold gold",
+                                f"equiv_make -blacklist {work / 'unmatched.txt'} gold gate equiv",
+                                "hierarchy -top equiv", "equiv_simple -seq 2", "equiv_induct -seq 2",
+                                "equiv_status -assert"])
+    with open(folder / "miter.log", "w") as log:
+        try:
+            result = subprocess.run(["yosys", "-q", "-p", "; ".join(script)], stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+        except subprocess.TimeoutExpired:
+            return "timeout"
+    return "equivalent" if result.returncode == 0 else "not proved"
 
 
 def earlier_result(folder, test, name):
