@@ -89,33 +89,48 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # the test PLAIN_NAME.
 # The RTL of rtl/npl_files.f and every checker in dv/checkers are always compiled.
 .PHONY: $(addprefix test-,$(TESTS)) $(addprefix run-,$(TESTS)) $(addprefix plan-,$(TESTS)) bench
+.PHONY: $(addprefix vplan-,$(VTESTS)) test-full
 .PHONY: test-verilator coverage $(addprefix vtest-,$(VTESTS)) $(addprefix vrun-,$(VTESTS))
 .PHONY: $(addprefix vbuild-,$(VTESTS))
 
 # The suite is planned first, so that every test of every folder is one job of a single
 # make, and the jobs start longest first by the times in TEST_TIMES. A job missing from
-# the table starts before all others.
+# the table starts before all others. The folders of FAST_VL_TESTS, the long top-level
+# scenarios, run on Verilator, which runs them faster, into build/vtest; their models are
+# built before the jobs start. make test-full runs them on the simulator as well.
 TEST_TIMES := dv/tests/test_times.txt
+FAST_VL_TESTS ?= top_ranging
+SIM_TESTS := $(filter-out $(FAST_VL_TESTS),$(TESTS))
+test_runs := $(addprefix $(TEST_ROOT)/,$(SIM_TESTS)) $(addprefix $(VTEST_ROOT)/,$(FAST_VL_TESTS))
 
 test:
-	@rm -f $(addsuffix /counts,$(addprefix $(TEST_ROOT)/,$(TESTS)))
-	@$(MAKE) --no-print-directory -k $(addprefix plan-,$(TESTS)) || true
-	@jobs=$$($(PYTHON) scripts/cocotb_tests.py order $(TEST_TIMES) $(addprefix $(TEST_ROOT)/,$(TESTS))); \
+	@rm -f $(addsuffix /counts,$(test_runs))
+	@$(MAKE) --no-print-directory -k $(addprefix plan-,$(SIM_TESTS)) $(addprefix vplan-,$(FAST_VL_TESTS)) || true
+	@[ -z "$(FAST_VL_TESTS)" ] || $(MAKE) --no-print-directory -k $(addprefix vbuild-,$(FAST_VL_TESTS)) || true
+	@jobs=$$($(PYTHON) scripts/cocotb_tests.py order $(TEST_TIMES) $(test_runs)); \
 	[ -z "$$jobs" ] || $(MAKE) --no-print-directory -k $$jobs || true
-	@for name in $(TESTS); do \
-	  run=$(TEST_ROOT)/$$name; \
+	@for run in $(test_runs); do \
+	  simulator=$$(case $$run in $(VTEST_ROOT)/*) echo verilator;; esac); \
 	  if [ -f $$run/names ] && [ ! -f $$run/counts ]; then \
-	    $(PYTHON) scripts/cocotb_tests.py count $$run $$(cat $$run/names); \
+	    NPL_SIMULATOR=$$simulator $(PYTHON) scripts/cocotb_tests.py count $$run $$(cat $$run/names); \
 	  fi; \
 	done
-	@$(PYTHON) scripts/cocotb_tests.py total $(addprefix $(TEST_ROOT)/,$(TESTS))
+	@$(PYTHON) scripts/cocotb_tests.py total $(test_runs)
 
 $(addprefix plan-,$(TESTS)): plan-%:
 	@$(MAKE) --no-print-directory bench-plan TEST=$*
 
-# job.<folder> runs a whole folder, job.<folder>.<module>.<test> one cocotb test
+$(addprefix vplan-,$(VTESTS)): vplan-%:
+	@$(MAKE) --no-print-directory bench-plan TEST=$* ON_VERILATOR=1
+
+# job.<folder> runs a whole folder, job.<folder>.<module>.<test> one cocotb test, and
+# vjob the same on Verilator
 job.%:
 	@$(MAKE) --no-print-directory TEST=$(firstword $(subst ., ,$*)) \
+	  $(if $(findstring .,$*),one.$(patsubst $(firstword $(subst ., ,$*)).%,%,$*),bench)
+
+vjob.%:
+	@$(MAKE) --no-print-directory TEST=$(firstword $(subst ., ,$*)) ON_VERILATOR=1 \
 	  $(if $(findstring .,$*),one.$(patsubst $(firstword $(subst ., ,$*)).%,%,$*),bench)
 
 # slowest runs of the last make test, and the times that order the next one
@@ -158,10 +173,37 @@ $(addprefix vbuild-,$(VTESTS)): vbuild-%:
 $(addprefix vrun-,$(VTESTS)): vrun-%:
 	@$(MAKE) --no-print-directory bench TEST=$* ON_VERILATOR=1
 
-# coverage: line and branch coverage of the RTL per unit, from the Verilator runs
+# coverage: line and branch coverage of the RTL per unit and the cover points of the
+# checkers, from the Verilator runs of make test (FAST_VL_TESTS) and of COVERAGE_TESTS,
+# which runs here. Without the runs of make test it runs those folders as well.
+COVERAGE_TESTS ?= fe trk acq cir sfd fp sts pay tx rrc rrc_tof rrc_pick rrc_aes key hif div ram_sp \
+  ram_sp_tiles viterbi
+coverage_runs := $(addprefix $(VTEST_ROOT)/,$(COVERAGE_TESTS) $(FAST_VL_TESTS))
+
 coverage:
-	@$(MAKE) --no-print-directory test-verilator || true
-	@$(PYTHON) scripts/coverage_report.py --out build/coverage --min 90 $(addprefix $(VTEST_ROOT)/,$(VTESTS))
+	@missing=$$(for name in $(FAST_VL_TESTS); do [ -f $(VTEST_ROOT)/$$name/counts ] || echo $$name; done); \
+	$(MAKE) --no-print-directory test-verilator VTESTS="$(COVERAGE_TESTS) $$missing" || true
+	@$(PYTHON) scripts/coverage_report.py --out build/coverage --min 90 --bins $(coverage_runs)
+
+# every test at its full count, outside CI, for a release: the suite on the simulator alone,
+# the folders of FAST_VL_TESTS on Verilator, the long ranging scenarios on both, and the
+# full-count targets that split or change their runs
+FULL_ROOT := build/full
+full_env := NPL_FP_TARGET_FULL=1 NPL_ACQ_TARGET_FULL=1 NPL_ACQ_TARGET_SEEDS=1 NPL_ACQ_BOUND_FULL=1 \
+  NPL_FP_BOUND_FULL=1 NPL_RXFRONT_FULL=1 NPL_DATA_FER_FRAMES=20 NPL_DATA_FER_SNR=-10,-4,2
+full_steps := \
+  "$(full_env) $(MAKE) test FAST_VL_TESTS= TEST_ROOT=$(FULL_ROOT)/sim" \
+  "$(MAKE) test-verilator VTESTS='$(FAST_VL_TESTS)' VTEST_ROOT=$(FULL_ROOT)/vl" \
+  "NPL_RANGING_LONG=1 $(MAKE) test-top_ranging TEST_ROOT=$(FULL_ROOT)/long_sim" \
+  "NPL_RANGING_LONG=1 $(MAKE) vtest-top_ranging VTEST_ROOT=$(FULL_ROOT)/long_vl" \
+  "$(MAKE) ppm-target PPM_ROOT=$(FULL_ROOT)/ppm_target" \
+  "$(MAKE) acq-target-k31 TEST_ROOT=$(FULL_ROOT)/acq_k31" \
+  "$(MAKE) sts-attacks TEST_ROOT=$(FULL_ROOT)/sts_attacks"
+
+test-full:
+	@status=0; for step in $(full_steps); do \
+	  echo "== $$step"; sh -c "$$step" || { echo "failed: $$step"; status=1; }; \
+	done; exit $$status
 
 ifdef TEST
 TEST_SRC := dv/tests/$(TEST)
@@ -190,18 +232,19 @@ bench: bench-$(KIND)$(if $(ON_VERILATOR),-verilator)
 
 # A cocotb folder is planned as one job a test and counted after the last one, any other
 # folder as one job.
+job_prefix := $(if $(ON_VERILATOR),vjob,job)
 .PHONY: bench-plan
 bench-plan:
 	@rm -rf $(TEST_RUN) && mkdir -p $(TEST_RUN)
 	@if [ "$(KIND)" != cocotb ]; then \
-	  echo "job.$(TEST) $(TEST)/$(or $(PLAIN_NAME),pytest)" > $(TEST_RUN)/jobs; \
+	  echo "$(job_prefix).$(TEST) $(TEST)/$(or $(PLAIN_NAME),pytest)" > $(TEST_RUN)/jobs; \
 	elif ! grep -qsE '^[[:space:]]*module[[:space:]]+$(DUT)\>' $(sim_files); then \
 	  echo "$(TEST): module $(DUT) not found in the sources"; echo "0 1" > $(TEST_RUN)/counts; \
 	else \
 	  echo "test $(TEST) ($(BUILD))"; \
 	  names=$$($(cocotb_names)) || exit 1; \
 	  echo $$names > $(TEST_RUN)/names; \
-	  for name in $$names; do echo "job.$(TEST).$$name $(TEST)/$$name"; done > $(TEST_RUN)/jobs; \
+	  for name in $$names; do echo "$(job_prefix).$(TEST).$$name $(TEST)/$$name"; done > $(TEST_RUN)/jobs; \
 	fi
 
 # Every cocotb test runs in a simulation of its own, from its own random start state,

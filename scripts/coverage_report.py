@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
 """Merge the Verilator coverage of the testbench runs and report it per RTL unit.
 
-  coverage_report.py --out FOLDER [--min PERCENT] RUN_FOLDER...
+  coverage_report.py --out FOLDER [--min PERCENT] [--bins] RUN_FOLDER...
 
 Every coverage.dat below the run folders is merged into FOLDER/merged.dat, the sources
 are annotated into FOLDER/annotated, and the table of lines and branches per folder of
 rtl/ is printed and written to FOLDER/summary.txt with the covergroup bins and their
 counts. Exclusions come from scripts/coverage_exclusions.txt, each with its reason. With
 --min the exit code is 1 when a unit has fewer lines or branches covered than PERCENT.
+With --bins it is 1 when no covergroup bin was read, or a bin or cover property was
+never hit.
 """
 
 import argparse
@@ -73,6 +75,7 @@ def read_points(merged):
     and the covergroup bins by name -> count."""
     points = {}
     bins = {}
+    covers = {}
     for raw in merged.read_text(encoding="latin-1").splitlines():
         if not raw.startswith("C "):
             continue
@@ -85,10 +88,16 @@ def read_points(merged):
                 raise SystemExit(f"{merged}: covergroup point without a name {raw[:80]!r}")
             bins[fields["h"]] = bins.get(fields["h"], 0) + int(match["count"])
             continue
+        if fields.get("page", "").startswith("v_user"):
+            name = re.sub(r"^.*?\.u_", "u_", fields.get("h", "")) + "." + fields.get("o", "")
+            covers[name] = covers.get(name, 0) + int(match["count"])
+            continue
+        if "f" not in fields or "l" not in fields:
+            raise SystemExit(f"{merged}: point without a file or line {raw[:80]!r}")
         key = (relative(fields["f"]), int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
         count, lines = points.get(key, (0, set()))
         points[key] = (count + int(match["count"]), lines | line_set(fields.get("S", "")))
-    return points, bins
+    return points, bins, covers
 
 
 def unit_of(path):
@@ -100,6 +109,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--out", required=True)
     parser.add_argument("--min", type=float, help="lowest share of lines and of branches per unit, in percent")
+    parser.add_argument("--bins", action="store_true", help="fail on a missing or empty covergroup bin or cover property")
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
 
@@ -115,7 +125,7 @@ def main():
                    stdout=subprocess.DEVNULL)
 
     rules = read_exclusions()
-    points, bins = read_points(merged)
+    points, bins, covers = read_points(merged)
     lines = defaultdict(dict)
     branches = defaultdict(lambda: [0, 0])
     dropped = defaultdict(lambda: [0, 0])
@@ -161,6 +171,19 @@ def main():
     rows.append(f"covergroup bins: {sum(1 for count in bins.values() if count)} of {len(bins)} hit")
     for name in sorted(bins):
         rows.append(f"  {name:48} {bins[name]:>8}{'' if bins[name] else '  empty'}")
+    rows.append("")
+    rows.append(f"cover properties: {sum(1 for count in covers.values() if count)} of {len(covers)} hit")
+    for name in sorted(covers):
+        rows.append(f"  {name:48} {covers[name]:>8}{'' if covers[name] else '  never'}")
+    missing = []
+    if args.bins:
+        if not bins:
+            missing.append("no covergroup bins were read")
+        missing += [f"bin {name} empty" for name in sorted(bins) if not bins[name]]
+        missing += [f"cover property {name} never hit" for name in sorted(covers) if not covers[name]]
+        rows.append("")
+        rows.append(f"cover points missed: {len(missing)}")
+        rows += [f"  {text}" for text in missing]
     if args.min is not None:
         rows.append("")
         rows.append(f"units under {args.min:g} % of lines or branches: {', '.join(low) if low else 'none'}")
@@ -170,7 +193,7 @@ def main():
 
     uncovered = sorted(key for unit in lines for key, hit in lines[unit].items() if not hit)
     (out / "uncovered_lines.txt").write_text("".join(f"{path}:{number}\n" for path, number in uncovered))
-    return 1 if low else 0
+    return 1 if low or missing else 0
 
 
 if __name__ == "__main__":
