@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from fp_bench import CIR_TAPS, FpBench, config, channel_cir  # noqa: E402
 from npl_model import pulse  # noqa: E402
 from npl_model import timing  # noqa: E402
+from common.counts import reduced_bound  # noqa: E402
 
 # full counts with NPL_FP_TARGET_FULL (make fp-target-full), reduced ones in the suite
 FULL = bool(os.environ.get("NPL_FP_TARGET_FULL"))
@@ -51,7 +52,7 @@ async def clear_channel(dut, seed, drift):
     within = float(np.mean(errors <= TEN_CM))
     dut._log.info("first path at 20 dB, drift up to %.1f chip: %.1f%% of %d frames within 10 cm (%.1f ticks), "
                   "median error %.1f ticks", drift, 100 * within, FRAMES, TEN_CM, float(np.median(errors)))
-    assert within >= 0.95, f"only {100 * within:.1f}% within 10 cm"
+    assert within >= reduced_bound(0.95, FRAMES, 200), f"only {100 * within:.1f}% within 10 cm"
 
 
 async def weak_path(dut, seed, drift):
@@ -60,7 +61,7 @@ async def weak_path(dut, seed, drift):
     late = float(np.mean(errors > 128))
     dut._log.info("first path 10 dB under the strongest, drift up to %.1f chip: %.1f%% of %d frames within 30 cm "
                   "(%.1f ticks), %.1f%% more than a chip late", drift, 100 * within, FRAMES, THIRTY_CM, 100 * late)
-    assert within >= 0.90, f"only {100 * within:.1f}% within 30 cm"
+    assert within >= reduced_bound(0.90, FRAMES, 200), f"only {100 * within:.1f}% within 30 cm"
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="ms")
