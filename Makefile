@@ -99,7 +99,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # scenarios, run on Verilator, which runs them faster, into build/vtest; their models are
 # built before the jobs start. make test-full runs them on the simulator as well.
 TEST_TIMES := dv/tests/test_times.txt
-FAST_VL_TESTS ?= top_ranging
+FAST_VL_TESTS ?= top_ranging top_review top
 SIM_TESTS := $(filter-out $(FAST_VL_TESTS),$(TESTS))
 test_runs := $(addprefix $(TEST_ROOT)/,$(SIM_TESTS)) $(addprefix $(VTEST_ROOT)/,$(FAST_VL_TESTS))
 
