@@ -36,10 +36,12 @@ Features not complete
        the simulator past 10 GB and was stopped. The wide build's synthesis
        was stopped before it finished.
    * - The long ranging scenarios (``make ranging-long``) have not all run on
-       the final design.
-     - eight_sessions_slow_host takes about two hours and last passed before
-       the round controller's register stages. The other scenarios were run
-       by name on the design of the last round.
+       the final design, and eight_sessions_slow_host has run on Verilator only.
+     - eight_sessions_slow_host passed on Verilator (``NPL_RANGING_LONG=1 make
+       vtest-top_ranging``, that test alone) in 10.35 ms of simulated time and
+       1,593 s of processor time, every exchange of both blocks within its
+       tolerance and no overrun. Its run on the simulator was stopped for time.
+       The other scenarios were run by name on the design of the last round.
    * - A session across the 2^40 wrap of the system time is tested in the
        round controller's unit bench only (``rrc``
        initiator_rounds_across_time_wrap and
@@ -135,16 +137,6 @@ Failing tests and surviving mutants
    * - ``ppm_target`` lost_after_lock_seed300_trial15 and
        phr_error_seed100_trial18
      - The missed targets above.
-   * - ``fp_target`` first_path_weak: 88.0 % of the suite's 50 frames within
-       30 cm with the first path 10 dB under the strongest, against 90 %.
-     - The 200-frame run of ``make fp-target-full`` gave 91.5 %, so the
-       first-path unit meets the figure with little margin, and 50 frames
-       cannot show it.
-   * - ``verilator:top_ranging`` key_change_between_blocks
-     - The key checker's a_ctr_never_repeats fires on Verilator at the first
-       counter under the new key set. The simulator passes with every STS
-       checked and warns that the checker mixes blocking deletes with
-       nonblocking writes on its table.
    * - Mutant rows m35, m44, m47 and m50.
      - Each changes a register of the round controller only while it is in
        reset or before its first write (the reset of hi_pos_q, chk_round and
@@ -293,6 +285,23 @@ Weaknesses found by probes and reviews
      - The hand-over rules are proved on the scheduler (task sched_out). The
        configuration lock keeps the frame format still while a session runs,
        but the proofs do not check it.
+   * - ``npl_rrc_sched`` assigns ``cslots_q`` in its reset block's else branch
+       only, so the register holds its value through reset instead of
+       clearing.
+     - Found by the equivalence proof of m44, which reads every register
+       without a reset. The contention slot count is copied at each session
+       start before it is read, so no test sees it, but it breaks the rule
+       that control state is reset.
+   * - The acquisition search tests compared only the evaluations, so a change
+       of one unit in an outer derotation coefficient (m52) passed all of them.
+     - ``acq`` test_mutants derotated_values_each_tap now compares every
+       derotated value with the reference at one and two eighths of a turn.
+   * - Most reduced counts of ``make test`` (``ppm_target``, ``data_fer``,
+       ``top_rxfront``, ``acq_target``, ``acq_bound`` and ``fp_target``
+       sts_check_rates) still hold the full-count bound.
+     - Only the first-path figures of ``fp_target`` take the bound of
+       ``dv/tests/common/counts.py`` so far. A reduced run held to the target
+       itself can fail on a design that meets it.
    * - The m45 kill rests on the random start value of ``anchor_vld`` under
        each test's seed.
      - The exchange checker allows an anchor only after a responder's POLL
