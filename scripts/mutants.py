@@ -543,9 +543,11 @@ def prove(folder, base, row, timeout):
     return "equivalent" if process.returncode == 0 else "not proved"
 
 
-def miter_source(top, ports):
+def miter_source(top, ports, valid=None):
     """A wrapper that drives both copies from the same inputs, starts them in reset and
-    asserts that every output agrees in every cycle."""
+    asserts that every output agrees in every cycle, or only while its valid output is
+    high where `valid` names one."""
+    valid = valid or {}
     inputs = [name for name, port in ports.items() if port["direction"] == "input"]
     outputs = [name for name, port in ports.items() if port["direction"] == "output"]
 
@@ -563,7 +565,8 @@ def miter_source(top, ports):
         lines += ["", f"  npl_{side} u_{side} (", ",\n".join(connections), "  );"]
     lines += ["", "  reg started = 1'b0;", "", "  always @(posedge clk) started <= 1'b1;", "",
               "  always @* begin", "    if (!started) assume (!rst_n);"]
-    lines += [f"    assert (gold_{name} == gate_{name});" for name in outputs]
+    lines += [f"    if (gold_{valid[name]}) assert (gold_{name} == gate_{name});" if name in valid
+              else f"    assert (gold_{name} == gate_{name});" for name in outputs]
     lines += ["  end", "", "endmodule", ""]
     return "\n".join(lines)
 
@@ -599,7 +602,8 @@ def prove_miter(folder, base, row, timeout):
     if subprocess.run(["yosys", "-q", "-p", "; ".join(probe)], stdout=log, stderr=subprocess.STDOUT).returncode:
         return "no build"
     ports = json.loads((work / "ports.json").read_text())["modules"][top]["ports"]
-    (work / "npl_miter.sv").write_text(miter_source(top, ports))
+    words = spec.get("valid", "").split()
+    (work / "npl_miter.sv").write_text(miter_source(top, ports, dict(zip(words[::2], words[1::2]))))
     script = (read("gold") + [f"rename {top} npl_gold", "design -stash gold"] + read("gate")
               + [f"rename {top} npl_gate", "design -copy-from gold -as npl_gold npl_gold",
                  f"read_verilog -sv -formal {work / 'npl_miter.sv'}", "prep -top npl_miter"])
