@@ -137,14 +137,13 @@ Failing tests and surviving mutants
    * - ``ppm_target`` lost_after_lock_seed300_trial15 and
        phr_error_seed100_trial18
      - The missed targets above.
-   * - Mutant rows m35, m44, m47 and m50.
-     - Each changes a register of the round controller only while it is in
-       reset or before its first write (the reset of hi_pos_q, chk_round and
-       cur_blk dropped, rec_status reset to all ones), so no test sees it.
-       Equivalence proofs of the module alone start the unmatched registers
-       from free values and did not close, and a miter started from reset
-       was not finished. They are listed and not run, because each would run
-       every test of the round controller's folder.
+   * - Mutant row m47 is waived, and m23 stays waived.
+     - m47 drops the reset of ``cur_blk`` in the exchange, which is loaded by
+       every scheduled operation before it is read, but reaches a port of the
+       exchange while it is idle. The induction over the whole round
+       controller did not close in 1,400 s, and so did not the induction of
+       m23 over the host interface. m35, m44, m50 and m31 are proved
+       equivalent (``dv/mutants/README.rst``).
 
 CI time
 -------
