@@ -106,7 +106,10 @@ test_runs := $(addprefix $(TEST_ROOT)/,$(SIM_TESTS)) $(addprefix $(VTEST_ROOT)/,
 test:
 	@rm -f $(addsuffix /counts,$(test_runs))
 	@$(MAKE) --no-print-directory -k $(addprefix plan-,$(SIM_TESTS)) $(addprefix vplan-,$(FAST_VL_TESTS)) || true
-	@[ -z "$(FAST_VL_TESTS)" ] || $(MAKE) --no-print-directory -k $(addprefix vbuild-,$(FAST_VL_TESTS)) || true
+	@builds=$$(for name in $(FAST_VL_TESTS); do \
+	    echo "$$($(MAKE) -s --no-print-directory TEST=$$name ON_VERILATOR=1 vl-key) $$name"; \
+	  done | sort -u -k1,1 | awk '{ print "vbuild-" $$2 }'); \
+	[ -z "$$builds" ] || $(MAKE) --no-print-directory -k $$builds || true
 	@jobs=$$($(PYTHON) scripts/cocotb_tests.py order $(TEST_TIMES) $(test_runs)); \
 	[ -z "$$jobs" ] || $(MAKE) --no-print-directory -k $$jobs || true
 	@for run in $(test_runs); do \
