@@ -919,10 +919,11 @@ needs one block of eight rounds, with no REPORT. On the simulator they took
 Under another noise seed the eight-session test passed after 4.00 ms of
 simulated time and 1,114 s. Verilator failed the eight-session test at the same
 record and time, after 434 s, and passed two responders in 111 s. It failed
-the key change on the key checker's counter assertion, which the simulator
-passes (listed in ``dv/tests/known_failures.txt``). All three stay on the
-simulator, because Verilator saves only about half of the processor time and
-``make test`` would first have to build the Verilator model of ``npl_top``.
+the key change on the key checker's counter assertion, a fault of the checker's
+table that is now fixed, and the key change then passed on both simulators
+(214 s on Verilator, 294 s on the simulator). ``make test`` runs the folder on
+Verilator (CI tiers and budget, below). The slow-host test passed on Verilator
+after 10.35 ms of simulated time and 1,593 s of processor time.
 
 ``NPL_RANGING_NPRE`` sets the preamble length of the ranging tests (16 by
 default, as the requirements ask). A longer preamble separates a scheduling
@@ -1178,7 +1179,9 @@ Verilator's own main as the simulator command of its driver. The folders ``model
 ``regs_h`` hold pytest tests without a simulation and are not run there.
 
 Verilator does not check the property operators ``or``, ``within`` and
-``[->N]``. A failure that occurs only on Verilator is listed in
+``[->N]``. It commits a nonblocking write to an element of an associative array
+as a copy of the whole array, which undoes a blocking ``delete`` made in the same
+step, so the checkers never mix the two on one array. A failure that occurs only on Verilator is listed in
 ``dv/tests/known_failures.txt`` with the prefix ``verilator:``.
 
 ``make coverage`` runs ``make test-verilator``, merges the coverage of every run
@@ -1196,10 +1199,14 @@ synchronizer and the RAM wrapper of ``rtl/common`` in every unit.
 lines or of its branches covered, or has no points at all and is not
 excluded.
 
-``make coverage`` stays outside ``.ci/run``. Its 38 models took about an hour to
-build with two jobs on a shared machine (``make -j2 coverage``). The runs took
-0.6 of the times of the same tests in ``dv/tests/test_times.txt``, over 3,255 s
-of Verilator runs.
+``make coverage`` is a step of ``.ci/run``. It merges the Verilator runs that
+``make test`` made of the long top-level folders (``FAST_VL_TESTS``) with those of
+the unit folders in ``COVERAGE_TESTS``, which it builds and runs itself. One
+unit folder a unit is enough for its lines and branches, so the small and wide
+builds of the same benches are left out. Without the runs of ``make test`` it
+runs the top-level folders as well. It also fails when no covergroup bin was read
+or a bin or cover property was never hit (``--bins``), and on a line of the
+merged data that it cannot parse.
 Exclusions are listed in ``scripts/coverage_exclusions.txt``, each with its
 reason:
 
@@ -1267,15 +1274,9 @@ allows.
      - every RANGE record of an enabled session
      - HOP, CONT and ROLE of the session, each on its own and crossed
 
-The bins that ``make test`` leaves empty have not been read yet. The fixed
-covergroups were linted on all three builds and run on the simulator, but the
-Verilator model of ``npl_top`` was not rebuilt with them, and the simulator's
-own coverage figures are not read.
-
 The statistical targets run at reduced counts in ``make test`` and at their full
-counts in ``make acq-target``, ``make acq-target-k31``, ``make acq-bound`` and
-``make ppm-target``, outside CI. CI runs ``make mutants`` as a step of its own after the tests,
-with every row.
+counts in ``make test-full``, which also runs ``make acq-target``, ``make
+acq-target-k31``, ``make acq-bound`` and ``make ppm-target`` at full count.
 
 ``make ppm-target`` splits the 200 trials of ``clock_offset_target`` into
 PPM_PARTS simulations (3 by default) of consecutive trials, set by
@@ -1287,11 +1288,149 @@ Each run writes one line a trial to ``frames.txt``, and
 present once, every frame with an estimate and 0.1 ppm rms over all of them.
 The other two tests of the folder run beside the parts at their full counts.
 
+CI tiers and budget
+-------------------
+
+``.ci/run`` runs lint, elab, ``make test``, ``make coverage``, ``make mutants``
+and ``make formal`` in that order, each under a time limit of its own. It is
+planned for a machine of two cores (``taskset -c 0,1`` with ``make -j2``),
+where the whole run must end within 3,600 s and the limits add up to under
+6,600 s.
+
+The suite has two tiers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Runs
+   * - ``make test``
+     - Every directed and corner-case test of every folder, and every
+       statistical target at the reduced count below. The long top-level
+       folders of ``FAST_VL_TESTS`` (``top_ranging``, ``top_review`` and ``top``)
+       run on Verilator, whose
+       model of ``npl_top_tb`` is built once before the jobs start, and their
+       coverage data is kept for ``make coverage``. All other folders run on the
+       simulator.
+   * - ``make test-full``
+     - Every test at its full count, outside CI and before every release: the
+       whole suite on the simulator, the folders of ``FAST_VL_TESTS`` again on
+       Verilator, ``make ranging-long`` on both simulators, ``make
+       ppm-target``, ``make acq-target-k31`` and ``make sts-attacks``. The
+       full-count targets of ``acq_target``, ``acq_bound``, ``fp_bound``,
+       ``fp_target``, ``top_rxfront`` and ``data_fer`` run inside its suite.
+
+A reduced count is held to a bound that the full count supports. A test at its
+full count is held to the target itself. At a reduced count of n frames it
+fails only below the share that a design meeting the target reaches with
+probability over 99 % (``dv/tests/common/counts.py``). For 90 % and 50 frames
+that is 80 %, and for 95 % and 50 frames 86 %. ``fp_target`` holds its
+first-path figures to this rule. The other reduced counts listed under suite
+time below still hold the full-count bound.
+
+Verilator runs the top-level benches in less processor time than the
+simulator. The figures below are processor time (user and system) on the
+shared machine at a load of 30 to 40, measured on this design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 16 18
+
+   * - Run
+     - Simulator (s)
+     - Verilator (s)
+     - Table (s)
+   * - ``top_ranging`` key_change_between_blocks
+     - 294
+     - 214
+     - 493
+   * - ``top`` first_frame_0ppm
+     -
+     - 24
+     - 50
+   * - ``top`` first_frame_40ppm
+     -
+     - 25
+     - 53
+   * - ``top_review`` kdf_shared_session_sts_check
+     -
+     - 29
+     - 60
+   * - ``top_review`` kdf_identifier_at_other_index
+     -
+     - 28
+     - 61
+
+The table column is ``dv/tests/test_times.txt``, which holds wall times of
+the last clean-clone run on 8 cores. Over whole folders Verilator took 0.50 of
+it on ``top``, 0.45 on ``top_review`` and 0.3 to 0.8 on the unit folders, and
+0.73 of the simulator's processor time on the one test measured on both.
+
+The plan below takes 0.92 of the table for the simulator's runs (the ratio of
+processor time to the table in the last clean-clone run), 0.47 of it for the
+Verilator runs of ``make test`` and 0.55 for the unit folders on Verilator (both
+measured on this branch), the Verilator build of ``npl_top_tb`` as measured
+(654 s of processor time), the 19 unit builds at the 2,060 s of wall time that
+they took with one job, and the steps that were not rerun from the last pinned
+run (lint 86 s, elab 11 s) and from the formal step's own figure (about 1,200 s
+with two jobs). Wall times divide processor time by two. The mutant step is the
+earlier estimate of 1,200 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 14 14 12
+
+   * - Step
+     - Runs
+     - Processor time (s)
+     - Wall, two cores (s)
+     - Limit (s)
+   * - lint
+     - three builds, three passes each
+     - 170
+     - 86
+     - 300
+   * - elab
+     - three builds
+     - 20
+     - 11
+     - 100
+   * - test
+     - 5,427 s of the table on the simulator, 6,017 s of it on Verilator and
+       one model build
+     - 8,470
+     - 4,240
+     - 2,400
+   * - coverage
+     - 19 unit models and the runs of their folders
+     - 3,050
+     - 1,530
+     - 1,200
+   * - mutants
+     - every row, as far as its first failing test, with the suite's runs
+       reused, and the proofs
+     - 2,400
+     - 1,200
+     - 1,200
+   * - formal
+     - the tasks of ``make formal``
+     - 2,400
+     - 1,200
+     - 1,350
+
+The plan comes to about 8,300 s on two cores, against 3,600 s. The limits
+add up to 6,550 s. Even on Verilator the tests of ``top_ranging``,
+``top_review`` and ``top`` take about 1,800 s of the two cores with their model
+build, and formal another 1,200 s. The run meets the budget only when the two-instance benches get
+cheaper (their radio bench works in Python for every cycle) or the formal step
+shorter, so the test and coverage steps will overrun their limits on two
+cores. The final pinned clean-clone run is made on the merged design.
+
 Suite time
 ----------
 
-``.ci/run`` gives the test step 3,000 s and the mutant step 2,700 s, both set
-for a machine of two cores. The two-instance benches spend their processor time
+The two-instance benches spend their processor time
 in the simulator and in the radio bench, which works out eight samples a cycle
 for each instance. The bench keeps its share small in the ways below, none of
 which changes what the design sees. For the same seed the converter words are
