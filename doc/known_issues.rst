@@ -56,13 +56,18 @@ Features not complete
        proved nor asserted on the transmitter. The outcome, NEXT-after-anchor
        and draw handshakes are proved to depth 20 and asserted in every
        simulation of the round controller.
-   * - The coverage figures come from a partial run, and the top-level
-       covergroup bins were not measured.
-     - ``make coverage`` merged 323 runs of the unit folders, rx_backend and
-       three top_ranging tests, before this round's merges of the first-path,
-       acquisition, lock and tracker changes. The top-level folders did not
-       run for time. The covergroups were fixed (each instance samples its
-       own) after the last Verilator build.
+   * - ``make coverage`` fails on the covergroup bins: 28 of the 54 bins of
+       the top checker and the cover property ``c_abort_on_air`` of the
+       transmitter's checker were never hit. Every unit has 90 % or more of
+       its lines and branches.
+     - The top-level folders that ``make test`` runs on Verilator give a
+       responder no hopping or contention exchange in ``exchange_cg``, no
+       RANGE record other than OK, no RX record other than OK and NO_FRAME,
+       no ERR or SKIP record, and neither 2 nor 3 to 7 sessions at
+       SESSION_START. The figures merge the 19 unit folders, ``top``,
+       ``top_review`` and all eight tests of ``top_ranging`` on Verilator, the
+       runs that ``make coverage`` merges in CI (the test plan gives the
+       table).
    * - A payload underrun is tested at the unit level only.
      - Forcing the payload codec's ready signal at the top level trips that
        unit's own checker.
@@ -141,8 +146,8 @@ Failing tests and surviving mutants
      - m47 drops the reset of ``cur_blk`` in the exchange, which is loaded by
        every scheduled operation before it is read, but reaches a port of the
        exchange while it is idle. The induction over the whole round
-       controller did not close in 1,400 s, and so did not the induction of
-       m23 over the host interface. m35, m44, m50 and m31 are proved
+       controller did not close in 1,400 s, nor did that of m23 over the host
+       interface. m35, m44, m50 and m31 are proved
        equivalent (``dv/mutants/README.rst``).
 
 CI time
@@ -154,22 +159,17 @@ CI time
 
    * - Issue
      - Reason
-   * - ``.ci/run`` does not finish in 6,000 s on two cores. A clean-clone run
-       pinned to two cores with make -j2, on the state before this round's
-       merges with the mutant step's reuse of the suite's results, ran lint
-       in 86 s and elab in 11 s, and its test step reached the 3,000 s limit
-       after 199 of about 430 runs, which had taken 5,934 s of processor
-       time. Best figure after two attempts.
-     - The clean-clone run of this round's design on 8 cores took 1,643 s
-       for its test step, 452 runs with 10,513 s of processor time (``make
-       test-times``), which alone gives about 5,260 s on two cores.
-       The two-instance top-level benches dominate, and this round added
-       about 2,500 s of processor time to the suite (the corner cases in
-       make test, the lock, attack and mutant-kill tests). The formal step
-       now proves the slot rule at two points, about 1,200 s with two jobs
-       on an idle machine. The step limits in ``.ci/run`` are set so that the
-       run fits the landing's 7,200 s on 8 cores; on two cores the test step
-       would overrun its limit.
+   * - ``.ci/run`` does not fit 3,600 s on two cores. The plan of the test
+       plan (CI tiers and budget) gives about 8,300 s, of which make test
+       takes about 4,240 s even with ``top_ranging``, ``top_review`` and
+       ``top`` on Verilator, and the step limits (6,550 s in all) will stop
+       the test and coverage steps. Not measured pinned on this branch.
+     - The two-instance top-level benches and the round controller's folders
+       hold most of the suite's processor time, and every one of their tests
+       is a directed or corner-case test that make test keeps. Formal takes
+       about 1,200 s of the two cores. The run needs cheaper top-level
+       benches (the radio bench works in Python every cycle) or a shorter
+       formal step.
 
 Weaknesses found by probes and reviews
 --------------------------------------
@@ -301,6 +301,12 @@ Weaknesses found by probes and reviews
      - Only the first-path figures of ``fp_target`` take the bound of
        ``dv/tests/common/counts.py`` so far. A reduced run held to the target
        itself can fail on a design that meets it.
+   * - Mutant m53 survives: the anchor step of the joint search may take the
+       slot one past the last tap.
+     - The slot past the last tap held no energy in every run, including a
+       joint run with its first path in the last five taps. Neither a test
+       nor a proof settles it, and the row is drawn from the first-path
+       branch, whose lines are not on the main line yet.
    * - The m45 kill rests on the random start value of ``anchor_vld`` under
        each test's seed.
      - The exchange checker allows an anchor only after a responder's POLL

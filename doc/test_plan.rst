@@ -1207,6 +1207,87 @@ builds of the same benches are left out. Without the runs of ``make test`` it
 runs the top-level folders as well. It also fails when no covergroup bin was read
 or a bin or cover property was never hit (``--bins``), and on a line of the
 merged data that it cannot parse.
+On this branch the 19 unit folders of ``COVERAGE_TESTS`` were run with ``make
+test-verilator`` and merged by ``scripts/coverage_report.py`` with the Verilator
+runs of ``top``, ``top_review`` and all eight tests of ``top_ranging``, 267
+runs in all, the same set as ``make coverage`` after ``make test``. Every unit
+passes 90 %. The report fails on the cover points below (Covergroups).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Unit
+     - Lines
+     - Lines (%)
+     - Branches
+     - Branches (%)
+   * - acq
+     - 921 / 921
+     - 100.0
+     - 374 / 375
+     - 99.7
+   * - cir
+     - 492 / 492
+     - 100.0
+     - 164 / 164
+     - 100.0
+   * - common
+     - 55 / 55
+     - 100.0
+     - 25 / 25
+     - 100.0
+   * - fe
+     - 348 / 350
+     - 99.4
+     - 95 / 98
+     - 96.9
+   * - fp
+     - 1034 / 1036
+     - 99.8
+     - 380 / 385
+     - 98.7
+   * - hif
+     - 260 / 266
+     - 97.7
+     - 154 / 157
+     - 98.1
+   * - key
+     - 327 / 330
+     - 99.1
+     - 136 / 145
+     - 93.8
+   * - pay
+     - 442 / 445
+     - 99.3
+     - 226 / 227
+     - 99.6
+   * - rrc
+     - 1508 / 1528
+     - 98.7
+     - 496 / 510
+     - 97.3
+   * - sfd
+     - 578 / 578
+     - 100.0
+     - 208 / 209
+     - 99.5
+   * - sts
+     - 206 / 206
+     - 100.0
+     - 97 / 97
+     - 100.0
+   * - trk
+     - 944 / 950
+     - 99.4
+     - 326 / 341
+     - 95.6
+   * - tx
+     - 275 / 275
+     - 100.0
+     - 132 / 132
+     - 100.0
+
 Exclusions are listed in ``scripts/coverage_exclusions.txt``, each with its
 reason:
 
@@ -1273,6 +1354,14 @@ allows.
    * - ``exchange_cg``
      - every RANGE record of an enabled session
      - HOP, CONT and ROLE of the session, each on its own and crossed
+
+In the same runs 26 of the 54 bins were hit, and 4 of the 5 cover properties
+of the checkers (``c_abort_on_air`` of the transmitter's checker never). The
+empty bins are the hopping and contention exchanges of a responder and both
+together, every RANGE status but OK, every RX status but OK and NO_FRAME, the
+ERR and SKIP records, TX_UNDERRUN and SLOT_MISSED on TX, and 2 and 3 to 7
+sessions at SESSION_START. ``make coverage`` fails on them until tests of the
+top level reach them.
 
 The statistical targets run at reduced counts in ``make test`` and at their full
 counts in ``make test-full``, which also runs ``make acq-target``, ``make
