@@ -1913,3 +1913,42 @@ derotation is measured in the model only and is not built.
      - minor
      - None this round.
      - none
+   * - 320
+     - The key checker's table of served counters kept the entries of the old
+       key set on Verilator, which commits a nonblocking element write as a
+       copy of the whole array and so undid the blocking delete of the key
+       change, and a_ctr_never_repeats fired on the first counter under the
+       new keys.
+     - major
+     - The checker tags each counter with its session's key set and never
+       deletes. The design was not at fault.
+     - ``top_ranging`` key_change_between_blocks on both simulators
+   * - 321
+     - ``npl_rrc_sched`` assigns ``cslots_q`` only in the else branch of its
+       reset block, so the register keeps its value through reset.
+     - minor
+     - None on this branch, left to the round controller. The count is copied
+       at every session start before it is read.
+     - m44 proof (``dv/mutants/miter/m44.txt``)
+   * - 322
+     - The acquisition search tests compared only the evaluations, so a change
+       of one unit in an outer derotation coefficient went unseen (m52).
+     - minor
+     - Every derotated value is compared with the reference.
+     - ``acq`` derotated_values_each_tap
+   * - 323
+     - A reduced count held to the full-count target fails a design that meets
+       the target, as first_path_weak did at 50 frames (88 % against 90 %,
+       91.5 % at 200).
+     - minor
+     - The reduced counts of ``fp_target`` take the bound of
+       ``dv/tests/common/counts.py``. The other target folders still hold the
+       full-count bound.
+     - ``fp_target`` first_path_clear_channel and first_path_weak
+   * - 324
+     - The anchor step of the joint search may take the slot one past the last
+       tap (m53), and no test or proof shows whether that slot can hold
+       energy.
+     - minor
+     - None this round.
+     - none
