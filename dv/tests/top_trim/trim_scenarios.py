@@ -64,6 +64,47 @@ def trim_changes(crystal, first_ns, last_ns):
     return [(t, code) for t, code, _ in crystal.history if first_ns <= t <= last_ns]
 
 
+class TrimWatch:
+    """Checks each round's trim change as soon as the next POLL is on the air."""
+
+    def __init__(self, bench, check, crystal, gain):
+        self.bench = bench
+        self.check = check
+        self.crystal = crystal
+        self.gain = gain
+        self.code_at = []
+        self.estimates = {}
+
+    def code_before(self, time_s):
+        return max(((t, c) for t, c, _ in self.crystal.history if t <= time_s * 1e9), default=(0, None))[1]
+
+    def block_estimates(self, block):
+        estimates = []
+        for record, want in zip(self.check.seen("b"), self.check.expected["b"]):
+            if record.type == DEFS.RTYPE_RX and want.block == block:
+                rx = RxRecord(record)
+                assert qualifies(record, True), f"b: {record} of block {block} does not qualify ({describe(rx)})"
+                estimates.append(rx.ppm_raw)
+        return estimates
+
+    def judge(self, block, next_code):
+        estimates = self.estimates[block] = self.block_estimates(block)
+        allowed = allowed_codes(self.code_at[block], estimates, self.gain, TRIM_STEP_RESET, TRIM_LOW, TRIM_HIGH)
+        LOG.info("b: block %d estimates %s ppm, code %d to %d, offset now %+.3f ppm", block,
+                 " ".join(f"{e * 2.0**-8:+.3f}" for e in estimates), self.code_at[block], next_code,
+                 self.crystal.ppm_at(next_code))
+        assert next_code in allowed, (
+            f"b: trim code {next_code} after block {block}, from {self.code_at[block]} and the estimates "
+            f"{estimates} the reference allows {sorted(allowed)}")
+
+    async def __call__(self, bench):
+        polls = bench.sent["a"][0::2]
+        while len(self.code_at) < len(polls):
+            self.code_at.append(self.code_before(polls[len(self.code_at)].rmarker_s))
+            if len(self.code_at) >= 2:
+                self.judge(len(self.code_at) - 2, self.code_at[-1])
+
+
 async def trim_loop(dut, rounds=ROUNDS):
     """b trims its crystal from a's frames over DS-TWR rounds, one round a block."""
     bench = TrimBench(dut, 0.0, OFFSET_PPM, LONG_PREAMBLE)
@@ -79,13 +120,13 @@ async def trim_loop(dut, rounds=ROUNDS):
 
     await bench.start_sessions([session], [session.peer()])
     check = ExchangeCheck(bench, session, key_epochs(session), "a", blocks=rounds)
-    await bench.run(check.complete)
+    watch = TrimWatch(bench, check, crystal, gain)
+    await bench.run(check.complete, hook=watch)
     await ClockCycles(bench.a.clock, 512)
-    await bench.run(lambda b: True)
+    await bench.run(lambda b: True, hook=watch)
     check.check_values()
 
-    # every frame of the exchange reports a full fit and a passed check, and qualifies at b
-    estimates = {}
+    # every frame of the exchange reports a full fit and a passed check
     for side in "ab":
         for record, want in zip(check.seen(side), check.expected[side]):
             if record.type != DEFS.RTYPE_RX:
@@ -94,42 +135,30 @@ async def trim_loop(dut, rounds=ROUNDS):
             LOG.info("%s block %d %s: %s", side, want.block, ranging.MESSAGE_NAMES[want.message], describe(rx))
             check_long_preamble_record(side, record)
             assert sts_chk(rx) == DEFS.STS_CHK_PASS, f"{side}: {record} has {describe(rx)}"
-            if side == "b":
-                assert qualifies(record, True), f"b: {record} does not qualify ({describe(rx)})"
-                estimates.setdefault(want.block, []).append(rx.ppm_raw)
-    qualifying = sum(len(v) for v in estimates.values())
-    LOG.info("qualifying frames at b: %d over %d rounds", qualifying, rounds)
 
-    # a keeps its trim, b moves only between rounds and by the model's steps
+    # a keeps its trim, b moves only between rounds and by the reference's steps
     codes_a = {code for _, code in bench.trim["a"] if code is not None}
     assert len(codes_a) <= 1, f"a: trim moved without TRIM_AUTO: {bench.trim['a']}"
     polls = bench.sent["a"][0::2]
     finals = bench.sent["a"][1::2]
     assert len(polls) >= rounds and len(finals) >= rounds, f"a sent {len(bench.sent['a'])} frames"
     tail_s = ranging.tail_ticks(bench.frame, ranging.MESSAGE_BYTES[ranging.FINAL]) * timing.TICK_S
-    code_at = []
     for block in range(rounds):
-        poll_ns = polls[block].rmarker_s * 1e9
-        final_end_ns = (finals[block].rmarker_s + tail_s) * 1e9
-        inside = trim_changes(crystal, poll_ns, final_end_ns)
+        inside = trim_changes(crystal, polls[block].rmarker_s * 1e9, (finals[block].rmarker_s + tail_s) * 1e9)
         assert not inside, f"b: trim changed inside the exchange of block {block}: {inside}"
-        code_at.append(max(((t, c) for t, c, _ in crystal.history if t <= poll_ns), default=(0, None))[1])
-    code_at.append(crystal.code)
-    ppm_at = [crystal.ppm_at(code) for code in code_at]
-    LOG.info("b: trim codes at each POLL %s, offsets %s ppm", code_at,
-             " ".join(f"{p:+.3f}" for p in ppm_at))
-    for block in range(rounds):
-        allowed = allowed_codes(code_at[block], estimates.get(block, []), gain, TRIM_STEP_RESET, TRIM_LOW, TRIM_HIGH)
-        assert code_at[block + 1] in allowed, (
-            f"b: trim code {code_at[block + 1]} after block {block}, from {code_at[block]} and the estimates "
-            f"{estimates.get(block)} the model allows {sorted(allowed)}")
+    if len(watch.code_at) == rounds:
+        watch.code_at.append(crystal.code)
+        watch.judge(rounds - 1, crystal.code)
+    qualifying = sum(len(v) for v in watch.estimates.values())
+    ppm_at = [crystal.ppm_at(code) for code in watch.code_at]
+    LOG.info("b: %d qualifying frames over %d rounds, codes at each POLL %s, offsets %s ppm", qualifying, rounds,
+             watch.code_at, " ".join(f"{p:+.3f}" for p in ppm_at))
 
     # convergence as the manual states it, one update a round at least
     bound = ESTIMATE_BOUND_PPM + PULL_PPM
-    error_codes = abs(OFFSET_PPM) / PULL_PPM
-    settled = math.ceil(error_codes / TRIM_STEP_RESET)
+    settled = math.ceil(abs(OFFSET_PPM) / PULL_PPM / TRIM_STEP_RESET)
     assert rounds > settled, f"{rounds} rounds cannot show convergence after {settled}"
-    for block in range(settled, rounds + 1):
+    for block in range(settled, len(ppm_at)):
         assert abs(ppm_at[block]) <= bound, (
             f"b: offset {ppm_at[block]:+.3f} ppm after {block} rounds, the manual's bound is {bound:.3f} ppm "
             f"after {settled}")
