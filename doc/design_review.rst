@@ -1913,3 +1913,28 @@ derotation is measured in the model only and is not built.
      - minor
      - None this round.
      - none
+   * - 350
+     - At the top level the automatic trim never moves. A DS-TWR round on
+       64-symbol preambles whose POLL and FINAL reach the responder with
+       status OK, STS_CHK PASS, PPM_SRC FIT and FIT_FULL at -6.0 ppm leaves
+       its trim at the loaded code 128, where the step rule gives 120.
+     - serious
+     - None yet. The round controller must pulse ``rrc_trim_take`` after the
+       record of such a frame (design manual, Crystal trim).
+     - ``top_trim`` trim_loop_64_symbols (fails, see the known issues)
+   * - 351
+     - The design manual does not say whether two qualifying frames of one
+       exchange (POLL and FINAL at the responder), whose updates are both
+       held until the exchange ends, give two steps or only the later one.
+     - minor
+     - None. The trim reference of the test accepts either.
+     - ``top_trim`` trim_loop_64_symbols
+   * - 352
+     - On 16-symbol preambles at +40 against -40 ppm every RX record of a
+       round reports PPM_SRC FIT without FIT_FULL, a fit of fewer than
+       FIT_MIN z_k, where the test plan of the trim took such frames to have
+       no fitted estimate.
+     - minor
+     - None. The manual gives FIT whenever the fit ran, and the trim also
+       requires FIT_FULL, so a short fit never moves it.
+     - ``top_trim`` ppm_source_16_symbols_40ppm

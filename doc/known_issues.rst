@@ -145,6 +145,13 @@ Failing tests and surviving mutants
        counter under the new key set. The simulator passes with every STS
        checked and warns that the checker mixes blocking deletes with
        nonblocking writes on its table.
+   * - ``top_trim`` trim_loop_64_symbols
+     - The crystal trim of the responder stays at its loaded code through
+       rounds whose POLL and FINAL pass the STS check with a full fit,
+       because the round controller does not yet pulse ``rrc_trim_take``
+       and the tracker moves the trim only on that strobe. The test fails at
+       the end of the first round, also on the design with the tracker's
+       trim step and the new STS check merged.
    * - Mutant rows m35, m44, m47 and m50.
      - Each changes a register of the round controller only while it is in
        reset or before its first write (the reset of hi_pos_q, chk_round and

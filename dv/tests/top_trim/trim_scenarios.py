@@ -234,6 +234,9 @@ async def host_armed_receives(dut):
     rx = RxRecord(wrong)
     LOG.info("b: wrong-STS host-armed frame %s, %s", wrong, describe(rx))
     assert sts_chk(rx) in (DEFS.STS_CHK_FAIL, DEFS.STS_CHK_UNVERIFIED), f"b: {wrong}, {describe(rx)}"
+    if rx.fit_full:
+        error = rx.ppm_raw * 2.0**-8 - THIRD_PARTY_PPM
+        assert abs(error) < ESTIMATE_BOUND_PPM, f"b: full fit {describe(rx)} against {THIRD_PARTY_PPM} ppm"
 
     bare = await receive(None, 0x3C0)
     LOG.info("b: preamble alone %s", bare)
