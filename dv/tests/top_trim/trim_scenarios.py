@@ -220,6 +220,8 @@ async def host_armed_receives(dut):
                         poll_cycles=64)
         record = [r for _, r in bench.records["b"] if r.type == DEFS.RTYPE_RX][count]
         await ClockCycles(bench.b.clock, 400)
+        moved = [(t, c) for t, c, _ in crystal.history[1:]]
+        assert not moved, f"b: trim moved on the host-armed receive of {record}: {moved}"
         return record
 
     genuine = await receive(0x300, 0x300)
@@ -227,7 +229,7 @@ async def host_armed_receives(dut):
     LOG.info("b: genuine host-armed frame %s, %s", genuine, describe(rx))
     assert genuine.status == DEFS.ST_OK and sts_chk(rx) == DEFS.STS_CHK_PASS, f"b: {genuine}, {describe(rx)}"
     check_long_preamble_record("b", genuine)
-    error = rx.ppm_raw * 2.0**-8 - THIRD_PARTY_PPM
+    error = rx.ppm_raw * 2.0**-8 - (THIRD_PARTY_PPM - crystal.ppm)
     assert abs(error) < ESTIMATE_BOUND_PPM, f"b: estimate {describe(rx)} against {THIRD_PARTY_PPM} ppm"
 
     wrong = await receive(0x340, 0x380)
@@ -235,15 +237,12 @@ async def host_armed_receives(dut):
     LOG.info("b: wrong-STS host-armed frame %s, %s", wrong, describe(rx))
     assert sts_chk(rx) in (DEFS.STS_CHK_FAIL, DEFS.STS_CHK_UNVERIFIED), f"b: {wrong}, {describe(rx)}"
     if rx.fit_full:
-        error = rx.ppm_raw * 2.0**-8 - THIRD_PARTY_PPM
+        error = rx.ppm_raw * 2.0**-8 - (THIRD_PARTY_PPM - crystal.ppm)
         assert abs(error) < ESTIMATE_BOUND_PPM, f"b: full fit {describe(rx)} against {THIRD_PARTY_PPM} ppm"
 
     bare = await receive(None, 0x3C0)
     LOG.info("b: preamble alone %s", bare)
     assert bare.status == DEFS.ST_SFD_TIMEOUT, f"b: preamble alone ended {bare}"
-
-    moved = [(t, c) for t, c, _ in crystal.history[1:]]
-    assert not moved, f"b: trim moved on host-armed receives: {moved}"
 
 
 async def short_preamble_round(dut, ppm_a=40.0, ppm_b=-40.0):
