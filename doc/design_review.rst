@@ -1914,13 +1914,14 @@ derotation is measured in the model only and is not built.
      - None this round.
      - none
    * - 350
-     - At the top level the automatic trim never moves. A DS-TWR round on
-       64-symbol preambles whose POLL and FINAL reach the responder with
-       status OK, STS_CHK PASS, PPM_SRC FIT and FIT_FULL at -6.0 ppm leaves
-       its trim at the loaded code 128, where the step rule gives 120.
+     - The responder applies the trim update of a POLL inside its exchange.
+       In a DS-TWR round on 64-symbol preambles with the responder at +6.0
+       ppm, the POLL (-6.004 ppm) moves the trim from 128 to 120 before the
+       FINAL arrives, and the FINAL then reports -5.004 ppm. A change inside
+       the exchange scales the responder's reply time.
      - serious
-     - None yet. The round controller must pulse ``rrc_trim_take`` after the
-       record of such a frame (design manual, Crystal trim).
+     - None yet. The update must be held while ``rrc_sess_active`` is not
+       zero (design manual, Crystal trim).
      - ``top_trim`` trim_loop_64_symbols (fails, see the known issues)
    * - 351
      - The design manual does not say whether two qualifying frames of one

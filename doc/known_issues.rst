@@ -152,12 +152,13 @@ Failing tests and surviving mutants
        and the tracker moves the trim only on that strobe. The test fails at
        the end of the first round, also on the design with the tracker's
        trim step and the new STS check merged.
-   * - ``top_trim`` host_armed_receives_leave_trim
+   * - ``top_trim`` host_armed_receives_leave_trim and
+       third_party_wrong_sts_in_window
      - The tracker on this line steps the trim from the estimate of every
        frame, with no strobe from the round controller and no step limit, so
-       the first host-armed frame at -10 ppm takes the trim from 128 to
-       TRIM_MIN. The test passed on the design with the tracker's qualified
-       trim update merged.
+       the first frame at -10 ppm, host-armed or a POLL under a wrong STS,
+       takes the trim from 128 to TRIM_MIN. Both tests passed on the design
+       with the tracker's qualified trim update merged.
    * - Mutant rows m35, m44, m47 and m50.
      - Each changes a register of the round controller only while it is in
        reset or before its first write (the reset of hi_pos_q, chk_round and

@@ -988,6 +988,100 @@ largest number of losses that a receiver losing exactly 1 % of its frames
 exceeds with a probability under 1 %, from the binomial distribution, which is
 1 of 4 frames. The clock-offset target is measured by ``ppm_target``, not here.
 
+Crystal trim
+------------
+
+The folder ``top_trim`` runs two instances of ``npl_top`` as in the ranging
+tests, with the crystal of the instance under test (b) modelled in the
+testbench. Its clock offset is the offset at code 128 plus a pull of 0.125 ppm
+a code, and each new ``xtal_trim`` code sets the period of its clock, the
+sample and chip times of both links and the carrier offset at once, with the
+carrier phase kept continuous. Instance a is the anchor of the offsets. The
+trim of b runs with TRIM_AUTO set, TRIM_GAIN 2048 (8 codes a ppm, the inverse
+of the pull), the reset TRIM_STEP of 8 codes and a pull range of codes 64 to
+191.
+
+The trim reference takes the estimate and the flags of each RX record. A
+record qualifies when the receive belongs to a session's exchange, its status
+is OK, STS_CHK is PASS, PPM_SRC is FIT and FIT_FULL is set. The step of one
+update is the estimate times TRIM_GAIN floored to whole codes and limited to
+TRIM_STEP, and the code is clamped to the pull range. The design manual does
+not say whether two updates held through one exchange (POLL and FINAL at the
+responder) are applied in turn or the later one alone, so the reference
+accepts either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Test
+     - Frames
+     - Passes when
+   * - ``trim_loop_64_symbols``
+     - DS-TWR rounds, one a block, on 64-symbol preambles, a at 0 ppm and b
+       at +6 ppm at code 128 (48 codes of error), 10 rounds and so 20 frames
+       received at b (``NPL_TRIM_ROUNDS``)
+     - every record matches the ranging model, every RX record has PPM_SRC
+       FIT, FIT_FULL and STS_CHK PASS, a's code never moves, b's code never
+       moves between a POLL and the end of its FINAL, the code at each POLL
+       is one that the reference allows, and from round ceil(48 / 8) = 6 on
+       the offset of b lies within 0.225 ppm (the requirements' 0.1 ppm
+       estimate error plus one code of flooring)
+   * - ``third_party_wrong_sts_in_window``
+     - a third party at -10 ppm, running the same schedule under another
+       session identifier, sends POLLs with a wrong STS into b's responder
+       windows for three blocks
+     - every RX record at b has STS_CHK FAIL or UNVERIFIED, none qualifies,
+       and b's code never moves
+   * - ``host_armed_receives_leave_trim``
+     - host-armed receives at b of frames at -10 ppm: one genuine frame, one
+       sent under another STS counter, and 244 preamble symbols with no SFD
+     - the genuine frame is OK with PASS, FIT, FIT_FULL and an estimate
+       within 0.1 ppm, the second has FAIL or UNVERIFIED, the third ends
+       SFD_TIMEOUT, and b's code never moves
+   * - ``ppm_source_16_symbols_40ppm``
+     - one DS-TWR round on 16-symbol preambles at +40 against -40 ppm
+     - every record matches the ranging model and the ToF lies within the
+       tolerance below, no RX record has FIT_FULL, and no PPM_SRC is the
+       reserved value 3
+
+The tests were run one by one (``make job.top_trim.test_trim.<test>``) on
+this line and on a merge of it with the tracker's fine stage and trim step,
+the round controller's design changes and the three-way STS check, as those
+branches stood, with the simulator. The trim loop ran again once the round
+controller pulsed ``rrc_trim_take``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - This line
+     - Merge
+     - Simulated
+   * - ``trim_loop_64_symbols``
+     - not run
+     - fails after round 0, the POLL's update (128 to 120) lands before the
+       FINAL, which then reports -5.004 ppm
+     - 0.79 ms
+   * - ``third_party_wrong_sts_in_window``
+     - fails, the first POLL takes the trim to TRIM_MIN
+     - passes, three POLLs with STS_CHK FAIL and a full fit at -10.0 ppm
+     - 1.99 ms
+   * - ``host_armed_receives_leave_trim``
+     - fails, the first frame takes the trim to TRIM_MIN
+     - passes, the genuine frame at -10.004 ppm
+     - 0.48 ms
+   * - ``ppm_source_16_symbols_40ppm``
+     - passes, PPM_SRC COARSE on all three frames, ToF 3.8 ticks short
+     - passes, PPM_SRC FIT without FIT_FULL on all three frames, ToF 4.0
+       ticks short against a tolerance of 21.7
+     - 0.53 ms
+
+A round of 64-symbol frames is 39,582 cycles (0.63 ms), and the simulator
+made about 1.3 to 3.1 us of simulated time a second on the shared machine,
+so ``trim_loop_64_symbols`` with its 10 rounds needs about 40 to 90 minutes.
+The existing ``top_ranging`` full_round_40ppm passed on the merge.
+
 Time-of-flight tolerance
 ------------------------
 

@@ -97,12 +97,23 @@ class TrimWatch:
             f"b: trim code {next_code} after block {block}, from {self.code_at[block]} and the estimates "
             f"{estimates} the reference allows {sorted(allowed)}")
 
+    def held(self, block, poll, final):
+        """No change from the POLL of a round to the end of its FINAL."""
+        tail_s = ranging.tail_ticks(self.bench.frame, ranging.MESSAGE_BYTES[ranging.FINAL]) * timing.TICK_S
+        inside = trim_changes(self.crystal, poll.rmarker_s * 1e9, (final.rmarker_s + tail_s) * 1e9)
+        assert not inside, (
+            f"b: trim changed inside the exchange of block {block}, between the POLL at "
+            f"{poll.rmarker_s * 1e9:.0f} ns and the end of the FINAL, to (ns, code) {inside}")
+
     async def __call__(self, bench):
         polls = bench.sent["a"][0::2]
+        finals = bench.sent["a"][1::2]
         while len(self.code_at) < len(polls):
             self.code_at.append(self.code_before(polls[len(self.code_at)].rmarker_s))
             if len(self.code_at) >= 2:
-                self.judge(len(self.code_at) - 2, self.code_at[-1])
+                block = len(self.code_at) - 2
+                self.held(block, polls[block], finals[block])
+                self.judge(block, self.code_at[-1])
 
 
 async def trim_loop(dut, rounds=ROUNDS):
@@ -142,10 +153,8 @@ async def trim_loop(dut, rounds=ROUNDS):
     polls = bench.sent["a"][0::2]
     finals = bench.sent["a"][1::2]
     assert len(polls) >= rounds and len(finals) >= rounds, f"a sent {len(bench.sent['a'])} frames"
-    tail_s = ranging.tail_ticks(bench.frame, ranging.MESSAGE_BYTES[ranging.FINAL]) * timing.TICK_S
     for block in range(rounds):
-        inside = trim_changes(crystal, polls[block].rmarker_s * 1e9, (finals[block].rmarker_s + tail_s) * 1e9)
-        assert not inside, f"b: trim changed inside the exchange of block {block}: {inside}"
+        watch.held(block, polls[block], finals[block])
     if len(watch.code_at) == rounds:
         watch.code_at.append(crystal.code)
         watch.judge(rounds - 1, crystal.code)
