@@ -146,12 +146,16 @@ Failing tests and surviving mutants
        checked and warns that the checker mixes blocking deletes with
        nonblocking writes on its table.
    * - ``top_trim`` trim_loop_64_symbols
-     - The crystal trim of the responder stays at its loaded code through
-       rounds whose POLL and FINAL pass the STS check with a full fit,
-       because the round controller does not yet pulse ``rrc_trim_take``
-       and the tracker moves the trim only on that strobe. The test fails at
-       the end of the first round, also on the design with the tracker's
-       trim step and the new STS check merged.
+     - The responder's trim moves between the POLL and the FINAL of its own
+       exchange. On this line the POLL at -6.0 ppm takes the trim from 128
+       to 79 at once, with no step limit. On the design with the tracker's
+       trim step, the round controller's strobe and the STS check merged,
+       the POLL takes it from 128 to 120 and the FINAL then reports -5.004
+       ppm. The design manual starts the responder's exchange at the
+       acceptance of POLL, and the strobe follows the POLL's record, so the
+       update can come before the hold starts. The update should be held
+       until the exchange ends, because a change after the POLL scales the
+       responder's reply time.
    * - ``top_trim`` host_armed_receives_leave_trim and
        third_party_wrong_sts_in_window
      - The tracker on this line steps the trim from the estimate of every

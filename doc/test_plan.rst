@@ -1059,7 +1059,8 @@ controller pulsed ``rrc_trim_take``.
      - Merge
      - Simulated
    * - ``trim_loop_64_symbols``
-     - not run
+     - fails after round 0, the POLL takes the trim from 128 to 79 before
+       the FINAL
      - fails after round 0, the POLL's update (128 to 120) lands before the
        FINAL, which then reports -5.004 ppm
      - 0.79 ms
