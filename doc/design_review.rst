@@ -1939,3 +1939,13 @@ derotation is measured in the model only and is not built.
      - None. The manual gives FIT whenever the fit ran, and the trim also
        requires FIT_FULL, so a short fit never moves it.
      - ``top_trim`` ppm_source_16_symbols_40ppm
+   * - 353
+     - An estimate of -1 LSB (-0.004 ppm) with TRIM_GAIN 2048 leaves the trim
+       unmoved, where the manual's rule (the product floored to whole codes)
+       gives a step of -1 code. Under the floored rule an estimate bias of
+       one LSB walks the trim by a code a frame, and the trim then dithers
+       between two codes.
+     - minor
+     - None yet. Either the manual or the step must change, and the trim
+       reference of the test follows the manual.
+     - ``top_trim`` trim_loop_64_symbols, round 3 on the merge

@@ -155,7 +155,9 @@ Failing tests and surviving mutants
        acceptance of POLL, and the strobe follows the POLL's record, so the
        update can come before the hold starts. The update should be held
        until the exchange ends, because a change after the POLL scales the
-       responder's reply time.
+       responder's reply time. The trim reached code 80 (0.000 ppm) after
+       three rounds on the merge, and in round 3 two estimates of -0.004 ppm
+       left it at 80, where the floored step of the manual gives 79.
    * - ``top_trim`` host_armed_receives_leave_trim and
        third_party_wrong_sts_in_window
      - The tracker on this line steps the trim from the estimate of every

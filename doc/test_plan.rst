@@ -1062,15 +1062,18 @@ controller pulsed ``rrc_trim_take``.
      - fails after round 0, the POLL takes the trim from 128 to 79 before
        the FINAL
      - fails after round 0, the POLL's update (128 to 120) lands before the
-       FINAL, which then reports -5.004 ppm
-     - 0.79 ms
+       FINAL, which then reports -5.004 ppm. A run without that check
+       reached code 80 (0.000 ppm) after three rounds (6 qualifying frames)
+       and failed in round 3, where two estimates of -0.004 ppm left the
+       code at 80 and the floored step gives 79
+     - 0.79 ms, 2.69 ms
    * - ``third_party_wrong_sts_in_window``
      - fails, the first POLL takes the trim to TRIM_MIN
      - passes, three POLLs with STS_CHK FAIL and a full fit at -10.0 ppm
      - 1.99 ms
    * - ``host_armed_receives_leave_trim``
      - fails, the first frame takes the trim to TRIM_MIN
-     - passes, the genuine frame at -10.004 ppm
+     - passes, also with the strobe, the genuine frame at -10.004 ppm
      - 0.48 ms
    * - ``ppm_source_16_symbols_40ppm``
      - passes, PPM_SRC COARSE on all three frames, ToF 3.8 ticks short
