@@ -1062,8 +1062,8 @@ controller pulsed ``rrc_trim_take``.
      - fails after round 0, the POLL takes the trim from 128 to 79 before
        the FINAL
      - fails after round 0, the POLL's update (128 to 120) lands before the
-       FINAL, which then reports -5.004 ppm. A run without that check
-       reached code 80 (0.000 ppm) after three rounds (6 qualifying frames)
+       FINAL, which then reports -5.004 ppm. An earlier run, which checked
+       the hold only at its end, reached code 80 (0.000 ppm) after three rounds (6 qualifying frames)
        and failed in round 3, where two estimates of -0.004 ppm left the
        code at 80 and the floored step gives 79
      - 0.79 ms, 2.69 ms
