@@ -1949,3 +1949,10 @@ derotation is measured in the model only and is not built.
      - None yet. Either the manual or the step must change, and the trim
        reference of the test follows the manual.
      - ``top_trim`` trim_loop_64_symbols, round 3 on the merge
+   * - 354
+     - With the three-way STS check merged, a genuine POLL on a 16-symbol
+       preamble at +40 against -40 ppm ends STS_FAIL with STS_CHK FAIL, so
+       the round at the coarse fallback never completes.
+     - serious
+     - None yet. It is handed to the owners of the STS check.
+     - ``top_trim`` ppm_source_16_symbols_40ppm on the merge

@@ -1069,7 +1069,8 @@ controller pulsed ``rrc_trim_take``.
      - 0.79 ms, 2.69 ms
    * - ``third_party_wrong_sts_in_window``
      - fails, the first POLL takes the trim to TRIM_MIN
-     - passes, three POLLs with STS_CHK FAIL and a full fit at -10.0 ppm
+     - passes, also with the strobe, the three POLLs with STS_CHK FAIL or
+       UNVERIFIED and a full fit at -10.0 ppm
      - 1.99 ms
    * - ``host_armed_receives_leave_trim``
      - fails, the first frame takes the trim to TRIM_MIN
@@ -1077,8 +1078,10 @@ controller pulsed ``rrc_trim_take``.
      - 0.48 ms
    * - ``ppm_source_16_symbols_40ppm``
      - passes, PPM_SRC COARSE on all three frames, ToF 3.8 ticks short
-     - passes, PPM_SRC FIT without FIT_FULL on all three frames, ToF 4.0
-       ticks short against a tolerance of 21.7
+     - passed before the three-way STS check was merged, PPM_SRC FIT
+       without FIT_FULL on all three frames, ToF 4.0 ticks short against a
+       tolerance of 21.7. With the check merged the POLL ends STS_FAIL with
+       STS_CHK FAIL and the test fails
      - 0.53 ms
 
 A round of 64-symbol frames is 39,582 cycles (0.63 ms), and the simulator
