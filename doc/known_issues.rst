@@ -165,11 +165,6 @@ Failing tests and surviving mutants
        the first frame at -10 ppm, host-armed or a POLL under a wrong STS,
        takes the trim from 128 to TRIM_MIN. Both tests passed on the design
        with the tracker's qualified trim update merged.
-   * - ``top_trim`` ppm_source_16_symbols_40ppm, on the merge only
-     - With the three-way STS check merged, the genuine POLL of a round on
-       16-symbol preambles at +40 against -40 ppm ends STS_FAIL with
-       STS_CHK FAIL. The test passes on this line and passed on the merge
-       before the check came in.
    * - Mutant rows m35, m44, m47 and m50.
      - Each changes a register of the round controller only while it is in
        reset or before its first write (the reset of hi_pos_q, chk_round and
@@ -323,3 +318,8 @@ Weaknesses found by probes and reviews
      - The exchange checker allows an anchor only after a responder's POLL
        receive that ended OK, and a dropped reset shows only when the start
        value is 1.
+   * - With the three-way STS check merged, the genuine POLL of a round on
+       16-symbol preambles at +40 against -40 ppm ends STS_FAIL with STS_CHK
+       FAIL (``top_trim`` ppm_source_16_symbols_40ppm).
+     - The test passes on this line and passed on the merge before the check
+       came in. The fix belongs to the STS check.
