@@ -1951,8 +1951,10 @@ derotation is measured in the model only and is not built.
      - ``top_trim`` trim_loop_64_symbols, round 3 on the merge
    * - 354
      - With the three-way STS check merged, a genuine POLL on a 16-symbol
-       preamble at +40 against -40 ppm ends STS_FAIL with STS_CHK FAIL, so
-       the round at the coarse fallback never completes.
+       preamble at +40 against -40 ppm ends STS_FAIL with STS_CHK FAIL under
+       the seed 3575865581, so that round never completes. The
+       ``top_ranging`` full_round_40ppm round, under its own seed, passed on
+       the same merge.
      - serious
      - None yet. It is handed to the owners of the STS check.
      - ``top_trim`` ppm_source_16_symbols_40ppm on the merge

@@ -320,6 +320,7 @@ Weaknesses found by probes and reviews
        value is 1.
    * - With the three-way STS check merged, the genuine POLL of a round on
        16-symbol preambles at +40 against -40 ppm ends STS_FAIL with STS_CHK
-       FAIL (``top_trim`` ppm_source_16_symbols_40ppm).
+       FAIL under the seed of ``top_trim`` ppm_source_16_symbols_40ppm.
      - The test passes on this line and passed on the merge before the check
-       came in. The fix belongs to the STS check.
+       came in, and ``top_ranging`` full_round_40ppm passed on the same
+       merge under its own seed. The fix belongs to the STS check.

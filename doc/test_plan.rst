@@ -1087,7 +1087,8 @@ controller pulsed ``rrc_trim_take``.
 A round of 64-symbol frames is 39,582 cycles (0.63 ms), and the simulator
 made about 1.3 to 3.1 us of simulated time a second on the shared machine,
 so ``trim_loop_64_symbols`` with its 10 rounds needs about 40 to 90 minutes.
-The existing ``top_ranging`` full_round_40ppm passed on the merge.
+The existing ``top_ranging`` full_round_40ppm passed on the merge, before
+and after the three-way STS check came in.
 
 Time-of-flight tolerance
 ------------------------
