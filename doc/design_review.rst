@@ -2102,3 +2102,48 @@ derotation is measured in the model only and is not built.
      - minor
      - None this round.
      - none
+   * - 350
+     - The responder applies the trim update of a POLL inside its exchange.
+       In a DS-TWR round on 64-symbol preambles with the responder at +6.0
+       ppm, the POLL (-6.004 ppm) moves the trim from 128 to 120 before the
+       FINAL arrives, and the FINAL then reports -5.004 ppm. A change inside
+       the exchange scales the responder's reply time.
+     - serious
+     - None yet. The update must be held while ``rrc_sess_active`` is not
+       zero (design manual, Crystal trim).
+     - ``top_trim`` trim_loop_64_symbols (fails, see the known issues)
+   * - 351
+     - The design manual does not say whether two qualifying frames of one
+       exchange (POLL and FINAL at the responder), whose updates are both
+       held until the exchange ends, give two steps or only the later one.
+     - minor
+     - None. The trim reference of the test accepts either.
+     - ``top_trim`` trim_loop_64_symbols
+   * - 352
+     - On 16-symbol preambles at +40 against -40 ppm every RX record of a
+       round reports PPM_SRC FIT without FIT_FULL, a fit of fewer than
+       FIT_MIN z_k, where the test plan of the trim took such frames to have
+       no fitted estimate.
+     - minor
+     - None. The manual gives FIT whenever the fit ran, and the trim also
+       requires FIT_FULL, so a short fit never moves it.
+     - ``top_trim`` ppm_source_16_symbols_40ppm
+   * - 353
+     - An estimate of -1 LSB (-0.004 ppm) with TRIM_GAIN 2048 leaves the trim
+       unmoved, where the manual's rule (the product floored to whole codes)
+       gives a step of -1 code. Under the floored rule an estimate bias of
+       one LSB walks the trim by a code a frame, and the trim then dithers
+       between two codes.
+     - minor
+     - None yet. Either the manual or the step must change, and the trim
+       reference of the test follows the manual.
+     - ``top_trim`` trim_loop_64_symbols, round 3 on the merge
+   * - 354
+     - With the three-way STS check merged, a genuine POLL on a 16-symbol
+       preamble at +40 against -40 ppm ends STS_FAIL with STS_CHK FAIL under
+       the seed 3575865581, so that round never completes. The
+       ``top_ranging`` full_round_40ppm round, under its own seed, passed on
+       the same merge.
+     - serious
+     - None yet. It is handed to the owners of the STS check.
+     - ``top_trim`` ppm_source_16_symbols_40ppm on the merge

@@ -159,6 +159,26 @@ Failing tests and surviving mutants
        counter under the new key set. The simulator passes with every STS
        checked and warns that the checker mixes blocking deletes with
        nonblocking writes on its table.
+   * - ``top_trim`` trim_loop_64_symbols
+     - The responder's trim moves between the POLL and the FINAL of its own
+       exchange. On this line the POLL at -6.0 ppm takes the trim from 128
+       to 79 at once, with no step limit. On the design with the tracker's
+       trim step, the round controller's strobe and the STS check merged,
+       the POLL takes it from 128 to 120 and the FINAL then reports -5.004
+       ppm. The design manual starts the responder's exchange at the
+       acceptance of POLL, and the strobe follows the POLL's record, so the
+       update can come before the hold starts. The update should be held
+       until the exchange ends, because a change after the POLL scales the
+       responder's reply time. The trim reached code 80 (0.000 ppm) after
+       three rounds on the merge, and in round 3 two estimates of -0.004 ppm
+       left it at 80, where the floored step of the manual gives 79.
+   * - ``top_trim`` host_armed_receives_leave_trim and
+       third_party_wrong_sts_in_window
+     - The tracker on this line steps the trim from the estimate of every
+       frame, with no strobe from the round controller and no step limit, so
+       the first frame at -10 ppm, host-armed or a POLL under a wrong STS,
+       takes the trim from 128 to TRIM_MIN. Both tests passed on the design
+       with the tracker's qualified trim update merged.
    * - Mutant rows m35, m44, m47 and m50.
      - Each changes a register of the round controller only while it is in
        reset or before its first write (the reset of hi_pos_q, chk_round and
@@ -353,3 +373,9 @@ Weaknesses found by probes and reviews
      - The exchange checker allows an anchor only after a responder's POLL
        receive that ended OK, and a dropped reset shows only when the start
        value is 1.
+   * - With the three-way STS check merged, the genuine POLL of a round on
+       16-symbol preambles at +40 against -40 ppm ends STS_FAIL with STS_CHK
+       FAIL under the seed of ``top_trim`` ppm_source_16_symbols_40ppm.
+     - The test passes on this line and passed on the merge before the check
+       came in, and ``top_ranging`` full_round_40ppm passed on the same
+       merge under its own seed. The fix belongs to the STS check.
