@@ -100,6 +100,18 @@ class RxRecord:
         return field_of(self.word(DEFS.RX_W_FP), DEFS.RX_FP_PEAK_LSB, DEFS.TAP_W)
 
     @property
+    def fp_joint(self):
+        return bool((self.word(DEFS.RX_W_FP) >> DEFS.RX_FP_JOINT) & 1)
+
+    @property
+    def sts_chk(self):
+        return field_of(self.word(DEFS.RX_W_FP), DEFS.RX_STS_CHK_LSB, DEFS.STS_CHK_W)
+
+    @property
+    def ppm_src(self):
+        return field_of(self.word(DEFS.RX_W_FP), DEFS.RX_PPM_SRC_LSB, DEFS.PPM_SRC_W)
+
+    @property
     def fp_power(self):
         return field_of(self.word(DEFS.RX_W_POW), DEFS.RX_POW_FP_LSB, DEFS.POW_W)
 
