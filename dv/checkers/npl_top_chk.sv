@@ -18,7 +18,14 @@ module npl_top_chk #(
     input wire [ 7:0] hif_cmd,
     input wire [SESSIONS*256-1:0] hif_sess_cfg,
     input wire        rrc_rec_push,
-    input wire [31:0] rrc_rec_data
+    input wire [31:0] rrc_rec_data,
+    input wire        rrc_rx_arm,
+    input wire        rrc_abort,
+    input wire        sfd_fp_start,
+    input wire        sfd_fp_bank,
+    input wire        fp_done,
+    input wire        fp_bank,
+    input wire        pay_rx_done
 );
 
 `include "npl_defs.vh"
@@ -53,6 +60,60 @@ module npl_top_chk #(
       end
     end
   end
+
+  // record bound
+  // The RX record of a frame comes no later than RECORD_BOUND cycles after the later of the
+  // payload's end and the end of the STS run, and never before the STS run has ended.
+  localparam int RECORD_BOUND = 64;
+  localparam int WAIT_W = 16;
+
+  logic              bound_sts_started;
+  logic              bound_sts_done;
+  logic              bound_frame_end;
+  logic              bound_open;
+  logic [WAIT_W-1:0] bound_wait;
+  logic [NPL_REC_LEN_W-1:0] bound_left;
+
+  wire bound_header = rrc_rec_push && (bound_left == '0);
+  wire bound_rx_frame = bound_header && (rrc_rec_data[NPL_REC_TYPE_LSB+:NPL_RTYPE_W] == NPL_RTYPE_RX)
+      && (rrc_rec_data[NPL_REC_LEN_LSB+:NPL_REC_LEN_W] >= NPL_RX_FIXED_WORDS);
+  wire bound_sts_end = fp_done && fp_bank;
+  wire bound_ready = (bound_frame_end || pay_rx_done) && (bound_sts_done || bound_sts_end || !bound_sts_started);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_sts_started <= 1'b0;
+      bound_sts_done <= 1'b0;
+      bound_frame_end <= 1'b0;
+      bound_open <= 1'b0;
+      bound_wait <= '0;
+      bound_left <= '0;
+    end else begin
+      if (rrc_rec_push) bound_left <= (bound_left == '0) ? rrc_rec_data[NPL_REC_LEN_LSB+:NPL_REC_LEN_W] : bound_left - 1'b1;
+
+      if (rrc_rx_arm || rrc_abort || (bound_header && rrc_rec_data[NPL_REC_TYPE_LSB+:NPL_RTYPE_W] == NPL_RTYPE_RX)) begin
+        bound_sts_started <= 1'b0;
+        bound_sts_done <= 1'b0;
+        bound_frame_end <= 1'b0;
+        bound_open <= 1'b0;
+        bound_wait <= '0;
+      end else begin
+        if (sfd_fp_start && sfd_fp_bank) bound_sts_started <= 1'b1;
+        if (bound_sts_end) bound_sts_done <= 1'b1;
+        if (pay_rx_done) bound_frame_end <= 1'b1;
+        if (bound_ready) bound_open <= 1'b1;
+        if (bound_ready || bound_open) bound_wait <= (bound_wait == '1) ? bound_wait : bound_wait + 1'b1;
+      end
+    end
+  end
+
+  rx_record_after_sts_run :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_rx_frame && bound_sts_started |-> bound_sts_done)
+  else $error("RX record before the end of the frame's STS run");
+
+  rx_record_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_open |-> bound_wait <= WAIT_W'(RECORD_BOUND))
+  else $error("no RX record %0d cycles after the later of the payload's end and the STS run's end", RECORD_BOUND);
 
   // transmit output
   tx_chip_quiet :
@@ -291,7 +352,14 @@ bind npl_top npl_top_chk #(
     .hif_cmd     (hif_cmd),
     .hif_sess_cfg(hif_sess_cfg),
     .rrc_rec_push(rrc_rec_push),
-    .rrc_rec_data(rrc_rec_data)
+    .rrc_rec_data(rrc_rec_data),
+    .rrc_rx_arm  (rrc_rx_arm),
+    .rrc_abort   (rrc_abort),
+    .sfd_fp_start(sfd_fp_start),
+    .sfd_fp_bank (sfd_fp_bank),
+    .fp_done     (fp_done),
+    .fp_bank     (fp_bank),
+    .pay_rx_done (pay_rx_done)
 );
 
 // every armed receive ends in exactly one RX record, the receiver is on only inside a
