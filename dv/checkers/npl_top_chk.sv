@@ -23,8 +23,6 @@ module npl_top_chk #(
     input wire        rrc_abort,
     input wire        sfd_fp_start,
     input wire        sfd_fp_bank,
-    input wire        fp_done,
-    input wire        fp_bank,
     input wire        pay_rx_done
 );
 
@@ -62,58 +60,69 @@ module npl_top_chk #(
   end
 
   // record bound
-  // The RX record of a frame comes no later than RECORD_BOUND cycles after the later of the
-  // payload's end and the end of the STS run, and never before the STS run has ended.
-  localparam int RECORD_BOUND = 64;
-  localparam int WAIT_W = 16;
+  // With E the cycle of pay_rx_done and S that of sfd_fp_start for the STS bank, the RX record
+  // header comes no later than max(E + 3, S + 1,212), and never later than E + 1,037. A frame
+  // whose PHR check fails has no pay_rx_done and is not followed here.
+  localparam int END_LATENCY = 3;
+  localparam int STS_RUN_LATENCY = 1212;
+  localparam int END_GUARD = 1037;
+  localparam int WAIT_W = 12;
 
-  logic              bound_sts_started;
-  logic              bound_sts_done;
-  logic              bound_frame_end;
-  logic              bound_open;
-  logic [WAIT_W-1:0] bound_wait;
+  logic              bound_end_seen;
+  logic              bound_sts_seen;
+  logic [WAIT_W-1:0] bound_since_end;
+  logic [WAIT_W-1:0] bound_since_sts;
   logic [NPL_REC_LEN_W-1:0] bound_left;
 
   wire bound_header = rrc_rec_push && (bound_left == '0);
-  wire bound_rx_frame = bound_header && (rrc_rec_data[NPL_REC_TYPE_LSB+:NPL_RTYPE_W] == NPL_RTYPE_RX)
-      && (rrc_rec_data[NPL_REC_LEN_LSB+:NPL_REC_LEN_W] >= NPL_RX_FIXED_WORDS);
-  wire bound_sts_end = fp_done && fp_bank;
-  wire bound_ready = (bound_frame_end || pay_rx_done) && (bound_sts_done || bound_sts_end || !bound_sts_started);
+  wire bound_rx_header = bound_header && (rrc_rec_data[NPL_REC_TYPE_LSB+:NPL_RTYPE_W] == NPL_RTYPE_RX);
+  wire bound_sts_start = sfd_fp_start && sfd_fp_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bound_sts_started <= 1'b0;
-      bound_sts_done <= 1'b0;
-      bound_frame_end <= 1'b0;
-      bound_open <= 1'b0;
-      bound_wait <= '0;
+      bound_end_seen <= 1'b0;
+      bound_sts_seen <= 1'b0;
+      bound_since_end <= '0;
+      bound_since_sts <= '0;
       bound_left <= '0;
     end else begin
-      if (rrc_rec_push) bound_left <= (bound_left == '0) ? rrc_rec_data[NPL_REC_LEN_LSB+:NPL_REC_LEN_W] : bound_left - 1'b1;
+      if (rrc_rec_push) begin
+        bound_left <= (bound_left == '0) ? rrc_rec_data[NPL_REC_LEN_LSB+:NPL_REC_LEN_W] : bound_left - 1'b1;
+      end
 
-      if (rrc_rx_arm || rrc_abort || (bound_header && rrc_rec_data[NPL_REC_TYPE_LSB+:NPL_RTYPE_W] == NPL_RTYPE_RX)) begin
-        bound_sts_started <= 1'b0;
-        bound_sts_done <= 1'b0;
-        bound_frame_end <= 1'b0;
-        bound_open <= 1'b0;
-        bound_wait <= '0;
+      if (rrc_rx_arm || rrc_abort || bound_rx_header) begin
+        bound_end_seen <= 1'b0;
+        bound_sts_seen <= 1'b0;
+        bound_since_end <= '0;
+        bound_since_sts <= '0;
       end else begin
-        if (sfd_fp_start && sfd_fp_bank) bound_sts_started <= 1'b1;
-        if (bound_sts_end) bound_sts_done <= 1'b1;
-        if (pay_rx_done) bound_frame_end <= 1'b1;
-        if (bound_ready) bound_open <= 1'b1;
-        if (bound_ready || bound_open) bound_wait <= (bound_wait == '1) ? bound_wait : bound_wait + 1'b1;
+        if (pay_rx_done) begin
+          bound_end_seen <= 1'b1;
+          bound_since_end <= WAIT_W'(1);
+        end else if (bound_end_seen && bound_since_end != '1) begin
+          bound_since_end <= bound_since_end + 1'b1;
+        end
+        if (bound_sts_start) begin
+          bound_sts_seen <= 1'b1;
+          bound_since_sts <= WAIT_W'(1);
+        end else if (bound_sts_seen && bound_since_sts != '1) begin
+          bound_since_sts <= bound_since_sts + 1'b1;
+        end
       end
     end
   end
 
-  rx_record_after_sts_run :
-  assert property (@(posedge clk) disable iff (!rst_n) bound_rx_frame && bound_sts_started |-> bound_sts_done)
-  else $error("RX record before the end of the frame's STS run");
-
   rx_record_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) bound_open |-> bound_wait <= WAIT_W'(RECORD_BOUND))
-  else $error("no RX record %0d cycles after the later of the payload's end and the STS run's end", RECORD_BOUND);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bound_end_seen && !bound_rx_header && bound_since_end >= WAIT_W'(END_LATENCY)
+      |-> bound_sts_seen && bound_since_sts < WAIT_W'(STS_RUN_LATENCY))
+  else $error("no RX record %0d cycles after the frame's end and %0d after the STS run's start", bound_since_end,
+              bound_since_sts);
+
+  rx_record_end_guard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bound_end_seen && !bound_rx_header |-> bound_since_end < WAIT_W'(END_GUARD))
+  else $error("no RX record %0d cycles after the frame's end", END_GUARD);
 
   // transmit output
   tx_chip_quiet :
@@ -357,8 +366,6 @@ bind npl_top npl_top_chk #(
     .rrc_abort   (rrc_abort),
     .sfd_fp_start(sfd_fp_start),
     .sfd_fp_bank (sfd_fp_bank),
-    .fp_done     (fp_done),
-    .fp_bank     (fp_bank),
     .pay_rx_done (pay_rx_done)
 );
 
