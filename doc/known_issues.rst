@@ -140,6 +140,10 @@ Failing tests and surviving mutants
      - The 200-frame run of ``make fp-target-full`` gave 91.5 %, so the
        first-path unit meets the figure with little margin, and 50 frames
        cannot show it.
+   * - ``top_fp`` unverified_no_sts_energy and unverified_weak_sts: STS_CHK
+       is FAIL where UNVERIFIED is specified, for an STS field that is empty
+       or 20 dB under the frame.
+     - The three-way STS check is not yet on the main line.
    * - ``verilator:top_ranging`` key_change_between_blocks
      - The key checker's a_ctr_never_repeats fires on Verilator at the first
        counter under the new key set. The simulator passes with every STS

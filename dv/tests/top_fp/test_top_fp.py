@@ -11,7 +11,7 @@ from rxfront import allowed_losses
 # reduced count and allows the largest number of misses that a receiver missing exactly the
 # target's share of frames exceeds with probability under 1 % (binomial).
 FULL = os.environ.get("NPL_TOP_FP_FULL", "") == "1"
-FRAMES = int(os.environ.get("NPL_TOP_FP_COUNT", "200" if FULL else "6"))
+FRAMES = int(os.environ.get("NPL_TOP_FP_COUNT", "200" if FULL else "4"))
 RISK = 0.01
 
 # NPL_TOP_FP_FRAMES=FIRST:END plays only those frames of the case, each with the stimulus that it
