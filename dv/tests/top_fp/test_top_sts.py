@@ -1,6 +1,8 @@
 import cocotb
+import numpy as np
 
 from fp_bench import PPM_MAX, STRONG_AMPLITUDE, TEN_CM, THIRTY_CM, Copy, FpPlayback, describe, sts_chk_name
+from npl_model import rx as receiver
 from npl_model.channel import Path
 from npl_model.headers import DEFS
 
@@ -108,28 +110,50 @@ NOISY_SNR_DB = 0.0
 NOISY_PREAMBLE = 32
 
 
-@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
-async def unverified_no_sts_energy(dut):
-    """A frame whose STS field carries no pulses: the STS bank holds noise alone, whose peak stays
-    under the presence test's peak guard, so the check is UNVERIFIED and flagged, never a pass."""
-    bench = await start(dut, 55, NOISY_PREAMBLE, 1)
-    _, outcome, rx = await one_frame(bench, NOISY_PREAMBLE, 1, snr_db=NOISY_SNR_DB, blank_sts=True)
-    faults = flag_faults(outcome, rx, "STS field empty", allowed=(DEFS.STS_CHK_UNVERIFIED,))
+# The STS bank is verifiable when its peak over the residue floor reaches PRESENT (reset value 11).
+# The model's STS bank of the same samples decides what is expected. Within 1.5 dB of PRESENT the
+# quantized bank may fall either way, so FAIL is also taken there. PASS is never taken.
+PRESENT = 11.0
+PRESENT_MARGIN_DB = 1.5
+NOISE_START = 256
+NOISE_LOG2 = 8
+
+
+def sts_peak_over_floor(stimulus):
+    h = stimulus.model()["h_sts"]
+    power = np.abs(h) ** 2
+    floors = receiver.residue_norm(receiver.residue_floors(power, NOISE_START, NOISE_LOG2))
+    return float(np.max(power / floors[np.arange(len(power)) % 8]))
+
+
+async def unverified(dut, seed, name, **options):
+    bench = await start(dut, seed, NOISY_PREAMBLE, 1)
+    stimulus, outcome, rx = await one_frame(bench, NOISY_PREAMBLE, 1, snr_db=NOISY_SNR_DB, **options)
+    peak = sts_peak_over_floor(stimulus)
+    certain = 10 * np.log10(PRESENT / peak) > PRESENT_MARGIN_DB
+    dut._log.info("%s: model STS peak %.1f over its floor (PRESENT %.0f), %s", name, peak, PRESENT,
+                  "UNVERIFIED expected" if certain else "FAIL or UNVERIFIED taken")
+    allowed = (DEFS.STS_CHK_UNVERIFIED,) if certain else FLAGGED
+    faults = flag_faults(outcome, rx, name, allowed=allowed)
     assert not faults, "; ".join(faults)
 
 
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def unverified_no_sts_energy(dut):
+    """A frame whose STS field carries no pulses: the STS bank holds noise alone, whose peak stays
+    under PRESENT, so the check is UNVERIFIED and flagged, never a pass."""
+    await unverified(dut, 55, "STS field empty", blank_sts=True)
+
+
 # The STS field sent 20 dB under the rest of the frame leaves one STS symbol about 1 dB of
-# peak-to-noise in its bank, far under the presence test's peak guard.
+# peak-to-noise in its bank.
 WEAK_STS_DB = -20.0
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def unverified_weak_sts(dut):
     """A genuine frame whose one STS symbol is too weak for the check: UNVERIFIED and flagged."""
-    bench = await start(dut, 56, NOISY_PREAMBLE, 1)
-    _, outcome, rx = await one_frame(bench, NOISY_PREAMBLE, 1, snr_db=NOISY_SNR_DB, sts_gain_db=WEAK_STS_DB)
-    faults = flag_faults(outcome, rx, "STS 20 dB under the frame", allowed=(DEFS.STS_CHK_UNVERIFIED,))
-    assert not faults, "; ".join(faults)
+    await unverified(dut, 56, "STS 20 dB under the frame", sts_gain_db=WEAK_STS_DB)
 
 
 # line of sight with a short STS
