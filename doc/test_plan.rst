@@ -1063,14 +1063,15 @@ leaves the STS bank without a floor.
 
 ``make test`` runs 4 frames of each target case. The reduced count allows the
 largest number of misses that a receiver missing exactly the target's share
-of frames exceeds with a probability under 1 % (binomial), which is 1 of 4
-for the clear channel and 2 of 4 for the weak path. Frames 0 to 3 are those of
+of frames exceeds with a probability under 1 % (binomial), which is 2 of 4
+for both the clear channel and the weak path. Frames 0 to 3 are those of
 the full run, so a design that meets the target over 200 frames passes the
 suite's count on at least 99 % of stimulus sets. ``make fp-target-full`` runs
 200 frames of each case in FP_PARTS parts (4 by default), at most three
 simulations at once, and ``fp_merge.py`` holds each case to the target itself
-and fails a case with a frame that gave no result. One frame takes about 20 s
-of simulation, so the full run takes about 90 minutes on three processors.
+and fails a case with a frame that gave no result. One frame takes about 23 s
+of simulation on an idle machine, so the full run takes about 100 minutes on
+three processors.
 
 The folder ``top_fp_twr`` runs one DS-TWR round between two instances on 16-
 symbol frames, with every frame toward the responder on the two-path channel
