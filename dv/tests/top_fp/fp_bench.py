@@ -52,11 +52,10 @@ def case_paths(rng, case):
 @dataclass
 class Copy:
     """A second transmitter: the same frame under a wrong STS key, early_s ahead of the genuine first
-    path, level_db against the genuine strongest path. sts_only sends nothing but its STS field."""
+    path, level_db against the genuine strongest path."""
 
     early_s: float = attack.EARLY_COPY_S
     level_db: float = 0.0
-    sts_only: bool = False
 
 
 class FpPlayback(Playback):
@@ -90,11 +89,6 @@ class FpPlayback(Playback):
         analog = radio.analog(sample_times)
         if copy is not None:
             forged = frame.build_chips(attack.forged_config(config)).chips.astype(float)
-            if copy.sts_only:
-                start, length = built.sections["sts"]
-                keep = np.zeros_like(forged)
-                keep[start:start + length] = forged[start:start + length]
-                forged = keep
             strongest = max(abs(p.gain) for p in paths)
             copy_link = ChannelConfig(paths=[Path(0.0, strongest * attack.db_gain(copy.level_db))],
                                       amplitude=amplitude, tx_ppm=tx_ppm, rx_ppm=rx_ppm,
@@ -106,11 +100,7 @@ class FpPlayback(Playback):
         i, q, _ = channel.quantize(analog, link.adc_width)
         rmarker_s = start_s + built.rmarker * timing.CHIP_S / (1 + tx_ppm * 1e-6)
         arrival = rmarker_s * (1 + rx_ppm * 1e-6) / timing.CHIP_S
-        stimulus = Stimulus(config, i, q, arrival, tx_ppm, rx_ppm)
-        # end of the frame's last chip on the first path, in receiver chips from sample 0
-        end_s = start_s + len(chips) * timing.CHIP_S / (1 + tx_ppm * 1e-6)
-        stimulus.end_chips = end_s * (1 + rx_ppm * 1e-6) / timing.CHIP_S
-        return stimulus
+        return Stimulus(config, i, q, arrival, tx_ppm, rx_ppm)
 
     async def receive_frame(self, stimulus):
         """One frame into a receive armed just before the samples start. Returns the outcome and the
