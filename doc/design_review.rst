@@ -1913,3 +1913,11 @@ derotation is measured in the model only and is not built.
      - minor
      - None this round.
      - none
+   * - 340
+     - Frames at -10 dB per pulse on a 32-symbol preamble at +40 against -40
+       ppm and the reverse end NO_FRAME after detection on 4 of 16 clear
+       frames, with the tracker's estimate on the wrong side of zero, so the
+       first-path target at clock offset cannot be met through the top.
+     - serious
+     - None on the main line. Handed to the tracker and acquisition.
+     - ``top_fp`` first_path_clear_40ppm, ``make fp-target-full``
