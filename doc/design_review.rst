@@ -1919,5 +1919,5 @@ derotation is measured in the model only and is not built.
        frames, with the tracker's estimate on the wrong side of zero, so the
        first-path target at clock offset cannot be met through the top.
      - serious
-     - None on the main line. Handed to the tracker and acquisition.
+     - None yet. The coarse estimate at this level and offset is open.
      - ``top_fp`` first_path_clear_40ppm, ``make fp-target-full``
