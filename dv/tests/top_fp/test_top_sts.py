@@ -110,10 +110,10 @@ NOISY_SNR_DB = 0.0
 NOISY_PREAMBLE = 32
 
 
-# The STS bank is verifiable when its peak over the residue floor reaches PRESENT (reset value 11).
+# The STS bank is verifiable when its peak over the residue floor reaches PRESENT (reset value 15).
 # The model's STS bank of the same samples decides what is expected. Within 1.5 dB of PRESENT the
 # quantized bank may fall either way, so FAIL is also taken there. PASS is never taken.
-PRESENT = 11.0
+PRESENT = 15.0
 PRESENT_MARGIN_DB = 1.5
 NOISE_START = 256
 NOISE_LOG2 = 8
