@@ -537,28 +537,28 @@ fp-unit-target-full:
 	@NPL_FP_TARGET_FULL=1 $(MAKE) --no-print-directory test-fp_target
 
 # first-path targets of the RX record's timestamp through npl_top at the full count, outside
-# the suite: every case of top_fp in FP_PARTS parts, at most three simulations at once
-FP_FRAMES := 200
-FP_PARTS ?= 4
-FP_JOBS ?= 3
-FP_ROOT := build/fp_target
-fp_cases := clear_0ppm weak_0ppm clear_40ppm weak_40ppm
-fp_jobs := $(foreach c,$(fp_cases),$(foreach k,$(shell seq 0 $$(( $(FP_PARTS) - 1 ))),fp-part-$(c)-$(k)))
-fp_part_case = $(word 1,$(subst -, ,$(patsubst fp-part-%,%,$(1))))
-fp_part_index = $(word 2,$(subst -, ,$(patsubst fp-part-%,%,$(1))))
+# the suite: every case of top_fp in FP_TARGET_PARTS parts, at most three simulations at once
+FP_TARGET_FRAMES := 200
+FP_TARGET_PARTS ?= 4
+FP_TARGET_JOBS ?= 3
+FP_TARGET_ROOT := build/fp_target
+fp_target_cases := clear_0ppm weak_0ppm clear_40ppm weak_40ppm
+fp_target_jobs := $(foreach c,$(fp_target_cases),$(foreach k,$(shell seq 0 $$(( $(FP_TARGET_PARTS) - 1 ))),fp-target-part-$(c)-$(k)))
+fp_target_case = $(word 1,$(subst -, ,$(patsubst fp-target-part-%,%,$(1))))
+fp_target_index = $(word 2,$(subst -, ,$(patsubst fp-target-part-%,%,$(1))))
 
-.PHONY: fp-target-full $(fp_jobs)
+.PHONY: fp-target-full $(fp_target_jobs)
 fp-target-full:
-	@rm -rf $(FP_ROOT)
-	@echo "test top_fp first-path targets ($(FP_FRAMES) frames a case, $(FP_PARTS) parts)"
-	@$(MAKE) --no-print-directory -k -j$(FP_JOBS) $(fp_jobs) || true
-	@$(PYTHON) dv/tests/top_fp/fp_merge.py --frames $(FP_FRAMES) \
-	  $(foreach j,$(fp_jobs),$(FP_ROOT)/$(j)/top_fp/test_top_fp.first_path_$(call fp_part_case,$(j))/frames.txt)
+	@rm -rf $(FP_TARGET_ROOT)
+	@echo "test top_fp first-path targets ($(FP_TARGET_FRAMES) frames a case, $(FP_TARGET_PARTS) parts)"
+	@$(MAKE) --no-print-directory -k -j$(FP_TARGET_JOBS) $(fp_target_jobs) || true
+	@$(PYTHON) dv/tests/top_fp/fp_merge.py --frames $(FP_TARGET_FRAMES) \
+	  $(foreach j,$(fp_target_jobs),$(FP_TARGET_ROOT)/$(j)/top_fp/test_top_fp.first_path_$(call fp_target_case,$(j))/frames.txt)
 
-$(fp_jobs):
-	@k=$(call fp_part_index,$@); NPL_TOP_FP_FULL=1 \
-	  NPL_TOP_FP_FRAMES=$$(( k * $(FP_FRAMES) / $(FP_PARTS) )):$$(( (k + 1) * $(FP_FRAMES) / $(FP_PARTS) )) \
-	  $(MAKE) --no-print-directory TEST_ROOT=$(FP_ROOT)/$@ job.top_fp.test_top_fp.first_path_$(call fp_part_case,$@)
+$(fp_target_jobs):
+	@k=$(call fp_target_index,$@); NPL_TOP_FP_FULL=1 \
+	  NPL_TOP_FP_TARGET_FRAMES=$$(( k * $(FP_TARGET_FRAMES) / $(FP_TARGET_PARTS) )):$$(( (k + 1) * $(FP_TARGET_FRAMES) / $(FP_TARGET_PARTS) )) \
+	  $(MAKE) --no-print-directory TEST_ROOT=$(FP_TARGET_ROOT)/$@ job.top_fp.test_top_fp.first_path_$(call fp_target_case,$@)
 
 # data frame error rate over three SNR points and more frames, outside the suite
 .PHONY: data-fer

@@ -1067,7 +1067,7 @@ of frames exceeds with a probability under 1 % (binomial), which is 2 of 4
 for both the clear channel and the weak path. Frames 0 to 3 are those of
 the full run, so a design that meets the target over 200 frames passes the
 suite's count on at least 99 % of stimulus sets. ``make fp-target-full`` runs
-200 frames of each case in FP_PARTS parts (4 by default), at most three
+200 frames of each case in FP_TARGET_PARTS parts (4 by default), at most three
 simulations at once, and ``fp_merge.py`` holds each case to the target itself
 and fails a case with a frame that gave no result. One frame takes about 23 s
 of simulation on an idle machine, so the full run takes about 100 minutes on
