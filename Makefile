@@ -557,7 +557,7 @@ fp-target-full:
 
 $(fp_target_jobs):
 	@k=$(call fp_target_index,$@); NPL_TOP_FP_FULL=1 \
-	  NPL_TOP_FP_TARGET_FRAMES=$$(( k * $(FP_TARGET_FRAMES) / $(FP_TARGET_PARTS) )):$$(( (k + 1) * $(FP_TARGET_FRAMES) / $(FP_TARGET_PARTS) )) \
+	  NPL_TOP_FP_FRAMES=$$(( k * $(FP_TARGET_FRAMES) / $(FP_TARGET_PARTS) )):$$(( (k + 1) * $(FP_TARGET_FRAMES) / $(FP_TARGET_PARTS) )) \
 	  $(MAKE) --no-print-directory TEST_ROOT=$(FP_TARGET_ROOT)/$@ job.top_fp.test_top_fp.first_path_$(call fp_target_case,$@)
 
 # data frame error rate over three SNR points and more frames, outside the suite
