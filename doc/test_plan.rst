@@ -1087,7 +1087,7 @@ The top checker follows each receive from ``rrc_rx_arm`` and holds the record
 bound of the design manual (Timestamps). With E the cycle of ``pay_rx_done``
 and S that of ``sfd_fp_start`` for the STS bank, the RX record header must be
 pushed no later than max(E + 3, S + 1,212) (``rx_record_bound``) and never
-later than E + 1,037 (``rx_record_end_guard``). A frame whose PHR check fails
+later than E + 1,036 (``rx_record_end_guard``). A frame whose PHR check fails
 or whose data phase overruns gives no ``pay_rx_done``, so the checker does not
 follow it. An abort, the next arm or an RX record header clears the state.
 ``no_payload_record`` gives the case in which the STS run can end after the

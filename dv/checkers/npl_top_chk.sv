@@ -61,11 +61,11 @@ module npl_top_chk #(
 
   // record bound
   // With E the cycle of pay_rx_done and S that of sfd_fp_start for the STS bank, the RX record
-  // header comes no later than max(E + 3, S + 1,212), and never later than E + 1,037. A frame
+  // header comes no later than max(E + 3, S + 1,212), and never later than E + 1,036. A frame
   // whose PHR check fails has no pay_rx_done and is not followed here.
   localparam int END_LATENCY = 3;
   localparam int STS_RUN_LATENCY = 1212;
-  localparam int END_GUARD = 1037;
+  localparam int END_GUARD = 1036;
   localparam int WAIT_W = 12;
 
   logic              bound_end_seen;
@@ -121,7 +121,7 @@ module npl_top_chk #(
 
   rx_record_end_guard :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bound_end_seen && !bound_rx_header |-> bound_since_end < WAIT_W'(END_GUARD))
+      bound_end_seen && !bound_rx_header |-> bound_since_end <= WAIT_W'(END_GUARD))
   else $error("no RX record %0d cycles after the frame's end", END_GUARD);
 
   // transmit output
