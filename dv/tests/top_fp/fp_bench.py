@@ -19,11 +19,12 @@ AMPLITUDE = 2.0
 STRONG_AMPLITUDE = 6.0
 TAIL_CHIPS = 512
 
-# Target format: a 32-symbol preamble of the length-127 code with L = 4 and 8 STS symbols. The
+# Target format: a 32-symbol preamble of the length-127 code with L = 4 and 12 STS symbols. The
 # CIR peak-to-noise is set on the STS bank, whose pulse count the format fixes, which puts the
-# pulses near -10 dB. The preamble bank commits about ten symbols after the lock at that level.
+# pulses near -12 dB. The preamble bank commits about 12 symbols after the lock, so the STS bank
+# is not weaker and the joint search is not expected to fall back.
 TARGET_PREAMBLE = 32
-TARGET_STS = 8
+TARGET_STS = 12
 CIR_PNR_DB = 20.0
 WEAK_DB = -10.0
 # the strongest path lies 3 to 10 chips after the first
