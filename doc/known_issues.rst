@@ -123,12 +123,13 @@ Targets missed or not shown
      - ``make data-fer`` was run one SNR at a time: RTL 2 and model 3 frame
        errors of 20 at -10 dB, none of 20 for either at -4 dB.
 
-   * - Frames at -10 dB per pulse on a 32-symbol preamble at +40 against -40
-       ppm and the reverse are lost after detection on 4 of 16 clear-channel
-       frames (``top_fp`` first_path_clear_40ppm, frames 1, 5, 7 and 8 of
-       ``NPL_TOP_FP_FRAMES=0:16``), where every frame of the case at 0 ppm is
-       received. The tracker's estimate read after them lies on the wrong side
-       (+87.5 ppm for a true -80 on frame 7, -68.7 for +80 on frame 8).
+   * - Frames at -10.1 dB per pulse on a 32-symbol preamble with 8 STS
+       symbols, at +40 against -40 ppm and the reverse, were lost after
+       detection on 4 of 16 clear-channel frames of the ``top_fp`` bench
+       (first_path_clear_40ppm with TARGET_STS = 8, frames 1, 5, 7 and 8),
+       where every frame of the case at 0 ppm was received. The tracker's
+       estimate read after them lay on the wrong side (+87.5 ppm for a true
+       -80 on frame 7, -68.7 for +80 on frame 8).
      - The design manual (Preamble length) leaves about ten symbols after the
        lock on this format. Each lost frame is a miss of the first-path target
        at clock offset, which allows 10 of 200.

@@ -1004,12 +1004,15 @@ test runs at the reset settings. A frame whose record lacks the fixed words
 counts as a miss.
 
 The first-path targets use a 32-symbol preamble of the length-127 code with
-L = 4 and 8 STS symbols, pulses of 2 LSB and a one-byte payload. The CIR
-peak-to-noise is set on the STS bank, whose 1,016 pulses the format fixes: the
-per-pulse SNR is 20 dB less 30.1 dB, plus the ratio of the energy of all paths
-to that of the strongest (-10.1 dB on a clear channel, -9.7 dB with the weak
-path). The preamble bank commits the symbols after the lock, about ten at
-this level, and lies within about 2 dB of the STS bank. The weak-path frames
+L = 4 and 12 STS symbols, pulses of 2 LSB and a one-byte payload. The CIR
+peak-to-noise is set on the STS bank, whose 1,524 pulses the format fixes: the
+per-pulse SNR is 20 dB less 31.8 dB, plus the ratio of the energy of all paths
+to that of the strongest (-11.8 dB on a clear channel, -11.4 dB with the weak
+path). The preamble bank commits the symbols after the lock, 9 to 12 on the
+frames traced at -10 dB, so the STS bank holds at least as many pulses, which
+the joint search needs for the weak-path target (design manual, Reach of the
+statistic). With 8 STS symbols every traced frame fell back to the preamble
+bank. The weak-path frames
 have a first path 10 dB under a path 3 to 10 chips later, both of random
 carrier phase. The offset cases put the transmitter at +40 and the receiver at
 -40 ppm on even frames and the reverse on odd ones. Frame n of a case always
