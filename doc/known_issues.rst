@@ -155,11 +155,13 @@ Failing tests and surviving mutants
        is FAIL where UNVERIFIED is specified, for an STS field that is empty
        or 20 dB under the frame.
      - The three-way STS check is not yet on the main line.
-   * - ``top_fp`` first_path_weak_40ppm: 1 of 4 frames within 30 cm with the
-       first path 10 dB under the strongest at +40 against -40 ppm, where 2
-       of 4 are needed. The other three took the strongest path, 2.3 to 3.4 m
-       late.
-     - The timestamp takes the preamble run's first path on the main line.
+   * - ``top_fp`` first_path_weak_40ppm: none of the suite's 4 frames within
+       30 cm with the first path 10 dB under the strongest at +40 against -40
+       ppm, where 2 may miss. Two frames took a path 2.2 and 3.4 m late and
+       one ended NO_FRAME.
+     - The timestamp takes the preamble run's first path on the main line. A
+       merge with the joint timestamp gave 1 of 4, so the figure is also open
+       for the joint search.
    * - ``verilator:top_ranging`` key_change_between_blocks
      - The key checker's a_ctr_never_repeats fires on Verilator at the first
        counter under the new key set. The simulator passes with every STS
