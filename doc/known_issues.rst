@@ -157,7 +157,7 @@ Failing tests and surviving mutants
      - The three-way STS check is not yet on the main line.
    * - ``top_fp`` first_path_weak_40ppm: none of the suite's 4 frames within
        30 cm with the first path 10 dB under the strongest at +40 against -40
-       ppm, where 2 may miss. Two frames took a path 2.2 and 3.4 m late and
+       ppm, where 2 may miss. Three frames took a path 2.2 to 3.4 m late and
        one ended NO_FRAME.
      - The timestamp takes the preamble run's first path on the main line. A
        merge with the joint timestamp gave 1 of 4, so the figure is also open
