@@ -1074,8 +1074,8 @@ suite's count on at least 99 % of stimulus sets. ``make fp-target-full`` runs
 simulations at once, and ``fp_merge.py`` holds each case to the target itself
 and fails a case with a frame that gave no result. One frame takes about 23 s
 of simulation on an idle machine, so the full run takes about 100 minutes on
-three processors. It has not yet been run at its full count, and only the
-suite's count and frames 4 to 15 of two cases have run.
+three processors. It has not yet been run at its full count. Only the suite's
+count has run on this format.
 
 The folder ``top_fp_twr`` runs one DS-TWR round between two instances on 16-
 symbol frames, with every frame toward the responder on the two-path channel
