@@ -135,6 +135,17 @@ Targets missed or not shown
      - ``make data-fer`` was run one SNR at a time: RTL 2 and model 3 frame
        errors of 20 at -10 dB, none of 20 for either at -4 dB.
 
+   * - Frames at -10.1 dB per pulse on a 32-symbol preamble with 8 STS
+       symbols, at +40 against -40 ppm and the reverse, were lost after
+       detection on 4 of 16 clear-channel frames of the ``top_fp`` bench
+       (first_path_clear_40ppm with TARGET_STS = 8, frames 1, 5, 7 and 8),
+       where every frame of the case at 0 ppm was received. The tracker's
+       estimate read after them lay on the wrong side (+87.5 ppm for a true
+       -80 on frame 7, -68.7 for +80 on frame 8).
+     - The design manual (Preamble length) leaves about ten symbols after the
+       lock on this format. Each lost frame is a miss of the first-path target
+       at clock offset, which allows 10 of 200.
+
 Failing tests and surviving mutants
 -----------------------------------
 
@@ -154,6 +165,17 @@ Failing tests and surviving mutants
      - The 200-frame run of ``make fp-target-full`` gave 91.5 %, so the
        first-path unit meets the figure with little margin, and 50 frames
        cannot show it.
+   * - ``top_fp`` unverified_no_sts_energy and unverified_weak_sts: STS_CHK
+       is FAIL where UNVERIFIED is specified, for an STS field that is empty
+       or 20 dB under the frame.
+     - The three-way STS check is not yet on the main line.
+   * - ``top_fp`` first_path_weak_40ppm: none of the suite's 4 frames within
+       30 cm with the first path 10 dB under the strongest at +40 against -40
+       ppm, where 2 may miss. Three frames took a path 2.2 to 3.4 m late and
+       one ended NO_FRAME.
+     - The timestamp takes the preamble run's first path on the main line. A
+       merge with the joint timestamp gave 1 of 4, so the figure is also open
+       for the joint search.
    * - ``verilator:top_ranging`` key_change_between_blocks
      - The key checker's a_ctr_never_repeats fires on Verilator at the first
        counter under the new key set. The simulator passes with every STS

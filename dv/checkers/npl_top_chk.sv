@@ -18,7 +18,12 @@ module npl_top_chk #(
     input wire [ 7:0] hif_cmd,
     input wire [SESSIONS*256-1:0] hif_sess_cfg,
     input wire        rrc_rec_push,
-    input wire [31:0] rrc_rec_data
+    input wire [31:0] rrc_rec_data,
+    input wire        rrc_rx_arm,
+    input wire        rrc_abort,
+    input wire        sfd_fp_start,
+    input wire        sfd_fp_bank,
+    input wire        pay_rx_done
 );
 
 `include "npl_defs.vh"
@@ -53,6 +58,71 @@ module npl_top_chk #(
       end
     end
   end
+
+  // record bound
+  // With E the cycle of pay_rx_done and S that of sfd_fp_start for the STS bank, the RX record
+  // header comes no later than max(E + 3, S + 1,212), and never later than E + 1,036. A frame
+  // whose PHR check fails has no pay_rx_done and is not followed here.
+  localparam int END_LATENCY = 3;
+  localparam int STS_RUN_LATENCY = 1212;
+  localparam int END_GUARD = 1036;
+  localparam int WAIT_W = 12;
+
+  logic              bound_end_seen;
+  logic              bound_sts_seen;
+  logic [WAIT_W-1:0] bound_since_end;
+  logic [WAIT_W-1:0] bound_since_sts;
+  logic [NPL_REC_LEN_W-1:0] bound_left;
+
+  wire bound_header = rrc_rec_push && (bound_left == '0);
+  wire bound_rx_header = bound_header && (rrc_rec_data[NPL_REC_TYPE_LSB+:NPL_RTYPE_W] == NPL_RTYPE_RX);
+  wire bound_sts_start = sfd_fp_start && sfd_fp_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_end_seen <= 1'b0;
+      bound_sts_seen <= 1'b0;
+      bound_since_end <= '0;
+      bound_since_sts <= '0;
+      bound_left <= '0;
+    end else begin
+      if (rrc_rec_push) begin
+        bound_left <= (bound_left == '0) ? rrc_rec_data[NPL_REC_LEN_LSB+:NPL_REC_LEN_W] : bound_left - 1'b1;
+      end
+
+      if (rrc_rx_arm || rrc_abort || bound_rx_header) begin
+        bound_end_seen <= 1'b0;
+        bound_sts_seen <= 1'b0;
+        bound_since_end <= '0;
+        bound_since_sts <= '0;
+      end else begin
+        if (pay_rx_done) begin
+          bound_end_seen <= 1'b1;
+          bound_since_end <= WAIT_W'(1);
+        end else if (bound_end_seen && bound_since_end != '1) begin
+          bound_since_end <= bound_since_end + 1'b1;
+        end
+        if (bound_sts_start) begin
+          bound_sts_seen <= 1'b1;
+          bound_since_sts <= WAIT_W'(1);
+        end else if (bound_sts_seen && bound_since_sts != '1) begin
+          bound_since_sts <= bound_since_sts + 1'b1;
+        end
+      end
+    end
+  end
+
+  rx_record_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bound_end_seen && !bound_rx_header && bound_since_end >= WAIT_W'(END_LATENCY)
+      |-> bound_sts_seen && bound_since_sts < WAIT_W'(STS_RUN_LATENCY))
+  else $error("no RX record %0d cycles after the frame's end and %0d after the STS run's start", bound_since_end,
+              bound_since_sts);
+
+  rx_record_end_guard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bound_end_seen && !bound_rx_header |-> bound_since_end <= WAIT_W'(END_GUARD))
+  else $error("no RX record %0d cycles after the frame's end", END_GUARD);
 
   // transmit output
   tx_chip_quiet :
@@ -291,7 +361,12 @@ bind npl_top npl_top_chk #(
     .hif_cmd     (hif_cmd),
     .hif_sess_cfg(hif_sess_cfg),
     .rrc_rec_push(rrc_rec_push),
-    .rrc_rec_data(rrc_rec_data)
+    .rrc_rec_data(rrc_rec_data),
+    .rrc_rx_arm  (rrc_rx_arm),
+    .rrc_abort   (rrc_abort),
+    .sfd_fp_start(sfd_fp_start),
+    .sfd_fp_bank (sfd_fp_bank),
+    .pay_rx_done (pay_rx_done)
 );
 
 // every armed receive ends in exactly one RX record, the receiver is on only inside a
