@@ -1141,6 +1141,103 @@ so ``trim_loop_64_symbols`` with its 10 rounds needs about 40 to 90 minutes.
 The existing ``top_ranging`` full_round_40ppm passed on the merge, before
 and after the three-way STS check came in.
 
+First path and STS check at the top level
+-----------------------------------------
+
+The folder ``top_fp`` plays frames into one ``npl_top`` from the sample memory
+of ``npl_ppm_target_tb``, as ``top_rxfront`` does, and judges the RX record
+alone: its timestamp against the true first path, STS_CHK, FP_JOINT and the
+STS_FAIL flag and status. The channel model renders every path of the frame
+and, for the attacks, a second transmitter that sends the same frame under an
+STS key that the receiver does not hold. The true first path is the system
+time of the cycle that carries sample 0 plus the arrival of the RMARKER on the
+first path, in receiver chips on the receiver's own clock, so a clock offset
+of either end is carried by the channel model and not by a drifted bank. Every
+test runs at the reset settings. A frame whose record lacks the fixed words
+counts as a miss.
+
+The first-path targets use a 32-symbol preamble of the length-127 code with
+L = 4 and 12 STS symbols, pulses of 2 LSB and a one-byte payload. The CIR
+peak-to-noise is set on the STS bank, whose 1,524 pulses the format fixes: the
+per-pulse SNR is 20 dB less 31.8 dB, plus the ratio of the energy of all paths
+to that of the strongest (-11.8 dB on a clear channel, -11.4 dB with the weak
+path). The preamble bank commits the symbols after the lock, 9 to 12 on the
+frames traced at -10 dB, so the STS bank holds at least as many pulses, which
+the joint search needs for the weak-path target (design manual, Reach of the
+statistic). With 8 STS symbols every traced frame fell back to the preamble
+bank. The weak-path frames
+have a first path 10 dB under a path 3 to 10 chips later, both of random
+carrier phase. The offset cases put the transmitter at +40 and the receiver at
+-40 ppm on even frames and the reverse on odd ones. Frame n of a case always
+has the same stimulus, so a part of the full run and the suite's run give the
+same frames.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Frames
+     - Passes when
+   * - ``first_path_clear_0ppm``, ``first_path_clear_40ppm``
+     - one path, 0 ppm, or +40 against -40 ppm both ways
+     - the timestamp lies within 10 cm of the true first path on 95 % of
+       frames
+   * - ``first_path_weak_0ppm``, ``first_path_weak_40ppm``
+     - first path 10 dB under the strongest, at the same offsets
+     - the timestamp lies within 30 cm on 90 % of frames
+   * - ``early_copy_wrong_sts``
+     - 16-symbol preamble, one STS symbol, 20 dB per pulse, a wrong-STS copy
+       10 ns early as strong as the frame, at 0 ppm and +40 against -40 ppm
+       both ways
+     - every record has STS_CHK FAIL or UNVERIFIED, the STS_FAIL flag and
+       status, and none passes with the timestamp more than 30 cm early
+   * - ``early_copy_wrong_sts_long``
+     - the same copy on a 64-symbol preamble with 8 and with 16 STS symbols,
+       where the joint search falls back
+     - as above
+   * - ``loud_copy_wrong_sts_fails``
+     - a wrong-STS copy 10 ns early and 10 dB over the frame, on the 64/8
+       and 16/1 formats
+     - STS_CHK is FAIL, never UNVERIFIED or PASS
+   * - ``unverified_no_sts_energy``, ``unverified_weak_sts``
+     - 32-symbol preamble at 0 dB per pulse with an STS field that is empty or
+       sent 20 dB under the frame (about 1 dB of peak-to-noise in its bank)
+     - STS_CHK is UNVERIFIED with the STS_FAIL flag and status
+   * - ``line_of_sight_short_sts_pass``
+     - one path at 20 dB per pulse on the 64/8, 64/16 and 16/1 formats, at 0
+       ppm and +40 against -40 ppm
+     - STS_CHK is PASS, status OK and the timestamp within 10 cm
+   * - ``no_payload_record``
+     - 16-symbol frames with an empty payload and 1 or 16 STS symbols
+     - status OK with STS_CHK PASS and a payload length of 0, under the
+       record-bound assertions below
+
+The directed frames use pulses of 6 LSB. The UNVERIFIED frames take 0 dB per
+pulse, because at 20 dB the noise lies under half an LSB and the quantizer
+leaves the STS bank without a floor.
+
+``make test`` runs 4 frames of each target case. The reduced count allows the
+largest number of misses that a receiver missing exactly the target's share
+of frames exceeds with a probability under 1 % (binomial), which is 2 of 4
+for both the clear channel and the weak path. Frames 0 to 3 are those of
+the full run, so a design that meets the target over 200 frames passes the
+suite's count on at least 99 % of stimulus sets. ``make fp-target-full`` runs
+200 frames of each case in FP_TARGET_PARTS parts (4 by default), at most three
+simulations at once, and ``fp_merge.py`` holds each case to the target itself
+and fails a case with a frame that gave no result. One frame takes about 23 s
+of simulation on an idle machine, so the full run takes about 100 minutes on
+three processors. It has not yet been run at its full count. Only the suite's
+count has run on this format.
+
+The folder ``top_fp_twr`` runs one DS-TWR round between two instances on 16-
+symbol frames, with every frame toward the responder on the two-path channel
+above at 20 dB per pulse and the responder's peak factor at its reset value.
+The responder's ToF must lie within 30 cm of the channel's delay, at 0 ppm
+(``weak_first_path_round_0ppm``) and at +40 against -40 ppm
+(``weak_first_path_round_40ppm``).
+
+
 Record bound
 ~~~~~~~~~~~~
 
@@ -1786,99 +1883,3 @@ suite is estimated to need about 5,200 s of processor time against 7,490 s
 before, about 2,600 s of wall time on two cores and 11 minutes on eight. The
 mutant step runs each row only as far as its first failing test
 (``dv/mutants/README.rst``), which brings it to about 1,200 s on two cores.
-
-First path and STS check at the top level
------------------------------------------
-
-The folder ``top_fp`` plays frames into one ``npl_top`` from the sample memory
-of ``npl_ppm_target_tb``, as ``top_rxfront`` does, and judges the RX record
-alone: its timestamp against the true first path, STS_CHK, FP_JOINT and the
-STS_FAIL flag and status. The channel model renders every path of the frame
-and, for the attacks, a second transmitter that sends the same frame under an
-STS key that the receiver does not hold. The true first path is the system
-time of the cycle that carries sample 0 plus the arrival of the RMARKER on the
-first path, in receiver chips on the receiver's own clock, so a clock offset
-of either end is carried by the channel model and not by a drifted bank. Every
-test runs at the reset settings. A frame whose record lacks the fixed words
-counts as a miss.
-
-The first-path targets use a 32-symbol preamble of the length-127 code with
-L = 4 and 12 STS symbols, pulses of 2 LSB and a one-byte payload. The CIR
-peak-to-noise is set on the STS bank, whose 1,524 pulses the format fixes: the
-per-pulse SNR is 20 dB less 31.8 dB, plus the ratio of the energy of all paths
-to that of the strongest (-11.8 dB on a clear channel, -11.4 dB with the weak
-path). The preamble bank commits the symbols after the lock, 9 to 12 on the
-frames traced at -10 dB, so the STS bank holds at least as many pulses, which
-the joint search needs for the weak-path target (design manual, Reach of the
-statistic). With 8 STS symbols every traced frame fell back to the preamble
-bank. The weak-path frames
-have a first path 10 dB under a path 3 to 10 chips later, both of random
-carrier phase. The offset cases put the transmitter at +40 and the receiver at
--40 ppm on even frames and the reverse on odd ones. Frame n of a case always
-has the same stimulus, so a part of the full run and the suite's run give the
-same frames.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 40 30
-
-   * - Test
-     - Frames
-     - Passes when
-   * - ``first_path_clear_0ppm``, ``first_path_clear_40ppm``
-     - one path, 0 ppm, or +40 against -40 ppm both ways
-     - the timestamp lies within 10 cm of the true first path on 95 % of
-       frames
-   * - ``first_path_weak_0ppm``, ``first_path_weak_40ppm``
-     - first path 10 dB under the strongest, at the same offsets
-     - the timestamp lies within 30 cm on 90 % of frames
-   * - ``early_copy_wrong_sts``
-     - 16-symbol preamble, one STS symbol, 20 dB per pulse, a wrong-STS copy
-       10 ns early as strong as the frame, at 0 ppm and +40 against -40 ppm
-       both ways
-     - every record has STS_CHK FAIL or UNVERIFIED, the STS_FAIL flag and
-       status, and none passes with the timestamp more than 30 cm early
-   * - ``early_copy_wrong_sts_long``
-     - the same copy on a 64-symbol preamble with 8 and with 16 STS symbols,
-       where the joint search falls back
-     - as above
-   * - ``loud_copy_wrong_sts_fails``
-     - a wrong-STS copy 10 ns early and 10 dB over the frame, on the 64/8
-       and 16/1 formats
-     - STS_CHK is FAIL, never UNVERIFIED or PASS
-   * - ``unverified_no_sts_energy``, ``unverified_weak_sts``
-     - 32-symbol preamble at 0 dB per pulse with an STS field that is empty or
-       sent 20 dB under the frame (about 1 dB of peak-to-noise in its bank)
-     - STS_CHK is UNVERIFIED with the STS_FAIL flag and status
-   * - ``line_of_sight_short_sts_pass``
-     - one path at 20 dB per pulse on the 64/8, 64/16 and 16/1 formats, at 0
-       ppm and +40 against -40 ppm
-     - STS_CHK is PASS, status OK and the timestamp within 10 cm
-   * - ``no_payload_record``
-     - 16-symbol frames with an empty payload and 1 or 16 STS symbols
-     - status OK with STS_CHK PASS and a payload length of 0, under the
-       record-bound assertions below
-
-The directed frames use pulses of 6 LSB. The UNVERIFIED frames take 0 dB per
-pulse, because at 20 dB the noise lies under half an LSB and the quantizer
-leaves the STS bank without a floor.
-
-``make test`` runs 4 frames of each target case. The reduced count allows the
-largest number of misses that a receiver missing exactly the target's share
-of frames exceeds with a probability under 1 % (binomial), which is 2 of 4
-for both the clear channel and the weak path. Frames 0 to 3 are those of
-the full run, so a design that meets the target over 200 frames passes the
-suite's count on at least 99 % of stimulus sets. ``make fp-target-full`` runs
-200 frames of each case in FP_TARGET_PARTS parts (4 by default), at most three
-simulations at once, and ``fp_merge.py`` holds each case to the target itself
-and fails a case with a frame that gave no result. One frame takes about 23 s
-of simulation on an idle machine, so the full run takes about 100 minutes on
-three processors. It has not yet been run at its full count. Only the suite's
-count has run on this format.
-
-The folder ``top_fp_twr`` runs one DS-TWR round between two instances on 16-
-symbol frames, with every frame toward the responder on the two-path channel
-above at 20 dB per pulse and the responder's peak factor at its reset value.
-The responder's ToF must lie within 30 cm of the channel's delay, at 0 ppm
-(``weak_first_path_round_0ppm``) and at +40 against -40 ppm
-(``weak_first_path_round_40ppm``).
