@@ -40,6 +40,8 @@ rtl/fe/npl_fe_notch.v
 rtl/fe/npl_fe.v
 rtl/cir/npl_cir_lane.v
 rtl/cir/npl_cir_ctl.v
+rtl/cir/npl_cir_mem.v
+rtl/cir/npl_cir_flight.v
 rtl/cir/npl_cir.v
 rtl/sfd/npl_sfd_recip.v
 rtl/sfd/npl_sfd_ts.v

@@ -44,22 +44,15 @@ module npl_cir #(
   localparam CW = NPL_CIR_W;
   localparam WORD_W = 2 * CW;
   localparam BLOCK_W = 4 * WORD_W;
-  localparam ROW_W = 2 * BLOCK_W;
   localparam ROWS = CIR_TAPS / 8;
   localparam RADDR_W = $clog2(ROWS);
   localparam BLK_W = NPL_TAP_W - 2;
   localparam TAIL_TAPS = 48;
-  localparam TAIL_BLOCKS = TAIL_TAPS / 4;
   localparam TB_W = 4;
   localparam SEG_LONG = 508;
 
   localparam [1:0] MODE_SEARCH = 2'd1;
   localparam [1:0] MODE_STS = 2'd3;
-
-  localparam REQ_ACC_RD = 0;
-  localparam REQ_ACC_WR = 1;
-  localparam REQ_FP = 2;
-  localparam REQ_HIF = 3;
 
   input wire clk;
   input wire rst_n;
@@ -86,11 +79,11 @@ module npl_cir #(
   output reg [LANES*NPL_D_W-1:0] cir_d_i;
   output reg [LANES*NPL_D_W-1:0] cir_d_q;
   output reg [NPL_TAP_W-1:0] cir_d_tap;
-  output reg cir_fp_rvld;
-  output reg [LANES*WORD_W-1:0] cir_fp_rdata;
-  output reg cir_hif_rvld;
-  output reg [31:0] cir_hif_rdata;
-  output reg [1:0] cir_busy;
+  output wire cir_fp_rvld;
+  output wire [LANES*WORD_W-1:0] cir_fp_rdata;
+  output wire cir_hif_rvld;
+  output wire [31:0] cir_hif_rdata;
+  output wire [1:0] cir_busy;
   output wire [NPL_EXP_W-1:0] cir_exp_pre;
   output wire [NPL_EXP_W-1:0] cir_exp_sts;
   output wire [NPL_STS_BITS-1:0] cir_stat;
@@ -197,13 +190,10 @@ module npl_cir #(
   wire [1:0] half_hit;
   wire [1:0] grp_mode[0:1];
   wire [NPL_EXP_W-1:0] grp_exp[0:1];
-  wire [NPL_TAP_W:0] bank_len[0:1];
   assign grp_mode[0] = grp_mode_bus[1:0];
   assign grp_mode[1] = grp_mode_bus[3:2];
   assign grp_exp[0]  = grp_exp_bus[0+:NPL_EXP_W];
   assign grp_exp[1]  = grp_exp_bus[NPL_EXP_W+:NPL_EXP_W];
-  assign bank_len[0] = len_pre;
-  assign bank_len[1] = len_sts;
 
   npl_cir_ctl #(
       .CIR_TAPS(CIR_TAPS),
@@ -251,8 +241,8 @@ module npl_cir #(
   wire [LANES-1:0] lane_half;
   wire [LANES-1:0] lane_acc_sat;
   wire [LANES-1:0] lane_d_sat;
-  reg [1:0] grp_bank_s4;
-  reg [1:0] grp_act_s4;
+  wire [1:0] grp_bank_s4;
+  wire [1:0] grp_act_s4;
   integer g;
 
   assign half_hit[0] = (grp_act_s4[0] && !grp_bank_s4[0] && |lane_half[3:0]) ||
@@ -337,50 +327,18 @@ module npl_cir #(
     end
   end
 
-  // tail registers, the last taps of every symbol
-  reg [BLOCK_W-1:0] tail_pre[0:TAIL_BLOCKS-1];
-  reg [BLOCK_W-1:0] tail_sts[0:TAIL_BLOCKS-1];
-
-  // read ports, registered requests
-  reg fp_rd_r1;
-  reg fp_bank_r1;
-  reg [NPL_TAP_W-4:0] fp_row_r1;
-  reg hif_rd_r1;
-  reg hif_bank_r1;
-  reg [NPL_TAP_W-1:0] hif_tap_r1;
-  reg [1:0] acc_busy;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fp_rd_r1  <= 1'b0;
-      hif_rd_r1 <= 1'b0;
-    end else begin
-      fp_rd_r1  <= fp_cir_rd && !srst;
-      hif_rd_r1 <= hif_cir_rd && !srst;
-    end
-  end
-
-  always @(posedge clk) begin
-    fp_bank_r1  <= fp_cir_bank;
-    fp_row_r1   <= fp_cir_row;
-    hif_bank_r1 <= hif_cir_bank;
-    hif_tap_r1  <= hif_cir_tap;
-  end
-
-  wire fp_ram_ok = fp_rd_r1 && !acc_busy[fp_bank_r1];
-  wire hif_ram_ok = hif_rd_r1 && !acc_busy[hif_bank_r1] && !(fp_rd_r1 && fp_bank_r1 == hif_bank_r1);
-  wire [RADDR_W-1:0] hif_row_r1 = hif_tap_r1[RADDR_W+2:3];
-
   // write stage signals from stage 6
-  reg [1:0] act_s6;
-  reg [1:0] search_s6;
-  reg [1:0] bank_s6;
-  reg [1:0] copy_s6;
-  reg [1:0] commit_s6;
-  reg [1:0] tail_s6;
-  reg [1:0] half_s6;
-  reg [RADDR_W-1:0] row_s6[0:1];
-  reg [TB_W-1:0] tb_s6[0:1];
+  wire [1:0] act_s6;
+  wire [1:0] search_s6;
+  wire [1:0] bank_s6;
+  wire [1:0] copy_s6;
+  wire [1:0] commit_s6;
+  wire [1:0] tail_s6;
+  wire [1:0] half_s6;
+  wire [2*RADDR_W-1:0] row_s6;
+  wire [2*TB_W-1:0] tb_s6;
+  wire [NPL_TAP_W-1:0] tap_s6;
+  wire [1:0] acc_busy;
   wire [LANES*CW-1:0] res_i_s6;
   wire [LANES*CW-1:0] res_q_s6;
   wire [LANES*CW-1:0] segw_i_s6;
@@ -403,71 +361,62 @@ module npl_cir #(
   assign wr_seg[0] = pack_block(segw_i_s6[0+:4*CW], segw_q_s6[0+:4*CW]);
   assign wr_seg[1] = pack_block(segw_i_s6[4*CW+:4*CW], segw_q_s6[4*CW+:4*CW]);
 
-  // macros: bank, copy, half
+  // memories, tail registers and read ports
+  wire [8*BLOCK_W-1:0] ram_rdata_bus;
+  wire [2*BLOCK_W-1:0] tail_a_bus;
+  wire [2*BLOCK_W-1:0] tail_b_bus;
   wire [BLOCK_W-1:0] ram_rdata[0:7];
-  genvar bank_g;
-  genvar copy_g;
-  genvar half_g;
+  genvar macro_g;
   generate
-    for (bank_g = 0; bank_g < 2; bank_g = bank_g + 1) begin : g_bank
-      for (copy_g = 0; copy_g < 2; copy_g = copy_g + 1) begin : g_copy
-        for (half_g = 0; half_g < 2; half_g = half_g + 1) begin : g_half
-          localparam M = bank_g * 4 + copy_g * 2 + half_g;
-          reg [3:0] req;
-          reg we;
-          reg [RADDR_W-1:0] addr;
-          reg [BLOCK_W-1:0] wdata;
-          integer gs;
-
-          always @(*) begin
-            req   = 4'b0000;
-            we    = 1'b0;
-            addr  = {RADDR_W{1'b0}};
-            wdata = {BLOCK_W{1'b0}};
-            for (gs = 0; gs < 2; gs = gs + 1) begin
-              if (act_s1[gs] && !tail_s1[gs] && !first_s1[gs] && copy_s1[gs] == copy_g[0] &&
-                  half_s1[gs] == half_g[0] && (bank_s1[gs] == bank_g[0] || search_s1[gs])) begin
-                req[REQ_ACC_RD] = 1'b1;
-                addr            = row_s1[gs];
-              end
-              if (act_s6[gs] && !tail_s6[gs] && copy_s6[gs] != copy_g[0] && half_s6[gs] == half_g[0] &&
-                  (bank_s6[gs] == bank_g[0] || search_s6[gs])) begin
-                req[REQ_ACC_WR] = 1'b1;
-                we              = 1'b1;
-                addr            = row_s6[gs];
-                wdata           = (bank_g == 1 && search_s6[gs]) ? wr_seg[gs] : wr_res[gs];
-              end
-            end
-            if (fp_ram_ok && fp_bank_r1 == bank_g[0] && rd_copy[bank_g] == copy_g[0]) begin
-              req[REQ_FP] = 1'b1;
-              addr        = fp_row_r1[RADDR_W-1:0];
-            end
-            if (hif_ram_ok && hif_bank_r1 == bank_g[0] && rd_copy[bank_g] == copy_g[0] &&
-                hif_tap_r1[2] == half_g[0]) begin
-              req[REQ_HIF] = 1'b1;
-              addr         = hif_row_r1;
-            end
-          end
-
-          npl_ram_sp #(
-              .DEPTH (ROWS),
-              .WIDTH (BLOCK_W),
-              .MASK_W(1),
-              .REQ_W (4)
-          ) u_ram (
-              .clk  (clk),
-              .req  (req),
-              .en   (|req),
-              .we   (we),
-              .addr (addr),
-              .wdata(wdata),
-              .wmask(1'b1),
-              .rdata(ram_rdata[M])
-          );
-        end
-      end
+    for (macro_g = 0; macro_g < 8; macro_g = macro_g + 1) begin : g_rdata
+      assign ram_rdata[macro_g] = ram_rdata_bus[macro_g*BLOCK_W+:BLOCK_W];
     end
   endgenerate
+
+  npl_cir_mem #(
+      .CIR_TAPS(CIR_TAPS)
+  ) u_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .srst         (srst),
+      .fp_cir_rd    (fp_cir_rd),
+      .fp_cir_bank  (fp_cir_bank),
+      .fp_cir_row   (fp_cir_row),
+      .hif_cir_rd   (hif_cir_rd),
+      .hif_cir_bank (hif_cir_bank),
+      .hif_cir_tap  (hif_cir_tap),
+      .acc_busy     (acc_busy),
+      .rd_copy      (rd_copy),
+      .len_pre      (len_pre),
+      .len_sts      (len_sts),
+      .act_s1       (act_s1),
+      .search_s1    (search_s1),
+      .bank_s1      (bank_s1),
+      .first_s1     (first_s1),
+      .copy_s1      (copy_s1),
+      .tail_s1      (tail_s1),
+      .half_s1      (half_s1),
+      .row_s1       ({row_s1[1], row_s1[0]}),
+      .tb_s1        ({tb_s1[1], tb_s1[0]}),
+      .act_s6       (act_s6),
+      .search_s6    (search_s6),
+      .bank_s6      (bank_s6),
+      .copy_s6      (copy_s6),
+      .commit_s6    (commit_s6),
+      .tail_s6      (tail_s6),
+      .half_s6      (half_s6),
+      .row_s6       (row_s6),
+      .tb_s6        (tb_s6),
+      .wr_res       ({wr_res[1], wr_res[0]}),
+      .wr_seg       ({wr_seg[1], wr_seg[0]}),
+      .ram_rdata    (ram_rdata_bus),
+      .tail_a_s2    (tail_a_bus),
+      .tail_b_s2    (tail_b_bus),
+      .cir_fp_rvld  (cir_fp_rvld),
+      .cir_fp_rdata (cir_fp_rdata),
+      .cir_hif_rvld (cir_hif_rvld),
+      .cir_hif_rdata(cir_hif_rdata)
+  );
 
   // stage 2: ram data arrives, tail data registered
   reg [1:0] act_s2;
@@ -484,8 +433,6 @@ module npl_cir #(
   reg [TB_W-1:0] tb_s2[0:1];
   reg [NPL_TAP_W-1:0] tap_s2;
   reg two_seg_s2;
-  reg [BLOCK_W-1:0] tail_a_s2[0:1];
-  reg [BLOCK_W-1:0] tail_b_s2[0:1];
   reg [LANES*NPL_MF_W-1:0] mf_i_s2;
   reg [LANES*NPL_MF_W-1:0] mf_q_s2;
   reg [LANES*CW-1:0] y0_i_s2;
@@ -511,11 +458,9 @@ module npl_cir #(
     tap_s2     <= tap_s1;
     two_seg_s2 <= two_seg_s1;
     for (g = 0; g < 2; g = g + 1) begin
-      exp_s2[g]    <= exp_s1[g];
-      row_s2[g]    <= row_s1[g];
-      tb_s2[g]     <= tb_s1[g];
-      tail_a_s2[g] <= bank_s1[g] ? tail_sts[tb_s1[g]] : tail_pre[tb_s1[g]];
-      tail_b_s2[g] <= tail_sts[tb_s1[g]];
+      exp_s2[g] <= exp_s1[g];
+      row_s2[g] <= row_s1[g];
+      tb_s2[g]  <= tb_s1[g];
     end
     mf_i_s2 <= mf_i_s1;
     mf_q_s2 <= mf_q_s1;
@@ -567,12 +512,12 @@ module npl_cir #(
     tap_s3     <= tap_s2;
     two_seg_s3 <= two_seg_s2;
     for (g = 0; g < 2; g = g + 1) begin
-      exp_s3[g]   <= exp_s2[g];
-      row_s3[g]   <= row_s2[g];
-      tb_s3[g]    <= tb_s2[g];
-      old_a_s3[g] <= tail_s2[g] ? tail_a_s2[g] :
+      exp_s3[g] <= exp_s2[g];
+      row_s3[g] <= row_s2[g];
+      tb_s3[g] <= tb_s2[g];
+      old_a_s3[g] <= tail_s2[g] ? tail_a_bus[g*BLOCK_W+:BLOCK_W] :
                      ram_rdata[{bank_s2[g], copy_s2[g], half_s2[g]}];
-      old_b_s3[g] <= tail_s2[g] ? tail_b_s2[g] : ram_rdata[{1'b1, copy_s2[g], half_s2[g]}];
+      old_b_s3[g] <= tail_s2[g] ? tail_b_bus[g*BLOCK_W+:BLOCK_W] : ram_rdata[{1'b1, copy_s2[g], half_s2[g]}];
     end
     mf_i_s3 <= mf_i_s2;
     mf_q_s3 <= mf_q_s2;
@@ -623,101 +568,66 @@ module npl_cir #(
     end
   endgenerate
 
-  // stages 4 to 6: control follows the lanes
-  reg [1:0] act_s4;
-  reg [1:0] act_s5;
-  reg [1:0] search_s4;
-  reg [1:0] search_s5;
-  reg [1:0] bank_s4;
-  reg [1:0] bank_s5;
-  reg [1:0] copy_s4;
-  reg [1:0] copy_s5;
-  reg [1:0] commit_s4;
-  reg [1:0] commit_s5;
-  reg [1:0] tail_s4;
-  reg [1:0] tail_s5;
-  reg [1:0] half_s4;
-  reg [1:0] half_s5;
-  reg [RADDR_W-1:0] row_s4[0:1];
-  reg [RADDR_W-1:0] row_s5[0:1];
-  reg [TB_W-1:0] tb_s4[0:1];
-  reg [TB_W-1:0] tb_s5[0:1];
-  reg [NPL_TAP_W-1:0] tap_s4;
-  reg [NPL_TAP_W-1:0] tap_s5;
-  reg [NPL_TAP_W-1:0] tap_s6;
+  // stages 4 to 6, bank busy and saturation counts
+  wire [NPL_CIR_ST_SAT_W-1:0] acc_sat_count;
+  wire [NPL_CIR_ST_SAT_W-1:0] d_sat_count;
+  wire sts_running = in_sts_phase && (count_sts < {1'b0, frm_nsts});
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_s4 <= 2'b00;
-      act_s5 <= 2'b00;
-      act_s6 <= 2'b00;
-    end else if (srst) begin
-      act_s4 <= 2'b00;
-      act_s5 <= 2'b00;
-      act_s6 <= 2'b00;
-    end else begin
-      act_s4 <= act_s3;
-      act_s5 <= act_s4;
-      act_s6 <= act_s5;
-    end
-  end
-
-  always @(*) begin
-    grp_act_s4  = act_s4 & ~search_s4;
-    grp_bank_s4 = bank_s4;
-  end
-
-  always @(posedge clk) begin
-    search_s4 <= search_s3;
-    search_s5 <= search_s4;
-    search_s6 <= search_s5;
-    bank_s4   <= bank_s3;
-    bank_s5   <= bank_s4;
-    bank_s6   <= bank_s5;
-    copy_s4   <= copy_s3;
-    copy_s5   <= copy_s4;
-    copy_s6   <= copy_s5;
-    tail_s4   <= tail_s3;
-    tail_s5   <= tail_s4;
-    tail_s6   <= tail_s5;
-    half_s4   <= half_s3;
-    half_s5   <= half_s4;
-    half_s6   <= half_s5;
-    tap_s4    <= tap_s3;
-    tap_s5    <= tap_s4;
-    tap_s6    <= tap_s5;
-    for (g = 0; g < 2; g = g + 1) begin
-      row_s4[g] <= row_s3[g];
-      row_s5[g] <= row_s4[g];
-      row_s6[g] <= row_s5[g];
-      tb_s4[g]  <= tb_s3[g];
-      tb_s5[g]  <= tb_s4[g];
-      tb_s6[g]  <= tb_s5[g];
-    end
-  end
-
-  // commit of the pass, known before its tail beats
-  always @(posedge clk) begin
-    commit_s4 <= commit_s3;
-    commit_s5 <= commit_s4;
-    commit_s6 <= commit_s5;
-  end
-
-  // tail writes
-  always @(posedge clk) begin
-    for (g = 0; g < 2; g = g + 1) begin
-      if (act_s6[g] && tail_s6[g] && commit_s6[g]) begin
-        if (search_s6[g]) begin
-          tail_pre[tb_s6[g]] <= wr_res[g];
-          tail_sts[tb_s6[g]] <= wr_seg[g];
-        end else if (bank_s6[g]) begin
-          tail_sts[tb_s6[g]] <= wr_res[g];
-        end else begin
-          tail_pre[tb_s6[g]] <= wr_res[g];
-        end
-      end
-    end
-  end
+  npl_cir_flight #(
+      .RADDR_W(RADDR_W),
+      .TB_W   (TB_W)
+  ) u_flight (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .srst         (srst),
+      .phase_search (phase_search),
+      .phase_accum  (phase_accum),
+      .run_search   (run_search),
+      .run_accum    (run_accum),
+      .sts_running  (sts_running),
+      .fp_busy      (fp_busy),
+      .grp_act      (grp_act),
+      .grp_mode     (grp_mode_bus),
+      .grp_copy     (grp_copy),
+      .rd_copy      (rd_copy),
+      .rd_copy_n    (rd_copy_n),
+      .act_s1       (act_s1),
+      .search_s1    (search_s1),
+      .bank_s1      (bank_s1),
+      .copy_s1      (copy_s1),
+      .act_s2       (act_s2),
+      .search_s2    (search_s2),
+      .bank_s2      (bank_s2),
+      .copy_s2      (copy_s2),
+      .act_s3       (act_s3),
+      .search_s3    (search_s3),
+      .bank_s3      (bank_s3),
+      .copy_s3      (copy_s3),
+      .commit_s3    (commit_s3),
+      .tail_s3      (tail_s3),
+      .half_s3      (half_s3),
+      .row_s3       ({row_s3[1], row_s3[0]}),
+      .tb_s3        ({tb_s3[1], tb_s3[0]}),
+      .tap_s3       (tap_s3),
+      .lane_acc_sat (lane_acc_sat),
+      .lane_d_sat   (lane_d_sat),
+      .grp_act_s4   (grp_act_s4),
+      .grp_bank_s4  (grp_bank_s4),
+      .act_s6       (act_s6),
+      .search_s6    (search_s6),
+      .bank_s6      (bank_s6),
+      .copy_s6      (copy_s6),
+      .commit_s6    (commit_s6),
+      .tail_s6      (tail_s6),
+      .half_s6      (half_s6),
+      .row_s6       (row_s6),
+      .tb_s6        (tb_s6),
+      .tap_s6       (tap_s6),
+      .acc_busy     (acc_busy),
+      .cir_busy     (cir_busy),
+      .acc_sat_count(acc_sat_count),
+      .d_sat_count  (d_sat_count)
+  );
 
   // search statistic stream
   always @(posedge clk or negedge rst_n) begin
@@ -738,174 +648,8 @@ module npl_cir #(
     end
   end
 
-  // busy and in-flight accounting: reads of a pass use the current copy, and its writes reach the current
-  // copy only once the pass has committed, so writes of an abandoned pass do not hold the bank
-  function [1:0] hits;
-    input [1:0] act;
-    input [1:0] bank;
-    input [1:0] search;
-    input [1:0] copy;
-    input [1:0] current;
-    input write;
-    integer gi;
-    begin
-      hits = 2'b00;
-      for (gi = 0; gi < 2; gi = gi + 1) begin
-        if (act[gi] && (!write || copy[gi] != current[bank[gi]])) begin
-          if (search[gi]) hits = 2'b11;
-          else hits[bank[gi]] = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  reg [1:0] grp_bank;
-  reg [1:0] grp_search;
-  always @(*) begin
-    for (g = 0; g < 2; g = g + 1) begin
-      grp_bank[g]   = grp_mode[g] == MODE_STS;
-      grp_search[g] = grp_mode[g] == MODE_SEARCH;
-    end
-  end
-
-  wire [1:0] next_access = hits(
-      grp_act, grp_bank, grp_search, grp_copy, rd_copy_n, 1'b0
-  ) | hits(
-      act_s5, bank_s5, search_s5, copy_s5, rd_copy_n, 1'b1
-  );
-  wire [1:0] flight_bank = next_access | hits(
-      act_s1, bank_s1, search_s1, copy_s1, rd_copy, 1'b0
-  ) | hits(
-      act_s2, bank_s2, search_s2, copy_s2, rd_copy, 1'b1
-  ) | hits(
-      act_s3, bank_s3, search_s3, copy_s3, rd_copy, 1'b1
-  ) | hits(
-      act_s4, bank_s4, search_s4, copy_s4, rd_copy, 1'b1
-  ) | hits(
-      act_s6, bank_s6, search_s6, copy_s6, rd_copy, 1'b1
-  );
-
-  wire sts_running = in_sts_phase && (count_sts < {1'b0, frm_nsts});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_busy <= 2'b00;
-      cir_busy <= 2'b00;
-    end else begin
-      acc_busy <= next_access;
-      // The STS run of the first-path unit reads the two banks in alternate cycles, so a run holds both.
-      cir_busy[0] <= phase_search || phase_accum || flight_bank[0] || fp_busy;
-      cir_busy[1] <= phase_search || sts_running || flight_bank[1] || fp_busy;
-    end
-  end
-
-  // read port data
-  reg fp_rd_r2;
-  reg fp_bank_r2;
-  reg hif_rd_r2;
-  reg hif_bank_r2;
-  reg [2:0] hif_tap_r2;
-  reg [ROW_W-1:0] fp_tail_r2;
-  reg [BLOCK_W-1:0] hif_tail_r2;
-  reg [1:0] fp_copy_r2;
-  reg hif_copy_r2;
-
-  wire [NPL_TAP_W:0] fp_tail_start = bank_len[fp_bank_r1] - TAIL_TAPS[NPL_TAP_W:0];
-  wire [NPL_TAP_W:0] hif_tail_start = bank_len[hif_bank_r1] - TAIL_TAPS[NPL_TAP_W:0];
-  wire [BLK_W:0] fp_tail_blk = fp_tail_start[NPL_TAP_W:2];
-  wire [BLK_W:0] hif_tail_blk = hif_tail_start[NPL_TAP_W:2];
-  wire [BLK_W:0] fp_blk0 = {1'b0, fp_row_r1, 1'b0};
-  wire [BLK_W:0] fp_blk1 = {1'b0, fp_row_r1, 1'b1};
-  wire [BLK_W:0] hif_blk = {1'b0, hif_tap_r1[NPL_TAP_W-1:2]};
-  wire [TB_W-1:0] fp_tb0 = fp_blk0[TB_W-1:0] - fp_tail_blk[TB_W-1:0];
-  wire [TB_W-1:0] fp_tb1 = fp_blk1[TB_W-1:0] - fp_tail_blk[TB_W-1:0];
-  wire [TB_W-1:0] hif_tb = hif_blk[TB_W-1:0] - hif_tail_blk[TB_W-1:0];
-  wire [NPL_TAP_W:0] fp_len = bank_len[fp_bank_r1];
-  wire [NPL_TAP_W:0] hif_len = bank_len[hif_bank_r1];
-  wire [BLK_W:0] fp_len_blk = fp_len[NPL_TAP_W:2];
-  wire [BLK_W:0] hif_len_blk = hif_len[NPL_TAP_W:2];
-
   // symbol lengths are multiples of four taps
-  wire unused_low = &{1'b0, tail_start[1:0], fp_tail_start[1:0], hif_tail_start[1:0], fp_len[1:0], hif_len[1:0]};
-
-  reg [1:0] fp_src_r2;
-  reg [1:0] fp_zero_r2;
-  reg hif_src_r2;
-  reg hif_zero_r2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fp_rd_r2  <= 1'b0;
-      hif_rd_r2 <= 1'b0;
-    end else begin
-      fp_rd_r2  <= fp_rd_r1 && !srst;
-      hif_rd_r2 <= hif_rd_r1 && !srst;
-    end
-  end
-
-  always @(posedge clk) begin
-    fp_bank_r2 <= fp_bank_r1;
-    fp_copy_r2 <= {2{rd_copy[fp_bank_r1]}};
-    fp_src_r2[0] <= fp_blk0 >= fp_tail_blk;
-    fp_src_r2[1] <= fp_blk1 >= fp_tail_blk;
-    fp_zero_r2[0] <= !fp_ram_ok || fp_blk0 >= fp_len_blk;
-    fp_zero_r2[1] <= !fp_ram_ok || fp_blk1 >= fp_len_blk;
-    fp_tail_r2 <= {
-      fp_bank_r1 ? tail_sts[fp_tb1] : tail_pre[fp_tb1],
-      fp_bank_r1 ? tail_sts[fp_tb0] : tail_pre[fp_tb0]
-    };
-    hif_bank_r2 <= hif_bank_r1;
-    hif_tap_r2 <= hif_tap_r1[2:0];
-    hif_copy_r2 <= rd_copy[hif_bank_r1];
-    hif_src_r2 <= hif_blk >= hif_tail_blk;
-    hif_zero_r2 <= !hif_ram_ok || hif_blk >= hif_len_blk;
-    hif_tail_r2 <= hif_bank_r1 ? tail_sts[hif_tb] : tail_pre[hif_tb];
-  end
-
-  wire [BLOCK_W-1:0] fp_ram0 = ram_rdata[{fp_bank_r2, fp_copy_r2[0], 1'b0}];
-  wire [BLOCK_W-1:0] fp_ram1 = ram_rdata[{fp_bank_r2, fp_copy_r2[1], 1'b1}];
-  wire [BLOCK_W-1:0] hif_ram = ram_rdata[{hif_bank_r2, hif_copy_r2, hif_tap_r2[2]}];
-  wire [BLOCK_W-1:0] hif_block = hif_src_r2 ? hif_tail_r2 : hif_ram;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cir_fp_rvld  <= 1'b0;
-      cir_hif_rvld <= 1'b0;
-    end else begin
-      cir_fp_rvld  <= fp_rd_r2 && !srst;
-      cir_hif_rvld <= hif_rd_r2 && !srst;
-    end
-  end
-
-  always @(posedge clk) begin
-    cir_fp_rdata[0+:BLOCK_W] <= fp_zero_r2[0] ? {BLOCK_W{1'b0}} :
-                                fp_src_r2[0] ? fp_tail_r2[0+:BLOCK_W] : fp_ram0;
-    cir_fp_rdata[BLOCK_W+:BLOCK_W] <= fp_zero_r2[1] ? {BLOCK_W{1'b0}} :
-                                      fp_src_r2[1] ? fp_tail_r2[BLOCK_W+:BLOCK_W] : fp_ram1;
-    cir_hif_rdata <= hif_zero_r2 ? 32'd0 : hif_block[hif_tap_r2[1:0]*WORD_W+:WORD_W];
-  end
-
-  // status
-  reg [NPL_CIR_ST_SAT_W-1:0] acc_sat_count;
-  reg [NPL_CIR_ST_SAT_W-1:0] d_sat_count;
-  wire acc_sat_hit = (grp_act_s4[0] && |lane_acc_sat[3:0]) || (grp_act_s4[1] && |lane_acc_sat[7:4]);
-  wire d_sat_hit = (act_s6[0] && search_s6[0] && |lane_d_sat[3:0]) ||
-                   (act_s6[1] && search_s6[1] && |lane_d_sat[7:4]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_sat_count <= {NPL_CIR_ST_SAT_W{1'b0}};
-      d_sat_count   <= {NPL_CIR_ST_SAT_W{1'b0}};
-    end else if (srst) begin
-      acc_sat_count <= {NPL_CIR_ST_SAT_W{1'b0}};
-      d_sat_count   <= {NPL_CIR_ST_SAT_W{1'b0}};
-    end else begin
-      if (run_accum) acc_sat_count <= {NPL_CIR_ST_SAT_W{1'b0}};
-      else if (acc_sat_hit && !(&acc_sat_count)) acc_sat_count <= acc_sat_count + 1'b1;
-      if (run_search) d_sat_count <= {NPL_CIR_ST_SAT_W{1'b0}};
-      else if (d_sat_hit && !(&d_sat_count)) d_sat_count <= d_sat_count + 1'b1;
-    end
-  end
+  wire unused_low = &{1'b0, tail_start[1:0]};
 
   assign cir_exp_pre = exp_pre;
   assign cir_exp_sts = exp_sts;
