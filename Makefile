@@ -510,16 +510,21 @@ gl-frame:
 	  && $(PYTHON) scripts/cocotb_tests.py total $$run
 
 # acquisition target at its full count, outside the suite, on the seed set NPL_ACQ_TARGET_SEEDS
-# (1 or 2 for the stated runs), and the same with the length-31 code (P = 496, or P = 124 with
-# NPL_ACQ_TARGET_LOG2L=2)
+# (1 or 2 for the stated runs), and the same with the length-31 code. ACQ_LOG2L sets the chip
+# spacing (2 or 3 for K = 127, 2 to 5 for K = 31, default 2 and 4), ACQ_SNR the SNR per pulse
+# in dB (default -15) and ACQ_PARTS the simulations run at once.
 NPL_ACQ_TARGET_SEEDS ?= 1
+ACQ_LOG2L ?=
+ACQ_SNR ?= -15
+ACQ_PARTS ?= 3
+acq_target_env = NPL_ACQ_TARGET_FULL=1 NPL_ACQ_TARGET_SEEDS=$(NPL_ACQ_TARGET_SEEDS) NPL_ACQ_TARGET_SNR=$(ACQ_SNR) \
+  NPL_ACQ_TARGET_PARTS=$(ACQ_PARTS) $(if $(ACQ_LOG2L),NPL_ACQ_TARGET_LOG2L=$(ACQ_LOG2L))
 .PHONY: acq-target acq-target-k31
 acq-target:
-	@NPL_ACQ_TARGET_FULL=1 NPL_ACQ_TARGET_SEEDS=$(NPL_ACQ_TARGET_SEEDS) $(MAKE) --no-print-directory test-acq_target
+	@$(acq_target_env) $(MAKE) --no-print-directory test-acq_target
 
 acq-target-k31:
-	@NPL_ACQ_TARGET_FULL=1 NPL_ACQ_TARGET_SEEDS=$(NPL_ACQ_TARGET_SEEDS) NPL_ACQ_TARGET_CODE=31 \
-	  $(MAKE) --no-print-directory test-acq_target
+	@$(acq_target_env) NPL_ACQ_TARGET_CODE=31 $(MAKE) --no-print-directory test-acq_target
 
 # acquisition statistic in the model at the full count, outside the suite
 .PHONY: acq-bound

@@ -31,7 +31,7 @@ K = int(os.environ.get("NPL_ACQ_TARGET_CODE", "127"))
 LOG2L = int(os.environ.get("NPL_ACQ_TARGET_LOG2L", "2" if K == 127 else "4"))
 P = K << LOG2L
 LANES = 8
-SNR_DB = -15.0
+SNR_DB = float(os.environ.get("NPL_ACQ_TARGET_SNR", "-15"))
 AMPLITUDE = 2.0
 PPM = 40.0
 PREAMBLE_SYMBOLS = 16
@@ -283,7 +283,7 @@ def main():
     rate = 1 - missed / total
     detect_low, _ = interval(total - missed, total)
     _, alarm_high = interval(alarms, FA_WINDOWS)
-    print(f"code length {K}, P = {P}, seed set {SEED_SET}")
+    print(f"code length {K}, P = {P}, {SNR_DB:+.1f} dB per pulse, seed set {SEED_SET}")
     print(f"detection {rate:.4f} over {total} trials ({missed} missed), 95 % interval from {detect_low:.4f}; "
           f"false alarms {alarms} in {FA_WINDOWS} windows, 95 % interval up to {alarm_high:.5f}")
     if FULL:
