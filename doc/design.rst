@@ -684,6 +684,49 @@ three pipeline stages of about 1,100, 450 and 290 bits, and synthesis of the
 whole unit meets 16.03 ns at the slow corner by the layout estimate
 (``make synth-acq``, 0.10 ns to spare).
 
+Length-31 search
+~~~~~~~~~~~~~~~~
+
+The search of the length-31 formats is changed in three places, because at
+P = 496 it lies 2.0 dB from the ideal search (see the acquisition budget) and
+stage one and stage two lose about 1 dB each. The length-127 formats keep the
+search as described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Rule with K = 31
+     - Loss it removes
+   * - stage-one memory
+     - the leaky differential sum takes LEAK + 1, so D settles at 16 products
+       in place of 8
+     - candidates away from the code boundary at low SNR
+   * - candidates
+     - stage one keeps the four windows of largest magnitude in each symbol,
+       each at least W taps from the others, and the evaluator takes them in
+       order of magnitude while it is free
+     - a true window that is second to a noise window
+   * - depth
+     - the DFT reads the last 16 stored symbols where P is 508 or less
+     - 0.3 dB of the 15-symbol depth
+
+Every product of D carries the same carrier turn while the offset is constant,
+so the longer memory loses nothing to the carrier and only follows a change of
+offset more slowly. The history holds 8,128 values, 16 symbols of up to 508
+taps, so the extra symbol needs no more memory. The evaluator serves one
+candidate at a time, so the further candidates of a symbol are evaluated only
+when it is free before the next symbol ends. Four candidates a symbol test up
+to four times as many windows, so the false-alarm rate must be measured again
+at the reset DTHR before the change is built.
+
+In the model at P = 496, 1 dB above the ideal's 99% point, LEAK 4 alone gave
+93.5% and the four candidates alone 94.5% (200 trials each), against 89% for
+the search as built. The residual loss lies in stage two, in the chip-rate
+sampling of a pulse that falls between two samples and in the threshold over
+the bin noise, so with these changes the search is still more than 1 dB from
+the ideal. The RTL does not contain the change.
+
 Peak tap and slip delay
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2994,9 +3037,10 @@ same trials at 40 ppm the derotation declared earlier than the plain sums in
 1,760 of 4,000 and later in 225. At 80 ppm, where neither method is held to
 the target, the two differ by no more than two frames in 200. At 20 dB per
 pulse the derotation declared none of 24 frames at +80 ppm and 24 at -80 ppm
-later than the plain sums (test_derotation_at_80ppm_high_snr). The model
-turns with exact angles, and the RTL with the sector rule and coefficients of
-the derotation section.
+later than the plain sums (test_derotation_at_80ppm_high_snr). The figures of
+the table were taken with exact angles. The model now turns with the sector
+rule, coefficients and rounding of the derotation section, bit-true to the
+RTL, and derotates only up to P = 508, as the RTL does.
 
 The RTL is measured on 2,000 trials at each offset sign and 10,000 noise-only
 windows of 64 symbols per seed set. ``make acq-target`` passes when the lower
@@ -3074,15 +3118,74 @@ half-code sums and their loss. At 80 ppm, one end at +40 ppm and the other at
 and such frames are detected at high SNR by the strong test.
 
 A length-31 code has 31 nonzero chips, 6 dB less energy a symbol than the
-default code, and cannot reach 99% at -15 dB per pulse within 16 symbols. At
-P = 496 the RTL detected 113 of 4,000 preambles within 16 symbols (2.82%, 62 at
-+40 ppm and 51 at -40 ppm) and raised 1 false alarm in 10,000 windows of 64
-symbols, whose 95% interval ends at 0.056% (``make acq-target-k31``). The
-model gave 2 of 100 with derotated values and 1 of 100 with plain ones, with
-no false alarm in 200 windows (``make test-acq_bound``,
-test_length31_in_model, the reduced count). The detection figure therefore holds for the
-length-127 codes of the default format only, and the length-31 codes meet the
-false-alarm limit.
+default code. Its bound is that of an ideal search, which correlates the
+whole code coherently over the 16 symbols at the true tap, sample phase and
+carrier. The ideal search tests every tap at every symbol boundary of a
+64-symbol window at 16 independent frequencies, against a threshold that gives
+one alarm in 1,000 noise-only windows. The cells are taken as independent,
+which puts the threshold slightly high. The model gives the threshold in units
+of the noise energy of a cell, the detection at -15 dB per pulse and the SNR
+at which detection reaches 99% (``make test-acq_bound``,
+test_ideal_detector_length31):
+
+.. list-table:: Ideal search, length-31 code, 16 symbols
+   :header-rows: 1
+
+   * - P
+     - Threshold
+     - Detection at -15 dB
+     - 99% at
+   * - 124
+     - 18.7
+     - 33.6%
+     - -11.5 dB
+   * - 248
+     - 19.4
+     - 29.6%
+     - -11.4 dB
+   * - 496
+     - 20.1
+     - 25.9%
+     - -11.3 dB
+   * - 992
+     - 20.7
+     - 22.5%
+     - -11.2 dB
+
+No search reaches 99% at -15 dB per pulse with the length-31 code, so the
+acquisition figure holds for the length-127 codes only. The RTL was measured at
+P = 496 at -15 dB and at the SNR where the ideal search reaches 99%:
+
+.. list-table:: RTL, length-31 code, P = 496, 40 ppm either way
+   :header-rows: 1
+
+   * - Run
+     - SNR per pulse
+     - Detection within 16 symbols
+     - False alarms in 10,000 windows
+   * - ``make acq-target-k31 ACQ_LOG2L=4``
+     - -15 dB
+     - 2.82% (3,887 missed of 4,000)
+     - 1
+   * - ``make acq-target-k31 ACQ_LOG2L=4 ACQ_SNR=-11.3``
+     - -11.3 dB
+     - 71.03% (1,159 missed of 4,000)
+     - 2
+
+The ideal search reaches 71% at -13.3 dB, so the RTL lies 2.0 dB from it. The
+model of the search gives the same figures (68 of 100 at -11.3 dB) and shows
+where the 2 dB go. One dB above the ideal's 99% point (-10.3 dB, 200 trials)
+the search detects 89%, and its last stage-one candidate lies at the code
+boundary on 87% of trials, so stage one causes about half of the misses. With
+the candidate forced to the boundary, the normal statistic of the last pass
+passes on 90% of trials (median 1.5 times the threshold), so stage two loses
+about as much. Its parts are the threshold of 22.5 bin-noise units against the
+ideal's 20.1 (0.5 dB), 15 stored symbols against 16 (0.3 dB) and a pulse
+between two samples (up to 0.9 dB). The quantizer costs little, because a
+shift one smaller gave 56% and one larger 84%. Testing the four largest
+stage-one windows of each symbol raised detection to 94.5%, and LEAK 4 in
+place of 3 to 93.5%, so no change of the candidate path alone brings the
+search within 1 dB of the ideal (see Length-31 search).
 
 Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
 SNR, so one z_k has a phase error of about 0.2 rad rms. A fit over N
