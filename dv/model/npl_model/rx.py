@@ -77,6 +77,34 @@ def bin_frequency(bin_index, symbol_s, bins=32):
     return signed / (bins * symbol_s)
 
 
+def ideal_threshold(period, symbols=16, window_symbols=64, false_alarm=1e-3):
+    """Threshold, in units of the noise energy of a cell, of a detector that tests every tap
+    of the symbol at every symbol boundary of a noise-only window, at `symbols` independent
+    frequencies each, so that the window raises an alarm with probability false_alarm. The cells
+    are taken as independent, which sets the threshold slightly high."""
+    cells = window_symbols * period * symbols
+    return float(-np.log(-np.expm1(np.log1p(-false_alarm) / cells)))
+
+
+def ideal_detection(code_len, snr_db, period, symbols=16, window_symbols=64, false_alarm=1e-3):
+    """Detection probability of the ideal search over `symbols` symbols: the whole code
+    correlated coherently across the symbols at the true tap, sample phase and carrier, against
+    the threshold of ideal_threshold. snr_db is Es/N0 per pulse, as in the channel model."""
+    from scipy.stats import ncx2
+
+    signal = symbols * code_len * 10 ** (snr_db / 10)
+    threshold = ideal_threshold(period, symbols, window_symbols, false_alarm)
+    return float(ncx2.sf(2 * threshold, 2, 2 * signal))
+
+
+def ideal_snr(code_len, period, target=0.99, symbols=16, window_symbols=64, false_alarm=1e-3):
+    """Per-pulse SNR in dB at which ideal_detection reaches target."""
+    from scipy.optimize import brentq
+
+    return float(brentq(lambda snr: ideal_detection(code_len, snr, period, symbols, window_symbols, false_alarm)
+                        - target, -40.0, 20.0, xtol=1e-4))
+
+
 # carrier and clock
 
 def fine_frequency(z, lag, symbol_s, coarse_hz=0.0):

@@ -8,7 +8,7 @@ import numpy as np
 
 from npl_model import channel, frame, timing
 
-from acq_search_ref import correlate, quantize, saturate, stage_one
+from acq_search_ref import correlate, derotated, quantize, saturate, stage_one
 
 K = 127
 LOG2L = 2
@@ -20,9 +20,6 @@ MID_W = 24
 DEPTH = 15
 BINS = 32
 TWIDDLE_GAIN = 127 * 127
-SECTORS = 8
-SECTOR_LIMIT = 2
-SECTOR_AGREE = True
 COS_TABLE = [127, 126, 125, 122, 117, 112, 106, 98, 90, 81, 71, 60, 49, 37, 25, 12, 0]
 
 
@@ -63,36 +60,6 @@ class Passes:
     done: np.ndarray
 
 
-def derotated_values(i, q, code, spacing, first, passes, sum_i, sum_q):
-    """Stored values of the derotation method, before the quantizer: the four quarter sums of each
-    tap turned back by the carrier turn that the window sum of the differential sum ending at that
-    tap showed one symbol earlier, as D = y(n) conj(y(n - 1)). Quarter 0 is received first. The
-    turn is rounded to SECTORS steps. It is applied only when it rounds to at most SECTOR_LIMIT
-    steps, because beyond that its branch is not known, and with SECTOR_AGREE only when the symbol
-    before that gave the same step. The window of a low tap takes its other taps from the end of
-    the accumulation before, in time order."""
-    period = len(code) * spacing
-    step = (len(code) + 1) // 4
-    bounds = [0, step - 1, 2 * step - 1, 3 * step - 1, len(code)]
-    earlier = np.concatenate([np.zeros(period, dtype=complex),
-                              (sum_i + 1j * sum_q)[: (passes - 1) * period]]).reshape(passes, period)
-    sector = np.round(np.angle(earlier) * SECTORS / (2 * np.pi))
-    sector = np.where(np.abs(sector) > SECTOR_LIMIT, 0, sector)
-    if SECTOR_AGREE:
-        before = np.concatenate([np.zeros((1, period)), sector[:-1]])
-        sector = np.where(sector == before, sector, 0)
-    turn = sector / SECTORS
-    values = np.zeros((passes, period), dtype=complex)
-    for quarter in range(4):
-        mask = np.zeros(len(code), dtype=int)
-        mask[bounds[quarter]: bounds[quarter + 1]] = code[bounds[quarter]: bounds[quarter + 1]]
-        part_i, part_q = correlate(i, q, mask, spacing)
-        part = (part_i[first: first + passes * period] + 1j * part_q[first: first + passes * period])
-        centre = (2 * quarter - 3) / 8
-        values += part.reshape(passes, period) * np.exp(-2j * np.pi * turn * centre)
-    return np.round(values.real).astype(np.int64), np.round(values.imag).astype(np.int64)
-
-
 def search_passes(i, q, first, settings, code=None, log2l=LOG2L):
     """Candidate tap and the statistics of the normal and the strong test (best energy over the
     expected noise energy of a bin, each with its own least floor) of every pass. Pass k covers
@@ -113,9 +80,9 @@ def search_passes(i, q, first, settings, code=None, log2l=LOG2L):
     best = np.argmax(mag, axis=1)
     cand = (best + 1 - settings.win) % period
 
-    # stage two
-    if settings.derotate:
-        seg_i, seg_q = derotated_values(np.asarray(i, dtype=np.int64) << TRK_SHIFT,
+    # stage two, with the turns, coefficients and rounding of the hardware
+    if settings.derotate and period < 512:
+        seg_i, seg_q = derotated(np.asarray(i, dtype=np.int64) << TRK_SHIFT,
                                         np.asarray(q, dtype=np.int64) << TRK_SHIFT, code, spacing, first, passes,
                                         sum_i, sum_q)
     val = quantize(seg_i, shift) + 1j * quantize(seg_q, shift)

@@ -10,7 +10,7 @@ import numpy as np
 import pytest
 
 import acq_model
-from npl_model import crypto, frame, timing
+from npl_model import crypto, frame, rx, timing
 
 FULL = os.environ.get("NPL_ACQ_BOUND_FULL", "") == "1"
 TRIALS = int(os.environ.get("NPL_ACQ_BOUND_TRIALS", "4000" if FULL else "200"))
@@ -206,6 +206,60 @@ def test_length31_in_model():
     warnings.warn("length-31 bound: " + "; ".join(lines))
     limit = FA_BOUND if FULL else FA_BOUND // 2
     assert sum(1 for a in alarms if a[1]) <= limit, "; ".join(lines)
+
+
+LENGTH31_PERIODS = (124, 248, 496, 992)
+
+
+def test_ideal_detector_length31():
+    """The ideal search of the length-31 code over 16 symbols at the target's false-alarm rule, for
+    every spacing, with the figure at -15 dB per pulse checked against draws of the cell statistic."""
+    lines = []
+    for period in LENGTH31_PERIODS:
+        lines.append(f"P = {period}: {rx.ideal_detection(31, -15.0, period):.4f} at -15 dB, 99 % at "
+                     f"{rx.ideal_snr(31, period):.2f} dB (threshold {rx.ideal_threshold(period):.2f})")
+    warnings.warn("ideal length-31 search: " + "; ".join(lines))
+
+    gen = np.random.default_rng(SEED)
+    count = 200000
+    signal = np.sqrt(16 * 31 * 10 ** (-15.0 / 10))
+    cells = signal + (gen.standard_normal(count) + 1j * gen.standard_normal(count)) / np.sqrt(2)
+    drawn = float(np.mean(np.abs(cells) ** 2 > rx.ideal_threshold(496)))
+    expected = rx.ideal_detection(31, -15.0, 496)
+    assert abs(drawn - expected) < 4 * np.sqrt(expected * (1 - expected) / count), (drawn, expected)
+    assert rx.ideal_detection(127, -15.0, 508) > 0.999
+
+
+def length31_snr_job(args):
+    seed, ppm, snr_db, settings, dthr = args
+    ((passes, ok),) = acq_model.detection_trials(seed, ppm, [settings], snr_db=snr_db, k=31, log2l=4)
+    hit = decision(passes, settings, dthr)
+    return hit is not None and bool(ok[hit]), bool(ok[-1])
+
+
+def test_length31_within_1db_of_ideal():
+    """The search as built with the length-31 code at P = 496 and +-40 ppm, at the SNR where the
+    ideal search reaches 99 % and 1 dB above it, with the share of trials whose last stage-one
+    candidate lies at the code boundary. The full count (make acq-bound) holds the search to 99 %
+    at 1 dB above the ideal, the reduced count states the figures."""
+    settings, dthr = reset_settings()
+    settings = dataclasses.replace(settings, derotate=True)
+    ideal = rx.ideal_snr(31, 496)
+    trials = TRIALS if FULL else TRIALS // 2
+    seeds = np.random.SeedSequence([SEED, 31, 1]).generate_state(trials)
+    lines = []
+    detected = {}
+    with ProcessPoolExecutor(JOBS) as pool:
+        for snr_db in (ideal, ideal + 1.0):
+            jobs = [(int(seeds[n]), 40.0 if n % 2 == 0 else -40.0, snr_db, settings, dthr) for n in range(trials)]
+            results = list(pool.map(length31_snr_job, jobs, chunksize=4))
+            detected[snr_db] = sum(1 for hit, _ in results if hit)
+            candidates = sum(1 for _, good in results if good)
+            lines.append(f"{snr_db:.2f} dB: detected {detected[snr_db]} of {trials}, last candidate at the boundary "
+                         f"in {candidates}")
+    warnings.warn("length-31 search against the ideal: " + "; ".join(lines))
+    if FULL:
+        assert trials - detected[ideal + 1.0] <= trials // 100, "; ".join(lines)
 
 
 @pytest.mark.parametrize("payload", [b"aborted", b"nopal frame"])
