@@ -1913,3 +1913,41 @@ derotation is measured in the model only and is not built.
      - minor
      - None this round.
      - none
+   * - 310
+     - The length-31 search at P = 496 lies 2.0 dB from the ideal search of
+       16 symbols. It detects 71.03% at -11.3 dB per pulse, where the ideal
+       search reaches 99%, and the ideal reaches 71% at -13.3 dB. Stage one
+       and stage two each lose about 1 dB.
+     - serious
+     - None this round. A changed length-31 search (longer stage-one memory,
+       four candidates a symbol, 16 stored symbols) is under review and not
+       built, and by the model it would still lie more than 1 dB away.
+     - ``make acq-target-k31 ACQ_LOG2L=4 ACQ_SNR=-11.3``, ``acq_bound``
+       test_length31_within_1db_of_ideal (fails at the full count of
+       ``make acq-bound``)
+   * - 311
+     - The acquisition model turned the stored values by exact angles,
+       while the hardware takes the sector rule with tangent 53/128 and
+       8-bit coefficients, so the model bound was not that of the search
+       as built. It also derotated at P = 992 and 1016.
+     - minor
+     - The model takes the turns, coefficients and rounding of the
+       hardware, and derotates only up to P = 508.
+     - ``make test-acq_bound``, ``make acq-bound``
+   * - 312
+     - The acquisition target was measured for K = 127, P = 508 only, so
+       the other formats that the frame-format block accepts had no figure.
+     - minor
+     - ``make acq-target`` and ``make acq-target-k31`` take the chip
+       spacing (ACQ_LOG2L) and the SNR (ACQ_SNR), and every format was run
+       at -15 dB.
+     - ``make acq-target ACQ_LOG2L=2`` and ``3``, ``make acq-target-k31
+       ACQ_LOG2L=2`` to ``5``
+   * - 313
+     - ``npl_cir.v`` held 916 lines, past the limit of about 600.
+     - minor
+     - The memories, tail registers and read ports moved to
+       ``npl_cir_mem``, and stages 4 to 6 with the bank busy flags and the
+       saturation counts to ``npl_cir_flight``, unchanged in function.
+     - ``make test-cir`` (9 passed before and after), lint and elaboration
+       of the unit

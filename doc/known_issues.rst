@@ -96,11 +96,21 @@ Targets missed or not shown
    * - Length-31 codes (P = 496): 2.82 % detection within 16 symbols at
        -15 dB per pulse, against 99 % (``make acq-target-k31``). The
        false-alarm limit holds (1 in 10,000 windows).
-     - A length-31 symbol carries 6 dB less energy than a length-127 one. The
-       model bound is 1 to 2 % on 100 trials.
+     - No search can meet it. The ideal search of 16 symbols reaches 25.9 %
+       at -15 dB and 99 % only at -11.3 dB (P = 496), see the acquisition
+       budget of the design manual.
+   * - The length-31 search lies 2.0 dB from the ideal search: 71.03 % at
+       -11.3 dB per pulse (``make acq-target-k31 ACQ_LOG2L=4
+       ACQ_SNR=-11.3``), which the ideal search reaches at -13.3 dB. The
+       full ``make acq-bound`` holds the model to 99 % at 1 dB above the
+       ideal (test_length31_within_1db_of_ideal), which it misses.
+     - Stage one and stage two lose about 1 dB each. The changed length-31
+       search of the design manual is under review and not built, and by
+       the model it would still lie more than 1 dB from the ideal.
    * - The acquisition figures hold for K = 127, P = 508 on channel 5.
      - On channel 9 the 40 ppm turn lies beyond 5/16 turn and is not applied,
-       and P = 992 and 1016 keep the plain sums. Neither was measured.
+       and P = 992 and 1016 keep the plain sums. Channel 9 was not measured.
+       The other formats at -15 dB are in the acquisition budget.
    * - STS attacks (``make sts-attacks``, 100 frames a row, one STS symbol,
        20 dB): a copy 10 ns early with a wrong STS passes the check with its
        first path about 3 m early on 1 % of frames at 0, -6 and -10 dB and on
@@ -273,10 +283,9 @@ Weaknesses found by probes and reviews
        3 alarms in 10,000 windows, and both seed sets raised exactly 3.
      - DTHR 360 lies near the 1-in-1,000 point. A higher DTHR was not tried
        against the detection figure.
-   * - The acquisition model derotates with exact angles, not the sector rule
-       of the hardware (tangent 53/128).
-     - The unit and target benches use references that are bit-true to the
-       hardware rule. The full ``make acq-bound`` was not rerun.
+   * - ``npl_rrc_sched.v`` holds 954 lines, past the limit of about 600.
+     - It was not split this round. The split of ``npl_cir.v`` was done and
+       checked, the scheduler's was cut for time.
    * - The derotation of the stored search values was built before its
        review came back. The review's findings are in the design review
        table and did not change the RTL.
