@@ -1951,3 +1951,11 @@ derotation is measured in the model only and is not built.
        saturation counts to ``npl_cir_flight``, unchanged in function.
      - ``make test-cir`` (9 passed before and after), lint and elaboration
        of the unit
+   * - 314
+     - At K = 31, P = 124 the RTL detected 1 of 4,000 preambles at -15 dB
+       per pulse, where the model of the search gave 4 of 100. The model
+       tests every candidate, while the evaluator serves one at a time and a
+       symbol lasts 15.5 cycles.
+     - moderate
+     - None this round. The cause was not traced.
+     - ``make acq-target-k31 ACQ_LOG2L=2``

@@ -107,6 +107,12 @@ Targets missed or not shown
      - Stage one and stage two lose about 1 dB each. The changed length-31
        search of the design manual is under review and not built, and by
        the model it would still lie more than 1 dB from the ideal.
+   * - K = 31, P = 124: the RTL detects 1 of 4,000 preambles at -15 dB per
+       pulse (``make acq-target-k31 ACQ_LOG2L=2``), where the model of the
+       search gives 4 of 100 and the ideal search 33.6 %.
+     - Not traced. The model does not hold the evaluator busy, and at
+       P = 124 a symbol lasts 15.5 cycles, so the likely cause is candidates
+       that arrive while an evaluation runs and are not tested.
    * - The acquisition figures hold for K = 127, P = 508 on channel 5.
      - On channel 9 the 40 ppm turn lies beyond 5/16 turn and is not applied,
        and P = 992 and 1016 keep the plain sums. Channel 9 was not measured.
