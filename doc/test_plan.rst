@@ -214,8 +214,9 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        signs, noise lead-in up to 64 symbols (reviews 3, 4, 14), judged by the
        two-sided 95% Clopper-Pearson bounds with ``make acq-target`` on the
        seed sets ``NPL_ACQ_TARGET_SEEDS=1`` and ``2``, and the length-31 code
-       with ``make acq-target-k31``
-     - P = 508, and P = 496 for the length-31 code
+       with ``make acq-target-k31``, both at any chip spacing (ACQ_LOG2L) and
+       SNR (ACQ_SNR)
+     - P = 508 and 1016, and P = 124 to 992 for the length-31 code
    * - fine estimator
      - trk
      - wrap rate at -15 dB (review 13)
@@ -295,6 +296,14 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        4,000 and 10,000 with ``make acq-bound``), and of the length-31 code at
        P = 496 with plain and derotated values, held to the false-alarm limit
        only (half those counts in ``make test``)
+     - both offset signs
+   * - length-31 search against the ideal
+     - ``acq_bound.test_ideal_detector_length31``,
+       ``acq_bound.test_length31_within_1db_of_ideal``
+     - the ideal search's threshold and detection for every length-31
+       spacing, checked against draws of the cell statistic, and the search
+       as built at P = 496 at the ideal's 99% point and 1 dB above it, held
+       to 99% there only at the full count of ``make acq-bound``
      - both offset signs
    * - derotated stored values (model)
      - ``acq_bound.test_derotated_search_in_model``,
