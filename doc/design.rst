@@ -688,8 +688,7 @@ Length-31 search
 ~~~~~~~~~~~~~~~~
 
 The search of the length-31 formats is changed in three places, because at
-P = 496 it lies 2.0 dB from the ideal search (see the acquisition budget) and
-stage one and stage two lose about 1 dB each. The length-127 formats keep the
+P = 496 it lies 2.0 dB from the ideal search (see the acquisition budget). The length-127 formats keep the
 search as described above.
 
 .. list-table::
@@ -705,24 +704,27 @@ search as described above.
    * - candidates
      - stage one keeps the four windows of largest magnitude in each symbol,
        each at least W taps from the others, and the evaluator takes them in
-       order of magnitude while it is free
+       order of magnitude while it is free, against a DTHR raised by ln 4
+       bin-noise units (22.5 to 23.9), which costs 0.2 dB
      - a true window that is second to a noise window
    * - depth
-     - the DFT reads the last 16 stored symbols where P is 508 or less
+     - the DFT reads the last 16 stored symbols where 17 symbols fit in the
+       history (P = 124 and 248) and the preamble is longer than 16 symbols
      - 0.3 dB of the 15-symbol depth
 
 Every product of D carries the same carrier turn while the offset is constant,
 so the longer memory loses nothing to the carrier and only follows a change of
 offset more slowly. The history holds 8,128 values, 16 symbols of up to 508
-taps, so the extra symbol needs no more memory. The evaluator serves one
+taps, but a pass of 16 symbols runs while the next symbol overwrites the
+oldest, so the extra symbol is read only where a 17th fits. The evaluator serves one
 candidate at a time, so the further candidates of a symbol are evaluated only
 when it is free before the next symbol ends. Four candidates a symbol test up
 to four times as many windows, so the false-alarm rate must be measured again
 at the reset DTHR before the change is built.
 
-In the model at P = 496, 1 dB above the ideal's 99% point, LEAK 4 alone gave
-93.5% and the four candidates alone 94.5% (200 trials each), against 89% for
-the search as built. The residual loss lies in stage two, in the chip-rate
+In probes of the model at P = 496, 1 dB above the ideal's 99% point, LEAK 4
+alone gave 93.5% and the four candidates alone 94.5% (200 trials each),
+against 89% for the search as built. Neither probe counted false alarms. The residual loss lies in stage two, in the chip-rate
 sampling of a pulse that falls between two samples and in the threshold over
 the bin noise, so with these changes the search is still more than 1 dB from
 the ideal. The RTL does not contain the change.
@@ -3072,11 +3074,49 @@ target at the reset values. The false-alarm rule allows at most 3 alarms in
 3, so a run with other seeds can fail it at the reset DTHR. The figures hold
 for the length-127 code at P = 508 on channel 5. On channel 9 the turn at
 40 ppm lies beyond 5/16 and is not applied, and P = 992 and 1016 keep the
-plain sums, so those formats carry the loss of the plain method and were not
-measured. The misses split 7 and 10
+plain sums. Channel 9 was not measured, and the other formats are in the
+table below. The misses split 7 and 10
 (+40 and -40 ppm) in the first set and 7 and 4 in the second, and the
 largest normal statistic of a noise window lay at 18.2 and 18.5 times the bin
 noise at the 99th percentile, against the threshold of 22.5.
+
+Every preamble format that the frame-format block accepts was run once at
+-15 dB per pulse and 40 ppm either way, on seed set 1 with 2,000 trials at each
+offset sign and 10,000 noise-only windows, split over three simulations. The
+P = 1016 run failed its reference case, with 3 of 16 decisions apart from the
+integer reference, and P = 992 was not run:
+
+.. list-table:: Acquisition at -15 dB per pulse, every format
+   :header-rows: 1
+
+   * - Run
+     - Format
+     - Detection within 16 symbols
+     - False alarms in 10,000 windows
+   * - ``make acq-target ACQ_LOG2L=2``
+     - K = 127, P = 508
+     - 99.55% (18 missed of 4,000)
+     - 3
+   * - ``make acq-target ACQ_LOG2L=3``
+     - K = 127, P = 1016
+     - 6.40% (3,744 missed of 4,000)
+     - 2
+   * - ``make acq-target-k31 ACQ_LOG2L=2``
+     - K = 31, P = 124
+     - 0.025% (3,999 missed of 4,000)
+     - 0
+   * - ``make acq-target-k31 ACQ_LOG2L=3``
+     - K = 31, P = 248
+     - 4.13% (3,835 missed of 4,000)
+     - 1
+   * - ``make acq-target-k31 ACQ_LOG2L=4``
+     - K = 31, P = 496
+     - 2.82% (3,887 missed of 4,000)
+     - 1
+   * - ``make acq-target-k31 ACQ_LOG2L=5``
+     - K = 31, P = 992
+     - not measured
+     - not measured
 
 The turn of a symbol depends on the carrier and on P:
 
@@ -3173,18 +3213,21 @@ P = 496 at -15 dB and at the SNR where the ideal search reaches 99%:
      - 2
 
 The ideal search reaches 71% at -13.3 dB, so the RTL lies 2.0 dB from it. The
-model of the search gives the same figures (68 of 100 at -11.3 dB) and shows
-where the 2 dB go. One dB above the ideal's 99% point (-10.3 dB, 200 trials)
-the search detects 89%, and its last stage-one candidate lies at the code
-boundary on 87% of trials, so stage one causes about half of the misses. With
-the candidate forced to the boundary, the normal statistic of the last pass
-passes on 90% of trials (median 1.5 times the threshold), so stage two loses
-about as much. Its parts are the threshold of 22.5 bin-noise units against the
-ideal's 20.1 (0.5 dB), 15 stored symbols against 16 (0.3 dB) and a pulse
-between two samples (up to 0.9 dB). The quantizer costs little, because a
-shift one smaller gave 56% and one larger 84%. Testing the four largest
-stage-one windows of each symbol raised detection to 94.5%, and LEAK 4 in
-place of 3 to 93.5%, so no change of the candidate path alone brings the
+model of the search gives the same figure (68 of 100 at -11.3 dB,
+test_length31_within_1db_of_ideal). Probes of the model, run outside the suite
+and not kept as tests, show where the 2 dB go. One dB above the ideal's 99%
+point (-10.3 dB, 200 trials) the search detects 89%, and its last stage-one
+candidate lies at the code boundary on 87% of trials. With the candidate
+forced to the boundary, the normal statistic of the last pass passes on 90%
+of 60 trials (median 1.5 times the threshold), which the ideal reaches at
+-12.4 dB, so stage two alone lies about 2.1 dB from the ideal on that pass,
+and most misses fail stage two with a correct candidate. Its named parts are
+the threshold of 22.5 bin-noise units against the ideal's 20.05 (0.37 dB at
+99%), 15 stored symbols against 16 (0.28 dB) and a pulse between two samples
+(up to 0.9 dB), at most 1.55 dB, and the rest was not traced. The quantizer is not the cause, because a shift of QSHIFT - 1 gave
+56% and QSHIFT - 3 gave 84%, against 89% at QSHIFT - 2. Testing the four
+largest stage-one windows of each symbol raised detection to 94.5%, and LEAK 4
+in place of 3 to 93.5%, so no change of the candidate path alone brings the
 search within 1 dB of the ideal (see Length-31 search).
 
 Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
