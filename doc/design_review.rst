@@ -1939,8 +1939,8 @@ derotation is measured in the model only and is not built.
        the other formats that the frame-format block accepts had no figure.
      - minor
      - ``make acq-target`` and ``make acq-target-k31`` take the chip
-       spacing (ACQ_LOG2L) and the SNR (ACQ_SNR), and every format was run
-       at -15 dB.
+       spacing (ACQ_LOG2L) and the SNR (ACQ_SNR), and every format but
+       P = 992 was run at -15 dB.
      - ``make acq-target ACQ_LOG2L=2`` and ``3``, ``make acq-target-k31
        ACQ_LOG2L=2`` to ``5``
    * - 313
@@ -1959,3 +1959,46 @@ derotation is measured in the model only and is not built.
      - moderate
      - None this round. The cause was not traced.
      - ``make acq-target-k31 ACQ_LOG2L=2``
+   * - 315
+     - Review of the length-31 search: a DFT over 16 stored symbols at
+       P = 496 or 508 reads symbol 1 while the next symbol overwrites it,
+       because the history holds 16 symbols of 508 and at most 192 spare
+       values at P = 496.
+     - serious
+     - The design text limits 16 stored symbols to formats where 17 fit
+       (P = 124 and 248). The change is not built.
+     - none, the change is not built
+   * - 316
+     - Review: four candidates a symbol at the reset DTHR would raise the
+       false alarms of ``make acq-target-k31`` (1 and 2 in 10,000 windows
+       as built) past the 3 that the rule allows.
+     - serious
+     - The design text raises DTHR by ln 4 bin-noise units for four
+       candidates and carries the 0.2 dB in the budget. The change is not
+       built and was not measured at that DTHR.
+     - none, the change is not built
+   * - 317
+     - Review: on a 16-symbol preamble the pass with 16 preamble symbols
+       locks after the last preamble symbol, and every earlier pass of 16
+       symbols takes one noise symbol more (0.28 dB).
+     - minor
+     - The design text takes 16 stored symbols only when the preamble is
+       longer than 16 symbols.
+     - none, the change is not built
+   * - 318
+     - Review: the LEAK 4 gain depends on whether D starts cleared or full
+       of noise, and the probe that gave 93.5% was not described.
+     - minor
+     - None this round. The probe ran the target's scenario, a noise
+       lead-in of 2 to 66 symbols before the preamble, so D was full of
+       noise on most trials. It was not kept as a test.
+     - none
+   * - 319
+     - Review: the budget split the 2 dB equally between the stages, which
+       its own figures do not support. Stage two alone lies about 2.1 dB
+       from the ideal on the last pass, and its named parts add to at most
+       1.55 dB.
+     - minor
+     - The budget text is restated from those figures, and the rest of the
+       stage-two loss is listed as not traced.
+     - none

@@ -104,9 +104,20 @@ Targets missed or not shown
        ACQ_SNR=-11.3``), which the ideal search reaches at -13.3 dB. The
        full ``make acq-bound`` holds the model to 99 % at 1 dB above the
        ideal (test_length31_within_1db_of_ideal), which it misses.
-     - Stage one and stage two lose about 1 dB each. The changed length-31
-       search of the design manual is under review and not built, and by
-       the model it would still lie more than 1 dB from the ideal.
+     - Stage two alone lies about 2.1 dB from the ideal on the last pass,
+       and at most 1.55 dB of it is accounted for. The changed length-31
+       search of the design manual was reviewed and not built, and by the
+       model it would still lie more than 1 dB from the ideal.
+   * - K = 127, P = 1016: 6.40 % detection at -15 dB per pulse, 2 false
+       alarms in 10,000 windows (``make acq-target ACQ_LOG2L=3``), and the
+       run fails its reference case (3 of 16 decisions differ from the
+       integer reference).
+     - Not traced. The bench places the first pass at one symbol for every
+       format, and the half-code segments of P = 1016 may not match that.
+   * - K = 31, P = 992 (``make acq-target-k31 ACQ_LOG2L=5``) was not run.
+     - Cut for time. The full ``make acq-bound`` on the bit-true model was
+       started test by test and test_acquisition_target_in_model had not
+       finished by the deadline, so its figures are not stated.
    * - K = 31, P = 124: the RTL detects 1 of 4,000 preambles at -15 dB per
        pulse (``make acq-target-k31 ACQ_LOG2L=2``), where the model of the
        search gives 4 of 100 and the ideal search 33.6 %.
