@@ -688,8 +688,8 @@ Length-31 search
 ~~~~~~~~~~~~~~~~
 
 The search of the length-31 formats is changed in three places, because at
-P = 496 it lies 2.0 dB from the ideal search (see the acquisition budget). The length-127 formats keep the
-search as described above.
+P = 496 it lies 2.0 dB from the ideal search (see the acquisition budget).
+The length-127 formats keep the search as described above.
 
 .. list-table::
    :header-rows: 1
@@ -714,20 +714,21 @@ search as described above.
 
 Every product of D carries the same carrier turn while the offset is constant,
 so the longer memory loses nothing to the carrier and only follows a change of
-offset more slowly. The history holds 8,128 values, 16 symbols of up to 508
+offset more slowly. D settles at twice the magnitude, so it needs one more
+bit in the CIR unit. The history holds 8,128 values, 16 symbols of up to 508
 taps, but a pass of 16 symbols runs while the next symbol overwrites the
-oldest, so the extra symbol is read only where a 17th fits. The evaluator serves one
-candidate at a time, so the further candidates of a symbol are evaluated only
-when it is free before the next symbol ends. Four candidates a symbol test up
-to four times as many windows, so the false-alarm rate must be measured again
-at the reset DTHR before the change is built.
+oldest, so the extra symbol is read only where a 17th fits. The evaluator
+serves one candidate at a time, so the further candidates of a symbol are
+evaluated only when it is free before the next symbol ends. Four candidates a
+symbol test up to four times as many windows, so the false-alarm rate must be
+measured at the raised DTHR before the change is built.
 
 In probes of the model at P = 496, 1 dB above the ideal's 99% point, LEAK 4
 alone gave 93.5% and the four candidates alone 94.5% (200 trials each),
-against 89% for the search as built. Neither probe counted false alarms. The residual loss lies in stage two, in the chip-rate
-sampling of a pulse that falls between two samples and in the threshold over
-the bin noise, so with these changes the search is still more than 1 dB from
-the ideal. The RTL does not contain the change.
+against 89% for the search as built, both at the reset DTHR and with a noise
+lead-in of 2 to 66 symbols. Neither probe counted false alarms. The residual
+loss lies in stage two, so with these changes the search is still more than
+1 dB from the ideal. The RTL does not contain the change.
 
 Peak tap and slip delay
 ~~~~~~~~~~~~~~~~~~~~~~~
