@@ -3043,7 +3043,9 @@ pulse the derotation declared none of 24 frames at +80 ppm and 24 at -80 ppm
 later than the plain sums (test_derotation_at_80ppm_high_snr). The figures of
 the table were taken with exact angles. The model now turns with the sector
 rule, coefficients and rounding of the derotation section, bit-true to the
-RTL, and derotates only up to P = 508, as the RTL does.
+RTL, and derotates only up to P = 508, as the RTL does. At the full count it
+gave 99.65% (14 missed of 4,000) and 3 false alarms in 10,000 windows
+(``make acq-bound``, test_acquisition_target_in_model).
 
 The RTL is measured on 2,000 trials at each offset sign and 10,000 noise-only
 windows of 64 symbols per seed set. ``make acq-target`` passes when the lower
@@ -3085,7 +3087,7 @@ Every preamble format that the frame-format block accepts was run once at
 -15 dB per pulse and 40 ppm either way, on seed set 1 with 2,000 trials at each
 offset sign and 10,000 noise-only windows, split over three simulations. The
 P = 1016 run failed its reference case, with 3 of 16 decisions apart from the
-integer reference, and P = 992 was not run:
+integer reference:
 
 .. list-table:: Acquisition at -15 dB per pulse, every format
    :header-rows: 1
@@ -3116,8 +3118,8 @@ integer reference, and P = 992 was not run:
      - 1
    * - ``make acq-target-k31 ACQ_LOG2L=5``
      - K = 31, P = 992
-     - not measured
-     - not measured
+     - 0% (4,000 missed of 4,000)
+     - 3
 
 The turn of a symbol depends on the carrier and on P:
 

@@ -1939,8 +1939,8 @@ derotation is measured in the model only and is not built.
        the other formats that the frame-format block accepts had no figure.
      - minor
      - ``make acq-target`` and ``make acq-target-k31`` take the chip
-       spacing (ACQ_LOG2L) and the SNR (ACQ_SNR), and every format but
-       P = 992 was run at -15 dB.
+       spacing (ACQ_LOG2L) and the SNR (ACQ_SNR), and every format was run
+       at -15 dB.
      - ``make acq-target ACQ_LOG2L=2`` and ``3``, ``make acq-target-k31
        ACQ_LOG2L=2`` to ``5``
    * - 313

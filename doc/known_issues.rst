@@ -114,10 +114,15 @@ Targets missed or not shown
        integer reference).
      - Not traced. The bench places the first pass at one symbol for every
        format, and the half-code segments of P = 1016 may not match that.
-   * - K = 31, P = 992 (``make acq-target-k31 ACQ_LOG2L=5``) was not run.
-     - Cut for time. The full ``make acq-bound`` on the bit-true model was
-       started test by test and test_acquisition_target_in_model had not
-       finished by the deadline, so its figures are not stated.
+   * - K = 31, P = 992: 0 of 4,000 preambles at -15 dB per pulse, 3 false
+       alarms in 10,000 windows (``make acq-target-k31 ACQ_LOG2L=5``).
+     - The history holds 8 symbols of 992, so the DFT reads 8 stored symbols,
+       3 dB short of 16 before any other loss.
+   * - The full ``make acq-bound`` on the bit-true model was run test by test
+       at the full count, and only test_acquisition_target_in_model finished
+       (99.65 %, 3 false alarms in 10,000 windows).
+     - Cut for time. The other tests of the folder were not run at the full
+       count.
    * - K = 31, P = 124: the RTL detects 1 of 4,000 preambles at -15 dB per
        pulse (``make acq-target-k31 ACQ_LOG2L=2``), where the model of the
        search gives 4 of 100 and the ideal search 33.6 %.
