@@ -116,8 +116,10 @@ Targets missed or not shown
        format, and the half-code segments of P = 1016 may not match that.
    * - K = 31, P = 992: 0 of 4,000 preambles at -15 dB per pulse, 3 false
        alarms in 10,000 windows (``make acq-target-k31 ACQ_LOG2L=5``).
-     - The history holds 8 symbols of 992, so the DFT reads 8 stored symbols,
-       3 dB short of 16 before any other loss.
+     - With two segments a symbol the DFT reads the last 3 stored symbols
+       only, and the 15- or 16-pulse half codes are stored apart, so the
+       method falls far short of the 16-symbol ideal (22.5 %). Not traced
+       further.
    * - The full ``make acq-bound`` on the bit-true model was run test by test
        at the full count, and only test_acquisition_target_in_model finished
        (99.65 %, 3 false alarms in 10,000 windows).
