@@ -681,6 +681,52 @@ three pipeline stages of about 1,100, 450 and 290 bits, and synthesis of the
 whole unit meets 16.03 ns at the slow corner by the layout estimate
 (``make synth-acq``, 0.10 ns to spare).
 
+Length-31 search
+~~~~~~~~~~~~~~~~
+
+The search of the length-31 formats is changed in three places, because at
+P = 496 it lies 2.0 dB from the ideal search (see the acquisition budget).
+The length-127 formats keep the search as described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Rule with K = 31
+     - Loss it removes
+   * - stage-one memory
+     - the leaky differential sum takes LEAK + 1, so D settles at 16 products
+       in place of 8
+     - candidates away from the code boundary at low SNR
+   * - candidates
+     - stage one keeps the four windows of largest magnitude in each symbol,
+       each at least W taps from the others, and the evaluator takes them in
+       order of magnitude while it is free, against a DTHR raised by ln 4
+       bin-noise units (22.5 to 23.9), which costs 0.2 dB
+     - a true window that is second to a noise window
+   * - depth
+     - the DFT reads the last 16 stored symbols where 17 symbols fit in the
+       history (P = 124 and 248) and the preamble is longer than 16 symbols
+     - 0.3 dB of the 15-symbol depth
+
+Every product of D carries the same carrier turn while the offset is constant,
+so the longer memory loses nothing to the carrier and only follows a change of
+offset more slowly. D settles at twice the magnitude, so it needs one more
+bit in the CIR unit. The history holds 8,128 values, 16 symbols of up to 508
+taps, but a pass of 16 symbols runs while the next symbol overwrites the
+oldest, so the extra symbol is read only where a 17th fits. The evaluator
+serves one candidate at a time, so the further candidates of a symbol are
+evaluated only when it is free before the next symbol ends. Four candidates a
+symbol test up to four times as many windows, so the false-alarm rate must be
+measured at the raised DTHR before the change is built.
+
+In probes of the model at P = 496, 1 dB above the ideal's 99% point, LEAK 4
+alone gave 93.5% and the four candidates alone 94.5% (200 trials each),
+against 89% for the search as built, both at the reset DTHR and with a noise
+lead-in of 2 to 66 symbols. Neither probe counted false alarms. The residual
+loss lies in stage two, so with these changes the search is still more than
+1 dB from the ideal. The RTL does not contain the change.
+
 Peak tap and slip delay
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3187,9 +3233,12 @@ same trials at 40 ppm the derotation declared earlier than the plain sums in
 1,760 of 4,000 and later in 225. At 80 ppm, where neither method is held to
 the target, the two differ by no more than two frames in 200. At 20 dB per
 pulse the derotation declared none of 24 frames at +80 ppm and 24 at -80 ppm
-later than the plain sums (test_derotation_at_80ppm_high_snr). The model
-turns with exact angles, and the RTL with the sector rule and coefficients of
-the derotation section.
+later than the plain sums (test_derotation_at_80ppm_high_snr). The figures of
+the table were taken with exact angles. The model now turns with the sector
+rule, coefficients and rounding of the derotation section, bit-true to the
+RTL, and derotates only up to P = 508, as the RTL does. At the full count it
+gave 99.65% (14 missed of 4,000) and 3 false alarms in 10,000 windows
+(``make acq-bound``, test_acquisition_target_in_model).
 
 The RTL is measured on 2,000 trials at each offset sign and 10,000 noise-only
 windows of 64 symbols per seed set. ``make acq-target`` passes when the lower
@@ -3221,11 +3270,49 @@ target at the reset values. The false-alarm rule allows at most 3 alarms in
 3, so a run with other seeds can fail it at the reset DTHR. The figures hold
 for the length-127 code at P = 508 on channel 5. On channel 9 the turn at
 40 ppm lies beyond 5/16 and is not applied, and P = 992 and 1016 keep the
-plain sums, so those formats carry the loss of the plain method and were not
-measured. The misses split 7 and 10
+plain sums. Channel 9 was not measured, and the other formats are in the
+table below. The misses split 7 and 10
 (+40 and -40 ppm) in the first set and 7 and 4 in the second, and the
 largest normal statistic of a noise window lay at 18.2 and 18.5 times the bin
 noise at the 99th percentile, against the threshold of 22.5.
+
+Every preamble format that the frame-format block accepts was run once at
+-15 dB per pulse and 40 ppm either way, on seed set 1 with 2,000 trials at each
+offset sign and 10,000 noise-only windows, split over three simulations. The
+P = 1016 run failed its reference case, with 3 of 16 decisions apart from the
+integer reference:
+
+.. list-table:: Acquisition at -15 dB per pulse, every format
+   :header-rows: 1
+
+   * - Run
+     - Format
+     - Detection within 16 symbols
+     - False alarms in 10,000 windows
+   * - ``make acq-target ACQ_LOG2L=2``
+     - K = 127, P = 508
+     - 99.55% (18 missed of 4,000)
+     - 3
+   * - ``make acq-target ACQ_LOG2L=3``
+     - K = 127, P = 1016
+     - 6.40% (3,744 missed of 4,000)
+     - 2
+   * - ``make acq-target-k31 ACQ_LOG2L=2``
+     - K = 31, P = 124
+     - 0.025% (3,999 missed of 4,000)
+     - 0
+   * - ``make acq-target-k31 ACQ_LOG2L=3``
+     - K = 31, P = 248
+     - 4.13% (3,835 missed of 4,000)
+     - 1
+   * - ``make acq-target-k31 ACQ_LOG2L=4``
+     - K = 31, P = 496
+     - 2.82% (3,887 missed of 4,000)
+     - 1
+   * - ``make acq-target-k31 ACQ_LOG2L=5``
+     - K = 31, P = 992
+     - 0% (4,000 missed of 4,000)
+     - 3
 
 The turn of a symbol depends on the carrier and on P:
 
@@ -3267,15 +3354,77 @@ half-code sums and their loss. At 80 ppm, one end at +40 ppm and the other at
 and such frames are detected at high SNR by the strong test.
 
 A length-31 code has 31 nonzero chips, 6 dB less energy a symbol than the
-default code, and cannot reach 99% at -15 dB per pulse within 16 symbols. At
-P = 496 the RTL detected 113 of 4,000 preambles within 16 symbols (2.82%, 62 at
-+40 ppm and 51 at -40 ppm) and raised 1 false alarm in 10,000 windows of 64
-symbols, whose 95% interval ends at 0.056% (``make acq-target-k31``). The
-model gave 2 of 100 with derotated values and 1 of 100 with plain ones, with
-no false alarm in 200 windows (``make test-acq_bound``,
-test_length31_in_model, the reduced count). The detection figure therefore holds for the
-length-127 codes of the default format only, and the length-31 codes meet the
-false-alarm limit.
+default code. Its bound is that of an ideal search, which correlates the
+whole code coherently over the 16 symbols at the true tap, sample phase and
+carrier. The ideal search tests every tap at every symbol boundary of a
+64-symbol window at 16 independent frequencies, against a threshold that gives
+one alarm in 1,000 noise-only windows. The cells are taken as independent,
+which puts the threshold slightly high. The model gives the threshold in units
+of the noise energy of a cell, the detection at -15 dB per pulse and the SNR
+at which detection reaches 99% (``make test-acq_bound``,
+test_ideal_detector_length31):
+
+.. list-table:: Ideal search, length-31 code, 16 symbols
+   :header-rows: 1
+
+   * - P
+     - Threshold
+     - Detection at -15 dB
+     - 99% at
+   * - 124
+     - 18.7
+     - 33.6%
+     - -11.5 dB
+   * - 248
+     - 19.4
+     - 29.6%
+     - -11.4 dB
+   * - 496
+     - 20.1
+     - 25.9%
+     - -11.3 dB
+   * - 992
+     - 20.7
+     - 22.5%
+     - -11.2 dB
+
+No search reaches 99% at -15 dB per pulse with the length-31 code, so the
+acquisition figure holds for the length-127 codes only. The RTL was measured at
+P = 496 at -15 dB and at the SNR where the ideal search reaches 99%:
+
+.. list-table:: RTL, length-31 code, P = 496, 40 ppm either way
+   :header-rows: 1
+
+   * - Run
+     - SNR per pulse
+     - Detection within 16 symbols
+     - False alarms in 10,000 windows
+   * - ``make acq-target-k31 ACQ_LOG2L=4``
+     - -15 dB
+     - 2.82% (3,887 missed of 4,000)
+     - 1
+   * - ``make acq-target-k31 ACQ_LOG2L=4 ACQ_SNR=-11.3``
+     - -11.3 dB
+     - 71.03% (1,159 missed of 4,000)
+     - 2
+
+The ideal search reaches 71% at -13.3 dB, so the RTL lies 2.0 dB from it. The
+model of the search gives the same figure (68 of 100 at -11.3 dB,
+test_length31_within_1db_of_ideal). Probes of the model, run outside the suite
+and not kept as tests, show where the 2 dB go. One dB above the ideal's 99%
+point (-10.3 dB, 200 trials) the search detects 89%, and its last stage-one
+candidate lies at the code boundary on 87% of trials. With the candidate
+forced to the boundary, the normal statistic of the last pass passes on 90%
+of 60 trials (median 1.5 times the threshold), which the ideal reaches at
+-12.4 dB, so stage two alone lies about 2.1 dB from the ideal on that pass,
+and most misses fail stage two with a correct candidate. Its named parts are
+the threshold of 22.5 bin-noise units against the ideal's 20.05 (0.37 dB at
+99%), 15 stored symbols against 16 (0.28 dB) and a pulse between two samples
+(up to 0.9 dB), at most 1.55 dB, and the rest was not traced. The quantizer is not the cause, because a shift of QSHIFT - 1 gave
+56% and QSHIFT - 3 gave 84%, against 89% at QSHIFT - 2. Testing the four
+largest stage-one windows of each symbol raised detection to 94.5%, and LEAK 4
+in place of 3 to 93.5%, so no change of the candidate path alone brings the
+search within 1 dB of the ideal (see Length-31 search).
 
 Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
 SNR, so one z_k has a phase error of about 0.2 rad rms, and the reduced bench

@@ -2155,3 +2155,92 @@ derotation is measured in the model only and is not built.
      - serious
      - None yet. The coarse estimate at this level and offset is open.
      - ``top_fp`` first_path_clear_40ppm, ``make fp-target-full``
+   * - 310
+     - The length-31 search at P = 496 lies 2.0 dB from the ideal search of
+       16 symbols. It detects 71.03% at -11.3 dB per pulse, where the ideal
+       search reaches 99%, and the ideal reaches 71% at -13.3 dB. Stage one
+       and stage two each lose about 1 dB.
+     - serious
+     - None this round. A changed length-31 search (longer stage-one memory,
+       four candidates a symbol, 16 stored symbols) is under review and not
+       built, and by the model it would still lie more than 1 dB away.
+     - ``make acq-target-k31 ACQ_LOG2L=4 ACQ_SNR=-11.3``, ``acq_bound``
+       test_length31_within_1db_of_ideal (fails at the full count of
+       ``make acq-bound``)
+   * - 311
+     - The acquisition model turned the stored values by exact angles,
+       while the hardware takes the sector rule with tangent 53/128 and
+       8-bit coefficients, so the model bound was not that of the search
+       as built. It also derotated at P = 992 and 1016.
+     - minor
+     - The model takes the turns, coefficients and rounding of the
+       hardware, and derotates only up to P = 508.
+     - ``make test-acq_bound``, ``make acq-bound``
+   * - 312
+     - The acquisition target was measured for K = 127, P = 508 only, so
+       the other formats that the frame-format block accepts had no figure.
+     - minor
+     - ``make acq-target`` and ``make acq-target-k31`` take the chip
+       spacing (ACQ_LOG2L) and the SNR (ACQ_SNR), and every format was run
+       at -15 dB.
+     - ``make acq-target ACQ_LOG2L=2`` and ``3``, ``make acq-target-k31
+       ACQ_LOG2L=2`` to ``5``
+   * - 313
+     - ``npl_cir.v`` held 916 lines, past the limit of about 600.
+     - minor
+     - The memories, tail registers and read ports moved to
+       ``npl_cir_mem``, and stages 4 to 6 with the bank busy flags and the
+       saturation counts to ``npl_cir_flight``, unchanged in function.
+     - ``make test-cir`` (9 passed before and after), lint and elaboration
+       of the unit
+   * - 314
+     - At K = 31, P = 124 the RTL detected 1 of 4,000 preambles at -15 dB
+       per pulse, where the model of the search gave 4 of 100. The model
+       tests every candidate, while the evaluator serves one at a time and a
+       symbol lasts 15.5 cycles.
+     - moderate
+     - None this round. The cause was not traced.
+     - ``make acq-target-k31 ACQ_LOG2L=2``
+   * - 315
+     - Review of the length-31 search: a DFT over 16 stored symbols at
+       P = 496 or 508 reads symbol 1 while the next symbol overwrites it,
+       because the history holds 16 symbols of 508 and at most 192 spare
+       values at P = 496.
+     - serious
+     - The design text limits 16 stored symbols to formats where 17 fit
+       (P = 124 and 248). The change is not built.
+     - none, the change is not built
+   * - 316
+     - Review: four candidates a symbol at the reset DTHR would raise the
+       false alarms of ``make acq-target-k31`` (1 and 2 in 10,000 windows
+       as built) past the 3 that the rule allows.
+     - serious
+     - The design text raises DTHR by ln 4 bin-noise units for four
+       candidates and carries the 0.2 dB in the budget. The change is not
+       built and was not measured at that DTHR.
+     - none, the change is not built
+   * - 317
+     - Review: on a 16-symbol preamble the pass with 16 preamble symbols
+       locks after the last preamble symbol, and every earlier pass of 16
+       symbols takes one noise symbol more (0.28 dB).
+     - minor
+     - The design text takes 16 stored symbols only when the preamble is
+       longer than 16 symbols.
+     - none, the change is not built
+   * - 318
+     - Review: the LEAK 4 gain depends on whether D starts cleared or full
+       of noise, and the probe that gave 93.5% was not described.
+     - minor
+     - None this round. The probe ran the target's scenario, a noise
+       lead-in of 2 to 66 symbols before the preamble, so D was full of
+       noise on most trials. It was not kept as a test.
+     - none
+   * - 319
+     - Review: the budget split the 2 dB equally between the stages, which
+       its own figures do not support. Stage two alone lies about 2.1 dB
+       from the ideal on the last pass, and its named parts add to at most
+       1.55 dB.
+     - minor
+     - The budget text is restated from those figures, and the rest of the
+       stage-two loss is listed as not traced.
+     - none
