@@ -58,20 +58,25 @@ synth_run = TMPDIR=/tmp gatesyn tools/synth.tcl --top $(1) --out $(4) --sdc $(3)
   && { grep -E '\[FLOW-04[0-2]\]' $(4)/synth.log | sed 's/^Note: //' > $(4)/clock.txt; true; }
 
 # Prints one row per output folder of $(2), named by the folder, and fails if any slack
-# is negative. The slack is that of the layout estimate (wires, clock tree, repair); the
-# static slack takes ideal clocks and unrepaired cells, so it is the more pessimistic.
+# is negative or the area is missing. The slack is that of the layout estimate (wires, clock
+# tree, repair); the static slack takes ideal clocks and unrepaired cells, so it is the more
+# pessimistic. The area of cells and macros comes from results.txt.
 # $(1) heading of the first column
-synth_table = awk 'BEGIN { printf "%-8s %8s %10s %7s %14s %13s\n", "$(1)", "cells", \
-  "registers", "macros", "slack (ns)", "static (ns)"; bad = 0 } \
-  { n = split(FILENAME, part, "/"); \
-    printf "%-8s %8d %10d %7d %14.3f %13.3f\n", part[n-1], $$3, $$5, $$7, $$9, $$11; \
+synth_table = awk 'BEGIN { printf "%-9s %8s %10s %7s %10s %11s %12s\n", "$(1)", "cells", \
+  "registers", "macros", "area (mm2)", "slack (ns)", "static (ns)"; bad = 0 } \
+  { n = split(FILENAME, part, "/"); results = FILENAME; sub(/summary\.txt$$/, "results.txt", results); \
+    area = -1; while ((getline line < results) > 0) if (line ~ /^area /) { split(line, word, " "); area = word[2] } \
+    close(results); if (area < 0) bad = 1; \
+    printf "%-9s %8d %10d %7d %10.3f %11.3f %12.3f\n", part[n-1], $$3, $$5, $$7, area / 1e6, $$9, $$11; \
     if ($$9 < 0) bad = 1 } END { exit bad }' $(addsuffix /summary.txt,$(2))
 
-# layout: the stock OpenROAD flow scripts with laypnr in place of openroad
+# layout: the stock OpenROAD flow scripts with laypnr in place of openroad. The flow runs
+# serially, because under a parallel make it asks for the SDC of a stage before the stage has
+# written it ("No rule to make target ... 2_1_floorplan.sdc").
 # $(1) config.mk, $(2) work folder, $(3) variables of the config (NAME=VALUE words),
 # $(4) targets of the flow
 PNR_THREADS ?= $(shell nproc)
-pnr_run = $(MAKE) --no-print-directory -C $(2) -f $(FLOW_HOME)/Makefile \
+pnr_run = $(MAKE) --no-print-directory -j1 -C $(2) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(1) $(3) OPENROAD_EXE=$(shell command -v laypnr) \
   NUM_CORES=$(PNR_THREADS) WORK_HOME=$(abspath $(2)) $(4) > $(2)/flow.log 2>&1
 
