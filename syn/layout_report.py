@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Read the reports of one layout into the table of results.
+"""Table of layout results, one row per design.
 
-  layout_report.py LAYOUT_FOLDER DESIGN
+  layout_report.py [--signoff] LAYOUT_FOLDER...
 
-Prints the table in reStructuredText and exits 1 if a figure is out of bounds, or if a
-report, or a line of it, is missing or cannot be read.
+Each folder is build/layout/<design>. With --signoff the kit's DRC and LVS results are
+read as well. Exits 1 if a figure is out of bounds, or if a report, or a line of it, is
+missing or cannot be read.
 """
 import json
 import re
@@ -13,6 +14,17 @@ from pathlib import Path
 
 CORNERS = ("slow", "fast")
 CORNER_LINE = re.compile(r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$")
+FINAL_KEYS = {
+    "area": "finish__design__instance__area",
+    "die": "finish__design__die__area",
+    "utilization": "finish__design__instance__utilization",
+    "cells": "finish__design__instance__count__stdcell",
+    "macros": "finish__design__instance__count__macros",
+}
+ROUTE_KEYS = {
+    "drc": "detailedroute__route__drc_errors",
+    "antenna": "detailedroute__antenna__violating__nets",
+}
 
 
 class ReportError(Exception):
@@ -23,10 +35,10 @@ def read_json(path, keys):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     data = json.loads(path.read_text())
-    missing = [key for key in keys if key not in data]
+    missing = [key for key in keys.values() if key not in data]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
-    return {key: float(data[key]) for key in keys}
+    return {name: float(data[key]) for name, key in keys.items()}
 
 
 def read_corners(path):
@@ -69,61 +81,74 @@ def read_lvs(folder):
     raise ReportError(f"{folder}: no LVS verdict")
 
 
-def main():
-    if len(sys.argv) != 3:
-        sys.exit(__doc__.strip())
-    folder, design = Path(sys.argv[1]), sys.argv[2]
+def read_design(folder, signoff):
+    design = folder.name
     logs = folder / "logs" / "ihp-sg13g2" / design / "base"
     reports = folder / "reports" / "ihp-sg13g2" / design / "base"
-    try:
-        final = read_json(logs / "6_report.json", [
-            "finish__design__instance__count__stdcell",
-            "finish__design__instance__count__macros",
-            "finish__design__instance__area",
-            "finish__design__core__area",
-            "finish__design__die__area",
-            "finish__design__instance__utilization"])
-        route = read_json(logs / "5_2_route.json", [
-            "detailedroute__route__drc_errors",
-            "detailedroute__antenna__violating__nets"])
-        corners = read_corners(reports / "6_corners.txt")
-        drc = read_drc(folder / "drc")
-        lvs = read_lvs(folder / "lvs")
-    except (ReportError, ValueError) as error:
-        sys.exit(f"layout_report: {error}")
-
+    final = read_json(logs / "6_report.json", FINAL_KEYS)
+    route = read_json(logs / "5_2_route.json", ROUTE_KEYS)
+    corners = read_corners(reports / "6_corners.txt")
     slow, fast = corners["slow"], corners["fast"]
-    rows = [
-        ("Setup worst slack, slow corner (ns)", f"{slow[0]:.3f}", slow[0] >= 0),
-        ("Setup total negative slack, slow corner (ns)", f"{slow[1]:.3f}", slow[1] >= 0),
-        ("Setup worst slack, fast corner (ns)", f"{fast[0]:.3f}", fast[0] >= 0),
-        ("Hold worst slack, slow corner (ns)", f"{slow[2]:.3f}", slow[2] >= 0),
-        ("Hold worst slack, fast corner (ns)", f"{fast[2]:.3f}", fast[2] >= 0),
-        ("Hold total negative slack, fast corner (ns)", f"{fast[3]:.3f}", fast[3] >= 0),
-        ("Standard cells", f"{final['finish__design__instance__count__stdcell']:,.0f}", True),
-        ("SRAM macros", f"{final['finish__design__instance__count__macros']:.0f}", True),
-        ("Cell and macro area (mm2)", f"{final['finish__design__instance__area'] / 1e6:.3f}", True),
-        ("Die area (mm2)", f"{final['finish__design__die__area'] / 1e6:.3f}", True),
-        ("Core utilization (%)", f"{100 * final['finish__design__instance__utilization']:.1f}", True),
-        ("Router DRC violations", f"{route['detailedroute__route__drc_errors']:.0f}",
-         route["detailedroute__route__drc_errors"] == 0),
-        ("Antenna nets", f"{route['detailedroute__antenna__violating__nets']:.0f}",
-         route["detailedroute__antenna__violating__nets"] == 0),
-        ("PDK DRC violations", str(drc), drc == 0),
-        ("PDK LVS", lvs, lvs == "match"),
-    ]
-    width = max(len(name) for name, _, _ in rows)
-    value_width = max(len("Result"), max(len(value) for _, value, _ in rows))
-    rule = f"{'=' * width} {'=' * value_width}"
+    row = {
+        "design": design.removeprefix("npl_"),
+        "slow setup": slow[0], "slow setup tns": slow[1], "slow hold": slow[2], "slow hold tns": slow[3],
+        "fast setup": fast[0], "fast setup tns": fast[1], "fast hold": fast[2], "fast hold tns": fast[3],
+        "cells": final["cells"], "macros": final["macros"], "area": final["area"] / 1e6,
+        "die": final["die"] / 1e6, "util": 100 * final["utilization"],
+        "drc": route["drc"], "antenna": route["antenna"],
+    }
+    failed = [name for name in ("slow setup", "slow hold", "fast setup", "fast hold") if row[name] < 0]
+    failed += [name for name in ("drc", "antenna") if row[name] != 0]
+    if signoff:
+        row["kit drc"] = read_drc(folder / "drc")
+        row["lvs"] = read_lvs(folder / "lvs")
+        failed += ["kit drc"] if row["kit drc"] else []
+        failed += ["lvs"] if row["lvs"] != "match" else []
+    return row, failed
+
+
+COLUMNS = [
+    ("design", "unit", "{}"),
+    ("slow setup", "setup ws slow", "{:.3f}"), ("slow setup tns", "tns", "{:.3f}"),
+    ("slow hold", "hold ws slow", "{:.3f}"), ("slow hold tns", "tns", "{:.3f}"),
+    ("fast setup", "setup ws fast", "{:.3f}"), ("fast setup tns", "tns", "{:.3f}"),
+    ("fast hold", "hold ws fast", "{:.3f}"), ("fast hold tns", "tns", "{:.3f}"),
+    ("cells", "cells", "{:.0f}"), ("macros", "macros", "{:.0f}"),
+    ("area", "area mm2", "{:.3f}"), ("die", "die mm2", "{:.3f}"), ("util", "util %", "{:.1f}"),
+    ("drc", "router drc", "{:.0f}"), ("antenna", "antenna", "{:.0f}"),
+]
+SIGNOFF_COLUMNS = [("kit drc", "kit drc", "{}"), ("lvs", "lvs", "{}")]
+
+
+def main():
+    arguments = sys.argv[1:]
+    signoff = "--signoff" in arguments
+    folders = [Path(word) for word in arguments if word != "--signoff"]
+    if not folders:
+        sys.exit(__doc__.strip())
+    columns = COLUMNS + (SIGNOFF_COLUMNS if signoff else [])
+    rows, problems = [], []
+    for folder in folders:
+        try:
+            row, failed = read_design(folder, signoff)
+        except (ReportError, ValueError) as error:
+            problems.append(f"{folder.name}: {error}")
+            continue
+        rows.append(row)
+        problems += [f"{folder.name}: {name} out of bounds" for name in failed]
+
+    cells = [[title for _, title, _ in columns]]
+    cells += [[form.format(row[key]) for key, _, form in columns] for row in rows]
+    widths = [max(len(line[i]) for line in cells) for i in range(len(columns))]
+    rule = " ".join("=" * width for width in widths)
     print(rule)
-    print(f"{'Figure':<{width}} {'Result':<{value_width}}")
+    for index, line in enumerate(cells):
+        print(" ".join(f"{value:<{width}}" for value, width in zip(line, widths)).rstrip())
+        if index == 0:
+            print(rule)
     print(rule)
-    for name, value, _ in rows:
-        print(f"{name:<{width}} {value:<{value_width}}")
-    print(rule)
-    failed = [name for name, _, good in rows if not good]
-    if failed:
-        sys.exit("layout_report: out of bounds: " + "; ".join(failed))
+    if problems:
+        sys.exit("layout_report: " + "; ".join(problems))
 
 
 if __name__ == "__main__":
