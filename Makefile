@@ -439,27 +439,47 @@ layout-lvs:
 	  ls $(layout_dir)/lvs/*.lvsdb > /dev/null 2>&1 || { tail -n 20 $(layout_dir)/lvs/lvs.log; exit 1; }
 
 layout-report:
-	@$(PYTHON) syn/layout_report.py $(layout_dir) $(layout_name)
+	@$(PYTHON) syn/layout_report.py --signoff $(layout_dir)
 
-# pnr: layout of one unit alone to GDS, without DRC and LVS
-PNR_UNIT ?= sfd
+# pnr: every unit laid out alone to GDS from the one config and unit SDC, PNR_JOBS at a time,
+# without DRC and LVS, then one row of results per unit
+PNR_UNITS ?= fe pay tx key hif trk acq cir sfd fp sts rrc
+PNR_JOBS ?= 2
 
-.PHONY: pnr
+.PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS))
 
 pnr:
-	@$(MAKE) --no-print-directory layout-flow LAYOUT_UNIT=$(PNR_UNIT)
+	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	  $(MAKE) --no-print-directory pnr-table || status=1; exit $$status
 
-# eqcheck: the routed netlist of the top, or of the unit LAYOUT_UNIT, against its source,
-# with the stages of the synthesis run that made it, outside CI
+pnr-table:
+	@$(PYTHON) syn/layout_report.py $(addprefix $(LAYOUT_ROOT)/npl_,$(PNR_UNITS))
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@$(MAKE) --no-print-directory layout-flow LAYOUT_UNIT=$*
+
+# eqcheck: the routed netlist of each unit against its source, with the stages of the synthesis
+# run that made it, outside CI. eqcheck-<unit> takes one unit, and eqcheck-one the design that
+# LAYOUT_UNIT names (the top when it is empty).
 EQ_ROOT := build/eq
 EQ_NETLIST ?= $(layout_results)/6_final.v
 EQ_SECONDS ?= 7200
 eq_dir := $(EQ_ROOT)/$(layout_name)
 eq_sources := $(if $(LAYOUT_UNIT),-f rtl/npl_files.f $(call param_words,$(layout_name),$(call build_values,default),$(rtl_files)),-f rtl/npl_default.f)
 
-.PHONY: eqcheck
+EQ_UNITS ?= $(PNR_UNITS)
+EQ_JOBS ?= 2
 
+.PHONY: eqcheck eqcheck-one $(addprefix eqcheck-,$(EQ_UNITS))
+
+# every routed unit in turn, EQ_JOBS at a time; a failed or undecided proof fails the target
 eqcheck:
+	@$(MAKE) --no-print-directory -k -j$(EQ_JOBS) $(addprefix eqcheck-,$(EQ_UNITS))
+
+$(addprefix eqcheck-,$(EQ_UNITS)): eqcheck-%:
+	@$(MAKE) --no-print-directory eqcheck-one LAYOUT_UNIT=$*
+
+eqcheck-one:
 	@rm -rf $(eq_dir) && mkdir -p $(eq_dir)/in
 	@echo "eqcheck $(layout_name)"
 	@test -f $(EQ_NETLIST) && test -d $(layout_syn)/stages \
@@ -471,42 +491,43 @@ eqcheck:
 	@$(call eq_run,$(eq_dir),$(layout_name),$(EQ_SECONDS)) || { tail -n 20 $(eq_dir)/proof.log; exit 1; }
 	@tail -n 3 $(eq_dir)/proof.log
 
-# gl-test: the reset check on the synthesis and routed netlists of the top and the frame
-# test on the routed one, each from unknown values with the PDK's cell models and the
-# project's own SRAM models, outside CI
+# gl-test: the synthesized top from unknown values, with the PDK's cell models and the project's
+# own SRAM models: the reset check, then a transmit on one instance with its record read over APB,
+# outside CI. GL_BUILD=small takes the small build's netlist instead.
 GL_ROOT := build/gl
-GL_SYNTH_NETLIST ?= $(ROOT)/$(SYN_ROOT)/npl_top/npl_top.v
-GL_ROUTED_NETLIST ?= $(layout_results)/6_final.v
+GL_BUILD ?= default
+GL_NETLIST ?= $(ROOT)/$(SYN_ROOT)/npl_top$(if $(filter-out default,$(GL_BUILD)),_$(GL_BUILD))/npl_top.v
 gl_models := $(ROOT)/dv/models/npl_sram_model.v $(ROOT)/dv/models/npl_sram_macros.v
-gl_path := $(subst $(space),:,$(ROOT)/dv/tests/top $(ROOT)/dv/tests $(ROOT)/dv/model)
+gl_path := $(subst $(space),:,$(ROOT)/dv/tests/gl $(ROOT)/dv/tests $(ROOT)/dv/model)
+gl_adc_width = $(patsubst ADC_WIDTH=%,%,$(filter ADC_WIDTH=%,$(call build_values,$(GL_BUILD))))
+gl_test_name := test_gl.transmit_with_record
 
-.PHONY: gl-test gl-reset-synth gl-reset-routed gl-frame
+.PHONY: gl-test gl-reset-synth gl-transmit
 
 gl-test:
 	@rm -rf $(GL_ROOT)
-	@status=0; for step in gl-reset-synth gl-reset-routed gl-frame; do \
+	@status=0; for step in gl-reset-synth gl-transmit; do \
 	  $(MAKE) --no-print-directory $$step || status=1; done; exit $$status
 
 # every output must be known from the second edge after the release of rst_n
-gl-reset-synth gl-reset-routed: gl-reset-%:
-	@echo "gl-test reset ($*)"
-	@run=$(ROOT)/$(GL_ROOT)/reset_$*; rm -rf $$run && mkdir -p $$run; \
-	netlist=$(if $(filter synth,$*),$(GL_SYNTH_NETLIST),$(GL_ROUTED_NETLIST)); \
-	test -f $$netlist || { echo "gl-test: $$netlist missing"; exit 1; }; \
+gl-reset-synth:
+	@echo "gl-test reset ($(GL_BUILD))"
+	@run=$(ROOT)/$(GL_ROOT)/reset; rm -rf $$run && mkdir -p $$run; \
+	test -f $(GL_NETLIST) || { echo "gl-test: $(GL_NETLIST) missing"; exit 1; }; \
 	cd $$run && $(call sim_gate_plain,npl_top_reset_tb,,$(gl_models) \
-	  $(ROOT)/dv/tests/top/npl_top_reset_tb.sv $$netlist,sim.log) \
+	  $(ROOT)/dv/tests/top/npl_top_reset_tb.sv $(GL_NETLIST),sim.log) \
 	  && grep -q '^outputs known' sim.log || { tail -n 5 sim.log; exit 1; }
 
-gl-frame:
-	@echo "gl-test first_frame_0ppm (routed)"
-	@run=$(ROOT)/$(GL_ROOT)/frame; rm -rf $$run && mkdir -p $$run/test_top.first_frame_0ppm; \
-	test -f $(GL_ROUTED_NETLIST) || { echo "gl-test: $(GL_ROUTED_NETLIST) missing"; exit 1; }; \
-	( cd $$run/test_top.first_frame_0ppm && COCOTB_TEST_MODULES=test_top COCOTB_TOPLEVEL=npl_top_tb \
-	  COCOTB_TEST_FILTER='^test_top\.first_frame_0ppm\b' COCOTB_RESULTS_FILE=$$run/test_top.first_frame_0ppm/results.xml \
-	  PYTHONPATH=$(gl_path) NPL_BUILD=default \
-	  $(call sim_gate,npl_top_tb,,+define+NPL_GATE_LEVEL $(gl_models) $(ROOT)/dv/tests/top/npl_top_tb.sv \
-	    $(GL_ROUTED_NETLIST),sim.log); echo $$? > rc ); \
-	$(PYTHON) scripts/cocotb_tests.py count $$run test_top.first_frame_0ppm \
+gl-transmit:
+	@echo "gl-test $(gl_test_name) ($(GL_BUILD))"
+	@run=$(ROOT)/$(GL_ROOT)/transmit; rm -rf $$run && mkdir -p $$run/$(gl_test_name); \
+	test -f $(GL_NETLIST) || { echo "gl-test: $(GL_NETLIST) missing"; exit 1; }; \
+	( cd $$run/$(gl_test_name) && COCOTB_TEST_MODULES=test_gl COCOTB_TOPLEVEL=npl_gl_tb \
+	  COCOTB_RESULTS_FILE=$$run/$(gl_test_name)/results.xml PYTHONPATH=$(gl_path) \
+	  NPL_BUILD=$(GL_BUILD) NPL_ADC_WIDTH=$(gl_adc_width) \
+	  $(call sim_gate,npl_gl_tb,-GADC_WIDTH=$(gl_adc_width),$(gl_models) $(ROOT)/dv/tests/gl/npl_gl_tb.sv \
+	    $(GL_NETLIST),sim.log); echo $$? > rc ); \
+	$(PYTHON) scripts/cocotb_tests.py count $$run $(gl_test_name) \
 	  && $(PYTHON) scripts/cocotb_tests.py total $$run
 
 # acquisition target at its full count, outside the suite, on the seed set NPL_ACQ_TARGET_SEEDS
