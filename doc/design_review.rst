@@ -1913,3 +1913,37 @@ derotation is measured in the model only and is not built.
      - minor
      - None this round.
      - none
+   * - 330
+     - The top of the default build holds about 1.3 million cells and 22 SRAM
+       macros, and laid out whole it reached only global placement.
+     - serious
+     - Every unit is laid out alone with its own macros from one config and
+       one unit SDC, which gives each port a separate minimum and maximum
+       delay. The top is synthesized and timed whole, and that run times the
+       reset synchronizer and the wiring left in the top.
+     - ``make pnr``, ``make synth``
+   * - 331
+     - Under a parallel make the layout flow asked for the floorplan's SDC
+       before the floorplan step had written it, so units laid out side by
+       side stopped after the floorplan.
+     - minor
+     - The flow's own make runs serially, and units run side by side as
+       separate flows.
+     - ``make pnr``
+   * - 332
+     - The gate-level frame test on two instances of the synthesized top grew
+       the simulator past 10 GB and never left time 0.
+     - minor
+     - One instance transmits a frame with its STS and payload. The chips are
+       compared with the model's frame, and the TX record read over APB
+       must carry the model's timestamp of the RMARKER as sent.
+     - ``make gl-transmit``
+   * - 333
+     - The top of the default build misses the clock by 0.45 ns by the layout
+       estimate on the sum of the SFD pattern (``u_sfd.slot_class`` to
+       ``u_sfd.pattern_i_s6``), which the SFD unit alone meets with
+       0.26 ns to spare.
+     - serious
+     - None in the layout flow. The sum is being split into register stages
+       in the SFD unit this round.
+     - ``make synth``, ``make synth-sfd``

@@ -44,8 +44,10 @@ async def transmit_with_record(dut):
     await device.program_frame(config)
     await device.load_root_key(ROOT_KEY)
     await device.derive(SESSION, EPOCH)
+    dut._log.info("frame format and keys loaded")
     await device.load_payload(config.payload)
     await device.arm_tx(SESSION, config.sts_counter)
+    dut._log.info("transmit armed")
 
     record = await device.wait_record(DEFS.RTYPE_TX)
     assert record.status == DEFS.ST_OK, f"TX record {record}"
