@@ -26,11 +26,7 @@ export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
 
 # floorplan and placement
-# The host interface brings the configuration of every unit out to 8,053 port bits. At 45 %
-# its edge is too short for them and the router was left with thousands of shorts, so its
-# die is spread to 15 %.
-NPL_SPREAD_DESIGNS := npl_hif
-export CORE_UTILIZATION ?= $(if $(filter $(NPL_DESIGN),$(NPL_SPREAD_DESIGNS)),15,45)
+export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 25 25
 export MACRO_PLACEMENT_TCL = $(NPL_ROOT)/syn/layout/macro_place.tcl
