@@ -1947,3 +1947,12 @@ derotation is measured in the model only and is not built.
      - None in the layout flow. The sum is being split into register stages
        in the SFD unit this round.
      - ``make synth``, ``make synth-sfd``
+   * - 334
+     - The host interface alone (35,888 cells, one 256 x 64 macro and 8,053
+       port bits) leaves the detailed router with over 3,000 violations after
+       five passes, though global routing finds no overflow. Its tightest
+       spot lies at the lower edge near the macro's pins.
+     - serious
+     - None yet. A core spread from 45 % to 15 % left more violations, so the
+       pin count alone is not the cause, and the config stays at 45 %.
+     - ``make pnr-hif``

@@ -24,17 +24,21 @@ Features not complete
        STS run's result, so the first-path figures of ``make
        fp-target-full`` hold for the first-path unit and not yet for the
        timestamp.
-   * - The top is not laid out. Whole-chip timing after routing, the kit's
-       DRC and LVS, the equivalence of the routed top and the gate-level
-       frame test have not run.
-     - The top (1,072,023 cells, 22 SRAM macros) reached global placement
-       (``make layout``) on a machine loaded to about 30 runnable processes.
-       One unit, ``npl_pay`` with one macro, was laid out and its routed
-       netlist proved equivalent (``make layout-flow LAYOUT_UNIT=pay``,
-       ``make eqcheck LAYOUT_UNIT=pay``). Its kit DRC and LVS did not finish
-       in 80 minutes. The gate-level frame test of two synthesized tops grew
-       the simulator past 10 GB and was stopped. The wide build's synthesis
-       was stopped before it finished.
+   * - Not every unit has been laid out, proved equivalent and checked by
+       the kit's DRC and LVS, and the gate-level transmit test and the wide
+       build's synthesis did not finish.
+     - The units are laid out one by one (``make pnr``), each with one thread
+       on a machine loaded to 30 to 45 runnable processes. The rows that
+       finished and the checks that did not are listed in the synthesis and
+       layout manual (``syn/README.rst``).
+   * - The host interface does not route clean (``make pnr-hif``).
+     - Over 3,000 violations remain after five passes of the detailed
+       router, at 45 % and at 15 % core utilization. The cause is not known.
+   * - The top of the default build misses the clock by 0.449 ns by the
+       layout estimate (``make synth``).
+     - Every failing path is the SFD pattern sum, from ``u_sfd.slot_class``
+       to ``u_sfd.pattern_i_s6``, which the SFD unit is splitting into
+       register stages this round.
    * - The long ranging scenarios (``make ranging-long``) have not all run on
        the final design.
      - eight_sessions_slow_host takes about two hours and last passed before
@@ -265,8 +269,8 @@ Weaknesses found by probes and reviews
      - PF_STS 13/256 lets the STS bank's own search stop on autocorrelation
        sidelobes. PF_STS 32/256 with PRESENT 4 flags every copy but raises
        the weak genuine rate to 33 %.
-   * - ``npl_fp`` takes 312,671 cells (``make synth-fp``), and the whole top
-       1,072,023 cells and 16.96 mm2 (``make synth``).
+   * - ``npl_fp`` takes 314,964 cells (``make synth-fp``), and the whole top
+       1,308,944 cells and 20.04 mm2 (``make synth``).
      - The row buffers of the joint search are latched in registers, and the
        joint pass uses 16 multipliers.
    * - The acquisition false-alarm rule of ``make acq-target`` allows at most
