@@ -1956,3 +1956,10 @@ derotation is measured in the model only and is not built.
      - None yet. A core spread from 45 % to 15 % left more violations, so the
        pin count alone is not the cause, and the config stays at 45 %.
      - ``make pnr-hif``
+   * - 335
+     - The layout flow draws no metal or active fill, so the PDK's density
+       deck flags the minimum density of Metal1 to Metal5 and of active fill
+       on a unit's GDS.
+     - minor
+     - None yet. A fill step must be added before the DRC can pass.
+     - ``make layout-drc LAYOUT_UNIT=tx``
