@@ -31,6 +31,9 @@ Features not complete
        on a machine loaded to 30 to 45 runnable processes. The rows that
        finished and the checks that did not are listed in the synthesis and
        layout manual (``syn/README.rst``).
+   * - The PDK's density deck flags Metal1 to Metal5 and active fill on a
+       unit's GDS (``make layout-drc LAYOUT_UNIT=tx``).
+     - The layout flow has no fill step.
    * - The host interface does not route clean (``make pnr-hif``).
      - Over 3,000 violations remain after five passes of the detailed
        router, at 45 % and at 15 % core utilization. The cause is not known.
