@@ -39,7 +39,7 @@ Features not complete
        router, at 45 % and at 15 % core utilization. The cause is not known.
    * - The top of the default build misses the clock by 0.449 ns by the
        layout estimate (``make synth``).
-     - Every failing path is the SFD pattern sum, from ``u_sfd.slot_class``
+     - The four worst paths are the SFD pattern sum, from ``u_sfd.slot_class``
        to ``u_sfd.pattern_i_s6``, which the SFD unit is splitting into
        register stages this round.
    * - The long ranging scenarios (``make ranging-long``) have not all run on
