@@ -2244,3 +2244,53 @@ derotation is measured in the model only and is not built.
      - The budget text is restated from those figures, and the rest of the
        stage-two loss is listed as not traced.
      - none
+   * - 330
+     - The top of the default build holds about 1.3 million cells and 22 SRAM
+       macros, and laid out whole it reached only global placement.
+     - serious
+     - Every unit is laid out alone with its own macros from one config and
+       one unit SDC, which gives each port a separate minimum and maximum
+       delay. The top is synthesized and timed whole, and that run times the
+       reset synchronizer and the wiring left in the top.
+     - ``make pnr``, ``make synth``
+   * - 331
+     - Under a parallel make the layout flow asked for the floorplan's SDC
+       before the floorplan step had written it, so units laid out side by
+       side stopped after the floorplan.
+     - minor
+     - The flow's own make runs serially, and units run side by side as
+       separate flows.
+     - ``make pnr``
+   * - 332
+     - The gate-level frame test on two instances of the synthesized top grew
+       the simulator past 10 GB and never left time 0.
+     - minor
+     - One instance transmits a frame with its STS and payload. The chips are
+       compared with the model's frame, and the TX record read over APB
+       must carry the model's timestamp of the RMARKER as sent.
+     - ``make gl-transmit``
+   * - 333
+     - The top of the default build misses the clock by 0.45 ns by the layout
+       estimate on the sum of the SFD pattern (``u_sfd.slot_class`` to
+       ``u_sfd.pattern_i_s6``), which the SFD unit alone meets with
+       0.26 ns to spare.
+     - serious
+     - None in the layout flow. The sum is being split into register stages
+       in the SFD unit this round.
+     - ``make synth``, ``make synth-sfd``
+   * - 334
+     - The host interface alone (35,888 cells, one 256 x 64 macro and 8,053
+       port bits) leaves the detailed router with over 3,000 violations after
+       five passes, though global routing finds no overflow. Its tightest
+       spot lies at the lower edge near the macro's pins.
+     - serious
+     - None yet. A core spread from 45 % to 15 % left more violations, so the
+       pin count alone is not the cause, and the config stays at 45 %.
+     - ``make pnr-hif``
+   * - 335
+     - The layout flow draws no metal or active fill, so the PDK's density
+       deck flags the minimum density of Metal1 to Metal5 and of active fill
+       on a unit's GDS.
+     - minor
+     - None yet. A fill step must be added before the DRC can pass.
+     - ``make layout-drc LAYOUT_UNIT=tx``

@@ -35,6 +35,31 @@ Features not complete
        in 80 minutes. The gate-level frame test of two synthesized tops grew
        the simulator past 10 GB and was stopped. The wide build's synthesis
        was stopped before it finished.
+   * - The receive timestamp and the RX record take the first path of the
+       preamble run. The joint first path of both banks reaches only the STS
+       check and the first-path unit's status.
+     - The SFD unit and the round controller were not changed to take the
+       STS run's result, so the first-path figures of ``make
+       fp-target-full`` hold for the first-path unit and not yet for the
+       timestamp.
+   * - Not every unit has been laid out, proved equivalent and checked by
+       the kit's DRC and LVS, and the gate-level transmit test and the wide
+       build's synthesis did not finish.
+     - The units are laid out one by one (``make pnr``), each with one thread
+       on a machine loaded to 30 to 45 runnable processes. The rows that
+       finished and the checks that did not are listed in the synthesis and
+       layout manual (``syn/README.rst``).
+   * - The PDK's density deck flags Metal1 to Metal5 and active fill on a
+       unit's GDS (``make layout-drc LAYOUT_UNIT=tx``).
+     - The layout flow has no fill step.
+   * - The host interface does not route clean (``make pnr-hif``).
+     - Over 3,000 violations remain after five passes of the detailed
+       router, at 45 % and at 15 % core utilization. The cause is not known.
+   * - The top of the default build misses the clock by 0.449 ns by the
+       layout estimate (``make synth``).
+     - The four worst paths are the SFD pattern sum, from ``u_sfd.slot_class``
+       to ``u_sfd.pattern_i_s6``, which the SFD unit is splitting into
+       register stages this round.
    * - The long ranging scenarios (``make ranging-long``) have not all run on
        the final design, and eight_sessions_slow_host has run on Verilator only.
      - eight_sessions_slow_host passed on Verilator (``NPL_RANGING_LONG=1 make
@@ -354,8 +379,8 @@ Weaknesses found by probes and reviews
      - PF_STS 13/256 lets the STS bank's own search stop on autocorrelation
        sidelobes. PF_STS 32/256 with PRESENT 4 flags every copy but raises
        the weak genuine rate to 33 %.
-   * - ``npl_fp`` takes 312,671 cells (``make synth-fp``), and the whole top
-       1,072,023 cells and 16.96 mm2 (``make synth``).
+   * - ``npl_fp`` takes 314,964 cells (``make synth-fp``), and the whole top
+       1,308,944 cells and 20.04 mm2 (``make synth``).
      - The row buffers of the joint search are latched in registers, and the
        joint pass uses 16 multipliers.
    * - The acquisition false-alarm rule of ``make acq-target`` allows at most
