@@ -1913,6 +1913,84 @@ derotation is measured in the model only and is not built.
      - minor
      - None this round.
      - none
+   * - 250
+     - The presence threshold counted only the reported tap and its
+       neighbours. The backward search can stop at any of the taps before the
+       peak, so at C near 8 a comb of weak preamble-only copies on taps that
+       the attacker chooses passed on 0.2 to 0.45 % of frames, with the
+       timestamp up to 64 taps early.
+     - serious
+     - PRESENT is set from its false-alarm probability over every tap that
+       the search can report, with the one-degree statistics of wrong-STS
+       and single-symbol sidelobes counted (C = 15 at reset).
+     - ``sts_bound`` and ``make fp-bound`` (presence bound, comb and copy
+       rows), ``make sts-attacks`` (comb and copy rows, one and 64 STS
+       symbols)
+   * - 251
+     - A fallback of the joint search was taken as not verified. A 64-symbol
+       preamble with an 8- or 16-symbol STS always falls back, so every
+       line-of-sight frame of that format was flagged and a +10 dB wrong-STS
+       copy ended as not verified instead of FAIL.
+     - serious
+     - UNVERIFIED comes from the STS bank alone (its peak under PRESENT), and
+       in a fallback the three tests run at the preamble first path.
+     - ``make sts-attacks`` and ``sts_bound`` (clear frames with one STS
+       symbol pass, +10 dB copy fails), ``sts`` test_consistency_check,
+       ``top_review`` sts_copy_loud_wrong and sts_weak_first_path
+   * - 252
+     - A wrong-STS copy 5 to 20 dB over the genuine frame passed the ratio
+       test, which compared the STS share at the reported tap with the
+       preamble share against the preamble peak, the copy itself. Its
+       cross-correlation has one degree of freedom and passed presence at
+       C = 11 on 0.2 to 0.8 % of frames.
+     - serious
+     - The preamble share is taken against the preamble power on the path of
+       the STS peak (``fp_ref_pow``), so a copy stronger than the frame fails
+       the ratio test while the genuine STS stays the STS peak. At +20 dB the
+       copy can hold the STS peak and still pass (known issues).
+     - ``make sts-attacks`` (+10 dB copy), ``sts_bound`` (+10 and +20 dB
+       copies), ``fp`` sts_run_joint (``fp_ref_pow`` bit for bit), ``sts``
+       test_consistency_check (ratio at its bound)
+   * - 253
+     - With one STS symbol the genuine STS sidelobes, real under one carrier
+       phase, fill the taps before the path, so a comb of preamble-only
+       copies passed presence several times more often than the noise-only
+       bound.
+     - serious
+     - C raised to 15, the largest whole factor of the field. The comb at
+       8 dB passed on no frame of 200 a row on the RTL. Single real-valued
+       lags still pass at 15 floors on about 1 % of frames with one STS
+       symbol (known issues), and a full fix needs about 19.
+     - ``make fp-bound`` and ``make sts-attacks`` (comb rows)
+   * - 254
+     - The weak flag looks at the STS peak tap while presence also takes the
+       pair, so a genuine path between two taps could pass every test and
+       still end as UNVERIFIED.
+     - minor
+     - A frame that passes the three tests is PASS. The weak flag only turns
+       a failing frame into UNVERIFIED.
+     - ``sts`` test_consistency_check (weak flag with and without presence)
+   * - 255
+     - An STS run without a preamble result gave no outcome, so its record
+       could show STS_CHK NONE although the frame had an STS.
+     - minor
+     - Such a run ends as UNVERIFIED with STS_FAIL and no failed test.
+     - ``sts`` test_consistency_check (STS result alone)
+   * - 256
+     - The manual said an attacker cannot turn FAIL into UNVERIFIED, but a
+       wrong-STS copy more than about 12 dB over the frame holds the largest
+       STS tap and sets the weak flag.
+     - minor
+     - The claim is withdrawn and the case stated. Both outcomes give
+       STS_FAIL. Taking the STS peak from the normalized powers would remove
+       it and was not built.
+     - ``sts_bound`` (+20 dB copy row)
+   * - 257
+     - The reach paragraph still named the 16-floor peak that presence no
+       longer needs.
+     - minor
+     - Restated as the weak flag's threshold, PRESENT.
+     - none
    * - 270
      - The record bound assumed thousands of cycles after the STS. A frame
        with a short PHR and no payload ends about 960 cycles after its STS,
@@ -2063,98 +2141,6 @@ derotation is measured in the model only and is not built.
      - W takes one more symbol when P is under 200 samples, and the reach of
        D at P = 124 and 248 is stated.
      - none (P = 124 is not simulated in the tracker bench)
-   * - 320
-     - The key checker's table of served counters kept the entries of the old
-       key set on Verilator, which commits a nonblocking element write as a
-       copy of the whole array and so undid the blocking delete of the key
-       change, and a_ctr_never_repeats fired on the first counter under the
-       new keys.
-     - major
-     - The checker tags each counter with its session's key set and never
-       deletes. The design was not at fault.
-     - ``top_ranging`` key_change_between_blocks on both simulators
-   * - 321
-     - ``npl_rrc_sched`` assigns ``cslots_q`` only in the else branch of its
-       reset block, so the register keeps its value through reset.
-     - minor
-     - None on this branch, left to the round controller. The count is copied
-       at every session start before it is read.
-     - m44 proof (``dv/mutants/miter/m44.txt``)
-   * - 322
-     - The acquisition search tests compared only the evaluations, so a change
-       of one unit in an outer derotation coefficient went unseen (m52).
-     - minor
-     - Every derotated value is compared with the reference.
-     - ``acq`` derotated_values_each_tap
-   * - 323
-     - A reduced count held to the full-count target fails a design that meets
-       the target, as first_path_weak did at 50 frames (88 % against 90 %,
-       91.5 % at 200).
-     - minor
-     - The reduced counts of ``fp_target`` take the bound of
-       ``dv/tests/common/counts.py``. The other target folders still hold the
-       full-count bound.
-     - ``fp_target`` first_path_clear_channel and first_path_weak
-   * - 324
-     - The anchor step of the joint search may take the slot one past the last
-       tap (m53), and no test or proof shows whether that slot can hold
-       energy.
-     - minor
-     - None this round.
-     - none
-   * - 350
-     - The responder applies the trim update of a POLL inside its exchange.
-       In a DS-TWR round on 64-symbol preambles with the responder at +6.0
-       ppm, the POLL (-6.004 ppm) moves the trim from 128 to 120 before the
-       FINAL arrives, and the FINAL then reports -5.004 ppm. A change inside
-       the exchange scales the responder's reply time.
-     - serious
-     - None yet. The update must be held while ``rrc_sess_active`` is not
-       zero (design manual, Crystal trim).
-     - ``top_trim`` trim_loop_64_symbols (fails, see the known issues)
-   * - 351
-     - The design manual does not say whether two qualifying frames of one
-       exchange (POLL and FINAL at the responder), whose updates are both
-       held until the exchange ends, give two steps or only the later one.
-     - minor
-     - None. The trim reference of the test accepts either.
-     - ``top_trim`` trim_loop_64_symbols
-   * - 352
-     - On 16-symbol preambles at +40 against -40 ppm every RX record of a
-       round reports PPM_SRC FIT without FIT_FULL, a fit of fewer than
-       FIT_MIN z_k, where the test plan of the trim took such frames to have
-       no fitted estimate.
-     - minor
-     - None. The manual gives FIT whenever the fit ran, and the trim also
-       requires FIT_FULL, so a short fit never moves it.
-     - ``top_trim`` ppm_source_16_symbols_40ppm
-   * - 353
-     - An estimate of -1 LSB (-0.004 ppm) with TRIM_GAIN 2048 leaves the trim
-       unmoved, where the manual's rule (the product floored to whole codes)
-       gives a step of -1 code. Under the floored rule an estimate bias of
-       one LSB walks the trim by a code a frame, and the trim then dithers
-       between two codes.
-     - minor
-     - None yet. Either the manual or the step must change, and the trim
-       reference of the test follows the manual.
-     - ``top_trim`` trim_loop_64_symbols, round 3 on the merge
-   * - 354
-     - With the three-way STS check merged, a genuine POLL on a 16-symbol
-       preamble at +40 against -40 ppm ends STS_FAIL with STS_CHK FAIL under
-       the seed 3575865581, so that round never completes. The
-       ``top_ranging`` full_round_40ppm round, under its own seed, passed on
-       the same merge.
-     - serious
-     - None yet. It is handed to the owners of the STS check.
-     - ``top_trim`` ppm_source_16_symbols_40ppm on the merge
-   * - 340
-     - Frames at -10 dB per pulse on a 32-symbol preamble at +40 against -40
-       ppm and the reverse end NO_FRAME after detection on 4 of 16 clear
-       frames, with the tracker's estimate on the wrong side of zero, so the
-       first-path target at clock offset cannot be met through the top.
-     - serious
-     - None yet. The coarse estimate at this level and offset is open.
-     - ``top_fp`` first_path_clear_40ppm, ``make fp-target-full``
    * - 310
      - The length-31 search at P = 496 lies 2.0 dB from the ideal search of
        16 symbols. It detects 71.03% at -11.3 dB per pulse, where the ideal
@@ -2244,6 +2230,45 @@ derotation is measured in the model only and is not built.
      - The budget text is restated from those figures, and the rest of the
        stage-two loss is listed as not traced.
      - none
+   * - 320
+     - The key checker's table of served counters kept the entries of the old
+       key set on Verilator, which commits a nonblocking element write as a
+       copy of the whole array and so undid the blocking delete of the key
+       change, and a_ctr_never_repeats fired on the first counter under the
+       new keys.
+     - major
+     - The checker tags each counter with its session's key set and never
+       deletes. The design was not at fault.
+     - ``top_ranging`` key_change_between_blocks on both simulators
+   * - 321
+     - ``npl_rrc_sched`` assigns ``cslots_q`` only in the else branch of its
+       reset block, so the register keeps its value through reset.
+     - minor
+     - None on this branch, left to the round controller. The count is copied
+       at every session start before it is read.
+     - m44 proof (``dv/mutants/miter/m44.txt``)
+   * - 322
+     - The acquisition search tests compared only the evaluations, so a change
+       of one unit in an outer derotation coefficient went unseen (m52).
+     - minor
+     - Every derotated value is compared with the reference.
+     - ``acq`` derotated_values_each_tap
+   * - 323
+     - A reduced count held to the full-count target fails a design that meets
+       the target, as first_path_weak did at 50 frames (88 % against 90 %,
+       91.5 % at 200).
+     - minor
+     - The reduced counts of ``fp_target`` take the bound of
+       ``dv/tests/common/counts.py``. The other target folders still hold the
+       full-count bound.
+     - ``fp_target`` first_path_clear_channel and first_path_weak
+   * - 324
+     - The anchor step of the joint search may take the slot one past the last
+       tap (m53), and no test or proof shows whether that slot can hold
+       energy.
+     - minor
+     - None this round.
+     - none
    * - 330
      - The top of the default build holds about 1.3 million cells and 22 SRAM
        macros, and laid out whole it reached only global placement.
@@ -2294,3 +2319,56 @@ derotation is measured in the model only and is not built.
      - minor
      - None yet. A fill step must be added before the DRC can pass.
      - ``make layout-drc LAYOUT_UNIT=tx``
+   * - 340
+     - Frames at -10 dB per pulse on a 32-symbol preamble at +40 against -40
+       ppm and the reverse end NO_FRAME after detection on 4 of 16 clear
+       frames, with the tracker's estimate on the wrong side of zero, so the
+       first-path target at clock offset cannot be met through the top.
+     - serious
+     - None yet. The coarse estimate at this level and offset is open.
+     - ``top_fp`` first_path_clear_40ppm, ``make fp-target-full``
+   * - 350
+     - The responder applies the trim update of a POLL inside its exchange.
+       In a DS-TWR round on 64-symbol preambles with the responder at +6.0
+       ppm, the POLL (-6.004 ppm) moves the trim from 128 to 120 before the
+       FINAL arrives, and the FINAL then reports -5.004 ppm. A change inside
+       the exchange scales the responder's reply time.
+     - serious
+     - None yet. The update must be held while ``rrc_sess_active`` is not
+       zero (design manual, Crystal trim).
+     - ``top_trim`` trim_loop_64_symbols (fails, see the known issues)
+   * - 351
+     - The design manual does not say whether two qualifying frames of one
+       exchange (POLL and FINAL at the responder), whose updates are both
+       held until the exchange ends, give two steps or only the later one.
+     - minor
+     - None. The trim reference of the test accepts either.
+     - ``top_trim`` trim_loop_64_symbols
+   * - 352
+     - On 16-symbol preambles at +40 against -40 ppm every RX record of a
+       round reports PPM_SRC FIT without FIT_FULL, a fit of fewer than
+       FIT_MIN z_k, where the test plan of the trim took such frames to have
+       no fitted estimate.
+     - minor
+     - None. The manual gives FIT whenever the fit ran, and the trim also
+       requires FIT_FULL, so a short fit never moves it.
+     - ``top_trim`` ppm_source_16_symbols_40ppm
+   * - 353
+     - An estimate of -1 LSB (-0.004 ppm) with TRIM_GAIN 2048 leaves the trim
+       unmoved, where the manual's rule (the product floored to whole codes)
+       gives a step of -1 code. Under the floored rule an estimate bias of
+       one LSB walks the trim by a code a frame, and the trim then dithers
+       between two codes.
+     - minor
+     - None yet. Either the manual or the step must change, and the trim
+       reference of the test follows the manual.
+     - ``top_trim`` trim_loop_64_symbols, round 3 on the merge
+   * - 354
+     - With the three-way STS check merged, a genuine POLL on a 16-symbol
+       preamble at +40 against -40 ppm ends STS_FAIL with STS_CHK FAIL under
+       the seed 3575865581, so that round never completes. The
+       ``top_ranging`` full_round_40ppm round, under its own seed, passed on
+       the same merge.
+     - serious
+     - None yet. It is handed to the owners of the STS check.
+     - ``top_trim`` ppm_source_16_symbols_40ppm on the merge

@@ -17,49 +17,6 @@ Features not complete
 
    * - Issue
      - Reason
-   * - The receive timestamp takes the joint first path, but the time test
-       of the STS check still compares the STS bank's own first path with the
-       preamble run's, so it does not cover the first path in the timestamp
-       (design review row 271).
-     - The second comparison belongs to the STS check and was not made in
-       this change. Until it is, a preamble-only copy under the preamble
-       run's threshold can move a joint timestamp early without STS_FAIL.
-   * - The top is not laid out. Whole-chip timing after routing, the kit's
-       DRC and LVS, the equivalence of the routed top and the gate-level
-       frame test have not run.
-     - The top (1,072,023 cells, 22 SRAM macros) reached global placement
-       (``make layout``) on a machine loaded to about 30 runnable processes.
-       One unit, ``npl_pay`` with one macro, was laid out and its routed
-       netlist proved equivalent (``make layout-flow LAYOUT_UNIT=pay``,
-       ``make eqcheck LAYOUT_UNIT=pay``). Its kit DRC and LVS did not finish
-       in 80 minutes. The gate-level frame test of two synthesized tops grew
-       the simulator past 10 GB and was stopped. The wide build's synthesis
-       was stopped before it finished.
-   * - The receive timestamp and the RX record take the first path of the
-       preamble run. The joint first path of both banks reaches only the STS
-       check and the first-path unit's status.
-     - The SFD unit and the round controller were not changed to take the
-       STS run's result, so the first-path figures of ``make
-       fp-target-full`` hold for the first-path unit and not yet for the
-       timestamp.
-   * - Not every unit has been laid out, proved equivalent and checked by
-       the kit's DRC and LVS, and the gate-level transmit test and the wide
-       build's synthesis did not finish.
-     - The units are laid out one by one (``make pnr``), each with one thread
-       on a machine loaded to 30 to 45 runnable processes. The rows that
-       finished and the checks that did not are listed in the synthesis and
-       layout manual (``syn/README.rst``).
-   * - The PDK's density deck flags Metal1 to Metal5 and active fill on a
-       unit's GDS (``make layout-drc LAYOUT_UNIT=tx``).
-     - The layout flow has no fill step.
-   * - The host interface does not route clean (``make pnr-hif``).
-     - Over 3,000 violations remain after five passes of the detailed
-       router, at 45 % and at 15 % core utilization. The cause is not known.
-   * - The top of the default build misses the clock by 0.449 ns by the
-       layout estimate (``make synth``).
-     - The four worst paths are the SFD pattern sum, from ``u_sfd.slot_class``
-       to ``u_sfd.pattern_i_s6``, which the SFD unit is splitting into
-       register stages this round.
    * - The long ranging scenarios (``make ranging-long``) have not all run on
        the final design, and eight_sessions_slow_host has run on Verilator only.
      - eight_sessions_slow_host passed on Verilator (``NPL_RANGING_LONG=1 make
@@ -106,30 +63,155 @@ Targets missed or not shown
 
    * - Issue
      - Reason
-   * - Clock offset at -10 dB per pulse over a 64-symbol preamble: under
-       0.1 ppm rms over every frame is missed. ``make ppm-target`` on the
-       fine stage of this round reached 65 of its 200 trials (0 to 21, 66 to
-       87 and 133 to 153) before its parts were stopped to free the machine
-       for other tests. The 32 trials with the receiver at 0 ppm gave
-       0.071 ppm rms, every frame with an estimate. Of the 33 trials at +40
-       against -40 ppm, 137 and 149 ended NO_FRAME and trial 7 ended
-       PHR_ERROR with the estimate 6.8 ppm off, and the other 30 gave
-       0.070 ppm rms. Over all 63 estimates the figure is 0.863 ppm rms.
-     - The losses at +40 against -40 ppm were not traced. Trial 7 locked 26
-       symbols before the SFD, near the deadline, and classified 10 symbols
-       -1 and 10 as 0, and trial 137 locked with the tracker 4.7 ppm off,
-       which points to fine pairs taken where the pulse sweep leaves z_k
-       several dB down. The run played the design before the strong lock
-       phase took consecutive symbols, a change that reaches only frames
-       with a strong detection.
-   * - ``ppm_target`` lost_after_lock_seed300_trial15: NO_FRAME, also after
-       the fine stage moved behind the timing loop.
-     - Traced again with the new lock phase: detection at symbol 9.3, timing
-       corrections at 19.3 and 24.3, lock at 31.9, a drift slip at 67.4
-       inside the SFD and loss of signal at 79.4. The second block's gain of
-       1/4 leaves the pulse about a third of a sample off its target, and
-       after the slip the SFD symbols sit about a sample early in the two-tap
-       window. The timing loop's gain is not changed by this round's work.
+   * - ``npl_fp`` takes 315,320 cells (``make synth-fp``), against the
+       120,000 of the size plan. By submodule (``make synth-fp-parts``, each
+       synthesized alone): the STS run 187,125, of which normalization
+       63,991 and one fit 22,688, and the preamble run about 128,000.
+     - The size change was not built in this release. The plan, re-reading
+       CIR rows for each step, one multiplier set and one fit shared by both
+       runs, and a row-at-a-time window and rake scan, is in the design
+       manual under Size.
+   * - ``npl_fp.v`` and ``npl_fp_joint.v`` still hold more than 600 lines of
+       logic after the STS run's scan and pass and the rake picker moved to
+       their own modules.
+     - The preamble run and the STS run's control were not split further.
+   * - ``fp_target`` sts_check_rates at its full count (``make
+       fp-target-full``, 100 frames a row, one STS symbol): the 0 dB copy
+       passed on 2 of 100 frames and the +10 dB copy on 1, each with the
+       first path moved early. Genuine frames were flagged on 2 % clear and
+       74 % with the first path 10 dB under the strongest. The suite's 20
+       frames pass.
+     - Traced with the integer reference. In two of the frames the joint
+       search stopped on a single real-valued lag of one STS symbol (a
+       sidelobe of the genuine STS 24 chips ahead, and a lag of the copy's
+       cross-correlation 8 chips ahead of it) that cleared 15 floors, and the
+       STS bank's own first path stopped there too. In the third the search
+       fell back onto the copy and its STS tap held a quarter of the STS
+       peak power, which was not explained. PRESENT cannot go past 15.9 in
+       its field, and one-degree lags need about 19.
+   * - 16-symbol preambles at the top-level SNR, +-40 ppm: 99 % must report a
+       timestamp. Shown at reduced counts only.
+     - ``make test-top_rxfront`` passes. ``make rxfront-full`` was not run on
+       the final design.
+   * - The data frame error rate at +2 dB was not run at its full count.
+     - ``make data-fer`` was run one SNR at a time: RTL 2 and model 3 frame
+       errors of 20 at -10 dB, none of 20 for either at -4 dB.
+
+Failing tests and surviving mutants
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test or row
+     - Reason
+   * - ``top_trim`` trim_loop_64_symbols
+     - The responder's trim moves between the POLL and the FINAL of its own
+       exchange. On this line the POLL at -6.0 ppm takes the trim from 128
+       to 79 at once, with no step limit. On the design with the tracker's
+       trim step, the round controller's strobe and the STS check merged,
+       the POLL takes it from 128 to 120 and the FINAL then reports -5.004
+       ppm. The design manual starts the responder's exchange at the
+       acceptance of POLL, and the strobe follows the POLL's record, so the
+       update can come before the hold starts. The update should be held
+       until the exchange ends, because a change after the POLL scales the
+       responder's reply time. The trim reached code 80 (0.000 ppm) after
+       three rounds on the merge, and in round 3 two estimates of -0.004 ppm
+       left it at 80, where the floored step of the manual gives 79.
+   * - ``top_trim`` host_armed_receives_leave_trim and
+       third_party_wrong_sts_in_window
+     - The tracker on this line steps the trim from the estimate of every
+       frame, with no strobe from the round controller and no step limit, so
+       the first frame at -10 ppm, host-armed or a POLL under a wrong STS,
+       takes the trim from 128 to TRIM_MIN. Both tests passed on the design
+       with the tracker's qualified trim update merged.
+   * - ``top_fp`` unverified_no_sts_energy and unverified_weak_sts: STS_CHK
+       is FAIL where UNVERIFIED is specified, for an STS field that is empty
+       or 20 dB under the frame.
+     - The three-way STS check is not yet on the main line.
+   * - ``top_fp`` first_path_weak_40ppm: none of the suite's 4 frames within
+       30 cm with the first path 10 dB under the strongest at +40 against -40
+       ppm, where 2 may miss. Three frames took a path 2.2 to 3.4 m late and
+       one ended NO_FRAME.
+     - The timestamp takes the preamble run's first path on the main line. A
+       merge with the joint timestamp gave 1 of 4, so the figure is also open
+       for the joint search.
+   * - Mutant row m47 is waived, and m23 stays waived.
+     - m47 drops the reset of ``cur_blk`` in the exchange, which is loaded by
+       every scheduled operation before it is read, but reaches a port of the
+       exchange while it is idle. The induction over the whole round
+       controller did not close in 1,400 s, nor did that of m23 over the host
+       interface. m35, m44, m50 and m31 are proved
+       equivalent (``dv/mutants/README.rst``).
+   * - ``ppm_target`` lost_after_lock_seed300_trial15
+     - The missed target above.
+   * - ``top_ranging`` trim_update_held_40ppm (``NPL_RANGING_LONG``)
+     - The automatic trim waits for ``rrc_trim_take``, which the round
+       controller does not drive on this branch.
+   * - ``sts_bound`` test_no_early_pass and test_copies_flagged. At 1,000
+       frames a row (``make fp-bound``) the model passed with the first path
+       more than 30 cm early a wrong-STS copy at +20 dB on 9 frames, at 0 and
+       -6 dB on 1 each, and pulse trains on 1 or 2, against a bound of under
+       one in 1,000. The suite's 40 frames a row fail on the +20 dB copy and
+       the 10 dB pulse train. The RTL rows of ``make sts-attacks`` (no +20 dB
+       row, other seeds) had no such pass in 200 frames.
+     - Traced in the model. The copy's zero-lag cross-correlation was the
+       largest raw STS tap, so the ratio test was referred to the copy itself
+       and presence passed on its real-valued lag. Taking the STS peak from
+       the normalized powers would refer the test to the genuine path, and
+       was not built. The pulse train moved the joint first path onto one of
+       its own lags, whose one-degree value cleared 15 floors, and the STS
+       bank's own first path followed it, so no test failed.
+
+CI time
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Issue
+     - Reason
+
+Weaknesses found by probes and reviews
+--------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Issue
+     - Reason
+   * - Not every unit has been laid out, proved equivalent and checked by
+       the kit's DRC and LVS, and the gate-level transmit test and the wide
+       build's synthesis did not finish.
+     - The units are laid out one by one (``make pnr``), each with one thread
+       on a machine loaded to 30 to 45 runnable processes. The rows that
+       finished and the checks that did not are listed in the synthesis and
+       layout manual (``syn/README.rst``).
+   * - The PDK's density deck flags Metal1 to Metal5 and active fill on a
+       unit's GDS (``make layout-drc LAYOUT_UNIT=tx``).
+     - The layout flow has no fill step.
+   * - The host interface does not route clean (``make pnr-hif``).
+     - Over 3,000 violations remain after five passes of the detailed
+       router, at 45 % and at 15 % core utilization. The cause is not known.
+   * - The top of the default build misses the clock by 0.449 ns by the
+       layout estimate (``make synth``).
+     - The four worst paths are the SFD pattern sum, from ``u_sfd.slot_class``
+       to ``u_sfd.pattern_i_s6``, which the SFD unit is splitting into
+       register stages this round.
+   * - ``.ci/run`` does not fit 3,600 s on two cores. The plan of the test
+       plan (CI tiers and budget) gives about 8,300 s, of which make test
+       takes about 4,240 s even with ``top_ranging``, ``top_review`` and
+       ``top`` on Verilator, and the step limits (6,550 s in all) will stop
+       the test and coverage steps. Not measured pinned on this branch.
+     - The two-instance top-level benches and the round controller's folders
+       hold most of the suite's processor time, and every one of their tests
+       is a directed or corner-case test that make test keeps. Formal takes
+       about 1,200 s of the two cores. The run needs cheaper top-level
+       benches (the radio bench works in Python every cycle) or a shorter
+       formal step.
    * - Length-31 codes (P = 496): 2.82 % detection within 16 symbols at
        -15 dB per pulse, against 99 % (``make acq-target-k31``). The
        false-alarm limit holds (1 in 10,000 windows).
@@ -172,143 +254,37 @@ Targets missed or not shown
      - On channel 9 the 40 ppm turn lies beyond 5/16 turn and is not applied,
        and P = 992 and 1016 keep the plain sums. Channel 9 was not measured.
        The other formats at -15 dB are in the acquisition budget.
-   * - STS attacks (``make sts-attacks``, 100 frames a row, one STS symbol,
-       20 dB): a copy 10 ns early with a wrong STS passes the check with its
-       first path about 3 m early on 1 % of frames at 0, -6 and -10 dB and on
-       2 % at +10 dB. Preamble energy 10 ns early passes on 1 %, and pulses
-       at 10 dB a pulse on 3 %.
-     - The requirement asks that the early copy raise the flag. In the model,
-       a wrong-STS copy 10 dB over the frame passes the ratio test on 5.8 %
-       of frames, because with 127 STS pulses its cross-correlation share
-       often exceeds the ratio's limit.
-   * - ``fp_target`` sts_check_rates at its full count (``make
-       fp-target-full``, 100 frames a row): with one 127-pulse STS symbol the
-       0 dB copy is flagged on 98 of 100 frames and weak genuine frames fail
-       on 19 %, against 100 and 15. The suite's reduced count passes.
-     - The PF_STS trade-off in the weaknesses below.
-   * - 16-symbol preambles at the top-level SNR, +-40 ppm: 99 % must report a
-       timestamp. Shown at reduced counts only.
-     - ``make test-top_rxfront`` passes. ``make rxfront-full`` was not run on
-       the final design.
-   * - The data frame error rate at +2 dB was not run at its full count.
-     - ``make data-fer`` was run one SNR at a time: RTL 2 and model 3 frame
-       errors of 20 at -10 dB, none of 20 for either at -4 dB.
-
-   * - Frames at -10.1 dB per pulse on a 32-symbol preamble with 8 STS
-       symbols, at +40 against -40 ppm and the reverse, were lost after
-       detection on 4 of 16 clear-channel frames of the ``top_fp`` bench
-       (first_path_clear_40ppm with TARGET_STS = 8, frames 1, 5, 7 and 8),
-       where every frame of the case at 0 ppm was received. The tracker's
-       estimate read after them lay on the wrong side (+87.5 ppm for a true
-       -80 on frame 7, -68.7 for +80 on frame 8).
-     - The design manual (Preamble length) leaves about ten symbols after the
-       lock on this format. Each lost frame is a miss of the first-path target
-       at clock offset, which allows 10 of 200.
-
-Failing tests and surviving mutants
------------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Test or row
-     - Reason
-   * - ``ppm_target`` lost_after_lock_seed300_trial15
-     - The missed target above.
-   * - ``top_ranging`` trim_update_held_40ppm (``NPL_RANGING_LONG``)
-     - The automatic trim waits for ``rrc_trim_take``, which the round
-       controller does not drive on this branch.
-   * - ``fp_target`` first_path_weak: 88.0 % of the suite's 50 frames within
-       30 cm with the first path 10 dB under the strongest, against 90 %.
-     - The 200-frame run of ``make fp-target-full`` gave 91.5 %, so the
-       first-path unit meets the figure with little margin, and 50 frames
-       cannot show it.
-   * - ``top_fp`` unverified_no_sts_energy and unverified_weak_sts: STS_CHK
-       is FAIL where UNVERIFIED is specified, for an STS field that is empty
-       or 20 dB under the frame.
-     - The three-way STS check is not yet on the main line.
-   * - ``top_fp`` first_path_weak_40ppm: none of the suite's 4 frames within
-       30 cm with the first path 10 dB under the strongest at +40 against -40
-       ppm, where 2 may miss. Three frames took a path 2.2 to 3.4 m late and
-       one ended NO_FRAME.
-     - The timestamp takes the preamble run's first path on the main line. A
-       merge with the joint timestamp gave 1 of 4, so the figure is also open
-       for the joint search.
-   * - ``verilator:top_ranging`` key_change_between_blocks
-     - The key checker's a_ctr_never_repeats fires on Verilator at the first
-       counter under the new key set. The simulator passes with every STS
-       checked and warns that the checker mixes blocking deletes with
-       nonblocking writes on its table.
-   * - ``top_trim`` trim_loop_64_symbols
-     - The responder's trim moves between the POLL and the FINAL of its own
-       exchange. On this line the POLL at -6.0 ppm takes the trim from 128
-       to 79 at once, with no step limit. On the design with the tracker's
-       trim step, the round controller's strobe and the STS check merged,
-       the POLL takes it from 128 to 120 and the FINAL then reports -5.004
-       ppm. The design manual starts the responder's exchange at the
-       acceptance of POLL, and the strobe follows the POLL's record, so the
-       update can come before the hold starts. The update should be held
-       until the exchange ends, because a change after the POLL scales the
-       responder's reply time. The trim reached code 80 (0.000 ppm) after
-       three rounds on the merge, and in round 3 two estimates of -0.004 ppm
-       left it at 80, where the floored step of the manual gives 79.
-   * - ``top_trim`` host_armed_receives_leave_trim and
-       third_party_wrong_sts_in_window
-     - The tracker on this line steps the trim from the estimate of every
-       frame, with no strobe from the round controller and no step limit, so
-       the first frame at -10 ppm, host-armed or a POLL under a wrong STS,
-       takes the trim from 128 to TRIM_MIN. Both tests passed on the design
-       with the tracker's qualified trim update merged.
-   * - Mutant rows m35, m44, m47 and m50.
-     - Each changes a register of the round controller only while it is in
-       reset or before its first write (the reset of hi_pos_q, chk_round and
-       cur_blk dropped, rec_status reset to all ones), so no test sees it.
-       Equivalence proofs of the module alone start the unmatched registers
-       from free values and did not close, and a miter started from reset
-       was not finished. They are listed and not run, because each would run
-       every test of the round controller's folder.
-   * - ``ppm_target`` lost_after_lock_seed300_trial15 and
-       phr_error_seed100_trial18
-     - The missed targets above.
-   * - Mutant row m47 is waived, and m23 stays waived.
-     - m47 drops the reset of ``cur_blk`` in the exchange, which is loaded by
-       every scheduled operation before it is read, but reaches a port of the
-       exchange while it is idle. The induction over the whole round
-       controller did not close in 1,400 s, nor did that of m23 over the host
-       interface. m35, m44, m50 and m31 are proved
-       equivalent (``dv/mutants/README.rst``).
-
-CI time
--------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Issue
-     - Reason
-   * - ``.ci/run`` does not fit 3,600 s on two cores. The plan of the test
-       plan (CI tiers and budget) gives about 8,300 s, of which make test
-       takes about 4,240 s even with ``top_ranging``, ``top_review`` and
-       ``top`` on Verilator, and the step limits (6,550 s in all) will stop
-       the test and coverage steps. Not measured pinned on this branch.
-     - The two-instance top-level benches and the round controller's folders
-       hold most of the suite's processor time, and every one of their tests
-       is a directed or corner-case test that make test keeps. Formal takes
-       about 1,200 s of the two cores. The run needs cheaper top-level
-       benches (the radio bench works in Python every cycle) or a shorter
-       formal step.
-
-Weaknesses found by probes and reviews
---------------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Issue
-     - Reason
+   * - Clock offset at -10 dB per pulse over a 64-symbol preamble: under
+       0.1 ppm rms over every frame is missed. ``make ppm-target`` on the
+       fine stage of this round reached 65 of its 200 trials (0 to 21, 66 to
+       87 and 133 to 153) before its parts were stopped to free the machine
+       for other tests. The 32 trials with the receiver at 0 ppm gave
+       0.071 ppm rms, every frame with an estimate. Of the 33 trials at +40
+       against -40 ppm, 137 and 149 ended NO_FRAME and trial 7 ended
+       PHR_ERROR with the estimate 6.8 ppm off, and the other 30 gave
+       0.070 ppm rms. Over all 63 estimates the figure is 0.863 ppm rms.
+     - The losses at +40 against -40 ppm were not traced. Trial 7 locked 26
+       symbols before the SFD, near the deadline, and classified 10 symbols
+       -1 and 10 as 0, and trial 137 locked with the tracker 4.7 ppm off,
+       which points to fine pairs taken where the pulse sweep leaves z_k
+       several dB down. The run played the design before the strong lock
+       phase took consecutive symbols, a change that reaches only frames
+       with a strong detection.
+   * - ``ppm_target`` lost_after_lock_seed300_trial15: NO_FRAME, also after
+       the fine stage moved behind the timing loop.
+     - Traced again with the new lock phase: detection at symbol 9.3, timing
+       corrections at 19.3 and 24.3, lock at 31.9, a drift slip at 67.4
+       inside the SFD and loss of signal at 79.4. The second block's gain of
+       1/4 leaves the pulse about a third of a sample off its target, and
+       after the slip the SFD symbols sit about a sample early in the two-tap
+       window. The timing loop's gain is not changed by this round's work.
+   * - The receive timestamp takes the joint first path, but the time test
+       of the STS check still compares the STS bank's own first path with the
+       preamble run's, so it does not cover the first path in the timestamp
+       (design review row 271).
+     - The second comparison belongs to the STS check and was not made in
+       this change. Until it is, a preamble-only copy under the preamble
+       run's threshold can move a joint timestamp early without STS_FAIL.
    * - The round controller meets 16.03 ns with thin static margins: 0.18 ns
        for the exchange (``make synth-rrc_xchg``) and 0.28 ns for the
        scheduler (``make synth-rrc_sched``). The layout estimates leave 0.63
@@ -372,17 +348,21 @@ Weaknesses found by probes and reviews
        search fall back, and weak genuine paths then fail the presence test.
      - Review findings of the joint search that were not fixed (rows of the
        design review on the first path).
-   * - Genuine frames with one STS symbol fail the STS check on 25 % with the
-       first path 10 dB under the strongest, and on 3 % clear (``make
-       sts-attacks``). With a long STS the model gives 10.5 %, against 6.5 %
-       for the check as built before.
-     - PF_STS 13/256 lets the STS bank's own search stop on autocorrelation
-       sidelobes. PF_STS 32/256 with PRESENT 4 flags every copy but raises
-       the weak genuine rate to 33 %.
    * - ``npl_fp`` takes 314,964 cells (``make synth-fp``), and the whole top
        1,308,944 cells and 20.04 mm2 (``make synth``).
      - The row buffers of the joint search are latched in registers, and the
        joint pass uses 16 multipliers.
+   * - Genuine frames whose first path lies 10 dB under the strongest are
+       flagged on 76.5 % (one STS symbol) and 84 % (64 symbols) of frames,
+       and clear frames on 3.5 % and 2.5 % (``make sts-attacks``).
+     - PRESENT of 15 floors bounds the comb and the strong copy, and a first
+       path 10 dB over the STS floor lies under it. The timestamp still takes
+       the path.
+   * - A wrong-STS copy more than about 12 dB over the frame ends as
+       UNVERIFIED instead of FAIL, because its cross-correlation holds the
+       largest raw STS tap.
+     - Both give STS_FAIL. The STS peak is taken from raw powers, and taking
+       it from the normalized powers was not built.
    * - The acquisition false-alarm rule of ``make acq-target`` allows at most
        3 alarms in 10,000 windows, and both seed sets raised exactly 3.
      - DTHR 360 lies near the 1-in-1,000 point. A higher DTHR was not tried
@@ -459,3 +439,14 @@ Weaknesses found by probes and reviews
      - The test passes on this line and passed on the merge before the check
        came in, and ``top_ranging`` full_round_40ppm passed on the same
        merge under its own seed. The fix belongs to the STS check.
+
+   * - Frames at -10.1 dB per pulse on a 32-symbol preamble with 8 STS
+       symbols, at +40 against -40 ppm and the reverse, were lost after
+       detection on 4 of 16 clear-channel frames of the ``top_fp`` bench
+       (first_path_clear_40ppm with TARGET_STS = 8, frames 1, 5, 7 and 8),
+       where every frame of the case at 0 ppm was received. The tracker's
+       estimate read after them lay on the wrong side (+87.5 ppm for a true
+       -80 on frame 7, -68.7 for +80 on frame 8).
+     - The design manual (Preamble length) leaves about ten symbols after the
+       lock on this format. Each lost frame is a miss of the first-path target
+       at clock offset, which allows 10 of 200.
