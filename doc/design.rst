@@ -1108,22 +1108,23 @@ residue t mod 8. The STS run takes these steps:
 The STS run reports with ``fp_bank`` high. ``fp_tap`` and ``fp_frac`` carry the
 reported first path, in taps of the preamble bank, and the powers and the NLOS
 flag of the STS run are those of the preamble bank at f. The multipath flag and
-the rake fingers stay those of the preamble run. The SFD unit and the round
-controller still take the preamble run's first path for the receive timestamp
-and the RX record, so the reported first path reaches the STS check and the fp
-status only, until those units take it from the STS run.
+the rake fingers stay those of the preamble run. ``fp_joint`` is high with the
+result when f came from the joint search, and low when the search fell back
+or the run had no preamble result. The timestamp takes the STS run's first
+path only when ``fp_joint`` is high.
 
 The consistency check gets from the run the STS bank's own first-path time,
-the presence flag, the power of the STS bank at the presence tap u and its
-peak power, and the preamble bank's power at f and its peak power (see STS
-check). The presence flag is set when both of these hold:
+the presence flag, the verifiable flag, the power of the STS bank at the
+presence tap u and its peak power, and the preamble bank's power at f and its
+peak power (see STS check). The two flags are:
 
-- the largest of q_s and half the normalized pair power among f + d - 1,
-  f + d and f + d + 1 is at least PRESENT (u is the tap of largest q_s among
-  them, the lowest on a tie),
-- q_s[P_s] is at least 4 x PRESENT, so that an STS bank that holds only
-  noise, whose largest tap over 1016 taps stays under 20 floors on all but
-  about 2 in a million frames, never passes.
+- presence, set when the largest of q_s and half the normalized pair power
+  among f + d - 1, f + d and f + d + 1 is at least PRESENT (u is the tap of
+  largest q_s among them, the lowest on a tie);
+- verifiable, set when q_s[P_s] is at least PRESENT, with P_s the tap of
+  largest STS power. It depends on the STS bank alone. When it is low, no
+  tap of the bank can pass the presence test and the check has nothing to
+  measure.
 
 Hardware
 ^^^^^^^^
@@ -1469,16 +1470,31 @@ when the STS run searches its own bank.
 STS check
 ~~~~~~~~~
 
-A frame passes the STS check only when three tests pass at the reported first
-path f, and fails it (STS_FAIL) otherwise:
+The check has three outcomes, given on ``sts_chk_res`` with
+``sts_chk_done``:
 
-1. Presence. The STS run's presence flag is set: the STS bank holds a peak
-   of at least 4 x PRESENT over its floor, and its power over its residue
-   floor, q_s, is at least PRESENT at f + d or at one of its two neighbours
-   (the pair at half weight). On noise the taps pass on about 6 e^-PRESENT of
-   frames whatever the preamble bank holds, so preamble-only energy, which
-   anyone can send because the code is public, fails it when it moves f ahead
-   of the genuine path.
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Condition
+     - STS_FAIL
+   * - UNVERIFIED
+     - the verifiable flag of the STS run is low
+     - given
+   * - PASS
+     - verifiable, and the presence, ratio and time tests all pass
+     - not given
+   * - FAIL
+     - verifiable, and at least one of the three tests fails
+     - given
+
+The three tests are taken at the reported first path f:
+
+1. Presence. The presence flag is set: the STS power over its residue floor,
+   q_s, is at least PRESENT at f + d or at one of its two neighbours (the
+   pair at half weight). Preamble-only energy, which anyone can send because
+   the code is public, fails it when it moves f ahead of the genuine path.
 2. Ratio. With u the tap of the presence test, the STS bank's share of its
    peak must not lie more than 2^R under the preamble bank's share at f:
    fail when p_sts[u] / peak_sts < (p_pre[f] / peak_pre) x 2^-R. The test is
@@ -1489,20 +1505,56 @@ path f, and fails it (STS_FAIL) otherwise:
    A copy that arrives early with a wrong STS moves the preamble first path
    onto itself, while the STS bank's own first path stays on the genuine path.
 
+When the joint search falls back, f is the preamble run's first path and the
+same three tests run there. A line-of-sight frame with a short STS therefore
+passes when its STS bank shows the path, and a strong copy with a wrong STS
+fails the ratio test. A fallback alone never makes the outcome UNVERIFIED.
+
+UNVERIFIED is decided from the STS bank alone, so that an attacker who can
+only add energy cannot turn a failing frame into an unverified one by moving
+the preamble bank. It is reported as flagged and never as a pass.
+
+PRESENT is set by its false-alarm probability over every tap that the
+backward search can report in one frame, because an attacker who places weak
+preamble-only copies on many taps lets the STS noise pick the tap that
+crosses the joint threshold. The reportable taps are P - W - 1 to P + 2, and
+with the shift d and the neighbours the presence test can look at W + 6 taps
+and as many pairs. The table gives the probability that the largest of these
+statistics reaches C on a noise-only STS bank, with 256-tap residue floors
+(``make fp-bound``, 40,000 frames). It bounds the rate at which a wrong-STS
+copy or a comb of preamble-only copies passes presence, whatever its power
+against the genuine frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - C
+     - W = 32
+     - W = 64
+   * - 8
+     - 1.24 %
+     - 2.27 %
+   * - 10
+     - 0.16 %
+     - 0.30 %
+   * - 11
+     - 0.073 %
+     - 0.13 %
+   * - 12
+     - 0.025 %
+     - 0.058 %
+
+The reset value of PRESENT is 176 (C = 11), which keeps the bound under one
+frame in 1,000 at the reset WIN of 32. A WIN of 64 needs PRESENT of 192
+(C = 12). Genuine frames whose weak first path lies under C in the STS bank
+fail the presence test at the higher C. This cost is accepted, and the rates
+are given below.
+
 DELTA_MAX and R are STS-unit registers and PRESENT is an fp register. The SFD
 unit starts the STS run only after the preamble run of the frame, and an STS
 result without a preamble result gives no check (the STS unit marks it as STS
-alone). The STS status records which of the three tests failed. The check
-runs the same three tests when the search fell back to the preamble bank.
-
-The presence and ratio tests need an STS bank that shows the first path. With
-a short STS its peak-to-noise lies well under the preamble bank's, the search
-falls back, and a genuine path 10 dB under the strongest then often fails the
-presence test. With a single STS symbol of 127 pulses the bank's own
-autocorrelation sidelobes, about 21 dB under its peak on each lag of its
-residue, enter the residue floors, which caps q_s[P_s] near 21 dB. The STS
-length at which the joint search reaches the weak-path target is given under
-Reach of the statistic.
+alone). The STS status records the outcome and which of the three tests
+failed.
 
 The rates below were measured on the RTL of the first-path unit and the check
 (``make fp-target-full``, ``sts_check_rates``, 100 frames a row, both banks at
