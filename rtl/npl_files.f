@@ -49,7 +49,10 @@ rtl/fp/npl_fp_db.v
 rtl/fp/npl_fp_energy.v
 rtl/fp/npl_fp_interp.v
 rtl/fp/npl_fp_norm.v
+rtl/fp/npl_fp_joint_pass.v
+rtl/fp/npl_fp_joint_scan.v
 rtl/fp/npl_fp_joint.v
+rtl/fp/npl_fp_rake.v
 rtl/fp/npl_fp.v
 rtl/pay/npl_pay_enc.v
 rtl/pay/npl_pay_vit.v

@@ -362,7 +362,7 @@ module npl_fp #(
   reg interp_started;
   reg rake_go;
   reg interp_busy;
-  reg rake_busy;
+  wire rake_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -584,91 +584,54 @@ module npl_fp #(
     else if (interp_go) interp_busy <= 1'b1;
   end
 
-  // rake fingers: strongest taps of the span after the first path, one pick every two cycles, the
-  // earlier tap on equal power
-  reg rake_phase;
-  reg [4:0] rake_count;
-  reg [BUF_TAPS-1:0] taken;
-  reg [BUF_TAPS-1:0] cand;
+  // rake fingers
+  wire [4:0] rake_count;
+  wire [BUF_TAPS*POW_W-1:0] buf_pow_flat;
+  wire [BUF_TAPS*WORD_W-1:0] buf_tap_flat;
+  wire [NPL_RAKE_N*NPL_TAP_W-1:0] finger_tap_flat;
+  wire [NPL_RAKE_N*WORD_W-1:0] finger_h_flat;
+  wire [NPL_TAP_W-1:0] finger_tap[0:NPL_RAKE_N-1];
+  wire [WORD_W-1:0] finger_h[0:NPL_RAKE_N-1];
   reg [BUF_W-1:0] offset[0:BUF_TAPS-1];
-  reg [POW_W-1:0] group_max[0:7];
-  reg [BUF_W-1:0] group_off[0:7];
-  reg [NPL_TAP_W-1:0] finger_tap[0:NPL_RAKE_N-1];
-  reg [WORD_W-1:0] finger_h[0:NPL_RAKE_N-1];
-  reg [POW_W-1:0] pick_pow;
-  reg [BUF_W-1:0] pick_off;
-  reg [BUF_W:0] rake_span;
   integer slot;
-  integer grp;
-  integer member;
-  reg [NPL_TAP_W:0] slot_tap;
-  reg [POW_W-1:0] gmax_n[0:7];
-  reg [BUF_W-1:0] goff_n[0:7];
 
+  genvar entry;
+  generate
+    for (entry = 0; entry < BUF_TAPS; entry = entry + 1) begin : g_buf
+      assign buf_pow_flat[entry*POW_W+:POW_W]   = buf_pow[entry];
+      assign buf_tap_flat[entry*WORD_W+:WORD_W] = buf_tap[entry];
+    end
+    for (entry = 0; entry < NPL_RAKE_N; entry = entry + 1) begin : g_finger
+      assign finger_tap[entry] = finger_tap_flat[entry*NPL_TAP_W+:NPL_TAP_W];
+      assign finger_h[entry]   = finger_h_flat[entry*WORD_W+:WORD_W];
+    end
+  endgenerate
+
+  npl_fp_rake #(
+      .CIR_TAPS (CIR_TAPS),
+      .CW       (CW),
+      .BUF_W    (BUF_W),
+      .RAKE_SPAN(RAKE_SPAN)
+  ) u_rake (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .stop           (stop),
+      .go             (rake_go),
+      .cfg_rake_n     (cfg_rake_n),
+      .cfg_rake_win   (cfg_rake_win),
+      .first_tap      (first_tap),
+      .buf_pow_flat   (buf_pow_flat),
+      .buf_tap_flat   (buf_tap_flat),
+      .busy           (rake_busy),
+      .count          (rake_count),
+      .finger_tap_flat(finger_tap_flat),
+      .finger_h_flat  (finger_h_flat)
+  );
+
+  // tap offsets from the first path, for the multipath flag
   always @(*) begin
     for (slot = 0; slot < BUF_TAPS; slot = slot + 1) begin
       offset[slot] = slot[BUF_W-1:0] - first_tap[BUF_W-1:0];
-      slot_tap = {1'b0, first_tap} + {5'd0, offset[slot]};
-      cand[slot]   = !taken[slot] && {1'b0, offset[slot]} < rake_span && slot_tap < CIR_TAPS[NPL_TAP_W:0] &&
-                     buf_pow[slot] != {POW_W{1'b0}};
-    end
-    for (grp = 0; grp < 8; grp = grp + 1) begin
-      gmax_n[grp] = {POW_W{1'b0}};
-      goff_n[grp] = {BUF_W{1'b1}};
-      for (member = 0; member < 8; member = member + 1) begin
-        if (cand[grp*8+member] && (buf_pow[grp*8+member] > gmax_n[grp] ||
-            (buf_pow[grp*8+member] == gmax_n[grp] && offset[grp*8+member] < goff_n[grp]))) begin
-          gmax_n[grp] = buf_pow[grp*8+member];
-          goff_n[grp] = offset[grp*8+member];
-        end
-      end
-    end
-    pick_pow = {POW_W{1'b0}};
-    pick_off = {BUF_W{1'b1}};
-    for (grp = 0; grp < 8; grp = grp + 1) begin
-      if (group_max[grp] > pick_pow || (group_max[grp] == pick_pow && group_off[grp] < pick_off)) begin
-        pick_pow = group_max[grp];
-        pick_off = group_off[grp];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (grp = 0; grp < 8; grp = grp + 1) begin
-      group_max[grp] <= gmax_n[grp];
-      group_off[grp] <= goff_n[grp];
-    end
-  end
-
-  wire [BUF_W-1:0] pick_slot = first_tap[BUF_W-1:0] + pick_off;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rake_busy  <= 1'b0;
-      rake_phase <= 1'b0;
-      rake_count <= 5'd0;
-      rake_span  <= {(BUF_W + 1) {1'b0}};
-      taken      <= {BUF_TAPS{1'b0}};
-    end else if (stop) begin
-      rake_busy <= 1'b0;
-    end else if (rake_go) begin
-      rake_busy  <= 1'b1;
-      rake_phase <= 1'b0;
-      rake_count <= 5'd0;
-      rake_span  <= (cfg_rake_win > RAKE_SPAN) ? RAKE_SPAN[BUF_W:0] : {1'b0, cfg_rake_win};
-      taken      <= {BUF_TAPS{1'b0}};
-    end else if (rake_busy) begin
-      rake_phase <= !rake_phase;
-      if (rake_phase) begin
-        if (rake_count == cfg_rake_n || rake_count == NPL_RAKE_N || pick_pow == {POW_W{1'b0}}) begin
-          rake_busy <= 1'b0;
-        end else begin
-          taken[pick_slot]            <= 1'b1;
-          finger_tap[rake_count[3:0]] <= first_tap + {4'd0, pick_off};
-          finger_h[rake_count[3:0]]   <= buf_tap[pick_slot];
-          rake_count                  <= rake_count + 1'b1;
-        end
-      end
     end
   end
 

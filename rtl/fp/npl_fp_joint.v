@@ -54,7 +54,6 @@ module npl_fp_joint #(
   localparam J_W = Q_W + 1;
   localparam INV_W = 17;
   localparam SHIFT_W = 6;
-  localparam SUM_W = POW_W + 7;
   localparam TIME_W = TAP_W + NPL_TICK_CHIP_LOG2 + 1;
   localparam DIFF_W = TAP_W + NPL_TICK_CHIP_LOG2 + 2;
   localparam CAP = 3 * LANES;
@@ -232,82 +231,32 @@ module npl_fp_joint #(
   wire signed [SROW_W-1:0] pw_row = row_line[1];
   wire signed [SROW_W-1:0] q_row = row_line[3];
 
-  // scan: STS peak, residue sums and the strongest STS tap near the preamble peak
-  reg scan_vld;
-  reg signed [SROW_W-1:0] scan_row;
-  reg [POW_W-1:0] scan_max;
-  reg [2:0] scan_lane;
-  reg [POW_W-1:0] scan_pow[0:LANES-1];
-  reg [LANES-1:0] scan_noise;
-  reg [POW_W-1:0] best_pow;
-  reg [2:0] best_lane;
-  reg [STAP_W-1:0] scan_tap;
-  reg [TAP_W:0] noise_dist;
-  wire [TAP_W:0] noise_len = {{TAP_W{1'b0}}, 1'b1} << cfg_noise_log2;
+  // scan: STS peak, residue floors and the strongest STS tap near the preamble peak
+  wire [POW_W-1:0] sts_peak;
+  wire [TAP_W-1:0] sts_peak_tap;
+  wire [TAP_W-1:0] match_tap;
+  wire [LANES*POW_W-1:0] floor_near_flat;
 
-  always @(*) begin
-    best_pow  = pw_pow[0+:POW_W];
-    best_lane = 3'd0;
-    for (lane = 1; lane < LANES; lane = lane + 1) begin
-      if (pw_pow[lane*POW_W+:POW_W] > best_pow) begin
-        best_pow  = pw_pow[lane*POW_W+:POW_W];
-        best_lane = lane[2:0];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) scan_vld <= 1'b0;
-    else scan_vld <= pw_vld && kind == KIND_SCAN && busy && !stop;
-  end
-
-  reg [LANES-1:0] in_noise;
-
-  always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      scan_tap = {2'b00, pw_row[SROW_W-3:0], lane[2:0]};
-      noise_dist = (scan_tap[TAP_W-1:0] >= cfg_noise_start) ? scan_tap[TAP_W:0] - {1'b0, cfg_noise_start} :
-          scan_tap[TAP_W:0] + CIR_TAPS[TAP_W:0] - {1'b0, cfg_noise_start};
-      in_noise[lane] = noise_dist < noise_len;
-    end
-  end
-
-  always @(posedge clk) begin
-    scan_row   <= pw_row;
-    scan_max   <= best_pow;
-    scan_lane  <= best_lane;
-    scan_noise <= in_noise;
-    for (lane = 0; lane < LANES; lane = lane + 1) scan_pow[lane] <= pw_pow[lane*POW_W+:POW_W];
-  end
-
-  reg [POW_W-1:0] sts_peak;
-  reg [TAP_W-1:0] sts_peak_tap;
-  reg [SUM_W-1:0] residue_sum[0:LANES-1];
-  reg [POW_W-1:0] match_pow;
-  reg [TAP_W-1:0] match_tap;
-  reg match_seen;
-  reg [STAP_W-1:0] near_tap;
-  reg [STAP_W-1:0] peak_low;
-  reg [POW_W-1:0] near_pow;
-  reg [TAP_W-1:0] near_at;
-  reg near_any;
-
-  // strongest tap of the row within two taps of the preamble peak, the lowest on a tie
-  always @(*) begin
-    peak_low = {2'b00, keep_peak_tap} - 12'd2;
-    near_pow = {POW_W{1'b0}};
-    near_at  = {TAP_W{1'b0}};
-    near_any = 1'b0;
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      near_tap = {2'b00, scan_row[SROW_W-3:0], lane[2:0]};
-      if ($signed(near_tap) >= $signed(peak_low) && near_tap <= {2'b00, keep_peak_tap} + 12'd2 &&
-          (!near_any || scan_pow[lane] > near_pow)) begin
-        near_pow = scan_pow[lane];
-        near_at  = near_tap[TAP_W-1:0];
-        near_any = 1'b1;
-      end
-    end
-  end
+  npl_fp_joint_scan #(
+      .CIR_TAPS(CIR_TAPS),
+      .CW      (CW),
+      .SROW_W  (SROW_W)
+  ) u_scan (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .stop           (stop),
+      .clear          (state == ST_IDLE && start),
+      .take           (pw_vld && kind == KIND_SCAN && busy && !stop),
+      .pw_row         (pw_row),
+      .pw_pow         (pw_pow),
+      .cfg_noise_start(cfg_noise_start),
+      .cfg_noise_log2 (cfg_noise_log2),
+      .keep_peak_tap  (keep_peak_tap),
+      .sts_peak       (sts_peak),
+      .sts_peak_tap   (sts_peak_tap),
+      .match_tap      (match_tap),
+      .floor_near_flat(floor_near_flat)
+  );
 
   // control
   reg signed [6:0] fit_phi_peak;
@@ -324,26 +273,6 @@ module npl_fp_joint #(
   wire div_over;
   wire div_busy;
   wire [INV_W-1:0] div_quo;
-
-  // floors of the residues, each the largest of its own mean and its neighbours'
-  reg [POW_W-1:0] floor_mean[0:LANES-1];
-  reg [2:0] mean_shift;
-
-  reg [POW_W-1:0] floor_near[0:LANES-1];
-  reg [SUM_W-1:0] mean_wide;
-
-  always @(*) begin
-    mean_shift = (cfg_noise_log2 > 4'd3) ? cfg_noise_log2[2:0] - 3'd3 : 3'd0;
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      mean_wide = residue_sum[lane] >> mean_shift;
-      floor_mean[lane] = (|mean_wide[SUM_W-1:POW_W]) ? {POW_W{1'b1}} : mean_wide[POW_W-1:0];
-    end
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      floor_near[lane] = floor_mean[lane];
-      if (floor_mean[(lane+LANES-1)%LANES] > floor_near[lane]) floor_near[lane] = floor_mean[(lane+LANES-1)%LANES];
-      if (floor_mean[(lane+1)%LANES] > floor_near[lane]) floor_near[lane] = floor_mean[(lane+1)%LANES];
-    end
-  end
 
   // reciprocal operand: the floor with its leading one moved to bit 15, and the shift of the product
   reg [POW_W-1:0] den_source;
@@ -416,219 +345,80 @@ module npl_fp_joint #(
     end
   endfunction
 
-  // row registers of the pass: two preamble rows and three STS rows, normalized and raw
-  reg [Q_W-1:0] pre_q[0:2*LANES-1];
-  reg [Q_W-1:0] pre_qp[0:2*LANES-1];
-  reg [WORD_W-1:0] pre_raw[0:2*LANES-1];
-  reg [Q_W-1:0] sts_q[0:3*LANES-1];
-  reg [Q_W-1:0] sts_qp[0:3*LANES-1];
-  reg [WORD_W-1:0] sts_raw[0:3*LANES-1];
-  reg proc_go;
-  reg signed [SROW_W-1:0] proc_row;
+  // pass datapath: joint and STS statistics, edge searches and the latched rows around each edge
   wire pass_push = q_vld && kind == KIND_PASS && busy && !stop;
+  wire pass_pending;
+  wire [2:0] edge_joint;
+  wire [2:0] edge_own;
+  wire signed [SROW_W-1:0] cap_joint_row;
+  wire signed [SROW_W-1:0] cap_own_row;
+  wire [CAP*J_W-1:0] cap_sum_flat;
+  wire [CAP*Q_W-1:0] cap_q_flat;
+  wire [CAP*Q_W-1:0] cap_qp_flat;
+  wire [CAP*WORD_W-1:0] cap_pre_flat;
+  wire [CAP*WORD_W-1:0] cap_sts_flat;
+  wire [CAP*Q_W-1:0] cap_own_q_flat;
+  wire [CAP*WORD_W-1:0] cap_own_sts_flat;
+  wire [J_W-1:0] cap_sum[0:CAP-1];
+  wire [Q_W-1:0] cap_q[0:CAP-1];
+  wire [Q_W-1:0] cap_qp[0:CAP-1];
+  wire [WORD_W-1:0] cap_pre[0:CAP-1];
+  wire [WORD_W-1:0] cap_sts[0:CAP-1];
+  wire [Q_W-1:0] cap_own_q[0:CAP-1];
+  wire [WORD_W-1:0] cap_own_sts[0:CAP-1];
 
-  always @(posedge clk) begin
-    if (pass_push && q_bank == NPL_BANK_PRE) begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        pre_q[lane]         <= pre_q[LANES+lane];
-        pre_qp[lane]        <= pre_qp[LANES+lane];
-        pre_raw[lane]       <= pre_raw[LANES+lane];
-        pre_q[LANES+lane]   <= q_tap[lane*Q_W+:Q_W];
-        pre_qp[LANES+lane]  <= q_pair[lane*Q_W+:Q_W];
-        pre_raw[LANES+lane] <= q_raw[lane*WORD_W+:WORD_W];
-      end
-      pre_qp[LANES-1] <= q_carry;
+  npl_fp_joint_pass #(
+      .CW    (CW),
+      .Q_W   (Q_W),
+      .SROW_W(SROW_W)
+  ) u_pass (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stop            (stop),
+      .start           (start),
+      .push            (pass_push),
+      .in_bank         (q_bank),
+      .in_row          (q_row),
+      .in_tap          (q_tap),
+      .in_pair         (q_pair),
+      .in_raw          (q_raw),
+      .in_carry        (q_carry),
+      .first_row       (first_row),
+      .shift           (shift),
+      .joint           (joint),
+      .keep_tap        (keep_tap),
+      .keep_peak_tap   (keep_peak_tap),
+      .own_peak        (own_peak),
+      .low_joint       (low_joint),
+      .low_own         (low_own),
+      .thr_joint       (thr_joint),
+      .thr_own         (thr_own),
+      .pending         (pass_pending),
+      .edge_joint      (edge_joint),
+      .edge_own        (edge_own),
+      .cap_joint_row   (cap_joint_row),
+      .cap_own_row     (cap_own_row),
+      .cap_sum_flat    (cap_sum_flat),
+      .cap_q_flat      (cap_q_flat),
+      .cap_qp_flat     (cap_qp_flat),
+      .cap_pre_flat    (cap_pre_flat),
+      .cap_sts_flat    (cap_sts_flat),
+      .cap_own_q_flat  (cap_own_q_flat),
+      .cap_own_sts_flat(cap_own_sts_flat)
+  );
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < CAP; slot = slot + 1) begin : g_cap
+      assign cap_sum[slot] = cap_sum_flat[slot*J_W+:J_W];
+      assign cap_q[slot] = cap_q_flat[slot*Q_W+:Q_W];
+      assign cap_qp[slot] = cap_qp_flat[slot*Q_W+:Q_W];
+      assign cap_pre[slot] = cap_pre_flat[slot*WORD_W+:WORD_W];
+      assign cap_sts[slot] = cap_sts_flat[slot*WORD_W+:WORD_W];
+      assign cap_own_q[slot] = cap_own_q_flat[slot*Q_W+:Q_W];
+      assign cap_own_sts[slot] = cap_own_sts_flat[slot*WORD_W+:WORD_W];
     end
-    if (pass_push && q_bank == NPL_BANK_STS) begin
-      for (lane = 0; lane < 2 * LANES; lane = lane + 1) begin
-        sts_q[lane]   <= sts_q[LANES+lane];
-        sts_qp[lane]  <= sts_qp[LANES+lane];
-        sts_raw[lane] <= sts_raw[LANES+lane];
-      end
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        sts_q[2*LANES+lane]   <= q_tap[lane*Q_W+:Q_W];
-        sts_qp[2*LANES+lane]  <= q_pair[lane*Q_W+:Q_W];
-        sts_raw[2*LANES+lane] <= q_raw[lane*WORD_W+:WORD_W];
-      end
-      sts_qp[2*LANES-1] <= q_carry;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) proc_go <= 1'b0;
-    else proc_go <= pass_push && q_bank == NPL_BANK_PRE && q_row > first_row;
-  end
-
-  always @(posedge clk) begin
-    if (pass_push && q_bank == NPL_BANK_PRE) proc_row <= q_row - 1'b1;
-  end
-
-  // joint and STS statistics of the processed row, the STS bank moved by the shift
-  reg [Q_W-1:0] own_q[0:LANES-1];
-  reg [Q_W-1:0] own_qp[0:LANES-1];
-  reg [WORD_W-1:0] own_raw[0:LANES-1];
-  reg [J_W-1:0] sum_q[0:LANES-1];
-  reg [J_W-1:0] sum_qp[0:LANES-1];
-  reg [LANES-1:0] hit_joint;
-  reg [LANES-1:0] hit_own;
-  reg [STAP_W-1:0] proc_tap;
-  wire [J_W:0] thr_joint_pair = {thr_joint, 1'b0};
-  wire [Q_W:0] thr_own_pair = {thr_own, 1'b0};
-
-  always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      case (shift)
-        -2'sd1: begin
-          own_q[lane]   = sts_q[LANES+lane-1];
-          own_qp[lane]  = sts_qp[LANES+lane-1];
-          own_raw[lane] = sts_raw[LANES+lane-1];
-        end
-        2'sd1: begin
-          own_q[lane]   = sts_q[LANES+lane+1];
-          own_qp[lane]  = sts_qp[LANES+lane+1];
-          own_raw[lane] = sts_raw[LANES+lane+1];
-        end
-        default: begin
-          own_q[lane]   = sts_q[LANES+lane];
-          own_qp[lane]  = sts_qp[LANES+lane];
-          own_raw[lane] = sts_raw[LANES+lane];
-        end
-      endcase
-      sum_q[lane] = {1'b0, pre_q[lane]} + {1'b0, own_q[lane]};
-      sum_qp[lane] = {1'b0, pre_qp[lane]} + {1'b0, own_qp[lane]};
-      proc_tap = {proc_row, lane[2:0]};
-      if (joint) begin
-        hit_joint[lane] = (proc_tap == {2'b00, keep_peak_tap}) ||
-            ($signed(proc_tap) >= $signed(low_joint) && $signed(proc_tap) <= $signed({2'b00, keep_peak_tap}) &&
-             (sum_q[lane] > thr_joint || {1'b0, sum_qp[lane]} > thr_joint_pair));
-      end else begin
-        hit_joint[lane] = proc_tap == {2'b00, keep_tap};
-      end
-      hit_own[lane] = (proc_tap == {2'b00, own_peak}) ||
-          ($signed(proc_tap) >= $signed(low_own) && $signed(proc_tap) <= $signed({2'b00, own_peak}) &&
-           (own_q[lane] > thr_own || {1'b0, own_qp[lane]} > thr_own_pair));
-    end
-  end
-
-  // history of the last three processed rows
-  reg hist_go;
-  reg signed [SROW_W-1:0] hist_row;
-  reg [J_W-1:0] hist_sum[0:CAP-1];
-  reg [Q_W-1:0] hist_q[0:CAP-1];
-  reg [Q_W-1:0] hist_qp[0:CAP-1];
-  reg [WORD_W-1:0] hist_pre[0:CAP-1];
-  reg [WORD_W-1:0] hist_sts[0:CAP-1];
-  reg [LANES-1:0] hist_hit_joint;
-  reg [LANES-1:0] hist_hit_own;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hist_go <= 1'b0;
-    else hist_go <= proc_go && !stop;
-  end
-
-  always @(posedge clk) begin
-    if (proc_go) begin
-      hist_row       <= proc_row;
-      hist_hit_joint <= hit_joint;
-      hist_hit_own   <= hit_own;
-      for (index = 0; index < 2 * LANES; index = index + 1) begin
-        hist_sum[index] <= hist_sum[index+LANES];
-        hist_q[index]   <= hist_q[index+LANES];
-        hist_qp[index]  <= hist_qp[index+LANES];
-        hist_pre[index] <= hist_pre[index+LANES];
-        hist_sts[index] <= hist_sts[index+LANES];
-      end
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        hist_sum[2*LANES+lane] <= sum_q[lane];
-        hist_q[2*LANES+lane]   <= own_q[lane];
-        hist_qp[2*LANES+lane]  <= own_qp[lane];
-        hist_pre[2*LANES+lane] <= pre_raw[lane];
-        hist_sts[2*LANES+lane] <= own_raw[lane];
-      end
-    end
-  end
-
-  // first hit of each search in tap order
-  reg [2:0] first_joint_lane;
-  reg [2:0] first_own_lane;
-
-  always @(*) begin
-    first_joint_lane = 3'd0;
-    first_own_lane   = 3'd0;
-    for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
-      if (hist_hit_joint[lane]) first_joint_lane = lane[2:0];
-      if (hist_hit_own[lane]) first_own_lane = lane[2:0];
-    end
-  end
-
-  // the rows around each edge are latched once the row after the edge is in the history
-  reg found_joint;
-  reg found_own;
-  reg wait_joint;
-  reg wait_own;
-  reg [2:0] edge_joint;
-  reg [2:0] edge_own;
-  reg signed [SROW_W-1:0] cap_joint_row;
-  reg signed [SROW_W-1:0] cap_own_row;
-  reg [J_W-1:0] cap_sum[0:CAP-1];
-  reg [Q_W-1:0] cap_q[0:CAP-1];
-  reg [Q_W-1:0] cap_qp[0:CAP-1];
-  reg [WORD_W-1:0] cap_pre[0:CAP-1];
-  reg [WORD_W-1:0] cap_sts[0:CAP-1];
-  reg [Q_W-1:0] cap_own_q[0:CAP-1];
-  reg [WORD_W-1:0] cap_own_sts[0:CAP-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      found_joint <= 1'b0;
-      found_own   <= 1'b0;
-      wait_joint  <= 1'b0;
-      wait_own    <= 1'b0;
-    end else if (stop || start) begin
-      found_joint <= 1'b0;
-      found_own   <= 1'b0;
-      wait_joint  <= 1'b0;
-      wait_own    <= 1'b0;
-    end else if (hist_go) begin
-      if (wait_joint) wait_joint <= 1'b0;
-      if (wait_own) wait_own <= 1'b0;
-      if (!found_joint && |hist_hit_joint) begin
-        found_joint <= 1'b1;
-        wait_joint  <= 1'b1;
-      end
-      if (!found_own && |hist_hit_own) begin
-        found_own <= 1'b1;
-        wait_own  <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hist_go && !found_joint && |hist_hit_joint) begin
-      edge_joint    <= first_joint_lane;
-      cap_joint_row <= hist_row - 1'b1;
-    end
-    if (hist_go && !found_own && |hist_hit_own) begin
-      edge_own    <= first_own_lane;
-      cap_own_row <= hist_row - 1'b1;
-    end
-    if (hist_go && wait_joint) begin
-      for (index = 0; index < CAP; index = index + 1) begin
-        cap_sum[index] <= hist_sum[index];
-        cap_q[index]   <= hist_q[index];
-        cap_qp[index]  <= hist_qp[index];
-        cap_pre[index] <= hist_pre[index];
-        cap_sts[index] <= hist_sts[index];
-      end
-    end
-    if (hist_go && wait_own) begin
-      for (index = 0; index < CAP; index = index + 1) begin
-        cap_own_q[index]   <= hist_q[index];
-        cap_own_sts[index] <= hist_sts[index];
-      end
-    end
-  end
-
+  endgenerate
   // anchor steps on the latched rows, edge at slot 8 + lane
   reg [4:0] pick_joint;
   reg [4:0] pick_own;
@@ -774,11 +564,6 @@ module npl_fp_joint #(
       returned       <= 1'b0;
       peak_row       <= {SROW_W{1'b0}};
       first_row      <= {SROW_W{1'b0}};
-      sts_peak       <= {POW_W{1'b0}};
-      sts_peak_tap   <= {TAP_W{1'b0}};
-      match_pow      <= {POW_W{1'b0}};
-      match_tap      <= {TAP_W{1'b0}};
-      match_seen     <= 1'b0;
       fit_phi_peak   <= 7'sd0;
       fit_phi_match  <= 7'sd0;
       shift          <= 2'sd0;
@@ -821,7 +606,6 @@ module npl_fp_joint #(
       res_joint      <= 1'b0;
       res_shift      <= 2'd0;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        residue_sum[lane] <= {SUM_W{1'b0}};
         floor_max[lane]   <= {POW_W{1'b0}};
       end
       for (index = 0; index <= LANES; index = index + 1) begin
@@ -860,22 +644,6 @@ module npl_fp_joint #(
         rd_row  <= issue_inside ? issue_row[ROW_W-1:0] : {ROW_W{1'b0}};
       end
 
-      // scan accumulation
-      if (scan_vld) begin
-        if (scan_max > sts_peak) begin
-          sts_peak     <= scan_max;
-          sts_peak_tap <= {scan_row[ROW_W-1:0], scan_lane};
-        end
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          if (scan_noise[lane]) residue_sum[lane] <= residue_sum[lane] + {{(SUM_W - POW_W) {1'b0}}, scan_pow[lane]};
-        end
-        if (near_any && (!match_seen || near_pow > match_pow)) begin
-          match_pow  <= near_pow;
-          match_tap  <= near_at;
-          match_seen <= 1'b1;
-        end
-      end
-
       case (state)
         ST_IDLE: begin
           if (start) begin
@@ -889,12 +657,6 @@ module npl_fp_joint #(
             rd           <= 1'b1;
             rd_bank      <= NPL_BANK_STS;
             rd_row       <= {ROW_W{1'b0}};
-            sts_peak     <= {POW_W{1'b0}};
-            sts_peak_tap <= {TAP_W{1'b0}};
-            match_seen   <= 1'b0;
-            match_pow    <= {POW_W{1'b0}};
-            match_tap    <= keep_peak_tap;
-            for (lane = 0; lane < LANES; lane = lane + 1) residue_sum[lane] <= {SUM_W{1'b0}};
           end
         end
 
@@ -902,7 +664,7 @@ module npl_fp_joint #(
 
         ST_SCAN_END: begin
           if (settled) begin
-            for (lane = 0; lane < LANES; lane = lane + 1) floor_max[lane] <= floor_near[lane];
+            for (lane = 0; lane < LANES; lane = lane + 1) floor_max[lane] <= floor_near_flat[lane*POW_W+:POW_W];
             state <= ST_FLOOR;
           end
         end
@@ -1029,7 +791,7 @@ module npl_fp_joint #(
         end
 
         ST_PASS_END: begin
-          if (settled && !proc_go && !hist_go && !wait_joint && !wait_own) begin
+          if (settled && !pass_pending) begin
             first_slot <= pick_joint;
             own_slot   <= pick_own;
             state      <= ST_PICK;
@@ -1089,7 +851,7 @@ module npl_fp_joint #(
   end
 
   // Upper bits of these are zero or sign by construction, and the low bits of the levels are fractions.
-  wire unused_bits = &{1'b0, pw_bank, scan_row[SROW_W-1:SROW_W-2], scan_tap[STAP_W-1], joint_level[7:0], own_level[7:0],
+  wire unused_bits = &{1'b0, pw_bank, joint_level[7:0], own_level[7:0],
                        fallback_level[15:0], joint_tap_pick[STAP_W-1:TAP_W], own_tap_pick[STAP_W-1:TAP_W],
                        peak_row_next[STAP_W-1:SROW_W], peak_offset[STAP_W-1:4], match_offset[STAP_W-1:4],
                        pass_span[SROW_W-1], low_all[2:0], high_all[2:0]};
