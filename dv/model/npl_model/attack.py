@@ -92,9 +92,17 @@ def render_bank(rng, delay, paths, expected, amplitude, pnr_db, taps, sts):
             h += path.gain * phase * pulse.shape(t - start)
             continue
         received = expected if path.received is None else path.received
-        correlation = np.correlate(received, expected, mode="full") / count
         at = start + STS_PULSE_SPACING * lags
-        keep = (correlation != 0) & (at > -pulse.SPAN_CHIPS) & (at < taps + pulse.SPAN_CHIPS)
+        keep = (at > -pulse.SPAN_CHIPS) & (at < taps + pulse.SPAN_CHIPS)
+        # correlation of the received with the expected polarities, only at the lags that land in the bank
+        correlation = np.zeros(len(lags))
+        for index in np.nonzero(keep)[0]:
+            lag = lags[index]
+            if lag >= 0:
+                correlation[index] = np.dot(received[lag:].astype(float), expected[:count - lag]) / count
+            else:
+                correlation[index] = np.dot(received[:count + lag].astype(float), expected[-lag:]) / count
+        keep &= correlation != 0
         h += path.gain * phase * (correlation[keep][:, None] * pulse.shape(t[None, :] - at[keep][:, None])).sum(axis=0)
     h *= amplitude
     sigma = amplitude / np.sqrt(2 * 10 ** (pnr_db / 10))
@@ -102,7 +110,8 @@ def render_bank(rng, delay, paths, expected, amplitude, pnr_db, taps, sts):
     return np.round(h.real).astype(int), np.round(h.imag).astype(int)
 
 
-def bank_case(rng, kind, level_db=None, taps=1016, sts_symbols=1, amplitude=8000, pnr_db=20.0, delay=64.0):
+def bank_case(rng, kind, level_db=None, taps=1016, sts_symbols=1, amplitude=8000, pnr_db=20.0, delay=64.0,
+              comb_taps=32):
     """One frame of the named kind with both banks rendered, the genuine strongest path at amplitude
     and pnr_db peak-to-noise in each bank.
 
@@ -111,6 +120,8 @@ def bank_case(rng, kind, level_db=None, taps=1016, sts_symbols=1, amplitude=8000
     preamble    one genuine path and preamble-code energy level_db from it, 10 ns early, without STS
     spread      one genuine path and preamble-code energy level_db over the noise floor on each of
                 the 31 taps ahead of it, with alternate signs, without STS
+    comb        one genuine path and preamble-code copies level_db over the noise floor, one on each
+                whole tap of the comb_taps taps ahead of it, each with its own carrier phase, without STS
     copy        one genuine path and a copy level_db from it, 10 ns early, with a wrong STS
     pulses      one genuine path and random-polarity pulses at one chip phase during the STS,
                 level_db over the noise a pulse
@@ -133,6 +144,10 @@ def bank_case(rng, kind, level_db=None, taps=1016, sts_symbols=1, amplitude=8000
         pre_paths = list(genuine)
         for tap in range(int(delay) - 32, int(delay) - 1):
             pre_paths.append(BankPath(tap - delay, gain * (1 if tap % 2 else -1), phase=phase))
+    elif kind == "comb":
+        gain = np.sqrt(10 ** ((level_db - pnr_db) / 10))
+        first = int(np.floor(delay))
+        pre_paths = genuine + [BankPath(tap - delay, gain) for tap in range(first - comb_taps, first - 1)]
     elif kind == "copy":
         sts_paths = genuine + [BankPath(-EARLY_COPY_CHIPS, db_gain(level_db), polarities(rng, count))]
         pre_paths = genuine + [BankPath(-EARLY_COPY_CHIPS, db_gain(level_db))]

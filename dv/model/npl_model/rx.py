@@ -170,11 +170,6 @@ def residue_norm(floors):
     return np.array([max(floors[(r - 1) % 8], floors[r], floors[(r + 1) % 8]) for r in range(8)])
 
 
-# the STS bank must hold a peak this far over its floor, which the largest of 1016 noise taps reaches on about
-# one frame in 10,000
-STS_PEAK_MIN = 16.0
-
-
 @dataclass
 class JointSettings:
     noise_start: int = 256
@@ -186,7 +181,7 @@ class JointSettings:
     peak_fraction_sts: float = 13 / 256
     noise_factor_joint: float = 13.0
     fallback_db: float = 3.0
-    present: float = 5.0
+    present: float = 11.0
     delta_max: int = 256
     ratio_log2: int = 2
 
@@ -202,6 +197,7 @@ class JointResult:
     sts_fraction: int
     present_tap: int
     present: bool
+    verifiable: bool
     sts_power: float
     sts_peak_power: float
     pre_power: float
@@ -273,10 +269,11 @@ def joint_first_path(h_pre, h_sts, settings=None):
     # presence at the reported tap or the neighbours the drift allows
     near = [u for u in (tap + shift - 1, tap + shift, tap + shift + 1) if 0 <= u < taps]
     present_tap = max(near, key=lambda u: (q_sts[u], -u))
-    present = (max(max(q_sts[u], qp_sts[u] / 2) for u in near) >= s.present and
-               q_sts[peak_sts] >= STS_PEAK_MIN)
+    present = max(max(q_sts[u], qp_sts[u] / 2) for u in near) >= s.present
+    # whether any tap of the STS bank could pass presence, from the STS bank alone
+    verifiable = q_sts[peak_sts] >= s.present
     return JointResult(tap, fraction, bool(joint), shift, pre, sts_tap, sts_fraction, present_tap,
-                       bool(present), float(p_sts[present_tap]),
+                       bool(present), bool(verifiable), float(p_sts[present_tap]),
                        float(p_sts[peak_sts]), float(p_pre[tap]), float(p_pre[peak]))
 
 
@@ -286,6 +283,14 @@ def sts_check_joint(result, settings=None):
     ratio = result.sts_power * result.pre_peak_power * (1 << s.ratio_log2) < result.pre_power * result.sts_peak_power
     late = result.sts_ticks - result.pre.ticks > s.delta_max
     return {"presence": not result.present, "ratio": bool(ratio), "time": bool(late)}
+
+
+def sts_outcome(result, settings=None):
+    """Outcome of the STS check: "unverified" when the STS bank is too weak for presence at any tap, else
+    "fail" when a test fails and "pass" otherwise."""
+    if not result.verifiable:
+        return "unverified"
+    return "fail" if any(sts_check_joint(result, settings).values()) else "pass"
 
 
 def reference(phi):
