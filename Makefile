@@ -382,6 +382,19 @@ $(addprefix synth-,$(UNITS)): synth-%:
 	@$(call synth_run,npl_$*,-f rtl/npl_files.f $(call param_words,npl_$*,$(call build_values,default),$(rtl_files)),syn/npl_unit.sdc,$(SYN_ROOT)/$*) \
 	  || { tail -n 40 $(SYN_ROOT)/$*/synth.log; exit 1; }
 
+# area of the first-path unit by submodule: each synthesized alone at its default parameters
+# (a submodule's count includes the modules it instantiates)
+FP_PARTS := npl_fp_joint npl_fp_norm npl_fp_interp npl_fp_energy npl_fp_pulse npl_div
+.PHONY: synth-fp-parts $(addprefix synth-part-,$(FP_PARTS))
+synth-fp-parts: $(addprefix synth-part-,$(FP_PARTS))
+	@$(call synth_table,module,$(addprefix $(SYN_ROOT)/fp_parts/,$(FP_PARTS)))
+
+$(addprefix synth-part-,$(FP_PARTS)): synth-part-%:
+	@rm -rf $(SYN_ROOT)/fp_parts/$* && mkdir -p $(SYN_ROOT)/fp_parts/$*
+	@echo "synth $*"
+	@$(call synth_run,$*,-f rtl/npl_files.f,syn/npl_unit.sdc,$(SYN_ROOT)/fp_parts/$*) \
+	  || { tail -n 40 $(SYN_ROOT)/fp_parts/$*/synth.log; exit 1; }
+
 # layout: the top, or one unit alone with LAYOUT_UNIT=<unit>, from its synthesis netlist
 # to GDS, then the PDK's DRC and LVS on the GDS and the table of results, outside CI
 LAYOUT_UNIT ?=
