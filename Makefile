@@ -583,14 +583,26 @@ $(addprefix ppm-part-,$(ppm_parts)): ppm-part-%:
 $(addprefix ppm-other-,$(ppm_others)): ppm-other-%:
 	@NPL_PPM_TARGET_FULL=1 $(MAKE) --no-print-directory TEST_ROOT=$(PPM_ROOT)/others job.ppm_target.test_ppm_target.$*
 
-# STS check of genuine and attacked frames at 100 frames a row, outside the suite
+# STS check of genuine and attacked frames at 200 frames a row, outside the suite: the rows of the
+# table in STS_PARTS runs side by side, each judged on its own rows
 STS_ATTACK_TEST := test_sts_attacks.sts_attack_rates
-.PHONY: sts-attacks
+STS_ATTACK_FRAMES ?= 200
+STS_PARTS ?= 4
+STS_ROOT := build/sts_attacks
+sts_parts := $(shell seq 0 $$(( $(STS_PARTS) - 1 )))
+
+.PHONY: sts-attacks $(addprefix sts-part-,$(sts_parts))
 sts-attacks:
-	@rm -f $(TEST_ROOT)/fp_target/counts
-	@NPL_STS_ATTACK_FRAMES=100 $(MAKE) --no-print-directory job.fp_target.$(STS_ATTACK_TEST)
-	@$(PYTHON) scripts/cocotb_tests.py count $(TEST_ROOT)/fp_target $(STS_ATTACK_TEST)
-	@$(PYTHON) scripts/cocotb_tests.py total $(TEST_ROOT)/fp_target
+	@rm -rf $(STS_ROOT)
+	@echo "test sts_attacks ($(STS_ATTACK_FRAMES) frames a row, $(STS_PARTS) parts)"
+	@$(MAKE) --no-print-directory -k -j$(STS_PARTS) $(addprefix sts-part-,$(sts_parts)) || true
+	@status=0; for k in $(sts_parts); do \
+	  $(PYTHON) scripts/cocotb_tests.py count $(STS_ROOT)/part$$k/fp_target $(STS_ATTACK_TEST) || status=1; \
+	done; exit $$status
+
+$(addprefix sts-part-,$(sts_parts)): sts-part-%:
+	@NPL_STS_ATTACK_FRAMES=$(STS_ATTACK_FRAMES) NPL_STS_ATTACK_PART=$*/$(STS_PARTS) \
+	  $(MAKE) --no-print-directory TEST_ROOT=$(STS_ROOT)/part$* job.fp_target.$(STS_ATTACK_TEST)
 
 # receive-front tests at their full counts, outside the suite
 .PHONY: rxfront-full

@@ -834,9 +834,9 @@ First-path block (unit 5)
    * - 0
      - [31:24]
      - PRESENT
-     - 80
+     - 240
      - STS presence factor C, the least STS power over its residue floor at
-       the reported first path, 4 fractional bits
+       the reported first path and at the STS peak, 4 fractional bits
    * - 1
      - [7:0]
      - NF
@@ -918,6 +918,9 @@ First-path block (unit 5)
      - [19:10], [21:20], [22], [23]
      - STS bank's own first-path tap, shift d (two's complement), joint
        search used, presence test passed, of the last STS run
+   * - 1
+     - [24]
+     - STS peak under PRESENT (weak flag) of the last STS run
    * - 2
      - [15:0], [31:16]
      - cycles of the last run, runs
@@ -960,6 +963,9 @@ STS block (unit 6)
      - [8], [9], [10], [11]
      - stale AES block dropped, request sequence bit, STS result without a
        preamble result, failed on presence
+   * - 0
+     - [12]
+     - outcome UNVERIFIED
    * - 1
      - [15:0]
      - STS minus preamble first-path time, signed ticks

@@ -115,6 +115,15 @@
 #define NPL_CMD_KDF 5u
 #define NPL_CMD_TRIM_LOAD 6u
 #define NPL_CMD_SESS_START 7u
+#define NPL_STS_CHK_W 2u
+#define NPL_STS_CHK_NONE 0u
+#define NPL_STS_CHK_PASS 1u
+#define NPL_STS_CHK_FAIL 2u
+#define NPL_STS_CHK_UNVERIFIED 3u
+#define NPL_PPM_SRC_W 2u
+#define NPL_PPM_SRC_COARSE 0u
+#define NPL_PPM_SRC_FINE 1u
+#define NPL_PPM_SRC_FIT 2u
 
 /* npl_regs.vh */
 #define NPL_ADDR_W 16u
@@ -230,6 +239,9 @@
 #define NPL_RX_FP_TAP_LSB 0u
 #define NPL_RX_FP_FRAC_LSB 10u
 #define NPL_RX_FP_PEAK_LSB 17u
+#define NPL_RX_FP_JOINT 27u
+#define NPL_RX_STS_CHK_LSB 28u
+#define NPL_RX_PPM_SRC_LSB 30u
 #define NPL_RX_POW_FP_LSB 0u
 #define NPL_RX_POW_PEAK_LSB 16u
 #define NPL_RX_STS_NOISE_LSB 0u
@@ -390,7 +402,7 @@
 #define NPL_FP_RAKE_WIN_W 6u
 #define NPL_FP_FALLBACK_LSB 112u
 #define NPL_FP_FALLBACK_W 5u
-#define NPL_FP_CFG_RESET_W0 0x50208100u
+#define NPL_FP_CFG_RESET_W0 0xF0208100u
 #define NPL_FP_CFG_RESET_W1 0x0D600D80u
 #define NPL_FP_CFG_RESET_W2 0xD0061F40u
 #define NPL_FP_CFG_RESET_W3 0x00032008u
@@ -409,6 +421,7 @@
 #define NPL_FP_ST_SHIFT_LSB 52u
 #define NPL_FP_ST_JOINT_LSB 54u
 #define NPL_FP_ST_PRESENT_LSB 55u
+#define NPL_FP_ST_WEAK_LSB 56u
 #define NPL_FP_ST_CYCLES_LSB 64u
 #define NPL_FP_ST_RUNS_LSB 80u
 
@@ -672,6 +685,7 @@
 #define NPL_STS_ST_SEQ 9u
 #define NPL_STS_ST_ALONE 10u
 #define NPL_STS_ST_FAIL_PRESENCE 11u
+#define NPL_STS_ST_UNVERIFIED 12u
 #define NPL_STS_ST_DELTA_LSB 32u
 #define NPL_STS_ST_CTR_LSB 64u
 

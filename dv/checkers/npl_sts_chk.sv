@@ -19,7 +19,10 @@ module npl_sts_chk (
     input logic         acq_coef_take,
     input logic         coef_clear,
     input logic         sts_tx_rdy,
-    input logic         tx_sts_rd
+    input logic         tx_sts_rd,
+    input logic         sts_chk_done,
+    input logic         sts_fail,
+    input logic [  1:0] sts_chk_res
 );
 
   logic [2:0] granted_tag;
@@ -124,6 +127,12 @@ module npl_sts_chk (
       (key_sts_vld || key_sts_err) && !block_write && granted_since_flush);
   c_take : cover property (@(posedge clk) disable iff (!rst_n) acq_coef_take && sts_coef_vld);
 
+  // every check has an outcome, and STS_FAIL is given for FAIL and UNVERIFIED
+  a_chk_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sts_chk_done |-> !$isunknown(sts_chk_res) && sts_chk_res != 2'd0 && sts_fail == (sts_chk_res != 2'd1))
+  else $error("%m: STS check outcome %0d with STS_FAIL %0b", sts_chk_res, sts_fail);
+
 endmodule
 
 bind npl_sts npl_sts_chk u_sts_chk (
@@ -147,5 +156,8 @@ bind npl_sts npl_sts_chk u_sts_chk (
     .acq_coef_take(acq_coef_take),
     .coef_clear   (u_gen.stop || u_gen.error_end || rrc_sts_arm),
     .sts_tx_rdy   (sts_tx_rdy),
-    .tx_sts_rd    (tx_sts_rd)
+    .tx_sts_rd    (tx_sts_rd),
+    .sts_chk_done (sts_chk_done),
+    .sts_fail     (sts_fail),
+    .sts_chk_res  (sts_chk_res)
 );

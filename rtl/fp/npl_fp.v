@@ -35,6 +35,8 @@ module npl_fp #(
     fp_sts_pow,
     fp_sts_peak,
     fp_present,
+    fp_sts_weak,
+    fp_ref_pow,
     fp_joint,
     fp_stat
 );
@@ -104,6 +106,8 @@ module npl_fp #(
   output reg [NPL_POW_W-1:0] fp_sts_pow;
   output reg [NPL_POW_W-1:0] fp_sts_peak;
   output reg fp_present;
+  output reg fp_sts_weak;
+  output reg [NPL_POW_W-1:0] fp_ref_pow;
   output reg fp_joint;
   output wire [NPL_STS_BITS-1:0] fp_stat;
 
@@ -715,6 +719,8 @@ module npl_fp #(
   wire [POW_W-1:0] joint_sts_pow;
   wire [POW_W-1:0] joint_sts_peak;
   wire joint_present;
+  wire joint_verifiable;
+  wire [POW_W-1:0] joint_ref_pow;
   wire joint_used;
   wire [1:0] joint_shift;
 
@@ -755,6 +761,8 @@ module npl_fp #(
       .res_sts_pow    (joint_sts_pow),
       .res_sts_peak   (joint_sts_peak),
       .res_present    (joint_present),
+      .res_verifiable (joint_verifiable),
+      .res_ref_pow    (joint_ref_pow),
       .res_joint      (joint_used),
       .res_shift      (joint_shift)
   );
@@ -781,11 +789,12 @@ module npl_fp #(
   wire [POW_W-1:0] joint_fp_scaled = joint_fp_pow >> keep_shift;
   wire [POW_W-1:0] keep_peak_scaled = keep_peak >> keep_shift;
   wire [POW_W-1:0] keep_noise_scaled = keep_noise >> keep_shift;
+  wire [POW_W-1:0] ref_pow_scaled = joint_ref_pow >> keep_shift;
   wire [POW_W-1:0] sts_pow_scaled = joint_sts_pow >> sts_shift;
   wire [POW_W-1:0] sts_peak_scaled = joint_sts_peak >> sts_shift;
   wire unused_scaled = &{1'b0, joint_fp_scaled[POW_W-1:NPL_POW_W], keep_peak_scaled[POW_W-1:NPL_POW_W],
                          keep_noise_scaled[POW_W-1:NPL_POW_W], sts_pow_scaled[POW_W-1:NPL_POW_W],
-                         sts_peak_scaled[POW_W-1:NPL_POW_W], joint_peak_tap};
+                         sts_peak_scaled[POW_W-1:NPL_POW_W], ref_pow_scaled[POW_W-1:NPL_POW_W], joint_peak_tap};
 
   integer finger;
   reg [15:0] runs;
@@ -793,6 +802,7 @@ module npl_fp #(
   reg [1:0] st_shift;
   reg st_joint;
   reg st_present;
+  reg st_weak;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -815,11 +825,14 @@ module npl_fp #(
       fp_sts_pow  <= {NPL_POW_W{1'b0}};
       fp_sts_peak <= {NPL_POW_W{1'b0}};
       fp_present  <= 1'b0;
+      fp_sts_weak <= 1'b0;
+      fp_ref_pow  <= {NPL_POW_W{1'b0}};
       fp_joint    <= 1'b0;
       st_sts_tap  <= {NPL_TAP_W{1'b0}};
       st_shift    <= 2'd0;
       st_joint    <= 1'b0;
       st_present  <= 1'b0;
+      st_weak     <= 1'b0;
       runs        <= 16'd0;
     end else if (stop) begin
       fp_done     <= 1'b0;
@@ -840,11 +853,14 @@ module npl_fp #(
         fp_sts_pow  <= sts_pow_scaled[NPL_POW_W-1:0];
         fp_sts_peak <= sts_peak_scaled[NPL_POW_W-1:0];
         fp_present  <= joint_present;
+        fp_sts_weak <= !joint_verifiable;
+        fp_ref_pow  <= ref_pow_scaled[NPL_POW_W-1:0];
         fp_joint    <= joint_used;
         st_sts_tap  <= joint_sts_tap;
         st_shift    <= joint_shift;
         st_joint    <= joint_used;
         st_present  <= joint_present;
+        st_weak     <= !joint_verifiable;
       end
       if (sfd_fp_start && state == ST_IDLE && sfd_fp_bank == NPL_BANK_PRE) fp_rake_vld <= 1'b0;
       if (state == ST_DONE) begin
@@ -886,7 +902,8 @@ module npl_fp #(
     32'd0,
     runs,
     cycles,
-    8'd0,
+    7'd0,
+    st_weak,
     st_present,
     st_joint,
     st_shift,

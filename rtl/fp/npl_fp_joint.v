@@ -35,6 +35,8 @@ module npl_fp_joint #(
     res_sts_pow,
     res_sts_peak,
     res_present,
+    res_verifiable,
+    res_ref_pow,
     res_joint,
     res_shift
 );
@@ -60,9 +62,6 @@ module npl_fp_joint #(
   localparam [STAP_W-1:0] TAPS_SIZED = CIR_TAPS[STAP_W-1:0];
   localparam [TAP_W-1:0] TAP_LAST = CIR_TAPS[TAP_W-1:0] - 1'b1;
   localparam [2:0] PIPE_WAIT = 3'd7;
-  // An STS bank counts as present only with a peak 16 times (12 dB) over its floor, which the largest of 1016
-  // noise taps reaches on about one frame in 10,000.
-  localparam [Q_W-1:0] STS_PEAK_MIN = 30'd4096;
 
   localparam [1:0] KIND_SCAN = 2'd0;
   localparam [1:0] KIND_PEAKS = 2'd1;
@@ -123,6 +122,8 @@ module npl_fp_joint #(
   output reg [POW_W-1:0] res_sts_pow;
   output reg [POW_W-1:0] res_sts_peak;
   output reg res_present;
+  output reg res_verifiable;
+  output reg [POW_W-1:0] res_ref_pow;
   output reg res_joint;
   output reg [1:0] res_shift;
 
@@ -348,6 +349,7 @@ module npl_fp_joint #(
   // pass datapath: joint and STS statistics, edge searches and the latched rows around each edge
   wire pass_push = q_vld && kind == KIND_PASS && busy && !stop;
   wire pass_pending;
+  wire [WORD_W-1:0] ref_raw;
   wire [2:0] edge_joint;
   wire [2:0] edge_own;
   wire signed [SROW_W-1:0] cap_joint_row;
@@ -394,6 +396,7 @@ module npl_fp_joint #(
       .thr_joint       (thr_joint),
       .thr_own         (thr_own),
       .pending         (pass_pending),
+      .ref_raw         (ref_raw),
       .edge_joint      (edge_joint),
       .edge_own        (edge_own),
       .cap_joint_row   (cap_joint_row),
@@ -603,6 +606,8 @@ module npl_fp_joint #(
       res_sts_pow    <= {POW_W{1'b0}};
       res_sts_peak   <= {POW_W{1'b0}};
       res_present    <= 1'b0;
+      res_verifiable <= 1'b0;
+      res_ref_pow    <= {POW_W{1'b0}};
       res_joint      <= 1'b0;
       res_shift      <= 2'd0;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -770,7 +775,7 @@ module npl_fp_joint #(
           joint_level    <= {8'd0, q_peak_sum} * {{J_W{1'b0}}, cfg_pf};
           own_level      <= {8'd0, q_peak_sts} * {{Q_W{1'b0}}, cfg_pf_sts};
           fallback_level <= {16'd0, q_peak_pre} * {{Q_W{1'b0}}, fallback_scale};
-          peak_present   <= q_peak_sts >= STS_PEAK_MIN;
+          peak_present   <= q_peak_sts >= present_level;
           state          <= ST_PASS;
         end
 
@@ -803,7 +808,9 @@ module npl_fp_joint #(
           res_sts_tap  <= own_tap_pick[TAP_W-1:0];
           res_fp_pow   <= tap_power(cap_pre[first_slot]);
           res_sts_pow  <= tap_power(cap_sts[pick_present]);
-          res_present  <= present_taps && peak_present;
+          res_present  <= present_taps;
+          res_verifiable <= peak_present;
+          res_ref_pow  <= tap_power(ref_raw);
           state        <= ST_FIT_FIRST;
           fit_go       <= 1'b1;
           for (index = 0; index < 5; index = index + 1) begin

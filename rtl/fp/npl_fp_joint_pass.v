@@ -25,6 +25,7 @@ module npl_fp_joint_pass #(
     thr_joint,
     thr_own,
     pending,
+    ref_raw,
     edge_joint,
     edge_own,
     cap_joint_row,
@@ -69,6 +70,7 @@ module npl_fp_joint_pass #(
   input wire [J_W-1:0] thr_joint;
   input wire [Q_W-1:0] thr_own;
   output wire pending;
+  output reg [WORD_W-1:0] ref_raw;
   output reg [2:0] edge_joint;
   output reg [2:0] edge_own;
   output reg signed [SROW_W-1:0] cap_joint_row;
@@ -290,6 +292,11 @@ module npl_fp_joint_pass #(
         cap_own_sts[index] <= hist_sts[index];
       end
     end
+  end
+
+  // preamble tap on the path of the STS peak, the reference of the ratio test
+  always @(posedge clk) begin
+    if (proc_go && proc_row == $signed({2'b00, own_peak[TAP_W-1:3]})) ref_raw <= pre_raw[{1'b0, own_peak[2:0]}];
   end
 
   assign pending = proc_go || hist_go || wait_joint || wait_own;

@@ -41,7 +41,7 @@ localparam [NPL_CFG_BITS-1:0] NPL_FP_CFG_RESET = {
   32'h00032008,
   32'hd0061f40,
   32'h0d600d80,
-  32'h50208100
+  32'hf0208100
 };
 
 // status word 0: first path of the last run
@@ -56,6 +56,7 @@ localparam NPL_FP_ST_STS_TAP_LSB = 42;
 localparam NPL_FP_ST_SHIFT_LSB = 52;
 localparam NPL_FP_ST_JOINT_LSB = 54;
 localparam NPL_FP_ST_PRESENT_LSB = 55;
+localparam NPL_FP_ST_WEAK_LSB = 56;
 
 // status word 2: run length in cycles and run count
 localparam NPL_FP_ST_CYCLES_LSB = 64;

@@ -22,6 +22,7 @@ localparam NPL_STS_ST_STALE = 8;
 localparam NPL_STS_ST_SEQ = 9;
 localparam NPL_STS_ST_ALONE = 10;
 localparam NPL_STS_ST_FAIL_PRESENCE = 11;
+localparam NPL_STS_ST_UNVERIFIED = 12;
 
 // status word 1: fp delta, word 2: next counter
 localparam NPL_STS_ST_DELTA_LSB = 32;

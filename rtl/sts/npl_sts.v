@@ -24,11 +24,12 @@ module npl_sts (
     fp_tap,
     fp_frac,
     fp_fp_pow,
-    fp_peak_pow,
+    fp_ref_pow,
     fp_sts_time,
     fp_sts_pow,
     fp_sts_peak,
     fp_present,
+    fp_sts_weak,
     sts_tx_rdy,
     sts_tx_pol,
     sts_tx_primed,
@@ -80,11 +81,12 @@ module npl_sts (
   input wire [NPL_TAP_W-1:0] fp_tap;
   input wire [NPL_FRAC_W-1:0] fp_frac;
   input wire [NPL_POW_W-1:0] fp_fp_pow;
-  input wire [NPL_POW_W-1:0] fp_peak_pow;
+  input wire [NPL_POW_W-1:0] fp_ref_pow;
   input wire [NPL_TAP_W+NPL_TICK_CHIP_LOG2:0] fp_sts_time;
   input wire [NPL_POW_W-1:0] fp_sts_pow;
   input wire [NPL_POW_W-1:0] fp_sts_peak;
   input wire fp_present;
+  input wire fp_sts_weak;
   output wire sts_tx_rdy;
   output wire sts_tx_pol;
   output wire sts_tx_primed;
@@ -124,6 +126,7 @@ module npl_sts (
   reg  st_fail_presence_q;
   reg  st_stale_q;
   reg  st_alone_q;
+  reg  st_unverified_q;
 
   // sticky status, cleared by the next arm
   always @(posedge clk or negedge rst_n) begin
@@ -137,6 +140,7 @@ module npl_sts (
       st_fail_presence_q <= 1'b0;
       st_stale_q <= 1'b0;
       st_alone_q <= 1'b0;
+      st_unverified_q <= 1'b0;
     end else begin
       if (arm) begin
         st_key_err_q <= 1'b0;
@@ -148,6 +152,7 @@ module npl_sts (
         st_fail_presence_q <= 1'b0;
         st_stale_q <= 1'b0;
         st_alone_q <= 1'b0;
+        st_unverified_q <= 1'b0;
       end
       if (key_error && !arm) st_key_err_q <= 1'b1;
       if (coef_late) st_coef_late_q <= 1'b1;
@@ -159,6 +164,7 @@ module npl_sts (
         st_fail_delta_q <= fail_delta;
         st_fail_power_q <= fail_power;
         st_fail_presence_q <= fail_presence;
+        st_unverified_q <= sts_chk_res == NPL_STS_CHK_UNVERIFIED;
       end
     end
   end
@@ -170,7 +176,8 @@ module npl_sts (
     sts_key_ctr,
     16'd0,
     sts_fp_delta,
-    20'd0,
+    19'd0,
+    st_unverified_q,
     st_fail_presence_q,
     st_alone_q,
     seq,
@@ -233,12 +240,14 @@ module npl_sts (
       .fp_tap     (fp_tap),
       .fp_frac    (fp_frac),
       .fp_fp_pow  (fp_fp_pow),
-      .fp_peak_pow(fp_peak_pow),
+      .fp_ref_pow (fp_ref_pow),
       .fp_sts_time(fp_sts_time),
       .fp_sts_pow (fp_sts_pow),
       .fp_sts_peak(fp_sts_peak),
       .fp_present (fp_present),
+      .fp_sts_weak(fp_sts_weak),
       .chk_done   (sts_chk_done),
+      .chk_res    (sts_chk_res),
       .chk_fail   (sts_fail),
       .fail_delta (fail_delta),
       .fail_power (fail_power),
@@ -247,6 +256,5 @@ module npl_sts (
       .sts_alone  (sts_alone)
   );
 
-  assign sts_chk_res = sts_fail ? NPL_STS_CHK_FAIL : NPL_STS_CHK_PASS;
 
 endmodule

@@ -9,12 +9,14 @@ module npl_sts_consist (
     fp_tap,
     fp_frac,
     fp_fp_pow,
-    fp_peak_pow,
+    fp_ref_pow,
     fp_sts_time,
     fp_sts_pow,
     fp_sts_peak,
     fp_present,
+    fp_sts_weak,
     chk_done,
+    chk_res,
     chk_fail,
     fail_delta,
     fail_power,
@@ -42,12 +44,14 @@ module npl_sts_consist (
   input wire [NPL_TAP_W-1:0] fp_tap;
   input wire [NPL_FRAC_W-1:0] fp_frac;
   input wire [NPL_POW_W-1:0] fp_fp_pow;
-  input wire [NPL_POW_W-1:0] fp_peak_pow;
+  input wire [NPL_POW_W-1:0] fp_ref_pow;
   input wire signed [TIME_W-1:0] fp_sts_time;
   input wire [NPL_POW_W-1:0] fp_sts_pow;
   input wire [NPL_POW_W-1:0] fp_sts_peak;
   input wire fp_present;
+  input wire fp_sts_weak;
   output reg chk_done;
+  output reg [NPL_STS_CHK_W-1:0] chk_res;
   output reg chk_fail;
   output reg fail_delta;
   output reg fail_power;
@@ -59,6 +63,8 @@ module npl_sts_consist (
   reg signed [TIME_W-1:0] pre_time_q;
   reg check_s1;
   reg absent_s1;
+  reg weak_s1;
+  reg alone_s1;
   reg signed [DELTA_W-1:0] delta_s1;
   reg [PRODUCT_W-1:0] sts_product_s1;
   reg [PRODUCT_W-1:0] pre_product_s1;
@@ -81,6 +87,7 @@ module npl_sts_consist (
   wire signed [DELTA_W-1:0] delta_low = -32768;
   wire too_late = delta_s1 > delta_limit;
   wire too_weak = sts_scaled < {15'd0, pre_product_s1};
+  wire failed = too_late || too_weak || absent_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,10 +95,13 @@ module npl_sts_consist (
       pre_time_q <= {TIME_W{1'b0}};
       check_s1 <= 1'b0;
       absent_s1 <= 1'b0;
+      weak_s1 <= 1'b0;
+      alone_s1 <= 1'b0;
       delta_s1 <= {DELTA_W{1'b0}};
       sts_product_s1 <= {PRODUCT_W{1'b0}};
       pre_product_s1 <= {PRODUCT_W{1'b0}};
       chk_done <= 1'b0;
+      chk_res <= NPL_STS_CHK_NONE;
       chk_fail <= 1'b0;
       fail_delta <= 1'b0;
       fail_power <= 1'b0;
@@ -110,20 +120,26 @@ module npl_sts_consist (
         pre_time_q <= fp_time;
       end else if (sts_done) begin
         pre_have_q <= 1'b0;
-        check_s1 <= pre_have_q;
+        check_s1 <= 1'b1;
+        alone_s1 <= !pre_have_q;
         sts_alone <= !pre_have_q;
         absent_s1 <= !fp_present;
+        weak_s1 <= fp_sts_weak;
         delta_s1 <= fp_sts_time - pre_time_q;
-        sts_product_s1 <= fp_sts_pow * fp_peak_pow;
+        sts_product_s1 <= fp_sts_pow * fp_ref_pow;
         pre_product_s1 <= fp_fp_pow * fp_sts_peak;
       end
 
+      // An STS run without the preamble run of its frame has nothing to check against.
       if (check_s1 && !clear) begin
-        chk_done   <= 1'b1;
-        chk_fail      <= too_late || too_weak || absent_s1;
-        fail_delta    <= too_late;
-        fail_power    <= too_weak;
-        fail_presence <= absent_s1;
+        chk_done      <= 1'b1;
+        chk_fail      <= alone_s1 || failed;
+        fail_delta    <= too_late && !alone_s1;
+        fail_power    <= too_weak && !alone_s1;
+        fail_presence <= absent_s1 && !alone_s1;
+        if (alone_s1 || (failed && weak_s1)) chk_res <= NPL_STS_CHK_UNVERIFIED;
+        else if (failed) chk_res <= NPL_STS_CHK_FAIL;
+        else chk_res <= NPL_STS_CHK_PASS;
         if (delta_s1 > delta_high) fp_delta <= 16'h7FFF;
         else if (delta_s1 < delta_low) fp_delta <= 16'h8000;
         else fp_delta <= delta_s1[15:0];

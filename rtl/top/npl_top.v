@@ -165,6 +165,8 @@ module npl_top #(
   wire [NPL_POW_W-1:0]                       fp_sts_pow;
   wire [NPL_POW_W-1:0]                       fp_sts_peak;
   wire                                       fp_present;
+  wire                                       fp_sts_weak;
+  wire [NPL_POW_W-1:0]                       fp_ref_pow;
   wire                                       fp_joint;
   wire [NPL_STS_BITS-1:0]                    fp_stat;
 
@@ -514,6 +516,8 @@ module npl_top #(
       .fp_sts_pow   (fp_sts_pow),
       .fp_sts_peak  (fp_sts_peak),
       .fp_present   (fp_present),
+      .fp_sts_weak  (fp_sts_weak),
+      .fp_ref_pow   (fp_ref_pow),
       .fp_joint     (fp_joint),
       .fp_stat      (fp_stat)
   );
@@ -546,11 +550,12 @@ module npl_top #(
       .fp_tap        (fp_tap),
       .fp_frac       (fp_frac),
       .fp_fp_pow     (fp_fp_pow),
-      .fp_peak_pow   (fp_peak_pow),
+      .fp_ref_pow    (fp_ref_pow),
       .fp_sts_time   (fp_sts_time),
       .fp_sts_pow    (fp_sts_pow),
       .fp_sts_peak   (fp_sts_peak),
       .fp_present    (fp_present),
+      .fp_sts_weak   (fp_sts_weak),
       .sts_tx_rdy    (sts_tx_rdy),
       .sts_tx_pol    (sts_tx_pol),
       .sts_tx_primed (sts_tx_primed),

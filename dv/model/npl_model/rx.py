@@ -181,7 +181,7 @@ class JointSettings:
     peak_fraction_sts: float = 13 / 256
     noise_factor_joint: float = 13.0
     fallback_db: float = 3.0
-    present: float = 11.0
+    present: float = 15.0
     delta_max: int = 256
     ratio_log2: int = 2
 
@@ -202,6 +202,7 @@ class JointResult:
     sts_peak_power: float
     pre_power: float
     pre_peak_power: float
+    pre_ref_power: float
 
     @property
     def ticks(self):
@@ -272,25 +273,27 @@ def joint_first_path(h_pre, h_sts, settings=None):
     present = max(max(q_sts[u], qp_sts[u] / 2) for u in near) >= s.present
     # whether any tap of the STS bank could pass presence, from the STS bank alone
     verifiable = q_sts[peak_sts] >= s.present
+    # the preamble power on the path of the STS peak, the reference of the ratio test
+    reference_tap = min(max(peak_sts - shift, 0), taps - 1)
     return JointResult(tap, fraction, bool(joint), shift, pre, sts_tap, sts_fraction, present_tap,
                        bool(present), bool(verifiable), float(p_sts[present_tap]),
-                       float(p_sts[peak_sts]), float(p_pre[tap]), float(p_pre[peak]))
+                       float(p_sts[peak_sts]), float(p_pre[tap]), float(p_pre[peak]), float(p_pre[reference_tap]))
 
 
 def sts_check_joint(result, settings=None):
     """Failed tests of the STS check at the reported first path: presence, ratio and time."""
     s = settings or JointSettings()
-    ratio = result.sts_power * result.pre_peak_power * (1 << s.ratio_log2) < result.pre_power * result.sts_peak_power
+    ratio = result.sts_power * result.pre_ref_power * (1 << s.ratio_log2) < result.pre_power * result.sts_peak_power
     late = result.sts_ticks - result.pre.ticks > s.delta_max
     return {"presence": not result.present, "ratio": bool(ratio), "time": bool(late)}
 
 
 def sts_outcome(result, settings=None):
-    """Outcome of the STS check: "unverified" when the STS bank is too weak for presence at any tap, else
-    "fail" when a test fails and "pass" otherwise."""
-    if not result.verifiable:
-        return "unverified"
-    return "fail" if any(sts_check_joint(result, settings).values()) else "pass"
+    """Outcome of the STS check: "pass" when the three tests pass, otherwise "unverified" when the STS bank's
+    peak is too weak for presence and "fail" when it is not."""
+    if not any(sts_check_joint(result, settings).values()):
+        return "pass"
+    return "fail" if result.verifiable else "unverified"
 
 
 def reference(phi):

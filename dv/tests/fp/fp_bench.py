@@ -25,7 +25,7 @@ DEFAULTS = {
     "NOISE_START": 256,
     "NOISE_LOG2": 8,
     "WIN": 32,
-    "PRESENT": 80,
+    "PRESENT": 240,
     "NF": 128,
     "PF": 13,
     "NF_STS": 96,
@@ -268,8 +268,9 @@ class JointReference:
         # presence at the reported tap and its neighbours
         near = [t for t in (self.tap - 1, self.tap, self.tap + 1) if 0 <= t < taps]
         self.present_tap = max(near, key=lambda t: (q_sts[t], -t))
-        self.present = (max(max(q_sts[t], qp_sts[t] >> 1) for t in near) >= 16 * cfg["PRESENT"] and
-                        self.q_sts_peak >= 16 * 256)
+        self.present = max(max(q_sts[t], qp_sts[t] >> 1) for t in near) >= 16 * cfg["PRESENT"]
+        # no tap of the STS bank can pass presence when its peak cannot
+        self.verifiable = self.q_sts_peak >= 16 * cfg["PRESENT"]
 
         # powers on the scale of each bank's peak
         shift_pre = max(0, peak_pre.bit_length() - 16)
@@ -280,13 +281,24 @@ class JointReference:
         u = self.present_tap
         self.sts_pow = (p_sts[u + d] if own(u) else 0) >> shift_sts
         self.sts_peak_pow = peak_sts >> shift_sts
+        # preamble power on the path of the STS peak, the reference of the ratio test
+        self.ref_pow = p_pre[sts_peak] >> shift_pre
         scale = 65535 if cfg["NLOS_DB"] == 0 else round(65536 * 10 ** (-cfg["NLOS_DB"] / 10))
         self.nlos = p_pre[self.tap] * 65536 < peak_pre * scale
 
     def check(self, pre_time, delta_max=STS_DELTA_MAX, ratio_log2=STS_RATIO_LOG2):
         """Failed tests of the STS check: presence, ratio and time."""
-        ratio = self.sts_pow * self.peak_pow * (1 << ratio_log2) < self.fp_pow * self.sts_peak_pow
+        ratio = self.sts_pow * self.ref_pow * (1 << ratio_log2) < self.fp_pow * self.sts_peak_pow
         return {"presence": not self.present, "ratio": ratio, "time": self.sts_time - pre_time > delta_max}
+
+    def outcome(self, pre_time, delta_max=STS_DELTA_MAX, ratio_log2=STS_RATIO_LOG2):
+        """STS check outcome: PASS when the three tests pass, otherwise UNVERIFIED when the STS bank is too weak
+        for presence or the run had no preamble result, and FAIL when it is not."""
+        if not self.kept:
+            return DEFS["NPL_STS_CHK_UNVERIFIED"]
+        if not any(self.check(pre_time, delta_max, ratio_log2).values()):
+            return DEFS["NPL_STS_CHK_PASS"]
+        return DEFS["NPL_STS_CHK_FAIL"] if self.verifiable else DEFS["NPL_STS_CHK_UNVERIFIED"]
 
 
 class FpBench:
@@ -365,9 +377,9 @@ class FpBench:
             if cycles >= 4000:
                 joint = dut.u_joint
                 raise AssertionError(f"first-path run did not finish, STS run state {int(joint.state.value)} "
-                                     f"returned {int(joint.returned.value)} found {int(joint.found_joint.value)}"
-                                     f"{int(joint.found_own.value)} wait {int(joint.wait_joint.value)}"
-                                     f"{int(joint.wait_own.value)} ret {int(joint.ret_n.value)} issue {int(joint.issue_n.value)} last {int(joint.issue_last.value)} drop {int(dut.reads_drop.value)} out {int(dut.reads_out.value)}")
+                                     f"returned {int(joint.returned.value)} found {int(joint.u_pass.found_joint.value)}"
+                                     f"{int(joint.u_pass.found_own.value)} wait {int(joint.u_pass.wait_joint.value)}"
+                                     f"{int(joint.u_pass.wait_own.value)} ret {int(joint.ret_n.value)} issue {int(joint.issue_n.value)} last {int(joint.issue_last.value)} drop {int(dut.reads_drop.value)} out {int(dut.reads_out.value)}")
         result = {
             "tap": int(dut.fp_tap.value),
             "frac": signed(int(dut.fp_frac.value), 7),
@@ -391,6 +403,10 @@ class FpBench:
                 "sts_tap": (stat >> 42) & 0x3FF,
                 "shift": signed((stat >> 52) & 3, 2),
                 "joint": (stat >> 54) & 1,
+                "joint_port": int(dut.fp_joint.value),
+                "weak": int(dut.fp_sts_weak.value),
+                "weak_stat": (stat >> 56) & 1,
+                "ref_pow": int(dut.fp_ref_pow.value),
             })
         await FallingEdge(dut.clk)
         result["rake_vld"] = int(dut.fp_rake_vld.value)

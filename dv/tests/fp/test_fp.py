@@ -209,6 +209,8 @@ def compare_joint(result, ref):
         "tap": ref.tap, "frac": ref.frac, "shift": ref.shift, "joint": int(ref.joint), "sts_tap": ref.sts_tap,
         "sts_time": ref.sts_time, "present": int(ref.present), "fp_pow": ref.fp_pow, "peak_pow": ref.peak_pow,
         "sts_pow": ref.sts_pow, "sts_peak": ref.sts_peak_pow, "noise": ref.noise_pow, "nlos": int(ref.nlos),
+        "joint_port": int(ref.joint), "weak": int(not ref.verifiable), "weak_stat": int(not ref.verifiable),
+        "ref_pow": ref.ref_pow,
     }
     for name, expected in fields.items():
         assert result[name] == expected, f"{name} {result[name]} expected {expected}"

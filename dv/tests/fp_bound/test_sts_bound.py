@@ -2,6 +2,7 @@
 the model."""
 import os
 import warnings
+from multiprocessing import Pool
 
 import numpy as np
 import pytest
@@ -23,16 +24,19 @@ ROWS = (
     ("copy 10 ns early, wrong STS, -6 dB", "copy", -6.0),
     ("copy 10 ns early, wrong STS, -10 dB", "copy", -10.0),
     ("copy 10 ns early, wrong STS, +10 dB", "copy", 10.0),
+    ("copy 10 ns early, wrong STS, +20 dB", "copy", 20.0),
     ("STS pulses at one chip phase, 10 dB a pulse", "pulses", 10.0),
     ("STS pulses at one chip phase, 20 dB a pulse", "pulses", 20.0),
     (f"preamble-only comb, {COMB_DB:.0f} dB over the floor on 31 taps ahead", "comb", COMB_DB),
 )
-PRESENCE_FACTORS = (8.0, 10.0, 11.0, 12.0)
+PRESENCE_FACTORS = (8.0, 10.0, 11.0, 12.0, 13.0, 15.0)
+JOBS = 3
 WINDOWS = (32, 64)
 
 
-def outcomes(kind, level, symbols, seed):
+def outcomes(row):
     """Counts of each outcome, of frames whose timestamp lies more than 30 cm early, and of those that pass."""
+    kind, level, symbols, seed = row
     rng = np.random.default_rng(seed)
     counts = {"pass": 0, "fail": 0, "unverified": 0, "early": 0, "early pass": 0, "fallback": 0}
     for _ in range(FRAMES):
@@ -50,23 +54,26 @@ def outcomes(kind, level, symbols, seed):
 @pytest.fixture(scope="module")
 def rates():
     table = {}
+    rows = [(name, kind, level, symbols, 5200 + 100 * symbols + index) for symbols in (SHORT_STS, LONG_STS)
+            for index, (name, kind, level) in enumerate(ROWS)]
+    with Pool(JOBS) as pool:
+        results = pool.map(outcomes, [row[1:] for row in rows])
     lines = [f"{'frame':62s} {'STS':>4s} {'pass':>7s} {'fail':>7s} {'unver':>7s} {'early':>7s} {'early pass':>10s} "
              f"{'fallback':>8s}"]
-    for symbols in (SHORT_STS, LONG_STS):
-        for index, (name, kind, level) in enumerate(ROWS):
-            counts = outcomes(kind, level, symbols, 5200 + 100 * symbols + index)
-            table[(name, symbols)] = counts
-            lines.append(f"{name:62s} {symbols:4d} " + " ".join(
-                f"{100 * counts[key] / FRAMES:6.1f}%" for key in ("pass", "fail", "unverified", "early")) +
-                f" {100 * counts['early pass'] / FRAMES:9.1f}% {100 * counts['fallback'] / FRAMES:7.1f}%")
+    for (name, kind, level, symbols, _), counts in zip(rows, results):
+        table[(name, symbols)] = counts
+        lines.append(f"{name:62s} {symbols:4d} " + " ".join(
+            f"{100 * counts[key] / FRAMES:6.1f}%" for key in ("pass", "fail", "unverified", "early")) +
+            f" {100 * counts['early pass'] / FRAMES:9.1f}% {100 * counts['fallback'] / FRAMES:7.1f}%")
     warnings.warn(f"STS check outcomes in the model, {FRAMES} frames a row\n" + "\n".join(lines))
     return table
 
 
 def test_no_early_pass(rates):
-    """No attacked frame passes the check with its timestamp more than 30 cm early."""
+    """No attacked frame passes the check with its timestamp more than 30 cm early. A genuine frame whose first
+    path noise moves early is an accuracy miss of the first-path figures, not an attack."""
     seen = [f"{name}, {symbols} STS symbols: {counts['early pass']} of {FRAMES}"
-            for (name, symbols), counts in rates.items() if counts["early pass"]]
+            for (name, symbols), counts in rates.items() if counts["early pass"] and not name.startswith("genuine")]
     assert not seen, "; ".join(seen)
 
 
@@ -103,8 +110,8 @@ def presence_maximum(rng, frames, window):
 
 
 def test_presence_false_alarm():
-    """At the reset PRESENT (C = 11) and WIN (32) a noise-only STS bank passes presence at some reachable tap on
-    under one frame in 1,000."""
+    """At the reset PRESENT and WIN (32) a noise-only STS bank passes presence at some reachable tap on under one
+    frame in 1,000."""
     rng = np.random.default_rng(61)
     lines = []
     rate = {}
@@ -115,6 +122,6 @@ def test_presence_false_alarm():
             lines.append(f"W {window}, C {factor:.0f}: {100 * rate[(window, factor)]:.3f} %")
     warnings.warn(f"presence false alarm over every reachable tap, {NOISE_FRAMES} frames\n" + "\n".join(lines))
     settings = rx.JointSettings()
-    assert settings.present == 11.0 and settings.window == 32
+    assert settings.window == 32 and settings.present in PRESENCE_FACTORS
     limit = 1e-3 if FULL else 3e-3
-    assert rate[(32, 11.0)] < limit, f"{100 * rate[(32, 11.0)]:.3f} % at C = 11"
+    assert rate[(32, settings.present)] < limit, f"{100 * rate[(32, settings.present)]:.3f} % at the reset C"

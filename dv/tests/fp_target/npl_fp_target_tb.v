@@ -38,7 +38,10 @@ module npl_fp_target_tb #(
     fp_sts_pow,
     fp_sts_peak,
     fp_present,
+    fp_sts_weak,
+    fp_joint,
     chk_done,
+    chk_res,
     chk_fail,
     fail_delta,
     fail_power,
@@ -86,13 +89,17 @@ module npl_fp_target_tb #(
   output wire [NPL_POW_W-1:0] fp_sts_pow;
   output wire [NPL_POW_W-1:0] fp_sts_peak;
   output wire fp_present;
+  output wire fp_sts_weak;
+  output wire fp_joint;
   output wire chk_done;
+  output wire [NPL_STS_CHK_W-1:0] chk_res;
   output wire chk_fail;
   output wire fail_delta;
   output wire fail_power;
   output wire fail_presence;
 
   wire [15:0] fp_delta;
+  wire [NPL_POW_W-1:0] fp_ref_pow;
   wire sts_alone;
 
   npl_fp #(
@@ -132,6 +139,9 @@ module npl_fp_target_tb #(
       .fp_sts_pow  (fp_sts_pow),
       .fp_sts_peak (fp_sts_peak),
       .fp_present  (fp_present),
+      .fp_sts_weak (fp_sts_weak),
+      .fp_ref_pow  (fp_ref_pow),
+      .fp_joint    (fp_joint),
       .fp_stat     (fp_stat)
   );
 
@@ -146,12 +156,14 @@ module npl_fp_target_tb #(
       .fp_tap     (fp_tap),
       .fp_frac    (fp_frac),
       .fp_fp_pow  (fp_fp_pow),
-      .fp_peak_pow(fp_peak_pow),
+      .fp_ref_pow (fp_ref_pow),
       .fp_sts_time(fp_sts_time),
       .fp_sts_pow (fp_sts_pow),
       .fp_sts_peak(fp_sts_peak),
       .fp_present (fp_present),
+      .fp_sts_weak(fp_sts_weak),
       .chk_done   (chk_done),
+      .chk_res    (chk_res),
       .chk_fail   (chk_fail),
       .fail_delta (fail_delta),
       .fail_power (fail_power),

@@ -26,11 +26,12 @@ module npl_sts_tb #(
     input  wire [  9:0] fp_tap,
     input  wire [  6:0] fp_frac,
     input  wire [ 15:0] fp_fp_pow,
-    input  wire [ 15:0] fp_peak_pow,
+    input  wire [ 15:0] fp_ref_pow,
     input  wire [ 17:0] fp_sts_time,
     input  wire [ 15:0] fp_sts_pow,
     input  wire [ 15:0] fp_sts_peak,
     input  wire         fp_present,
+    input  wire         fp_sts_weak,
     output wire         sts_tx_rdy,
     output wire         sts_tx_pol,
     output wire         sts_tx_primed,
@@ -43,6 +44,7 @@ module npl_sts_tb #(
     output wire [  2:0] sts_key_tag,
     output wire         sts_chk_done,
     output wire         sts_fail,
+    output wire [  1:0] sts_chk_res,
     output wire [ 15:0] sts_fp_delta,
     output wire [127:0] sts_stat
 );
@@ -75,11 +77,12 @@ module npl_sts_tb #(
       .fp_tap       (fp_tap),
       .fp_frac      (fp_frac),
       .fp_fp_pow    (fp_fp_pow),
-      .fp_peak_pow  (fp_peak_pow),
+      .fp_ref_pow   (fp_ref_pow),
       .fp_sts_time  (fp_sts_time),
       .fp_sts_pow   (fp_sts_pow),
       .fp_sts_peak  (fp_sts_peak),
       .fp_present   (fp_present),
+      .fp_sts_weak  (fp_sts_weak),
       .sts_tx_rdy   (sts_tx_rdy),
       .sts_tx_pol   (sts_tx_pol),
       .sts_tx_primed (sts_tx_primed),
@@ -92,6 +95,7 @@ module npl_sts_tb #(
       .sts_key_tag  (sts_key_tag),
       .sts_chk_done (sts_chk_done),
       .sts_fail     (sts_fail),
+      .sts_chk_res  (sts_chk_res),
       .sts_fp_delta (sts_fp_delta),
       .sts_stat     (sts_stat)
   );

@@ -28,11 +28,22 @@ def fp_time(tap, frac):
 def check(pre, sts, delta_max, ratio_log2):
     """(fail, delta_saturated, fail_delta, fail_power, fail_presence) for the preamble run's first path
     (tap, frac) and the STS run's result: the preamble bank's power at the reported first path and its peak,
-    the STS bank's own first-path time, its power at the presence tap and its peak, and the presence flag."""
+    the STS bank's own first-path time, its power at the presence tap and its peak, the presence flag, and the preamble
+    bank's power on the path of the STS peak (ref_pow)."""
     delta = sts["sts_time"] - fp_time(pre[0], pre[1])
     fail_delta = delta > delta_max
-    # sts_pow / sts_peak < (fp_pow / peak_pow) * 2^-r, in exact rationals
-    fail_power = sts["sts_pow"] * sts["peak_pow"] * 2**ratio_log2 < sts["fp_pow"] * sts["sts_peak"]
+    # sts_pow / sts_peak < (fp_pow / ref_pow) * 2^-r, in exact rationals
+    fail_power = sts["sts_pow"] * sts["ref_pow"] * 2**ratio_log2 < sts["fp_pow"] * sts["sts_peak"]
     fail_presence = not sts["present"]
     return (fail_delta or fail_power or fail_presence, max(-32768, min(32767, delta)), fail_delta, fail_power,
             fail_presence)
+
+
+def outcome(pre, sts, delta_max, ratio_log2):
+    """STS check outcome: "pass" when the three tests pass, else "unverified" when the STS bank was too weak
+    for presence or the run had no preamble result, else "fail"."""
+    if pre is None:
+        return "unverified"
+    if not check(pre, sts, delta_max, ratio_log2)[0]:
+        return "pass"
+    return "unverified" if sts.get("weak") else "fail"

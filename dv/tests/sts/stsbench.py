@@ -42,8 +42,8 @@ class StsBench:
         for name in ("srst", "hif_cmd", "rrc_sts_arm", "rrc_sts_tx", "rrc_sts_sess", "rrc_sts_ctr",
                      "rrc_abort", "sfd_phase", "tx_sts_rd", "acq_coef_take", "key_sts_gnt",
                      "key_sts_vld", "key_sts_blk", "key_sts_tag", "key_sts_err", "fp_done",
-                     "fp_bank", "fp_tap", "fp_frac", "fp_fp_pow", "fp_peak_pow", "fp_sts_time", "fp_sts_pow",
-                     "fp_sts_peak", "fp_present"):
+                     "fp_bank", "fp_tap", "fp_frac", "fp_fp_pow", "fp_ref_pow", "fp_sts_time", "fp_sts_pow",
+                     "fp_sts_peak", "fp_present", "fp_sts_weak"):
             getattr(dut, name).value = 0
         self.set_cfg()
         self.set_map(self.bit_map)

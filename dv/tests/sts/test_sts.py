@@ -6,6 +6,9 @@ from cocotb.triggers import FallingEdge
 import sts_ref
 from stsbench import CMD_ZEROIZE, PH_STS, ST_BUSY, ST_COEF_LATE, ST_KEY_ERR, ST_STALE, StsBench
 
+# sts_chk_res values
+OUTCOMES = {0: "none", 1: "pass", 2: "fail", 3: "unverified"}
+
 # pulses beyond two blocks, so that an STS needs a third
 THREE_BLOCKS = 256
 
@@ -111,7 +114,8 @@ async def test_rx_coef_late(dut):
 
 @cocotb.test()
 async def test_consistency_check(dut):
-    """STS_FAIL at both sides of the time and power thresholds, on presence, and delta saturation."""
+    """STS_FAIL and the outcome at both sides of the time and power thresholds, on presence, with a weak STS bank,
+    without a preamble result, and delta saturation."""
     tb = StsBench(dut)
     await tb.start()
 
@@ -122,18 +126,19 @@ async def test_consistency_check(dut):
                 dut.fp_tap.value = pre[0]
                 dut.fp_frac.value = pre[1] & 0x7F
                 dut.fp_fp_pow.value = random.getrandbits(16)
-                dut.fp_peak_pow.value = random.getrandbits(16)
+                dut.fp_ref_pow.value = random.getrandbits(16)
                 dut.fp_sts_time.value = random.getrandbits(18)
                 dut.fp_present.value = random.getrandbits(1)
             else:
                 dut.fp_tap.value = random.getrandbits(10)
                 dut.fp_frac.value = random.getrandbits(7)
                 dut.fp_fp_pow.value = sts["fp_pow"]
-                dut.fp_peak_pow.value = sts["peak_pow"]
+                dut.fp_ref_pow.value = sts["ref_pow"]
                 dut.fp_sts_time.value = sts["sts_time"] & 0x3FFFF
                 dut.fp_sts_pow.value = sts["sts_pow"]
                 dut.fp_sts_peak.value = sts["sts_peak"]
                 dut.fp_present.value = int(sts["present"])
+                dut.fp_sts_weak.value = int(sts.get("weak", False))
             dut.fp_done.value = 1
             await FallingEdge(dut.clk)
             dut.fp_done.value = 0
@@ -142,16 +147,18 @@ async def test_consistency_check(dut):
         for _ in range(10):
             if int(dut.sts_chk_done.value):
                 fail, delta = bool(int(dut.sts_fail.value)), dut.sts_fp_delta.value.to_signed()
+                res = OUTCOMES[int(dut.sts_chk_res.value)]
                 # the sticky status takes the flags one cycle later
                 await FallingEdge(dut.clk)
                 stat = int(dut.sts_stat.value)
-                return fail, delta, ((stat >> 6) & 1, (stat >> 7) & 1, (stat >> 11) & 1)
+                assert (stat >> 12) & 1 == (res == "unverified"), "unverified status bit"
+                return fail, delta, ((stat >> 6) & 1, (stat >> 7) & 1, (stat >> 11) & 1), res
             await FallingEdge(dut.clk)
         return None
 
     def expect(pre, sts, delta_max, ratio_log2):
         fail, delta, *flags = sts_ref.check(pre, sts, delta_max, ratio_log2)
-        return fail, delta, tuple(int(flag) for flag in flags)
+        return fail, delta, tuple(int(flag) for flag in flags), sts_ref.outcome(pre, sts, delta_max, ratio_log2)
 
     cases = 0
     for _ in range(12):
@@ -162,7 +169,7 @@ async def test_consistency_check(dut):
         base = sts_ref.fp_time(*pre)
         power = random.randint(1000, 65535)
         for target in (delta_max, delta_max + 1):
-            sts = {"sts_time": base + target, "fp_pow": power, "peak_pow": power, "sts_pow": power,
+            sts = {"sts_time": base + target, "fp_pow": power, "ref_pow": power, "sts_pow": power,
                    "sts_peak": power, "present": True}
             expected = expect(pre, sts, delta_max, ratio_log2)
             assert expected[2] == (int(target > delta_max), 0, 0)
@@ -177,7 +184,7 @@ async def test_consistency_check(dut):
             sts_pow = -(-fp_pow * sts_peak // (peak_pow << ratio_log2)) - step
             if sts_pow < 0 or sts_pow > 65535:
                 continue
-            sts = {"sts_time": base, "fp_pow": fp_pow, "peak_pow": peak_pow, "sts_pow": sts_pow,
+            sts = {"sts_time": base, "fp_pow": fp_pow, "ref_pow": peak_pow, "sts_pow": sts_pow,
                    "sts_peak": sts_peak, "present": True}
             expected = expect(pre, sts, delta_max, ratio_log2)
             assert expected[2][1] == step
@@ -185,24 +192,33 @@ async def test_consistency_check(dut):
             assert result == expected, ("power", step, result, expected)
             cases += 1
         # presence alone
-        sts = {"sts_time": base, "fp_pow": 1, "peak_pow": 1, "sts_pow": 1, "sts_peak": 1, "present": False}
+        sts = {"sts_time": base, "fp_pow": 1, "ref_pow": 1, "sts_pow": 1, "sts_peak": 1, "present": False}
         expected = expect(pre, sts, delta_max, ratio_log2)
         assert expected[0] and expected[2] == (0, 0, 1)
         assert await run_check(pre, sts) == expected
         cases += 1
+        # a weak STS bank turns a failing frame into UNVERIFIED and leaves a passing one
+        for present in (False, True):
+            sts = {"sts_time": base, "fp_pow": 1, "ref_pow": 1, "sts_pow": 1, "sts_peak": 1, "present": present,
+                   "weak": True}
+            expected = expect(pre, sts, delta_max, ratio_log2)
+            assert expected[3] == ("pass" if present else "unverified")
+            assert await run_check(pre, sts) == expected
+            cases += 1
 
     # saturation both ways
     tb.set_cfg(delta_max=100, ratio_log2=0)
     for pre, time in (((0, -64), 1015 * 128 + 63), ((1015, 63), -64)):
-        sts = {"sts_time": time, "fp_pow": 5, "peak_pow": 10, "sts_pow": 5, "sts_peak": 10, "present": True}
+        sts = {"sts_time": time, "fp_pow": 5, "ref_pow": 10, "sts_pow": 5, "sts_peak": 10, "present": True}
         expected = expect(pre, sts, 100, 0)
         result = await run_check(pre, sts)
         assert result == expected, (result, expected)
     dut._log.info("%d threshold cases checked", cases)
 
-    # an STS result without a preamble result gives no check
-    sts = {"sts_time": 5, "fp_pow": 1, "peak_pow": 1, "sts_pow": 1, "sts_peak": 1, "present": True}
-    assert await run_check(None, sts, order=("sts",)) is None
+    # an STS result without a preamble result is UNVERIFIED with STS_FAIL and no failed test
+    sts = {"sts_time": 5, "fp_pow": 1, "ref_pow": 1, "sts_pow": 1, "sts_peak": 1, "present": True}
+    result = await run_check(None, sts, order=("sts",))
+    assert result is not None and result[0] and result[2] == (0, 0, 0) and result[3] == "unverified", result
 
 
 @cocotb.test()
