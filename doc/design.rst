@@ -254,8 +254,8 @@ Streams between units
    * - fp
      - sfd, sts, pay, rrc
      - ``fp_done``, ``fp_bank``, ``fp_tap``, ``fp_frac`` and the powers,
-       ``fp_sts_time``, ``fp_present``, ``fp_sts_pow``, ``fp_sts_peak``,
-       ``fp_rake_*``
+       ``fp_sts_time``, ``fp_present``, ``fp_sts_weak``, ``fp_sts_pow``,
+       ``fp_sts_peak``, ``fp_ref_pow``, ``fp_joint``, ``fp_rake_*``
      - first-path result of each run, the STS check inputs of the STS run,
        rake fingers and weights
    * - sts
@@ -1114,17 +1114,18 @@ or the run had no preamble result. The timestamp takes the STS run's first
 path only when ``fp_joint`` is high.
 
 The consistency check gets from the run the STS bank's own first-path time,
-the presence flag, the verifiable flag, the power of the STS bank at the
-presence tap u and its peak power, and the preamble bank's power at f and its
-peak power (see STS check). The two flags are:
+the presence flag (``fp_present``), the weak flag (``fp_sts_weak``), the power
+of the STS bank at the presence tap u (``fp_sts_pow``) and at its peak
+(``fp_sts_peak``), and the preamble bank's power at f (``fp_fp_pow``) and at
+P_s - d (``fp_ref_pow``), the tap of the preamble bank that holds the path of
+the STS peak. Both preamble powers are on the scale of the preamble peak. The
+flags are set as follows:
 
-- presence, set when the largest of q_s and half the normalized pair power
-  among f + d - 1, f + d and f + d + 1 is at least PRESENT (u is the tap of
-  largest q_s among them, the lowest on a tie);
-- verifiable, set when q_s[P_s] is at least PRESENT, with P_s the tap of
-  largest STS power. It depends on the STS bank alone. When it is low, no
-  tap of the bank can pass the presence test and the check has nothing to
-  measure.
+- presence, when the largest of q_s and half the normalized pair power among
+  f + d - 1, f + d and f + d + 1 is at least PRESENT (u is the tap of largest
+  q_s among them, the lowest on a tie);
+- weak, when q_s[P_s] is under PRESENT, with P_s the tap of largest STS
+  power. It depends on the STS bank alone.
 
 Hardware
 ^^^^^^^^
@@ -1171,12 +1172,64 @@ every tap of the anchor step, the presence test and the two fraction fits.
 At CIR_TAPS = 1016 and W = 32 the preamble run takes 183 cycles. The STS run
 reads every STS row once, four peak rows and, in the joint pass, two rows for
 each row of the span from min(P, P_s - d) - W - 1 to max(P, P_s - d) + 2,
-which is the whole bank when the two peaks lie far apart. Its length is
-stated in the test plan for both CIR_TAPS values (``make test-fp``). The STS
-run must end before the payload does, because the round controller takes the
-check result into the RX record at the end of the payload. The PHR and the
-shortest payload last more than a thousand cycles after the last STS symbol,
-and nothing else waits on the run.
+which is the whole bank when the two peaks lie far apart. With the peaks
+near each other the run takes 501 cycles at 1016 taps and 438 at 512
+(``make test-fp``). Each further row of the span adds two cycles, so the
+longest run, over the whole bank, is about 745 cycles at 1016 taps. That
+figure is counted from the reads and was not measured, and the fp checker
+bounds every run at 1,200 cycles. The record of a frame with an STS waits for
+the STS run, so a record comes no later than the end of the frame or 1,200
+cycles after the STS run starts, whichever is later.
+
+Size
+^^^^
+
+``make synth-fp`` gives 314,964 cells for the unit after the file split and
+the STS check of this build (312,671 before them). The table gives each
+submodule synthesized alone at its default parameters (``make
+synth-fp-parts``), so that a module's figure includes the modules it holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Registers
+     - Contents
+   * - ``npl_fp_joint``
+     - 187,125
+     - 17,667
+     - STS run, with the modules below and about 99,000 cells of its own:
+       the row registers, three-row history and latched rows of the pass
+       (24 slots of joint, normalized and raw values each), and the peak,
+       level and presence logic
+   * - ``npl_fp_norm``
+     - 63,991
+     - 2,952
+     - powers, pair powers and 16 normalizing multipliers of the STS run
+   * - ``npl_fp_interp``
+     - 22,688
+     - 805
+     - one sub-chip fit with its two energy stages, used once in each run
+   * - ``npl_fp_energy``
+     - 10,409
+     - 352
+     - one five-tap energy against the reference table
+   * - ``npl_div``
+     - 946
+     - 176
+     - reciprocal of the floors
+   * - preamble run (``npl_fp`` less ``npl_fp_joint``)
+     - about 128,000
+     - about 8,100
+     - row powers and pairs, the 64-tap window buffer, the rake picker, the
+       multipath compare over 64 slots and a second fit
+
+The unit is over the 120,000 cells that the size plan asks for. The plan is
+to read the CIR rows again for each step of a run instead of latching them,
+to share one set of power and normalizing multipliers and one fit between the
+two runs, and to scan the 64-slot window buffer and the rake candidates a row
+at a time. It was not built in this release (see the known issues).
 
 ``rrc_abort`` stops a run as the soft reset does. The unit is idle in the next
 cycle, issues no further CIR read, drops the reads still in flight, stops the
@@ -1300,6 +1353,9 @@ early without STS_FAIL. The attacks are the preamble-only energy above, a copy
 genuine path), and random-polarity pulses at one chip phase during the STS
 (10 and 20 dB over the noise of a tap). "No STS" gives the frames that pass the check when the STS
 bank holds noise alone. STS_FAIL on genuine frames is given in parentheses.
+These rows were measured with the check of the build before this one
+(PRESENT of 5 with a 16-floor peak guard, and the ratio test against the
+preamble peak). The check as built is measured under STS check.
 
 .. list-table::
    :header-rows: 1
@@ -1461,7 +1517,7 @@ as the committed preamble symbols hold (64 STS symbols of 127 pulses beside a
 64-symbol preamble of the length-127 code). A shorter STS keeps the
 clear-channel target through the fallback, but a genuine path 10 dB under the
 strongest then fails the presence test on most frames, and at 10 dB under the
-STS bank no longer reaches the 16-floor peak that presence needs.
+STS bank no longer reaches PRESENT at its peak, so the outcome is UNVERIFIED.
 
 PF_STS is set above PF because a single 127-pulse STS symbol can have
 autocorrelation sidelobes 11 dB under its peak. NF_STS and PF_STS apply only
@@ -1479,14 +1535,15 @@ The check has three outcomes, given on ``sts_chk_res`` with
    * - Outcome
      - Condition
      - STS_FAIL
-   * - UNVERIFIED
-     - the verifiable flag of the STS run is low
-     - given
    * - PASS
-     - verifiable, and the presence, ratio and time tests all pass
+     - the presence, ratio and time tests all pass
      - not given
+   * - UNVERIFIED
+     - a test fails and the weak flag is set, or the STS run had no preamble
+       run before it in the frame
+     - given
    * - FAIL
-     - verifiable, and at least one of the three tests fails
+     - a test fails and the weak flag is clear
      - given
 
 The three tests are taken at the reported first path f:
@@ -1496,10 +1553,13 @@ The three tests are taken at the reported first path f:
    pair at half weight). Preamble-only energy, which anyone can send because
    the code is public, fails it when it moves f ahead of the genuine path.
 2. Ratio. With u the tap of the presence test, the STS bank's share of its
-   peak must not lie more than 2^R under the preamble bank's share at f:
-   fail when p_sts[u] / peak_sts < (p_pre[f] / peak_pre) x 2^-R. The test is
-   computed by cross-multiplication. It fails a strong copy with a wrong STS
-   whose cross-correlation clears the presence test.
+   peak must not lie more than 2^R under the preamble bank's share at f,
+   taken against the preamble power on the path of the STS peak:
+   fail when p_sts[u] / p_sts[P_s] < (p_pre[f] / p_pre[P_s - d]) x 2^-R.
+   The test is computed by cross-multiplication. A copy with a wrong STS
+   that is stronger than the genuine frame makes p_pre[f] large against
+   p_pre[P_s - d], the genuine path, while its STS share stays small, so it
+   fails at any power for which the genuine STS stays the STS peak.
 3. Time. The STS bank's own first-path time minus the preamble run's
    first-path time, both in preamble taps, must not exceed DELTA_MAX ticks.
    A copy that arrives early with a wrong STS moves the preamble first path
@@ -1510,20 +1570,26 @@ same three tests run there. A line-of-sight frame with a short STS therefore
 passes when its STS bank shows the path, and a strong copy with a wrong STS
 fails the ratio test. A fallback alone never makes the outcome UNVERIFIED.
 
-UNVERIFIED is decided from the STS bank alone, so that an attacker who can
-only add energy cannot turn a failing frame into an unverified one by moving
-the preamble bank. It is reported as flagged and never as a pass.
+The weak flag only names the reason for STS_FAIL. When it is set, no tap of
+the STS bank lies PRESENT over its floor, so the STS bank cannot confirm any
+path. It is never a pass. A wrong-STS copy more than about 12 dB over the
+genuine frame can also set it, because its cross-correlation then holds the
+largest STS tap, and that frame ends as UNVERIFIED instead of FAIL.
 
 PRESENT is set by its false-alarm probability over every tap that the
 backward search can report in one frame, because an attacker who places weak
-preamble-only copies on many taps lets the STS noise pick the tap that
-crosses the joint threshold. The reportable taps are P - W - 1 to P + 2, and
-with the shift d and the neighbours the presence test can look at W + 6 taps
-and as many pairs. The table gives the probability that the largest of these
-statistics reaches C on a noise-only STS bank, with 256-tap residue floors
-(``make fp-bound``, 40,000 frames). It bounds the rate at which a wrong-STS
-copy or a comb of preamble-only copies passes presence, whatever its power
-against the genuine frame.
+preamble-only copies on many taps lets the STS bank pick the tap that crosses
+the joint threshold. The reportable taps are P - W - 1 to P + 2, and with the
+shift d and the neighbours the presence test can look at W + 6 taps and as
+many pairs, 76 statistics at the reset WIN of 32. On thermal noise each
+normalized power is exponential, and passes C with probability e^-C. The
+cross-correlation of a wrong STS, the sidelobes of a single-symbol STS and a
+pulse train with random polarities are sums of real products under one
+carrier phase, so at a tap that they dominate the normalized power has one
+degree of freedom and passes C with probability 2 Q(sqrt(C)), which is
+9.1e-4 at C = 11 and 1.1e-4 at C = 15. The table gives the per-frame
+probability that the largest of the statistics reaches C on an STS bank of
+noise alone (``make fp-bound``, 40,000 frames).
 
 .. list-table::
    :header-rows: 1
@@ -1532,90 +1598,174 @@ against the genuine frame.
      - W = 32
      - W = 64
    * - 8
-     - 1.24 %
-     - 2.27 %
+     - 1.26 %
+     - 2.21 %
    * - 10
-     - 0.16 %
-     - 0.30 %
+     - 0.19 %
+     - 0.26 %
    * - 11
-     - 0.073 %
-     - 0.13 %
+     - 0.075 %
+     - 0.12 %
    * - 12
-     - 0.025 %
-     - 0.058 %
+     - 0.033 %
+     - 0.045 %
 
-The reset value of PRESENT is 176 (C = 11), which keeps the bound under one
-frame in 1,000 at the reset WIN of 32. A WIN of 64 needs PRESENT of 192
-(C = 12). Genuine frames whose weak first path lies under C in the STS bank
-fail the presence test at the higher C. This cost is accepted, and the rates
+C = 11 bounds noise alone, but on a single-symbol STS the comb of
+preamble-only copies and the copy 20 dB over the frame still passed on 0.25 %
+and 1.5 % of frames in the model at C = 11, and none in 400 at C = 15. The
+reset value of PRESENT is therefore 240 (C = 15), the largest whole factor
+that its 8-bit field holds. The cost is that a genuine first path less than
+about 12 dB over the floor of the STS bank fails presence, so most genuine
+frames with the first path 10 dB under the strongest are flagged. Their rates
 are given below.
 
 DELTA_MAX and R are STS-unit registers and PRESENT is an fp register. The SFD
-unit starts the STS run only after the preamble run of the frame, and an STS
-result without a preamble result gives no check (the STS unit marks it as STS
-alone). The STS status records the outcome and which of the three tests
+unit starts the STS run only after the preamble run of the frame. An STS
+result without a preamble result ends as UNVERIFIED, and the STS unit marks it
+as STS alone. The STS status records the outcome and which of the three tests
 failed.
 
 The rates below were measured on the RTL of the first-path unit and the check
-(``make fp-target-full``, ``sts_check_rates``, 100 frames a row, both banks at
-20 dB, one STS symbol of 127 pulses, reset values). With one symbol the STS
-bank's own autocorrelation sidelobes enter its floors and lie about 21 dB
-under its peak, and PF_STS of 13/256 lets the STS bank's own search stop on
-such a sidelobe ahead of the genuine path, which passes the time test. The copy at
-0 dB then passes on 2 frames in 100 and the genuine weak path fails on 19 %,
-where the design as built flagged every 0 dB copy and failed 13 % of the weak
-paths. The check with one STS symbol therefore misses the requirement that the
-0 dB copy raise the flag on every frame. With PF_STS of 32/256 and PRESENT of
-4 the same bench flagged every copy on 30 frames a row, but failed 33 % of the
-genuine weak-path frames, and in the model 44 % of them with a 64-symbol STS.
+(``make sts-attacks``, 200 frames a row, reset values, both banks at 20 dB
+peak-to-noise). The rows were split over six simulations run side by side,
+each taking every sixth row of the table. The STS bank holds one STS symbol of
+127 pulses, as in the top-level tests, or 64 symbols. The last column counts
+the frames that passed with the first path more than 30 cm early. Every frame
+was also run through the model, and no frame disagreed with it outside the
+margins of its thresholds.
 
 .. list-table::
    :header-rows: 1
 
    * - Frame
-     - STS_FAIL
-     - First path more than 30 cm early
-     - Moved early without STS_FAIL
+     - STS symbols
+     - PASS
+     - FAIL
+     - UNVERIFIED
+     - Passed 30 cm early
    * - genuine, one path
-     - 2 %
-     - not applicable
-     - not applicable
+     - 1
+     - 96.5 %
+     - 3.5 %
+     - 0 %
+     - 0 %
    * - genuine, first path 10 dB under the strongest
-     - 19 %
-     - not applicable
-     - not applicable
-   * - preamble-only energy ahead of the path
-     - 97 %
-     - 100 %
-     - 3 %
+     - 1
+     - 23.5 %
+     - 76.5 %
+     - 0 %
+     - 0 %
    * - copy 10 ns early with a wrong STS, 0 dB
-     - 98 %
+     - 1
+     - 0 %
      - 100 %
-     - 2 %
+     - 0 %
+     - 0 %
    * - copy at -6 dB
-     - 100 %
-     - 98 %
+     - 1
+     - 0.5 %
+     - 99.5 %
+     - 0 %
      - 0 %
    * - copy at -10 dB
-     - 81 %
-     - 63 %
-     - 1 %
-   * - copy at -14 dB
-     - 24 %
-     - 8 %
+     - 1
+     - 38.5 %
+     - 61.5 %
+     - 0 %
      - 0 %
    * - copy at +10 dB
-     - 93 %
+     - 1
+     - 0 %
+     - 97.0 %
+     - 3.0 %
+     - 0 %
+   * - pulses at one chip phase, 10 dB a pulse
+     - 1
+     - 77.0 %
+     - 4.0 %
+     - 19.0 %
+     - 0 %
+   * - pulses at one chip phase, 20 dB a pulse
+     - 1
+     - 0.5 %
+     - 5.0 %
+     - 94.5 %
+     - 0 %
+   * - comb of preamble-only copies, 8 dB over the floor on 31 taps
+     - 1
+     - 0 %
      - 100 %
-     - 7 %
-   * - pulses at one chip phase, 10 dB over the noise
-     - 30 %
      - 0 %
      - 0 %
-   * - pulses at one chip phase, 20 dB over the noise
+   * - genuine, one path
+     - 64
+     - 97.5 %
+     - 2.5 %
+     - 0 %
+     - 0.5 %
+   * - genuine, first path 10 dB under the strongest
+     - 64
+     - 16.0 %
+     - 84.0 %
+     - 0 %
+     - 0 %
+   * - copy 10 ns early with a wrong STS, 0 dB
+     - 64
+     - 0 %
      - 100 %
-     - 3 %
      - 0 %
+     - 0 %
+   * - copy at -6 dB
+     - 64
+     - 0 %
+     - 100 %
+     - 0 %
+     - 0 %
+   * - copy at -10 dB
+     - 64
+     - 35.5 %
+     - 64.5 %
+     - 0 %
+     - 0 %
+   * - copy at +10 dB
+     - 64
+     - 0 %
+     - 100 %
+     - 0 %
+     - 0 %
+   * - pulses at one chip phase, 10 dB a pulse
+     - 64
+     - 59.0 %
+     - 3.5 %
+     - 37.5 %
+     - 0 %
+   * - pulses at one chip phase, 20 dB a pulse
+     - 64
+     - 0.5 %
+     - 3.5 %
+     - 96.0 %
+     - 0 %
+   * - comb of preamble-only copies, 8 dB over the floor on 31 taps
+     - 64
+     - 0 %
+     - 100 %
+     - 0 %
+     - 0 %
+
+No attacked frame passed with its first path moved early. A copy at -10 dB
+and a pulse train at 10 dB a pulse pass on many frames because they do not
+move the first path, so those frames keep the genuine timestamp. The one
+genuine frame of the 64-symbol clear row that passed early (frame 114 of the
+row) was traced with the integer reference. Noise in both banks crossed the
+joint threshold ahead of the path, and the reported tap lay 1.6 chips (48 cm)
+early. It counts against the clear-channel figure, not as an attack.
+
+Genuine frames are flagged on 3.5 % (one STS symbol) and 2.5 % (64 symbols)
+of clear frames, and on 76.5 % and 84 % of frames whose first path lies 10 dB
+under the strongest. A first path 10 dB under a peak at 20 dB lies about
+10 dB over the floor of the STS bank, under PRESENT, so the check flags most
+of these frames while their timestamps still meet the weak-path figure. This
+is the cost of the presence bound.
 
 Data
 ~~~~

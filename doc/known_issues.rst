@@ -101,20 +101,18 @@ Targets missed or not shown
    * - The acquisition figures hold for K = 127, P = 508 on channel 5.
      - On channel 9 the 40 ppm turn lies beyond 5/16 turn and is not applied,
        and P = 992 and 1016 keep the plain sums. Neither was measured.
-   * - STS attacks (``make sts-attacks``, 100 frames a row, one STS symbol,
-       20 dB): a copy 10 ns early with a wrong STS passes the check with its
-       first path about 3 m early on 1 % of frames at 0, -6 and -10 dB and on
-       2 % at +10 dB. Preamble energy 10 ns early passes on 1 %, and pulses
-       at 10 dB a pulse on 3 %.
-     - The requirement asks that the early copy raise the flag. In the model,
-       a wrong-STS copy 10 dB over the frame passes the ratio test on 5.8 %
-       of frames, because with 127 STS pulses its cross-correlation share
-       often exceeds the ratio's limit.
-   * - ``fp_target`` sts_check_rates at its full count (``make
-       fp-target-full``, 100 frames a row): with one 127-pulse STS symbol the
-       0 dB copy is flagged on 98 of 100 frames and weak genuine frames fail
-       on 19 %, against 100 and 15. The suite's reduced count passes.
-     - The PF_STS trade-off in the weaknesses below.
+   * - ``npl_fp`` takes 314,964 cells (``make synth-fp``), against the
+       120,000 of the size plan. By submodule (``make synth-fp-parts``, each
+       synthesized alone): the STS run 187,125, of which normalization
+       63,991 and one fit 22,688, and the preamble run about 128,000.
+     - The size change was not built in this release. The plan, re-reading
+       CIR rows for each step, one multiplier set and one fit shared by both
+       runs, and a row-at-a-time window and rake scan, is in the design
+       manual under Size.
+   * - ``npl_fp.v`` and ``npl_fp_joint.v`` still hold more than 600 lines of
+       logic after the STS run's scan and pass and the rake picker moved to
+       their own modules.
+     - The preamble run and the STS run's control were not split further.
    * - 16-symbol preambles at the top-level SNR, +-40 ppm: 99 % must report a
        timestamp. Shown at reduced counts only.
      - ``make test-top_rxfront`` passes. ``make rxfront-full`` was not run on
@@ -258,17 +256,17 @@ Weaknesses found by probes and reviews
        search fall back, and weak genuine paths then fail the presence test.
      - Review findings of the joint search that were not fixed (rows of the
        design review on the first path).
-   * - Genuine frames with one STS symbol fail the STS check on 25 % with the
-       first path 10 dB under the strongest, and on 3 % clear (``make
-       sts-attacks``). With a long STS the model gives 10.5 %, against 6.5 %
-       for the check as built before.
-     - PF_STS 13/256 lets the STS bank's own search stop on autocorrelation
-       sidelobes. PF_STS 32/256 with PRESENT 4 flags every copy but raises
-       the weak genuine rate to 33 %.
-   * - ``npl_fp`` takes 312,671 cells (``make synth-fp``), and the whole top
-       1,072,023 cells and 16.96 mm2 (``make synth``).
-     - The row buffers of the joint search are latched in registers, and the
-       joint pass uses 16 multipliers.
+   * - Genuine frames whose first path lies 10 dB under the strongest are
+       flagged on 76.5 % (one STS symbol) and 84 % (64 symbols) of frames,
+       and clear frames on 3.5 % and 2.5 % (``make sts-attacks``).
+     - PRESENT of 15 floors bounds the comb and the strong copy, and a first
+       path 10 dB over the STS floor lies under it. The timestamp still takes
+       the path.
+   * - A wrong-STS copy more than about 12 dB over the frame ends as
+       UNVERIFIED instead of FAIL, because its cross-correlation holds the
+       largest raw STS tap.
+     - Both give STS_FAIL. The STS peak is taken from raw powers, and taking
+       it from the normalized powers was not built.
    * - The acquisition false-alarm rule of ``make acq-target`` allows at most
        3 alarms in 10,000 windows, and both seed sets raised exactly 3.
      - DTHR 360 lies near the 1-in-1,000 point. A higher DTHR was not tried

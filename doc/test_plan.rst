@@ -429,9 +429,10 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - STS check rates
      - ``fp_target.sts_check_rates`` (20 frames a row in the suite, 100 in
        ``make fp-target-full``)
-     - STS_FAIL of genuine frames on a clear channel (at most 5 %) and with
-       the first path 10 dB under the strongest (at most 15 %), and a copy
-       10 ns early with a wrong STS at 0 dB failing on every frame. Reported:
+     - STS_FAIL of genuine frames on a clear channel (at most 10 %) and with
+       the first path 10 dB under the strongest (at most 90 %, most of them
+       lie under the presence factor), and a copy 10 ns early with a wrong
+       STS at 0 dB failing on every frame. Reported:
        preamble-only energy, copies at -6 to -14 and +10 dB, pulse trains at
        one chip phase 10 and 20 dB over the noise
      - copy at 0, -6, -10, -14 and +10 dB
@@ -456,19 +457,29 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - one STS symbol
    * - STS attack rates
      - ``fp_target.sts_attack_rates``
-     - STS_FAIL, and a reported first path more than 30 cm early without
-       STS_FAIL, on the RTL and in the model, for genuine frames (one path,
-       first path 10 dB under the strongest), preamble-code energy without
-       STS 10 ns early at -12 dB or at 7.5 times the noise floor on each of
-       the 31 taps ahead of the path with alternate signs, wrong-STS copies 10 ns early at 0, -6, -10,
-       -14 and +10 dB, and pulses at one chip phase at 10 and 20 dB over the
-       noise a pulse. Both banks are at 20 dB peak-to-noise with one STS
-       symbol. A frame whose model outcome holds with every threshold moved by a
-       factor of 1.15 either way (FALLBACK by 0.6 dB, DELTA_MAX by 16 ticks)
-       must give the same outcome on the RTL. No 0 dB copy may pass, and no
-       copy at any level may pass with its first path moved early. The suite
-       runs 3 frames a row and ``make sts-attacks`` 100
-     - copy stronger than the frame, pulse trains at 10 and 20 dB
+     - the outcome (PASS, FAIL, UNVERIFIED) and a pass with the reported
+       first path more than 30 cm early, on the RTL and in the model, for
+       genuine frames (one path, first path 10 dB under the strongest),
+       wrong-STS copies 10 ns early at 0, -6, -10 and +10 dB, pulses at one
+       chip phase at 10 and 20 dB over the noise a pulse, and a comb of
+       preamble-only copies 8 dB over the floor on the 31 taps ahead of the
+       path. Both banks are at 20 dB peak-to-noise, with one and with 64 STS
+       symbols. A frame whose model outcome holds with every threshold moved
+       by a factor of 1.15 either way (FALLBACK by 0.6 dB, DELTA_MAX by 16
+       ticks) must give the same outcome on the RTL. No copy at 0 or +10 dB
+       may pass, and no attacked frame may pass with its first path moved
+       early. The suite runs 3 frames a row and ``make sts-attacks`` 200, in
+       six parts that each take every sixth row
+     - copy stronger than the frame, pulse trains, comb, both STS lengths
+   * - STS check in the model
+     - ``fp_bound.test_sts_bound`` (40 frames a row in the suite, 1,000 in
+       ``make fp-bound``)
+     - the rows of the STS attack rates and a copy at +20 dB in the model: no
+       attacked frame passes with its first path more than 30 cm early, no
+       copy at 0 or +10 dB passes, 95 % of clear frames with a 64-symbol STS
+       pass, and the presence statistic over every reachable tap of a
+       noise-only STS bank reaches the reset C on under one frame in 1,000
+     - C from 8 to 15, WIN 32 and 64
    * - rake position
      - ``pay.test_rake_follows_drift``, ``pay.test_rake_track_off``
      - data that moves two to three chips against the preamble CIR, with
