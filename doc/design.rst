@@ -1184,8 +1184,10 @@ cycles after the STS run starts, whichever is later.
 Size
 ^^^^
 
-``make synth-fp`` gives 314,964 cells for the unit after the file split and
-the STS check of this build (312,671 before them). The table gives each
+``make synth-fp`` gives 315,320 cells and 25,871 registers for the unit after
+the file split and the STS check of this build (312,671 cells before them),
+with a slack of 0.172 ns on the layout estimate and -2.597 ns on the static
+estimate with ideal clocks. The table gives each
 submodule synthesized alone at its default parameters (``make
 synth-fp-parts``), so that a module's figure includes the modules it holds.
 

@@ -101,7 +101,7 @@ Targets missed or not shown
    * - The acquisition figures hold for K = 127, P = 508 on channel 5.
      - On channel 9 the 40 ppm turn lies beyond 5/16 turn and is not applied,
        and P = 992 and 1016 keep the plain sums. Neither was measured.
-   * - ``npl_fp`` takes 314,964 cells (``make synth-fp``), against the
+   * - ``npl_fp`` takes 315,320 cells (``make synth-fp``), against the
        120,000 of the size plan. By submodule (``make synth-fp-parts``, each
        synthesized alone): the STS run 187,125, of which normalization
        63,991 and one fit 22,688, and the preamble run about 128,000.
