@@ -539,10 +539,10 @@ acq-target-k31:
 acq-bound:
 	@NPL_ACQ_BOUND_FULL=1 $(MAKE) --no-print-directory test-acq_bound
 
-# first-path statistic in the model at the full count, outside the suite
+# first-path statistic and STS check outcomes in the model at the full count, outside the suite
 .PHONY: fp-bound
 fp-bound:
-	@NPL_FP_BOUND_FULL=1 $(MAKE) --no-print-directory test-fp_bound
+	@NPL_FP_BOUND_FULL=1 $(MAKE) --no-print-directory test-fp_bound test-sts_bound
 
 # first-path targets and STS check rates on the RTL at the full count, outside the suite
 .PHONY: fp-target-full

@@ -1762,6 +1762,17 @@ row) was traced with the integer reference. Noise in both banks crossed the
 joint threshold ahead of the path, and the reported tap lay 1.6 chips (48 cm)
 early. It counts against the clear-channel figure, not as an attack.
 
+The model runs the same rows and a copy 20 dB over the frame (``make
+test-sts_bound``, 40 frames a row). With one STS symbol it passed the +20 dB
+copy with the first path 10 ns early on 2 of 40 frames, and a pulse train at
+10 dB a pulse with the first path 25 chips early on 1 of 40. The copy's
+zero-lag cross-correlation was the largest raw STS tap, so the ratio test was
+referred to the copy itself. The pulse train moved the joint first path onto
+one of its own lags, whose real-valued power cleared 15 floors, and the STS
+bank's own first path followed it. Both are misses of the presence bound and
+stand in the known issues. With 64 STS symbols no attacked frame passed
+early.
+
 Genuine frames are flagged on 3.5 % (one STS symbol) and 2.5 % (64 symbols)
 of clear frames, and on 76.5 % and 84 % of frames whose first path lies 10 dB
 under the strongest. A first path 10 dB under a peak at 20 dB lies about

@@ -133,6 +133,19 @@ Failing tests and surviving mutants
    * - ``ppm_target`` lost_after_lock_seed300_trial15 and
        phr_error_seed100_trial18
      - The missed targets above.
+   * - ``sts_bound`` test_no_early_pass (model, 40 frames a row, one STS
+       symbol): a wrong-STS copy 20 dB over the frame passed the check with
+       its first path 10 ns early on 2 of 40 frames, and a pulse train at
+       one chip phase, 10 dB a pulse, on 1 of 40 with the first path 25 chips
+       early. The RTL rows of ``make sts-attacks`` (no +20 dB row, other
+       seeds) had no such pass in 200 frames.
+     - Traced in the model. The copy's zero-lag cross-correlation was the
+       largest raw STS tap, so the ratio test was referred to the copy itself
+       and presence passed on its real-valued lag. Taking the STS peak from
+       the normalized powers would refer the test to the genuine path, and
+       was not built. The pulse train moved the joint first path onto one of
+       its own lags, whose one-degree value cleared 15 floors, and the STS
+       bank's own first path followed it, so no test failed.
    * - ``fp_target`` first_path_weak: 88.0 % of the suite's 50 frames within
        30 cm with the first path 10 dB under the strongest, against 90 %.
      - The 200-frame run of ``make fp-target-full`` gave 91.5 %, so the

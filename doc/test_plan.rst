@@ -472,8 +472,8 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        six parts that each take every sixth row
      - copy stronger than the frame, pulse trains, comb, both STS lengths
    * - STS check in the model
-     - ``fp_bound.test_sts_bound`` (40 frames a row in the suite, 1,000 in
-       ``make fp-bound``)
+     - ``sts_bound`` (40 frames a row in the suite, 1,000 in ``make
+       fp-bound``)
      - the rows of the STS attack rates and a copy at +20 dB in the model: no
        attacked frame passes with its first path more than 30 cm early, no
        copy at 0 or +10 dB passes, 95 % of clear frames with a 64-symbol STS

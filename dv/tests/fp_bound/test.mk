@@ -1,2 +1,2 @@
 KIND = pytest
-PYTEST_PATHS = dv/tests/fp_bound/test_fp_bound.py dv/tests/fp_bound/test_sts_bound.py
+PYTEST_PATHS = dv/tests/fp_bound/test_fp_bound.py
