@@ -1773,6 +1773,12 @@ bank's own first path followed it. Both are misses of the presence bound and
 stand in the known issues. With 64 STS symbols no attacked frame passed
 early.
 
+The STS check rates of the first-path bench (``make fp-target-full``,
+sts_check_rates, 100 frames a row, one STS symbol, its own frame generator)
+flagged the 0 dB copy on 98 of 100 frames and the +10 dB copy on 99. The
+three passes had the first path moved early onto a single real-valued STS lag
+and are listed in the known issues.
+
 Genuine frames are flagged on 3.5 % (one STS symbol) and 2.5 % (64 symbols)
 of clear frames, and on 76.5 % and 84 % of frames whose first path lies 10 dB
 under the strongest. A first path 10 dB under a peak at 20 dB lies about

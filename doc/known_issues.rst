@@ -113,6 +113,20 @@ Targets missed or not shown
        logic after the STS run's scan and pass and the rake picker moved to
        their own modules.
      - The preamble run and the STS run's control were not split further.
+   * - ``fp_target`` sts_check_rates at its full count (``make
+       fp-target-full``, 100 frames a row, one STS symbol): the 0 dB copy
+       passed on 2 of 100 frames and the +10 dB copy on 1, each with the
+       first path moved early. Genuine frames were flagged on 2 % clear and
+       74 % with the first path 10 dB under the strongest. The suite's 20
+       frames pass.
+     - Traced with the integer reference. In two of the frames the joint
+       search stopped on a single real-valued lag of one STS symbol (a
+       sidelobe of the genuine STS 24 chips ahead, and a lag of the copy's
+       cross-correlation 8 chips ahead of it) that cleared 15 floors, and the
+       STS bank's own first path stopped there too. In the third the search
+       fell back onto the copy and its STS tap held a quarter of the STS
+       peak power, which was not explained. PRESENT cannot go past 15.9 in
+       its field, and one-degree lags need about 19.
    * - 16-symbol preambles at the top-level SNR, +-40 ppm: 99 % must report a
        timestamp. Shown at reduced counts only.
      - ``make test-top_rxfront`` passes. ``make rxfront-full`` was not run on
