@@ -1923,8 +1923,9 @@ derotation is measured in the model only and is not built.
      - PRESENT is set from its false-alarm probability over every tap that
        the search can report, with the one-degree statistics of wrong-STS
        and single-symbol sidelobes counted (C = 15 at reset).
-     - ``make fp-bound`` (presence bound, comb and copy rows), ``make
-       sts-attacks`` (comb and copy rows, one and 64 STS symbols)
+     - ``sts_bound`` and ``make fp-bound`` (presence bound, comb and copy
+       rows), ``make sts-attacks`` (comb and copy rows, one and 64 STS
+       symbols)
    * - 251
      - A fallback of the joint search was taken as not verified. A 64-symbol
        preamble with an 8- or 16-symbol STS always falls back, so every
@@ -1933,9 +1934,9 @@ derotation is measured in the model only and is not built.
      - serious
      - UNVERIFIED comes from the STS bank alone (its peak under PRESENT), and
        in a fallback the three tests run at the preamble first path.
-     - ``make sts-attacks`` and ``make fp-bound`` (clear frames with one STS
-       symbol pass, +10 dB copy fails), ``sts`` test_consistency_check; the
-       top-level bench is the verifier's
+     - ``make sts-attacks`` and ``sts_bound`` (clear frames with one STS
+       symbol pass, +10 dB copy fails), ``sts`` test_consistency_check,
+       ``top_review`` sts_copy_loud_wrong and sts_weak_first_path
    * - 252
      - A wrong-STS copy 5 to 20 dB over the genuine frame passed the ratio
        test, which compared the STS share at the reported tap with the
@@ -1945,8 +1946,9 @@ derotation is measured in the model only and is not built.
      - serious
      - The preamble share is taken against the preamble power on the path of
        the STS peak (``fp_ref_pow``), so a copy stronger than the frame fails
-       the ratio test while the genuine STS stays the STS peak.
-     - ``make sts-attacks`` (+10 dB copy), ``make fp-bound`` (+10 and +20 dB
+       the ratio test while the genuine STS stays the STS peak. At +20 dB the
+       copy can hold the STS peak and still pass (known issues).
+     - ``make sts-attacks`` (+10 dB copy), ``sts_bound`` (+10 and +20 dB
        copies), ``fp`` sts_run_joint (``fp_ref_pow`` bit for bit), ``sts``
        test_consistency_check (ratio at its bound)
    * - 253
@@ -1955,9 +1957,10 @@ derotation is measured in the model only and is not built.
        copies passed presence several times more often than the noise-only
        bound.
      - serious
-     - C raised to 15, the largest whole factor of the field. A comb at 8 dB
-       passed on 0.25 % of frames at C = 11 and on none of 3,000 at 15 in
-       the model.
+     - C raised to 15, the largest whole factor of the field. The comb at
+       8 dB passed on no frame of 200 a row on the RTL. Single real-valued
+       lags still pass at 15 floors on about 1 % of frames with one STS
+       symbol (known issues), and a full fix needs about 19.
      - ``make fp-bound`` and ``make sts-attacks`` (comb rows)
    * - 254
      - The weak flag looks at the STS peak tap while presence also takes the
@@ -1981,7 +1984,7 @@ derotation is measured in the model only and is not built.
      - The claim is withdrawn and the case stated. Both outcomes give
        STS_FAIL. Taking the STS peak from the normalized powers would remove
        it and was not built.
-     - ``make fp-bound`` (+20 dB copy row)
+     - ``sts_bound`` (+20 dB copy row)
    * - 257
      - The reach paragraph still named the 16-floor peak that presence no
        longer needs.
