@@ -1763,15 +1763,129 @@ joint threshold ahead of the path, and the reported tap lay 1.6 chips (48 cm)
 early. It counts against the clear-channel figure, not as an attack.
 
 The model runs the same rows and a copy 20 dB over the frame (``make
-test-sts_bound``, 40 frames a row). With one STS symbol it passed the +20 dB
-copy with the first path 10 ns early on 2 of 40 frames, and a pulse train at
-10 dB a pulse with the first path 25 chips early on 1 of 40. The copy's
-zero-lag cross-correlation was the largest raw STS tap, so the ratio test was
-referred to the copy itself. The pulse train moved the joint first path onto
-one of its own lags, whose real-valued power cleared 15 floors, and the STS
-bank's own first path followed it. Both are misses of the presence bound and
-stand in the known issues. With 64 STS symbols no attacked frame passed
-early.
+fp-bound``, 1,000 frames a row, other seeds). The table gives its outcomes
+and the frames that passed with the first path more than 30 cm early.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - STS symbols
+     - PASS
+     - FAIL
+     - UNVERIFIED
+     - Passed 30 cm early
+   * - genuine, one path
+     - 1
+     - 98.0 %
+     - 2.0 %
+     - 0 %
+     - 0.1 %
+   * - genuine, first path 10 dB under the strongest
+     - 1
+     - 21.8 %
+     - 78.2 %
+     - 0 %
+     - 0 %
+   * - copy at 0 dB
+     - 1
+     - 0.1 %
+     - 99.9 %
+     - 0 %
+     - 0.1 %
+   * - copy at -6 dB
+     - 1
+     - 0.2 %
+     - 99.8 %
+     - 0 %
+     - 0.1 %
+   * - copy at -10 dB
+     - 1
+     - 33.5 %
+     - 66.5 %
+     - 0 %
+     - 0 %
+   * - copy at +10 dB
+     - 1
+     - 0 %
+     - 98.6 %
+     - 1.4 %
+     - 0 %
+   * - copy at +20 dB
+     - 1
+     - 0.9 %
+     - 5.4 %
+     - 93.7 %
+     - 0.9 %
+   * - pulses, 10 dB a pulse
+     - 1
+     - 78.3 %
+     - 4.9 %
+     - 16.8 %
+     - 0.2 %
+   * - pulses, 20 dB a pulse
+     - 1
+     - 0.3 %
+     - 5.8 %
+     - 93.9 %
+     - 0 %
+   * - comb, 8 dB over the floor
+     - 1
+     - 0 %
+     - 100 %
+     - 0 %
+     - 0 %
+   * - genuine, one path
+     - 64
+     - 97.1 %
+     - 2.9 %
+     - 0 %
+     - 0 %
+   * - genuine, first path 10 dB under the strongest
+     - 64
+     - 19.5 %
+     - 80.5 %
+     - 0 %
+     - 0 %
+   * - copy at 0, -6, +10 and +20 dB
+     - 64
+     - at most 0.4 %
+     - at least 99.6 %
+     - 0 %
+     - 0 %
+   * - copy at -10 dB
+     - 64
+     - 30.1 %
+     - 69.9 %
+     - 0 %
+     - 0 %
+   * - pulses, 10 dB a pulse
+     - 64
+     - 60.3 %
+     - 3.4 %
+     - 36.3 %
+     - 0.1 %
+   * - pulses, 20 dB a pulse
+     - 64
+     - 0.1 %
+     - 3.9 %
+     - 96.0 %
+     - 0.1 %
+   * - comb, 8 dB over the floor
+     - 64
+     - 0 %
+     - 100 %
+     - 0 %
+     - 0 %
+
+The model therefore misses the bound of one pass in 1,000 for the +20 dB copy
+with one STS symbol (9 in 1,000) and lies at it for the copy at 0 and -6 dB
+and the pulse trains (1 or 2 in 1,000). The +20 dB passes that were traced
+had the copy's zero-lag cross-correlation as the largest raw STS tap, so the
+ratio test was referred to the copy itself. A traced pulse-train pass had the
+joint first path moved onto one of the train's own lags, whose real-valued
+power cleared 15 floors, with the STS bank's own first path following it.
+These misses stand in the known issues.
 
 The STS check rates of the first-path bench (``make fp-target-full``,
 sts_check_rates, 100 frames a row, one STS symbol, its own frame generator)

@@ -147,12 +147,13 @@ Failing tests and surviving mutants
    * - ``ppm_target`` lost_after_lock_seed300_trial15 and
        phr_error_seed100_trial18
      - The missed targets above.
-   * - ``sts_bound`` test_no_early_pass (model, 40 frames a row, one STS
-       symbol): a wrong-STS copy 20 dB over the frame passed the check with
-       its first path 10 ns early on 2 of 40 frames, and a pulse train at
-       one chip phase, 10 dB a pulse, on 1 of 40 with the first path 25 chips
-       early. The RTL rows of ``make sts-attacks`` (no +20 dB row, other
-       seeds) had no such pass in 200 frames.
+   * - ``sts_bound`` test_no_early_pass and test_copies_flagged. At 1,000
+       frames a row (``make fp-bound``) the model passed with the first path
+       more than 30 cm early a wrong-STS copy at +20 dB on 9 frames, at 0 and
+       -6 dB on 1 each, and pulse trains on 1 or 2, against a bound of under
+       one in 1,000. The suite's 40 frames a row fail on the +20 dB copy and
+       the 10 dB pulse train. The RTL rows of ``make sts-attacks`` (no +20 dB
+       row, other seeds) had no such pass in 200 frames.
      - Traced in the model. The copy's zero-lag cross-correlation was the
        largest raw STS tap, so the ratio test was referred to the copy itself
        and presence passed on its real-valued lag. Taking the STS peak from
