@@ -1611,12 +1611,17 @@ noise alone (``make fp-bound``, 40,000 frames).
    * - 12
      - 0.033 %
      - 0.045 %
+   * - 13
+     - 0.015 %
+     - 0.017 %
+   * - 15
+     - 0.003 %
+     - 0.010 %
 
-C = 11 bounds noise alone, but on a single-symbol STS the comb of
-preamble-only copies and the copy 20 dB over the frame still passed on 0.25 %
-and 1.5 % of frames in the model at C = 11, and none in 400 at C = 15. The
-reset value of PRESENT is therefore 240 (C = 15), the largest whole factor
-that its 8-bit field holds. The cost is that a genuine first path less than
+C = 11 bounds noise alone, but not the one-degree lags of a single-symbol
+STS, which need about 19 floors for the same bound. The reset value of
+PRESENT is 240 (C = 15), the largest whole factor that its 8-bit field
+holds. The cost is that a genuine first path less than
 about 12 dB over the floor of the STS bank fails presence, so most genuine
 frames with the first path 10 dB under the strongest are flagged. Their rates
 are given below.
