@@ -51,8 +51,11 @@ rtl/fp/npl_fp_interp.v
 rtl/fp/npl_fp_norm.v
 rtl/fp/npl_fp_joint_pass.v
 rtl/fp/npl_fp_joint_scan.v
+rtl/fp/npl_fp_joint_level.v
+rtl/fp/npl_fp_joint_pick.v
 rtl/fp/npl_fp_joint.v
 rtl/fp/npl_fp_rake.v
+rtl/fp/npl_fp_pre.v
 rtl/fp/npl_fp.v
 rtl/pay/npl_pay_enc.v
 rtl/pay/npl_pay_vit.v

@@ -59,8 +59,6 @@ module npl_fp_joint #(
   localparam TIME_W = TAP_W + NPL_TICK_CHIP_LOG2 + 1;
   localparam DIFF_W = TAP_W + NPL_TICK_CHIP_LOG2 + 2;
   localparam CAP = 3 * LANES;
-  localparam [STAP_W-1:0] TAPS_SIZED = CIR_TAPS[STAP_W-1:0];
-  localparam [TAP_W-1:0] TAP_LAST = CIR_TAPS[TAP_W-1:0] - 1'b1;
   localparam [2:0] PIPE_WAIT = 3'd7;
 
   localparam [1:0] KIND_SCAN = 2'd0;
@@ -172,10 +170,10 @@ module npl_fp_joint #(
   wire take = read_back && busy && !stop;
 
   // powers and normalized values of the returned rows
-  reg [INV_W-1:0] inv_pre;
-  reg [SHIFT_W-1:0] shift_pre;
-  reg [LANES*INV_W-1:0] inv_sts;
-  reg [LANES*SHIFT_W-1:0] shift_sts;
+  wire [INV_W-1:0] inv_pre;
+  wire [SHIFT_W-1:0] shift_pre;
+  wire [LANES*INV_W-1:0] inv_sts;
+  wire [LANES*SHIFT_W-1:0] shift_sts;
   wire pw_vld;
   wire pw_bank;
   wire [LANES*POW_W-1:0] pw_pow;
@@ -263,88 +261,69 @@ module npl_fp_joint #(
   reg signed [6:0] fit_phi_peak;
   reg signed [6:0] fit_phi_match;
   reg signed [1:0] shift;
-  reg [3:0] recip_n;
-  reg [POW_W-1:0] floor_max[0:LANES-1];
-  reg [INV_W-1:0] inv_all[0:LANES];
-  reg [SHIFT_W-1:0] shift_all[0:LANES];
-  reg div_start;
-  reg [15:0] div_den;
-  reg [4:0] den_lead;
-  wire div_done;
-  wire div_over;
-  wire div_busy;
-  wire [INV_W-1:0] div_quo;
+  wire recip_done;
+  wire recip_last;
+  wire [J_W-1:0] thr_joint;
+  wire [Q_W-1:0] thr_own;
+  wire joint;
+  wire peak_present;
+  wire [STAP_W-1:0] low_joint;
+  wire [STAP_W-1:0] low_own;
+  wire [TAP_W-1:0] own_peak;
+  wire [SROW_W-1:0] pass_low_row;
+  wire [SROW_W-1:0] pass_span;
 
-  // reciprocal operand: the floor with its leading one moved to bit 15, and the shift of the product
-  reg [POW_W-1:0] den_source;
-  reg [POW_W-1:0] den_value;
-  reg [4:0] lead;
-
-  always @(*) begin
-    den_source = (recip_n == 4'd0) ? keep_noise : floor_max[recip_n[2:0]-1'b1];
-    if (recip_n == 4'd0) den_source = keep_noise;
-    den_value = (den_source == {POW_W{1'b0}}) ? {{(POW_W - 1) {1'b0}}, 1'b1} : den_source;
-    lead = 5'd0;
-    for (index = 0; index < POW_W; index = index + 1) begin
-      if (den_value[index]) lead = index[4:0];
-    end
-  end
-
-  wire [POW_W-1:0] den_mantissa = (lead >= 5'd15) ? den_value >> (lead - 5'd15) : den_value << (5'd15 - lead);
-  wire unused_mantissa = &{1'b0, den_mantissa[POW_W-1:16], div_over, div_busy};
-
-  npl_div #(
-      .NUM_W(48),
-      .DEN_W(16),
-      .QUO_W(INV_W)
-  ) u_div (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .div_start(div_start),
-      .div_abort(stop),
-      .div_num  (48'h0000_8000_0000),
-      .div_den  (div_den),
-      .div_busy (div_busy),
-      .div_done (div_done),
-      .div_over (div_over),
-      .div_quo  (div_quo)
+  // reciprocals of the floors, levels and thresholds of the pass
+  npl_fp_joint_level #(
+      .CIR_TAPS(CIR_TAPS),
+      .CW      (CW),
+      .Q_W     (Q_W),
+      .INV_W   (INV_W),
+      .SHIFT_W (SHIFT_W),
+      .SROW_W  (SROW_W)
+  ) u_level (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .stop           (stop),
+      .floor_load     (state == ST_SCAN_END && settled),
+      .recip_clear    (state == ST_SHIFT),
+      .recip_issue    (state == ST_RECIP),
+      .recip_wait     (state == ST_RECIP_WAIT),
+      .level_load     (state == ST_LEVEL),
+      .product_load   (state == ST_LEVEL_PRODUCT),
+      .compare_load   (state == ST_LEVEL_COMPARE),
+      .thr_load       (state == ST_PASS),
+      .floor_near_flat(floor_near_flat),
+      .keep_vld       (keep_vld),
+      .keep_peak_tap  (keep_peak_tap),
+      .keep_peak      (keep_peak),
+      .keep_noise     (keep_noise),
+      .sts_peak       (sts_peak),
+      .sts_peak_tap   (sts_peak_tap),
+      .shift          (shift),
+      .cfg_win        (cfg_win),
+      .cfg_pf         (cfg_pf),
+      .cfg_pf_sts     (cfg_pf_sts),
+      .cfg_nf_sts     (cfg_nf_sts),
+      .cfg_nf_joint   (cfg_nf_joint),
+      .cfg_present    (cfg_present),
+      .cfg_fallback   (cfg_fallback),
+      .recip_done     (recip_done),
+      .recip_last     (recip_last),
+      .inv_pre        (inv_pre),
+      .shift_pre      (shift_pre),
+      .inv_sts        (inv_sts),
+      .shift_sts      (shift_sts),
+      .thr_joint      (thr_joint),
+      .thr_own        (thr_own),
+      .joint          (joint),
+      .peak_present   (peak_present),
+      .low_joint      (low_joint),
+      .low_own        (low_own),
+      .own_peak       (own_peak),
+      .pass_low_row   (pass_low_row),
+      .pass_span      (pass_span)
   );
-
-  // levels of the pass
-  reg [POW_W+INV_W-1:0] peak_product_pre;
-  reg [POW_W+INV_W-1:0] peak_product_sts;
-  reg [Q_W-1:0] q_peak_pre;
-  reg [Q_W-1:0] q_peak_sts;
-  reg [J_W+7:0] joint_level;
-  wire [J_W-1:0] q_peak_sum = {1'b0, q_peak_pre} + {1'b0, q_peak_sts};
-  reg [Q_W+7:0] own_level;
-  reg [Q_W+15:0] fallback_level;
-  reg [J_W-1:0] thr_joint;
-  wire [J_W-1:0] nf_joint_level = {{(J_W - 12) {1'b0}}, cfg_nf_joint, 4'd0};
-  wire [Q_W-1:0] nf_own_level = {{(Q_W - 12) {1'b0}}, cfg_nf_sts, 4'd0};
-  reg [Q_W-1:0] thr_own;
-  reg joint;
-  reg peak_present;
-  reg [STAP_W-1:0] low_joint;
-  reg [STAP_W-1:0] low_own;
-  reg [TAP_W-1:0] own_peak;
-  wire [15:0] fallback_scale;
-
-  npl_fp_db u_fallback_db (
-      .db   (cfg_fallback),
-      .scale(fallback_scale)
-  );
-
-  function [Q_W-1:0] level_saturate;
-    input [POW_W+INV_W-1:0] product;
-    input [SHIFT_W-1:0] amount;
-    reg [POW_W+INV_W-1:0] shifted;
-    begin
-      shifted = product >> amount;
-      if (|shifted[POW_W+INV_W-1:Q_W]) level_saturate = {Q_W{1'b1}};
-      else level_saturate = shifted[Q_W-1:0];
-    end
-  endfunction
 
   // pass datapath: joint and STS statistics, edge searches and the latched rows around each edge
   wire pass_push = q_vld && kind == KIND_PASS && busy && !stop;
@@ -361,12 +340,8 @@ module npl_fp_joint #(
   wire [CAP*WORD_W-1:0] cap_sts_flat;
   wire [CAP*Q_W-1:0] cap_own_q_flat;
   wire [CAP*WORD_W-1:0] cap_own_sts_flat;
-  wire [J_W-1:0] cap_sum[0:CAP-1];
-  wire [Q_W-1:0] cap_q[0:CAP-1];
-  wire [Q_W-1:0] cap_qp[0:CAP-1];
   wire [WORD_W-1:0] cap_pre[0:CAP-1];
   wire [WORD_W-1:0] cap_sts[0:CAP-1];
-  wire [Q_W-1:0] cap_own_q[0:CAP-1];
   wire [WORD_W-1:0] cap_own_sts[0:CAP-1];
 
   npl_fp_joint_pass #(
@@ -413,69 +388,46 @@ module npl_fp_joint #(
   genvar slot;
   generate
     for (slot = 0; slot < CAP; slot = slot + 1) begin : g_cap
-      assign cap_sum[slot] = cap_sum_flat[slot*J_W+:J_W];
-      assign cap_q[slot] = cap_q_flat[slot*Q_W+:Q_W];
-      assign cap_qp[slot] = cap_qp_flat[slot*Q_W+:Q_W];
       assign cap_pre[slot] = cap_pre_flat[slot*WORD_W+:WORD_W];
       assign cap_sts[slot] = cap_sts_flat[slot*WORD_W+:WORD_W];
-      assign cap_own_q[slot] = cap_own_q_flat[slot*Q_W+:Q_W];
       assign cap_own_sts[slot] = cap_own_sts_flat[slot*WORD_W+:WORD_W];
     end
   endgenerate
-  // anchor steps on the latched rows, edge at slot 8 + lane
-  reg [4:0] pick_joint;
-  reg [4:0] pick_own;
-  reg [4:0] pick_present;
-  reg present_taps;
-  reg [STAP_W-1:0] slot_tap;
-  wire [STAP_W-1:0] joint_base = {cap_joint_row, 3'd0};
-  wire [STAP_W-1:0] own_base = {cap_own_row, 3'd0};
+
+  // anchor and presence picks on the latched rows
+  wire [4:0] pick_joint;
+  wire [4:0] pick_own;
+  wire [4:0] pick_present;
+  wire present_taps;
+  wire [STAP_W-1:0] joint_tap_pick;
+  wire [STAP_W-1:0] own_tap_pick;
   reg [4:0] first_slot;
   reg [4:0] own_slot;
-  wire [STAP_W-1:0] joint_tap_pick = joint_base + {7'd0, first_slot};
-  wire [STAP_W-1:0] own_tap_pick = own_base + {7'd0, own_slot};
 
-  reg [4:0] anchor_slot;
-
-  always @(*) begin
-    pick_joint = {2'b01, edge_joint};
-    for (index = 1; index <= 2; index = index + 1) begin
-      anchor_slot = {2'b01, edge_joint} + index[4:0];
-      slot_tap = joint_base + {7'd0, anchor_slot};
-      if (joint && slot_tap < TAPS_SIZED && cap_sum[anchor_slot] > cap_sum[pick_joint]) pick_joint = anchor_slot;
-    end
-    pick_own = {2'b01, edge_own};
-    for (index = 1; index <= 2; index = index + 1) begin
-      anchor_slot = {2'b01, edge_own} + index[4:0];
-      slot_tap = own_base + {7'd0, anchor_slot};
-      if (slot_tap < TAPS_SIZED && cap_own_q[anchor_slot] > cap_own_q[pick_own]) pick_own = anchor_slot;
-    end
-  end
-
-  // presence at the first path and its neighbours, the lower tap on a tie
-  reg present_any;
-  reg [4:0] near_slot;
-  reg [STAP_W-1:0] near_slot_tap;
-  wire [Q_W-1:0] present_level = {{(Q_W - 12) {1'b0}}, cfg_present, 4'd0};
-
-  always @(*) begin
-    pick_present = first_slot;
-    present_any  = 1'b0;
-    present_taps = 1'b0;
-    for (index = 0; index < 3; index = index + 1) begin
-      near_slot = first_slot + index[4:0] - 5'd1;
-      near_slot_tap = joint_base + {7'd0, near_slot};
-      if (!near_slot_tap[STAP_W-1] && near_slot_tap < TAPS_SIZED) begin
-        if (!present_any || cap_q[near_slot] > cap_q[pick_present]) begin
-          pick_present = near_slot;
-          present_any  = 1'b1;
-        end
-        if (cap_q[near_slot] >= present_level || {1'b0, cap_qp[near_slot][Q_W-1:1]} >= present_level) begin
-          present_taps = 1'b1;
-        end
-      end
-    end
-  end
+  npl_fp_joint_pick #(
+      .CIR_TAPS(CIR_TAPS),
+      .Q_W     (Q_W),
+      .SROW_W  (SROW_W)
+  ) u_pick (
+      .joint         (joint),
+      .edge_joint    (edge_joint),
+      .edge_own      (edge_own),
+      .cap_joint_row (cap_joint_row),
+      .cap_own_row   (cap_own_row),
+      .first_slot    (first_slot),
+      .own_slot      (own_slot),
+      .cap_sum_flat  (cap_sum_flat),
+      .cap_q_flat    (cap_q_flat),
+      .cap_qp_flat   (cap_qp_flat),
+      .cap_own_q_flat(cap_own_q_flat),
+      .cfg_present   (cfg_present),
+      .pick_joint    (pick_joint),
+      .pick_own      (pick_own),
+      .pick_present  (pick_present),
+      .present_taps  (present_taps),
+      .joint_tap_pick(joint_tap_pick),
+      .own_tap_pick  (own_tap_pick)
+  );
 
   function [POW_W-1:0] tap_power;
     input [WORD_W-1:0] tap;
@@ -536,21 +488,6 @@ module npl_fp_joint #(
     difference_size = peak_difference[DIFF_W-1] ? -peak_difference : peak_difference;
   end
 
-  reg [SROW_W-1:0] pass_low_row;
-  reg [SROW_W-1:0] pass_high_row;
-  wire [SROW_W-1:0] pass_span = pass_high_row - pass_low_row + 9'd4;
-  reg [STAP_W-1:0] low_all;
-  reg [TAP_W-1:0] high_all;
-  reg [STAP_W-1:0] own_peak_next;
-
-  always @(*) begin
-    own_peak_next = {2'b00, sts_peak_tap} - {{(STAP_W - 2) {shift[1]}}, shift};
-    low_all  = ($signed(low_joint) < $signed(low_own)) ? low_joint : low_own;
-    high_all = (keep_peak_tap > own_peak) ? keep_peak_tap : own_peak;
-    pass_low_row = low_all[STAP_W-1:3];
-    pass_high_row = {2'b00, high_all[TAP_W-1:3]};
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state          <= ST_IDLE;
@@ -570,28 +507,6 @@ module npl_fp_joint #(
       fit_phi_peak   <= 7'sd0;
       fit_phi_match  <= 7'sd0;
       shift          <= 2'sd0;
-      recip_n        <= 4'd0;
-      div_start      <= 1'b0;
-      div_den        <= 16'd0;
-      den_lead       <= 5'd0;
-      inv_pre        <= {INV_W{1'b0}};
-      shift_pre      <= {SHIFT_W{1'b0}};
-      inv_sts        <= {(LANES * INV_W) {1'b0}};
-      shift_sts      <= {(LANES * SHIFT_W) {1'b0}};
-      peak_product_pre <= {(POW_W + INV_W) {1'b0}};
-      peak_product_sts <= {(POW_W + INV_W) {1'b0}};
-      q_peak_pre     <= {Q_W{1'b0}};
-      q_peak_sts     <= {Q_W{1'b0}};
-      joint_level    <= {(J_W + 8) {1'b0}};
-      own_level      <= {(Q_W + 8) {1'b0}};
-      fallback_level <= {(Q_W + 16) {1'b0}};
-      thr_joint      <= {J_W{1'b0}};
-      thr_own        <= {Q_W{1'b0}};
-      joint          <= 1'b0;
-      peak_present   <= 1'b0;
-      low_joint      <= {STAP_W{1'b0}};
-      low_own        <= {STAP_W{1'b0}};
-      own_peak       <= {TAP_W{1'b0}};
       first_slot     <= 5'd0;
       own_slot       <= 5'd0;
       fit_go         <= 1'b0;
@@ -610,23 +525,14 @@ module npl_fp_joint #(
       res_ref_pow    <= {POW_W{1'b0}};
       res_joint      <= 1'b0;
       res_shift      <= 2'd0;
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        floor_max[lane]   <= {POW_W{1'b0}};
-      end
-      for (index = 0; index <= LANES; index = index + 1) begin
-        inv_all[index]   <= {INV_W{1'b0}};
-        shift_all[index] <= {SHIFT_W{1'b0}};
-      end
     end else if (stop) begin
       state     <= ST_IDLE;
       busy      <= 1'b0;
       done      <= 1'b0;
       rd        <= 1'b0;
-      div_start <= 1'b0;
       fit_go    <= 1'b0;
     end else begin
       done      <= 1'b0;
-      div_start <= 1'b0;
       fit_go    <= 1'b0;
       if (take) ret_n <= ret_n + 1'b1;
       if (take && ret_n == issue_last) begin
@@ -668,10 +574,7 @@ module npl_fp_joint #(
         ST_SCAN: if (!rd) state <= ST_SCAN_END;
 
         ST_SCAN_END: begin
-          if (settled) begin
-            for (lane = 0; lane < LANES; lane = lane + 1) floor_max[lane] <= floor_near_flat[lane*POW_W+:POW_W];
-            state <= ST_FLOOR;
-          end
+          if (settled) state <= ST_FLOOR;
         end
 
         ST_FLOOR: begin
@@ -724,65 +627,22 @@ module npl_fp_joint #(
         ST_SHIFT: begin
           if (!keep_vld || difference_size < 64) shift <= 2'sd0;
           else shift <= peak_difference[DIFF_W-1] ? -2'sd1 : 2'sd1;
-          recip_n <= 4'd0;
-          state   <= ST_RECIP;
+          state <= ST_RECIP;
         end
 
-        ST_RECIP: begin
-          den_lead  <= lead;
-          div_den   <= den_mantissa[15:0];
-          div_start <= 1'b1;
-          state     <= ST_RECIP_WAIT;
-        end
+        ST_RECIP: state <= ST_RECIP_WAIT;
 
         ST_RECIP_WAIT: begin
-          if (div_done) begin
-            inv_all[recip_n]   <= div_quo;
-            shift_all[recip_n] <= {1'b0, den_lead} + 6'd8;
-            if (recip_n == LANES) begin
-              state <= ST_LEVEL;
-            end else begin
-              recip_n <= recip_n + 1'b1;
-              state   <= ST_RECIP;
-            end
-          end
+          if (recip_done) state <= recip_last ? ST_LEVEL : ST_RECIP;
         end
 
-        ST_LEVEL: begin
-          inv_pre   <= inv_all[0];
-          shift_pre <= shift_all[0];
-          for (lane = 0; lane < LANES; lane = lane + 1) begin
-            inv_sts[lane*INV_W+:INV_W]       <= inv_all[lane+1];
-            shift_sts[lane*SHIFT_W+:SHIFT_W] <= shift_all[lane+1];
-          end
-          peak_product_pre <= keep_peak * inv_all[0];
-          peak_product_sts <= sts_peak * inv_all[{1'b0, sts_peak_tap[2:0]}+1'b1];
-          own_peak         <= (own_peak_next[STAP_W-1]) ? {TAP_W{1'b0}} :
-                              (own_peak_next >= TAPS_SIZED) ? TAP_LAST : own_peak_next[TAP_W-1:0];
-          state            <= ST_LEVEL_PRODUCT;
-        end
+        ST_LEVEL: state <= ST_LEVEL_PRODUCT;
 
-        ST_LEVEL_PRODUCT: begin
-          q_peak_pre <= level_saturate(peak_product_pre, shift_pre);
-          q_peak_sts <= level_saturate(peak_product_sts, shift_sts[sts_peak_tap[2:0]*SHIFT_W+:SHIFT_W]);
-          low_joint  <= ({2'b00, keep_peak_tap} > {4'd0, cfg_win}) ? {2'b00, keep_peak_tap} - {4'd0, cfg_win} :
-                        {STAP_W{1'b0}};
-          low_own    <= ({2'b00, own_peak} > {4'd0, cfg_win}) ? {2'b00, own_peak} - {4'd0, cfg_win} : {STAP_W{1'b0}};
-          state      <= ST_LEVEL_COMPARE;
-        end
+        ST_LEVEL_PRODUCT: state <= ST_LEVEL_COMPARE;
 
-        ST_LEVEL_COMPARE: begin
-          joint_level    <= {8'd0, q_peak_sum} * {{J_W{1'b0}}, cfg_pf};
-          own_level      <= {8'd0, q_peak_sts} * {{Q_W{1'b0}}, cfg_pf_sts};
-          fallback_level <= {16'd0, q_peak_pre} * {{Q_W{1'b0}}, fallback_scale};
-          peak_present   <= q_peak_sts >= present_level;
-          state          <= ST_PASS;
-        end
+        ST_LEVEL_COMPARE: state <= ST_PASS;
 
         ST_PASS: begin
-          thr_joint  <= (joint_level[J_W+7:8] > nf_joint_level) ? joint_level[J_W+7:8] : nf_joint_level;
-          thr_own    <= (own_level[Q_W+7:8] > nf_own_level) ? own_level[Q_W+7:8] : nf_own_level;
-          joint      <= keep_vld && q_peak_sts >= fallback_level[Q_W+15:16];
           first_row  <= $signed(pass_low_row) - 1'b1;
           kind       <= KIND_PASS;
           issue_n    <= {(ROW_W + 2) {1'b0}};
@@ -857,10 +717,8 @@ module npl_fp_joint #(
     end
   end
 
-  // Upper bits of these are zero or sign by construction, and the low bits of the levels are fractions.
-  wire unused_bits = &{1'b0, pw_bank, joint_level[7:0], own_level[7:0],
-                       fallback_level[15:0], joint_tap_pick[STAP_W-1:TAP_W], own_tap_pick[STAP_W-1:TAP_W],
-                       peak_row_next[STAP_W-1:SROW_W], peak_offset[STAP_W-1:4], match_offset[STAP_W-1:4],
-                       pass_span[SROW_W-1], low_all[2:0], high_all[2:0]};
+  // Upper bits of these are zero or sign by construction.
+  wire unused_bits = &{1'b0, pw_bank, joint_tap_pick[STAP_W-1:TAP_W], own_tap_pick[STAP_W-1:TAP_W], pass_span[SROW_W-1],
+                       peak_row_next[STAP_W-1:SROW_W], peak_offset[STAP_W-1:4], match_offset[STAP_W-1:4]};
 
 endmodule
