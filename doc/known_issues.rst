@@ -109,10 +109,12 @@ Targets missed or not shown
        CIR rows for each step, one multiplier set and one fit shared by both
        runs, and a row-at-a-time window and rake scan, is in the design
        manual under Size.
-   * - ``npl_fp.v`` and ``npl_fp_joint.v`` still hold more than 600 lines of
-       logic after the STS run's scan and pass and the rake picker moved to
-       their own modules.
-     - The preamble run and the STS run's control were not split further.
+   * - ``npl_fp_joint.v`` is the largest first-path file, at 724 lines, of
+       which 535 are logic (blank lines, comments and port declarations not
+       counted). The preamble run, the STS run's levels and its picks are in
+       modules of their own.
+     - The STS run's read order, state machine and fits share one set of row
+       counters and were not split further.
    * - ``fp_target`` sts_check_rates at its full count (``make
        fp-target-full``, 100 frames a row, one STS symbol): the 0 dB copy
        passed on 2 of 100 frames and the +10 dB copy on 1, each with the
