@@ -431,6 +431,19 @@ $(addprefix synth-,$(UNITS)): synth-%:
 	@$(call synth_run,npl_$*,-f rtl/npl_files.f $(call param_words,npl_$*,$(call build_values,$(BUILD)),$(rtl_files)),syn/npl_unit.sdc,$(call syn_unit,$*)) \
 	  || { tail -n 40 $(call syn_unit,$*)/synth.log; exit 1; }
 
+# area of the first-path unit by submodule: each synthesized alone at its default parameters
+# (a submodule's count includes the modules it instantiates)
+FP_PARTS := npl_fp_joint npl_fp_norm npl_fp_interp npl_fp_energy npl_fp_pulse npl_div
+.PHONY: synth-fp-parts $(addprefix synth-part-,$(FP_PARTS))
+synth-fp-parts: $(addprefix synth-part-,$(FP_PARTS))
+	@$(call synth_table,module,$(addprefix $(SYN_ROOT)/fp_parts/,$(FP_PARTS)))
+
+$(addprefix synth-part-,$(FP_PARTS)): synth-part-%:
+	@rm -rf $(SYN_ROOT)/fp_parts/$* && mkdir -p $(SYN_ROOT)/fp_parts/$*
+	@echo "synth $*"
+	@$(call synth_run,$*,-f rtl/npl_files.f,syn/npl_unit.sdc,$(SYN_ROOT)/fp_parts/$*) \
+	  || { tail -n 40 $(SYN_ROOT)/fp_parts/$*/synth.log; exit 1; }
+
 # layout: the top, or one unit alone with LAYOUT_UNIT=<unit>, from its synthesis netlist
 # to GDS, then the PDK's DRC and LVS on the GDS and the table of results, outside CI
 LAYOUT_UNIT ?=
@@ -601,10 +614,10 @@ acq-target-k31:
 acq-bound:
 	@NPL_ACQ_BOUND_FULL=1 $(MAKE) --no-print-directory test-acq_bound
 
-# first-path statistic in the model at the full count, outside the suite
+# first-path statistic and STS check outcomes in the model at the full count, outside the suite
 .PHONY: fp-bound
 fp-bound:
-	@NPL_FP_BOUND_FULL=1 $(MAKE) --no-print-directory test-fp_bound
+	@NPL_FP_BOUND_FULL=1 $(MAKE) --no-print-directory test-fp_bound test-sts_bound
 
 # first-path targets and STS check rates of the first-path unit alone at the full count
 .PHONY: fp-unit-target-full
@@ -669,14 +682,26 @@ $(addprefix ppm-part-,$(ppm_parts)): ppm-part-%:
 $(addprefix ppm-other-,$(ppm_others)): ppm-other-%:
 	@NPL_PPM_TARGET_FULL=1 $(MAKE) --no-print-directory TEST_ROOT=$(PPM_ROOT)/others job.ppm_target.test_ppm_target.$*
 
-# STS check of genuine and attacked frames at 100 frames a row, outside the suite
+# STS check of genuine and attacked frames at 200 frames a row, outside the suite: the rows of the
+# table in STS_PARTS runs side by side, each judged on its own rows
 STS_ATTACK_TEST := test_sts_attacks.sts_attack_rates
-.PHONY: sts-attacks
+STS_ATTACK_FRAMES ?= 200
+STS_PARTS ?= 4
+STS_ROOT := build/sts_attacks
+sts_parts := $(shell seq 0 $$(( $(STS_PARTS) - 1 )))
+
+.PHONY: sts-attacks $(addprefix sts-part-,$(sts_parts))
 sts-attacks:
-	@rm -f $(TEST_ROOT)/fp_target/counts
-	@NPL_STS_ATTACK_FRAMES=100 $(MAKE) --no-print-directory job.fp_target.$(STS_ATTACK_TEST)
-	@$(PYTHON) scripts/cocotb_tests.py count $(TEST_ROOT)/fp_target $(STS_ATTACK_TEST)
-	@$(PYTHON) scripts/cocotb_tests.py total $(TEST_ROOT)/fp_target
+	@rm -rf $(STS_ROOT)
+	@echo "test sts_attacks ($(STS_ATTACK_FRAMES) frames a row, $(STS_PARTS) parts)"
+	@$(MAKE) --no-print-directory -k -j$(STS_PARTS) $(addprefix sts-part-,$(sts_parts)) || true
+	@status=0; for k in $(sts_parts); do \
+	  $(PYTHON) scripts/cocotb_tests.py count $(STS_ROOT)/part$$k/fp_target $(STS_ATTACK_TEST) || status=1; \
+	done; exit $$status
+
+$(addprefix sts-part-,$(sts_parts)): sts-part-%:
+	@NPL_STS_ATTACK_FRAMES=$(STS_ATTACK_FRAMES) NPL_STS_ATTACK_PART=$*/$(STS_PARTS) \
+	  $(MAKE) --no-print-directory TEST_ROOT=$(STS_ROOT)/part$* job.fp_target.$(STS_ATTACK_TEST)
 
 # receive-front tests at their full counts, outside the suite
 .PHONY: rxfront-full

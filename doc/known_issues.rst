@@ -63,6 +63,33 @@ Targets missed or not shown
 
    * - Issue
      - Reason
+   * - Clock offset at -10 dB per pulse over a 64-symbol preamble: under
+       0.1 ppm rms over every frame is missed. ``make ppm-target`` reached 121
+       of 200 trials (0 to 100 and 133 to 152) and gave 0.0660 ppm rms over
+       120 frames, largest 0.173 ppm, with trial 85 (-34.7 ppm) NO_FRAME. Best
+       figure after two attempts.
+     - The run was cut for time. Trial 85 was not traced. The two frames
+       traced this round (below) come from the fine stage taking z_k before
+       the timing correction converges, and from a late second timing
+       correction. Neither cause is fixed.
+   * - ``ppm_target`` lost_after_lock_seed300_trial15: NO_FRAME.
+     - The fine stage started with the pulse about a sample off the window.
+       The second timing correction, at gain 1/4, corrected 0.11 of a
+       measured 0.44 sample, and a drift slip three symbols before the SFD
+       left the pulse about a sample early. The SFD lost about 8 dB.
+   * - ``ppm_target`` phr_error_seed100_trial18: the estimate is 0.48 ppm off,
+       against the one-frame bound of 0.329 ppm.
+     - Two of the four fine pairs started on z_k taken before the timing
+       correction, so the fine estimate was 4.45 ppm off, the SFD reference
+       lagged and two -1 SFD symbols were committed.
+   * - Length-31 codes (P = 496): 2.82 % detection within 16 symbols at
+       -15 dB per pulse, against 99 % (``make acq-target-k31``). The
+       false-alarm limit holds (1 in 10,000 windows).
+     - A length-31 symbol carries 6 dB less energy than a length-127 one. The
+       model bound is 1 to 2 % on 100 trials.
+   * - The acquisition figures hold for K = 127, P = 508 on channel 5.
+     - On channel 9 the 40 ppm turn lies beyond 5/16 turn and is not applied,
+       and P = 992 and 1016 keep the plain sums. Neither was measured.
    * - ``npl_fp`` takes 315,320 cells (``make synth-fp``), against the
        120,000 of the size plan. By submodule (``make synth-fp-parts``, each
        synthesized alone): the STS run 187,125, of which normalization
@@ -75,6 +102,12 @@ Targets missed or not shown
        logic after the STS run's scan and pass and the rake picker moved to
        their own modules.
      - The preamble run and the STS run's control were not split further.
+   * - ``npl_fp_joint.v`` is the largest first-path file, at 724 lines, of
+       which 535 are logic (blank lines, comments and port declarations not
+       counted). The preamble run, the STS run's levels and its picks are in
+       modules of their own.
+     - The STS run's read order, state machine and fits share one set of row
+       counters and were not split further.
    * - ``fp_target`` sts_check_rates at its full count (``make
        fp-target-full``, 100 frames a row, one STS symbol): the 0 dB copy
        passed on 2 of 100 frames and the +10 dB copy on 1, each with the
@@ -149,6 +182,9 @@ Failing tests and surviving mutants
    * - ``top_ranging`` trim_update_held_40ppm (``NPL_RANGING_LONG``)
      - The automatic trim waits for ``rrc_trim_take``, which the round
        controller does not drive on this branch.
+   * - ``ppm_target`` lost_after_lock_seed300_trial15 and
+       phr_error_seed100_trial18
+     - The missed targets above.
    * - ``sts_bound`` test_no_early_pass and test_copies_flagged. At 1,000
        frames a row (``make fp-bound``) the model passed with the first path
        more than 30 cm early a wrong-STS copy at +20 dB on 9 frames, at 0 and
@@ -163,6 +199,24 @@ Failing tests and surviving mutants
        was not built. The pulse train moved the joint first path onto one of
        its own lags, whose one-degree value cleared 15 floors, and the STS
        bank's own first path followed it, so no test failed.
+   * - ``fp_target`` first_path_weak: 88.0 % of the suite's 50 frames within
+       30 cm with the first path 10 dB under the strongest, against 90 %.
+     - The 200-frame run of ``make fp-target-full`` gave 91.5 %, so the
+       first-path unit meets the figure with little margin, and 50 frames
+       cannot show it.
+   * - ``verilator:top_ranging`` key_change_between_blocks
+     - The key checker's a_ctr_never_repeats fires on Verilator at the first
+       counter under the new key set. The simulator passes with every STS
+       checked and warns that the checker mixes blocking deletes with
+       nonblocking writes on its table.
+   * - Mutant rows m35, m44, m47 and m50.
+     - Each changes a register of the round controller only while it is in
+       reset or before its first write (the reset of hi_pos_q, chk_round and
+       cur_blk dropped, rec_status reset to all ones), so no test sees it.
+       Equivalence proofs of the module alone start the unmatched registers
+       from free values and did not close, and a miter started from reset
+       was not finished. They are listed and not run, because each would run
+       every test of the round controller's folder.
 
 CI time
 -------
