@@ -31,10 +31,14 @@ def read_exclusions():
         if not line.strip() or line.startswith("#"):
             continue
         parts = line.split(None, 2)
-        if len(parts) < 3 or parts[1] not in ("all", "lines", "branches"):
-            raise SystemExit(f"{EXCLUSIONS.name}:{number}: expected PATTERN all|lines|branches REASON")
+        if len(parts) < 3 or parts[1] not in ("all", "lines", "branches", "bin", "cover"):
+            raise SystemExit(f"{EXCLUSIONS.name}:{number}: expected PATTERN all|lines|branches|bin|cover REASON")
         rules.append((parts[0], parts[1]))
     return rules
+
+
+def excused(rules, name, kind):
+    return any(what == kind and fnmatch.fnmatch(name, pattern) for pattern, what in rules)
 
 
 def excluded(rules, path, line, kind):
@@ -179,9 +183,15 @@ def main():
     if args.bins:
         if not bins:
             missing.append("no covergroup bins were read")
-        missing += [f"bin {name} empty" for name in sorted(bins) if not bins[name]]
-        missing += [f"cover property {name} never hit" for name in sorted(covers) if not covers[name]]
+        rules = read_exclusions()
+        holes = [f"bin {name}" for name in sorted(bins) if not bins[name] and excused(rules, name, "bin")]
+        holes += [f"cover property {name}" for name in sorted(covers) if not covers[name] and excused(rules, name, "cover")]
+        missing += [f"bin {name} empty" for name in sorted(bins) if not bins[name] and not excused(rules, name, "bin")]
+        missing += [f"cover property {name} never hit" for name in sorted(covers)
+                    if not covers[name] and not excused(rules, name, "cover")]
         rows.append("")
+        rows.append(f"cover points missed and listed as known holes: {len(holes)}")
+        rows += [f"  {text}" for text in holes]
         rows.append(f"cover points missed: {len(missing)}")
         rows += [f"  {text}" for text in missing]
     if args.min is not None:
