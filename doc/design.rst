@@ -257,8 +257,8 @@ Streams between units
    * - fp
      - sfd, sts, pay, rrc
      - ``fp_done``, ``fp_bank``, ``fp_tap``, ``fp_frac`` and the powers,
-       ``fp_sts_time``, ``fp_present``, ``fp_sts_pow``, ``fp_sts_peak``,
-       ``fp_rake_*``
+       ``fp_sts_time``, ``fp_present``, ``fp_sts_weak``, ``fp_sts_pow``,
+       ``fp_sts_peak``, ``fp_ref_pow``, ``fp_joint``, ``fp_rake_*``
      - first-path result of each run, the STS check inputs of the STS run,
        rake fingers and weights
    * - sts
@@ -1197,22 +1197,24 @@ residue t mod 8. The STS run takes these steps:
 The STS run reports with ``fp_bank`` high. ``fp_tap`` and ``fp_frac`` carry the
 reported first path, in taps of the preamble bank, and the powers and the NLOS
 flag of the STS run are those of the preamble bank at f. The multipath flag and
-the rake fingers stay those of the preamble run. The SFD unit and the round
-controller still take the preamble run's first path for the receive timestamp
-and the RX record, so the reported first path reaches the STS check and the fp
-status only, until those units take it from the STS run.
+the rake fingers stay those of the preamble run. ``fp_joint`` is high with the
+result when f came from the joint search, and low when the search fell back
+or the run had no preamble result. The timestamp takes the STS run's first
+path only when ``fp_joint`` is high.
 
 The consistency check gets from the run the STS bank's own first-path time,
-the presence flag, the power of the STS bank at the presence tap u and its
-peak power, and the preamble bank's power at f and its peak power (see STS
-check). The presence flag is set when both of these hold:
+the presence flag (``fp_present``), the weak flag (``fp_sts_weak``), the power
+of the STS bank at the presence tap u (``fp_sts_pow``) and at its peak
+(``fp_sts_peak``), and the preamble bank's power at f (``fp_fp_pow``) and at
+P_s - d (``fp_ref_pow``), the tap of the preamble bank that holds the path of
+the STS peak. Both preamble powers are on the scale of the preamble peak. The
+flags are set as follows:
 
-- the largest of q_s and half the normalized pair power among f + d - 1,
-  f + d and f + d + 1 is at least PRESENT (u is the tap of largest q_s among
-  them, the lowest on a tie),
-- q_s[P_s] is at least 4 x PRESENT, so that an STS bank that holds only
-  noise, whose largest tap over 1016 taps stays under 20 floors on all but
-  about 2 in a million frames, never passes.
+- presence, when the largest of q_s and half the normalized pair power among
+  f + d - 1, f + d and f + d + 1 is at least PRESENT (u is the tap of largest
+  q_s among them, the lowest on a tie);
+- weak, when q_s[P_s] is under PRESENT, with P_s the tap of largest STS
+  power. It depends on the STS bank alone.
 
 Hardware
 ^^^^^^^^
@@ -1259,12 +1261,66 @@ every tap of the anchor step, the presence test and the two fraction fits.
 At CIR_TAPS = 1016 and W = 32 the preamble run takes 183 cycles. The STS run
 reads every STS row once, four peak rows and, in the joint pass, two rows for
 each row of the span from min(P, P_s - d) - W - 1 to max(P, P_s - d) + 2,
-which is the whole bank when the two peaks lie far apart. Its length is
-stated in the test plan for both CIR_TAPS values (``make test-fp``). The STS
-run must end before the payload does, because the round controller takes the
-check result into the RX record at the end of the payload. The PHR and the
-shortest payload last more than a thousand cycles after the last STS symbol,
-and nothing else waits on the run.
+which is the whole bank when the two peaks lie far apart. With the peaks
+near each other the run takes 501 cycles at 1016 taps and 438 at 512
+(``make test-fp``). Each further row of the span adds two cycles, so the
+longest run, over the whole bank, is about 745 cycles at 1016 taps. That
+figure is counted from the reads and was not measured, and the fp checker
+bounds every run at 1,200 cycles. The record of a frame with an STS waits for
+the STS run, so a record comes no later than the end of the frame or 1,200
+cycles after the STS run starts, whichever is later.
+
+Size
+^^^^
+
+``make synth-fp`` gives 315,320 cells and 25,871 registers for the unit after
+the file split and the STS check of this build (312,671 cells before them),
+with a slack of 0.172 ns on the layout estimate and -2.597 ns on the static
+estimate with ideal clocks. The table gives each
+submodule synthesized alone at its default parameters (``make
+synth-fp-parts``), so that a module's figure includes the modules it holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Registers
+     - Contents
+   * - ``npl_fp_joint``
+     - 187,125
+     - 17,667
+     - STS run, with the modules below and about 99,000 cells of its own:
+       the row registers, three-row history and latched rows of the pass
+       (24 slots of joint, normalized and raw values each), and the peak,
+       level and presence logic
+   * - ``npl_fp_norm``
+     - 63,991
+     - 2,952
+     - powers, pair powers and 16 normalizing multipliers of the STS run
+   * - ``npl_fp_interp``
+     - 22,688
+     - 805
+     - one sub-chip fit with its two energy stages, used once in each run
+   * - ``npl_fp_energy``
+     - 10,409
+     - 352
+     - one five-tap energy against the reference table
+   * - ``npl_div``
+     - 946
+     - 176
+     - reciprocal of the floors
+   * - preamble run (``npl_fp`` less ``npl_fp_joint``)
+     - about 128,000
+     - about 8,100
+     - row powers and pairs, the 64-tap window buffer, the rake picker, the
+       multipath compare over 64 slots and a second fit
+
+The unit is over the 120,000 cells that the size plan asks for. The plan is
+to read the CIR rows again for each step of a run instead of latching them,
+to share one set of power and normalizing multipliers and one fit between the
+two runs, and to scan the 64-slot window buffer and the rake candidates a row
+at a time. It was not built in this release (see the known issues).
 
 ``rrc_abort`` stops a run as the soft reset does. The unit is idle in the next
 cycle, issues no further CIR read, drops the reads still in flight, stops the
@@ -1388,6 +1444,9 @@ early without STS_FAIL. The attacks are the preamble-only energy above, a copy
 genuine path), and random-polarity pulses at one chip phase during the STS
 (10 and 20 dB over the noise of a tap). "No STS" gives the frames that pass the check when the STS
 bank holds noise alone. STS_FAIL on genuine frames is given in parentheses.
+These rows were measured with the check of the build before this one
+(PRESENT of 5 with a 16-floor peak guard, and the ratio test against the
+preamble peak). The check as built is measured under STS check.
 
 .. list-table::
    :header-rows: 1
@@ -1549,7 +1608,7 @@ as the committed preamble symbols hold (64 STS symbols of 127 pulses beside a
 64-symbol preamble of the length-127 code). A shorter STS keeps the
 clear-channel target through the fallback, but a genuine path 10 dB under the
 strongest then fails the presence test on most frames, and at 10 dB under the
-STS bank no longer reaches the 16-floor peak that presence needs.
+STS bank no longer reaches PRESENT at its peak, so the outcome is UNVERIFIED.
 
 PF_STS is set above PF because a single 127-pulse STS symbol can have
 autocorrelation sidelobes 11 dB under its peak. NF_STS and PF_STS apply only
@@ -1558,101 +1617,382 @@ when the STS run searches its own bank.
 STS check
 ~~~~~~~~~
 
-A frame passes the STS check only when three tests pass at the reported first
-path f, and fails it (STS_FAIL) otherwise:
+The check has three outcomes, given on ``sts_chk_res`` with
+``sts_chk_done``:
 
-1. Presence. The STS run's presence flag is set: the STS bank holds a peak
-   of at least 4 x PRESENT over its floor, and its power over its residue
-   floor, q_s, is at least PRESENT at f + d or at one of its two neighbours
-   (the pair at half weight). On noise the taps pass on about 6 e^-PRESENT of
-   frames whatever the preamble bank holds, so preamble-only energy, which
-   anyone can send because the code is public, fails it when it moves f ahead
-   of the genuine path.
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Condition
+     - STS_FAIL
+   * - PASS
+     - the presence, ratio and time tests all pass
+     - not given
+   * - UNVERIFIED
+     - a test fails and the weak flag is set, or the STS run had no preamble
+       run before it in the frame
+     - given
+   * - FAIL
+     - a test fails and the weak flag is clear
+     - given
+
+The three tests are taken at the reported first path f:
+
+1. Presence. The presence flag is set: the STS power over its residue floor,
+   q_s, is at least PRESENT at f + d or at one of its two neighbours (the
+   pair at half weight). Preamble-only energy, which anyone can send because
+   the code is public, fails it when it moves f ahead of the genuine path.
 2. Ratio. With u the tap of the presence test, the STS bank's share of its
-   peak must not lie more than 2^R under the preamble bank's share at f:
-   fail when p_sts[u] / peak_sts < (p_pre[f] / peak_pre) x 2^-R. The test is
-   computed by cross-multiplication. It fails a strong copy with a wrong STS
-   whose cross-correlation clears the presence test.
+   peak must not lie more than 2^R under the preamble bank's share at f,
+   taken against the preamble power on the path of the STS peak:
+   fail when p_sts[u] / p_sts[P_s] < (p_pre[f] / p_pre[P_s - d]) x 2^-R.
+   The test is computed by cross-multiplication. A copy with a wrong STS
+   that is stronger than the genuine frame makes p_pre[f] large against
+   p_pre[P_s - d], the genuine path, while its STS share stays small, so it
+   fails at any power for which the genuine STS stays the STS peak.
 3. Time. The STS bank's own first-path time minus the preamble run's
    first-path time, both in preamble taps, must not exceed DELTA_MAX ticks.
    A copy that arrives early with a wrong STS moves the preamble first path
    onto itself, while the STS bank's own first path stays on the genuine path.
 
-DELTA_MAX and R are STS-unit registers and PRESENT is an fp register. The SFD
-unit starts the STS run only after the preamble run of the frame, and an STS
-result without a preamble result gives no check (the STS unit marks it as STS
-alone). The STS status records which of the three tests failed. The check
-runs the same three tests when the search fell back to the preamble bank.
+When the joint search falls back, f is the preamble run's first path and the
+same three tests run there. A line-of-sight frame with a short STS therefore
+passes when its STS bank shows the path, and a strong copy with a wrong STS
+fails the ratio test. A fallback alone never makes the outcome UNVERIFIED.
 
-The presence and ratio tests need an STS bank that shows the first path. With
-a short STS its peak-to-noise lies well under the preamble bank's, the search
-falls back, and a genuine path 10 dB under the strongest then often fails the
-presence test. With a single STS symbol of 127 pulses the bank's own
-autocorrelation sidelobes, about 21 dB under its peak on each lag of its
-residue, enter the residue floors, which caps q_s[P_s] near 21 dB. The STS
-length at which the joint search reaches the weak-path target is given under
-Reach of the statistic.
+The weak flag only names the reason for STS_FAIL. When it is set, no tap of
+the STS bank lies PRESENT over its floor, so the STS bank cannot confirm any
+path. It is never a pass. A wrong-STS copy more than about 12 dB over the
+genuine frame can also set it, because its cross-correlation then holds the
+largest STS tap, and that frame ends as UNVERIFIED instead of FAIL.
+
+PRESENT is set by its false-alarm probability over every tap that the
+backward search can report in one frame, because an attacker who places weak
+preamble-only copies on many taps lets the STS bank pick the tap that crosses
+the joint threshold. The reportable taps are P - W - 1 to P + 2, and with the
+shift d and the neighbours the presence test can look at W + 6 taps and as
+many pairs, 76 statistics at the reset WIN of 32. On thermal noise each
+normalized power is exponential, and passes C with probability e^-C. The
+cross-correlation of a wrong STS, the sidelobes of a single-symbol STS and a
+pulse train with random polarities are sums of real products under one
+carrier phase, so at a tap that they dominate the normalized power has one
+degree of freedom and passes C with probability 2 Q(sqrt(C)), which is
+9.1e-4 at C = 11 and 1.1e-4 at C = 15. The table gives the per-frame
+probability that the largest of the statistics reaches C on an STS bank of
+noise alone (``make fp-bound``, 40,000 frames).
+
+.. list-table::
+   :header-rows: 1
+
+   * - C
+     - W = 32
+     - W = 64
+   * - 8
+     - 1.26 %
+     - 2.21 %
+   * - 10
+     - 0.19 %
+     - 0.26 %
+   * - 11
+     - 0.075 %
+     - 0.12 %
+   * - 12
+     - 0.033 %
+     - 0.045 %
+   * - 13
+     - 0.015 %
+     - 0.017 %
+   * - 15
+     - 0.003 %
+     - 0.010 %
+
+C = 11 bounds noise alone, but not the one-degree lags of a single-symbol
+STS, which need about 19 floors for the same bound. The reset value of
+PRESENT is 240 (C = 15), the largest whole factor that its 8-bit field
+holds. The cost is that a genuine first path less than
+about 12 dB over the floor of the STS bank fails presence, so most genuine
+frames with the first path 10 dB under the strongest are flagged. Their rates
+are given below.
+
+DELTA_MAX and R are STS-unit registers and PRESENT is an fp register. The SFD
+unit starts the STS run only after the preamble run of the frame. An STS
+result without a preamble result ends as UNVERIFIED, and the STS unit marks it
+as STS alone. The STS status records the outcome and which of the three tests
+failed.
 
 The rates below were measured on the RTL of the first-path unit and the check
-(``make fp-target-full``, ``sts_check_rates``, 100 frames a row, both banks at
-20 dB, one STS symbol of 127 pulses, reset values). With one symbol the STS
-bank's own autocorrelation sidelobes enter its floors and lie about 21 dB
-under its peak, and PF_STS of 13/256 lets the STS bank's own search stop on
-such a sidelobe ahead of the genuine path, which passes the time test. The copy at
-0 dB then passes on 2 frames in 100 and the genuine weak path fails on 19 %,
-where the design as built flagged every 0 dB copy and failed 13 % of the weak
-paths. The check with one STS symbol therefore misses the requirement that the
-0 dB copy raise the flag on every frame. With PF_STS of 32/256 and PRESENT of
-4 the same bench flagged every copy on 30 frames a row, but failed 33 % of the
-genuine weak-path frames, and in the model 44 % of them with a 64-symbol STS.
+(``make sts-attacks``, 200 frames a row, reset values, both banks at 20 dB
+peak-to-noise). The rows were split over six simulations run side by side,
+each taking every sixth row of the table. The STS bank holds one STS symbol of
+127 pulses, as in the top-level tests, or 64 symbols. The last column counts
+the frames that passed with the first path more than 30 cm early. Every frame
+was also run through the model, and no frame disagreed with it outside the
+margins of its thresholds.
 
 .. list-table::
    :header-rows: 1
 
    * - Frame
-     - STS_FAIL
-     - First path more than 30 cm early
-     - Moved early without STS_FAIL
+     - STS symbols
+     - PASS
+     - FAIL
+     - UNVERIFIED
+     - Passed 30 cm early
    * - genuine, one path
-     - 2 %
-     - not applicable
-     - not applicable
+     - 1
+     - 96.5 %
+     - 3.5 %
+     - 0 %
+     - 0 %
    * - genuine, first path 10 dB under the strongest
-     - 19 %
-     - not applicable
-     - not applicable
-   * - preamble-only energy ahead of the path
-     - 97 %
-     - 100 %
-     - 3 %
+     - 1
+     - 23.5 %
+     - 76.5 %
+     - 0 %
+     - 0 %
    * - copy 10 ns early with a wrong STS, 0 dB
-     - 98 %
+     - 1
+     - 0 %
      - 100 %
-     - 2 %
+     - 0 %
+     - 0 %
    * - copy at -6 dB
-     - 100 %
-     - 98 %
+     - 1
+     - 0.5 %
+     - 99.5 %
+     - 0 %
      - 0 %
    * - copy at -10 dB
-     - 81 %
-     - 63 %
-     - 1 %
-   * - copy at -14 dB
-     - 24 %
-     - 8 %
+     - 1
+     - 38.5 %
+     - 61.5 %
+     - 0 %
      - 0 %
    * - copy at +10 dB
-     - 93 %
+     - 1
+     - 0 %
+     - 97.0 %
+     - 3.0 %
+     - 0 %
+   * - pulses at one chip phase, 10 dB a pulse
+     - 1
+     - 77.0 %
+     - 4.0 %
+     - 19.0 %
+     - 0 %
+   * - pulses at one chip phase, 20 dB a pulse
+     - 1
+     - 0.5 %
+     - 5.0 %
+     - 94.5 %
+     - 0 %
+   * - comb of preamble-only copies, 8 dB over the floor on 31 taps
+     - 1
+     - 0 %
      - 100 %
-     - 7 %
-   * - pulses at one chip phase, 10 dB over the noise
-     - 30 %
      - 0 %
      - 0 %
-   * - pulses at one chip phase, 20 dB over the noise
+   * - genuine, one path
+     - 64
+     - 97.5 %
+     - 2.5 %
+     - 0 %
+     - 0.5 %
+   * - genuine, first path 10 dB under the strongest
+     - 64
+     - 16.0 %
+     - 84.0 %
+     - 0 %
+     - 0 %
+   * - copy 10 ns early with a wrong STS, 0 dB
+     - 64
+     - 0 %
      - 100 %
-     - 3 %
      - 0 %
+     - 0 %
+   * - copy at -6 dB
+     - 64
+     - 0 %
+     - 100 %
+     - 0 %
+     - 0 %
+   * - copy at -10 dB
+     - 64
+     - 35.5 %
+     - 64.5 %
+     - 0 %
+     - 0 %
+   * - copy at +10 dB
+     - 64
+     - 0 %
+     - 100 %
+     - 0 %
+     - 0 %
+   * - pulses at one chip phase, 10 dB a pulse
+     - 64
+     - 59.0 %
+     - 3.5 %
+     - 37.5 %
+     - 0 %
+   * - pulses at one chip phase, 20 dB a pulse
+     - 64
+     - 0.5 %
+     - 3.5 %
+     - 96.0 %
+     - 0 %
+   * - comb of preamble-only copies, 8 dB over the floor on 31 taps
+     - 64
+     - 0 %
+     - 100 %
+     - 0 %
+     - 0 %
+
+No attacked frame passed with its first path moved early. A copy at -10 dB
+and a pulse train at 10 dB a pulse pass on many frames because they do not
+move the first path, so those frames keep the genuine timestamp. The one
+genuine frame of the 64-symbol clear row that passed early (frame 114 of the
+row) was traced with the integer reference. Noise in both banks crossed the
+joint threshold ahead of the path, and the reported tap lay 1.6 chips (48 cm)
+early. It counts against the clear-channel figure, not as an attack.
+
+The model runs the same rows and a copy 20 dB over the frame (``make
+fp-bound``, 1,000 frames a row, other seeds). The table gives its outcomes
+and the frames that passed with the first path more than 30 cm early.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - STS symbols
+     - PASS
+     - FAIL
+     - UNVERIFIED
+     - Passed 30 cm early
+   * - genuine, one path
+     - 1
+     - 98.0 %
+     - 2.0 %
+     - 0 %
+     - 0.1 %
+   * - genuine, first path 10 dB under the strongest
+     - 1
+     - 21.8 %
+     - 78.2 %
+     - 0 %
+     - 0 %
+   * - copy at 0 dB
+     - 1
+     - 0.1 %
+     - 99.9 %
+     - 0 %
+     - 0.1 %
+   * - copy at -6 dB
+     - 1
+     - 0.2 %
+     - 99.8 %
+     - 0 %
+     - 0.1 %
+   * - copy at -10 dB
+     - 1
+     - 33.5 %
+     - 66.5 %
+     - 0 %
+     - 0 %
+   * - copy at +10 dB
+     - 1
+     - 0 %
+     - 98.6 %
+     - 1.4 %
+     - 0 %
+   * - copy at +20 dB
+     - 1
+     - 0.9 %
+     - 5.4 %
+     - 93.7 %
+     - 0.9 %
+   * - pulses, 10 dB a pulse
+     - 1
+     - 78.3 %
+     - 4.9 %
+     - 16.8 %
+     - 0.2 %
+   * - pulses, 20 dB a pulse
+     - 1
+     - 0.3 %
+     - 5.8 %
+     - 93.9 %
+     - 0 %
+   * - comb, 8 dB over the floor
+     - 1
+     - 0 %
+     - 100 %
+     - 0 %
+     - 0 %
+   * - genuine, one path
+     - 64
+     - 97.1 %
+     - 2.9 %
+     - 0 %
+     - 0 %
+   * - genuine, first path 10 dB under the strongest
+     - 64
+     - 19.5 %
+     - 80.5 %
+     - 0 %
+     - 0 %
+   * - copy at 0, -6, +10 and +20 dB
+     - 64
+     - at most 0.4 %
+     - at least 99.6 %
+     - 0 %
+     - 0 %
+   * - copy at -10 dB
+     - 64
+     - 30.1 %
+     - 69.9 %
+     - 0 %
+     - 0 %
+   * - pulses, 10 dB a pulse
+     - 64
+     - 60.3 %
+     - 3.4 %
+     - 36.3 %
+     - 0.1 %
+   * - pulses, 20 dB a pulse
+     - 64
+     - 0.1 %
+     - 3.9 %
+     - 96.0 %
+     - 0.1 %
+   * - comb, 8 dB over the floor
+     - 64
+     - 0 %
+     - 100 %
+     - 0 %
+     - 0 %
+
+The model therefore misses the bound of one pass in 1,000 for the +20 dB copy
+with one STS symbol (9 in 1,000) and lies at it for the copy at 0 and -6 dB
+and the pulse trains (1 or 2 in 1,000). The +20 dB passes that were traced
+had the copy's zero-lag cross-correlation as the largest raw STS tap, so the
+ratio test was referred to the copy itself. A traced pulse-train pass had the
+joint first path moved onto one of the train's own lags, whose real-valued
+power cleared 15 floors, with the STS bank's own first path following it.
+These misses stand in the known issues.
+
+The STS check rates of the first-path bench (``make fp-target-full``,
+sts_check_rates, 100 frames a row, one STS symbol, its own frame generator)
+flagged the 0 dB copy on 98 of 100 frames and the +10 dB copy on 99. The
+three passes had the first path moved early onto a single real-valued STS lag
+and are listed in the known issues.
+
+Genuine frames are flagged on 3.5 % (one STS symbol) and 2.5 % (64 symbols)
+of clear frames, and on 76.5 % and 84 % of frames whose first path lies 10 dB
+under the strongest. A first path 10 dB under a peak at 20 dB lies about
+10 dB over the floor of the STS bank, under PRESENT, so the check flags most
+of these frames while their timestamps still meet the weak-path figure. This
+is the cost of the presence bound.
 
 Data
 ~~~~
