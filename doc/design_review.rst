@@ -1934,12 +1934,13 @@ derotation is measured in the model only and is not built.
        threshold, can move the joint edge onto itself with 12 noise floors in
        the STS bank and pass all three tests, with the timestamp 4.8 m short.
      - serious
-     - The time test must also compare the STS bank's own first path with
-       the first path that the timestamp takes (128 f + phi of the STS run
-       when ``fp_joint`` is high). The test belongs to the STS check and is
-       not made in the SFD unit or the round controller, so it is left to
-       that unit and listed in the known issues until it is in.
-     - none here
+     - The time test also compares the STS bank's own first path with the
+       first path that the timestamp takes (128 f + phi of the STS run when
+       ``fp_joint`` is high) and fails the frame when the STS path lies more
+       than DELTA_MAX ticks after it.
+     - ``sts`` test_consistency_check (a joint edge DELTA_MAX, DELTA_MAX + 1
+       and 8 taps ahead of the STS bank's own first path, with and without
+       ``fp_joint``)
    * - 272
      - The END_WAIT guard gives a timestamp and a record without an STS check
        result, with no defined STS_CHK, and a late STS-bank result or check

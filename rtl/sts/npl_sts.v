@@ -30,6 +30,7 @@ module npl_sts (
     fp_sts_peak,
     fp_present,
     fp_sts_weak,
+    fp_joint,
     sts_tx_rdy,
     sts_tx_pol,
     sts_tx_primed,
@@ -87,6 +88,7 @@ module npl_sts (
   input wire [NPL_POW_W-1:0] fp_sts_peak;
   input wire fp_present;
   input wire fp_sts_weak;
+  input wire fp_joint;
   output wire sts_tx_rdy;
   output wire sts_tx_pol;
   output wire sts_tx_primed;
@@ -246,6 +248,7 @@ module npl_sts (
       .fp_sts_peak(fp_sts_peak),
       .fp_present (fp_present),
       .fp_sts_weak(fp_sts_weak),
+      .fp_joint   (fp_joint),
       .chk_done   (sts_chk_done),
       .chk_res    (sts_chk_res),
       .chk_fail   (sts_fail),

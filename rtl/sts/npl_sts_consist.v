@@ -15,6 +15,7 @@ module npl_sts_consist (
     fp_sts_peak,
     fp_present,
     fp_sts_weak,
+    fp_joint,
     chk_done,
     chk_res,
     chk_fail,
@@ -50,6 +51,7 @@ module npl_sts_consist (
   input wire [NPL_POW_W-1:0] fp_sts_peak;
   input wire fp_present;
   input wire fp_sts_weak;
+  input wire fp_joint;
   output reg chk_done;
   output reg [NPL_STS_CHK_W-1:0] chk_res;
   output reg chk_fail;
@@ -66,6 +68,7 @@ module npl_sts_consist (
   reg weak_s1;
   reg alone_s1;
   reg signed [DELTA_W-1:0] delta_s1;
+  reg signed [DELTA_W-1:0] joint_delta_s1;
   reg [PRODUCT_W-1:0] sts_product_s1;
   reg [PRODUCT_W-1:0] pre_product_s1;
 
@@ -85,7 +88,7 @@ module npl_sts_consist (
   );
   wire signed [DELTA_W-1:0] delta_high = 32767;
   wire signed [DELTA_W-1:0] delta_low = -32768;
-  wire too_late = delta_s1 > delta_limit;
+  wire too_late = (delta_s1 > delta_limit) || (joint_delta_s1 > delta_limit);
   wire too_weak = sts_scaled < {15'd0, pre_product_s1};
   wire failed = too_late || too_weak || absent_s1;
 
@@ -98,6 +101,7 @@ module npl_sts_consist (
       weak_s1 <= 1'b0;
       alone_s1 <= 1'b0;
       delta_s1 <= {DELTA_W{1'b0}};
+      joint_delta_s1 <= {DELTA_W{1'b0}};
       sts_product_s1 <= {PRODUCT_W{1'b0}};
       pre_product_s1 <= {PRODUCT_W{1'b0}};
       chk_done <= 1'b0;
@@ -126,6 +130,9 @@ module npl_sts_consist (
         absent_s1 <= !fp_present;
         weak_s1 <= fp_sts_weak;
         delta_s1 <= fp_sts_time - pre_time_q;
+        // The timestamp takes a joint first path, which preamble-only energy can pull ahead
+        // of the STS bank's own path, so the STS path is held against it as well.
+        joint_delta_s1 <= fp_joint ? fp_sts_time - fp_time : fp_sts_time - pre_time_q;
         sts_product_s1 <= fp_sts_pow * fp_ref_pow;
         pre_product_s1 <= fp_fp_pow * fp_sts_peak;
       end

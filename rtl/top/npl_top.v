@@ -561,6 +561,7 @@ module npl_top #(
       .fp_sts_peak   (fp_sts_peak),
       .fp_present    (fp_present),
       .fp_sts_weak   (fp_sts_weak),
+      .fp_joint      (fp_joint),
       .sts_tx_rdy    (sts_tx_rdy),
       .sts_tx_pol    (sts_tx_pol),
       .sts_tx_primed (sts_tx_primed),

@@ -29,9 +29,12 @@ def check(pre, sts, delta_max, ratio_log2):
     """(fail, delta_saturated, fail_delta, fail_power, fail_presence) for the preamble run's first path
     (tap, frac) and the STS run's result: the preamble bank's power at the reported first path and its peak,
     the STS bank's own first-path time, its power at the presence tap and its peak, the presence flag, and the preamble
-    bank's power on the path of the STS peak (ref_pow)."""
+    bank's power on the path of the STS peak (ref_pow). With "joint" set to the STS run's (tap, frac), the
+    timestamp's first path, the STS bank's own first path must also be no later than it by more than delta_max."""
     delta = sts["sts_time"] - fp_time(pre[0], pre[1])
     fail_delta = delta > delta_max
+    if sts.get("joint") is not None:
+        fail_delta = fail_delta or sts["sts_time"] - fp_time(*sts["joint"]) > delta_max
     # sts_pow / sts_peak < (fp_pow / ref_pow) * 2^-r, in exact rationals
     fail_power = sts["sts_pow"] * sts["ref_pow"] * 2**ratio_log2 < sts["fp_pow"] * sts["sts_peak"]
     fail_presence = not sts["present"]

@@ -43,7 +43,7 @@ class StsBench:
                      "rrc_abort", "sfd_phase", "tx_sts_rd", "acq_coef_take", "key_sts_gnt",
                      "key_sts_vld", "key_sts_blk", "key_sts_tag", "key_sts_err", "fp_done",
                      "fp_bank", "fp_tap", "fp_frac", "fp_fp_pow", "fp_ref_pow", "fp_sts_time", "fp_sts_pow",
-                     "fp_sts_peak", "fp_present", "fp_sts_weak"):
+                     "fp_sts_peak", "fp_present", "fp_sts_weak", "fp_joint"):
             getattr(dut, name).value = 0
         self.set_cfg()
         self.set_map(self.bit_map)

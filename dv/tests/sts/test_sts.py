@@ -129,9 +129,15 @@ async def test_consistency_check(dut):
                 dut.fp_ref_pow.value = random.getrandbits(16)
                 dut.fp_sts_time.value = random.getrandbits(18)
                 dut.fp_present.value = random.getrandbits(1)
+            elif sts.get("joint") is not None:
+                dut.fp_tap.value = sts["joint"][0]
+                dut.fp_frac.value = sts["joint"][1] & 0x7F
+                dut.fp_joint.value = 1
             else:
                 dut.fp_tap.value = random.getrandbits(10)
                 dut.fp_frac.value = random.getrandbits(7)
+                dut.fp_joint.value = 0
+            if which != "pre":
                 dut.fp_fp_pow.value = sts["fp_pow"]
                 dut.fp_ref_pow.value = sts["ref_pow"]
                 dut.fp_sts_time.value = sts["sts_time"] & 0x3FFFF
@@ -205,6 +211,25 @@ async def test_consistency_check(dut):
             assert expected[3] == ("pass" if present else "unverified")
             assert await run_check(pre, sts) == expected
             cases += 1
+
+    # a joint edge pulled ahead of the STS bank's own path by preamble-only energy, with the preamble run's
+    # first path on the STS path, and the same edge when the search fell back
+    for _ in range(6):
+        delta_max = random.randint(0, 600)
+        tb.set_cfg(delta_max=delta_max, ratio_log2=2)
+        pre = (random.randint(40, 900), random.randint(-64, 63))
+        base = sts_ref.fp_time(*pre)
+        for early in (delta_max, delta_max + 1, 8 * 128):
+            joint_time = base - early
+            joint = ((joint_time + 64) // 128, (joint_time + 64) % 128 - 64)
+            for fell_back in (False, True):
+                sts = {"sts_time": base, "fp_pow": 1000, "ref_pow": 1000, "sts_pow": 1000, "sts_peak": 1000,
+                       "present": True, "joint": None if fell_back else joint}
+                expected = expect(pre, sts, delta_max, 2)
+                assert expected[2] == (int(early > delta_max and not fell_back), 0, 0)
+                result = await run_check(pre, sts)
+                assert result == expected, ("joint", early, fell_back, result, expected)
+                cases += 1
 
     # saturation both ways
     tb.set_cfg(delta_max=100, ratio_log2=0)
