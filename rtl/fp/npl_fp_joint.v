@@ -370,9 +370,10 @@ module npl_fp_joint #(
   wire [WORD_W-1:0] cap_own_sts[0:CAP-1];
 
   npl_fp_joint_pass #(
-      .CW    (CW),
-      .Q_W   (Q_W),
-      .SROW_W(SROW_W)
+      .CW      (CW),
+      .Q_W     (Q_W),
+      .SROW_W  (SROW_W),
+      .CIR_TAPS(CIR_TAPS)
   ) u_pass (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -1,7 +1,8 @@
 module npl_fp_joint_pass #(
     parameter CW = 16,
     parameter Q_W = 30,
-    parameter SROW_W = 9
+    parameter SROW_W = 9,
+    parameter CIR_TAPS = 1016
 ) (
     clk,
     rst_n,
@@ -47,6 +48,7 @@ module npl_fp_joint_pass #(
   localparam STAP_W = TAP_W + 2;
   localparam J_W = Q_W + 1;
   localparam CAP = 3 * LANES;
+  localparam [STAP_W-1:0] TAPS_SIZED = CIR_TAPS[STAP_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -294,9 +296,49 @@ module npl_fp_joint_pass #(
     end
   end
 
-  // preamble tap on the path of the STS peak, the reference of the ratio test
+  // strongest preamble tap on the path of the STS peak and its two neighbours
+  function [WORD_W:0] raw_power;
+    input [WORD_W-1:0] raw;
+    reg signed [WORD_W:0] square_i;
+    reg signed [WORD_W:0] square_q;
+    begin
+      square_i  = $signed(raw[0+:CW]) * $signed(raw[0+:CW]);
+      square_q  = $signed(raw[CW+:CW]) * $signed(raw[CW+:CW]);
+      raw_power = square_i + square_q;
+    end
+  endfunction
+
+  reg [WORD_W:0] ref_power;
+  reg [WORD_W:0] best_power;
+  reg [WORD_W-1:0] best_raw;
+  reg [WORD_W:0] near_power;
+  reg [STAP_W-1:0] near_tap;
+  integer step;
+
+  // The banks can sit up to half a chip apart after the shift is rounded, so the path of the
+  // STS peak can fall on the next preamble tap, the way presence allows for it in the STS bank.
+  always @(*) begin
+    best_power = ref_power;
+    best_raw   = ref_raw;
+    for (step = 0; step < 3; step = step + 1) begin
+      near_tap   = {2'b00, own_peak} + step[STAP_W-1:0] - 1'b1;
+      near_power = raw_power(pre_raw[{1'b0, near_tap[2:0]}]);
+      if (proc_go && near_tap < TAPS_SIZED && proc_row == $signed({1'b0, near_tap[TAP_W:3]}) &&
+          near_power > best_power) begin
+        best_power = near_power;
+        best_raw   = pre_raw[{1'b0, near_tap[2:0]}];
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    if (proc_go && proc_row == $signed({2'b00, own_peak[TAP_W-1:3]})) ref_raw <= pre_raw[{1'b0, own_peak[2:0]}];
+    if (start) begin
+      ref_power <= {(WORD_W + 1) {1'b0}};
+      ref_raw   <= {WORD_W{1'b0}};
+    end else begin
+      ref_power <= best_power;
+      ref_raw   <= best_raw;
+    end
   end
 
   assign pending = proc_go || hist_go || wait_joint || wait_own;

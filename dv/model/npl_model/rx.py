@@ -306,11 +306,13 @@ def joint_first_path(h_pre, h_sts, settings=None):
     present = max(max(q_sts[u], qp_sts[u] / 2) for u in near) >= s.present
     # whether any tap of the STS bank could pass presence, from the STS bank alone
     verifiable = q_sts[peak_sts] >= s.present
-    # the preamble power on the path of the STS peak, the reference of the ratio test
+    # the strongest preamble power on the path of the STS peak or the neighbours the drift allows,
+    # the reference of the ratio test
     reference_tap = min(max(peak_sts - shift, 0), taps - 1)
+    reference = max(p_pre[t] for t in (reference_tap - 1, reference_tap, reference_tap + 1) if 0 <= t < taps)
     return JointResult(tap, fraction, bool(joint), shift, pre, sts_tap, sts_fraction, present_tap,
                        bool(present), bool(verifiable), float(p_sts[present_tap]),
-                       float(p_sts[peak_sts]), float(p_pre[tap]), float(p_pre[peak]), float(p_pre[reference_tap]))
+                       float(p_sts[peak_sts]), float(p_pre[tap]), float(p_pre[peak]), float(reference))
 
 
 def sts_check_joint(result, settings=None):

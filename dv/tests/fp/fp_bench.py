@@ -281,8 +281,9 @@ class JointReference:
         u = self.present_tap
         self.sts_pow = (p_sts[u + d] if own(u) else 0) >> shift_sts
         self.sts_peak_pow = peak_sts >> shift_sts
-        # preamble power on the path of the STS peak, the reference of the ratio test
-        self.ref_pow = p_pre[sts_peak] >> shift_pre
+        # strongest preamble power on the path of the STS peak and its two neighbours, the reference of
+        # the ratio test
+        self.ref_pow = max(p_pre[t] for t in (sts_peak - 1, sts_peak, sts_peak + 1) if 0 <= t < taps) >> shift_pre
         scale = 65535 if cfg["NLOS_DB"] == 0 else round(65536 * 10 ** (-cfg["NLOS_DB"] / 10))
         self.nlos = p_pre[self.tap] * 65536 < peak_pre * scale
 

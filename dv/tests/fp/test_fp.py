@@ -245,3 +245,29 @@ async def sts_run_joint(dut):
         dut._log.info("trial %d: joint %d shift %d tap %d sts tap %d present %d, %d cycles", trial, ref.joint,
                       ref.shift, ref.tap, ref.sts_tap, ref.present, result["cycles"])
     assert joint and fallback, f"{joint} joint and {fallback} fallback runs"
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def ratio_reference_half_chip(dut):
+    """One path whose STS bank lies a little under half a chip late: the shift rounds to zero, the STS peak falls
+    on the next tap, and the ratio reference is the preamble tap of the path, so the genuine frame passes."""
+    rng = np.random.default_rng(21)
+    word, cfg = config()
+    bench = FpBench(dut)
+    await bench.start(word)
+    for trial in range(4):
+        delay = rng.integers(40, 80) + 0.1
+        amplitude = rng.uniform(8000, 20000)
+        pre = channel_cir(rng, delay, [(0.0, 1.0)], amplitude, 30)
+        sts = channel_cir(rng, delay + 0.45, [(0.0, 1.0)], amplitude, 30)
+        bench.bank[0], bench.bank[1] = pre, sts
+        first = await bench.run(0)
+        ref_pre = Reference(*pre, cfg)
+        compare(first, ref_pre)
+        result = await bench.run(1)
+        ref = JointReference(pre, sts, cfg, ref_pre)
+        compare_joint(result, ref)
+        assert ref.sts_peak_tap - ref.shift == ref.tap + 1, (trial, ref.sts_peak_tap, ref.shift, ref.tap)
+        ratio_fail = result["sts_pow"] * result["ref_pow"] * 4 < result["fp_pow"] * result["sts_peak"]
+        assert not ratio_fail, (trial, result)
+        assert not ref.check(128 * ref_pre.tap + ref_pre.frac)["ratio"], trial
