@@ -1205,9 +1205,10 @@ path only when ``fp_joint`` is high.
 The consistency check gets from the run the STS bank's own first-path time,
 the presence flag (``fp_present``), the weak flag (``fp_sts_weak``), the power
 of the STS bank at the presence tap u (``fp_sts_pow``) and at its peak
-(``fp_sts_peak``), and the preamble bank's power at f (``fp_fp_pow``) and at
-P_s - d (``fp_ref_pow``), the tap of the preamble bank that holds the path of
-the STS peak. Both preamble powers are on the scale of the preamble peak. The
+(``fp_sts_peak``), and the preamble bank's power at f (``fp_fp_pow``) and
+the largest power among P_s - d and its two neighbours (``fp_ref_pow``), the
+taps of the preamble bank that can hold the path of the STS peak. The check
+also gets ``fp_joint`` with ``fp_tap`` and ``fp_frac``. Both preamble powers are on the scale of the preamble peak. The
 flags are set as follows:
 
 - presence, when the largest of q_s and half the normalized pair power among
@@ -1646,15 +1647,25 @@ The three tests are taken at the reported first path f:
 2. Ratio. With u the tap of the presence test, the STS bank's share of its
    peak must not lie more than 2^R under the preamble bank's share at f,
    taken against the preamble power on the path of the STS peak:
-   fail when p_sts[u] / p_sts[P_s] < (p_pre[f] / p_pre[P_s - d]) x 2^-R.
-   The test is computed by cross-multiplication. A copy with a wrong STS
-   that is stronger than the genuine frame makes p_pre[f] large against
-   p_pre[P_s - d], the genuine path, while its STS share stays small, so it
-   fails at any power for which the genuine STS stays the STS peak.
+   fail when p_sts[u] / p_sts[P_s] < (p_pre[f] / p_ref) x 2^-R, with p_ref
+   the largest of p_pre[P_s - d - 1], p_pre[P_s - d] and p_pre[P_s - d + 1]
+   (taps outside the bank left out). The test is computed by
+   cross-multiplication. A copy with a wrong STS that is stronger than the
+   genuine frame makes p_pre[f] large against p_ref, the genuine path, while
+   its STS share stays small, so it fails at any power for which the genuine
+   STS stays the STS peak. The neighbours are taken for the reason given in
+   the presence test. After d is rounded the banks can lie up to half a chip
+   apart, and the STS peak then falls one tap away from the preamble tap of
+   its path, where a narrow pulse holds little power.
 3. Time. The STS bank's own first-path time minus the preamble run's
    first-path time, both in preamble taps, must not exceed DELTA_MAX ticks.
-   A copy that arrives early with a wrong STS moves the preamble first path
-   onto itself, while the STS bank's own first path stays on the genuine path.
+   When ``fp_joint`` is high, the STS bank's own first-path time minus the
+   reported time 128 f + phi, which the timestamp takes, must not exceed
+   DELTA_MAX ticks either. A copy that arrives early with a wrong STS moves
+   the preamble first path onto itself, while the STS bank's own first path
+   stays on the genuine path. Preamble-only energy under the preamble run's
+   threshold can move the joint edge alone, and the second comparison fails
+   it. The delta field of the STS status gives the first difference.
 
 When the joint search falls back, f is the preamble run's first path and the
 same three tests run there. A line-of-sight frame with a short STS therefore
@@ -1723,8 +1734,10 @@ failed.
 
 The rates below were measured on the RTL of the first-path unit and the check
 (``make sts-attacks``, 200 frames a row, reset values, both banks at 20 dB
-peak-to-noise). The rows were split over six simulations run side by side,
-each taking every sixth row of the table. The STS bank holds one STS symbol of
+peak-to-noise) before the ratio test took the neighbour taps and before the
+time test compared the joint first path, and have not been measured again.
+The rows were split over six simulations run side by side, each taking
+every sixth row of the table. The STS bank holds one STS symbol of
 127 pulses, as in the top-level tests, or 64 symbols. The last column counts
 the frames that passed with the first path more than 30 cm early. Every frame
 was also run through the model, and no frame disagreed with it outside the

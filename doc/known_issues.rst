@@ -17,13 +17,6 @@ Features not complete
 
    * - Issue
      - Reason
-   * - The receive timestamp takes the joint first path, but the time test
-       of the STS check still compares the STS bank's own first path with the
-       preamble run's, so it does not cover the first path in the timestamp
-       (design review row 271).
-     - The second comparison belongs to the STS check and was not made in
-       this change. Until it is, a preamble-only copy under the preamble
-       run's threshold can move a joint timestamp early without STS_FAIL.
    * - The top is not laid out. Whole-chip timing after routing, the kit's
        DRC and LVS, the equivalence of the routed top and the gate-level
        frame test have not run.
@@ -402,9 +395,16 @@ Weaknesses found by probes and reviews
      - The exchange checker allows an anchor only after a responder's POLL
        receive that ended OK, and a dropped reset shows only when the start
        value is 1.
-   * - With the three-way STS check merged, the genuine POLL of a round on
-       16-symbol preambles at +40 against -40 ppm ends STS_FAIL with STS_CHK
-       FAIL under the seed of ``top_trim`` ppm_source_16_symbols_40ppm.
-     - The test passes on this line and passed on the merge before the check
-       came in, and ``top_ranging`` full_round_40ppm passed on the same
-       merge under its own seed. The fix belongs to the STS check.
+   * - The ratio test takes its reference from the strongest of three
+       preamble taps around the path of the STS peak. By reasoning, not by a
+       run, a wrong-STS copy that is stronger than the genuine frame and lies
+       about 1.5 to 2 chips ahead of it can put its energy on the early
+       neighbour and pass the ratio test, where a single tap failed it. A
+       copy one chip ahead already passes, because the shift d moves the
+       reference tap onto it.
+     - The single tap failed genuine frames whose banks lie about half a chip
+       apart. The genuine POLL of ``top_trim`` ppm_source_16_symbols_40ppm
+       had its STS peak one tap after the preamble path, whose power there
+       was 1/34 of the path's, and failed the ratio test at R = 2. The attack
+       rates under STS check were measured before this change and before the
+       second time test, and ``make sts-attacks`` has not been run again.
