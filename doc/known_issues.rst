@@ -17,6 +17,17 @@ Features not complete
 
    * - Issue
      - Reason
+   * - The top is not laid out. Whole-chip timing after routing, the kit's
+       DRC and LVS, the equivalence of the routed top and the gate-level
+       frame test have not run.
+     - The top (1,072,023 cells, 22 SRAM macros) reached global placement
+       (``make layout``) on a machine loaded to about 30 runnable processes.
+       One unit, ``npl_pay`` with one macro, was laid out and its routed
+       netlist proved equivalent (``make layout-flow LAYOUT_UNIT=pay``,
+       ``make eqcheck LAYOUT_UNIT=pay``). Its kit DRC and LVS did not finish
+       in 80 minutes. The gate-level frame test of two synthesized tops grew
+       the simulator past 10 GB and was stopped. The wide build's synthesis
+       was stopped before it finished.
    * - The long ranging scenarios (``make ranging-long``) have not all run on
        the final design, and eight_sessions_slow_host has run on Verilator only.
      - eight_sessions_slow_host passed on Verilator (``NPL_RANGING_LONG=1 make
@@ -142,6 +153,38 @@ Failing tests and surviving mutants
 
    * - Test or row
      - Reason
+   * - ``ppm_target`` lost_after_lock_seed300_trial15
+     - The missed target above.
+   * - ``top_ranging`` trim_update_held_40ppm (``NPL_RANGING_LONG``)
+     - The automatic trim waits for ``rrc_trim_take``, which the round
+       controller does not drive on this branch.
+   * - ``ppm_target`` lost_after_lock_seed300_trial15 and
+       phr_error_seed100_trial18
+     - The missed targets above.
+   * - ``sts_bound`` test_no_early_pass and test_copies_flagged. At 1,000
+       frames a row (``make fp-bound``) the model passed with the first path
+       more than 30 cm early a wrong-STS copy at +20 dB on 9 frames, at 0 and
+       -6 dB on 1 each, and pulse trains on 1 or 2, against a bound of under
+       one in 1,000. The suite's 40 frames a row fail on the +20 dB copy and
+       the 10 dB pulse train. The RTL rows of ``make sts-attacks`` (no +20 dB
+       row, other seeds) had no such pass in 200 frames.
+     - Traced in the model. The copy's zero-lag cross-correlation was the
+       largest raw STS tap, so the ratio test was referred to the copy itself
+       and presence passed on its real-valued lag. Taking the STS peak from
+       the normalized powers would refer the test to the genuine path, and
+       was not built. The pulse train moved the joint first path onto one of
+       its own lags, whose one-degree value cleared 15 floors, and the STS
+       bank's own first path followed it, so no test failed.
+   * - ``fp_target`` first_path_weak: 88.0 % of the suite's 50 frames within
+       30 cm with the first path 10 dB under the strongest, against 90 %.
+     - The 200-frame run of ``make fp-target-full`` gave 91.5 %, so the
+       first-path unit meets the figure with little margin, and 50 frames
+       cannot show it.
+   * - ``verilator:top_ranging`` key_change_between_blocks
+     - The key checker's a_ctr_never_repeats fires on Verilator at the first
+       counter under the new key set. The simulator passes with every STS
+       checked and warns that the checker mixes blocking deletes with
+       nonblocking writes on its table.
    * - ``top_trim`` trim_loop_64_symbols
      - The responder's trim moves between the POLL and the FINAL of its own
        exchange. On this line the POLL at -6.0 ppm takes the trim from 128
@@ -507,3 +550,16 @@ Weaknesses found by probes and reviews
      - The design manual (Preamble length) leaves about ten symbols after the
        lock on this format. Each lost frame is a miss of the first-path target
        at clock offset, which allows 10 of 200.
+   * - The ratio test takes its reference from the strongest of three
+       preamble taps around the path of the STS peak. By reasoning, not by a
+       run, a wrong-STS copy that is stronger than the genuine frame and lies
+       about 1.5 to 2 chips ahead of it can put its energy on the early
+       neighbour and pass the ratio test, where a single tap failed it. A
+       copy one chip ahead already passes, because the shift d moves the
+       reference tap onto it.
+     - The single tap failed genuine frames whose banks lie about half a chip
+       apart. The genuine POLL of ``top_trim`` ppm_source_16_symbols_40ppm
+       had its STS peak one tap after the preamble path, whose power there
+       was 1/34 of the path's, and failed the ratio test at R = 2. The attack
+       rates under STS check were measured before this change and before the
+       second time test, and ``make sts-attacks`` has not been run again.
