@@ -379,3 +379,24 @@ Weaknesses found by probes and reviews
      - The test passes on this line and passed on the merge before the check
        came in, and ``top_ranging`` full_round_40ppm passed on the same
        merge under its own seed. The fix belongs to the STS check.
+   * - After a strong detection on a 16-symbol preamble with reset settings,
+       a timing correction that moves the window by a sample flags a slip on
+       the next z_k, so the lock pair comes two symbols later and the lock
+       lands 8.7 us after the detection. Accumulation then starts in the SFD
+       and no symbol is classified, so the frame ends NO_FRAME (``top_fp``
+       early_copy_wrong_sts at +-40 ppm, seed 51).
+     - A pair of the two z_k taken before the correction would lock in time,
+       but the tracker checker asserts that every correction clears the ring,
+       so that rule must be reviewed first.
+   * - With reset settings and a detection that is not strong, the lock phase
+       ends about 19 symbols after the coarse step, so on a 32-symbol preamble
+       accumulation starts after the preamble and the SFD is missed
+       (``top_fp`` first_path_weak_0ppm, all four frames).
+     - The reset lock schedule (W = 21) is sized for a 64-symbol preamble,
+       and the strong lock phase does not apply to these frames.
+   * - A 16-symbol frame with 16 STS symbols at 0 ppm (``top_fp``
+       no_payload_record, seed 61) is received since the strong lock phase
+       took one z_k per block, but its timestamp from the joint search is 204
+       ticks early.
+     - The error is the same with a strong timing block of two z_k and with a
+       pair over two symbols, so it does not come from the lock schedule.
