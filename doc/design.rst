@@ -299,9 +299,14 @@ Streams between units
        ``pay_txbuf_addr``
      - bytes of a scheduled message
    * - rrc
-     - trk, hif
+     - hif
      - ``rrc_sess_active``
-     - sessions with an exchange in progress, which hold the crystal trim
+     - sessions with an exchange in progress
+   * - rrc
+     - trk
+     - ``rrc_trim_hold``
+     - hold of the crystal trim, from the arm of a scheduled operation to the
+       end of its exchange
    * - rrc
      - hif
      - ``rrc_busy``, ``rrc_sess_run``
@@ -3004,11 +3009,11 @@ when all of the following hold:
 * the round controller marks the frame on ``rrc_trim_take``, which it does
   for a frame of the session's own exchange whose STS check passed.
 
-The step is the estimate times TRIM_GAIN, rounded to the nearest code and
-limited to +-TRIM_STEP codes, and the new code is clamped to [TRIM_MIN,
-TRIM_MAX], the crystal's pull range. The estimate is kept from its fit until
-the strobe and is dropped when the next receive starts its search, so a
-strobe never applies the estimate of another frame. A step taken while
+The step is the estimate times TRIM_GAIN, rounded to the nearest code with
+halves rounded up and limited to +-TRIM_STEP codes, and the new code is
+clamped to [TRIM_MIN, TRIM_MAX], the crystal's pull range. The estimate is
+kept from its fit until the strobe and is dropped when the next receive starts
+its search, so a strobe never applies the estimate of another frame. A step taken while
 another is held replaces it, and the held step is added to the code in force
 when it is applied, so two frames of one exchange, both measured at the same
 code, move the trim once. A third party's frame moves the trim only when its
@@ -3017,11 +3022,14 @@ by at most TRIM_STEP codes.
 
 A change waits for the end of the frame being received and of every
 exchange, because a change in the middle of a DS-TWR exchange scales one
-end's reply time and biases the result. A TRIM_LOAD or an update that
-arrives while any session has an exchange in progress (``rrc_sess_active``
-not zero) is held (``rrc_trim_hold``) and takes effect in the first cycle in
-which no exchange is in progress. A TRIM_LOAD wins over an update pending in
-the same cycle.
+end's reply time and biases the result. A TRIM_LOAD or an update is held
+while the round controller asserts ``rrc_trim_hold`` and takes effect in the
+first cycle in which the hold is low. The hold covers every exchange in
+progress (``rrc_sess_active`` not zero) and every scheduled operation from its
+arm until the exchange has decided on its frame, so a step taken on a
+responder's POLL, whose record comes before the exchange starts, waits for the
+end of that exchange. A TRIM_LOAD wins over an update pending in the same
+cycle.
 
 Convergence. With TRIM_GAIN set so that the estimate times TRIM_GAIN is the
 code change that removes the measured offset, each qualifying frame removes

@@ -100,6 +100,7 @@ module npl_rrc #(
     output wire                    rrc_evt_tx_done,
     output wire                    rrc_evt_rx_done,
     output wire                    rrc_trim_take,
+    output wire                    rrc_trim_hold,
     output wire [           127:0] rrc_stat
 );
 
@@ -643,6 +644,10 @@ module npl_rrc #(
   end
 
   assign rrc_busy = seq_busy;
+
+  // A responder's POLL is recorded before its exchange starts, so a scheduled operation holds the
+  // trim from its arm until the exchange has decided on its frame.
+  assign rrc_trim_hold = (|rrc_sess_active) | (seq_busy & seq_sched);
 
   // status words
   wire [31:0] stat_state = {

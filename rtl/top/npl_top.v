@@ -248,6 +248,7 @@ module npl_top #(
   wire                                       rrc_evt_tx_done;
   wire                                       rrc_evt_rx_done;
   wire                                       rrc_trim_take;
+  wire                                       rrc_trim_hold;
   wire [NPL_STS_BITS-1:0]                    rrc_stat;
 
   // key unit
@@ -301,7 +302,7 @@ module npl_top #(
       .cfg            (hif_cfg_trk),
       .cfg_frm        (hif_cfg_frm),
       .hif_cmd        (hif_cmd),
-      .rrc_trim_hold  (|rrc_sess_active),
+      .rrc_trim_hold  (rrc_trim_hold),
       .rrc_trim_take  (rrc_trim_take),
       .fe_vld         (fe_vld),
       .fe_i           (fe_i),
@@ -748,6 +749,7 @@ module npl_top #(
       .rrc_evt_tx_done    (rrc_evt_tx_done),
       .rrc_evt_rx_done    (rrc_evt_rx_done),
       .rrc_trim_take      (rrc_trim_take),
+      .rrc_trim_hold      (rrc_trim_hold),
       .rrc_stat           (rrc_stat)
   );
 
