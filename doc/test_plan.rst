@@ -1055,8 +1055,8 @@ of the pull), the reset TRIM_STEP of 8 codes and a pull range of codes 64 to
 The trim reference takes the estimate and the flags of each RX record. A
 record qualifies when the receive belongs to a session's exchange, its status
 is OK, STS_CHK is PASS, PPM_SRC is FIT and FIT_FULL is set. The step of one
-update is the estimate times TRIM_GAIN floored to whole codes and limited to
-TRIM_STEP, and the code is clamped to the pull range. The design manual does
+update is the estimate times TRIM_GAIN rounded to the nearest code, with
+halves rounded up as in the design manual, and limited to TRIM_STEP, and the code is clamped to the pull range. The design manual does
 not say whether two updates held through one exchange (POLL and FINAL at the
 responder) are applied in turn or the later one alone, so the reference
 accepts either.
@@ -1077,7 +1077,7 @@ accepts either.
        moves between a POLL and the end of its FINAL, the code at each POLL
        is one that the reference allows, and from round ceil(48 / 8) = 6 on
        the offset of b lies within 0.225 ppm (the requirements' 0.1 ppm
-       estimate error plus one code of flooring)
+       estimate error plus one code)
    * - ``third_party_wrong_sts_in_window``
      - a third party at -10 ppm, running the same schedule under another
        session identifier, sends POLLs with a wrong STS into b's responder

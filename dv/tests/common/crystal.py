@@ -70,8 +70,10 @@ class Crystal:
 # trim reference
 
 def trim_step(ppm_raw, gain, step_limit):
-    """Code step of one update: estimate times gain, floored to whole codes, then limited."""
-    step = (ppm_raw * gain) >> (2 * GAIN_FRACTION_BITS)
+    """Code step of one update: estimate times gain, rounded to the nearest code with halves
+    upward, then limited."""
+    half = 1 << (2 * GAIN_FRACTION_BITS - 1)
+    step = (ppm_raw * gain + half) >> (2 * GAIN_FRACTION_BITS)
     return max(-step_limit, min(step_limit, step))
 
 
