@@ -160,18 +160,10 @@ Failing tests and surviving mutants
        checked and warns that the checker mixes blocking deletes with
        nonblocking writes on its table.
    * - ``top_trim`` trim_loop_64_symbols
-     - The responder's trim moves between the POLL and the FINAL of its own
-       exchange. On this line the POLL at -6.0 ppm takes the trim from 128
-       to 79 at once, with no step limit. On the design with the tracker's
-       trim step, the round controller's strobe and the STS check merged,
-       the POLL takes it from 128 to 120 and the FINAL then reports -5.004
-       ppm. The design manual starts the responder's exchange at the
-       acceptance of POLL, and the strobe follows the POLL's record, so the
-       update can come before the hold starts. The update should be held
-       until the exchange ends, because a change after the POLL scales the
-       responder's reply time. The trim reached code 80 (0.000 ppm) after
-       three rounds on the merge, and in round 3 two estimates of -0.004 ppm
-       left it at 80, where the floored step of the manual gives 79.
+     - Not seen to pass. The trim is now held from the responder's POLL to
+       the end of its exchange. The run stopped at the deadline after rounds
+       0 to 5 of 10 had passed (codes 128, 120, 112, 104, 96, 88 and 80 at the POLL of round 6), so the check of
+       convergence at the end of the test has not run.
    * - ``top_trim`` host_armed_receives_leave_trim and
        third_party_wrong_sts_in_window
      - The tracker on this line steps the trim from the estimate of every
