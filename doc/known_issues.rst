@@ -162,8 +162,9 @@ Failing tests and surviving mutants
    * - ``top_trim`` trim_loop_64_symbols
      - Not seen to pass. The trim is now held from the responder's POLL to
        the end of its exchange. The run stopped at the deadline after rounds
-       0 to 5 of 10 had passed (codes 128, 120, 112, 104, 96, 88 and 80 at the POLL of round 6), so the check of
-       convergence at the end of the test has not run.
+       0 to 5 of 10 had passed (codes 128, 120, 112, 104, 96, 88 and 80 at
+       the POLLs of rounds 0 to 6), so the check of convergence at the end
+       of the test has not run.
    * - ``top_trim`` host_armed_receives_leave_trim and
        third_party_wrong_sts_in_window
      - The tracker on this line steps the trim from the estimate of every
