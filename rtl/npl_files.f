@@ -15,6 +15,8 @@ rtl/rrc/npl_rrc_pick.v
 rtl/rrc/npl_rrc_aes.v
 rtl/rrc/npl_rrc_frame.v
 rtl/rrc/npl_rrc_seq.v
+rtl/rrc/npl_rrc_sched_time.v
+rtl/rrc/npl_rrc_sched_due.v
 rtl/rrc/npl_rrc_sched.v
 rtl/rrc/npl_rrc_xchg.v
 rtl/rrc/npl_rrc.v

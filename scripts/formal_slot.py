@@ -21,7 +21,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-SOURCES = ["rtl/rrc/npl_rrc_pick.v", "rtl/rrc/npl_rrc_sched.v", "formal/npl_rrc_sched_formal.sv"]
+SOURCES = ["rtl/rrc/npl_rrc_pick.v", "rtl/rrc/npl_rrc_sched_time.v", "rtl/rrc/npl_rrc_sched_due.v", "rtl/rrc/npl_rrc_sched.v", "formal/npl_rrc_sched_formal.sv"]
 TOP = "npl_rrc_sched_formal"
 GROUPS = ["ctl", "cpy", "grd", "pln", "txp", "txz", "prp"]
 SOLVER = "bitwuzla"

@@ -9,10 +9,7 @@ module npl_rrc_sched #(
     input  wire [SESSIONS-1:0]     stop,
     input  wire                    hold,
     input  wire [SESSIONS*256-1:0] sess_cfg,
-    // the frame-format block is read in part
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [           255:0] frm_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [             9:0] tx_margin,
     input  wire [            10:0] fifo_free,
     input  wire                    sfd_ok,
@@ -75,10 +72,7 @@ module npl_rrc_sched #(
   localparam [3:0] SESS_LIMIT = SESSIONS;
 
   localparam TS_W = NPL_TS_W;
-  localparam [TS_W-1:0] ARM_LEAD_TICKS = NPL_RRC_ARM_LEAD * NPL_TICK_CYCLE;
-  localparam [TS_W-1:0] RX_END_TICKS = (NPL_RRC_ARM_LEAD + NPL_RRC_RX_END) * NPL_TICK_CYCLE;
-  localparam integer STS_PULSES_N = CIR_TAPS / 8;
-  localparam [7:0] STS_PULSES = STS_PULSES_N[7:0];
+  localparam TIMEOUT_W = 24;
   localparam [7:0] RX_RESERVE = NPL_RX_MAX_WORDS + 1 + NPL_RRC_RANGE_RESERVE;
   localparam [7:0] TX_RESERVE = NPL_TX_WORDS + 1 + NPL_RRC_RANGE_RESERVE;
   localparam [7:0] SKIP_RESERVE = NPL_RRC_SKIP_RESERVE + NPL_RRC_RANGE_RESERVE;
@@ -110,48 +104,15 @@ module npl_rrc_sched #(
   localparam [7:0] DRAW_HOP = 8'h01;
   localparam [7:0] DRAW_CONT = 8'h02;
 
-  // frame lengths in cycles
-  wire [6:0] frm_k = frm_cfg[NPL_FRM_K_LSB+:NPL_FRM_K_W];
-  wire [2:0] frm_llog2 = frm_cfg[NPL_FRM_LLOG2_LSB+:NPL_FRM_LLOG2_W];
-  wire [7:0] frm_npre = frm_cfg[NPL_FRM_NPRE_LSB+:NPL_FRM_NPRE_W];
-  wire [4:0] frm_nsfd = frm_cfg[NPL_FRM_NSFD_LSB+:NPL_FRM_NSFD_W];
-  wire [6:0] frm_nsts = frm_cfg[NPL_FRM_NSTS_LSB+:NPL_FRM_NSTS_W];
-
-  reg [15:0] lead_symbols;
-  reg [TS_W-1:0] lead_ticks;
-  reg [TS_W-1:0] sts_ticks;
-  reg [TS_W-1:0] lead_arm_ticks;
-  reg [TS_W-1:0] lead_rx_ticks;
-  reg [TS_W-1:0] final_tail_ticks;
-  wire [15:0] sym_chips = {9'd0, frm_k} << frm_llog2;
-  wire [31:0] lead_chips = {16'd0, lead_symbols} * {16'd0, sym_chips};
-  wire [15:0] sts_cycles = ({9'd0, frm_nsts} + 16'd1) * {8'd0, STS_PULSES};
-
-  // data symbols of a message after its sts gap, 16 cycles each
-  function [TS_W-1:0] tail_ticks;
-    input [6:0] length;
-    begin
-      tail_ticks = {{(TS_W - 12) {1'b0}}, (12'd44 + {4'd0, length, 1'b0} * 12'd8 + 12'd44)} << 14;
-    end
-  endfunction
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lead_symbols <= 16'd0;
-      lead_ticks <= {TS_W{1'b0}};
-      sts_ticks <= {TS_W{1'b0}};
-      lead_arm_ticks <= {TS_W{1'b0}};
-      lead_rx_ticks <= {TS_W{1'b0}};
-      final_tail_ticks <= {TS_W{1'b0}};
-    end else begin
-      lead_symbols <= {8'd0, frm_npre} + {11'd0, frm_nsfd};
-      lead_ticks <= {1'b0, lead_chips, 7'd0};
-      sts_ticks <= {14'd0, sts_cycles, 10'd0};
-      lead_arm_ticks <= lead_ticks + ARM_LEAD_TICKS;
-      lead_rx_ticks <= lead_ticks + RX_END_TICKS;
-      final_tail_ticks <= sts_ticks + tail_ticks(NPL_MSG_LEN_FINAL);
-    end
-  end
+  // frame lengths
+  // The lead and sts lengths are read here by the formal wrapper only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TS_W-1:0] lead_ticks;
+  wire [TS_W-1:0] sts_ticks;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TS_W-1:0] lead_arm_ticks;
+  wire [TS_W-1:0] lead_rx_ticks;
+  wire [TS_W-1:0] final_tail_ticks;
 
   // session words, copied at SESS_START
   reg [ALL-1:0] run_q;
@@ -212,11 +173,7 @@ module npl_rrc_sched #(
   reg [TS_W-1:0] start_time_q;
   reg [3:0] pl_count;
   reg [TS_W-1:0] pl_slot_time;
-  reg [TS_W-1:0] pl_expect;
-  reg [TS_W-1:0] pl_widen;
-  reg [TS_W-1:0] pl_open;
-  reg [TS_W-1:0] pl_close;
-  reg [TS_W-1:0] pl_acc;
+  reg [TS_W-1:0] pl_round_base;
   reg pl_bad;
   reg [4:0] pl_hop_count;
   reg [TS_W-1:0] pl_hop_time;
@@ -231,28 +188,15 @@ module npl_rrc_sched #(
   reg [4:0] w_drift;
   reg [TS_W-1:0] w_final_off;
 
-  // partial sums of the plan
-  reg [TS_W-1:0] pl_round_base;
-  reg [TS_W-1:0] pl_lead_margin;
-  reg [TS_W-1:0] pl_lead_arm_margin;
-  reg [TS_W-1:0] pl_low;
-  reg [TS_W-1:0] pl_low_arm;
-  reg [TS_W-1:0] pl_high;
-  reg [TS_W-1:0] pl_slot_end;
-  reg [TS_W-1:0] pl_slot_arm;
-  reg [TS_W-1:0] pl_tail;
-  reg [TS_W-1:0] pl_end_tail;
-  reg [TS_W-1:0] pl_expect_arm;
-  reg [TS_W-1:0] pl_tx_start;
-  reg [TS_W-1:0] pl_elapsed;
-  reg [TS_W-1:0] pl_open_w;
-  reg [TS_W-1:0] pl_open_w_arm;
-  reg [TS_W-1:0] pl_close_w;
-  reg [TS_W-1:0] pl_open_arm;
-  reg [TS_W-1:0] pl_acc_base;
-  reg pl_rx_q;
-  reg pl_clip_q;
-  reg pl_past_final;
+  // times of the plan
+  wire [TS_W-1:0] pl_expect;
+  wire [TS_W-1:0] pl_expect_arm;
+  wire [TS_W-1:0] pl_tx_start;
+  wire pl_rx_q;
+  wire [TS_W-1:0] pl_open;
+  wire [TS_W-1:0] pl_open_arm;
+  wire [TS_W-1:0] pl_close;
+  wire [TS_W-1:0] pl_acc;
 
   // slot plan of the planned session
   wire pl_role = role_q[pl_at];
@@ -274,7 +218,6 @@ module npl_rrc_sched #(
   wire [6:0] pl_len = (pl_msg == NPL_MSG_POLL) ? NPL_MSG_LEN_POLL :
       (pl_msg == NPL_MSG_RESP) ? NPL_MSG_LEN_RESP :
       (pl_msg == NPL_MSG_FINAL) ? NPL_MSG_LEN_FINAL : NPL_MSG_LEN_REPORT;
-  wire [TS_W-1:0] pl_shifted = (w_drift == 5'd0) ? {TS_W{1'b0}} : (pl_elapsed >> w_drift);
   wire pl_more_rounds = ({1'b0, round_q[pl_at]} + 6'd1) < {1'b0, rounds_q[pl_at]};
 
   // session table fields of the session being started
@@ -339,15 +282,14 @@ module npl_rrc_sched #(
     end
   end
 
-  // Every session's times are compared with the system time of the next cycle, and the
-  // results registered, so that the pick selects flags. The time two cycles ahead is kept
-  // in cycles, because systime advances by exactly 1024 a cycle and its low ten bits are
-  // zero.
-  reg [NPL_CYC_W-1:0] now_next_q;
-  wire [NPL_CYC_W-1:0] margin_cycles = {{(NPL_CYC_W - 10) {1'b0}}, tx_margin};
-  reg [ALL-1:0] due_q;
-  reg [ALL-1:0] in_time_q;
-  reg [23:0] timeout_q[0:ALL-1];
+  // compare tree
+  wire [ALL-1:0] due_q;
+  wire [ALL-1:0] in_time_q;
+  wire [ALL*TIMEOUT_W-1:0] timeouts;
+  wire [ALL*TS_W-1:0] arm_times;
+  wire [ALL*TS_W-1:0] open_times;
+  wire [ALL*TS_W-1:0] close_times;
+  wire [ALL*TS_W-1:0] tx_start_times;
 
   // The flags of a session whose plan ended in the cycle before were formed from its old
   // times. The pick cannot offer such a session yet, because its plan bit was low for the
@@ -356,31 +298,30 @@ module npl_rrc_sched #(
 
   genvar g;
   generate
-    for (g = 0; g < SESSIONS; g = g + 1) begin : g_time
-      wire [TS_W-1:0] arm_left = {arm_q[g][TS_W-1:10] - now_next_q, arm_q[g][9:0]};
-      wire [TS_W-1:0] tx_ahead = {tx_start_q[g][TS_W-1:10] - now_next_q, tx_start_q[g][9:0]};
-      wire [TS_W-1:0] tx_spare = {tx_start_q[g][TS_W-1:10] - now_next_q - margin_cycles,
-                                  tx_start_q[g][9:0]};
-      wire [TS_W-1:0] rx_left = {close_q[g][TS_W-1:10] - now_next_q, close_q[g][9:0]};
-      wire [TS_W-1:0] open_left = {time_q[g][TS_W-1:10] - now_next_q, time_q[g][9:0]};
-      wire [TS_W-1:0] window = open_left[TS_W-1] ? rx_left : close_q[g] - time_q[g];
-      wire due = (arm_left == {TS_W{1'b0}}) | (arm_left[TS_W-1] & (arm_left[TS_W-2:0] != {(TS_W - 1) {1'b0}}));
-      wire rx_open = ~rx_left[TS_W-1] & (rx_left != {TS_W{1'b0}});
-      wire tx_open = ~tx_ahead[TS_W-1] & ~tx_spare[TS_W-1];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          due_q[g] <= 1'b0;
-          in_time_q[g] <= 1'b0;
-          timeout_q[g] <= 24'd0;
-        end else begin
-          due_q[g] <= due;
-          in_time_q[g] <= rx_q[g] ? rx_open : tx_open;
-          timeout_q[g] <= window[TS_W-1] ? 24'd1 : window[33:10];
-        end
-      end
+    for (g = 0; g < SESSIONS; g = g + 1) begin : g_times
+      assign arm_times[g*TS_W+:TS_W] = arm_q[g];
+      assign open_times[g*TS_W+:TS_W] = time_q[g];
+      assign close_times[g*TS_W+:TS_W] = close_q[g];
+      assign tx_start_times[g*TS_W+:TS_W] = tx_start_q[g];
     end
   endgenerate
+
+  npl_rrc_sched_due #(
+      .SESSIONS(SESSIONS)
+  ) u_due (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .systime  (systime),
+      .tx_margin(tx_margin),
+      .arm      (arm_times),
+      .open     (open_times),
+      .close    (close_times),
+      .tx_start (tx_start_times),
+      .rx       (rx_q),
+      .due_q    (due_q),
+      .in_time_q(in_time_q),
+      .timeout  (timeouts)
+  );
 
   // dispatch
   reg seq_sched_last;
@@ -399,10 +340,8 @@ module npl_rrc_sched #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now_next_q <= {NPL_CYC_W{1'b0}};
       plan_new_q <= {ALL{1'b0}};
     end else begin
-      now_next_q <= systime[TS_W-1:10] + {{(NPL_CYC_W - 2) {1'b0}}, 2'd2};
       plan_new_q <= (pl_state == PL_DONE) ? SESSION_ONE << pl_at : {ALL{1'b0}};
     end
   end
@@ -491,78 +430,40 @@ module npl_rrc_sched #(
     end
   endgenerate
 
-  // Planner sums are formed in every cycle, each from registers, and the step that needs
-  // one reads it. Each sum is valid one cycle after its operands, so the chain from the
-  // slot start to the window ends takes the steps TIMES to CLIP.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pl_expect <= {TS_W{1'b0}};
-      pl_elapsed <= {TS_W{1'b0}};
-      pl_slot_end <= {TS_W{1'b0}};
-      pl_slot_arm <= {TS_W{1'b0}};
-      pl_lead_margin <= {TS_W{1'b0}};
-      pl_lead_arm_margin <= {TS_W{1'b0}};
-      pl_tail <= {TS_W{1'b0}};
-      pl_rx_q <= 1'b0;
-      pl_clip_q <= 1'b0;
-      pl_past_final <= 1'b0;
-      pl_low <= {TS_W{1'b0}};
-      pl_low_arm <= {TS_W{1'b0}};
-      pl_high <= {TS_W{1'b0}};
-      pl_expect_arm <= {TS_W{1'b0}};
-      pl_tx_start <= {TS_W{1'b0}};
-      pl_end_tail <= {TS_W{1'b0}};
-      pl_widen <= {TS_W{1'b0}};
-      pl_open_w <= {TS_W{1'b0}};
-      pl_open_w_arm <= {TS_W{1'b0}};
-      pl_close_w <= {TS_W{1'b0}};
-      pl_acc_base <= {TS_W{1'b0}};
-      pl_acc <= {TS_W{1'b0}};
-      pl_open <= {TS_W{1'b0}};
-      pl_open_arm <= {TS_W{1'b0}};
-      pl_close <= {TS_W{1'b0}};
-    end else begin
-      // from the slot start and the session's words
-      pl_expect <= pl_slot_time + w_reply;
-      pl_slot_end <= pl_slot_time + w_slot_len;
-      pl_slot_arm <= pl_slot_time - ARM_LEAD_TICKS;
-      pl_lead_margin <= lead_ticks + w_margin;
-      pl_lead_arm_margin <= lead_arm_ticks + w_margin;
-      pl_tail <= sts_ticks + tail_ticks(pl_len);
-      pl_rx_q <= pl_rx;
-      pl_clip_q <= pl_rx & (pl_slot != 4'd0);
-      pl_past_final <= pl_slot > pl_final_slot;
-
-      // from the expected RMARKER
-      pl_low <= pl_expect - pl_lead_margin;
-      pl_low_arm <= pl_expect - pl_lead_arm_margin;
-      pl_high <= pl_expect + w_margin;
-      pl_expect_arm <= pl_expect - lead_arm_ticks;
-      pl_tx_start <= pl_expect - lead_ticks;
-      pl_elapsed <= pl_expect - w_anchor;
-      pl_end_tail <= pl_slot_end - pl_tail;
-
-      // drift allowance and window
-      pl_widen <= (pl_shifted > w_round_len) ? w_round_len : pl_shifted;
-      pl_open_w <= pl_low - pl_widen;
-      pl_open_w_arm <= pl_low_arm - pl_widen;
-      pl_close_w <= pl_high + pl_widen;
-
-      // the REPORT slot lies past FINAL, where the count of slots between them wraps
-      pl_acc_base <= pl_round_base + w_final_off;
-      pl_acc <= pl_acc_base + (pl_past_final ? {w_slot_len[TS_W-5:0], 4'd0} : {TS_W{1'b0}});
-
-      // receive windows clipped to the slot
-      if (pl_clip_q & earlier_than(pl_open_w, pl_slot_time)) begin
-        pl_open <= pl_slot_time;
-        pl_open_arm <= pl_slot_arm;
-      end else begin
-        pl_open <= pl_open_w;
-        pl_open_arm <= pl_open_w_arm;
-      end
-      pl_close <= (pl_clip_q & earlier_than(pl_end_tail, pl_close_w)) ? pl_end_tail : pl_close_w;
-    end
-  end
+  // slot and window times of the plan
+  npl_rrc_sched_time #(
+      .CIR_TAPS(CIR_TAPS)
+  ) u_time (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frm_cfg         (frm_cfg),
+      .pl_slot_time    (pl_slot_time),
+      .pl_round_base   (pl_round_base),
+      .w_slot_len      (w_slot_len),
+      .w_round_len     (w_round_len),
+      .w_reply         (w_reply),
+      .w_margin        (w_margin),
+      .w_anchor        (w_anchor),
+      .w_drift         (w_drift),
+      .w_final_off     (w_final_off),
+      .pl_len          (pl_len),
+      .pl_rx           (pl_rx),
+      .pl_slot         (pl_slot),
+      .pl_final_slot   (pl_final_slot),
+      .lead_ticks      (lead_ticks),
+      .sts_ticks       (sts_ticks),
+      .lead_arm_ticks  (lead_arm_ticks),
+      .lead_rx_ticks   (lead_rx_ticks),
+      .final_tail_ticks(final_tail_ticks),
+      .pl_expect       (pl_expect),
+      .pl_expect_arm   (pl_expect_arm),
+      .pl_tx_start     (pl_tx_start),
+      .pl_rx_q         (pl_rx_q),
+      .pl_open         (pl_open),
+      .pl_open_arm     (pl_open_arm),
+      .pl_close        (pl_close),
+      .pl_acc          (pl_acc)
+  );
 
   integer s;
   always @(posedge clk or negedge rst_n) begin
@@ -706,7 +607,7 @@ module npl_rrc_sched #(
           op_info <= {4'd0, slot_q[gs], 3'd0, round_q[gs], blk_q[gs][15:0]};
           op_tx_time <= time_q[gs];
           op_rx_time <= time_q[gs];
-          op_timeout <= {8'd0, timeout_q[gs]};
+          op_timeout <= {8'd0, timeouts[gs*TIMEOUT_W+:TIMEOUT_W]};
           op_ctr <= {16'd0, round_q[gs], slot_q[gs], 7'd0};
           op_blk <= blk_q[gs];
           op_bound <= ~bound_q[gs] & ~err_q[gs] & in_time;
@@ -1026,17 +927,6 @@ module npl_rrc_sched #(
     input [INDEX_W-1:0] index;
     begin
       cprime_of = (cont_q[index] && (cslots_q[index] != 4'd0)) ? cslots_q[index] : 4'd1;
-    end
-  endfunction
-
-  // a before b on the 40-bit circle
-  function earlier_than;
-    input [TS_W-1:0] a;
-    input [TS_W-1:0] b;
-    reg [TS_W-1:0] d;
-    begin
-      d = a - b;
-      earlier_than = d[TS_W-1];
     end
   endfunction
 
