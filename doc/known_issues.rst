@@ -362,9 +362,13 @@ Weaknesses found by probes and reviews
        3 alarms in 10,000 windows, and both seed sets raised exactly 3.
      - DTHR 360 lies near the 1-in-1,000 point. A higher DTHR was not tried
        against the detection figure.
-   * - ``npl_rrc_sched.v`` holds 954 lines, past the limit of about 600.
-     - It was not split this round. The split of ``npl_cir.v`` was done and
-       checked, the scheduler's was cut for time.
+   * - ``npl_rrc_sched.v`` holds 864 lines of logic, past the limit of about
+       600.
+     - The frame lengths and the planner's time sums were moved to
+       ``npl_rrc_sched_time.v`` and the compare tree to
+       ``npl_rrc_sched_due.v``. The session table, the start check and the
+       planner still share one clocked block, and their split was cut for
+       time.
    * - The derotation of the stored search values was built before its
        review came back. The review's findings are in the design review
        table and did not change the RTL.
