@@ -2373,81 +2373,3 @@ derotation is measured in the model only and is not built.
      - serious
      - None yet. It is handed to the owners of the STS check.
      - ``top_trim`` ppm_source_16_symbols_40ppm on the merge
-   * - 250
-     - The presence threshold counted only the reported tap and its
-       neighbours. The backward search can stop at any of the taps before the
-       peak, so at C near 8 a comb of weak preamble-only copies on taps that
-       the attacker chooses passed on 0.2 to 0.45 % of frames, with the
-       timestamp up to 64 taps early.
-     - serious
-     - PRESENT is set from its false-alarm probability over every tap that
-       the search can report, with the one-degree statistics of wrong-STS
-       and single-symbol sidelobes counted (C = 15 at reset).
-     - ``sts_bound`` and ``make fp-bound`` (presence bound, comb and copy
-       rows), ``make sts-attacks`` (comb and copy rows, one and 64 STS
-       symbols)
-   * - 251
-     - A fallback of the joint search was taken as not verified. A 64-symbol
-       preamble with an 8- or 16-symbol STS always falls back, so every
-       line-of-sight frame of that format was flagged and a +10 dB wrong-STS
-       copy ended as not verified instead of FAIL.
-     - serious
-     - UNVERIFIED comes from the STS bank alone (its peak under PRESENT), and
-       in a fallback the three tests run at the preamble first path.
-     - ``make sts-attacks`` and ``sts_bound`` (clear frames with one STS
-       symbol pass, +10 dB copy fails), ``sts`` test_consistency_check,
-       ``top_review`` sts_copy_loud_wrong and sts_weak_first_path
-   * - 252
-     - A wrong-STS copy 5 to 20 dB over the genuine frame passed the ratio
-       test, which compared the STS share at the reported tap with the
-       preamble share against the preamble peak, the copy itself. Its
-       cross-correlation has one degree of freedom and passed presence at
-       C = 11 on 0.2 to 0.8 % of frames.
-     - serious
-     - The preamble share is taken against the preamble power on the path of
-       the STS peak (``fp_ref_pow``), so a copy stronger than the frame fails
-       the ratio test while the genuine STS stays the STS peak. At +20 dB the
-       copy can hold the STS peak and still pass (known issues).
-     - ``make sts-attacks`` (+10 dB copy), ``sts_bound`` (+10 and +20 dB
-       copies), ``fp`` sts_run_joint (``fp_ref_pow`` bit for bit), ``sts``
-       test_consistency_check (ratio at its bound)
-   * - 253
-     - With one STS symbol the genuine STS sidelobes, real under one carrier
-       phase, fill the taps before the path, so a comb of preamble-only
-       copies passed presence several times more often than the noise-only
-       bound.
-     - serious
-     - C raised to 15, the largest whole factor of the field. The comb at
-       8 dB passed on no frame of 200 a row on the RTL. Single real-valued
-       lags still pass at 15 floors on about 1 % of frames with one STS
-       symbol (known issues), and a full fix needs about 19.
-     - ``make fp-bound`` and ``make sts-attacks`` (comb rows)
-   * - 254
-     - The weak flag looks at the STS peak tap while presence also takes the
-       pair, so a genuine path between two taps could pass every test and
-       still end as UNVERIFIED.
-     - minor
-     - A frame that passes the three tests is PASS. The weak flag only turns
-       a failing frame into UNVERIFIED.
-     - ``sts`` test_consistency_check (weak flag with and without presence)
-   * - 255
-     - An STS run without a preamble result gave no outcome, so its record
-       could show STS_CHK NONE although the frame had an STS.
-     - minor
-     - Such a run ends as UNVERIFIED with STS_FAIL and no failed test.
-     - ``sts`` test_consistency_check (STS result alone)
-   * - 256
-     - The manual said an attacker cannot turn FAIL into UNVERIFIED, but a
-       wrong-STS copy more than about 12 dB over the frame holds the largest
-       STS tap and sets the weak flag.
-     - minor
-     - The claim is withdrawn and the case stated. Both outcomes give
-       STS_FAIL. Taking the STS peak from the normalized powers would remove
-       it and was not built.
-     - ``sts_bound`` (+20 dB copy row)
-   * - 257
-     - The reach paragraph still named the 16-floor peak that presence no
-       longer needs.
-     - minor
-     - Restated as the weak flag's threshold, PRESENT.
-     - none

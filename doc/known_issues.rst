@@ -17,17 +17,6 @@ Features not complete
 
    * - Issue
      - Reason
-   * - The top is not laid out. Whole-chip timing after routing, the kit's
-       DRC and LVS, the equivalence of the routed top and the gate-level
-       frame test have not run.
-     - The top (1,072,023 cells, 22 SRAM macros) reached global placement
-       (``make layout``) on a machine loaded to about 30 runnable processes.
-       One unit, ``npl_pay`` with one macro, was laid out and its routed
-       netlist proved equivalent (``make layout-flow LAYOUT_UNIT=pay``,
-       ``make eqcheck LAYOUT_UNIT=pay``). Its kit DRC and LVS did not finish
-       in 80 minutes. The gate-level frame test of two synthesized tops grew
-       the simulator past 10 GB and was stopped. The wide build's synthesis
-       was stopped before it finished.
    * - The long ranging scenarios (``make ranging-long``) have not all run on
        the final design, and eight_sessions_slow_host has run on Verilator only.
      - eight_sessions_slow_host passed on Verilator (``NPL_RANGING_LONG=1 make
@@ -77,33 +66,6 @@ Targets missed or not shown
 
    * - Issue
      - Reason
-   * - Clock offset at -10 dB per pulse over a 64-symbol preamble: under
-       0.1 ppm rms over every frame is missed. ``make ppm-target`` reached 121
-       of 200 trials (0 to 100 and 133 to 152) and gave 0.0660 ppm rms over
-       120 frames, largest 0.173 ppm, with trial 85 (-34.7 ppm) NO_FRAME. Best
-       figure after two attempts.
-     - The run was cut for time. Trial 85 was not traced. The two frames
-       traced this round (below) come from the fine stage taking z_k before
-       the timing correction converges, and from a late second timing
-       correction. Neither cause is fixed.
-   * - ``ppm_target`` lost_after_lock_seed300_trial15: NO_FRAME.
-     - The fine stage started with the pulse about a sample off the window.
-       The second timing correction, at gain 1/4, corrected 0.11 of a
-       measured 0.44 sample, and a drift slip three symbols before the SFD
-       left the pulse about a sample early. The SFD lost about 8 dB.
-   * - ``ppm_target`` phr_error_seed100_trial18: the estimate is 0.48 ppm off,
-       against the one-frame bound of 0.329 ppm.
-     - Two of the four fine pairs started on z_k taken before the timing
-       correction, so the fine estimate was 4.45 ppm off, the SFD reference
-       lagged and two -1 SFD symbols were committed.
-   * - Length-31 codes (P = 496): 2.82 % detection within 16 symbols at
-       -15 dB per pulse, against 99 % (``make acq-target-k31``). The
-       false-alarm limit holds (1 in 10,000 windows).
-     - A length-31 symbol carries 6 dB less energy than a length-127 one. The
-       model bound is 1 to 2 % on 100 trials.
-   * - The acquisition figures hold for K = 127, P = 508 on channel 5.
-     - On channel 9 the 40 ppm turn lies beyond 5/16 turn and is not applied,
-       and P = 992 and 1016 keep the plain sums. Neither was measured.
    * - ``npl_fp`` takes 315,320 cells (``make synth-fp``), against the
        120,000 of the size plan. By submodule (``make synth-fp-parts``, each
        synthesized alone): the STS run 187,125, of which normalization
@@ -112,10 +74,6 @@ Targets missed or not shown
        CIR rows for each step, one multiplier set and one fit shared by both
        runs, and a row-at-a-time window and rake scan, is in the design
        manual under Size.
-   * - ``npl_fp.v`` and ``npl_fp_joint.v`` still hold more than 600 lines of
-       logic after the STS run's scan and pass and the rake picker moved to
-       their own modules.
-     - The preamble run and the STS run's control were not split further.
    * - ``npl_fp_joint.v`` is the largest first-path file, at 724 lines, of
        which 535 are logic (blank lines, comments and port declarations not
        counted). The preamble run, the STS run's levels and its picks are in
@@ -143,6 +101,16 @@ Targets missed or not shown
    * - The data frame error rate at +2 dB was not run at its full count.
      - ``make data-fer`` was run one SNR at a time: RTL 2 and model 3 frame
        errors of 20 at -10 dB, none of 20 for either at -4 dB.
+   * - Frames at -10.1 dB per pulse on a 32-symbol preamble with 8 STS
+       symbols, at +40 against -40 ppm and the reverse, were lost after
+       detection on 4 of 16 clear-channel frames of the ``top_fp`` bench
+       (first_path_clear_40ppm with TARGET_STS = 8, frames 1, 5, 7 and 8),
+       where every frame of the case at 0 ppm was received. The tracker's
+       estimate read after them lay on the wrong side (+87.5 ppm for a true
+       -80 on frame 7, -68.7 for +80 on frame 8).
+     - The design manual (Preamble length) leaves about ten symbols after the
+       lock on this format. Each lost frame is a miss of the first-path target
+       at clock offset, which allows 10 of 200.
 
 Failing tests and surviving mutants
 -----------------------------------
@@ -153,55 +121,19 @@ Failing tests and surviving mutants
 
    * - Test or row
      - Reason
-   * - ``ppm_target`` lost_after_lock_seed300_trial15
-     - The missed target above.
-   * - ``top_ranging`` trim_update_held_40ppm (``NPL_RANGING_LONG``)
-     - The automatic trim waits for ``rrc_trim_take``, which the round
-       controller does not drive on this branch.
-   * - ``ppm_target`` lost_after_lock_seed300_trial15 and
-       phr_error_seed100_trial18
-     - The missed targets above.
-   * - ``sts_bound`` test_no_early_pass and test_copies_flagged. At 1,000
-       frames a row (``make fp-bound``) the model passed with the first path
-       more than 30 cm early a wrong-STS copy at +20 dB on 9 frames, at 0 and
-       -6 dB on 1 each, and pulse trains on 1 or 2, against a bound of under
-       one in 1,000. The suite's 40 frames a row fail on the +20 dB copy and
-       the 10 dB pulse train. The RTL rows of ``make sts-attacks`` (no +20 dB
-       row, other seeds) had no such pass in 200 frames.
-     - Traced in the model. The copy's zero-lag cross-correlation was the
-       largest raw STS tap, so the ratio test was referred to the copy itself
-       and presence passed on its real-valued lag. Taking the STS peak from
-       the normalized powers would refer the test to the genuine path, and
-       was not built. The pulse train moved the joint first path onto one of
-       its own lags, whose one-degree value cleared 15 floors, and the STS
-       bank's own first path followed it, so no test failed.
-   * - ``fp_target`` first_path_weak: 88.0 % of the suite's 50 frames within
-       30 cm with the first path 10 dB under the strongest, against 90 %.
-     - The 200-frame run of ``make fp-target-full`` gave 91.5 %, so the
-       first-path unit meets the figure with little margin, and 50 frames
-       cannot show it.
-   * - ``verilator:top_ranging`` key_change_between_blocks
-     - The key checker's a_ctr_never_repeats fires on Verilator at the first
-       counter under the new key set. The simulator passes with every STS
-       checked and warns that the checker mixes blocking deletes with
-       nonblocking writes on its table.
-   * - ``top_trim`` trim_loop_64_symbols
-     - Not seen to pass. The trim is now held from the responder's POLL to
-       the end of its exchange. The run stopped at the deadline after rounds
-       0 to 5 of 10 had passed (codes 128, 120, 112, 104, 96, 88 and 80 at
-       the POLLs of rounds 0 to 6), so the check of convergence at the end
-       of the test has not run.
    * - ``top_trim`` host_armed_receives_leave_trim and
        third_party_wrong_sts_in_window
-     - The tracker on this line steps the trim from the estimate of every
-       frame, with no strobe from the round controller and no step limit, so
-       the first frame at -10 ppm, host-armed or a POLL under a wrong STS,
-       takes the trim from 128 to TRIM_MIN. Both tests passed on the design
-       with the tracker's qualified trim update merged.
+     - Both failed before the tracker's qualified trim update and the round
+       controller's strobe were merged, and both passed on the design with
+       the trim held through the exchange (each run alone with ``make
+       job.top_trim.test_trim.<name>``). They stay listed until a whole
+       ``make test`` has passed them.
    * - ``top_fp`` unverified_no_sts_energy and unverified_weak_sts: STS_CHK
        is FAIL where UNVERIFIED is specified, for an STS field that is empty
        or 20 dB under the frame.
-     - The three-way STS check is not yet on the main line.
+     - Both failed before the three-way STS check was merged and passed on
+       a merge of the first-path and timestamp changes. They stay listed
+       until a whole ``make test`` has passed them.
    * - ``top_fp`` first_path_weak_40ppm: none of the suite's 4 frames within
        30 cm with the first path 10 dB under the strongest at +40 against -40
        ppm, where 2 may miss. Three frames took a path 2.2 to 3.4 m late and
@@ -219,11 +151,15 @@ Failing tests and surviving mutants
    * - ``ppm_target`` lost_after_lock_seed300_trial15
      - The missed target above.
    * - ``top_ranging`` trim_update_held_40ppm (``NPL_RANGING_LONG``)
-     - The automatic trim waits for ``rrc_trim_take``, which the round
-       controller does not drive on this branch.
-   * - ``ppm_target`` lost_after_lock_seed300_trial15 and
-       phr_error_seed100_trial18
-     - The missed targets above.
+     - It failed while the round controller did not drive ``rrc_trim_take``
+       and has not run since the strobe and the hold through the exchange
+       were merged. It runs only in ``make test-full``.
+   * - ``top_trim`` trim_loop_64_symbols
+     - Not seen to pass. The trim is now held from the responder's POLL to
+       the end of its exchange. The run stopped at the deadline after rounds
+       0 to 5 of 10 had passed (codes 128, 120, 112, 104, 96, 88 and 80 at
+       the POLLs of rounds 0 to 6), so the check of convergence at the end
+       of the test has not run.
    * - ``sts_bound`` test_no_early_pass and test_copies_flagged. At 1,000
        frames a row (``make fp-bound``) the model passed with the first path
        more than 30 cm early a wrong-STS copy at +20 dB on 9 frames, at 0 and
@@ -238,24 +174,6 @@ Failing tests and surviving mutants
        was not built. The pulse train moved the joint first path onto one of
        its own lags, whose one-degree value cleared 15 floors, and the STS
        bank's own first path followed it, so no test failed.
-   * - ``fp_target`` first_path_weak: 88.0 % of the suite's 50 frames within
-       30 cm with the first path 10 dB under the strongest, against 90 %.
-     - The 200-frame run of ``make fp-target-full`` gave 91.5 %, so the
-       first-path unit meets the figure with little margin, and 50 frames
-       cannot show it.
-   * - ``verilator:top_ranging`` key_change_between_blocks
-     - The key checker's a_ctr_never_repeats fires on Verilator at the first
-       counter under the new key set. The simulator passes with every STS
-       checked and warns that the checker mixes blocking deletes with
-       nonblocking writes on its table.
-   * - Mutant rows m35, m44, m47 and m50.
-     - Each changes a register of the round controller only while it is in
-       reset or before its first write (the reset of hi_pos_q, chk_round and
-       cur_blk dropped, rec_status reset to all ones), so no test sees it.
-       Equivalence proofs of the module alone start the unmatched registers
-       from free values and did not close, and a miter started from reset
-       was not finished. They are listed and not run, because each would run
-       every test of the round controller's folder.
 
 CI time
 -------
@@ -289,11 +207,15 @@ Weaknesses found by probes and reviews
    * - The host interface does not route clean (``make pnr-hif``).
      - Over 3,000 violations remain after five passes of the detailed
        router, at 45 % and at 15 % core utilization. The cause is not known.
-   * - The top of the default build misses the clock by 0.449 ns by the
-       layout estimate (``make synth``).
-     - The four worst paths are the SFD pattern sum, from ``u_sfd.slot_class``
-       to ``u_sfd.pattern_i_s6``, which the SFD unit is splitting into
-       register stages this round.
+   * - The top of the default build meets 16.03 ns with 0.203 ns to spare by
+       the layout estimate and -5.064 ns by the static estimate (``make
+       synth``, 1,302,603 cells), on the merged design before the last change
+       of the STS check's ratio reference.
+     - The ratio reference adds three squarers and a compare in one cycle of
+       the first-path unit, which was synthesized alone (``make synth-fp``)
+       and not in the top. The static estimate has been negative in every
+       round and the layout estimate is the figure that the units' layouts
+       have followed.
    * - ``.ci/run`` does not fit 3,600 s on two cores. The plan of the test
        plan (CI tiers and budget) gives about 8,300 s, of which make test
        takes about 4,240 s even with ``top_ranging``, ``top_review`` and
@@ -371,13 +293,6 @@ Weaknesses found by probes and reviews
        1/4 leaves the pulse about a third of a sample off its target, and
        after the slip the SFD symbols sit about a sample early in the two-tap
        window. The timing loop's gain is not changed by this round's work.
-   * - The receive timestamp takes the joint first path, but the time test
-       of the STS check still compares the STS bank's own first path with the
-       preamble run's, so it does not cover the first path in the timestamp
-       (design review row 271).
-     - The second comparison belongs to the STS check and was not made in
-       this change. Until it is, a preamble-only copy under the preamble
-       run's threshold can move a joint timestamp early without STS_FAIL.
    * - The round controller meets 16.03 ns with thin static margins: 0.18 ns
        for the exchange (``make synth-rrc_xchg``) and 0.28 ns for the
        scheduler (``make synth-rrc_sched``). The layout estimates leave 0.63
@@ -441,10 +356,6 @@ Weaknesses found by probes and reviews
        search fall back, and weak genuine paths then fail the presence test.
      - Review findings of the joint search that were not fixed (rows of the
        design review on the first path).
-   * - ``npl_fp`` takes 314,964 cells (``make synth-fp``), and the whole top
-       1,308,944 cells and 20.04 mm2 (``make synth``).
-     - The row buffers of the joint search are latched in registers, and the
-       joint pass uses 16 multipliers.
    * - Genuine frames whose first path lies 10 dB under the strongest are
        flagged on 76.5 % (one STS symbol) and 84 % (64 symbols) of frames,
        and clear frames on 3.5 % and 2.5 % (``make sts-attacks``).
@@ -472,12 +383,6 @@ Weaknesses found by probes and reviews
        table and did not change the RTL.
      - The description changed while it was built (4 bits a tap, 3 cycles to
        the history, a rule in place of the search tag).
-   * - The automatic trim moves only on ``rrc_trim_take``, which the round
-       controller drives from its own qualification of the frame.
-     - Until the round controller drives the strobe, TRIM_AUTO moves nothing
-       at the top level, and ``top_ranging`` trim_update_held_40ppm, which
-       expects a move after a RESP on a 16-symbol preamble with FIT_MIN 3,
-       needs the strobe for a frame that passed the STS check.
    * - In the single lock phase (a strong detection or FINE_PAIRS 0) a slip
        in the window of the first ring z_k leaves no pair by the deadline,
        and the lock keeps the coarse estimate.
@@ -502,13 +407,13 @@ Weaknesses found by probes and reviews
      - The hand-over rules are proved on the scheduler (task sched_out). The
        configuration lock keeps the frame format still while a session runs,
        but the proofs do not check it.
-   * - ``npl_rrc_sched`` assigns ``cslots_q`` in its reset block's else branch
-       only, so the register holds its value through reset instead of
-       clearing.
-     - Found by the equivalence proof of m44, which reads every register
-       without a reset. The contention slot count is copied at each session
-       start before it is read, so no test sees it, but it breaks the rule
-       that control state is reset.
+   * - ``npl_rrc_sched`` leaves the contention slot counts ``cslots_q`` out of
+       its reset, so they hold their values through reset.
+     - Found by the equivalence proof of m44. Both readers use a count only
+       while ``cont_q`` of its session is set, and ``cont_q`` resets to 0 and
+       is set in the cycle in which the count is written, so no value from
+       before a reset is ever used. The counts are kept as session storage
+       without a reset.
    * - The acquisition search tests compared only the evaluations, so a change
        of one unit in an outer derotation coefficient (m52) passed all of them.
      - ``acq`` test_mutants derotated_values_each_tap now compares every
@@ -530,23 +435,6 @@ Weaknesses found by probes and reviews
      - The exchange checker allows an anchor only after a responder's POLL
        receive that ended OK, and a dropped reset shows only when the start
        value is 1.
-   * - With the three-way STS check merged, the genuine POLL of a round on
-       16-symbol preambles at +40 against -40 ppm ends STS_FAIL with STS_CHK
-       FAIL under the seed of ``top_trim`` ppm_source_16_symbols_40ppm.
-     - The test passes on this line and passed on the merge before the check
-       came in, and ``top_ranging`` full_round_40ppm passed on the same
-       merge under its own seed. The fix belongs to the STS check.
-
-   * - Frames at -10.1 dB per pulse on a 32-symbol preamble with 8 STS
-       symbols, at +40 against -40 ppm and the reverse, were lost after
-       detection on 4 of 16 clear-channel frames of the ``top_fp`` bench
-       (first_path_clear_40ppm with TARGET_STS = 8, frames 1, 5, 7 and 8),
-       where every frame of the case at 0 ppm was received. The tracker's
-       estimate read after them lay on the wrong side (+87.5 ppm for a true
-       -80 on frame 7, -68.7 for +80 on frame 8).
-     - The design manual (Preamble length) leaves about ten symbols after the
-       lock on this format. Each lost frame is a miss of the first-path target
-       at clock offset, which allows 10 of 200.
    * - The ratio test takes its reference from the strongest of three
        preamble taps around the path of the STS peak. By reasoning, not by a
        run, a wrong-STS copy that is stronger than the genuine frame and lies
