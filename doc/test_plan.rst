@@ -1158,6 +1158,10 @@ controller pulsed ``rrc_trim_take``.
 A round of 64-symbol frames is 39,582 cycles (0.63 ms), and the simulator
 made about 1.3 to 3.1 us of simulated time a second on the shared machine,
 so ``trim_loop_64_symbols`` with its 10 rounds needs about 40 to 90 minutes.
+It therefore runs at full count (b at +6 ppm, 10 rounds, 20 frames) in ``make
+test-full`` only. ``make test`` starts b at +2 ppm and runs 3 rounds, which
+still checks every step and the hold through each exchange, and the settled
+offset after the 2 rounds that a step limit of 8 codes needs from 2 ppm.
 The existing ``top_ranging`` full_round_40ppm passed on the merge, before
 and after the three-way STS check came in.
 

@@ -15,14 +15,15 @@ from ranging_bench import LOG, ExchangeCheck, RangingBench, key_epochs, plain_se
 
 LONG_PREAMBLE = 64
 SHORT_PREAMBLE = 16
-OFFSET_PPM = 6.0
+# make test runs the loop from 2 ppm over 3 rounds, make test-full from 6 ppm over 10 (20 frames)
+OFFSET_PPM = float(os.environ.get("NPL_TRIM_OFFSET_PPM", "2.0"))
 PULL_PPM = 0.125
 THIRD_PARTY_PPM = -10.0
 # the clock-offset figure of the requirements, held by every full fit
 ESTIMATE_BOUND_PPM = 0.1
 TRIM_LOW = 64
 TRIM_HIGH = 191
-ROUNDS = int(os.environ.get("NPL_TRIM_ROUNDS", "10"))
+ROUNDS = int(os.environ.get("NPL_TRIM_ROUNDS", "3"))
 SRC_NAMES = {DEFS.PPM_SRC_COARSE: "COARSE", DEFS.PPM_SRC_FINE: "FINE", DEFS.PPM_SRC_FIT: "FIT", 3: "reserved"}
 CHK_NAMES = {DEFS.STS_CHK_NONE: "NONE", DEFS.STS_CHK_PASS: "PASS", DEFS.STS_CHK_FAIL: "FAIL",
              DEFS.STS_CHK_UNVERIFIED: "UNVERIFIED"}
