@@ -659,6 +659,8 @@
 #define NPL_SFD_ST_POS_LSB 96u
 #define NPL_SFD_ST_NEG_LSB 104u
 #define NPL_SFD_ST_ZERO_LSB 112u
+#define NPL_SFD_END_WAIT_W 11u
+#define NPL_SFD_END_WAIT 1024u
 
 /* npl_sts_regs.vh */
 #define NPL_STS_DELTA_MAX_LSB 0u
