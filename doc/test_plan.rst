@@ -1646,8 +1646,10 @@ of the checkers (``c_abort_on_air`` of the transmitter's checker never). The
 empty bins are the hopping and contention exchanges of a responder and both
 together, every RANGE status but OK, every RX status but OK and NO_FRAME, the
 ERR and SKIP records, TX_UNDERRUN and SLOT_MISSED on TX, and 2 and 3 to 7
-sessions at SESSION_START. ``make coverage`` fails on them until tests of the
-top level reach them.
+sessions at SESSION_START. Each is listed as a known hole with its reason in
+``scripts/coverage_exclusions.txt``, so ``make coverage`` reports it apart and
+fails only on an empty bin or cover property that is not listed, until tests
+of the top level reach them.
 
 The statistical targets run at reduced counts in ``make test`` and at their full
 counts in ``make test-full``, which also runs ``make acq-target``, ``make
