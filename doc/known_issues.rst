@@ -212,8 +212,8 @@ Weaknesses found by probes and reviews
        synth``, 1,302,603 cells), on the merged design before the last change
        of the STS check's ratio reference.
      - The ratio reference adds three squarers and a compare in one cycle of
-       the first-path unit, which was synthesized alone (``make synth-fp``)
-       and not in the top. The static estimate has been negative in every
+       the first-path unit, and neither the unit nor the top was synthesized
+       after that change. The static estimate has been negative in every
        round and the layout estimate is the figure that the units' layouts
        have followed.
    * - ``.ci/run`` does not fit 3,600 s on two cores. The plan of the test
