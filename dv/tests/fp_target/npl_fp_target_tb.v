@@ -162,6 +162,7 @@ module npl_fp_target_tb #(
       .fp_sts_peak(fp_sts_peak),
       .fp_present (fp_present),
       .fp_sts_weak(fp_sts_weak),
+      .fp_joint   (fp_joint),
       .chk_done   (chk_done),
       .chk_res    (chk_res),
       .chk_fail   (chk_fail),

@@ -86,6 +86,7 @@ module npl_rx_backend_tb #(
   wire [ 15:0] fp_sts_pow;
   wire [ 15:0] fp_sts_peak;
   wire         fp_present;
+  wire         fp_joint;
   wire [127:0] fp_stat;
 
   npl_cir #(
@@ -154,6 +155,7 @@ module npl_rx_backend_tb #(
       .fp_bank         (fp_bank),
       .fp_tap          (fp_tap),
       .fp_frac         (fp_frac),
+      .fp_joint        (fp_joint),
       .sts_chk_done    (1'b0),
       .pay_rx_phr_vld  (pay_rx_phr_vld),
       .pay_rx_phr_ok   (pay_rx_phr_ok),
@@ -222,6 +224,7 @@ module npl_rx_backend_tb #(
       .fp_sts_pow  (fp_sts_pow),
       .fp_sts_peak (fp_sts_peak),
       .fp_present  (fp_present),
+      .fp_joint    (fp_joint),
       .fp_stat     (fp_stat)
   );
 

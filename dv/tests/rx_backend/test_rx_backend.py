@@ -207,9 +207,8 @@ async def frame_through_backend(dut):
     expected += 128 * ref.tap + ref.frac
     delta = rel + (SYM_LEN >> 4) - ((sum_cyc * inv) >> 16)
     expected += (-bench.ppm * delta * 17180) >> 32
-    expected = (expected - fields["ANT_DELAY"]) & ((1 << 40) - 1)
-    stamps = [e for e in bench.events if e[0] == "ts"]
-    assert stamps and stamps[0][2] == expected, f"timestamp {stamps} expected {expected}"
+    expected = expected - fields["ANT_DELAY"]
+    assert not [e for e in bench.events if e[0] == "ts"], "timestamp before the STS run"
 
     # sts symbols on the same channel, after the correlator delay of one symbol
     await ClockCycles(dut.clk, CIR_TAPS // 8 - 40)
@@ -231,6 +230,17 @@ async def frame_through_backend(dut):
     ref_sts = JointReference(full_bank(pre, SYM_LEN), full_bank(sts_model, CIR_TAPS), bench.fp_fields, ref)
     assert (done[1][3], done[1][4]) == (ref_sts.tap, ref_sts.frac), \
         f"STS first path {done[1][3:]} expected {(ref_sts.tap, ref_sts.frac)}"
+
+    # the timestamp takes the joint first path once the STS run ends without falling back
+    for _ in range(64):
+        await FallingEdge(dut.clk)
+        if any(e[0] == "ts" for e in bench.events):
+            break
+    if ref_sts.joint:
+        expected += 128 * (ref_sts.tap - ref.tap) + ref_sts.frac - ref.frac
+    expected &= (1 << 40) - 1
+    stamps = [e for e in bench.events if e[0] == "ts"]
+    assert stamps and stamps[0][2] == expected, f"timestamp {stamps} expected {expected} (joint {ref_sts.joint})"
 
     # data, end of the receive, then both banks read back
     await bench.play([[0j] * 128] * 3, 128, MF_DATA, stop_on_mode=False)
