@@ -121,26 +121,51 @@ Failing tests and surviving mutants
 
    * - Test or row
      - Reason
-   * - ``top_trim`` host_armed_receives_leave_trim and
-       third_party_wrong_sts_in_window
-     - Both failed before the tracker's qualified trim update and the round
-       controller's strobe were merged, and both passed on the design with
-       the trim held through the exchange (each run alone with ``make
-       job.top_trim.test_trim.<name>``). They stay listed until a whole
-       ``make test`` has passed them.
-   * - ``top_fp`` unverified_no_sts_energy and unverified_weak_sts: STS_CHK
-       is FAIL where UNVERIFIED is specified, for an STS field that is empty
-       or 20 dB under the frame.
-     - Both failed before the three-way STS check was merged and passed on
-       a merge of the first-path and timestamp changes. They stay listed
-       until a whole ``make test`` has passed them.
-   * - ``top_fp`` first_path_weak_40ppm: none of the suite's 4 frames within
-       30 cm with the first path 10 dB under the strongest at +40 against -40
-       ppm, where 2 may miss. Three frames took a path 2.2 to 3.4 m late and
-       one ended NO_FRAME.
-     - The timestamp takes the preamble run's first path on the main line. A
-       merge with the joint timestamp gave 1 of 4, so the figure is also open
-       for the joint search.
+   * - ``top_review`` sts_copy_early_wrong_fast_tx and
+       sts_copy_early_wrong_slow_tx, on Verilator in ``make test``: the frame
+       with its early wrong-STS copy ends NO_FRAME at +40 against -40 ppm and
+       the reverse. Both passed before this round's fine stage was merged.
+     - A regression of the tracker's fine stage. After a strong detection the
+       timing correction moves the window, the next z_k is taken as a slip,
+       the lock pair comes two symbols later, and accumulation starts in the
+       SFD, so no SFD symbol is classified. The copy itself is flagged at 0
+       ppm. The fix (a lock pair from the z_k taken before the correction, or
+       a slip that costs no symbols) touches a reviewed rule of the fine
+       stage and was not made.
+   * - ``top_fp`` early_copy_wrong_sts: NO_FRAME at +40 against -40 ppm and
+       the reverse (seed 51).
+     - The same late lock after a strong detection as above.
+   * - ``top_fp`` first_path_clear_40ppm, first_path_weak_0ppm and
+       first_path_weak_40ppm: every frame of the suite's 4 a case ends
+       NO_FRAME with the tracker not locked, on the bench's 32-symbol
+       preamble with 12 STS symbols at about -11.8 dB per pulse.
+     - With reset settings and a detection that is not strong, the lock comes
+       about 19 symbols after the coarse step, because the reset lock
+       schedule (a deadline of 21 symbols) is sized for 64-symbol preambles.
+       Accumulation then starts after the preamble has ended. The
+       first-path target through the top is therefore not shown on this
+       format. first_path_clear_0ppm passes.
+   * - ``top_fp`` unverified_no_sts_energy and unverified_weak_sts: the frame
+       ends NO_FRAME with the tracker never locked, at 0 ppm on a 16-symbol
+       preamble, so no STS outcome is reported.
+     - The loss came with this round's fine stage and was not traced.
+   * - ``top_fp`` no_payload_record: a 16-symbol frame with 16 STS symbols
+       and no payload is stamped 204 ticks (96 cm) early with FP_JOINT set.
+     - The joint search took a path 1.6 chips before the true one. Not
+       traced. An early timestamp with FP_JOINT set is the fault that the
+       joint search must not make.
+   * - ``top_fp_twr`` weak_first_path_round_40ppm: the genuine FINAL with its
+       first path 10 dB under the strongest ends STS_FAIL at +40 against -40
+       ppm, where the model expects OK, so the responder computes no ToF.
+     - The STS check flags most genuine frames with such a weak first path
+       (76.5 % with one STS symbol, ``make sts-attacks``), the cost of its
+       presence factor. The 0 ppm round passes.
+   * - ``verilator:trk`` lock_at_deadline_on_pairs_taken: the lock comes
+       after 10 z_k where the deadline is 21. The test passes on the
+       simulator.
+     - Not traced. A difference between the simulators on a new tracker test
+       can come from a register that relies on its start value, so it is
+       listed as a weakness as well.
    * - Mutant row m47 is waived, and m23 stays waived.
      - m47 drops the reset of ``cur_blk`` in the exchange, which is loaded by
        every scheduled operation before it is read, but reaches a port of the
@@ -154,12 +179,13 @@ Failing tests and surviving mutants
      - It failed while the round controller did not drive ``rrc_trim_take``
        and has not run since the strobe and the hold through the exchange
        were merged. It runs only in ``make test-full``.
-   * - ``top_trim`` trim_loop_64_symbols
-     - Not seen to pass. The trim is now held from the responder's POLL to
-       the end of its exchange. The run stopped at the deadline after rounds
-       0 to 5 of 10 had passed (codes 128, 120, 112, 104, 96, 88 and 80 at
-       the POLLs of rounds 0 to 6), so the check of convergence at the end
-       of the test has not run.
+   * - ``top_trim`` trim_loop_64_symbols at its full count (``make
+       test-full``, b at +6 ppm, 10 rounds, 20 frames) has not been seen to
+       pass.
+     - The run of the full count was stopped after rounds 0 to 6, each of
+       which passed with the trim held through the exchange (codes 128, 120,
+       112, 104, 96, 88 and 80 at the POLLs of rounds 0 to 6). The reduced
+       count of ``make test`` (b at +2 ppm, 3 rounds) passes.
    * - ``sts_bound`` test_no_early_pass and test_copies_flagged. At 1,000
        frames a row (``make fp-bound``) the model passed with the first path
        more than 30 cm early a wrong-STS copy at +20 dB on 9 frames, at 0 and
