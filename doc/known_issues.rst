@@ -166,6 +166,12 @@ Failing tests and surviving mutants
      - Not traced. A difference between the simulators on a new tracker test
        can come from a register that relies on its start value, so it is
        listed as a weakness as well.
+   * - Mutant rows m27 and m31 were not shown again after this round's
+       splits.
+     - Their proofs failed to build in the last clean-clone run because their
+       file lists lacked the new tracker and record files. With the lists
+       mended, a rerun of m27, m31 and m50 proved m50 again and was stopped at
+       900 s with m27 and m31 unfinished on a loaded machine.
    * - Mutant row m47 is waived, and m23 stays waived.
      - m47 drops the reset of ``cur_blk`` in the exchange, which is loaded by
        every scheduled operation before it is read, but reaches a port of the

@@ -8,7 +8,11 @@ runs host-armed transmit and receive operations and schedules up to eight
 ranging sessions in blocks, rounds and slots with DS-TWR, message tags,
 hopping and contention draws. Scheduled DS-TWR rounds between two
 instances pass at 0 ppm and at +40 against -40 ppm. Missed targets, failing
-tests and features not complete are listed in `doc/known_issues.rst`.
+tests and features not complete are listed in `doc/known_issues.rst`, among
+them the size of the first-path unit, the clock-offset and length-31
+acquisition targets, the layout of five of the twelve units, and frames lost
+at +40 against -40 ppm after a strong detection and on 32-symbol preambles
+since this round's fine frequency stage.
 
 ```
  adc_i/q   +----+   +-----+   +-----+   +-----+   +----+
@@ -42,12 +46,21 @@ tests and features not complete are listed in `doc/known_issues.rst`.
   the STS bit map in loadable tables.
 - Two-stage preamble search with the stored search values derotated by the
   carrier turn of the symbol before, carrier and clock tracking with sample
-  slip and a crystal-trim output.
+  slip, a fine frequency stage that takes its pairs only after the last
+  timing correction, and a least-squares fit whose source (fit, fine or
+  coarse) each record gives.
+- Crystal-trim output that moves only on a fitted estimate from a frame of a
+  session's own exchange that passed the STS check, by a limited step,
+  clamped to the pull range and held until the exchange ends.
 - CIR accumulation in preamble and STS banks of up to 1,016 taps, first-path
   search with sub-chip interpolation, multipath and NLOS indicators, and a
   joint search of both banks with eight STS noise floors, one per lag residue.
+- Receive timestamp, RX record and the DS-TWR intervals from the joint first
+  path whenever the STS run does not fall back, else from the preamble run.
+  The record waits for the STS run, within a stated bound.
 - AES-128 counter-mode STS with a consistency check against the preamble of
-  three tests: presence, ratio and time.
+  three tests (presence, ratio and time) and three outcomes: PASS, FAIL and
+  UNVERIFIED, which is flagged and never a pass.
 - Rate-1/2 convolutional code with a soft-decision Viterbi decoder and CRC-16.
 - Delayed transmission placed to the chip.
 - Key derivation by NIST SP 800-108 with AES-CMAC, zeroization.
@@ -74,97 +87,145 @@ make test
 ```
 
 `.ci/run` installs what the flow needs and runs lint, elab, `make test`,
-`make mutants` and `make formal`. The test command is
-`make test`, which runs every testbench under `dv/tests/` and ends with one
-`N passed, N failed` line. `make test-NAME` runs one testbench and
-`make vtest-NAME` the same testbench on Verilator. `make test-verilator` and
-`make coverage` run the suite on Verilator and report line and branch
-coverage per unit and the top-level covergroup bins. `make formal` runs the
-unbounded proofs of the round controller with the result FIFO, the
-scheduler's hand-over rules, the stop check and the slot rule's proof at both
-ends of the slot range, and `make formal-slot` that proof alone.
-`make ranging-long` runs the long ranging scenarios. `make acq-target`
-(with `NPL_ACQ_TARGET_SEEDS=1` or `2`), `make acq-target-k31`,
-`make ppm-target`, `make rxfront-full`, `make data-fer`, `make fp-target-full`
-and `make sts-attacks` run the statistical benches at their full counts,
-which `make test` reduces, and `make acq-bound` and `make fp-bound` the model
-bounds. `make test-times` lists the slowest runs of the last `make test`.
-`make synth` synthesizes the top at the slow corner and `make synth-units`
-each unit alone. `make layout` lays out the top (or `LAYOUT_UNIT=<unit>`)
-and reads its reports, `make eqcheck` proves the routed netlist equal to its
-source and `make gl-test` runs the gate-level reset check and frame test;
-these stay outside `.ci/run` and are described in `syn/README.rst`. The tools
-that run each step, and their versions, are listed in `tools/README.rst`.
+`make coverage`, `make mutants` and `make formal`, each under its own time
+limit. The test command is `make test`, which runs every testbench under
+`dv/tests/`, the long top-level folders (`top_ranging`, `top_review`, `top`)
+on Verilator, and ends with one `N passed, N failed` line. It holds every
+directed and corner-case test and each target test at a reduced count.
+`make test-full`, part of every release, runs the suite with every target at
+its full count, the long folders on both simulators, the long ranging
+scenarios, and `make ppm-target`, `make acq-target-k31` and `make
+sts-attacks`. `make test-NAME` runs one testbench and `make vtest-NAME` the
+same testbench on Verilator. `make coverage` merges the Verilator runs and
+fails a unit under 90 % of its lines or branches, or a covergroup bin or cover
+property that is empty and not listed as a known hole in
+`scripts/coverage_exclusions.txt`. `make formal` runs the unbounded proofs of
+the round controller with the result FIFO, the scheduler's hand-over rules,
+the stop check and the slot rule's proof at both ends of the slot range.
+
+The statistical benches at full count: `make acq-target` and `make
+acq-target-k31` (with `ACQ_LOG2L`, `ACQ_SNR` and `NPL_ACQ_TARGET_SEEDS`),
+`make ppm-target`, `make rxfront-full`, `make data-fer`, `make
+fp-target-full` (the RX record's timestamp through the top), `make
+fp-unit-target-full` (the first-path unit alone) and `make sts-attacks`, and
+the model bounds `make acq-bound` and `make fp-bound`. `make test-times` lists
+the slowest runs of the last `make test`.
+
+`make synth` synthesizes the top at the slow corner, `make synth-units` and
+`make synth-<unit>` each unit alone, and `make synth-fp-parts` the
+first-path unit's submodules. `make pnr` lays out every unit from one config
+and one unit SDC and `make pnr-table` reads their reports into one row each,
+`make eqcheck` proves each routed unit equal to its source, and `make
+gl-test` runs the gate-level reset check and a transmit with its record on
+the synthesized top. These stay outside `.ci/run` and are described in
+`syn/README.rst`. The tools that run each step, and their versions, are
+listed in `tools/README.rst`.
 
 ## Measured results
 
+Figures marked as from a branch were measured on one unit's change before
+the merge of this round, and figures marked as an earlier design were not
+measured again.
+
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
-| Acquisition at -15 dB per pulse, +-40 ppm, reset settings, K = 127, P = 508 | 99 % detection within 16 symbols, under 0.1 % false alarms per 64-symbol window | 99.55 % and 99.68 % of 4,000 trials on two seed sets (95 % lower ends 99.29 % and 99.44 %), 3 and 3 false alarms in 10,000 windows (upper ends 0.088 %) | `make acq-target NPL_ACQ_TARGET_SEEDS=1` and `=2` |
-| Acquisition, length-31 code, P = 496 | as above | 2.82 % detection (missed), 1 false alarm in 10,000 windows | `make acq-target-k31` |
-| 16-symbol preambles at 20 dB, +-40 ppm, reset settings | 99 % report a timestamp | 8 of 8 tests of the suite pass; the full count has not run on the final design | `make test-top_rxfront` |
-| Frames at +40 against -40 ppm, every frame format | received, timestamp within 10 cm | 64 of 64 frames of 16 to 64 symbols and P = 124 to 1016, within 3.8 cm, on the design of an earlier round; the suite runs 8 of them | `make rxfront-full` |
-| First path at 20 dB peak-to-noise, first-path unit | 95 % of frames within 10 cm | 99.5 % of 200 frames, 97.0 % with the STS bank drifted up to 0.5 chip | `make fp-target-full` |
-| First path 10 dB under the strongest, first-path unit | 90 % of frames within 30 cm | 91.5 % of 200 frames, 94.0 % with drift; the suite's 50 frames gave 88.0 % (known failure), and the timestamp still takes the preamble run's first path (known issue) | `make fp-target-full` |
-| Clock offset, 64-symbol preamble at -10 dB per pulse | under 0.1 ppm rms over every frame | 0.0660 ppm rms over 120 of the 121 trials reached of 200, trial 85 lost (missed) | `make ppm-target` |
+| Acquisition at -15 dB per pulse, +-40 ppm, K = 127, P = 508 | 99 % detection within 16 symbols, under one false alarm in 1,000 windows of 64 symbols | 99.55 % of 4,000 trials, 3 false alarms in 10,000 windows | `make acq-target ACQ_LOG2L=2` |
+| Acquisition, K = 127, P = 1016 | as above | 6.40 % (missed; 3 of 16 decisions differ from the bench's integer reference, not traced), 2 false alarms | `make acq-target ACQ_LOG2L=3` |
+| Acquisition, length-31 code | as above | P = 124, 248, 496 and 992: 1 of 4,000, 4.13 %, 2.82 % and 0 % (missed). No 16-symbol search can meet it: the ideal search reaches 33.6, 29.6, 25.9 and 22.5 % at -15 dB, and 99 % near -11.3 dB. The RTL lies 2.0 dB from the ideal search (71.03 % at -11.3 dB, P = 496) | `make acq-target-k31 ACQ_LOG2L=2` to `5`, `ACQ_SNR=-11.3` |
+| First path through the top, 20 dB CIR peak-to-noise, 0 and +40 against -40 ppm | 95 % of RX timestamps within 10 cm | suite of 4 frames a case, 32-symbol preamble, 12 STS symbols: 2 of 4 within 10 cm at 0 ppm (two frames NO_FRAME), 0 of 4 at +40 against -40 ppm (every frame NO_FRAME, known failure). The 200-frame runs were not made | `make fp-target-full`, suite `make test-top_fp` |
+| First path 10 dB under the strongest, through the top | 90 % within 30 cm | suite: 0 of 4 at 0 ppm and at +40 against -40 ppm, every frame NO_FRAME (known failures). The 200-frame runs were not made | `make fp-target-full`, suite `make test-top_fp` |
+| DS-TWR round with the responder's first path 10 dB under the strongest | ToF within 30 cm | ToF 0.1 cm off at 0 ppm; at +40 against -40 ppm the genuine FINAL was flagged STS_FAIL and no ToF was computed (known failure) | `make test-top_fp_twr` |
+| Clock offset, 64-symbol preamble at -10 dB per pulse, 0 ppm and +40 against -40 ppm | under 0.1 ppm rms over every frame | missed: 65 of 200 trials reached on the tracker's branch before its last change, 0.071 ppm rms on the 32 trials at 0 ppm, and at +40 against -40 ppm two frames NO_FRAME and one 6.8 ppm off, 0.863 ppm rms over all 63 estimates | `make ppm-target` |
+| Crystal trim over 64-symbol DS-TWR rounds | converges, third-party frames leave it | responder at +6 ppm stepped 128 to 80 (0.000 ppm) in six rounds with the trim held through each exchange, and the run was stopped after seven of its ten rounds; third-party and host-armed frames left the trim unmoved | `make job.top_trim.test_trim.<name>` with `NPL_TRIM_ROUNDS=10 NPL_TRIM_OFFSET_PPM=6` |
 | Transmit timing | RMARKER on the programmed chip | 48 of 48 delayed transmits, 6 at each chip offset | `make test-tx` |
-| STS check, 10 ns early copy with a wrong STS, one STS symbol | consistency flag raised | flagged on 99, 99, 67 and 19 of 100 copies at 0, -6, -10 and -14 dB; first path moved early without the flag on 1, 1, 1 and 0; genuine frames flagged on 3 % (clear) and 25 % (first path 10 dB under) | `make sts-attacks` |
-| STS check, other attacks, one STS symbol | no first path moved early without the flag | +10 dB wrong-STS copy 2 %, preamble energy 10 ns early 1 %, pulses at one chip phase 3 % (10 dB a pulse) and 0 % (20 dB) | `make sts-attacks` |
-| DS-TWR round between two instances, 18 m | ToF within the tolerance derived from the timestamp accuracy | -0.11 ticks at 0 ppm (tolerance 21.38), -1.29 ticks at +40 against -40 ppm (tolerance 21.68), on the design of the last round | `make test-top_ranging` |
-| Two responders in one contention slot, key change between blocks, eight sessions over one block | every record as the model expects | all three pass | `make test-top_ranging` |
-| Time of flight from the four intervals | | within 0.0031 m over 120 exchanges up to 100 m at +-40 ppm | `make test-rrc_tof` |
-| Data frames at -10 and -4 dB per pulse, +-40 ppm | | RTL 2 and model 3 frame errors of 20 at -10 dB, none of 20 for either at -4 dB | `make data-fer` |
+| STS check, attacks, one and 64 STS symbols, RTL | a 10 ns early copy with a wrong STS raises the flag, no first path moved early without it | 200 frames a row on the first-path branch: no attacked frame passed with its first path moved early; the 0 dB and +10 dB copies and the comb flagged on every frame. Not measured again after the ratio reference moved to the strongest of three taps | `make sts-attacks` |
+| STS check, attacks, model | as above | 1,000 frames a row: a +20 dB copy passed early on 9 frames, 0 and -6 dB copies on 1 each, pulse trains on 1 or 2 (missed, listed) | `make fp-bound` |
+| STS check, genuine frames | stated | flagged on 3.5 % (one STS symbol) and 2.5 % (64) clear, and on 76.5 % and 84 % with the first path 10 dB under the strongest, the cost of a presence factor of 15 floors | `make sts-attacks` |
+| DS-TWR round between two instances, 18 m | ToF within the tolerance of the timestamp accuracy | -1.61 ticks at 0 ppm (tolerance 21.38) and -1.79 ticks at +40 against -40 ppm (tolerance 21.68), on Verilator | `make test-top_ranging` |
+| Eight sessions over one block, slow host | every record as the model expects | passed on Verilator, 10.35 ms simulated, on the CI branch | `make ranging-long` |
+| Time of flight from the four intervals | | within 0.0031 m over 120 exchanges up to 100 m at +-40 ppm, earlier design | `make test-rrc_tof` |
+| Data frames at -10 and -4 dB per pulse, +-40 ppm | | earlier design: RTL 2 and model 3 frame errors of 20 at -10 dB, none at -4 dB; +2 dB not run | `make data-fer` |
 
 The proofs of `make formal` at two sessions: every armed receive ends in
-exactly one RX record (k-induction at depth 4 on `npl_rrc` with
-`npl_hif_fifo`, the scheduler's outputs cut free under three hand-over rules
-that abc pdr proves on the scheduler), and every transmission that the
-scheduler hands over lies inside its own slot (induction, 120 of 120 checks
-at 8,383 cycles with 3 slots and at 16,777,215 cycles with 15 slots). The
-assumptions and where each is proved or asserted are in `formal/README.rst`.
+exactly one RX record, now with the wait for the STS run in its assumptions
+(k-induction at depth 4 on `npl_rrc` with `npl_hif_fifo`, the scheduler's
+outputs cut free under three hand-over rules that abc pdr proves on the
+scheduler), and every transmission that the scheduler hands over lies inside
+its own slot (induction, 120 of 120 checks at 8,383 cycles with 3 slots and at
+16,777,215 cycles with 15 slots). The assumptions and where each is proved or
+asserted are in `formal/README.rst`.
 
-Line and branch coverage on Verilator (`make coverage`, a partial run of 323
-runs of the unit folders, rx_backend and three top_ranging tests, before this
-round's merges; the other top-level folders did not run for time).
+Line and branch coverage on Verilator (`make coverage` in the clean-clone
+`.ci/run` below, 281 runs merged: the unit folders and the Verilator runs of
+`top`, `top_review` and `top_ranging`). 26 of the 54 covergroup bins of the
+top checker and 4 of the 5 cover properties were hit, and the rest are listed
+as known holes with their reasons in `scripts/coverage_exclusions.txt`.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| acq | 100 % | 98.5 % |
-| cir | 99.8 % | 99.4 % |
+| acq | 100 % | 99.7 % |
+| cir | 100 % | 100 % |
 | common | 100 % | 100 % |
 | fe | 99.4 % | 96.9 % |
-| fp | 99.6 % | 98.5 % |
-| hif | 97.7 % | 98.7 % |
-| key | 99.4 % | 97.9 % |
-| pay | 98.9 % | 98.7 % |
-| rrc | 98.5 % | 96.8 % |
-| sfd | 99.8 % | 99.0 % |
+| fp | 99.8 % | 98.3 % |
+| hif | 97.7 % | 98.1 % |
+| key | 99.1 % | 93.8 % |
+| pay | 99.3 % | 99.6 % |
+| rrc | 98.7 % | 97.3 % |
+| sfd | 100 % | 99.6 % |
 | sts | 100 % | 100 % |
-| trk | 98.8 % | 94.1 % |
-| tx | 99.6 % | 99.2 % |
-| all | 99.2 % | 97.7 % |
+| trk | 98.4 % | 97.5 % |
+| tx | 100 % | 100 % |
+| all | 99.3 % | 98.3 % |
 
-Synthesis of the top at the slow corner against 16.03 ns (`make synth`):
-1,072,023 cells, 110,336 registers and 22 SRAM macros, 16.96 mm2, with
-0.012 ns to spare by the layout estimate. The small build (`make synth
-BUILD=small`) has 923,956 cells and 13.79 mm2 and misses the clock by 0.17 ns
-in the SFD pattern sum. The synthesized top leaves reset with every output
-known (`make gl-reset-synth`). The top was not laid out; `npl_pay` alone was
-laid out with setup met by 2.258 ns at the slow corner, hold by 0.191 ns at
-the fast corner and no router DRC violation (`make layout-flow
-LAYOUT_UNIT=pay`), and its routed netlist is proved equal to its source
-(`make eqcheck LAYOUT_UNIT=pay`).
+Mutants (`make mutants`, 56 rows, deliberate test bugs applied to a copy):
+in the clean-clone run, 49 rows were killed or proved equivalent, m23 and m47
+are waived, m53 is a listed survivor, and m27, m31 and m50 failed to build
+their proofs until their file lists were mended. m35, m44 and m50 are proved
+equivalent from reset, so no more than two rows are waived.
 
-The last `.ci/run` on a clean clone of this round's design, on 8 cores with
-an empty HOME, took 2,835 s: lint 50 s, elab 7 s, `make test` 1,643 s
-(639 passed, 2 failed, 2 known failures; 10,513 s of processor time), the
-mutant step 817 s (44 rows passed, none failed, four known survivors not
-run) and `make formal` 313 s. The two failures were fixed after that run:
-the top checker did not yet take the RX record with CFG_ERR that the
-interface manual gives, and the weak-path first-path test at the suite's 50
-frames gave 88.0 % and is now a known failure. Both folders were run again
-after the fixes (`make test-fp_target test-top_review`): 5 and 29 passed,
-none failed, one known failure. A clean-clone run pinned to
-two cores with make -j2, on the state before this round's merges, reached the
-3,000 s limit of its test step after 199 of about 430 runs, so the whole run
-does not fit 6,000 s on two cores. Both are in `doc/known_issues.rst`.
+## Synthesis and layout
+
+`make synth` of the merged design, before the last change of the STS check's
+ratio reference, at the slow corner against 16.03 ns: 1,302,603 cells,
+132,535 registers and 22 SRAM macros, 20.01 mm2, with 0.203 ns to spare by
+the layout estimate (-5.064 ns static). The small build meets the clock with
+0.317 ns to spare after the SFD pattern sum was split into two stages (`make
+synth BUILD=small`, on the SFD branch), and the wide build was not
+synthesized. The first-path unit is 315,320 cells against a plan of 120,000
+(`make synth-fp`, branch), which is listed.
+
+The layout is made unit by unit. On the design before this round's merges,
+tx, fe, pay, key, sts, sfd and trk routed every net with no router DRC or
+antenna violation and met setup at the slow corner and hold at the fast
+corner (worst setup slack 1.774 ns, in sfd; worst hold slack 0.147 ns, in
+fe), and tx, sts, pay and key were proved equal to their source (`make
+pnr-<unit>`, `make pnr-table`, `make eqcheck-<unit>`). hif does not route
+clean, rrc, cir, acq and fp were not laid out, and sts, sfd and trk changed
+after their layout. The synthesized top leaves reset with every output known
+(`make gl-reset-synth`); the gate-level transmit test did not finish. The
+kit's DRC of tx gave no marker of the main deck and six density markers,
+because the flow has no fill step.
+
+## CI
+
+A clean clone of the merged design was run with `.ci/run` on 8 cores, with
+HOME set to an empty folder, and took 2,366 s: lint 46 s, elab 6 s, `make
+test` 1,289 s (677 passed, 10 failed, 6 known failures), `make coverage` 340 s
+(passed), `make mutants` 335 s (49 rows passed, 3 failed) and `make formal`
+346 s (passed). It exited 1. Three of the test failures were two unit-bench
+wrappers that did not connect the new joint flag, which were fixed, and `make
+test-fp_target test-rx_backend` then passed 6 and 1. The other seven are
+listed as known failures with their causes, and the same results counted
+against the new list give 680 passed, 0 failed and 13 known failures. The
+three mutant rows failed because their proofs did not read the files that this
+round's splits added. After their file lists were mended, m50 was proved
+equivalent again, and m27 and m31 had not finished when the rerun was stopped
+at 900 s (`scripts/mutants.py run --only m27,m31,m50`). The whole `.ci/run`
+was not repeated after these fixes.
+
+`.ci/run` does not fit 3,600 s on two cores. It was not run pinned to two
+cores this round. The plan in `doc/test_plan.rst`, from measured processor
+times, gives about 8,300 s, and this run used 14,940 s of processor time
+(`time` of the run), which is about 7,500 s on two cores. The step limits in
+`.ci/run` (6,550 s in all) fit the 8-core landing.
