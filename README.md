@@ -182,7 +182,9 @@ Mutants (`make mutants`, 56 rows, deliberate test bugs applied to a copy):
 in the clean-clone run, 49 rows were killed or proved equivalent, m23 and m47
 are waived, m53 is a listed survivor, and m27, m31 and m50 failed to build
 their proofs until their file lists were mended. m35, m44 and m50 are proved
-equivalent from reset, so no more than two rows are waived.
+equivalent from reset. m27 and m31 did not finish again within 900 s and are
+listed as known survivors beside m53, so five rows are waived or unsettled
+against the specification's two (listed in the known issues).
 
 ## Synthesis and layout
 
