@@ -9,7 +9,7 @@ rtl/ is printed and written to FOLDER/summary.txt with the covergroup bins and t
 counts. Exclusions come from scripts/coverage_exclusions.txt, each with its reason. With
 --min the exit code is 1 when a unit has fewer lines or branches covered than PERCENT.
 With --bins it is 1 when no covergroup bin was read, or a bin or cover property was
-never hit.
+never hit and is not listed in the exclusions as a known hole.
 """
 
 import argparse
@@ -183,7 +183,6 @@ def main():
     if args.bins:
         if not bins:
             missing.append("no covergroup bins were read")
-        rules = read_exclusions()
         holes = [f"bin {name}" for name in sorted(bins) if not bins[name] and excused(rules, name, "bin")]
         holes += [f"cover property {name}" for name in sorted(covers) if not covers[name] and excused(rules, name, "cover")]
         missing += [f"bin {name} empty" for name in sorted(bins) if not bins[name] and not excused(rules, name, "bin")]
