@@ -132,8 +132,8 @@ Failing tests and surviving mutants
        ppm. The fix (a lock pair from the z_k taken before the correction, or
        a slip that costs no symbols) touches a reviewed rule of the fine
        stage and was not made.
-   * - ``top_fp`` early_copy_wrong_sts: NO_FRAME at +40 against -40 ppm and
-       the reverse (seed 51).
+   * - ``top_fp`` early_copy_wrong_sts_40ppm: NO_FRAME at +40 against -40
+       ppm and the reverse (seed 51).
      - The same late lock after a strong detection as above.
    * - ``top_fp`` first_path_clear_40ppm, first_path_weak_0ppm and
        first_path_weak_40ppm: every frame of the suite's 4 a case ends
@@ -488,7 +488,7 @@ Weaknesses found by probes and reviews
        the next z_k, so the lock pair comes two symbols later and the lock
        lands 8.7 us after the detection. Accumulation then starts in the SFD
        and no symbol is classified, so the frame ends NO_FRAME (``top_fp``
-       early_copy_wrong_sts at +-40 ppm, seed 51).
+       early_copy_wrong_sts_40ppm, seed 51).
      - A pair of the two z_k taken before the correction would lock in time,
        but the tracker checker asserts that every correction clears the ring,
        so that rule must be reviewed first.

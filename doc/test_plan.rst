@@ -1210,10 +1210,10 @@ same frames.
    * - ``first_path_weak_0ppm``, ``first_path_weak_40ppm``
      - first path 10 dB under the strongest, at the same offsets
      - the timestamp lies within 30 cm on 90 % of frames
-   * - ``early_copy_wrong_sts``
+   * - ``early_copy_wrong_sts_0ppm``, ``early_copy_wrong_sts_40ppm``
      - 16-symbol preamble, one STS symbol, 20 dB per pulse, a wrong-STS copy
-       10 ns early as strong as the frame, at 0 ppm and +40 against -40 ppm
-       both ways
+       10 ns early as strong as the frame, at 0 ppm, and then at +40 against
+       -40 ppm both ways on the same bench
      - every record has STS_CHK FAIL or UNVERIFIED, the STS_FAIL flag and
        status, and none passes with the timestamp more than 30 cm early
    * - ``early_copy_wrong_sts_long``
@@ -1409,7 +1409,8 @@ is a simulation and a make job of its own.
 ``make test`` first lists the tests of every folder and then starts all of them
 as the jobs of one make, longest first, by the times in
 ``dv/tests/test_times.txt``. A test that the table does not hold starts before
-the others. A plain or pytest folder is one job. A suite run in folders, one
+the others. A plain or pytest folder is one job, whose test cases are counted
+one by one. A suite run in folders, one
 make per folder, would run the tests of a folder one after another once every
 job slot holds a folder, so that the folder with the most long tests would set
 the wall time. ``make test-times`` prints the slowest runs of the last ``make

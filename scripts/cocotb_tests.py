@@ -11,9 +11,11 @@
   cocotb_tests.py order TABLE RUN_FOLDER...  print the jobs planned in the run folders,
                                              longest first by TABLE
 
-A failure of a test listed in dv/tests/known_failures.txt (folder/module.test and its
-reason) is printed as a known failure and not counted as failed. A line whose name starts
-with 'verilator:' holds only for the runs on Verilator, which set NPL_SIMULATOR.
+Every test case of a run is counted on its own, a pytest run holding several. A failure of a
+test case listed in dv/tests/known_failures.txt (folder/module.test and its reason) is printed
+as a known failure and not counted as failed. A run that leaves no readable results, or exits
+with an error that no case shows, fails as folder/run. A line whose name starts with
+'verilator:' holds only for the runs on Verilator, which set NPL_SIMULATOR.
 """
 
 import ast
@@ -75,34 +77,62 @@ def known_failures():
     return known
 
 
-def count_run(run_folder, name):
-    """Return (passed, failed, notes) of one simulation."""
+def case_id(folder_name, case):
+    """folder/module.test of one test case; pytest's package path up to the folder is dropped."""
+    module = case.get("classname") or ""
+    marker = f"tests.{folder_name}."
+    if marker in module:
+        module = module[module.rindex(marker) + len(marker):]
+    return f"{folder_name}/{module}.{case.get('name')}" if module else f"{folder_name}/{case.get('name')}"
+
+
+def run_cases(run_folder, name):
+    """(test id, failure note or None) of every test case of one run. A run without readable results,
+    or whose exit code tells of a failure that no case shows, gives a failure under folder/run."""
     folder = Path(run_folder, name)
+    run_id = f"{Path(run_folder).name}/{name}"
     results = folder / "results.xml"
     rc_file = folder / "rc"
     rc = int(rc_file.read_text().strip() or 1) if rc_file.exists() else 1
     if not results.exists():
-        return 0, 1, [f"{name}: no results (exit {rc}), see {folder}/sim.log"]
+        return [(run_id, f"{name}: no results (exit {rc}), see {folder}/sim.log")]
+    try:
+        root = ElementTree.parse(results).getroot()
+    except ElementTree.ParseError as error:
+        return [(run_id, f"{name}: results not readable ({error}), see {folder}/sim.log")]
 
-    passed = failed = 0
-    notes = []
-    for case in ElementTree.parse(results).getroot().iter("testcase"):
+    cases = []
+    for case in root.iter("testcase"):
         if case.find("skipped") is not None:
             continue
-        if case.find("failure") is not None or case.find("error") is not None:
-            failed += 1
-            notes.append(f"{name}: {case.get('name')} failed, see {folder}/sim.log")
-        else:
-            passed += 1
+        failed = case.find("failure") is not None or case.find("error") is not None
+        cases.append((case_id(Path(run_folder).name, case),
+                      f"{name}: {case.get('name')} failed, see {folder}/sim.log" if failed else None))
 
     # an assertion that fires after the last test only shows in the exit code
-    if rc != 0 and failed == 0:
-        failed = 1
-        notes.append(f"{name}: simulator exit {rc}, see {folder}/sim.log")
-    if passed + failed == 0:
-        failed = 1
-        notes.append(f"{name}: no test ran")
-    return passed, failed, notes
+    if rc != 0 and all(note is None for _, note in cases):
+        cases.append((run_id, f"{name}: exit {rc}, see {folder}/sim.log"))
+    if not cases:
+        cases.append((run_id, f"{name}: no test ran"))
+    return cases
+
+
+def judge_run(run_folder, name, known):
+    """(passed, failed, known failures, lines) of one run, a failing case listed in known being a known failure."""
+    passed = failed = known_failed = 0
+    lines = []
+    for test_id, note in run_cases(run_folder, name):
+        if note is None:
+            passed += 1
+            if test_id in known:
+                lines.append(f"{test_id}: listed as a known failure but passed")
+        elif test_id in known:
+            known_failed += 1
+            lines.append(f"{test_id}: known failure, {known[test_id]}")
+        else:
+            failed += 1
+            lines.append(note)
+    return passed, failed, known_failed, lines
 
 
 def count(run_folder, names):
@@ -116,20 +146,12 @@ def count(run_folder, names):
         failed = 1
         print(f"{run_folder}: no tests found")
     for name in names:
-        run_passed, run_failed, notes = count_run(run_folder, name)
-        test_id = f"{Path(run_folder).name}/{name}"
-        if test_id in known:
-            if run_failed:
-                print(f"{test_id}: known failure, {known[test_id]}")
-                known_failed += run_failed
-                run_failed = 0
-                notes = []
-            else:
-                print(f"{test_id}: listed as a known failure but passed")
+        run_passed, run_failed, run_known, lines = judge_run(run_folder, name, known)
         passed += run_passed
         failed += run_failed
-        for note in notes:
-            print(note)
+        known_failed += run_known
+        for line in lines:
+            print(line)
     Path(run_folder, "counts").write_text(f"{passed} {failed} {known_failed}\n")
     print(f"{run_folder}: {passed} passed, {failed} failed, {known_failed} known failures")
     return 0 if failed == 0 and passed + known_failed > 0 else 1

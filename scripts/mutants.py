@@ -19,7 +19,7 @@ import sys
 import time
 from pathlib import Path
 
-from cocotb_tests import count_run, known_failures
+from cocotb_tests import judge_run, known_failures
 
 ROOT = Path(__file__).resolve().parent.parent
 UNITS = "fe trk acq cir sfd fp sts pay tx rrc key hif".split()
@@ -515,10 +515,8 @@ def run_one(folder, test, name, timeout):
 
 def run_state(run_folder, test, name):
     """'passed', 'failed' or 'no build' of one simulation; a listed known failure is no kill."""
-    passed, failed, _ = count_run(run_folder, name)
-    if failed and f"{test}/{name}" in known_failures():
-        return "passed"
-    if failed == 0 and passed > 0:
+    passed, failed, known, _ = judge_run(run_folder, name, known_failures())
+    if failed == 0 and passed + known > 0:
         return "passed"
     return "failed" if (run_folder / name / "results.xml").exists() else "no build"
 

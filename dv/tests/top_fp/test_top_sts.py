@@ -63,16 +63,29 @@ def pass_faults(outcome, rx, name, tolerance=TEN_CM):
 
 # a copy 10 ns early with a wrong STS
 
-@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
-async def early_copy_wrong_sts(dut):
-    """A copy of the frame 10 ns early and as strong as the genuine path, with a wrong STS, on the
-    16-symbol format with one STS symbol, at 0 ppm and at +40 against -40 ppm both ways: every frame
-    flagged."""
+async def early_copy(dut, count):
+    """Faults of each of the first count frames of OFFSETS, played in order on one bench."""
     bench = await start(dut, 51, 16, 1)
     faults = []
-    for tx_ppm, rx_ppm in OFFSETS:
+    for tx_ppm, rx_ppm in OFFSETS[:count]:
         _, outcome, rx = await one_frame(bench, 16, 1, tx_ppm, rx_ppm, copy=Copy(level_db=0.0))
-        faults += flag_faults(outcome, rx, f"{tx_ppm:+.0f} against {rx_ppm:+.0f} ppm")
+        faults.append(flag_faults(outcome, rx, f"{tx_ppm:+.0f} against {rx_ppm:+.0f} ppm"))
+    return faults
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def early_copy_wrong_sts_0ppm(dut):
+    """A copy of the frame 10 ns early and as strong as the genuine path, with a wrong STS, on the
+    16-symbol format with one STS symbol at 0 ppm: flagged."""
+    faults = await early_copy(dut, 1)
+    assert not faults[0], "; ".join(faults[0])
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def early_copy_wrong_sts_40ppm(dut):
+    """The same copy at +40 against -40 ppm both ways, played after the 0 ppm frame of
+    early_copy_wrong_sts_0ppm, which is judged there: both frames flagged."""
+    faults = sum((await early_copy(dut, 3))[1:], [])
     assert not faults, "; ".join(faults)
 
 
