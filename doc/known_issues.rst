@@ -195,8 +195,8 @@ Failing tests and surviving mutants
        which passed with the trim held through the exchange (codes 128, 120,
        112, 104, 96, 88 and 80 at the POLLs of rounds 0 to 6). The reduced
        count of ``make test`` (b at +2 ppm, 3 rounds) passes.
-   * - ``sts_bound`` test_no_early_pass and test_copies_flagged. At 1,000
-       frames a row (``make fp-bound``) the model passed with the first path
+   * - ``sts_bound`` test_no_early_pass. At 1,000 frames a row (``make
+       fp-bound``) the model passed with the first path
        more than 30 cm early a wrong-STS copy at +20 dB on 9 frames, at 0 and
        -6 dB on 1 each, and pulse trains on 1 or 2, against a bound of under
        one in 1,000. The suite's 40 frames a row fail on the +20 dB copy and
@@ -209,6 +209,11 @@ Failing tests and surviving mutants
        was not built. The pulse train moved the joint first path onto one of
        its own lags, whose one-degree value cleared 15 floors, and the STS
        bank's own first path followed it, so no test failed.
+   * - ``sts_bound`` test_copies_flagged at 1,000 frames a row (``make
+       fp-bound``): the wrong-STS copy at 0 dB with one STS symbol passed on
+       1 frame. The suite's 40 frames a row pass.
+     - Not traced. It is the 0 dB pass with the first path more than 30 cm
+       early that test_no_early_pass counts at the same count.
 
 CI time
 -------
