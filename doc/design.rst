@@ -51,8 +51,9 @@ transmitter and the receiver share.
      - Structure
    * - preamble
      - N_pre symbols. A symbol is the code of length K from the code table, one
-       code chip every L chips, so a symbol lasts P = K L chips. K = 127 goes
-       with L = 4 or 8, and K = 31 with L = 16 or 32. P must not exceed
+       code chip every L chips, so a symbol lasts P = K L chips. The supported
+       formats are K = 31 with L = 4, 8, 16 or 32 (P = 124, 248, 496 and 992)
+       and K = 127 with L = 4 or 8 (P = 508 and 1016). P must not exceed
        CIR_TAPS.
    * - SFD
      - N_sfd symbols (8 or 16). Symbol i is the preamble symbol multiplied by
@@ -97,9 +98,10 @@ Data symbols
 ~~~~~~~~~~~~
 
 A data symbol carries one coded bit in 128 chips (16 cycles). It has 16 pulses,
-one at chip 0 of every group of 8, and pulse j has the polarity of bit j of
-``NPL_DATA_PATTERN`` (16'b0010_1100_1110_1010), multiplied by +1 for a coded 0
-and by -1 for a coded 1.
+one at chip 0 of every group of 8. Pulse j is +1 where bit j of
+``NPL_DATA_PATTERN`` (16'b0010_1100_1110_1010) is 0 and -1 where it is 1, as
+for code chips and STS bits, multiplied by +1 for a coded 0 and by -1 for a
+coded 1.
 
 The PHR holds the payload length in bytes in bits [6:0]. Bits [15:7] are zero.
 The PHR and the payload bytes are sent least significant bit first. The CRC-16
@@ -109,7 +111,8 @@ f = b xor crc[15], crc = (crc << 1) mod 2^16, and if f is set crc = crc xor
 0x1021. The CRC follows the payload, most significant bit first.
 
 The convolutional code has constraint length 7, generators 133 and 171
-(octal), the g0 output first, and a register that starts at zero. The PHR is
+(octal), the g0 output first, and a register that starts at zero. The most
+significant bit of each generator taps the newest input bit. The PHR is
 coded and terminated with 6 zero tail bits on its own (44 coded bits), so the
 payload length is known before the payload arrives. The payload, the CRC and 6
 tail bits are coded as a second block of 2 (8 len + 22) coded bits.
@@ -773,6 +776,10 @@ frame-format write during a receive takes effect at the next one.
      - 64
      - 41
      - 64 taps
+   * - P = 992 (K = 31, L = 32)
+     - 64
+     - 70
+     - 64 taps
    * - P = 508 (K = 127, L = 4)
      - 64
      - 43
@@ -782,13 +789,12 @@ frame-format write during a receive takes effect at the next one.
      - 74
      - 64 taps
 
-These are the supported formats. A first path more than the room before the
-peak ahead of the strongest path wraps to the end of the symbol. The slip
-delay line is 128 cycles deep. The realignment at lock raises no
-``trk_slip``. The slip count starts at zero with the first accumulated beat.
-At that beat the line drops the slips that left the realigner more than six
-cycles earlier, because the grid of that beat already holds them through
-``trk_fill``. Counting them again put a whole sample of error on the
+A first path more than the room before the peak ahead of the strongest path
+wraps to the end of the symbol. The slip delay line is 128 cycles deep. The
+realignment at lock raises no ``trk_slip``. The slip count starts at zero
+with the first accumulated beat. At that beat the line drops the slips that
+left the realigner more than six cycles earlier, because the grid of that beat
+already holds them through ``trk_fill``. Counting them again put a whole sample of error on the
 timestamp whenever a slip came in the last SLIP_DELAY cycles before the
 accumulation. This also drops the slips of an earlier receive.
 
@@ -2045,6 +2051,13 @@ joint first path moved onto one of the train's own lags, whose real-valued
 power cleared 15 floors, with the STS bank's own first path following it.
 These misses stand in the known issues.
 
+A frame whose preamble is right and whose whole STS was made under another
+key, with no genuine frame on the air, is held to the same bound of one pass
+in 1,000. Its pass rate was not measured. The rows above play such an STS
+only as a copy beside a genuine frame, and the tests that play it alone
+(``top_trim`` third_party_wrong_sts_in_window on the RTL and the model's
+test_wrong_sts_fails_check) play a few frames each.
+
 The STS check rates of the first-path bench (``make fp-target-full``,
 sts_check_rates, 100 frames a row, one STS symbol, its own frame generator)
 flagged the 0 dB copy on 98 of 100 frames and the +10 dB copy on 99. The
@@ -2551,8 +2564,8 @@ Receive windows and re-anchoring
 A receive window is placed around the expected frame. With E the expected
 RMARKER time, the window opens at E - lead - M - W and closes at E + M + W. M
 is the session's window margin WIN_MARGIN and W the drift allowance, the time
-from the last anchor to the nominal opening shifted right by DRIFT (0 turns the
-widening off), at most one round. The window of RESP, FINAL and REPORT is
+from the last anchor to the expected RMARKER E, shifted right by DRIFT (0 turns
+the widening off), at most one round. The window of RESP, FINAL and REPORT is
 clipped to its slot, and it closes no later than the slot end less the tail
 of its message, so a frame that is still received when the window closes ends
 inside the slot. The responder's POLL window is not clipped at its opening,
@@ -2855,9 +2868,10 @@ little-endian and are sent in byte order, byte 0 first.
 FINAL and REPORT carry a message-authentication tag because the STS only
 authenticates the timing of a frame, not its PHR and payload. An attacker who
 overpowers FINAL after a genuine preamble and STS could otherwise shorten Ra or
-lengthen Da and so the range. The tag is the 8 most significant bytes of
-AES-CMAC(K_msg, C || m), where C is the frame's first STS counter (32 bits,
-big-endian) and m is the payload bytes after the header and before the tag.
+lengthen Da and so the range. The tag is bytes 0 to 7 (the 8 most significant
+bytes) of AES-CMAC(K_msg, C || m), sent byte 0 first, where C is the frame's
+first STS counter (32 bits, big-endian) and m is the payload bytes after the
+header and before the tag.
 C || m is one block for FINAL (16 bytes) and 8 bytes for REPORT. The header is
 not in m because C and the session's key already fix its fields. A receiver computes no
 time of flight from a FINAL, and an initiator accepts no ToF from a REPORT,
@@ -3362,11 +3376,15 @@ KEY_NOT_READY until a new derivation. Host-armed operations take the counter
 from an rrc config word.
 
 The key unit enforces the rule as well. It keeps, for each session, the highest
-counter served under the active key set (the counter floor) and answers an STS
-request whose counter is not above it with an error, which the STS unit
-reports as a key error. The host can raise the floor with a KDF command (OP 1),
-and the floor returns to zero when a new key set becomes active. A session
-whose floor reaches 2^32 - 1 is exhausted and loses ``key_ready``.
+counter served under the active key set (the counter floor). Once a counter
+has been served under the active set, or the host has raised the floor with a
+KDF command (OP 1), an STS request whose counter is not above the floor is
+answered with an error, which the STS unit reports as a key error. A new key
+set starts with no floor, so the first request under it is served. The later
+blocks of a frame whose first block was refused can still be served and raise
+the floor, so the host must move past the whole counter range of a refused
+frame. A session whose floor reaches 2^32 - 1 is exhausted and loses
+``key_ready``.
 
 The floor also covers a restart. A SESS_START whose blocks go back to block
 indices already used under the active set (a BLK_START or BLK_INDEX written
@@ -3885,6 +3903,33 @@ Targets
      - under 0.1 ppm rms over a 64-symbol preamble at -10 dB per pulse
    * - transmit timing
      - every delayed transmit sends its RMARKER on the programmed chip
+
+The per-pulse SNR of the targets is that of the channel model, Es/N0 at one
+sample per chip. Es is the energy of one received pulse summed over the
+paths, and N0 is the variance of the complex Gaussian noise of a sample (N0/2
+a rail). The first-path target is given as the peak-to-noise ratio of a CIR
+bank, which a bench turns into a per-pulse SNR from the pulses that the bank
+accumulates (test plan, First path and STS check at the top level). The
+model's reference pulse has unit energy and a root-raised-cosine spectrum of
+rolloff 0.5 at the chip rate, flat to a quarter of the chip rate and cut at
+half the chip rate, where it lies 3 dB down, by the converter's anti-alias
+filter. It is tabulated over eight chips either side of its centre. The
+acquisition figure at -15 dB was measured with this pulse, and the loss that
+the acquisition budget counts for a pulse between samples depends on it.
+
+A detection within 16 symbols is one whose decision confirms a candidate of a
+search pass that holds the first chip of the 16th preamble symbol or an
+earlier one, as the acquisition target bench counts it. That pass ends at most
+16 P chips after the first preamble chip reaches the acquisition unit, and the
+decision follows the end of its pass by 152 to 160 cycles at P = 508 (12
+trials of ``NPL_ACQ_TARGET_TRIALS=6 NPL_ACQ_TARGET_WINDOWS=4 make
+test-acq_target``). The figure therefore allows 16 P chips plus 160 cycles
+from the first preamble chip to the decision, about 18.5 symbols at P = 508.
+``acq_det`` follows the decision by up to one symbol (11 to 62 cycles in the
+same run), and the receive phase (SFD status word 0) leaves SEARCH in the
+cycle after ``acq_det``. The bench feeds the acquisition unit with tracker
+words, so the latency of the front end and the tracker comes on top and was
+not measured.
 
 References
 ----------

@@ -59,7 +59,8 @@ phase of an APB transfer.
    * - ``xtal_trim``
      - out
      - 8
-     - crystal-trim code, changes only between exchanges
+     - crystal-trim code, 128 (the reset TRIM_VALUE) after a hardware reset,
+       changes only between exchanges
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1
@@ -91,7 +92,9 @@ phase of an APB transfer.
      - level interrupt, OR of IRQ_STATUS AND IRQ_MASK
 
 The APB slave takes no byte strobes and no protection bits. A write that ends
-with PSLVERR has no effect, and a read that ends with PSLVERR returns zero.
+with PSLVERR has no effect, and a read that ends with PSLVERR returns zero. A
+register read returns the register as it was in the setup cycle of the
+transfer, TIME_LO included.
 
 Register map
 ------------
@@ -320,7 +323,7 @@ status words read as zero.
      - [6:0]
      - NSTS
      - 16
-     - STS symbols, 1 to 127
+     - STS symbols, 0 to 127, 0 for a frame without STS
    * - 2
      - [15:0]
      - RATIO
@@ -466,7 +469,10 @@ Front end block (unit 0)
      - [15:0]
      - PWR_HIGH
      - 1024
-     - mean power per complex sample above which the gain code steps down
+     - mean power per complex sample above which the gain code steps down.
+       The power of PWR_HIGH, PWR_LOW and status word 1 is that of a sample
+       taken as an 8-bit value (the sample shifted left by 8 - ADC_WIDTH), so
+       at ADC_WIDTH 6 a power of one converter LSB squared reads 16
    * - 3
      - [31:16]
      - PWR_LOW
@@ -507,7 +513,9 @@ Front end block (unit 0)
      - gain code, mean power of the last gain window
    * - 2
      - [15:0], [31:16]
-     - DC level of I and of Q, signed, 4 fractional bits
+     - DC level of I and of Q in the 10-bit sample word that the tracker
+       takes (the sample shifted left by 10 - ADC_WIDTH), signed, 4
+       fractional bits
    * - 3
      - [19:0], [31:24]
      - canceller frequency, canceller amplitude
@@ -570,7 +578,8 @@ Tracker block (unit 1)
      - [7:0]
      - TRIM_VALUE
      - 128
-     - crystal-trim code loaded by TRIM_LOAD
+     - crystal-trim code loaded by TRIM_LOAD, clamped to [TRIM_MIN,
+       TRIM_MAX]
    * - 2
      - [15:8]
      - TRIM_MIN
@@ -606,7 +615,8 @@ Tracker block (unit 1)
      - Content
    * - 0
      - [15:0]
-     - clock offset estimate (``trk_ppm``)
+     - clock offset estimate (``trk_ppm``), signed, 2^-8 ppm, positive when
+       the far end's clock is faster than this block's (+40 ppm reads 10,240)
    * - 0
      - [16], [17], [18], [19], [23:20], [31:24]
      - locked, lock phase done (by the fine estimate or at the deadline),
@@ -627,8 +637,7 @@ The grid places the code boundary on a peak tap that the tracker derives
 from the frame format, and the SFD unit delays slips by a derived SLIP_DELAY
 (design manual, Peak tap and slip delay). Both are taken while the receiver
 is idle, so a frame-format write during a receive takes effect at the next
-arm. Bits [9:0] of tracker word 0 and SFD word 0 and bits [22:16] of SFD
-word 1 are unused.
+arm.
 
 A trim change, from TRIM_LOAD or from the automatic update, waits for the end
 of the frame being received. The update rule, its limits and its convergence
@@ -1071,7 +1080,8 @@ Transmitter block (unit 8)
      - transmit timestamp
    * - 3
      - [29:0]
-     - start cycle of the last frame
+     - cycle in which the chip generator started the last frame, three
+       cycles before its first output cycle
 
 The flags of status word 0 are sticky and cleared by the next arm.
 
@@ -1214,8 +1224,10 @@ opens as early as it can (four cycles after the command).
    * - 1
      - [15:0]
      - REFUSED
-     - arms refused because an operation was armed or a soft reset was in
-       progress, saturating
+     - host arms refused, saturating. An arm is refused when an operation is
+       armed, a soft reset is in progress, or an SRST, ABORT or ZEROIZE comes
+       in the same write, and an RX_ARM also when a TX_ARM comes in the same
+       write
    * - 1
      - [31:16]
      - NO_ROOM
@@ -1278,7 +1290,9 @@ Key block (unit 10)
        zeroizing, root key loaded
    * - 0
      - [11:8], [18:16]
-     - error cause (table below), session of the last command
+     - error cause (table below) of the last failed command or refused
+       request, kept after a command that succeeds, and session of the last
+       command
    * - 1
      - [7:0], [15:8], [23:16]
      - per session: keys ready, pending set valid, active set valid
@@ -1407,10 +1421,13 @@ Root key and transmit buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The root key is written as four words, word 0 holding key bytes 0 to 3 with
-byte 0 in bits [31:24]. A derivation uses the key as last written. The
-transmit buffer holds the payload of the next transmission, byte 4 w + b in
-bits [8 b + 7 : 8 b] of word w. The payload length is the TXLEN field of the
-payload codec block.
+byte 0 in bits [31:24]. A write of any word unloads the key: "root key loaded"
+(key status word 0) clears, and a KDF fails with cause 3 until all four words
+have been written again. The bit sets in the second cycle after the access
+cycle of the fourth write, and a KDF command written after that write uses the
+new key. The transmit buffer holds the payload of the next transmission, byte
+4 w + b in bits [8 b + 7 : 8 b] of word w. The payload length is the TXLEN
+field of the payload codec block.
 
 Tables
 ~~~~~~
@@ -1504,9 +1521,9 @@ or a SESS_START with no enabled session, sets no lock. With no session
 running, the lock clears with STATUS.BUSY, in the cycle in which the last word
 of the operation's last record is pushed. A soft reset ends the
 armed operation and leaves the sessions running, so the lock stays set while
-any of them runs. A read of STATUS returns the lock of its setup cycle, one
-cycle before the access cycle in which a write at that place would be
-decided. The lock does not depend on STATUS.ZEROIZE.
+any of them runs. A read of STATUS therefore shows the lock one cycle before
+the access cycle in which a write at that place would be decided. The lock
+does not depend on STATUS.ZEROIZE.
 
 Some values cannot work and are refused whenever they are written, locked or
 not, with PSLVERR and no change to any field of the word.
@@ -1654,7 +1671,7 @@ AUTH_FAIL.
      - flags STS_FAIL, CRC_ERR, NLOS, MPATH, CLIP, PHR_ERR, FIT_FULL
    * - 1
      - [31:16]
-     - clock offset estimate (``trk_ppm``)
+     - clock offset estimate (``trk_ppm``, as in tracker status word 0)
    * - 2
      - [9:0], [16:10], [26:17]
      - first-path tap, fraction (signed, 1/128 chip), peak tap
@@ -1825,7 +1842,9 @@ of an operation that could not be armed in time reserves 2 (SKIP) or 1
 SKIP or SLOT_MISSED record until the round controller has decided whether a
 RANGE record follows. The release follows the last record of the operation,
 and ``rrc_fifo_rel_words`` is then the reservation less every word pushed for
-the operation.
+the operation. A scheduled operation that finds too few free words writes no
+record, not even the RANGE record of its exchange's last attempt, so the
+overrun is its only trace.
 
 Radio operations
 ----------------
@@ -1836,9 +1855,8 @@ config words as they are in the cycle of the command. A host-armed operation
 is a block boundary of its session, so the round controller pulses
 ``rrc_blk_bound`` for the session and a pending key set becomes active before
 the operation starts. Every arm produces
-exactly one record, unless it is refused. An arm is refused, with no record and
-the REFUSED count incremented, while another operation is armed or while a soft
-reset is in progress.
+exactly one record, unless it is refused with no record for one of the causes
+of the REFUSED count (round controller status word 1).
 
 .. list-table::
    :header-rows: 1
@@ -2003,7 +2021,11 @@ Resets
 the block leaves reset on the second rising edge of ``clk`` after ``rst_n``
 rises. During a hardware reset the APB slave answers no transfer (``pready``
 low). In the first cycle after either reset ends every port accepts a transfer
-normally.
+normally. A CIR read is judged in its setup cycle and every other transfer in
+its access cycle, so a CIR read set up in the last soft-reset cycle ends with
+PSLVERR. After a hardware reset, a transfer whose setup phase fell in a reset
+cycle is taken as starting in the first cycle after the reset and gets one
+wait state.
 
 The soft reset lasts 16 cycles from the CTRL write, and IRQ SRST_DONE is set
 in its last cycle. A CTRL write with SRST during a soft reset starts the 16
@@ -2173,6 +2195,11 @@ Where requests meet
      - the record that has started is the only record of its operation
    * - session table write to a running session with no exchange in progress
      - accepted, used from the next SESS_START
+   * - SESS_START for a session that runs
+     - The session restarts from the words copied again. An exchange in
+       progress ends without its RANGE record, and a restart whose BLK_START
+       has passed ends the session with an ERR record of status CFG_ERR.
+       Every armed operation still writes its one record.
    * - SESS_START and ABORT in one write
      - the sessions that the ABORT stops do not start, and the other enabled
        sessions start
