@@ -132,8 +132,8 @@ Failing tests and surviving mutants
        ppm. The fix (a lock pair from the z_k taken before the correction, or
        a slip that costs no symbols) touches a reviewed rule of the fine
        stage and was not made.
-   * - ``top_fp`` early_copy_wrong_sts: NO_FRAME at +40 against -40 ppm and
-       the reverse (seed 51).
+   * - ``top_fp`` early_copy_wrong_sts_40ppm: NO_FRAME at +40 against -40
+       ppm and the reverse (seed 51).
      - The same late lock after a strong detection as above.
    * - ``top_fp`` first_path_clear_40ppm, first_path_weak_0ppm and
        first_path_weak_40ppm: every frame of the suite's 4 a case ends
@@ -195,8 +195,8 @@ Failing tests and surviving mutants
        which passed with the trim held through the exchange (codes 128, 120,
        112, 104, 96, 88 and 80 at the POLLs of rounds 0 to 6). The reduced
        count of ``make test`` (b at +2 ppm, 3 rounds) passes.
-   * - ``sts_bound`` test_no_early_pass and test_copies_flagged. At 1,000
-       frames a row (``make fp-bound``) the model passed with the first path
+   * - ``sts_bound`` test_no_early_pass. At 1,000 frames a row (``make
+       fp-bound``) the model passed with the first path
        more than 30 cm early a wrong-STS copy at +20 dB on 9 frames, at 0 and
        -6 dB on 1 each, and pulse trains on 1 or 2, against a bound of under
        one in 1,000. The suite's 40 frames a row fail on the +20 dB copy and
@@ -209,6 +209,11 @@ Failing tests and surviving mutants
        was not built. The pulse train moved the joint first path onto one of
        its own lags, whose one-degree value cleared 15 floors, and the STS
        bank's own first path followed it, so no test failed.
+   * - ``sts_bound`` test_copies_flagged at 1,000 frames a row (``make
+       fp-bound``): the wrong-STS copy at 0 dB with one STS symbol passed on
+       1 frame. The suite's 40 frames a row pass.
+     - Not traced. It is the 0 dB pass with the first path more than 30 cm
+       early that test_no_early_pass counts at the same count.
 
 CI time
 -------
@@ -488,7 +493,7 @@ Weaknesses found by probes and reviews
        the next z_k, so the lock pair comes two symbols later and the lock
        lands 8.7 us after the detection. Accumulation then starts in the SFD
        and no symbol is classified, so the frame ends NO_FRAME (``top_fp``
-       early_copy_wrong_sts at +-40 ppm, seed 51).
+       early_copy_wrong_sts_40ppm, seed 51).
      - A pair of the two z_k taken before the correction would lock in time,
        but the tracker checker asserts that every correction clears the ring,
        so that rule must be reviewed first.
