@@ -17,7 +17,7 @@ FULL = os.environ.get("NPL_RXFRONT_FULL", "") == "1"
 REGS = Defs(("npl_defs.vh", "npl_sfd_regs.vh"))
 
 LANES = 8
-DEPTH = 16384
+DEPTH = int(os.environ.get("NPL_DEPTH", "16384"))
 SNR_DB = 20.0
 AMPLITUDE = 6.0
 PPM_MAX = 40.0
@@ -123,11 +123,12 @@ class Playback:
 
     # stimulus
 
-    def stimulus(self, config, tx_ppm, rx_ppm, snr_db=SNR_DB, fraction=None, tail_chips=TAIL_CHIPS):
+    def stimulus(self, config, tx_ppm, rx_ppm, snr_db=SNR_DB, fraction=None, tail_chips=TAIL_CHIPS,
+                 amplitude=AMPLITUDE):
         lead = int(self.gen.integers(*LEAD_CHIPS))
         fraction = float(self.gen.uniform(0, 1)) if fraction is None else fraction
         built = frame.build_chips(config)
-        link = channel.ChannelConfig(amplitude=AMPLITUDE, snr_db=snr_db, tx_ppm=tx_ppm, rx_ppm=rx_ppm,
+        link = channel.ChannelConfig(amplitude=amplitude, snr_db=snr_db, tx_ppm=tx_ppm, rx_ppm=rx_ppm,
                                      carrier_phase=float(self.gen.uniform(0, 2 * np.pi)), adc_width=ADC_WIDTH,
                                      seed=int(self.gen.integers(1 << 30)))
         tail = tail_chips + (-(lead + len(built.chips) + tail_chips)) % LANES
