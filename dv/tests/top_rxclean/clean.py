@@ -140,6 +140,9 @@ async def zeroize_in_sts(dut, bench, spec, delay):
     await bench.load(stimulus)
     await bench.device.arm_rx(SESSION, config.sts_counter, stimulus.cycles + LONGEST_DATA_CYCLES)
     await bench.play()
+
+    # a timer until shortly before the RMARKER, so that no Python runs over the preamble
+    await Timer(16 * max(int(stimulus.arrival_chips / LANES) - 64, 0), unit="ns")
     seen = await wait_phase(bench, DEFS.PH_STS, stimulus.cycles)
 
     # the CTRL write is decided two cycles after it starts and acts one cycle later
@@ -158,7 +161,7 @@ async def zeroize_in_sts(dut, bench, spec, delay):
         faults.append("acquisition status: STS coefficients late")
     if sts >> 3 & 1:
         faults.append("STS status: coefficients late")
-    dut._log.info("ZEROIZE %d cycles after the STS phase was read (%d after the read that saw it): %s",
-                  taken - seen + 1, taken - seen, "; ".join(faults) or "one ABORTED record, no late flag")
+    dut._log.info("delay %d: the STS phase read in cycle %d of the playback, ZEROIZE in effect in cycle %d: %s",
+                  delay, seen, taken, "; ".join(faults) or "one ABORTED record, no late flag")
     await bench.finish_playback()
     return faults

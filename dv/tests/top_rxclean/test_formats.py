@@ -1,3 +1,5 @@
+import os
+
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
@@ -99,7 +101,7 @@ async def nsts0_check(dut):
 # Noise-only host receive windows of 300 to 1,500 cycles, alternating between P = 992 and P = 248.
 # The design's checkers are bound in, so a checker failure ends the run.
 ALTERNATE_FORMATS = [(31, 5), (31, 3)]
-ALTERNATE_WINDOWS = 8
+ALTERNATE_WINDOWS = int(os.environ.get("NPL_RXCLEAN_WINDOWS", "24"))
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
