@@ -193,7 +193,7 @@ coverage:
 # full-count targets that split or change their runs
 FULL_ROOT := build/full
 full_env := NPL_FP_TARGET_FULL=1 NPL_ACQ_TARGET_FULL=1 NPL_ACQ_TARGET_SEEDS=1 NPL_ACQ_BOUND_FULL=1 \
-  NPL_FP_BOUND_FULL=1 NPL_RXFRONT_FULL=1 NPL_TRIM_ROUNDS=10 NPL_TRIM_OFFSET_PPM=6 NPL_DATA_FER_FRAMES=20 NPL_DATA_FER_SNR=-10,-4,2
+  NPL_FP_BOUND_FULL=1 NPL_RXFRONT_FULL=1 NPL_RXCLEAN_FULL=1 NPL_TRIM_ROUNDS=10 NPL_TRIM_OFFSET_PPM=6 NPL_DATA_FER_FRAMES=20 NPL_DATA_FER_SNR=-10,-4,2
 full_steps := \
   "$(full_env) $(MAKE) test FAST_VL_TESTS= TEST_ROOT=$(FULL_ROOT)/sim" \
   "$(MAKE) test-verilator VTESTS='$(FAST_VL_TESTS)' VTEST_ROOT=$(FULL_ROOT)/vl" \
@@ -707,6 +707,10 @@ $(addprefix sts-part-,$(sts_parts)): sts-part-%:
 .PHONY: rxfront-full
 rxfront-full:
 	@NPL_RXFRONT_FULL=1 $(MAKE) --no-print-directory test-top_rxfront
+
+.PHONY: rxclean-full
+rxclean-full:
+	@NPL_RXCLEAN_FULL=1 $(MAKE) --no-print-directory test-top_rxclean
 
 # mutants: every row of dv/mutants/mutants.tsv in a copy of its own under build/mutants,
 # less the rows of the units in MUTANTS_SKIP (comma-separated)

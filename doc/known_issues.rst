@@ -166,6 +166,43 @@ Failing tests and surviving mutants
      - Not traced. A difference between the simulators on a new tracker test
        can come from a register that relies on its start value, so it is
        listed as a weakness as well.
+   * - ``top_rxclean`` clean_k31_long_preamble: frame seed 2004 (K = 31,
+       L = 16, 105 preamble symbols, NSTS 3, 2 bytes, +40 ppm, +12 dB per
+       pulse) ends PHR_ERROR with its timestamp 53 ticks (25 cm) early.
+     - A clean strong frame is lost or mistimed, where the model receiver
+       decodes it and places it within 0.01 chip. The same frame run alone is
+       received, so the loss depends on the receives before it in the
+       simulation. Not traced.
+   * - ``top_rxclean`` p124_frames: no frame of the P = 124 format (K = 31,
+       L = 4) is received. At 0 ppm the record is STS_FAIL with the first
+       path at tap 16, at +40 and -40 ppm SFD_TIMEOUT with nearly every
+       symbol after lock classified 0.
+     - P = 124 is a supported format (design manual, Peak tap and slip
+       delay), and every such frame must end OK with its payload.
+   * - ``top_rxclean`` nsts0_frame and ``top_rxclean_small``
+       nsts0_frame_small: a frame with NSTS 0 ends STS_FAIL with STS_CHK
+       UNVERIFIED, PHR 0 and no payload, and RX_DONE comes 31,320 cycles
+       after the frame's last chip.
+     - The receiver stays in the STS phase for a frame without an STS. The
+       record must be OK with STS_CHK NONE, FP_JOINT clear, the PHR and the
+       payload, within the record bound.
+   * - ``top_rxclean`` config_words_read_masked: 87 of the 96 unit config
+       words read back all ones after a write of 0xFFFFFFFF.
+     - Bits that no field uses must read as zero (interface manual, Unit
+       register blocks). The 9 words that pass have fields over all 32 bits.
+   * - ``top_rxclean`` clip_every_cycle: the front end's checker
+       ``a_clip_pulse`` stops the run in the first cycles of clipping with
+       CLIP_WIN 0 and CLIP_THR 0.
+     - With a window of one cycle and a threshold of 0, one clipped sample a
+       cycle correctly raises a clip event in every cycle, which the checker
+       forbids.
+   * - ``top_rxclean`` zeroize_at_sts_edge: the acquisition checker
+       ``a_take_ready`` stops the run when ZEROIZE takes effect at an STS
+       symbol edge, about 99 cycles after the receive phase is read as STS.
+     - The key error clears the STS coefficients before the matched filter
+       leaves STS mode, so coefficients that are not valid are taken. The
+       receive must end in one ABORTED record with no checker failure and no
+       coefficients-late flag.
    * - Mutant rows m27 and m31 were not shown again after this round's
        splits.
      - Their proofs failed to build in the last clean-clone run because their

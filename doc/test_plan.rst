@@ -1059,6 +1059,74 @@ largest number of losses that a receiver losing exactly 1 % of its frames
 exceeds with a probability under 1 %, from the binomial distribution, which is
 1 of 4 frames. The clock-offset target is measured by ``ppm_target``, not here.
 
+Clean receive
+-------------
+
+The folders ``top_rxclean`` (default build) and ``top_rxclean_small`` (small
+build) use the playback bench of ``top_rxfront`` with strong single-path frames
+at +12 dB per pulse, a pulse amplitude of 12 LSB on the 6-bit converter (6 LSB
+on the 5-bit one) and noise of about 2 LSB rms per rail. Each frame is drawn
+from a seed of its own, which also sets its STS counter, so a frame can be run
+alone by naming its seed in ``NPL_RXCLEAN_SEEDS``. Offsets are the
+transmitter's against a receiver at 0 ppm. Apart from the frame format, the
+tables, the keys and the registers named below, every test runs at the reset
+settings with a host RX_ARM. A frame is judged as in ``top_rxfront``: status
+OK, the payload of the frame model and a timestamp within 10 cm of the true
+arrival.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Test
+     - Stimulus
+     - Passes when
+   * - ``clean_frames``
+     - K = 127, L = 4 or K = 31, L = 8 or 16, 48 to 110 preamble symbols,
+       NSTS 1 to 6, 0 to 40 payload bytes, offsets 0, +-20 and +-40 ppm, the
+       pulse at a random fraction of a chip
+     - every frame is received
+   * - ``clean_k31_long_preamble``
+     - K = 31, L = 8 or 16, 96 to 110 preamble symbols, 0 to 8 bytes
+     - every frame is received
+   * - ``p124_frames``
+     - K = 31, L = 4 with the length-31 m-sequence in the code table, NPRE
+       64, NSTS 2, 0 to 5 bytes at 0 and +-40 ppm
+     - every frame ends OK with its payload
+   * - ``nsts0_frame``, ``nsts0_frame_small``
+     - K = 127, L = 4, NPRE 64, NSTS 0, 5 bytes at 0 ppm
+     - the record is OK with STS_CHK NONE, FP_JOINT clear, the PHR and the
+       payload, and RX_DONE comes within 1,212 cycles of the frame's last
+       chip at the converter (the record bound, whose frame end is not
+       visible at the ports)
+   * - ``alternating_formats``
+     - 24 noise-only windows of 300 to 1,500 cycles, alternating between
+       P = 992 and P = 248
+     - no checker fails and every window gives one RX record
+   * - ``config_words_read_masked``
+     - 0xFFFFFFFF written to each of the 96 unit config words, with the
+       values refused by the configuration lock replaced by accepted ones
+     - each word reads back as its fields in the interface manual's field
+       tables, and the refused writes change nothing
+   * - ``clip_every_cycle``
+     - CLIP_WIN 0, CLIP_THR 0 and a full-scale sample in each of 600
+       cycles inside a receive window
+     - no checker fails, the last window holds one clipped sample, 600
+       windows are counted over CLIP_THR and one RX record is written
+   * - ``zeroize_at_sts_edge``, ``zeroize_at_sts_edge_small``
+     - a 40-symbol frame with NSTS 4 and ZEROIZE 95 to 105 cycles (32 to 42
+       on the small build) after the receive phase is read as STS, one frame
+       a cycle of delay
+     - no checker fails, one ABORTED record and neither the acquisition's
+       nor the STS unit's coefficients-late flag is set
+   * - ``clean_frames_small``
+     - K = 127, L = 4 frames of 98 and 93 symbols at 0 ppm, small build
+     - every frame is received
+
+``make test`` runs 3 frames in ``clean_frames`` and 5 in
+``clean_k31_long_preamble``. ``make rxclean-full`` (part of ``make
+test-full``) runs 300 frames in ``clean_frames``.
+
 Crystal trim
 ------------
 

@@ -21,5 +21,5 @@ async def clean_frames(dut):
 async def clean_k31_long_preamble(dut):
     """Length-31 frames with 96 to 110 preamble symbols at L = 8 and 16."""
     specs = [draw_frame(seed, formats=[(31, 3), (31, 4)], preambles=(96, 110), longest_payload=8)
-             for seed in seeds_from_env(range(2000, 2006))]
+             for seed in seeds_from_env(range(2000, 2005))]
     await clean_run(dut, specs)

@@ -119,10 +119,11 @@ async def alternating_formats(dut):
         else:
             await bench.device.program_frame(config)
         window = int(gen.integers(300, 1501))
-        noise = bench.noise(window + 64, seed=5000 + index)
+        # the noise starts before the arm, so that the first cycles of a search are not zero
+        noise = bench.noise(window + 256, seed=5000 + index)
         await bench.load(noise)
-        await bench.device.arm_rx(SESSION, config.sts_counter, window)
         await bench.play()
+        await bench.device.arm_rx(SESSION, config.sts_counter, window)
         if not await bench.wait_irq(window + 2000):
             faults.append(f"window {index}: no RX_DONE")
             break
