@@ -180,9 +180,10 @@ Failing tests and surviving mutants
      - P = 124 is a supported format (design manual, Peak tap and slip
        delay), and every such frame must end OK with its payload.
    * - ``top_rxclean`` nsts0_frame and ``top_rxclean_small``
-       nsts0_frame_small: a frame with NSTS 0 ends STS_FAIL with STS_CHK
-       UNVERIFIED, PHR 0 and no payload, and RX_DONE comes 31,320 cycles
-       after the frame's last chip.
+       nsts0_frame_small: a frame with NSTS 0 ends STS_FAIL with PHR 0 and no
+       payload, STS_CHK UNVERIFIED on the default build and FAIL on the small
+       one, and RX_DONE comes 31,320 cycles (default) and 15,192 cycles
+       (small) after the frame's last chip.
      - The receiver stays in the STS phase for a frame without an STS. The
        record must be OK with STS_CHK NONE, FP_JOINT clear, the PHR and the
        payload, within the record bound.
@@ -196,9 +197,11 @@ Failing tests and surviving mutants
      - With a window of one cycle and a threshold of 0, one clipped sample a
        cycle correctly raises a clip event in every cycle, which the checker
        forbids.
-   * - ``top_rxclean`` zeroize_at_sts_edge: the acquisition checker
-       ``a_take_ready`` stops the run when ZEROIZE takes effect at an STS
-       symbol edge, about 99 cycles after the receive phase is read as STS.
+   * - ``top_rxclean`` zeroize_at_sts_edge and ``top_rxclean_small``
+       zeroize_at_sts_edge_small: the acquisition checker ``a_take_ready``
+       stops the run when ZEROIZE takes effect at an STS symbol edge, 99
+       cycles (S = 127) and 36 cycles (S = 64) after the receive phase is
+       read as STS.
      - The key error clears the STS coefficients before the matched filter
        leaves STS mode, so coefficients that are not valid are taken. The
        receive must end in one ABORTED record with no checker failure and no

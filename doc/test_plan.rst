@@ -1086,8 +1086,9 @@ arrival.
        NSTS 1 to 6, 0 to 40 payload bytes, offsets 0, +-20 and +-40 ppm, the
        pulse at a random fraction of a chip
      - every frame is received
-   * - ``clean_k31_long_preamble``
-     - K = 31, L = 8 or 16, 96 to 110 preamble symbols, 0 to 8 bytes
+   * - ``clean_k31_long_preamble``, ``clean_k31_long_preamble_small``
+     - K = 31, L = 8 or 16, 96 to 110 preamble symbols, 0 to 8 bytes, the
+       same frames on both builds
      - every frame is received
    * - ``p124_frames``
      - K = 31, L = 4 with the length-31 m-sequence in the code table, NPRE
@@ -1101,7 +1102,7 @@ arrival.
        visible at the ports)
    * - ``alternating_formats``
      - 24 noise-only windows of 300 to 1,500 cycles, alternating between
-       P = 992 and P = 248
+       P = 992 and P = 248, the noise starting before each arm
      - no checker fails and every window gives one RX record
    * - ``config_words_read_masked``
      - 0xFFFFFFFF written to each of the 96 unit config words, with the
@@ -1114,9 +1115,9 @@ arrival.
      - no checker fails, the last window holds one clipped sample, 600
        windows are counted over CLIP_THR and one RX record is written
    * - ``zeroize_at_sts_edge``, ``zeroize_at_sts_edge_small``
-     - a 40-symbol frame with NSTS 4 and ZEROIZE 95 to 105 cycles (32 to 42
-       on the small build) after the receive phase is read as STS, one frame
-       a cycle of delay
+     - a 40-symbol frame with NSTS 4 and ZEROIZE in effect 94 to 104 cycles
+       (31 to 41 on the small build) after the first read of the receive
+       phase that shows STS, one frame for each cycle
      - no checker fails, one ABORTED record and neither the acquisition's
        nor the STS unit's coefficients-late flag is set
    * - ``clean_frames_small``

@@ -48,6 +48,10 @@ def draw_frame(seed, formats=CLEAN_FORMATS, preambles=PREAMBLES, longest_payload
                      offset_ppm=float(gen.choice(OFFSETS_PPM)), fraction=float(gen.uniform(0, 1)))
 
 
+def long_k31_frames(seeds):
+    return [draw_frame(seed, formats=[(31, 3), (31, 4)], preambles=(96, 110), longest_payload=8) for seed in seeds]
+
+
 def seeds_from_env(default):
     """Frame seeds of a run, NPL_RXCLEAN_SEEDS (comma separated) replacing the test's own."""
     text = os.environ.get("NPL_RXCLEAN_SEEDS", "")

@@ -1,6 +1,6 @@
 import cocotb
 
-from clean import FULL, clean_run, draw_frame, seeds_from_env
+from clean import FULL, clean_run, draw_frame, long_k31_frames, seeds_from_env
 
 # simulated time, with room for every frame of a run to end on its longest PHR
 TIMEOUT_MS = 4000 if FULL else 100
@@ -20,6 +20,4 @@ async def clean_frames(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def clean_k31_long_preamble(dut):
     """Length-31 frames with 96 to 110 preamble symbols at L = 8 and 16."""
-    specs = [draw_frame(seed, formats=[(31, 3), (31, 4)], preambles=(96, 110), longest_payload=8)
-             for seed in seeds_from_env(range(2000, 2005))]
-    await clean_run(dut, specs)
+    await clean_run(dut, long_k31_frames(seeds_from_env(range(2000, 2005))))

@@ -2,9 +2,9 @@ import cocotb
 
 import test_checkers
 import test_formats
-from clean import FrameSpec, clean_run
+from clean import FrameSpec, clean_run, long_k31_frames, seeds_from_env
 
-# frames of K = 127, L = 4 at 0 ppm that the small build is known to lose
+# preamble, STS and payload lengths and pulse fractions of two frames that the small build has lost
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -14,6 +14,11 @@ async def clean_frames_small(dut):
         FrameSpec(seed=8001, k=127, l_log2=2, n_pre=93, n_sts=2, length=3, offset_ppm=0.0, fraction=0.75),
     ]
     await clean_run(dut, specs)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def clean_k31_long_preamble_small(dut):
+    await clean_run(dut, long_k31_frames(seeds_from_env(range(2000, 2005))))
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
