@@ -187,6 +187,15 @@ Failing tests and surviving mutants
      - The receiver stays in the STS phase for a frame without an STS. The
        record must be OK with STS_CHK NONE, FP_JOINT clear, the PHR and the
        payload, within the record bound.
+   * - ``top_rxclean`` alternating_formats: the derotation checker
+       ``a_sector_fresh`` stops the run early in the P = 248 search of window
+       5, which follows a noise-only P = 992 receive of 1,342 cycles.
+     - A search that follows a receive at a longer symbol period reads
+       derotation entries that it has not written, where every entry that a
+       turn reads must have been written by complete symbols of the same
+       search (design manual, Derotation of the stored values). It shows on
+       about one change of format in 38, so the window seed of the test is
+       one whose fifth window shows it.
    * - ``top_rxclean`` config_words_read_masked: 87 of the 96 unit config
        words read back all ones after a write of 0xFFFFFFFF.
      - Bits that no field uses must read as zero (interface manual, Unit

@@ -1102,7 +1102,8 @@ arrival.
        visible at the ports)
    * - ``alternating_formats``
      - 24 noise-only windows of 300 to 1,500 cycles, alternating between
-       P = 992 and P = 248, the noise starting before each arm
+       P = 992 and P = 248, the noise starting before each arm, the lengths
+       drawn from the window seed (``NPL_RXCLEAN_WINDOW_SEED``, 5100)
      - no checker fails and every window gives one RX record
    * - ``config_words_read_masked``
      - 0xFFFFFFFF written to each of the 96 unit config words, with the
@@ -1124,9 +1125,10 @@ arrival.
      - K = 127, L = 4 frames of 98 and 93 symbols at 0 ppm, small build
      - every frame is received
 
-``make test`` runs 3 frames in ``clean_frames`` and 5 in
-``clean_k31_long_preamble``. ``make rxclean-full`` (part of ``make
-test-full``) runs 300 frames in ``clean_frames``.
+``make test`` runs 3 frames in ``clean_frames``, 5 in
+``clean_k31_long_preamble`` and 24 windows in ``alternating_formats``.
+``make rxclean-full`` (part of ``make test-full``) runs 300 frames and 200
+windows.
 
 Crystal trim
 ------------

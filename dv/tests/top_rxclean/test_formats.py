@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
-from clean import CleanBench, FrameSpec, phr_of
+from clean import FULL, CleanBench, FrameSpec, phr_of
 from common.records import RxRecord
 from common.scenarios import SESSION
 from npl_model import frame, timing
@@ -101,26 +101,29 @@ async def nsts0_check(dut):
 # Noise-only host receive windows of 300 to 1,500 cycles, alternating between P = 992 and P = 248.
 # The design's checkers are bound in, so a checker failure ends the run.
 ALTERNATE_FORMATS = [(31, 5), (31, 3)]
-ALTERNATE_WINDOWS = int(os.environ.get("NPL_RXCLEAN_WINDOWS", "24"))
+ALTERNATE_SEED = int(os.environ.get("NPL_RXCLEAN_WINDOW_SEED", "5100"))
+ALTERNATE_FIRST = int(os.environ.get("NPL_RXCLEAN_FIRST_WINDOW", "0"))
+ALTERNATE_WINDOWS = int(os.environ.get("NPL_RXCLEAN_WINDOWS", "200" if FULL else "24"))
 
 
-@cocotb.test(timeout_time=40, timeout_unit="ms")
+@cocotb.test(timeout_time=400 if FULL else 40, timeout_unit="ms")
 async def alternating_formats(dut):
     bench = CleanBench(dut)
-    gen = np.random.default_rng(5000)
+    gen = np.random.default_rng(ALTERNATE_SEED)
+    lengths = [int(gen.integers(300, 1501)) for _ in range(ALTERNATE_FIRST + ALTERNATE_WINDOWS)]
     faults = []
-    for index in range(ALTERNATE_WINDOWS):
+    for index in range(ALTERNATE_FIRST, ALTERNATE_FIRST + ALTERNATE_WINDOWS):
         k, l_log2 = ALTERNATE_FORMATS[index % 2]
-        spec = FrameSpec(seed=5000 + index, k=k, l_log2=l_log2, n_pre=64, n_sts=1, length=0,
+        spec = FrameSpec(seed=ALTERNATE_SEED + index, k=k, l_log2=l_log2, n_pre=64, n_sts=1, length=0,
                          offset_ppm=0.0, fraction=0.0)
         config = bench.spec_config(spec)
-        if index == 0:
+        if index == ALTERNATE_FIRST:
             await bench.start(config)
         else:
             await bench.device.program_frame(config)
-        window = int(gen.integers(300, 1501))
+        window = lengths[index]
         # the noise starts before the arm, so that the first cycles of a search are not zero
-        noise = bench.noise(window + 256, seed=5000 + index)
+        noise = bench.noise(window + 256, seed=ALTERNATE_SEED + index)
         await bench.load(noise)
         await bench.play()
         await bench.device.arm_rx(SESSION, config.sts_counter, window)
