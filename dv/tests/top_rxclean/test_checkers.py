@@ -22,7 +22,6 @@ async def clip_every_cycle(dut):
     spec = FrameSpec(seed=6000, k=127, l_log2=2, n_pre=64, n_sts=1, length=0, offset_ppm=0.0, fraction=0.0)
     await bench.start(bench.spec_config(spec))
     await bench.device.write_unit(DEFS.UNIT_FE, 2, 0)
-    await bench.device.apb.write(DEFS.REG_IRQ_MASK, 1 << DEFS.IRQ_RX_DONE | 1 << DEFS.IRQ_CLIP)
 
     # lane 0 of I alternates between both ends of the converter, every other rail is zero
     low, high = -(1 << (ADC_WIDTH - 1)), (1 << (ADC_WIDTH - 1)) - 1
