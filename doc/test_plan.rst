@@ -1770,7 +1770,8 @@ The suite has two tiers.
        Verilator, ``make ranging-long`` on both simulators, ``make
        ppm-target``, ``make acq-target-k31`` and ``make sts-attacks``. The
        full-count targets of ``acq_target``, ``acq_bound``, ``fp_bound``,
-       ``fp_target``, ``top_rxfront`` and ``data_fer`` run inside its suite.
+       ``fp_target``, ``top_rxfront``, ``top_rxclean`` and ``data_fer`` run
+       inside its suite.
 
 A reduced count is held to a bound that the full count supports. A test at its
 full count is held to the target itself. At a reduced count of n frames it

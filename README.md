@@ -105,7 +105,8 @@ the stop check and the slot rule's proof at both ends of the slot range.
 
 The statistical benches at full count: `make acq-target` and `make
 acq-target-k31` (with `ACQ_LOG2L`, `ACQ_SNR` and `NPL_ACQ_TARGET_SEEDS`),
-`make ppm-target`, `make rxfront-full`, `make data-fer`, `make
+`make ppm-target`, `make rxfront-full`, `make rxclean-full` (clean strong
+frames over every format), `make data-fer`, `make
 fp-target-full` (the RX record's timestamp through the top), `make
 fp-unit-target-full` (the first-path unit alone) and `make sts-attacks`, and
 the model bounds `make acq-bound` and `make fp-bound`. `make test-times` lists
