@@ -257,9 +257,8 @@ class JointReference:
         sts_peak = min(max(self.sts_peak_tap - d, 0), taps - 1)
         threshold = max(16 * cfg["NF_STS"], (cfg["PF_STS"] * self.q_sts_peak) >> 8)
         self.sts_tap = strongest(q_sts, search(q_sts, qp_sts, sts_peak, threshold))
-        a_i = [hs_i[t + d] if own(t) else 0 for t in range(taps)]
-        a_q = [hs_q[t + d] if own(t) else 0 for t in range(taps)]
-        self.sts_frac = fit(a_i, a_q, self.sts_tap)
+        # fitted on the STS bank itself, which reads as zero only past its own ends
+        self.sts_frac = fit(hs_i, hs_q, self.sts_tap + d)
         self.sts_time = 128 * self.sts_tap + self.sts_frac
         if not self.kept:
             # without a preamble result the run reports the STS bank's own first path

@@ -1,2 +1,2 @@
 TOPLEVEL = npl_fp
-COCOTB_TEST_MODULES = test_fp
+COCOTB_TEST_MODULES = test_fp,test_mutants
