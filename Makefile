@@ -711,11 +711,12 @@ rxfront-full:
 # mutants: every row of dv/mutants/mutants.tsv in a copy of its own under build/mutants,
 # less the rows of the units in MUTANTS_SKIP (comma-separated)
 MUTANTS_SKIP ?=
+MUTANTS_JOBS ?= $(shell nproc)
 # a run folder of make test on the same tree, whose results stand for the unchanged copy
 MUTANTS_BASELINE ?=
 .PHONY: mutants
 mutants:
-	@$(PYTHON) scripts/mutants.py run -j $(shell nproc) $(if $(MUTANTS_SKIP),--skip-units $(MUTANTS_SKIP)) \
+	@$(PYTHON) scripts/mutants.py run -j $(MUTANTS_JOBS) $(if $(MUTANTS_SKIP),--skip-units $(MUTANTS_SKIP)) \
 	  $(if $(MUTANTS_BASELINE),--baseline $(abspath $(MUTANTS_BASELINE)))
 
 # register header

@@ -16,6 +16,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -572,13 +573,30 @@ def miter_source(top, ports, valid=None):
 
 
 def prove_miter(folder, base, row, timeout):
-    """Return 'equivalent' when the mutated copy, started in reset, gives the outputs of the
-    unchanged one for every input sequence (abc pdr on a miter of the two)."""
+    """Return 'equivalent' when every proof file of the row, miter/<id>.txt and any
+    miter/<id>.<part>.txt, passes within the time left of the row's limit."""
     work = folder / "miter"
     work.mkdir()
     shutil.copytree(base / "rtl", work / "gold")
     shutil.copytree(folder / "rtl", work / "gate")
-    spec = dict(line.split(None, 1) for line in (MITERS / f"{row['id']}.txt").read_text().splitlines()
+    started = time.monotonic()
+    specs = [MITERS / f"{row['id']}.txt"] + sorted(MITERS.glob(f"{row['id']}.*.txt"))
+    for path in specs:
+        part = work / path.stem
+        part.mkdir()
+        state = prove_part(work, part, path, folder / f"miter.{path.stem}.log",
+                           timeout - (time.monotonic() - started))
+        if state != "equivalent":
+            return state
+    return "equivalent"
+
+
+def prove_part(work, part, path, log_path, timeout):
+    """One proof file: a miter of the unchanged and mutated module, or with ``ignored`` a
+    proof on the unchanged module alone that an input is not read while its strobe is low."""
+    if timeout <= 0:
+        return "timeout"
+    spec = dict(line.split(None, 1) for line in path.read_text().splitlines()
                 if line.strip() and not line.startswith("#"))
     top, files = spec["top"].strip(), spec["files"].split()
     params = " ".join(f"-set {word.replace('=', ' ')}" for word in spec.get("params", "").split())
@@ -595,21 +613,42 @@ def prove_miter(folder, base, row, timeout):
         return script + [f"prep -top {top}", "flatten", "techmap t:$shiftx", "opt_expr",
                          "setundef -undriven -zero", "setundef -zero"]
 
+    log = open(log_path, "w")
+    words = spec.get("valid", "").split()
+    valid = dict(zip(words[::2], words[1::2]))
+    if "ignored" in spec or ("unmatched" in spec and valid):
+        probe = read("gold") + [f"write_json {part / 'ports.json'}"]
+        if subprocess.run(["yosys", "-q", "-p", "; ".join(probe)], stdout=log, stderr=subprocess.STDOUT).returncode:
+            return "no build"
+        ports = json.loads((part / "ports.json").read_text())["modules"][top]["ports"]
+    if "ignored" in spec:
+        # the unchanged module on both sides, the input free on one side while its strobe is low
+        name, strobe = spec["ignored"].split()
+        for side in ("gold", "gate"):
+            (part / f"{side}.v").write_text(wrapper_source(top, ports, {}, (name, strobe if side == "gate" else "1'b1")))
+        return prove_induction(part, lambda side: read("gold") + [f"read_verilog {part / (side + '.v')}",
+                                                                 "prep -top npl_wrap", "flatten"],
+                               "npl_wrap", [f"u_dut.{name}"], log, timeout)
     if "unmatched" in spec:
-        return prove_induction(work, read, top, spec["unmatched"].split(), folder, timeout)
-    probe = read("gold") + [f"write_json {work / 'ports.json'}"]
-    log = open(folder / "miter.log", "w")
+        if not valid:
+            return prove_induction(part, read, top, spec["unmatched"].split(), log, timeout)
+        # an output compared only while its valid output is high is masked by it on both sides
+        (part / "masked.v").write_text(wrapper_source(top, ports, valid, None))
+        return prove_induction(part, lambda side: read(side) + [f"read_verilog {part / 'masked.v'}",
+                                                               "prep -top npl_wrap", "flatten"],
+                               "npl_wrap", [f"{prefix}{name}" for name in spec["unmatched"].split()
+                                            for prefix in ("u_dut.", "inner_")], log, timeout)
+    probe = read("gold") + [f"write_json {part / 'ports.json'}"]
     if subprocess.run(["yosys", "-q", "-p", "; ".join(probe)], stdout=log, stderr=subprocess.STDOUT).returncode:
         return "no build"
-    ports = json.loads((work / "ports.json").read_text())["modules"][top]["ports"]
-    words = spec.get("valid", "").split()
-    (work / "npl_miter.sv").write_text(miter_source(top, ports, dict(zip(words[::2], words[1::2]))))
+    ports = json.loads((part / "ports.json").read_text())["modules"][top]["ports"]
+    (part / "npl_miter.sv").write_text(miter_source(top, ports, valid))
     script = (read("gold") + [f"rename {top} npl_gold", "design -stash gold"] + read("gate")
               + [f"rename {top} npl_gate", "design -copy-from gold -as npl_gold npl_gold",
-                 f"read_verilog -sv -formal {work / 'npl_miter.sv'}", "prep -top npl_miter"])
-    (work / "miter.sby").write_text("[options]\nmode prove\n\n[engines]\n" + spec.get("engine", "abc pdr").strip()
+                 f"read_verilog -sv -formal {part / 'npl_miter.sv'}", "prep -top npl_miter"])
+    (part / "miter.sby").write_text("[options]\nmode prove\n\n[engines]\n" + spec.get("engine", "abc pdr").strip()
                                     + "\n\n[script]\n" + "\n".join(script) + "\n")
-    process = subprocess.Popen(["sby", "-f", "miter.sby"], cwd=work, stdout=log, stderr=subprocess.STDOUT,
+    process = subprocess.Popen(["sby", "-f", "miter.sby"], cwd=part, stdout=log, stderr=subprocess.STDOUT,
                                start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
     try:
         process.wait(timeout=timeout)
@@ -620,7 +659,35 @@ def prove_miter(folder, base, row, timeout):
     return "equivalent" if process.returncode == 0 else "not proved"
 
 
-def prove_induction(work, read, top, unmatched, folder, timeout):
+def wrapper_source(top, ports, valid, ignored):
+    """npl_wrap around one copy of top with the same ports. An output named in `valid` reads
+    zero while its valid output is low. With `ignored` (input, strobe) the copy gets the
+    input only while the strobe is high and the extra input npl_other otherwise."""
+    def width(name):
+        bits = len(ports[name]["bits"])
+        return f"[{bits - 1}:0] " if bits > 1 else ""
+
+    names = list(ports)
+    declared = [f"    {ports[name]['direction']} wire {width(name)}{name}" for name in names]
+    if ignored:
+        declared.append(f"    input wire {width(ignored[0])}npl_other")
+    lines = ["module npl_wrap (", ",\n".join(declared), ");", ""]
+    lines += [f"  wire {width(name)}inner_{name};" for name in valid]
+    connections = []
+    for name in names:
+        if name in valid:
+            connections.append(f"      .{name}(inner_{name})")
+        elif ignored and name == ignored[0]:
+            connections.append(f"      .{name}({ignored[1]} ? {name} : npl_other)")
+        else:
+            connections.append(f"      .{name}({name})")
+    lines += ["", f"  {top} u_dut (", ",\n".join(connections), "  );", ""]
+    lines += [f"  assign {name} = {strobe} ? inner_{name} : {len(ports[name]['bits'])}'d0;"
+              for name, strobe in valid.items()]
+    return "\n".join(lines + ["", "endmodule", ""])
+
+
+def prove_induction(work, read, top, unmatched, log, timeout):
     """Equivalence by induction of depth 2 over every signal of the two copies except the
     changed register and its combinational cone, which are left unmatched. The two copies
     agree on every matched register in reset, so the induction holds from reset on."""
@@ -630,13 +697,12 @@ def prove_induction(work, read, top, unmatched, folder, timeout):
               + read("gate") + ["memory_map", "opt_clean", "async2sync", f"rename {top} gate", "design -copy-from gold -as gold gold",
                                 f"equiv_make -blacklist {work / 'unmatched.txt'} gold gate equiv",
                                 "hierarchy -top equiv", "equiv_simple -seq 2", "equiv_induct -seq 2",
-                                "equiv_status -assert"])
-    with open(folder / "miter.log", "w") as log:
-        try:
-            result = subprocess.run(["yosys", "-q", "-p", "; ".join(script)], stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
-        except subprocess.TimeoutExpired:
-            return "timeout"
+                                f"tee -o {work / 'status.txt'} equiv_status", "equiv_status -assert"])
+    try:
+        result = subprocess.run(["yosys", "-q", "-p", "; ".join(script)], stdout=log, stderr=subprocess.STDOUT,
+                                timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+    except subprocess.TimeoutExpired:
+        return "timeout"
     return "equivalent" if result.returncode == 0 else "not proved"
 
 
@@ -669,6 +735,7 @@ def read_kills():
 def run(args):
     global WORK
     WORK = Path(args.work).resolve()
+    run_started = time.monotonic()
     rows = read_table(Path(args.table))
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
@@ -703,51 +770,70 @@ def run(args):
         return run_one(base, test, name, args.timeout)
 
     kills = read_kills()
-    # a survivor listed in dv/tests/known_failures.txt as mutants/<id> is a known issue, not a failure
-    known = known_failures()
     outcome, timing = {}, {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for job, (state, elapsed) in zip(jobs, pool.map(baseline, jobs)):
             outcome[job], timing[job] = state, elapsed
-        ready = {test: all(state == "passed" for job, state in outcome.items() if job[0] == test) for test in tests}
+    ready = {test: all(state == "passed" for job, state in outcome.items() if job[0] == test) for test in tests}
 
-        def one(row):
+    # every row has a thread, and every simulation or proof takes one of the -j slots
+    slots = threading.Semaphore(args.jobs)
+    busy = {row["id"]: 0.0 for row in rows}
+    lock = threading.Lock()
+
+    def slot(function, *arguments):
+        with slots:
             started = time.monotonic()
-            state, name = verdict(row)
-            return state, name, time.monotonic() - started
+            result = function(*arguments)
+        with lock:
+            busy[arguments[0].name] += time.monotonic() - started
+        return result
 
-        def verdict(row):
-            test = row["test"]
-            # a known survivor would run every test of its folder, so it is listed and not run
-            if f"mutants/{row['id']}" in known:
-                return "known", ""
-            if test not in PROOF_KINDS and not ready[test]:
-                return "waiting", ""
-            # every row starts from the unchanged copy, so that edits made meanwhile in the tree are not mixed in
-            folder = WORK / row["id"]
-            make_copy(folder, base)
-            if not apply(folder, row):
-                return "line gone", ""
-            if test == "eqy":
-                return prove(folder, base, row, args.timeout), ""
-            if test == "miter":
-                return prove_miter(folder, base, row, args.timeout), ""
-            if names[test] is None:
-                limit = min(args.timeout, max(120, 5 * timing[(test, None)]))
-                state = run_test(folder, test, limit)[0]
-                if state == "passed":
-                    return ("waived" if row["waiver"] else "survived"), ""
-                return {"failed": "killed"}.get(state, state), ""
-            # the test that killed the row last time first, then shortest first; the first failure ends the row
-            first = kills.get(row["id"])
-            for name in sorted(names[test], key=lambda name: (name != first, timing[(test, name)])):
-                limit = min(args.timeout, max(120, 5 * timing[(test, name)]))
-                state = run_one(folder, test, name, limit)[0]
+    def one(row):
+        state, name = verdict(row)
+        return state, name, busy[row["id"]]
+
+    def verdict(row):
+        test = row["test"]
+        if test not in PROOF_KINDS and not ready[test]:
+            return "waiting", ""
+        # every row starts from the unchanged copy, so that edits made meanwhile in the tree are not mixed in
+        folder = WORK / row["id"]
+        slot(make_copy, folder, base)
+        if not apply(folder, row):
+            return "line gone", ""
+        if test == "eqy":
+            return slot(prove, folder, base, row, args.timeout), ""
+        if test == "miter":
+            return slot(prove_miter, folder, base, row, args.timeout), ""
+        if names[test] is None:
+            limit = min(args.timeout, max(120, 5 * timing[(test, None)]))
+            state = slot(run_test, folder, test, limit)[0]
+            if state == "passed":
+                return ("waived" if row["waiver"] else "survived"), ""
+            return {"failed": "killed"}.get(state, state), ""
+        # the test that killed the row last time first, then shortest first; the first failure ends the row
+        first = kills.get(row["id"])
+        order = sorted(names[test], key=lambda name: (name != first, timing[(test, name)]))
+        limits = {name: min(args.timeout, max(120, 5 * timing[(test, name)])) for name in order}
+        if row["waiver"]:
+            # a waived row is expected to pass every test, so they run side by side
+            with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as inner:
+                states = list(inner.map(lambda name: slot(run_one, folder, test, name, limits[name])[0], order))
+            for name, state in zip(order, states):
                 if state != "passed":
                     return {"failed": "killed"}.get(state, state), name
-            return ("waived" if row["waiver"] else "survived"), ""
+            return "waived", ""
+        for name in order:
+            state = slot(run_one, folder, test, name, limits[name])[0]
+            if state != "passed":
+                return {"failed": "killed"}.get(state, state), name
+        return "survived", ""
 
-        results = list(pool.map(one, rows))
+    # waived rows run every test of their folder, so they start first
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(rows))) as pool:
+        futures = {row["id"]: pool.submit(one, row) for row in sorted(rows, key=lambda row: not row["waiver"])}
+        results = [futures[row["id"]].result() for row in rows]
     print(f"{'id':4} {'unit':4} {'class':8} {'test':10} {'status':10} {'time (s)':>8}  by")
     for row, (state, name, elapsed) in zip(rows, results):
         print(f"{row['id']:4} {row['unit']:4} {row['class']:8} {row['test']:10} {state:10} {elapsed:8.0f}  {name}")
@@ -756,15 +842,13 @@ def run(args):
     (WORK / "kills.txt").write_text("".join(f"{key} {found[key]}\n" for key in sorted(found, key=lambda k: int(k[1:]))))
     base_time = sum(timing.values())
     row_time = sum(elapsed for _, _, elapsed in results)
-    print(f"unchanged copy {base_time:.0f} s, rows {row_time:.0f} s, summed over the runs")
+    print(f"unchanged copy {base_time:.0f} s, rows {row_time:.0f} s, summed over the runs; "
+          f"{time.monotonic() - run_started:.0f} s in all")
     states = [state for state, _, _ in results]
     waived = sum(1 for row in read_table(Path(args.table)) if row["waiver"])
-    for row, state in zip(rows, states):
-        if state == "known":
-            print(f"{row['id']}: known survivor, not run: {known[f'mutants/' + row['id']]}")
-    good = ("killed", "waived", "equivalent")
+    good = ("killed", "equivalent", "waived")
     passed = sum(state in good for state in states)
-    failed = sum(state not in good + ("waiting", "known") for state in states)
+    failed = sum(state not in good for state in states)
     if waived > WAIVER_LIMIT:
         print(f"{waived} waivers, at most {WAIVER_LIMIT} allowed")
         failed += 1
@@ -772,7 +856,10 @@ def run(args):
         if not ready[test]:
             bad = [f"{name} ({state})" for (folder, name), state in outcome.items() if folder == test and state != "passed"]
             print(f"{test}: unit tests do not pass ({', '.join(bad)}), its rows wait")
-    print(f"{passed} passed, {failed} failed")
+    order = ["killed", "equivalent", "waived", "survived", "not proved", "timeout", "no build", "line gone", "waiting"]
+    counts = {state: states.count(state) for state in order + sorted(set(states) - set(order))}
+    print(", ".join(f"{number} {state}" for state, number in counts.items()))
+    print(f"{len(rows)} rows: {passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
 
