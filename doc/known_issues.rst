@@ -4,9 +4,7 @@ Known issues
 Every failing test named here is listed in ``dv/tests/known_failures.txt``.
 It still runs in ``make test`` and its failure is printed, but it is counted
 apart and does not fail the suite. Lines that begin with ``verilator:`` apply
-to the Verilator runs only. A mutant row listed there as ``mutants/<id>`` is
-a known survivor: ``make mutants`` lists it without running it and does not
-count it as a failure.
+to the Verilator runs only.
 
 Features not complete
 ---------------------
@@ -166,22 +164,21 @@ Failing tests and surviving mutants
      - Not traced. A difference between the simulators on a new tracker test
        can come from a register that relies on its start value, so it is
        listed as a weakness as well.
-   * - Mutant rows m27 and m31 were not shown again after this round's
-       splits.
-     - Their proofs failed to build in the last clean-clone run because their
-       file lists lacked the new tracker and record files. With the lists
-       mended, a rerun of m27, m31 and m50 proved m50 again and was stopped at
-       900 s with m27 and m31 unfinished on a loaded machine. Both are listed
-       as known survivors so that the mutant step does not time out, which
-       with m23, m47 and m53 makes five rows waived or unsettled against the
-       specification's two.
-   * - Mutant row m47 is waived, and m23 stays waived.
-     - m47 drops the reset of ``cur_blk`` in the exchange, which is loaded by
-       every scheduled operation before it is read, but reaches a port of the
-       exchange while it is idle. The induction over the whole round
-       controller did not close in 1,400 s, nor did that of m23 over the host
-       interface. m35, m44, m50 and m31 are proved
-       equivalent (``dv/mutants/README.rst``).
+   * - Mutant rows m23 and m47 are waived, the two that the rules allow.
+       Both run in every mutant step and pass every test of their folder.
+     - m47 drops the reset of ``cur_blk`` in the exchange. Every scheduled
+       operation loads it before its decision reads it, but the exchange alone
+       can reach a decision from a scheduled end of the sequencer without a
+       start, so a proof needs the sequencer's side as well. A miter of the
+       exchange with that end ruled out before the first start was stopped
+       after 100 s of pdr with outputs still timing out, abc's signal
+       correspondence on its 8,268 latches did not finish in 300 s, and the
+       induction over the whole round controller did not close in 1,400 s. m23 changes the default unit number of the host
+       decoder, which is read only in the unit regions, where every branch
+       sets it. eqy over the whole host interface did not finish in 25
+       minutes. Because m47 survives, its row runs all 56 tests of ``rrc``,
+       808 s of the 2,500 s that the rows took in the last run of the table,
+       which brings the mutant step past its 1,200 s limit on two cores.
    * - ``ppm_target`` lost_after_lock_seed300_trial15
      - The missed target above.
    * - ``top_ranging`` trim_update_held_40ppm (``NPL_RANGING_LONG``)
@@ -459,12 +456,13 @@ Weaknesses found by probes and reviews
      - Only the first-path figures of ``fp_target`` take the bound of
        ``dv/tests/common/counts.py`` so far. A reduced run held to the target
        itself can fail on a design that meets it.
-   * - Mutant m53 survives: the anchor step of the joint search may take the
-       slot one past the last tap.
-     - The slot past the last tap held no energy in every run, including a
-       joint run with its first path in the last five taps. Neither a test
-       nor a proof settles it, and the row is drawn from the first-path
-       branch, whose lines are not on the main line yet.
+   * - The joint-search tests had no run whose joint sum one tap past the
+       bank held energy, so m53 (the anchor step allowed onto that tap) passed
+       all of them, and the reference fitted the STS bank's own first path
+       without the STS bank's last tap when the shift was -1.
+     - ``fp`` test_mutants joint_anchor_stays_in_bank puts the preamble path on
+       the last tap with the STS bank one chip early and kills m53. The
+       reference now fits the STS bank itself, as the design manual states.
    * - The m45 kill rests on the random start value of ``anchor_vld`` under
        each test's seed.
      - The exchange checker allows an anchor only after a responder's POLL

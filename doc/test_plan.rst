@@ -459,7 +459,10 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        than the preamble bank. An STS run after an abort reports the STS
        bank's own first path. The STS run takes 501 cycles at 1016 taps and 438
        at 512 in these trials, and a checker bounds every run at 1,200.
-     - ties at the peak, window clipped at tap 0, joint and fallback runs
+     - ties at the peak, window clipped at tap 0, joint and fallback runs,
+       the preamble path on the last tap with the STS bank one chip early
+       (``fp.test_mutants``), where the joint sum one tap past the bank holds
+       an STS tap and must not be taken
    * - first-path abort
      - ``fp.abort_mid_run``, ``fp.abort_reads_stop``
      - an abort 3, 40 and 100 cycles into a run, a new start in the next
@@ -1754,8 +1757,9 @@ measured on this branch), the Verilator build of ``npl_top_tb`` as measured
 (654 s of processor time), the 19 unit builds at the 2,060 s of wall time that
 they took with one job, and the steps that were not rerun from the last pinned
 run (lint 86 s, elab 11 s) and from the formal step's own figure (about 1,200 s
-with two jobs). Wall times divide processor time by two. The mutant step is the
-earlier estimate of 1,200 s.
+with two jobs). Wall times divide processor time by two. The mutant step takes
+the row time of the last run of the whole table (``dv/mutants/README.rst``),
+whose unchanged copy the suite's results stand for in CI.
 
 .. list-table::
    :header-rows: 1
@@ -1788,10 +1792,11 @@ earlier estimate of 1,200 s.
      - 1,530
      - 1,200
    * - mutants
-     - every row, as far as its first failing test, with the suite's runs
-       reused, and the proofs
-     - 2,400
-     - 1,200
+     - every row, as far as its first failing test, the waived rows through
+       every test of their folders, with the suite's runs reused, and the
+       proofs
+     - 2,500
+     - 1,250
      - 1,200
    * - formal
      - the tasks of ``make formal``
@@ -1799,7 +1804,7 @@ earlier estimate of 1,200 s.
      - 1,200
      - 1,350
 
-The plan comes to about 8,300 s on two cores, against 3,600 s. The limits
+The plan comes to about 8,350 s on two cores, against 3,600 s. The limits
 add up to 6,550 s. Even on Verilator the tests of ``top_ranging``,
 ``top_review`` and ``top`` take about 1,800 s of the two cores with their model
 build, and formal another 1,200 s. The run meets the budget only when the two-instance benches get
@@ -1907,5 +1912,7 @@ Five round-controller tests took about 70 % less than their times in
 ``dv/tests/test_times.txt``, scaled to processor time. From these ratios the
 suite is estimated to need about 5,200 s of processor time against 7,490 s
 before, about 2,600 s of wall time on two cores and 11 minutes on eight. The
-mutant step runs each row only as far as its first failing test
-(``dv/mutants/README.rst``), which brings it to about 1,200 s on two cores.
+mutant step runs each killed row only as far as its first failing test, but
+the waived m47 runs every test of ``rrc`` (808 s of the 2,500 s that the rows
+took in the last run of the table), which brings the step to about 1,250 s on
+two cores (``dv/mutants/README.rst``).

@@ -178,13 +178,15 @@ as known holes with their reasons in `scripts/coverage_exclusions.txt`.
 | tx | 100 % | 100 % |
 | all | 99.3 % | 98.3 % |
 
-Mutants (`make mutants`, 56 rows, deliberate test bugs applied to a copy):
-in the clean-clone run, 49 rows were killed or proved equivalent, m23 and m47
-are waived, m53 is a listed survivor, and m27, m31 and m50 failed to build
-their proofs until their file lists were mended. m35, m44 and m50 are proved
-equivalent from reset. m27 and m31 did not finish again within 900 s and are
-listed as known survivors beside m53, so five rows are waived or unsettled
-against the specification's two (listed in the known issues).
+Mutants (`make mutants`, 54 rows, deliberate test bugs applied to a copy):
+the mutant step runs every row. The last run of the whole table (three jobs,
+1,485 s) gave 43 rows killed, 9 proved equivalent (m17, m26, m27, m33 and m49
+by eqy, m31, m35, m44 and m50 by miter) and m23 and m47 waived, the two that
+the rules allow; none survived. m53 is killed by a first-path test with the
+path on the last tap of the bank, m27 is proved on the tracker estimator
+alone, and m31 in two halves on the sequencer and the host FIFO. m05 and m19
+left the table when their lines were rewritten, and both had been killed
+(`dv/mutants/README.rst`).
 
 ## Synthesis and layout
 
@@ -222,12 +224,11 @@ listed as known failures with their causes, and the same results counted
 against the new list give 680 passed, 0 failed and 13 known failures. The
 three mutant rows failed because their proofs did not read the files that this
 round's splits added. After their file lists were mended, m50 was proved
-equivalent again, and m27 and m31 had not finished when the rerun was stopped
-at 900 s (`scripts/mutants.py run --only m27,m31,m50`). The whole `.ci/run`
-was not repeated after these fixes.
+equivalent again, and m27 and m31 later got proofs that finish in under a
+minute. The whole `.ci/run` was not repeated after these fixes.
 
 `.ci/run` does not fit 3,600 s on two cores. It was not run pinned to two
 cores this round. The plan in `doc/test_plan.rst`, from measured processor
-times, gives about 8,300 s, and this run used 14,940 s of processor time
+times, gives about 8,350 s, and this run used 14,940 s of processor time
 (`time` of the run), which is about 7,500 s on two cores. The step limits in
 `.ci/run` (6,550 s in all) fit the 8-core landing.
