@@ -176,7 +176,8 @@ Failing tests and surviving mutants
        induction over the whole round controller did not close in 1,400 s. m23 changes the default unit number of the host
        decoder, which is read only in the unit regions, where every branch
        sets it. eqy over the whole host interface did not finish in 25
-       minutes. Because m47 survives, its row runs all 56 tests of ``rrc``,
+       minutes, and with the FIFO's RAM as a black box and the unit and
+       region registers unmatched it was still partitioning after 8 minutes. Because m47 survives, its row runs all 56 tests of ``rrc``,
        808 s of the 2,500 s that the rows took in the last run of the table,
        which brings the mutant step past its 1,200 s limit on two cores.
    * - ``ppm_target`` lost_after_lock_seed300_trial15
