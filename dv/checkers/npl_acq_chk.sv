@@ -21,7 +21,10 @@ module npl_acq_chk #(
     input logic [3:0] hist_wr_slot,
     input logic [6:0] since_edge,
     input logic       sts_start,
-    input logic       grid_edge
+    input logic       grid_edge,
+    input logic       line_vld,
+    input logic [9:0] line_tap,
+    input logic [10:0] line_period
 );
 
   localparam logic [1:0] MF_OFF = 2'd0;
@@ -60,6 +63,11 @@ module npl_acq_chk #(
   a_take_ready :
   assert property (acq_coef_take |-> $past(sts_coef_vld))
   else $error("%m: STS coefficients taken while not valid");
+
+  // labels within the period of the mode
+  a_label_in_period :
+  assert property (line_vld |-> ({1'b0, line_tap} < line_period))
+  else $error("%m: label %0d past the period %0d", line_tap, line_period);
 
   // search grid on 4-tap blocks
   a_grid_blocks :
@@ -109,5 +117,8 @@ bind npl_acq npl_acq_chk #(
     .hist_wr_slot (u_hist.wr_slot),
     .since_edge   (u_ctl.since_edge),
     .sts_start    (u_ctl.sts_start),
-    .grid_edge    (u_ctl.grid_edge || trk_tap == 0)
+    .grid_edge    (u_ctl.grid_edge || u_ctl.grid_tap == 0),
+    .line_vld     (u_ctl.line_vld),
+    .line_tap     (u_ctl.line_tap),
+    .line_period  (u_ctl.line_period)
 );

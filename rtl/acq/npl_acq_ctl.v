@@ -66,8 +66,21 @@ module npl_acq_ctl #(
   wire [NPL_TAP_W:0] spacing_pre = {{NPL_TAP_W{1'b0}}, 1'b1} << spacing_log2;
   wire [1:0] spacing_sel = spacing_log2[1:0] - 2'd2;
 
-  // preamble label: (trk_tap - (K-1)L) mod P is trk_tap + L mod P
-  wire [NPL_TAP_W:0] pre_sum = {1'b0, trk_tap} + spacing_pre;
+  // After a change to a shorter period the tracker's first labels of a search can lie
+  // past P, though right modulo P. K is 31 or 127, one less than a power of two, so the
+  // symbol index folds into one add and one conditional subtraction.
+  wire [NPL_TAP_W-1:0] index_full = trk_tap >> spacing_log2;
+  wire [7:0] index = index_full[7:0];
+  wire [5:0] fold_31 = {1'b0, index[4:0]} + {3'd0, index[7:5]};
+  wire [4:0] rem_31 = (fold_31 >= 6'd31) ? fold_31[4:0] - 5'd31 : fold_31[4:0];
+  wire [7:0] fold_127 = {1'b0, index[6:0]} + {7'd0, index[7]};
+  wire [6:0] rem_127 = (fold_127 >= 8'd127) ? fold_127[6:0] - 7'd127 : fold_127[6:0];
+  wire [NPL_TAP_W-1:0] rem_index = k31 ? {5'd0, rem_31} : {3'd0, rem_127};
+  wire [NPL_TAP_W-1:0] spacing_mask = spacing_pre[NPL_TAP_W-1:0] - 1'b1;
+  wire [NPL_TAP_W-1:0] grid_tap = (rem_index << spacing_log2) | (trk_tap & spacing_mask);
+
+  // preamble label: (grid_tap - (K-1)L) mod P is grid_tap + L mod P
+  wire [NPL_TAP_W:0] pre_sum = {1'b0, grid_tap} + spacing_pre;
   wire [NPL_TAP_W:0] pre_label = (pre_sum >= sym_len) ? pre_sum - sym_len : pre_sum;
 
   // position of lane 0 within the sts and data periods
@@ -79,8 +92,8 @@ module npl_acq_ctl #(
 
   wire late_mode = (sfd_mf_mode == NPL_MF_STS) || (sfd_mf_mode == NPL_MF_DATA);
   wire sts_start = late_mode && (mode_d != NPL_MF_STS) && (mode_d != NPL_MF_DATA);
-  wire grid_edge = ({1'b0, trk_tap} + 11'd7 >= sym_len);
-  wire [NPL_TAP_W:0] grid_pos = grid_edge ? {1'b0, trk_tap} + STS_PERIOD - sym_len : {1'b0, trk_tap};
+  wire grid_edge = ({1'b0, grid_tap} + 11'd7 >= sym_len);
+  wire [NPL_TAP_W:0] grid_pos = grid_edge ? {1'b0, grid_tap} + STS_PERIOD - sym_len : {1'b0, grid_tap};
   wire [NPL_TAP_W:0] sts_pos_now = sts_start ? grid_pos : sts_pos;
   wire [NPL_TAP_W:0] sts_pos_sum = sts_pos_now + 11'd8;
   wire [NPL_TAP_W:0] sts_pos_next = (sts_pos_sum >= STS_PERIOD) ? sts_pos_sum - STS_PERIOD : sts_pos_sum;
@@ -121,7 +134,7 @@ module npl_acq_ctl #(
     end else if (srst) begin
       since_edge <= 7'd0;
     end else if (trk_vld) begin
-      if (trk_tap == 0 || grid_edge) since_edge <= 7'd0;
+      if (grid_tap == 0 || grid_edge) since_edge <= 7'd0;
       else if (since_edge != 7'h7f) since_edge <= since_edge + 1'b1;
     end
   end

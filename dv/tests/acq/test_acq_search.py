@@ -71,7 +71,17 @@ def preamble_samples(gen, code, spacing, symbols, lead, amplitude, sigma, offset
     return np.clip(np.round(x.real), -limit - 1, limit) + 1j * np.clip(np.round(x.imag), -limit - 1, limit)
 
 
-async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None, min_turned=0, every=True):
+def tracker_labels(first, period, cycles):
+    """Labels of the tracker's realigner, which steps by 8 and takes P off once past P."""
+    taps = [first]
+    for _ in range(cycles - 1):
+        step = taps[-1] + 8
+        taps.append(step - period if step >= period else step)
+    return taps
+
+
+async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None, min_turned=0, every=True,
+                     stale_tap=None):
     bench = AcqBench(dut)
     k = len(code)
     await bench.start(k=k, log2l=log2l, code=code, **cfg)
@@ -82,6 +92,9 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None, 
     dut.sfd_phase.value = PH_SEARCH
     cycles = len(x) // 8
     taps = [(tap0 + 8 * v) % period for v in range(cycles)]
+    if stale_tap is not None:
+        taps = tracker_labels(stale_tap, period, cycles)
+    mf_taps = []
     in_index = []
     seg_cycles = []
     quart_cycles = []
@@ -123,6 +136,7 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None, 
         out = bench.read_mf()
         if out is not None:
             tap_m, _, _, seg_i, seg_q = out
+            mf_taps.append(tap_m)
             seg_cycles.append((tap_m, seg_i.tolist(), seg_q.tolist()))
             quart_cycles.append((tap_m, np.array(unpack(int(dut.u_mf.quart_i.value), QSUM_W, 4 * LANES)).reshape(LANES, 4).tolist(),
                                  np.array(unpack(int(dut.u_mf.quart_q.value), QSUM_W, 4 * LANES)).reshape(LANES, 4).tolist()))
@@ -154,6 +168,11 @@ async def run_search(dut, code, log2l, x, tap0, cfg, expect_det, boundary=None, 
             )
             dut.sfd_phase.value = PH_LOCK
     dut.trk_vld.value = 0
+
+    # lane 0 of the tracker word is at its label modulo P, and the matched filter labels L taps later
+    want_taps = [(t % period + spacing) % period for t in taps[: len(mf_taps)]]
+    for n, (got_tap, want_tap) in enumerate(zip(mf_taps, want_taps)):
+        assert got_tap == want_tap, f"matched-filter word {n} (tracker label {taps[n]}): tap {got_tap}, want {want_tap}"
 
     stats = {}
     ref = acq_ref.search(d_cycles, seg_cycles, period, long_code, win=cfg["win"], cthr=cfg.get("cthr", 0),
@@ -236,7 +255,7 @@ LONG_CFG = {"win": 3, "qshift": 11, "nmin": 2, "dthr": 240, "cthr": 0}
 
 
 async def search_case(dut, k, log2l, cfg, symbols, amplitude, offset_hz, expect_det, boundary=None, sigma=150,
-                      tail=0, start_tap=None, min_turned=0, every=True):
+                      tail=0, start_tap=None, min_turned=0, every=True, stale_tap=None):
     gen = rng()
     code = gen.choice([-1, 1], size=k)
     period = k << log2l
@@ -248,7 +267,8 @@ async def search_case(dut, k, log2l, cfg, symbols, amplitude, offset_hz, expect_
     if tail:
         x = np.concatenate([x, sigma * (gen.standard_normal(tail * period) + 1j * gen.standard_normal(tail * period))])
         x = np.round(x)
-    return await run_search(dut, code, log2l, x, tap0, cfg, expect_det, (tap0 + lead) % period, min_turned, every)
+    return await run_search(dut, code, log2l, x, tap0, cfg, expect_det, (tap0 + lead) % period, min_turned, every,
+                            stale_tap)
 
 
 @cocotb.test()
@@ -326,3 +346,14 @@ async def derotated_values_k31_l4(dut):
     must be written within that time."""
     await search_case(dut, 31, 2, dict(SHORT_CFG, qshift=9, nmin=16, dthr=1023), 30, 60, 700e3, None, sigma=120,
                       min_turned=100, every=False)
+
+
+@cocotb.test()
+async def labels_past_a_shorter_period(dut):
+    """The first search at P = 248 after a receive at P = 992: the tracker's first labels (736,
+    496, 256) lie past the new period. Every matched-filter label is taken modulo P, no stored
+    symbol is counted from them, and the evaluations with derotated values match the reference
+    in order (the DFT outlasts a symbol of P = 248, so a candidate can be dropped)."""
+    await search_case(dut, 31, 3, dict(SHORT_CFG, qshift=9, nmin=16, dthr=1023), 30, 60, 350e3, None, sigma=120,
+                      min_turned=100, every=False, stale_tap=736)
+
