@@ -627,8 +627,7 @@ The grid places the code boundary on a peak tap that the tracker derives
 from the frame format, and the SFD unit delays slips by a derived SLIP_DELAY
 (design manual, Peak tap and slip delay). Both are taken while the receiver
 is idle, so a frame-format write during a receive takes effect at the next
-arm. Bits [9:0] of tracker word 0 and SFD word 0 and bits [22:16] of SFD
-word 1 are unused.
+arm. Neither has a register field.
 
 A trim change, from TRIM_LOAD or from the automatic update, waits for the end
 of the frame being received. The update rule, its limits and its convergence

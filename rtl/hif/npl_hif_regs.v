@@ -100,6 +100,22 @@ module npl_hif_regs #(
     NPL_FE_CFG_RESET
   };
 
+  // field bits of the twelve config blocks, unit 0 lowest
+  localparam [12*256-1:0] CFG_MASK = {
+    NPL_FRM_CFG_MASK,
+    NPL_KEY_CFG_MASK,
+    NPL_RRC_CFG_MASK,
+    NPL_TX_CFG_MASK,
+    NPL_PAY_CFG_MASK,
+    NPL_STS_CFG_MASK,
+    NPL_FP_CFG_MASK,
+    NPL_SFD_CFG_MASK,
+    NPL_CIR_CFG_MASK,
+    NPL_ACQ_CFG_MASK,
+    NPL_TRK_CFG_MASK,
+    NPL_FE_CFG_MASK
+  };
+
   function [MAP_BITS-1:0] identity_map;
     input integer entries;
     integer n;
@@ -217,7 +233,7 @@ module npl_hif_regs #(
             cfg[(u*NPL_CFG_WORDS+w)*32+:32] <= CFG_RESET[(u*NPL_CFG_WORDS+w)*32+:32];
           end else if (wr_en && acc_region == NPL_HIF_R_UCFG && acc_unit == u
                        && acc_word[2:0] == w) begin
-            cfg[(u*NPL_CFG_WORDS+w)*32+:32] <= wr_data;
+            cfg[(u*NPL_CFG_WORDS+w)*32+:32] <= wr_data & CFG_MASK[(u*NPL_CFG_WORDS+w)*32+:32];
           end
         end
       end

@@ -31,6 +31,13 @@ localparam [NPL_CFG_BITS-1:0] NPL_ACQ_CFG_RESET = {
   3'd2
 };
 
+// field bits, the rest read as zero
+localparam [NPL_CFG_BITS-1:0] NPL_ACQ_CFG_MASK = {
+  192'd0,
+  32'h0FFF_FFFF,
+  32'h03FF_1FF7
+};
+
 // status word 0
 localparam NPL_ACQ_ST_TAP_LSB = 0;
 localparam NPL_ACQ_ST_BIN_LSB = 16;

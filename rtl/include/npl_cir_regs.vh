@@ -16,6 +16,12 @@ localparam [NPL_CFG_BITS-1:0] NPL_CIR_CFG_RESET = {
   4'd3
 };
 
+// field bits, the rest read as zero
+localparam [NPL_CFG_BITS-1:0] NPL_CIR_CFG_MASK = {
+  224'd0,
+  32'h001F_0F0F
+};
+
 // status word 0: accumulation progress
 localparam NPL_CIR_ST_PRE_SYMS_LSB = 0;
 localparam NPL_CIR_ST_STS_SYMS_LSB = 8;

@@ -46,6 +46,16 @@ localparam [NPL_CFG_BITS-1:0] NPL_FE_CFG_RESET = {
   32'h6071_4341
 };
 
+// field bits, the rest read as zero
+localparam [NPL_CFG_BITS-1:0] NPL_FE_CFG_MASK = {
+  96'd0,
+  32'h0F3F_3F3F,
+  32'hFFFF_FFFF,
+  32'hFFFF_000F,
+  32'h000F_FFFF,
+  32'hFDFF_FFF7
+};
+
 // status word 0: clipping, word 1: gain and power, word 2: dc, word 3: canceller
 localparam NPL_FE_ST_CLIP_CNT_LSB = 0;
 localparam NPL_FE_ST_CLIP_WINS_LSB = 16;

@@ -44,6 +44,15 @@ localparam [NPL_CFG_BITS-1:0] NPL_FP_CFG_RESET = {
   32'hf0208100
 };
 
+// field bits, the rest read as zero
+localparam [NPL_CFG_BITS-1:0] NPL_FP_CFG_MASK = {
+  128'd0,
+  32'h001F_3F1F,
+  32'hFF1F_1FFF,
+  32'hFFFF_FFFF,
+  32'hFFFF_F3FF
+};
+
 // status word 0: first path of the last run
 localparam NPL_FP_ST_TAP_LSB = 0;
 localparam NPL_FP_ST_FRAC_LSB = 10;

@@ -13,6 +13,15 @@ localparam NPL_KEY_CFG_ACT_BLOCK_LSB = 96;
 
 localparam [NPL_CFG_BITS-1:0] NPL_KEY_CFG_RESET = {NPL_CFG_BITS{1'b0}};
 
+// field bits, the rest read as zero
+localparam [NPL_CFG_BITS-1:0] NPL_KEY_CFG_MASK = {
+  128'd0,
+  32'hFFFF_FFFF,
+  32'hFFFF_FFFF,
+  32'hFFFF_FFFF,
+  32'h0000_0107
+};
+
 // key kind beyond the three of the round controller
 localparam [1:0] NPL_KEY_KIND_MSG = 2'd3;
 

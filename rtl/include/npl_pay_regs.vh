@@ -18,6 +18,13 @@ localparam [NPL_CFG_BITS-1:0] NPL_PAY_CFG_RESET = {
   {NPL_PAY_CFG_SHIFT_LSB{1'b0}}
 };
 
+// field bits, the rest read as zero
+localparam [NPL_CFG_BITS-1:0] NPL_PAY_CFG_MASK = {
+  192'd0,
+  32'h0000_011F,
+  32'h0000_007F
+};
+
 // status word 0: codec state and the last frame's outcome
 localparam NPL_PAY_ST_TX_BUSY = 0;
 localparam NPL_PAY_ST_RX_BUSY = 1;

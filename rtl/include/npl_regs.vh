@@ -96,3 +96,11 @@ localparam [NPL_CFG_BITS-1:0] NPL_FRM_CFG_RESET = {
   32'd16,
   32'h0840_027F
 };
+
+// field bits, the rest read as zero
+localparam [NPL_CFG_BITS-1:0] NPL_FRM_CFG_MASK = {
+  160'd0,
+  32'h0000_FFFF,
+  32'h0000_007F,
+  32'h1FFF_077F
+};

@@ -14,6 +14,18 @@ localparam NPL_RRC_OP_RX_IMM = 9;
 
 localparam [NPL_CFG_BITS-1:0] NPL_RRC_CFG_RESET = {NPL_CFG_BITS{1'b0}};
 
+// field bits, the rest read as zero
+localparam [NPL_CFG_BITS-1:0] NPL_RRC_CFG_MASK = {
+  32'h0000_0107,
+  32'hFFFF_FFFF,
+  32'hFFFF_FFFF,
+  32'h0000_00FF,
+  32'hFFFF_FFFF,
+  32'h0000_00FF,
+  32'hFFFF_FFFF,
+  32'h0000_0307
+};
+
 // status words
 localparam NPL_RRC_S_STATE = 0;
 localparam NPL_RRC_S_REFUSED = 1;

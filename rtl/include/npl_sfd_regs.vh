@@ -39,6 +39,15 @@ localparam [NPL_CFG_BITS-1:0] NPL_SFD_CFG_RESET = {
   16'd0
 };
 
+// field bits, the rest read as zero
+localparam [NPL_CFG_BITS-1:0] NPL_SFD_CFG_MASK = {
+  128'd0,
+  32'h0000_FFFF,
+  32'h000F_FFFF,
+  32'h000F_3FFF,
+  32'h0F07_0000
+};
+
 // status word 0: receive state
 localparam NPL_SFD_ST_PHASE_LSB = 0;
 localparam NPL_SFD_ST_STATUS_LSB = 4;

@@ -9,6 +9,12 @@ localparam [NPL_CFG_BITS-1:0] NPL_STS_CFG_RESET = {
   32'h0002_0100
 };
 
+// field bits, the rest read as zero
+localparam [NPL_CFG_BITS-1:0] NPL_STS_CFG_MASK = {
+  224'd0,
+  32'h000F_FFFF
+};
+
 // status word 0
 localparam NPL_STS_ST_BUSY = 0;
 localparam NPL_STS_ST_DIR_TX = 1;

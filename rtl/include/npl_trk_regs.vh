@@ -35,6 +35,15 @@ localparam [NPL_CFG_BITS-1:0] NPL_TRK_CFG_RESET = {
   32'h3128_0028
 };
 
+// field bits, the rest read as zero
+localparam [NPL_CFG_BITS-1:0] NPL_TRK_CFG_MASK = {
+  128'd0,
+  32'h00FF_FFFF,
+  32'h01FF_FFFF,
+  32'h00FF_FFFF,
+  32'h3FFD_00FF
+};
+
 // status word 0: ppm and flags, word 1: oscillator frequency, word 2: fit, word 3: trim and buffer
 localparam NPL_TRK_ST_PPM_LSB = 0;
 localparam NPL_TRK_ST_LOCKED = 16;

@@ -13,6 +13,13 @@ localparam [NPL_CFG_BITS-1:0] NPL_TX_CFG_RESET = {
   32'd0
 };
 
+// field bits, the rest read as zero
+localparam [NPL_CFG_BITS-1:0] NPL_TX_CFG_MASK = {
+  192'd0,
+  32'h0000_03FF,
+  32'h0000_FFFF
+};
+
 // status word 0
 localparam NPL_TX_ST_BUSY = 0;
 localparam NPL_TX_ST_ACTIVE = 1;

@@ -4,6 +4,8 @@ from collections import deque
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from common.field_tables import config_masks
+
 from hif_bench import (
     ADC_WIDTH,
     C,
@@ -47,6 +49,7 @@ ZK_WIN_MASK = ((1 << C["NPL_SFD_ZK_WIN_W"]) - 1) << ZK_WIN_LSB
 ZK_WIN_OK = (2, 3, 4)
 STATUS_BUSY = 1 << C["NPL_STATUS_BUSY"]
 STATUS_LOCK = 1 << C["NPL_STATUS_LOCK"]
+FIELD_MASKS = config_masks()
 
 # locations held while an operation is armed or a session runs
 LOCKED = ([CODE_BASE + 4 * w for w in range(8)] + [SFD_BASE] + [MAP_BASE + 4 * w for w in range(28)]
@@ -65,7 +68,7 @@ def rw_locations():
     """Every read/write word with the bits that hold a value."""
     words = []
     for unit in range(12):
-        words += [(unit_cfg_addr(unit, w), 0xFFFFFFFF) for w in range(8)]
+        words += [(unit_cfg_addr(unit, w), FIELD_MASKS[unit][w]) for w in range(8)]
     for session in range(SESSIONS):
         words += [(sess_addr(session, w), 0xFFFFFFFF) for w in range(8)]
     words += [(TXBUF_BASE + 4 * w, 0xFFFFFFFF) for w in range(32)]
@@ -74,6 +77,15 @@ def rw_locations():
     words += [(MAP_BASE + 4 * w, 0xFFFFFFFF) for w in range(28)]
     words += [(REG["IRQ_MASK"], 0xFF)]
     return words
+
+
+def stored(address, value):
+    """The value that a write leaves in a location, with the unused bits of a config word zero."""
+    for unit in range(12):
+        for word in range(8):
+            if address == unit_cfg_addr(unit, word):
+                return value & FIELD_MASKS[unit][word]
+    return value
 
 
 def writable(address, value):
@@ -196,6 +208,25 @@ async def read_write_every_field(dut):
         await ReadOnly()
         assert dut.hif_txbuf_rdata.value.to_unsigned() == values[TXBUF_BASE + 4 * word], word
         await RisingEdge(dut.clk)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def config_words_read_fields(dut):
+    """All ones written to each of the 96 unit config words reads back as the bits of the word's
+    fields in the interface manual, zero for a word without fields, and the unit's port carries
+    the same bits."""
+    apb = await start(dut)
+    for unit, name in enumerate(UNIT_NAMES):
+        for word in range(8):
+            address = unit_cfg_addr(unit, word)
+            value = writable(address, 0xFFFFFFFF)
+            want = value & FIELD_MASKS[unit][word]
+            await apb.write(address, value)
+            got = await apb.read(address)
+            assert got == want, f"{name} word {word}: read {got:#010x}, fields {want:#010x}"
+            port = getattr(dut, f"hif_cfg_{name.lower()}").value.to_unsigned()
+            got = (port >> (32 * word)) & 0xFFFFFFFF
+            assert got == want, f"{name} word {word}: port {got:#010x}, fields {want:#010x}"
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -660,7 +691,7 @@ async def access_after_hardware_reset(dut):
     await ClockCycles(dut.clk, 2)
     dut.rst_n.value = 1
     await apb.write(unit_cfg_addr(0, 0), 0xCAFEF00D)
-    assert await apb.read(unit_cfg_addr(0, 0)) == 0xCAFEF00D
+    assert await apb.read(unit_cfg_addr(0, 0)) == stored(unit_cfg_addr(0, 0), 0xCAFEF00D)
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -703,13 +734,13 @@ async def soft_reset_mid_traffic(dut):
         await RisingEdge(dut.clk)
     await RisingEdge(dut.clk)
     await apb.write(unit_cfg_addr(0, 1), 0x600DF00D)
-    assert await apb.read(unit_cfg_addr(0, 1)) == 0x600DF00D
+    assert await apb.read(unit_cfg_addr(0, 1)) == stored(unit_cfg_addr(0, 1), 0x600DF00D)
     assert await apb.read(CIR_PRE + 8) == CirResponder.word(0, 2)
     assert await apb.read(TXBUF_BASE) == 0
     assert responder.requests == [(0, 2)]
     for unit in DATAPATH_UNITS:
         for word in (1, 7):
-            expected = 0x600DF00D if (unit, word) == (0, 1) else cfg_reset(unit, word)
+            expected = stored(unit_cfg_addr(0, 1), 0x600DF00D) if (unit, word) == (0, 1) else cfg_reset(unit, word)
             assert await apb.read(unit_cfg_addr(unit, word)) == expected, "refused write landed"
     for word in range(1, 6):
         assert await apb.read(REG["FIFO_DATA"]) == 0x5000 + word
@@ -763,7 +794,7 @@ async def configuration_lock(dut):
             assert await apb.read(address) == originals[address], f"{address:#06x} changed while locked"
         for address in UNLOCKED:
             await apb.write(address, originals[address] ^ 1)
-            assert await apb.read(address) == originals[address] ^ 1, f"{address:#06x} refused while locked"
+            assert await apb.read(address) == stored(address, originals[address] ^ 1), f"{address:#06x} refused while locked"
             await apb.write(address, originals[address])
         # the transmit buffer follows rrc_busy alone
         await apb.write(TXBUF_BASE + 8, 0x5A5A0000 | run, error=bool(busy))
@@ -774,7 +805,7 @@ async def configuration_lock(dut):
     assert await apb.read(REG["STATUS"]) & STATUS_LOCK == 0
     for address in LOCKED:
         await apb.write(address, originals[address] ^ 1)
-        assert await apb.read(address) == originals[address] ^ 1, f"{address:#06x} refused with no lock"
+        assert await apb.read(address) == stored(address, originals[address] ^ 1), f"{address:#06x} refused with no lock"
 
 
 async def write_across_lock(dut, address, data, setup_lock, access_lock):
@@ -830,7 +861,7 @@ async def refused_values(dut):
         value = (before & ~ZK_WIN_MASK) ^ 0x1 | zk_win << ZK_WIN_LSB
         refused = zk_win not in ZK_WIN_OK
         await apb.write(sfd_word, value, error=refused)
-        assert await apb.read(sfd_word) == (before if refused else value), f"ZK_WIN {zk_win}"
+        assert await apb.read(sfd_word) == (before if refused else stored(sfd_word, value)), f"ZK_WIN {zk_win}"
 
     # a refused value under the lock is refused all the same
     dut.rrc_sess_run.value = 1
