@@ -7,6 +7,7 @@ module npl_fe_chk (
     input logic       fe_vld,
     input logic [5:0] fe_gain,
     input logic       fe_clip_evt,
+    input logic [3:0] clip_win,
     input logic       agc_en
 );
 
@@ -28,10 +29,18 @@ module npl_fe_chk (
     @(posedge clk) disable iff (!rst_n || srst)
       agc_en && $past(agc_en) && $past(sfd_frame_active) |-> fe_gain == $past(fe_gain));
 
-  // clipping event is a single-cycle pulse
+  // at most one clipping event per window of 2^CLIP_WIN cycles
+  int unsigned clip_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || srst) clip_gap <= 32'hFFFF_FFFF;
+    else if (fe_clip_evt) clip_gap <= 1;
+    else if (clip_gap != 32'hFFFF_FFFF) clip_gap <= clip_gap + 1;
+  end
+
   a_clip_pulse : assert property (
     @(posedge clk) disable iff (!rst_n || srst)
-      fe_clip_evt |=> !fe_clip_evt);
+      fe_clip_evt |-> clip_gap >= (32'd1 << clip_win));
 
 endmodule
 
@@ -44,5 +53,6 @@ bind npl_fe npl_fe_chk u_npl_fe_chk (
     .fe_vld          (fe_vld),
     .fe_gain         (fe_gain),
     .fe_clip_evt     (fe_clip_evt),
+    .clip_win        (clip_window),
     .agc_en          (agc_en)
 );

@@ -114,6 +114,33 @@ async def clip_count(dut):
 
 
 @cocotb.test()
+async def clip_every_cycle_one_cycle_window(dut):
+    """CLIP_WIN 0 makes every cycle a window. With CLIP_THR 0 and one full-scale sample in every
+    cycle, every window raises its event, so the events come in consecutive cycles."""
+    bench = FeBench(dut)
+    await bench.start(clip_win=0, clip_thr=0)
+    gen = rng()
+    lead = 5
+    on = 200
+    cycles = lead + on + 20
+    adc_bounds = low, high = (-(1 << (ADC_WIDTH - 1)), (1 << (ADC_WIDTH - 1)) - 1)
+    x_i = gen.integers(low + 1, high, (cycles, LANES))
+    x_q = gen.integers(low + 1, high, (cycles, LANES))
+    x_i[np.arange(cycles), gen.integers(0, LANES, cycles)] = gen.choice(adc_bounds, cycles)
+    rx_on = np.zeros(cycles, dtype=bool)
+    rx_on[lead:lead + on] = True
+    out = await bench.run(x_i, x_q, rx_on=rx_on)
+
+    pulses = np.flatnonzero(out["clip"])
+    assert len(pulses) == on, f"{len(pulses)} events, expected one in each of {on} windows"
+    assert np.all(np.diff(pulses) == 1), "events not in consecutive cycles"
+    assert 0 < pulses[0] - lead < 8, f"first event {pulses[0] - lead} cycles after the first window"
+    status = bench.status(0)
+    assert status >> 16 == on, f"{status >> 16} windows over the threshold, expected {on}"
+    assert status & 0xFFFF == 1
+
+
+@cocotb.test()
 async def notch_suppression(dut):
     """A tone in noise is cancelled, measured as the drop of its DFT bin."""
     bench = FeBench(dut)
