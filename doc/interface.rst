@@ -980,7 +980,10 @@ STS block (unit 6)
      - counter of the next AES request
 
 The flags of status word 0 are sticky and cleared by the next
-``rrc_sts_arm``.
+``rrc_sts_arm``. An operation that ends on a key error or ZEROIZE withdraws
+its coefficients before the matched filter leaves STS mode. A take in those
+cycles sets neither this coefficients-late flag nor the one of the
+acquisition block.
 
 Payload codec block (unit 7)
 """"""""""""""""""""""""""""

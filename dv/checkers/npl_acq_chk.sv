@@ -60,8 +60,11 @@ module npl_acq_chk #(
   assert property (acq_coef_take |-> $past(sfd_mf_mode) == MF_STS)
   else $error("%m: coefficients taken outside STS mode");
 
+  // A key error or ZEROIZE clears the coefficients of an operation that is ending before the
+  // matched filter leaves STS mode, so a take without them must be followed by the end of the
+  // receive within two cycles.
   a_take_ready :
-  assert property (acq_coef_take |-> $past(sts_coef_vld))
+  assert property ((acq_coef_take && !$past(sts_coef_vld)) |-> ##[0:2] (sfd_mf_mode == MF_OFF))
   else $error("%m: STS coefficients taken while not valid");
 
   // labels within the period of the mode

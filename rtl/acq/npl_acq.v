@@ -479,19 +479,29 @@ module npl_acq #(
   end
 
   // status
+
+  // A take without coefficients is late only if the receive goes on. A key error or ZEROIZE
+  // withdraws the coefficients of an operation that is ending up to two cycles before the
+  // matched filter leaves STS mode, so the flag waits that long for the mode to turn off.
+  localparam LATE_WAIT = 3;
   reg [15:0] eval_count;
+  reg [LATE_WAIT-1:0] late_pending;
   reg underrun_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eval_count <= 16'd0;
+      late_pending <= {LATE_WAIT{1'b0}};
       underrun_seen <= 1'b0;
     end else if (srst) begin
       eval_count <= 16'd0;
+      late_pending <= {LATE_WAIT{1'b0}};
       underrun_seen <= 1'b0;
     end else begin
       if (eval_done) eval_count <= eval_count + 1'b1;
-      if (coef_underrun) underrun_seen <= 1'b1;
+      if (sfd_mf_mode == NPL_MF_OFF) late_pending <= {LATE_WAIT{1'b0}};
+      else late_pending <= {late_pending[LATE_WAIT-2:0], coef_underrun};
+      if (late_pending[LATE_WAIT-1]) underrun_seen <= 1'b1;
     end
   end
 

@@ -273,7 +273,8 @@ module npl_sts_gen (
       map0_q <= sts_map[NPL_STS_MAP_W*bit_next+:NPL_STS_MAP_W];
       map1_q <= sts_map[NPL_STS_MAP_W*bit_after+:NPL_STS_MAP_W];
       bit_q <= bit_next;
-      coef_late <= (acq_coef_take && !sts_coef_vld) ||
+      // a take after a flush or a key error belongs to an operation that is ending
+      coef_late <= (acq_coef_take && busy && !sts_coef_vld) ||
           (phase_enter_sts && busy && !dir_tx && !sts_coef_vld);
 
       if (stop || error_end) begin
