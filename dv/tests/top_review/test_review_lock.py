@@ -22,6 +22,13 @@ UNLOCKED = [("trim", unit_config(DEFS.UNIT_TRK, 2)), ("receive antenna delay", u
             ("transmit antenna delay", unit_config(DEFS.UNIT_TX, 0)), ("fp word 2", unit_config(DEFS.UNIT_FP, 2))]
 
 
+def flip(address):
+    """A bit of a field of the word, so that a write that changes it can be read back."""
+    if address == unit_config(DEFS.UNIT_SFD, 0):
+        return 1 << FIELDS.SFD_ACC_SKIP_LSB % 32
+    return 1
+
+
 def sfd_entry(table, index, value):
     return table & ~(3 << 2 * index) | (value & 3) << 2 * index
 
@@ -32,12 +39,12 @@ async def status(device):
 
 async def check_locked(device, originals, what):
     for name, address in LOCKED:
-        _, error = await device.apb.transfer(address, originals[address] ^ 1)
+        _, error = await device.apb.transfer(address, originals[address] ^ flip(address))
         assert error is True, f"{name} written while {what}"
         value = await device.apb.read(address)
         assert value == originals[address], f"{name} changed to {value:#x} by a refused write while {what}"
     for name, address in UNLOCKED:
-        _, error = await device.apb.transfer(address, originals[address] ^ 1)
+        _, error = await device.apb.transfer(address, originals[address] ^ flip(address))
         assert error is False, f"{name} refused while {what}"
         await device.apb.write(address, originals[address])
 
@@ -109,8 +116,8 @@ async def configuration_lock(dut):
     assert await new_records(device) == [], "the stopped session wrote a record"
 
     for name, address in LOCKED:
-        await device.apb.write(address, originals[address] ^ 1)
-        assert await device.apb.read(address) == originals[address] ^ 1, f"{name} write lost with no lock"
+        await device.apb.write(address, originals[address] ^ flip(address))
+        assert await device.apb.read(address) == originals[address] ^ flip(address), f"{name} write lost with no lock"
         await device.apb.write(address, originals[address])
 
 
