@@ -355,6 +355,20 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - every entry read from the fourth stored symbol on was written within
        the last P/8 cycles, and the two entries of a cycle differ
      - P = 124 with the CIR stand-in, P = 496 and 508 with the CIR unit
+   * - labels past a shorter period
+     - ``acq.labels_past_a_shorter_period``,
+       ``top_review.noise_windows_alternating_period``
+     - the first search at P = 248 after P = 992 takes the tracker's labels
+       modulo P, every matched-filter label within the period, evaluations
+       against the integer reference, and at the top level no stored symbol
+       counted before P taps of the search's own words
+     - first labels 736, 496 and 256 at the unit, twelve noise windows of
+       300 to 1,500 cycles at the top level
+   * - clip events
+     - ``fe.clip_count``, ``fe.clip_every_cycle_one_cycle_window``
+     - clipped samples counted per window, an event at the end of every
+       window over CLIP_THR and at most one per window (``npl_fe_chk``)
+     - CLIP_WIN 0 with CLIP_THR 0 and a clipped sample in every cycle
    * - no detection on data symbols
      - ``acq_bound.test_no_detection_on_data``, ``top.abort_during_sts``
      - the STS, gap and data symbols of a frame at 20 dB stay under half of
@@ -667,6 +681,13 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        records with LEN 0 (also for a session without keys), nothing is
        sent, and the restored table receives again
      - entry +1 and 0
+   * - config word fields
+     - ``hif.config_words_read_fields``,
+       ``top_review.config_words_read_fields``
+     - all ones written to each of the 96 unit config words reads back as the
+       field bits of the interface manual's tables, zero for a word without
+       fields, and the unit port carries the same bits
+     - FINE_D8 and ZK_WIN held at accepted values
    * - configuration lock
      - ``hif.configuration_lock``, ``hif.lock_taken_in_access_cycle``,
        ``hif.refused_values``
@@ -693,6 +714,13 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        (values one cycle either side differ), a RESP window closing on a
        cycle and one tick either side against the model's window
      - every build's session count
+   * - ZEROIZE at an STS symbol edge
+     - ``top_review.zeroize_at_sts_symbol_edge``
+     - a clean frame (40-symbol preamble, NSTS 4) with ZEROIZE in the cycle
+       before the second STS symbol edge, so that the take at the edge finds
+       no valid coefficients, ends with one ABORTED record, the checkers
+       hold and neither coefficients-late flag is set
+     - take in the cycle after the clear
    * - host conflicts
      - ``top_review.arm_conflicts``
      - an arm over an armed operation and RX_ARM beside TX_ARM are refused and
