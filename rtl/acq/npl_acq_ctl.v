@@ -69,8 +69,7 @@ module npl_acq_ctl #(
   // After a change to a shorter period the tracker's first labels of a search can lie
   // past P, though right modulo P. K is 31 or 127, one less than a power of two, so the
   // symbol index folds into one add and one conditional subtraction.
-  wire [NPL_TAP_W-1:0] index_full = trk_tap >> spacing_log2;
-  wire [7:0] index = index_full[7:0];
+  wire [7:0] index = trk_tap[NPL_TAP_W-1:2] >> (spacing_log2 - 3'd2);
   wire [5:0] fold_31 = {1'b0, index[4:0]} + {3'd0, index[7:5]};
   wire [4:0] rem_31 = (fold_31 >= 6'd31) ? fold_31[4:0] - 5'd31 : fold_31[4:0];
   wire [7:0] fold_127 = {1'b0, index[6:0]} + {7'd0, index[7]};
