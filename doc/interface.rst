@@ -637,7 +637,7 @@ The grid places the code boundary on a peak tap that the tracker derives
 from the frame format, and the SFD unit delays slips by a derived SLIP_DELAY
 (design manual, Peak tap and slip delay). Both are taken while the receiver
 is idle, so a frame-format write during a receive takes effect at the next
-arm.
+arm. Neither has a register field.
 
 A trim change, from TRIM_LOAD or from the automatic update, waits for the end
 of the frame being received. The update rule, its limits and its convergence
@@ -990,7 +990,10 @@ STS block (unit 6)
      - counter of the next AES request
 
 The flags of status word 0 are sticky and cleared by the next
-``rrc_sts_arm``.
+``rrc_sts_arm``. An operation that ends on a key error or ZEROIZE withdraws
+its coefficients before the matched filter leaves STS mode. A take in those
+cycles sets neither this coefficients-late flag nor the one of the
+acquisition block.
 
 Payload codec block (unit 7)
 """"""""""""""""""""""""""""
