@@ -827,10 +827,17 @@ moves the window or an NCO change.
      - 1
      - 1 x 2
      - +-37.8 ppm
-   * - single, a strong detection
+   * - single, a strong detection and FINE_PAIRS 0 or NPRE under 48
      - 1
      - 1
      - 1
+     - 1 x 1
+     - +-75.6 ppm (+-37.8 ppm at P = 1016)
+   * - consecutive, a strong detection, FINE_PAIRS 1 to 3 and NPRE 48 or
+       more
+     - 1
+     - 1
+     - 8
      - 1 x 1
      - +-75.6 ppm (+-37.8 ppm at P = 1016)
 
@@ -852,16 +859,33 @@ correction is computed, and one spare symbol. That z_k was formed before the
 correction, so the correction clears it from the ring. At P = 124 a symbol
 lasts 15.5 cycles, so one more z_k arrives before the correction lands, and W
 takes one more symbol there. W is 21 with the reset settings, 8 with
-FINE_PAIRS 0 and 6 after a strong detection. When the M-th pair has not come by the W-th z_k,
+FINE_PAIRS 0, 13 in the consecutive lock phase and 6 after any other strong
+detection. When the M-th pair has not come by the W-th z_k,
 the lock takes the mean of the pairs taken so far (the sum times 1/n from a
 table of seven entries), or the coarse estimate when there is none. The z_k
 in the ring then enter the fit with the same correction as after a full fine
 stage. With the reset settings one slip anywhere in the fine stage still
 leaves at least one pair by the deadline. In the single lock phase a slip on
 the first z_k of the ring leaves none, and the lock keeps the coarse
-estimate. A strong detection takes its pair over consecutive symbols and its
-timing block from one z_k, because its SNR makes both exact enough, and a
-16-symbol preamble has no symbol to spare.
+estimate. A strong detection takes its pairs over consecutive symbols and its
+timing block from one z_k, because its SNR makes the timing exact enough, and
+a 16-symbol preamble has no symbol to spare.
+
+The preamble bank adds the committed symbols as they come, and nothing
+removes the frequency error that the lock leaves until the fit at SFD
+detection. An error of e radians a symbol therefore turns the preamble CIR
+over N committed symbols by N e. The CIR loses 20 log10 |sin(N e / 2) / (N
+sin(e / 2))| dB, and at N e = 2 pi it cancels, so its peak falls on noise and
+the rake weights lose the phase of the data. One pair over consecutive
+symbols leaves an error of about 1.4 times the phase noise of one z_k, 0.03
+rad a symbol at +12 dB per pulse and P = 508. That cancels about one frame in
+a hundred at 100 symbols, and more on longer preambles and with the length-31
+code, whose z_k carry 6 dB less signal. The M
+consecutive pairs of the consecutive lock phase add up to the angle turned
+over M symbols, so they cut that error M times while each pair keeps the
+reach of one symbol. NPRE (frame-format word 0) chooses the phase, because a
+preamble under 48 symbols has no room for the 7 more symbols, and its short
+accumulation leaves N e far from 2 pi with one pair.
 
 On a 16-symbol preamble the coarse step comes 2.4 symbols after the
 detection, and accumulation must start by the first SFD symbol. With
