@@ -827,14 +827,13 @@ moves the window or an NCO change.
      - 1
      - 1 x 2
      - +-37.8 ppm
-   * - single, a strong detection and FINE_PAIRS 0 or NPRE under 48
+   * - single, a strong detection with a short preamble
      - 1
      - 1
      - 1
      - 1 x 1
      - +-75.6 ppm (+-37.8 ppm at P = 1016)
-   * - consecutive, a strong detection, FINE_PAIRS 1 to 3 and NPRE 48 or
-       more
+   * - consecutive, a strong detection with a long preamble
      - 1
      - 1
      - 8
@@ -844,10 +843,13 @@ moves the window or an NCO change.
 D spans about 2,032 samples at P = 496, 508, 992 and 1016, so the reach is
 the same at P = 1016 as at P = 508. At P = 124 and 248 D = 4 spans 496 and
 992 samples, and the reach is four and two times larger. FINE_D8 = 1 stays
-refused. After a strong detection ZK_SKIP is taken as 0, and the
-short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0) take the single lock phase
-whatever the detection, so that a 16-symbol preamble needs no strong
-detection.
+refused. After a strong detection ZK_SKIP is taken as 0 and FINE_PAIRS is not
+used. A preamble is long when NPRE (frame-format word 0) is 32 or more with
+the length-31 code and 48 or more with the length-127 code. The frame-format
+block refuses writes while a receive is armed, so NPRE holds for the whole
+receive. The short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0) take the
+single lock phase after a detection that is not strong, so that a 16-symbol
+preamble needs no strong detection.
 
 The stage has a deadline. Counted in z_k from the coarse step, it is
 
@@ -874,18 +876,22 @@ a 16-symbol preamble has no symbol to spare.
 The preamble bank adds the committed symbols as they come, and nothing
 removes the frequency error that the lock leaves until the fit at SFD
 detection. An error of e radians a symbol therefore turns the preamble CIR
-over N committed symbols by N e. The CIR loses 20 log10 |sin(N e / 2) / (N
-sin(e / 2))| dB, and at N e = 2 pi it cancels, so its peak falls on noise and
-the rake weights lose the phase of the data. One pair over consecutive
-symbols leaves an error of about 1.4 times the phase noise of one z_k, 0.03
-rad a symbol at +12 dB per pulse and P = 508. That cancels about one frame in
-a hundred at 100 symbols, and more on longer preambles and with the length-31
-code, whose z_k carry 6 dB less signal. The M
-consecutive pairs of the consecutive lock phase add up to the angle turned
-over M symbols, so they cut that error M times while each pair keeps the
-reach of one symbol. NPRE (frame-format word 0) chooses the phase, because a
-preamble under 48 symbols has no room for the 7 more symbols, and its short
-accumulation leaves N e far from 2 pi with one pair.
+over N committed symbols by N e, and the CIR has the magnitude
+|sin(N e / 2) / (N sin(e / 2))| of a CIR without the error. It is 10 dB down
+from |N e| = 1.5 pi, so its peak can fall on noise, and from 2 pi to 4 pi the
+sum is inverted against the data, so the rake turns every soft bit over. One
+pair over consecutive symbols leaves an error of sqrt(2) times the phase
+noise of one z_k, about 0.03 rad a symbol at +12 dB per pulse with the
+length-127 code and 0.06 with the length-31 code, whose z_k carry 6 dB less
+signal. On a 100-symbol preamble |N e| then reaches 1.5 pi on several frames
+in a hundred. The M consecutive pairs of the consecutive lock phase add up to
+the angle turned over M symbols, so they cut that error M times while each
+pair keeps the reach of one symbol. The consecutive phase ends by symbol 19.7
+after a strong detection at 20 dB per pulse, and by 20.7 at its deadline, so
+a long preamble leaves at least 11 symbols for accumulation. The single phase
+after a strong detection ends by symbol 13.7, so a short preamble commits at
+most 18 symbols with the length-31 code and 34 with the length-127 code, and
+|N e| reaches 1.5 pi with one pair only beyond 4.5 times its error.
 
 On a 16-symbol preamble the coarse step comes 2.4 symbols after the
 detection, and accumulation must start by the first SFD symbol. With

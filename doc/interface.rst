@@ -539,7 +539,8 @@ Tracker block (unit 1)
      - [19:18]
      - FINE_PAIRS
      - 2
-     - log2 of the z_k pairs averaged by the fine estimator
+     - log2 of the z_k pairs averaged by the fine estimator after a
+       detection that is not strong
    * - 0
      - [23:20]
      - ZK_SKIP
