@@ -418,9 +418,9 @@ Weaknesses found by probes and reviews
        table and did not change the RTL.
      - The description changed while it was built (4 bits a tap, 3 cycles to
        the history, a rule in place of the search tag).
-   * - In the single lock phase (a strong detection or FINE_PAIRS 0) a slip
-       in the window of the first ring z_k leaves no pair by the deadline,
-       and the lock keeps the coarse estimate.
+   * - In the single lock phase (a strong detection on a short preamble, or
+       FINE_PAIRS 0) a slip in the window of the first ring z_k leaves no
+       pair by the deadline, and the lock keeps the coarse estimate.
      - A 16-symbol preamble has no room for more spare symbols. At 80 ppm
        relative a drift slip comes every 24.6 symbols, so about 4 % of such
        frames lock on the coarse estimate.

@@ -104,6 +104,9 @@ module npl_trk (
   localparam DRIFT_W = 42;
   localparam BUFFER_DEPTH = 64;
   localparam [NPL_TAP_W-1:0] PEAK_TAP_MAX = 10'd64;
+  // shortest preambles that take the consecutive lock phase after a strong detection
+  localparam [NPL_FRM_NPRE_W-1:0] LONG_PRE_K31 = 8'd32;
+  localparam [NPL_FRM_NPRE_W-1:0] LONG_PRE_K127 = 8'd48;
 
   // configuration
   wire                 fine_d8 = cfg[NPL_TRK_FINE_D8];
@@ -123,6 +126,8 @@ module npl_trk (
   wire [          6:0] code_len = cfg_frm[NPL_FRM_K_LSB+:NPL_FRM_K_W];
   wire [          2:0] spread_log2 = cfg_frm[NPL_FRM_LLOG2_LSB+:NPL_FRM_LLOG2_W];
   wire [         15:0] ratio = cfg_frm[NPL_FRM_RATIO_LSB+:NPL_FRM_RATIO_W];
+  wire [NPL_FRM_NPRE_W-1:0] preamble_len = cfg_frm[NPL_FRM_NPRE_LSB+:NPL_FRM_NPRE_W];
+  wire                 long_preamble = preamble_len >= (code_len[NPL_FRM_K_W-1] ? LONG_PRE_K127 : LONG_PRE_K31);
 
   // symbol period and search segment
   reg  [NPL_TAP_W-1:0] period;
@@ -178,6 +183,7 @@ module npl_trk (
       .searching      (searching),
       .code_len       (code_len),
       .spread_log2    (spread_log2),
+      .long_preamble  (long_preamble),
       .half_segment   (half_segment),
       .ratio          (ratio),
       .fine_d8        (fine_d8),

@@ -6,6 +6,7 @@ module npl_trk_est (
     input  wire        searching,
     input  wire [ 6:0] code_len,
     input  wire [ 2:0] spread_log2,
+    input  wire        long_preamble,
     input  wire        half_segment,
     input  wire [15:0] ratio,
     input  wire        fine_d8,
@@ -185,15 +186,19 @@ module npl_trk_est (
   reg signed [ANG_W+3:0] fine_sum;
   // A strong detection and the short-preamble settings take the single-pair lock phase, a strong one
   // over consecutive symbols. D spans about 2,032 samples, so long symbols take half the spacing.
+  // A strong detection on a long preamble averages eight consecutive pairs, because the preamble bank
+  // keeps the error of the estimate over every committed symbol.
   wire single = det_strong || fine_pairs_log2 == 2'd0;
+  wire consecutive = det_strong && long_preamble;
   wire [3:0] fine_d = det_strong ? 4'd1 : single ? (half_segment ? 4'd1 : 4'd2) : fine_d8 ? 4'd8
                     : half_segment ? 4'd2 : 4'd4;
   wire [5:0] fine_d_log2 = det_strong ? 6'd0 : single ? (half_segment ? 6'd0 : 6'd1) : fine_d8 ? 6'd3
                          : half_segment ? 6'd1 : 6'd2;
-  wire [3:0] fine_m = single ? 4'd1 : 4'd1 << fine_pairs_log2;
+  wire [3:0] fine_m = consecutive ? 4'd8 : single ? 4'd1 : 4'd1 << fine_pairs_log2;
+  wire [1:0] mean_shift = consecutive ? 2'd3 : single ? 2'd0 : fine_pairs_log2;
   wire signed [ANG_W-1:0] fine_step = $signed(atan_angle - ring[fine_d-1]);
   wire signed [ANG_W+3:0] fine_sum_next = fine_sum + {{4{fine_step[ANG_W-1]}}, fine_step};
-  wire signed [ANG_W+3:0] fine_mean = fine_sum_next >>> (single ? 2'd0 : fine_pairs_log2);
+  wire signed [ANG_W+3:0] fine_mean = fine_sum_next >>> mean_shift;
   reg [ANG_W-1:0] fit_angle;
   wire [X_W-1:0] symbol_index;
   wire [X_W-1:0] zk_hold_index;

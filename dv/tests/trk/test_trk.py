@@ -719,11 +719,12 @@ async def timing_loop_noisy_window(dut):
     assert not slips, f"slips {slips}"
 
 
-async def deadline_run(dut, strong, expected):
+async def deadline_run(dut, strong, expected, npre=64):
     """z_k that all fall within the settle time of the coarse load leave no fine pair, and the lock exits
     on the coarse estimate at the W-th z_k after the coarse step."""
     bench = TrkBench(dut)
     await bench.start()
+    dut.cfg_frm.value = frame_word(npre=npre)
     gen = rng()
     freq_true = carrier_for_ppm(7.0)
     dut.sfd_phase.value = PH_SEARCH
@@ -755,8 +756,71 @@ async def lock_exits_on_coarse_at_deadline(dut):
 
 @cocotb.test()
 async def lock_exits_on_coarse_after_strong_detection(dut):
-    """After a strong detection: W = 0 + 1 x 1 + 1 + 1 + 3 = 6 z_k."""
-    await deadline_run(dut, True, rx.lock_deadline(zk_skip=0, blocks=1, block_len=1, lag=1, pairs=1))
+    """After a strong detection on a preamble under 48 symbols: W = 0 + 1 x 1 + 1 + 1 + 3 = 6 z_k."""
+    await deadline_run(dut, True, rx.lock_deadline(zk_skip=0, blocks=1, block_len=1, lag=1, pairs=1), npre=32)
+
+
+@cocotb.test()
+async def lock_exits_on_coarse_after_strong_detection_long_preamble(dut):
+    """After a strong detection on a preamble of 48 symbols or more, eight consecutive pairs:
+    W = 0 + 1 x 1 + 1 + 8 + 3 = 13 z_k."""
+    await deadline_run(dut, True, rx.lock_deadline(zk_skip=0, blocks=1, block_len=1, lag=1, pairs=8), npre=48)
+
+
+async def strong_lock_run(dut, npre, outlier):
+    """A strong detection with the coarse estimate 3 ppm off, then z_k from the carrier model with one
+    z_k near the start of the fine stage moved by an outlier. Returns the fine estimate's offset from
+    the carrier in ppm and the z_k sent up to the lock."""
+    bench = TrkBench(dut)
+    await bench.start()
+    dut.cfg_frm.value = frame_word(npre=npre)
+    gen = rng()
+    stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
+    cocotb.start_soon(stream.run())
+    await bench.tick(30)
+    freq_true = carrier_for_ppm(6.0)
+    dut.sfd_phase.value = PH_SEARCH
+    await bench.tick(20)
+    dut.acq_det_strong.value = 1
+    await detect(bench, freq_true + carrier_for_ppm(3.0), 100, gen)
+    dut.acq_det_strong.value = 0
+    dut.sfd_phase.value = PH_LOCK
+    await bench.tick(400)
+    bench.phase0 = gen.random()
+    bench.sent = []
+    # the outlier is the second z_k of the fine stage
+    bench.zk_extra = {1: outlier}
+    for _ in range(LOCK_ZK_MAX):
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.0005)
+        if bench.status(0) >> 17 & 1:
+            break
+    assert bench.status(0) >> 17 & 1, "no lock"
+    await bench.tick(200)
+    assert dut.trk_ppm_src.value.to_unsigned() == SRC_FINE, "estimate source not the fine stage"
+    return (bench.nco_freq() / 2**32 - freq_true) / carrier_for_ppm(1.0), len(bench.sent)
+
+
+@cocotb.test()
+async def strong_lock_takes_consecutive_pairs(dut):
+    """On a preamble of 48 symbols or more the pairs of a strong detection add up to the angle over eight
+    symbols, so a z_k 0.02 turn off inside the stage cancels and the estimate stays within 0.1 ppm, where
+    the one pair that holds it would be 3 ppm off."""
+    error_ppm, count = await strong_lock_run(dut, 64, 0.02)
+    dut._log.info("fine estimate %+.3f ppm from the carrier after %d z_k", error_ppm, count)
+    assert abs(error_ppm) < 0.1, f"fine estimate {error_ppm:+.3f} ppm off"
+    assert count >= 9, f"lock after {count} z_k, before eight pairs"
+
+
+@cocotb.test()
+async def strong_lock_takes_one_pair_on_short_preamble(dut):
+    """Under 48 symbols a strong detection locks on one pair over consecutive symbols, so the same
+    outlier moves the estimate by its own turn over one symbol (3 ppm, against 0.1 ppm rms of the
+    pair's noise)."""
+    error_ppm, count = await strong_lock_run(dut, 47, 0.02)
+    expected = 0.02 / 508 / carrier_for_ppm(1.0)
+    dut._log.info("fine estimate %+.3f ppm from the carrier after %d z_k, %+.3f expected", error_ppm, count,
+                  expected)
+    assert abs(error_ppm - expected) < 0.4, f"fine estimate {error_ppm:+.3f} ppm off, {expected:+.3f} expected"
 
 
 @cocotb.test()

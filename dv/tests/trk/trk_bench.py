@@ -60,8 +60,8 @@ def peak_tap(period):
     return min(64, -(-period // 64) * 8)
 
 
-def frame_word(k=K_DEFAULT, llog2=LLOG2_DEFAULT, ratio=RATIO):
-    return k | (llog2 << 8) | (64 << 16) | (8 << 24) | (ratio << 64)
+def frame_word(k=K_DEFAULT, llog2=LLOG2_DEFAULT, ratio=RATIO, npre=64):
+    return k | (llog2 << 8) | (npre << 16) | (8 << 24) | (ratio << 64)
 
 
 def signed(value, width):
