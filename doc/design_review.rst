@@ -2373,3 +2373,45 @@ derotation is measured in the model only and is not built.
      - serious
      - None yet. It is handed to the owners of the STS check.
      - ``top_trim`` ppm_source_16_symbols_40ppm on the merge
+   * - 360
+     - The consecutive lock phase gave the loss of a turned CIR as a
+       cancellation at N e = 2 pi. The CIR is 10 dB down from |N e| = 1.5 pi
+       and inverted against the data from 2 pi to 4 pi, which is the PHR
+       error of a frame whose committed symbols turned by 1.38 turns.
+     - minor
+     - The Fine stage gives the failure region and the error of one pair
+       (sqrt(2) times the z_k phase noise).
+     - ``top_rxfront`` traced_k127_93_symbols
+   * - 361
+     - A threshold of 48 symbols for every code kept one pair on length-31
+       preambles of 32 to 47 symbols, whose pair has twice the error in
+       radians, so |N e| reached 1.5 pi on 2 to 4 % of them.
+     - serious
+     - The preamble is long from NPRE 32 with the length-31 code and from
+       48 with the length-127 code. The consecutive phase ends by symbol
+       20.7, so both leave at least 11 symbols for accumulation.
+     - ``trk`` lock_exits_on_coarse_after_strong_detection_long_preamble,
+       strong_lock_takes_consecutive_pairs,
+       strong_lock_takes_one_pair_on_short_preamble, ``top_rxfront``
+       format_only_k31_l16 and format_only_k31_l32 (32 symbols)
+   * - 362
+     - A strong detection with FINE_PAIRS 0 on a long preamble kept one pair.
+     - minor
+     - After a strong detection the phase follows from NPRE and the code
+       alone, and FINE_PAIRS applies to a detection that is not strong.
+     - Not tested with FINE_PAIRS 0. ``trk``
+       strong_lock_takes_consecutive_pairs runs at the reset FINE_PAIRS.
+   * - 363
+     - The text did not say when NPRE is read, though M, W and ZK_SKIP
+       depend on it from the detection to the lock.
+     - minor
+     - The frame-format block refuses writes while a receive is armed, so
+       NPRE holds for the receive, and the Fine stage says so.
+     - ``hif`` configuration_lock
+   * - 364
+     - The label of the single strong row could be read as a strong detection
+       with FINE_PAIRS 0, or any detection with NPRE under 48.
+     - minor
+     - The rows read "a strong detection with a short preamble" and "with a
+       long preamble", and the text defines a long preamble.
+     - Not a behaviour
