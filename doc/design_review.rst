@@ -2399,8 +2399,7 @@ derotation is measured in the model only and is not built.
      - minor
      - After a strong detection the phase follows from NPRE and the code
        alone, and FINE_PAIRS applies to a detection that is not strong.
-     - Not tested with FINE_PAIRS 0. ``trk``
-       strong_lock_takes_consecutive_pairs runs at the reset FINE_PAIRS.
+     - ``trk`` strong_lock_takes_consecutive_pairs_short_settings
    * - 363
      - The text did not say when NPRE is read, though M, W and ZK_SKIP
        depend on it from the detection to the lock.

@@ -767,12 +767,12 @@ async def lock_exits_on_coarse_after_strong_detection_long_preamble(dut):
     await deadline_run(dut, True, rx.lock_deadline(zk_skip=0, blocks=1, block_len=1, lag=1, pairs=8), npre=48)
 
 
-async def strong_lock_run(dut, npre, outlier):
+async def strong_lock_run(dut, npre, outlier, **config):
     """A strong detection with the coarse estimate 3 ppm off, then z_k from the carrier model with one
     z_k near the start of the fine stage moved by an outlier. Returns the fine estimate's offset from
     the carrier in ppm and the z_k sent up to the lock."""
     bench = TrkBench(dut)
-    await bench.start()
+    await bench.start(**config)
     dut.cfg_frm.value = frame_word(npre=npre)
     gen = rng()
     stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
@@ -806,6 +806,16 @@ async def strong_lock_takes_consecutive_pairs(dut):
     symbols, so a z_k 0.02 turn off inside the stage cancels and the estimate stays within 0.1 ppm, where
     the one pair that holds it would be 3 ppm off."""
     error_ppm, count = await strong_lock_run(dut, 64, 0.02)
+    dut._log.info("fine estimate %+.3f ppm from the carrier after %d z_k", error_ppm, count)
+    assert abs(error_ppm) < 0.1, f"fine estimate {error_ppm:+.3f} ppm off"
+    assert count >= 9, f"lock after {count} z_k, before eight pairs"
+
+
+@cocotb.test()
+async def strong_lock_takes_consecutive_pairs_short_settings(dut):
+    """The short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0) leave the consecutive phase of a strong
+    detection on a long preamble in place."""
+    error_ppm, count = await strong_lock_run(dut, 64, 0.02, fine_pairs_log2=0, zk_skip=0)
     dut._log.info("fine estimate %+.3f ppm from the carrier after %d z_k", error_ppm, count)
     assert abs(error_ppm) < 0.1, f"fine estimate {error_ppm:+.3f} ppm off"
     assert count >= 9, f"lock after {count} z_k, before eight pairs"
