@@ -264,14 +264,23 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - ``trk.fine_pairs_after_last_correction``,
        ``lock_exits_on_coarse_at_deadline``,
        ``lock_exits_on_coarse_after_strong_detection``,
-       ``lock_at_deadline_on_pairs_taken``, ``fine_reach_at_long_symbols``
+       ``lock_exits_on_coarse_after_strong_detection_long_preamble``,
+       ``lock_at_deadline_on_pairs_taken``, ``fine_reach_at_long_symbols``,
+       ``strong_lock_takes_consecutive_pairs``,
+       ``strong_lock_takes_consecutive_pairs_short_settings``,
+       ``strong_lock_takes_one_pair_on_short_preamble``
      - the z_k of the timing blocks carry 0.12 turn of phase error and the
        fine estimate stays within 0.5 ppm; with no pair the lock comes at the
-       W-th z_k (21, and 6 after a strong detection) on the coarse frequency
-       with PPM_SRC COARSE; with two pairs and then a slip in every window the
-       lock at the deadline takes their mean; at P = 1016 a coarse error of
-       12 ppm is corrected by D = 2
-     - reset and single lock phases, P = 508 and 1016
+       W-th z_k (21, 6 after a strong detection on a short preamble and 13 on
+       a long one) on the coarse frequency with PPM_SRC COARSE; with two pairs
+       and then a slip in every window the lock at the deadline takes their
+       mean; at P = 1016 a coarse error of 12 ppm is corrected by D = 2; after
+       a strong detection a z_k 0.02 turn off inside the stage leaves the
+       estimate within 0.1 ppm of the carrier on a 64-symbol preamble, also
+       with the short-preamble settings, and moves it by its turn over one
+       symbol (3 ppm) on a 47-symbol one
+     - reset, single and consecutive lock phases, P = 508 and 1016, NPRE 32,
+       47, 48 and 64
    * - crystal trim
      - ``trk.fit_at_minimum``, ``trim_step_limit_register``,
        ``trim_clamped_to_pull_range``,
@@ -1045,6 +1054,33 @@ with the result of the model receiver on the same samples.
      - the aborted receive ends in one ABORTED record, the receive phase,
        read every 48 cycles, never leaves IDLE or SEARCH over the data
        symbols of the aborted frame, and the second frame is received
+
+The module ``test_rx_strong`` of the same folder plays clean frames at 0 ppm
+and +12 dB per pulse (amplitude 12 and 2 LSB of noise a rail at the 6-bit
+converter), each from reset with the SFD timeout raised to 255 symbols. Their
+seeds put the one fine pair of a strong detection far enough off that the
+preamble CIR of the frame turned by more than a turn and a half before the
+consecutive lock phase (Fine stage in the design manual). Every frame must
+end OK with its payload and a timestamp within 10 cm of the true arrival.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Test
+     - Frames
+     - Passes when
+   * - ``traced_k127_93_symbols``
+     - K = 127, L = 4, 93 preamble symbols, NSTS 2, 3 payload bytes, the
+       pulse 0.75 chip after a sample
+     - the frame is received
+   * - ``traced_k127_98_symbols``
+     - K = 127, L = 4, 98 preamble symbols, NSTS 3, 5 payload bytes, the
+       pulse 0.816 chip after a sample
+     - the frame is received
+   * - ``long_k31_l8_200_symbols``
+     - K = 31, L = 8, 200 preamble symbols, NSTS 2, 2 payload bytes
+     - the frame is received
 
 ``make test`` runs 4 frames of 16 symbols, the 16- and 40-symbol frames at +40
 against -40 ppm and the 24- and 64-symbol frames at the reverse, two frames of
