@@ -112,6 +112,20 @@ Targets missed or not shown
        lock on this format. Each lost frame is a miss of the first-path target
        at clock offset, which allows 10 of 200.
 
+   * - Clean frames at +12 dB per pulse must all be received with the
+       timestamp within 10 cm. A K = 31, L = 8 frame of 200 symbols at 0 ppm,
+       played on the playback bench of ``top_rxfront`` after four others
+       without a reset between them, ended OK with the timestamp 22 ticks
+       (10.3 cm) late. No test of the suite holds this frame, and the
+       statistical tests of this target are not in the suite.
+     - Traced. The drift accumulator sat at the edge of its interval, so one
+       slip came 98 symbols into the accumulation. The preamble CIR then
+       holds the pulse at two positions one tap apart, and the first-path
+       fit to such a mix differs from the mean position that the mean slip
+       count of the timestamp assumes by up to 16 ticks (the model's first
+       path on noise-free mixes). A mend needs a change of the CIR
+       accumulation or of the slip term of the timestamp, and none was made.
+
 Failing tests and surviving mutants
 -----------------------------------
 
