@@ -14,6 +14,9 @@ from rxfront import Stimulus
 CLIP_CYCLES = 600
 CLIP_WINDOW = CLIP_CYCLES + 200
 
+# the receive front takes a few cycles from the arm command to its first sample
+WINDOW_LEAD = 16
+
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def clip_every_cycle(dut):
@@ -33,6 +36,7 @@ async def clip_every_cycle(dut):
     # the window opens before the samples start and closes after they end
     await bench.load(stimulus)
     await bench.device.arm_rx(SESSION, 0x10, CLIP_WINDOW)
+    await ClockCycles(dut.clk_b, WINDOW_LEAD)
     await bench.play()
     await ClockCycles(dut.clk_b, CLIP_CYCLES // 2)
     during = await bench.device.read_status(DEFS.UNIT_FE, 0)
