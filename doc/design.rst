@@ -1121,9 +1121,13 @@ pattern of the default table meets. A false lock on the data symbols of
 another frame, whose energy is spread over all taps, ends within 32 symbols.
 
 The SFD unit switches the matched filter to STS mode as soon as the SFD is
-matched. The accumulator then takes the most recent grid symbol boundary as
-the start of STS symbol 0. The STS bank accumulates coherently on the same tap
-grid as the preamble bank, so the two first paths are directly comparable.
+matched, 128 to 176 chips after the end of the SFD in every supported format.
+The accumulator takes the grid symbol boundary that ends the SFD as the start
+of STS symbol 0. That is the most recent boundary, except at P = 124, where the
+next boundary has passed as well. A grid position under 64 at the mode change
+is therefore taken as P chips later. The STS bank accumulates coherently on
+the same tap grid as the preamble bank, so the two first paths are directly
+comparable.
 
 The first STS-mode outputs belong to windows that start inside the SFD. Their
 tap wrap is lag 0 of STS symbol 0, and STS symbols are counted on the
