@@ -273,6 +273,18 @@ module npl_sfd #(
   wire data_lag0 = (acq_mf_tap == {NPL_TAP_W{1'b0}}) || ({1'b0, acq_mf_tap} + 11'd8 > DATA_LEN[NPL_TAP_W:0]);
   assign sfd_data_sym = acq_mf_vld && data_lag0 && (sfd_phase == NPL_PH_DATA) && (sfd_mf_mode == NPL_MF_DATA);
 
+  // The matched filter gives the first word of a new mode four cycles after the mode is set, so
+  // each word takes its mode from this line. A preamble tap wrap still in flight at the match is
+  // then never counted as lag 0 of the STS.
+  localparam MODE_DELAY = 4;
+  reg [MODE_DELAY*NPL_MF_MODE_W-1:0] mode_line;
+  wire [NPL_MF_MODE_W-1:0] mode_s0 = mode_line[MODE_DELAY*NPL_MF_MODE_W-1-:NPL_MF_MODE_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mode_line <= {MODE_DELAY{NPL_MF_OFF}};
+    else mode_line <= {mode_line[(MODE_DELAY-1)*NPL_MF_MODE_W-1:0], sfd_mf_mode};
+  end
+
   // correlator input registers
   reg vld_s1;
   reg [NPL_TAP_W-1:0] tap_s1;
@@ -291,7 +303,7 @@ module npl_sfd #(
 
   always @(posedge clk) begin
     tap_s1  <= acq_mf_tap;
-    mode_s1 <= sfd_mf_mode;
+    mode_s1 <= mode_s0;
     time_s1 <= sfd_systime;
     mf_i_s1 <= acq_mf_i;
     mf_q_s1 <= acq_mf_q;

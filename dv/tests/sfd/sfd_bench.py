@@ -19,7 +19,7 @@ MF_STS = DEFS["NPL_MF_STS"]
 MF_DATA = DEFS["NPL_MF_DATA"]
 DEFAULT_SFD = [0, 1, 0, -1, 1, 0, 0, -1]
 TERN = {0: 0b00, 1: 0b01, -1: 0b11}
-LLOG2 = {508: 2, 1016: 3, 496: 4}
+LLOG2 = {124: 2, 508: 2, 1016: 3, 496: 4}
 _CLOCK = None
 _MONITOR = None
 
@@ -76,7 +76,7 @@ def reference_timestamp(record, fields, sym_len, fp_tap, fp_frac, ppm):
     rel = (boundary["time"] >> 10) - first_cycle
     # the boundary on the unslipped grid: one cycle per beat from the first beat after lock, and L chips
     # after the tap 0 output of the last SFD symbol
-    spacing = {508: 4, 1016: 8, 496: 16}[sym_len]
+    spacing = 1 << LLOG2[sym_len]
     ts = record[0]["grid0"] + 1024 * boundary["beat"] + 128 * (boundary["lane"] + spacing) - fields["RX_LAT"]
     ts += 128 * fp_tap + fp_frac
     ts += (sum_sigma * inv) >> 9
@@ -114,7 +114,7 @@ class SfdBench:
         dut.cfg.value = self.cfg_word
         dut.trk_peak_tap.value = self.peak_tap
         llog2 = LLOG2[self.sym_len]
-        k = 31 if self.sym_len == 496 else 127
+        k = 31 if self.sym_len in (124, 496) else 127
         dut.cfg_frm.value = frame_config(k, llog2, len(self.sfd), self.nsts)
         dut.hif_sfd_tbl.value = pack([TERN[v] for v in self.sfd], 2)
         for name in ("rrc_rx_arm", "rrc_rx_stop", "rrc_abort", "acq_mf_vld", "acq_mf_i", "acq_mf_q", "acq_mf_tap",
@@ -156,8 +156,9 @@ class SfdBench:
             return (random.randint(-20, 20), random.randint(-20, 20))
         return (cls * base[0], cls * base[1])
 
-    async def play_symbols(self, classes, slip_at=None, phase=0, gap_prob=0.0):
-        """Preamble-mode correlator symbols of the given classes, with a record per symbol start."""
+    async def play_symbols(self, classes, slip_at=None, phase=0, gap_prob=0.0, flight=0):
+        """Preamble-mode correlator symbols of the given classes, with a record per symbol start. With
+        flight set, that many preamble words follow the change of mode, as from the matched filter."""
         dut = self.dut
         record = []
         length = self.sym_len
@@ -166,6 +167,7 @@ class SfdBench:
         beat = 0
         slip_at = slip_at or {}
         grid0 = None
+        flying = False
         while True:
             if gap_prob and random.random() < gap_prob:
                 dut.acq_mf_vld.value = 0
@@ -176,7 +178,7 @@ class SfdBench:
                 grid0 = int(dut.sfd_systime.value)
             taps = [(tap0 + j) % length for j in range(LANES)]
             wrap = taps.index(0) if 0 in taps else None
-            if wrap is not None:
+            if wrap is not None and not flying:
                 current += 1
                 if current >= len(classes):
                     break
@@ -203,21 +205,27 @@ class SfdBench:
             else:
                 dut.trk_slip.value = 0
             await FallingEdge(dut.clk)
-            if int(dut.sfd_mf_mode.value) != MF_PRE:
-                break
             tap0 = (tap0 + LANES) % length
             beat += 1
+            if int(dut.sfd_mf_mode.value) != MF_PRE:
+                if flight == 0:
+                    break
+                flying = True
+                flight -= 1
         dut.acq_mf_vld.value = 0
         dut.trk_slip.value = 0
         return record
 
-    async def play_mode(self, length, symbols, mode):
+    async def play_mode(self, length, symbols, mode, first=0):
+        """Correlator words of whole symbols, after the last words of a symbol from tap first on."""
         dut = self.dut
+        taps = list(range(first, length, LANES)) if first else []
         for _ in range(symbols):
-            for tap0 in range(0, length, LANES):
-                dut.acq_mf_vld.value = 1
-                dut.acq_mf_tap.value = tap0
-                dut.acq_mf_i.value = pack([random.randint(-100, 100) for _ in range(LANES)], MF_W)
-                dut.acq_mf_q.value = pack([random.randint(-100, 100) for _ in range(LANES)], MF_W)
-                await FallingEdge(dut.clk)
+            taps += list(range(0, length, LANES))
+        for tap0 in taps:
+            dut.acq_mf_vld.value = 1
+            dut.acq_mf_tap.value = tap0
+            dut.acq_mf_i.value = pack([random.randint(-100, 100) for _ in range(LANES)], MF_W)
+            dut.acq_mf_q.value = pack([random.randint(-100, 100) for _ in range(LANES)], MF_W)
+            await FallingEdge(dut.clk)
         dut.acq_mf_vld.value = 0

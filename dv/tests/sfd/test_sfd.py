@@ -57,8 +57,8 @@ def slip_sigma(bench, time):
 
 async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=DEFAULT_SFD, nsts=1, data=6,
                 gap_prob=0.0, sym_len=508, phr_error=False, slip_before_grid=None, joint=True, sts_tap=61,
-                sts_frac=22, end_first=False, in_wait=None):
-    bench = SfdBench(dut, sym_len=sym_len, sfd=sfd, nsts=nsts, rx_lat=20000, ant_delay=300)
+                sts_frac=22, end_first=False, in_wait=None, peak_tap=64, flight=0, sts_lead=0):
+    bench = SfdBench(dut, sym_len=sym_len, sfd=sfd, nsts=nsts, rx_lat=20000, ant_delay=300, peak_tap=peak_tap)
     await bench.start()
     await lock(bench)
     if slip_before_grid is not None:
@@ -69,7 +69,7 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
         await FallingEdge(dut.clk)
     skip = bench.fields["ACC_SKIP"]
     classes = [1] * (skip + preamble) + list(sfd)
-    record = await bench.play_symbols(classes, slip_at=slip_at, gap_prob=gap_prob)
+    record = await bench.play_symbols(classes, slip_at=slip_at, gap_prob=gap_prob, flight=flight)
     assert len(record) == len(classes), f"stream stopped after {len(record)} of {len(classes)} symbols"
     assert int(dut.sfd_mf_mode.value) == MF_STS and int(dut.sfd_phase.value) == PH["STS"]
 
@@ -78,7 +78,7 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
     assert bench.commits == want, f"commits {bench.commits} expected {want}"
     committed = [z for z in bench.zk if z[2]]
     assert all((z[0], z[1]) == (2 * 900, -2 * 400) for z in committed), f"committed sums {committed[:3]}"
-    await ClockCycles(dut.clk, 4)
+    await ClockCycles(dut.clk, max(0, 4 - flight))
     await FallingEdge(dut.clk)
     dets = [e for e in bench.events if e[1] == "sfd_sfd_det"]
     starts = [e for e in bench.events if e[1] == "sfd_fp_start"]
@@ -107,10 +107,10 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
     # sts symbols, then the gap, then data
     stat = int(dut.sfd_stat.value)
     assert (stat >> 8) & 0xFF == sum(want), "commit count in the status word"
-    await ClockCycles(dut.clk, CIR_TAPS // 8 - 10)
+    await ClockCycles(dut.clk, CIR_TAPS // 8 - 10 - sts_lead)
     await FallingEdge(dut.clk)
-    await bench.play_mode(CIR_TAPS, nsts - 1, MF_STS)
-    assert int(dut.sfd_phase.value) == PH["STS"] or nsts == 1
+    await bench.play_mode(CIR_TAPS, nsts - 1, MF_STS, first=CIR_TAPS - 8 * sts_lead)
+    assert int(dut.sfd_phase.value) == PH["STS"] or nsts == 1, "the STS phase ended a symbol early"
     await bench.play_mode(CIR_TAPS, 1, MF_STS)
     await FallingEdge(dut.clk)
     await FallingEdge(dut.clk)
@@ -371,3 +371,12 @@ async def stop_while_end_waits(dut):
     """An abort, a soft reset or a stop while the end waits gives no end of receive and frees the receiver."""
     for action in ("rrc_abort", "srst", "rrc_rx_stop"):
         await frame(dut, 12, data=2, end_first=True, in_wait=action)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def short_symbol_sts_start(dut):
+    """P = 124 with the last SFD symbol on lane 4: the preamble tap wrap that is still in the matched filter
+    when the mode changes is not taken as lag 0 of the STS, so the end of the windows that began in the SFD
+    is not counted as an STS symbol."""
+    await frame(dut, 12, sym_len=124, peak_tap=16, nsts=2, flight=4, sts_lead=40, fp_tap=20, sts_tap=18)
+
