@@ -356,7 +356,7 @@ driven by the SFD unit on ``sfd_phase``.
    * - STS
      - STS coefficients (L = 8, S taps, reloaded every symbol)
      - STS bank accumulates the STS symbols
-     - last STS symbol
+     - last STS symbol, or the gap when NSTS is 0
    * - GAP
      - STS coefficients
      - STS bank takes the lags of the last STS symbol
@@ -1132,7 +1132,9 @@ comparable.
 The first STS-mode outputs belong to windows that start inside the SFD. Their
 tap wrap is lag 0 of STS symbol 0, and STS symbols are counted on the
 matched-filter output from there. The SFD unit enters GAP when the lags of the
-last STS symbol begin and DATA when they end. STS and data symbols start on
+last STS symbol begin and DATA when they end. A frame without STS (NSTS 0)
+stays in STS until that first tap wrap, which comes as its gap ends, and then
+enters DATA. STS and data symbols start on
 the lane of the RMARKER, which is lane 4 on about half of the frames when P/4
 is odd. The SFD unit marks the data-mode cycle that carries lag 0
 (``sfd_data_sym``) and the payload unit joins lanes 4 to 7 of that cycle with

@@ -52,8 +52,10 @@ module npl_sfd_timeline (
 
   // sts and gap on the correlator stream, then the data mode
   // The first STS-mode outputs are windows that began inside the SFD, so their tap wrap
-  // is lag 0 of STS symbol 0 and not the end of a symbol.
+  // is lag 0 of STS symbol 0 and not the end of a symbol. Without an STS that wrap comes
+  // as the gap ends, and the data follow.
   wire sts_end = beat_end && sts_started;
+  wire no_sts = frm_nsts == {NPL_FRM_NSTS_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,6 +79,7 @@ module npl_sfd_timeline (
       last_sts_end <= 1'b0;
       if ((phase == NPL_PH_STS || phase == NPL_PH_GAP) && mode_s1 == NPL_MF_STS && vld_s1) begin
         if (beat_start) sts_started <= 1'b1;
+        if (beat_start && !sts_started && no_sts) last_sts_end <= 1'b1;
         if (beat_start && sts_syms + sts_end + 1'b1 == {1'b0, frm_nsts}) gap_start <= 1'b1;
         if (sts_end) begin
           sts_syms <= sts_syms + 1'b1;

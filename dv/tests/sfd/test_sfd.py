@@ -380,3 +380,60 @@ async def short_symbol_sts_start(dut):
     is not counted as an STS symbol."""
     await frame(dut, 12, sym_len=124, peak_tap=16, nsts=2, flight=4, sts_lead=40, fp_tap=20, sts_tap=18)
 
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def frame_without_sts(dut):
+    """NSTS 0: the timestamp takes the preamble run as soon as it and the clock offset are in, the first STS-mode
+    tap wrap ends the gap and starts the data, and the frame ends without a run on the STS bank."""
+    fp_tap, fp_frac, ppm = 58, 23, -12 * 256
+    bench = SfdBench(dut, nsts=0, rx_lat=20000, ant_delay=300)
+    await bench.start()
+    await lock(bench)
+    skip = bench.fields["ACC_SKIP"]
+    classes = [1] * (skip + 12) + list(DEFAULT_SFD)
+    record = await bench.play_symbols(classes, flight=4)
+    assert len(record) == len(classes), f"stream stopped after {len(record)} of {len(classes)} symbols"
+    assert int(dut.sfd_phase.value) == PH["STS"] and int(dut.sfd_mf_mode.value) == MF_STS, \
+        f"phase {int(dut.sfd_phase.value)} after the match, expected STS"
+    want = expected_commits(classes, skip, len(DEFAULT_SFD))
+    assert bench.commits == want, f"commits {bench.commits} expected {want}"
+
+    dut.trk_ppm.value = ppm & 0xFFFF
+    await bench.pulse("trk_ppm_vld")
+    dut.fp_tap.value = fp_tap
+    dut.fp_frac.value = fp_frac & 0x7F
+    dut.fp_bank.value = BANK_PRE
+    await bench.pulse("fp_done")
+    result = bench.cycle
+    await wait_for(dut, lambda: any(e[1] == "sfd_ts_vld" for e in bench.events), 40, "timestamp")
+    for index, entry in enumerate(record):
+        entry["commit"] = want[index]
+        entry["match"] = index == len(record) - 1
+        entry["sigma"] = 0
+    expected = reference_timestamp(record, bench.fields, bench.sym_len, fp_tap, fp_frac, ppm)
+    stamps = [e for e in bench.events if e[1] == "sfd_ts_vld"]
+    assert len(stamps) == 1 and stamps[0][0] == result + 8, f"timestamp at {stamps} for a preamble run at {result}"
+    assert int(dut.sfd_ts.value) == expected, f"timestamp {int(dut.sfd_ts.value)} expected {expected}"
+    assert not int(dut.sfd_ts_joint.value), "joint source on a frame without STS"
+
+    # the gap, then data at the first STS-mode tap wrap
+    await ClockCycles(dut.clk, CIR_TAPS // 8 - 10)
+    await FallingEdge(dut.clk)
+    assert int(dut.sfd_phase.value) == PH["STS"], "the gap ended before its tap wrap"
+    await bench.play_mode(8, 1, MF_STS)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.sfd_phase.value) == PH["DATA"] and int(dut.sfd_mf_mode.value) == MF_DATA, \
+        f"phase {int(dut.sfd_phase.value)} after the gap, expected DATA"
+    await bench.play_mode(128, 3, MF_DATA)
+    await FallingEdge(dut.clk)
+    marks = [e for e in bench.events if e[1] == "sfd_data_sym"]
+    assert len(marks) == 3, f"{len(marks)} data symbol marks for 3"
+    await bench.pulse("pay_rx_done")
+    end_cycle = bench.cycle
+    await FallingEdge(dut.clk)
+    ends = [e for e in bench.events if e[1] == "sfd_rx_end"]
+    assert len(ends) == 1 and ends[0][0] == end_cycle and ends[0][3] == ST_OK, f"ends {ends} end {end_cycle}"
+    starts = [e for e in bench.events if e[1] == "sfd_fp_start"]
+    assert len(starts) == 1 and starts[0][2] == BANK_PRE, f"first-path runs {starts}"
+    assert int(dut.sfd_phase.value) == PH["IDLE"] and not int(dut.sfd_end_wait.value)
