@@ -1121,22 +1121,25 @@ pattern of the default table meets. A false lock on the data symbols of
 another frame, whose energy is spread over all taps, ends within 32 symbols.
 
 The SFD unit switches the matched filter to STS mode as soon as the SFD is
-matched, 128 to 176 chips after the end of the SFD in every supported format.
-The accumulator takes the grid symbol boundary that ends the SFD as the start
-of STS symbol 0. That is the most recent boundary, except at P = 124, where the
-next boundary has passed as well. A grid position under 64 at the mode change
-is therefore taken as P chips later. The STS bank accumulates coherently on
-the same tap grid as the preamble bank, so the two first paths are directly
-comparable.
+matched. The accumulator takes the grid symbol boundary that ends the SFD as
+the start of STS symbol 0. The peak tap is fixed by the format and the SFD
+decision has a fixed latency, so the mode change comes a fixed delay after
+that boundary, counted on the realigner's output grid (``trk_tap``) in the
+cycle of the change. The delay is under one symbol in every supported format
+but P = 124, so the boundary that ends the SFD is the most recent one. At
+P = 124 one more boundary has passed. When ``trk_tap`` is under 64 in the
+cycle of the change, the grid symbol in progress is therefore counted as STS
+symbol 1 and STS symbol 0 starts one boundary earlier. The rule holds for any
+delay from 64 to P + 63 chips. The STS bank accumulates coherently on the same
+tap grid as the preamble bank, so the two first paths are directly comparable.
 
 The first STS-mode outputs belong to windows that start inside the SFD. Their
 tap wrap is lag 0 of STS symbol 0, and STS symbols are counted on the
 matched-filter output from there. The SFD unit enters GAP when the lags of the
 last STS symbol begin and DATA when they end. A frame without STS (NSTS 0)
 stays in STS until that first tap wrap, which comes as its gap ends, and then
-enters DATA. STS and data symbols start on
-the lane of the RMARKER, which is lane 4 on about half of the frames when P/4
-is odd. The SFD unit marks the data-mode cycle that carries lag 0
+enters DATA. STS and data symbols start on the lane of the RMARKER, which is
+lane 4 on about half of the frames when P/4 is odd. The SFD unit marks the data-mode cycle that carries lag 0
 (``sfd_data_sym``) and the payload unit joins lanes 4 to 7 of that cycle with
 lanes 0 to 3 of the next one. The matched filter takes exactly
 N_sts coefficient sets, one at lag 0 of each STS symbol. Windows that start in
