@@ -21,7 +21,8 @@ module npl_acq_chk #(
     input logic [3:0] hist_wr_slot,
     input logic [6:0] since_edge,
     input logic       sts_start,
-    input logic       grid_edge
+    input logic       grid_edge,
+    input logic       grid_late
 );
 
   localparam logic [1:0] MF_OFF = 2'd0;
@@ -43,10 +44,11 @@ module npl_acq_chk #(
       ($past(sfd_mf_mode) == MF_STS && sfd_mf_mode == MF_DATA))
   else $error("%m: matched-filter mode %0d follows %0d", sfd_mf_mode, $past(sfd_mf_mode));
 
-  // The STS start is the last grid boundary, which must still be in the delay line.
+  // The STS start is the last grid boundary, or at P = 124 the one before it, and must still be in the
+  // delay line. A symbol of 124 samples spans at most 16 cycles.
   a_sts_start_in_line :
-  assert property ((trk_vld && sts_start && !grid_edge) |-> (since_edge + 1 <= S - 1))
-  else $error("%m: STS mode set %0d cycles after the grid boundary", since_edge + 1);
+  assert property ((trk_vld && sts_start && !grid_edge) |-> (since_edge + 1 + (grid_late ? 16 : 0) <= S - 1))
+  else $error("%m: STS mode set %0d cycles after the grid boundary", since_edge + 1 + (grid_late ? 16 : 0));
 
   a_data_in_gap :
   assert property ((sfd_mf_mode == MF_DATA && $past(sfd_mf_mode) == MF_STS) |-> (sts_count >= sts_symbols))
@@ -109,5 +111,6 @@ bind npl_acq npl_acq_chk #(
     .hist_wr_slot (u_hist.wr_slot),
     .since_edge   (u_ctl.since_edge),
     .sts_start    (u_ctl.sts_start),
-    .grid_edge    (u_ctl.grid_edge || trk_tap == 0)
+    .grid_edge    (u_ctl.grid_edge || trk_tap == 0),
+    .grid_late    (u_ctl.grid_late)
 );
