@@ -152,8 +152,20 @@ module npl_cir #(
     seg_q_s0 <= acq_seg_q;
   end
 
+  // The matched filter gives the first STS word four cycles after the phase changes, and at P = 124 a
+  // preamble tap 0 can come in those cycles, so the geometry and the STS passes follow the word's phase.
+  localparam STS_DELAY = 4;
+  reg [STS_DELAY-1:0] sts_line;
+  wire sts_phase = (phase_s0 == NPL_PH_STS) || (phase_s0 == NPL_PH_GAP);
+  wire in_sts_phase = sts_line[STS_DELAY-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sts_line <= {STS_DELAY{1'b0}};
+    else if (srst) sts_line <= {STS_DELAY{1'b0}};
+    else sts_line <= {sts_line[STS_DELAY-2:0], sts_phase};
+  end
+
   // beat geometry
-  wire in_sts_phase = (phase_s0 == NPL_PH_STS) || (phase_s0 == NPL_PH_GAP);
   wire [NPL_TAP_W:0] mode_len = in_sts_phase ? CIR_TAPS[NPL_TAP_W:0] : sym_len;
   wire [NPL_TAP_W:0] tap_ext = {1'b0, tap_s0};
   wire [BLK_W-1:0] blk0 = tap_s0[NPL_TAP_W-1:2];
@@ -171,7 +183,7 @@ module npl_cir #(
   wire phase_accum = phase_s0 == NPL_PH_ACCUM;
   wire run_search = phase_search && (phase_prev != NPL_PH_SEARCH);
   wire run_accum = phase_accum && (phase_prev != NPL_PH_ACCUM);
-  wire run_sts = in_sts_phase && !((phase_prev == NPL_PH_STS) || (phase_prev == NPL_PH_GAP));
+  wire run_sts = sts_phase && !((phase_prev == NPL_PH_STS) || (phase_prev == NPL_PH_GAP));
   wire [1:0] grp_act;
   wire [3:0] grp_mode_bus;
   wire [1:0] grp_first;
