@@ -380,6 +380,20 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        reset or a stop in the wait
      - a header error that ends the frame before the STS run, slips with
        both sources
+   * - frame without STS
+     - ``sfd.frame_without_sts``, ``top_rxfront.no_sts_clean_frame``
+     - with NSTS 0 the timestamp takes the preamble run as soon as it and the
+       clock offset are in, DATA follows the first STS-mode tap wrap, no run
+       starts on the STS bank and the end does not wait; at the top the frame
+       ends OK with STS_CHK NONE, FP_JOINT and STS_FAIL clear
+     - P = 508
+   * - STS start at P = 124
+     - ``sfd.short_symbol_sts_start``, ``top_rxfront.p124_frames_0ppm``,
+       ``top_rxfront.p124_frames_fast_tx``, ``top_rxfront.p124_frames_slow_tx``
+     - a preamble tap wrap still in the matched filter at the mode change is
+       not counted as lag 0 of the STS, and at the top every frame ends OK
+       with its payload, so the STS check passed
+     - last SFD symbol on lane 4, 0 and +-40 ppm
    * - RX record fields and crystal trim
      - ``rrc.rx_record_per_status``, ``rrc.random_operations``,
        ``rrc.initiator_exchange_without_report``, ``npl_rrc_chk``
@@ -1045,6 +1059,23 @@ with the result of the model receiver on the same samples.
      - the aborted receive ends in one ABORTED record, the receive phase,
        read every 48 cycles, never leaves IDLE or SEARCH over the data
        symbols of the aborted frame, and the second frame is received
+   * - ``no_sts_clean_frame``
+     - one 64-symbol frame of P = 508 with NSTS 0 and 5 payload bytes
+     - the frame is received with STS_CHK NONE, FP_JOINT and STS_FAIL clear
+   * - ``p124_frames_0ppm``, ``p124_frames_fast_tx``, ``p124_frames_slow_tx``
+     - 64-symbol frames of P = 124 with NSTS 2 and 0 to 5 payload bytes, the
+       transmitter at 0, +40 and -40 ppm
+     - every frame is received
+   * - ``p124_frames_12db``
+     - three such frames at +12 dB per pulse and amplitude 12, 0 and +-40 ppm
+     - every frame is received (a known failure)
+   * - ``p248_frame``
+     - one 32-symbol frame of P = 248 at +40 ppm
+     - the frame is received
+
+The tests of ``test_rx_formats`` run the model receiver on the same samples
+too, and a frame that it does not decode, or places more than 10 cm off the
+true arrival, fails the test.
 
 ``make test`` runs 4 frames of 16 symbols, the 16- and 40-symbol frames at +40
 against -40 ppm and the 24- and 64-symbol frames at the reverse, two frames of
