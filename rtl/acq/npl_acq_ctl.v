@@ -57,6 +57,7 @@ module npl_acq_ctl #(
   localparam [NPL_TAP_W:0] LONG_MIN = 512;
   localparam [1:0] SPACING_8 = 2'd1;
   localparam [NPL_TAP_W:0] STS_LATE_MAX = 64;
+  localparam [NPL_TAP_W:0] SHORT_PERIOD_END = 248;
 
   // frame format
   wire [NPL_FRM_K_W-1:0] code_len = cfg_frm[NPL_FRM_K_LSB+:NPL_FRM_K_W];
@@ -83,7 +84,7 @@ module npl_acq_ctl #(
   // At P = 124 the match comes after the boundary that follows the SFD, so a position under 64 there
   // lies one symbol past the start of the STS.
   wire grid_edge = ({1'b0, trk_tap} + 11'd7 >= sym_len);
-  wire grid_late = ({1'b0, trk_tap} < STS_LATE_MAX);
+  wire grid_late = (sym_len < SHORT_PERIOD_END) && ({1'b0, trk_tap} < STS_LATE_MAX);
   wire [NPL_TAP_W:0] grid_pos = grid_edge ? {1'b0, trk_tap} + STS_PERIOD - sym_len :
                                 grid_late ? {1'b0, trk_tap} + sym_len : {1'b0, trk_tap};
   wire [NPL_TAP_W:0] sts_pos_now = sts_start ? grid_pos : sts_pos;
