@@ -4,10 +4,11 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-from cir_bench import (CIR_TAPS, DEFS, PH_ACCUM, PH_IDLE, PH_SEARCH, PH_STS, BfpBank, CirBench, SearchModel,
-                       cir_config, frame_config)
+from cir_bench import (CIR_TAPS, DEFS, LANES, MF_W, PH_ACCUM, PH_IDLE, PH_SEARCH, PH_STS, BfpBank, CirBench,
+                       SearchModel, cir_config, frame_config, pack)
 
 ROWS = CIR_TAPS // 8
+MF_LATENCY = 4
 BANK_PRE = 0
 BANK_STS = 1
 
@@ -160,12 +161,37 @@ async def sts_bank_accumulates(dut):
     symbols = random_symbols(3, CIR_TAPS, 5000)
     bench.set_phase(PH_STS)
     await FallingEdge(dut.clk)
-    await bench.stream(symbols, CIR_TAPS, gap_prob=0.05)
+    # the matched filter gives its first STS word four cycles after the phase changes
+    await bench.stream(symbols, CIR_TAPS, gap_prob=0.05, lead_beats=MF_LATENCY - 1)
     await ClockCycles(dut.clk, 10)
     await FallingEdge(dut.clk)
     assert int(dut.cir_busy.value) & 2 == 0, "STS bank still busy after its symbols"
     model = BfpBank(CIR_TAPS)
     for symbol in symbols[:2]:
+        model.add(symbol[0], symbol[1])
+    await check_bank(bench, BANK_STS, model, CIR_TAPS)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def sts_after_preamble_in_flight(dut):
+    """At P = 124 the four preamble words still in the matched filter when the phase changes to STS hold a
+    tap 0, which starts no STS pass. The STS words then begin inside the windows that start in the SFD, and
+    the bank holds the two STS symbols after them."""
+    bench = CirBench(dut)
+    await bench.start(frame_config(31, 2, nsts=2))
+    symbols = random_symbols(3, CIR_TAPS, 5000)
+    bench.set_phase(PH_STS)
+    for tap in (100, 108, 116, 0):
+        dut.acq_mf_vld.value = 1
+        dut.acq_mf_tap.value = tap
+        dut.acq_mf_i.value = pack([random.randint(-5000, 5000) for _ in range(LANES)], MF_W)
+        dut.acq_mf_q.value = pack([random.randint(-5000, 5000) for _ in range(LANES)], MF_W)
+        await FallingEdge(dut.clk)
+    await bench.stream(symbols, CIR_TAPS, start_tap=136)
+    await ClockCycles(dut.clk, 10)
+    await FallingEdge(dut.clk)
+    model = BfpBank(CIR_TAPS)
+    for symbol in symbols[1:]:
         model.add(symbol[0], symbol[1])
     await check_bank(bench, BANK_STS, model, CIR_TAPS)
 
