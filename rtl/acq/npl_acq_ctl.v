@@ -85,9 +85,9 @@ module npl_acq_ctl #(
   // lies one symbol past the start of the STS.
   wire grid_edge = ({1'b0, trk_tap} + 11'd7 >= sym_len);
   wire grid_late = (sym_len < SHORT_PERIOD_END) && ({1'b0, trk_tap} < STS_LATE_MAX);
-  wire [NPL_TAP_W:0] grid_pos = grid_edge ? {1'b0, trk_tap} + STS_PERIOD - sym_len :
-                                grid_late ? {1'b0, trk_tap} + sym_len : {1'b0, trk_tap};
-  wire [NPL_TAP_W:0] sts_pos_now = sts_start ? grid_pos : sts_pos;
+  wire [NPL_TAP_W:0] grid_pos = grid_edge ? {1'b0, trk_tap} + STS_PERIOD - sym_len : {1'b0, trk_tap};
+  wire [NPL_TAP_W:0] sts_grid = grid_late ? grid_pos + sym_len : grid_pos;
+  wire [NPL_TAP_W:0] sts_pos_now = sts_start ? sts_grid : sts_pos;
   wire [NPL_TAP_W:0] sts_pos_sum = sts_pos_now + 11'd8;
   wire [NPL_TAP_W:0] sts_pos_next = (sts_pos_sum >= STS_PERIOD) ? sts_pos_sum - STS_PERIOD : sts_pos_sum;
   wire sts_edge = (sts_pos_now == 0) || (sts_pos_sum > STS_PERIOD);
