@@ -2373,3 +2373,56 @@ derotation is measured in the model only and is not built.
      - serious
      - None yet. It is handed to the owners of the STS check.
      - ``top_trim`` ppm_source_16_symbols_40ppm on the merge
+
+Rows 355 to 358 come from the review of the STS start at P = 124 (design
+manual, Sample timing), made the same way. The manual text was revised after
+it and not reviewed again. The rule was then confined to periods under 248,
+because the acquisition unit's own bench changes the mode a few cycles after
+a boundary at P = 508.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 355
+     - The delays of 128 to 176 chips given for the mode change do not agree
+       with the latencies stated elsewhere in the section, which put the
+       change at least 200 chips after the end of the SFD, where the rule
+       would place the STS 124 chips late again.
+     - serious
+     - The manual no longer gives per-format delays. It states that the peak
+       tap and the decision latency are fixed by the format and that the rule
+       is right for any delay from 64 to P + 63 chips. The symbol-index rule
+       that the review proposed needs the index of the matching symbol on a
+       new stream from the SFD unit to the acquisition unit and was not
+       taken.
+     - ``top_rxfront`` p124_frames_0ppm, p124_frames_fast_tx,
+       p124_frames_slow_tx and p248_frame
+   * - 356
+     - The delay grows with the peak lag, which the section does not pin, so
+       a peak lag of 60 at P = 124 or 168 at P = 248 would defeat the rule.
+     - serious
+     - The manual says that the peak tap is fixed by the format (Peak tap and
+       slip delay gives 16 at P = 124 and 32 at P = 248).
+     - as row 355
+   * - 357
+     - The grid position that the rule reads is not named, and the
+       realigner's grid and the lag counter on the matched-filter output
+       differ by the filter latency.
+     - minor
+     - The rule reads ``trk_tap``, the realigner's output grid, in the cycle
+       of the change.
+     - ``acq`` mf_sts_data_lane0, mf_sts_data_lane3 and mf_sts_data_lane4,
+       and the rows of row 355
+   * - 358
+     - "Taken as P chips later" can be read as placing STS symbol 0 one
+       symbol later, the opposite of the intent.
+     - minor
+     - The manual says that the grid symbol in progress counts as STS symbol
+       1 and STS symbol 0 starts one boundary earlier.
+     - none, a wording change
