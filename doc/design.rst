@@ -863,14 +863,14 @@ estimate. A strong detection takes its pair over consecutive symbols and its
 timing block from one z_k, because its SNR makes both exact enough, and a
 16-symbol preamble has no symbol to spare.
 
-On a 16-symbol preamble the coarse step comes 2.4 symbols after the
+On a 16-symbol preamble the coarse step comes 1.3 symbols after the
 detection, and accumulation must start by the first SFD symbol. With
 FINE_PAIRS 0 the lock phase takes 7 symbols with its pair and 8 at the
-deadline, so a detection that is not strong must come by symbol 5.6 of the
-preamble, or 4.6 when the pair is lost. After a strong detection the lock
+deadline, so a detection that is not strong must come by symbol 6.7 of the
+preamble, or 5.7 when the pair is lost. After a strong detection the lock
 phase takes 5 symbols and 6 at the deadline. The strong detection at 20 dB
-per pulse comes 4.3 to 5.3 symbols in, so the lock comes by symbol 12.7 with
-a pair and by symbol 13.7 at the deadline. A strong lock phase of one block
+per pulse comes 4.3 to 5.3 symbols in, so the lock comes by symbol 11.6 with
+a pair and by symbol 12.6 at the deadline. A strong lock phase of one block
 of two z_k and a pair over D = 2 ended on its deadline at symbol 14.9 to
 15.9, and a frame at -40 against +40 ppm then missed its SFD
 (``ppm_target`` short_preamble_frames).
@@ -3804,15 +3804,15 @@ symbol, and one radian a symbol is 24.1 ppm at P = 508 on channel 5. Over a
 300 us reply, 0.1 ppm is 30 ps.
 
 Bound of the method. With a detection 8 to 10 symbols into a 64-symbol
-preamble and the coarse step 2.4 symbols later, the reset lock phase takes
+preamble and the coarse step 1.3 symbols later, the reset lock phase takes
 20 symbols when every fine pair is taken and 21 at its deadline. The fit then
-holds the 8 fine-stage z_k and the committed preamble and SFD symbols, 40 to
-42 z_k over about 45 symbol indices. At a sigma of 0.25 rad the slope error is
-0.074 to 0.079 ppm rms, and 0.079 ppm for a lock at the deadline after a
+holds the 8 fine-stage z_k and the committed preamble and SFD symbols, 41 to
+43 z_k over about 46 symbol indices. At a sigma of 0.25 rad the slope error is
+0.072 to 0.077 ppm rms, and 0.077 ppm for a lock at the deadline after a
 detection at symbol 9. The method therefore meets the 0.1 ppm target with
 about 20 % of margin, which a frame with a late detection or dropped z_k
 uses up. A fit under FIT_MIN = 40 z_k is not flagged full, so a detection
-after symbol 10 gives no full fit. These figures come from the model of the fit (``make test-trk``,
+after symbol 11 gives no full fit. These figures come from the model of the fit (``make test-trk``,
 fit_bound_at_minus_10_db).
 
 Measured figure. ``make ppm-target`` reached 65 of its 200 trials before it

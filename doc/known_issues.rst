@@ -145,19 +145,6 @@ Failing tests and surviving mutants
        Accumulation then starts after the preamble has ended. The
        first-path target through the top is therefore not shown on this
        format. first_path_clear_0ppm passes.
-   * - ``top_rxfront`` p124_frames_12db: none of three K = 31, L = 4
-       (P = 124) frames at +12 dB per pulse, 0 and +-40 ppm, is received,
-       where the model receiver decodes all three. Frames of the format at 20 dB
-       per pulse are received (p124_frames_0ppm, p124_frames_fast_tx and
-       p124_frames_slow_tx).
-     - The detection is not strong at this level, so the lock phase takes
-       timing blocks and fine pairs. The tracker's sequencer spends about 30
-       cycles on each z_k, and a P = 124 symbol lasts 15.5 cycles, so about
-       every second z_k is missed. The deadline counts every z_k, taken or
-       not, and the fine pairs span two symbols where the estimate assumes
-       one. In one traced frame the lock came 56 symbols after the
-       detection, in the SFD. The mend changes the tracker's fine stage and
-       was not made.
    * - ``top_fp`` unverified_no_sts_energy and unverified_weak_sts: the frame
        ends NO_FRAME with the tracker never locked, at 0 ppm on a 16-symbol
        preamble, so no STS outcome is reported.

@@ -1068,7 +1068,7 @@ with the result of the model receiver on the same samples.
      - every frame is received
    * - ``p124_frames_12db``
      - three such frames at +12 dB per pulse and amplitude 12, 0 and +-40 ppm
-     - every frame is received (a known failure)
+     - every frame is received
    * - ``p248_frame``
      - one 32-symbol frame of P = 248 at +40 ppm
      - the frame is received

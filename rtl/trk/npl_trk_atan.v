@@ -17,14 +17,12 @@ module npl_trk_atan #(
   localparam TAN_FRAC = 17;
   localparam PROD_W = VEC_W + TAN_W;
   localparam STEPS = 13;
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_NORM = 2'd1;
-  localparam [1:0] ST_MUL = 2'd2;
-  localparam [1:0] ST_STEP = 2'd3;
+  localparam [0:0] ST_IDLE = 1'd0;
+  localparam [0:0] ST_STEP = 1'd1;
   localparam [ANG_W-1:0] QUARTER = {2'b01, {(ANG_W - 2) {1'b0}}};
   localparam [ANG_W-1:0] HALF = {1'b1, {(ANG_W - 1) {1'b0}}};
 
-  reg         [       1:0] state;
+  reg         [       0:0] state;
   reg         [       3:0] step;
   reg         [ VEC_W-1:0] vec_x;
   reg         [ VEC_W-1:0] vec_y;
@@ -32,8 +30,6 @@ module npl_trk_atan #(
   reg                      flip_half;
   reg                      flip_sign;
   reg                      flip_octant;
-  reg signed  [PROD_W-1:0] prod_xt;
-  reg signed  [PROD_W-1:0] prod_yt;
 
   // fold into the first octant
   wire signed [    IN_W:0] re_wide = {in_re[IN_W-1], in_re};
@@ -45,6 +41,8 @@ module npl_trk_atan #(
   wire        [    IN_W:0] im_abs = im_neg ? -im_half : im_half;
   wire        [    IN_W:0] re_abs = re_half;
   wire                     swap = im_abs > re_abs;
+  wire        [ VEC_W-1:0] fold_x = swap ? {1'b0, im_abs} : {1'b0, re_abs};
+  wire        [ VEC_W-1:0] fold_y = swap ? {1'b0, re_abs} : {1'b0, im_abs};
 
   // left-align so that small vectors keep their resolution
   reg         [       4:0] lead;
@@ -53,7 +51,7 @@ module npl_trk_atan #(
   always @(*) begin
     lead = 5'd0;
     for (bit_index = 0; bit_index < IN_W; bit_index = bit_index + 1) begin
-      if (vec_x[bit_index]) begin
+      if (fold_x[bit_index]) begin
         lead = bit_index[4:0];
       end
     end
@@ -71,6 +69,8 @@ module npl_trk_atan #(
 
   wire signed [VEC_W-1:0] vec_x_s = vec_x;
   wire signed [VEC_W-1:0] vec_y_s = vec_y;
+  wire signed [PROD_W-1:0] prod_xt = vec_x_s * $signed({1'b0, tan_value});
+  wire signed [PROD_W-1:0] prod_yt = vec_y_s * $signed({1'b0, tan_value});
   wire signed [PROD_W-1:0] xt = prod_xt >>> TAN_FRAC;
   wire signed [PROD_W-1:0] yt = prod_yt >>> TAN_FRAC;
   wire signed [VEC_W:0] next_x = vec_x_s + yt[VEC_W:0];
@@ -93,8 +93,6 @@ module npl_trk_atan #(
       flip_half    <= 1'b0;
       flip_sign    <= 1'b0;
       flip_octant  <= 1'b0;
-      prod_xt      <= {PROD_W{1'b0}};
-      prod_yt      <= {PROD_W{1'b0}};
       done         <= 1'b0;
       angle        <= {ANG_W{1'b0}};
     end else if (srst) begin
@@ -105,25 +103,15 @@ module npl_trk_atan #(
       case (state)
         ST_IDLE: begin
           if (start) begin
-            vec_x        <= swap ? {1'b0, im_abs} : {1'b0, re_abs};
-            vec_y        <= swap ? {1'b0, re_abs} : {1'b0, im_abs};
+            vec_x        <= fold_x << norm_shift;
+            vec_y        <= fold_y << norm_shift;
             flip_half    <= re_neg;
             flip_sign    <= im_neg;
             flip_octant  <= swap;
             octant_angle <= {ANG_W{1'b0}};
             step         <= 4'd0;
-            state        <= ST_NORM;
+            state        <= ST_STEP;
           end
-        end
-        ST_NORM: begin
-          vec_x <= vec_x << norm_shift;
-          vec_y <= vec_y << norm_shift;
-          state <= ST_MUL;
-        end
-        ST_MUL: begin
-          prod_xt <= vec_x_s * $signed({1'b0, tan_value});
-          prod_yt <= vec_y_s * $signed({1'b0, tan_value});
-          state   <= ST_STEP;
         end
         default: begin
           if (!next_y[VEC_W]) begin
@@ -136,8 +124,7 @@ module npl_trk_atan #(
             done  <= 1'b1;
             angle <= half_out;
           end else begin
-            step  <= step + 4'd1;
-            state <= ST_MUL;
+            step <= step + 4'd1;
           end
         end
       endcase

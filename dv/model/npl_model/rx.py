@@ -136,7 +136,7 @@ def lock_deadline(zk_skip=2, blocks=2, block_len=4, lag=4, pairs=4):
     return zk_skip + blocks * block_len + lag + pairs + 3
 
 
-def fit_indices(detection, preamble=64, sfd=None, coarse_symbols=2.4, lock_symbols=None, ring=8,
+def fit_indices(detection, preamble=64, sfd=None, coarse_symbols=1.3, lock_symbols=None, ring=8,
                 acc_skip=1):
     """Symbol indices since the coarse step of the z_k that the fit takes: the fine-stage angles
     in the ring, the committed preamble symbols and the +1 SFD symbols before the last one."""
