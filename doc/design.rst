@@ -359,7 +359,7 @@ driven by the SFD unit on ``sfd_phase``.
    * - STS
      - STS coefficients (L = 8, S taps, reloaded every symbol)
      - STS bank accumulates the STS symbols
-     - last STS symbol
+     - last STS symbol, or the gap when NSTS is 0
    * - GAP
      - STS coefficients
      - STS bank takes the lags of the last STS symbol
@@ -899,14 +899,14 @@ after a strong detection ends by symbol 13.7, so a short preamble commits at
 most 18 symbols with the length-31 code and 34 with the length-127 code, and
 |N e| reaches 1.5 pi with one pair only beyond 4.5 times its error.
 
-On a 16-symbol preamble the coarse step comes 2.4 symbols after the
+On a 16-symbol preamble the coarse step comes 1.3 symbols after the
 detection, and accumulation must start by the first SFD symbol. With
 FINE_PAIRS 0 the lock phase takes 7 symbols with its pair and 8 at the
-deadline, so a detection that is not strong must come by symbol 5.6 of the
-preamble, or 4.6 when the pair is lost. After a strong detection the lock
+deadline, so a detection that is not strong must come by symbol 6.7 of the
+preamble, or 5.7 when the pair is lost. After a strong detection the lock
 phase takes 5 symbols and 6 at the deadline. The strong detection at 20 dB
-per pulse comes 4.3 to 5.3 symbols in, so the lock comes by symbol 12.7 with
-a pair and by symbol 13.7 at the deadline. A strong lock phase of one block
+per pulse comes 4.3 to 5.3 symbols in, so the lock comes by symbol 11.6 with
+a pair and by symbol 12.6 at the deadline. A strong lock phase of one block
 of two z_k and a pair over D = 2 ended on its deadline at symbol 14.9 to
 15.9, and a frame at -40 against +40 ppm then missed its SFD
 (``ppm_target`` short_preamble_frames).
@@ -1157,16 +1157,25 @@ pattern of the default table meets. A false lock on the data symbols of
 another frame, whose energy is spread over all taps, ends within 32 symbols.
 
 The SFD unit switches the matched filter to STS mode as soon as the SFD is
-matched. The accumulator then takes the most recent grid symbol boundary as
-the start of STS symbol 0. The STS bank accumulates coherently on the same tap
-grid as the preamble bank, so the two first paths are directly comparable.
+matched. The accumulator takes the grid symbol boundary that ends the SFD as
+the start of STS symbol 0. The peak tap is fixed by the format and the SFD
+decision has a fixed latency, so the mode change comes a fixed delay after
+that boundary, counted on the realigner's output grid (``trk_tap``) in the
+cycle of the change. The delay is under one symbol in every supported format
+but P = 124, so the boundary that ends the SFD is the most recent one. At
+P = 124 one more boundary has passed. When ``trk_tap`` is under 64 in the
+cycle of the change, the grid symbol in progress is therefore counted as STS
+symbol 1 and STS symbol 0 starts one boundary earlier. The rule holds for any
+delay from 64 to P + 63 chips. The STS bank accumulates coherently on the same
+tap grid as the preamble bank, so the two first paths are directly comparable.
 
 The first STS-mode outputs belong to windows that start inside the SFD. Their
 tap wrap is lag 0 of STS symbol 0, and STS symbols are counted on the
 matched-filter output from there. The SFD unit enters GAP when the lags of the
-last STS symbol begin and DATA when they end. STS and data symbols start on
-the lane of the RMARKER, which is lane 4 on about half of the frames when P/4
-is odd. The SFD unit marks the data-mode cycle that carries lag 0
+last STS symbol begin and DATA when they end. A frame without STS (NSTS 0)
+stays in STS until that first tap wrap, which comes as its gap ends, and then
+enters DATA. STS and data symbols start on the lane of the RMARKER, which is
+lane 4 on about half of the frames when P/4 is odd. The SFD unit marks the data-mode cycle that carries lag 0
 (``sfd_data_sym``) and the payload unit joins lanes 4 to 7 of that cycle with
 lanes 0 to 3 of the next one. The matched filter takes exactly
 N_sts coefficient sets, one at lag 0 of each STS symbol. Windows that start in
@@ -3843,15 +3852,15 @@ symbol, and one radian a symbol is 24.1 ppm at P = 508 on channel 5. Over a
 300 us reply, 0.1 ppm is 30 ps.
 
 Bound of the method. With a detection 8 to 10 symbols into a 64-symbol
-preamble and the coarse step 2.4 symbols later, the reset lock phase takes
+preamble and the coarse step 1.3 symbols later, the reset lock phase takes
 20 symbols when every fine pair is taken and 21 at its deadline. The fit then
-holds the 8 fine-stage z_k and the committed preamble and SFD symbols, 40 to
-42 z_k over about 45 symbol indices. At a sigma of 0.25 rad the slope error is
-0.074 to 0.079 ppm rms, and 0.079 ppm for a lock at the deadline after a
+holds the 8 fine-stage z_k and the committed preamble and SFD symbols, 41 to
+43 z_k over about 46 symbol indices. At a sigma of 0.25 rad the slope error is
+0.072 to 0.077 ppm rms, and 0.077 ppm for a lock at the deadline after a
 detection at symbol 9. The method therefore meets the 0.1 ppm target with
 about 20 % of margin, which a frame with a late detection or dropped z_k
 uses up. A fit under FIT_MIN = 40 z_k is not flagged full, so a detection
-after symbol 10 gives no full fit. These figures come from the model of the fit (``make test-trk``,
+after symbol 11 gives no full fit. These figures come from the model of the fit (``make test-trk``,
 fit_bound_at_minus_10_db).
 
 Measured figure. ``make ppm-target`` reached 65 of its 200 trials before it

@@ -2373,7 +2373,62 @@ derotation is measured in the model only and is not built.
      - serious
      - None yet. It is handed to the owners of the STS check.
      - ``top_trim`` ppm_source_16_symbols_40ppm on the merge
-   * - 360
+
+Rows 355 to 358 come from the review of the STS start at P = 124 (design
+manual, Sample timing), made the same way. The manual text was revised after
+it and not reviewed again. The rule was then confined to periods under 248,
+because the acquisition unit's own bench changes the mode a few cycles after
+a boundary at P = 508. Rows 359 to 363 come from the review of the consecutive
+lock phase after a strong detection (design manual, Fine stage), made before
+its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 355
+     - The delays of 128 to 176 chips given for the mode change do not agree
+       with the latencies stated elsewhere in the section, which put the
+       change at least 200 chips after the end of the SFD, where the rule
+       would place the STS 124 chips late again.
+     - serious
+     - The manual no longer gives per-format delays. It states that the peak
+       tap and the decision latency are fixed by the format and that the rule
+       is right for any delay from 64 to P + 63 chips. The symbol-index rule
+       that the review proposed needs the index of the matching symbol on a
+       new stream from the SFD unit to the acquisition unit and was not
+       taken.
+     - ``top_rxfront`` p124_frames_0ppm, p124_frames_fast_tx,
+       p124_frames_slow_tx and p248_frame
+   * - 356
+     - The delay grows with the peak lag, which the section does not pin, so
+       a peak lag of 60 at P = 124 or 168 at P = 248 would defeat the rule.
+     - serious
+     - The manual says that the peak tap is fixed by the format (Peak tap and
+       slip delay gives 16 at P = 124 and 32 at P = 248).
+     - as row 355
+   * - 357
+     - The grid position that the rule reads is not named, and the
+       realigner's grid and the lag counter on the matched-filter output
+       differ by the filter latency.
+     - minor
+     - The rule reads ``trk_tap``, the realigner's output grid, in the cycle
+       of the change.
+     - ``acq`` mf_sts_data_lane0, mf_sts_data_lane3 and mf_sts_data_lane4,
+       and the rows of row 355
+   * - 358
+     - "Taken as P chips later" can be read as placing STS symbol 0 one
+       symbol later, the opposite of the intent.
+     - minor
+     - The manual says that the grid symbol in progress counts as STS symbol
+       1 and STS symbol 0 starts one boundary earlier.
+     - none, a wording change
+   * - 359
      - The consecutive lock phase gave the loss of a turned CIR as a
        cancellation at N e = 2 pi. The CIR is 10 dB down from |N e| = 1.5 pi
        and inverted against the data from 2 pi to 4 pi, which is the PHR
@@ -2382,7 +2437,7 @@ derotation is measured in the model only and is not built.
      - The Fine stage gives the failure region and the error of one pair
        (sqrt(2) times the z_k phase noise).
      - ``top_rxfront`` traced_k127_93_symbols
-   * - 361
+   * - 360
      - A threshold of 48 symbols for every code kept one pair on length-31
        preambles of 32 to 47 symbols, whose pair has twice the error in
        radians, so |N e| reached 1.5 pi on 2 to 4 % of them.
@@ -2394,20 +2449,20 @@ derotation is measured in the model only and is not built.
        strong_lock_takes_consecutive_pairs,
        strong_lock_takes_one_pair_on_short_preamble, ``top_rxfront``
        format_only_k31_l16 and format_only_k31_l32 (32 symbols)
-   * - 362
+   * - 361
      - A strong detection with FINE_PAIRS 0 on a long preamble kept one pair.
      - minor
      - After a strong detection the phase follows from NPRE and the code
        alone, and FINE_PAIRS applies to a detection that is not strong.
      - ``trk`` strong_lock_takes_consecutive_pairs_short_settings
-   * - 363
+   * - 362
      - The text did not say when NPRE is read, though M, W and ZK_SKIP
        depend on it from the detection to the lock.
      - minor
      - The frame-format block refuses writes while a receive is armed, so
        NPRE holds for the receive, and the Fine stage says so.
      - ``hif`` configuration_lock
-   * - 364
+   * - 363
      - The label of the single strong row could be read as a strong detection
        with FINE_PAIRS 0, or any detection with NPRE under 48.
      - minor

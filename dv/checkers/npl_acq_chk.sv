@@ -22,6 +22,7 @@ module npl_acq_chk #(
     input logic [6:0] since_edge,
     input logic       sts_start,
     input logic       grid_edge,
+    input logic       grid_late,
     input logic       line_vld,
     input logic [9:0] line_tap,
     input logic [10:0] line_period
@@ -46,10 +47,11 @@ module npl_acq_chk #(
       ($past(sfd_mf_mode) == MF_STS && sfd_mf_mode == MF_DATA))
   else $error("%m: matched-filter mode %0d follows %0d", sfd_mf_mode, $past(sfd_mf_mode));
 
-  // The STS start is the last grid boundary, which must still be in the delay line.
+  // The STS start is the last grid boundary, or at P = 124 the one before it, and must still be in the
+  // delay line. A symbol of 124 samples spans at most 16 cycles.
   a_sts_start_in_line :
-  assert property ((trk_vld && sts_start && !grid_edge) |-> (since_edge + 1 <= S - 1))
-  else $error("%m: STS mode set %0d cycles after the grid boundary", since_edge + 1);
+  assert property ((trk_vld && sts_start && !grid_edge) |-> (since_edge + 1 + (grid_late ? 16 : 0) <= S - 1))
+  else $error("%m: STS mode set %0d cycles after the grid boundary", since_edge + 1 + (grid_late ? 16 : 0));
 
   a_data_in_gap :
   assert property ((sfd_mf_mode == MF_DATA && $past(sfd_mf_mode) == MF_STS) |-> (sts_count >= sts_symbols))
@@ -121,6 +123,7 @@ bind npl_acq npl_acq_chk #(
     .since_edge   (u_ctl.since_edge),
     .sts_start    (u_ctl.sts_start),
     .grid_edge    (u_ctl.grid_edge || u_ctl.grid_tap == 0),
+    .grid_late    (u_ctl.grid_late),
     .line_vld     (u_ctl.line_vld),
     .line_tap     (u_ctl.line_tap),
     .line_period  (u_ctl.line_period)

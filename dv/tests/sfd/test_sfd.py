@@ -57,8 +57,8 @@ def slip_sigma(bench, time):
 
 async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=DEFAULT_SFD, nsts=1, data=6,
                 gap_prob=0.0, sym_len=508, phr_error=False, slip_before_grid=None, joint=True, sts_tap=61,
-                sts_frac=22, end_first=False, in_wait=None):
-    bench = SfdBench(dut, sym_len=sym_len, sfd=sfd, nsts=nsts, rx_lat=20000, ant_delay=300)
+                sts_frac=22, end_first=False, in_wait=None, peak_tap=64, flight=0, sts_lead=0):
+    bench = SfdBench(dut, sym_len=sym_len, sfd=sfd, nsts=nsts, rx_lat=20000, ant_delay=300, peak_tap=peak_tap)
     await bench.start()
     await lock(bench)
     if slip_before_grid is not None:
@@ -69,7 +69,7 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
         await FallingEdge(dut.clk)
     skip = bench.fields["ACC_SKIP"]
     classes = [1] * (skip + preamble) + list(sfd)
-    record = await bench.play_symbols(classes, slip_at=slip_at, gap_prob=gap_prob)
+    record = await bench.play_symbols(classes, slip_at=slip_at, gap_prob=gap_prob, flight=flight)
     assert len(record) == len(classes), f"stream stopped after {len(record)} of {len(classes)} symbols"
     assert int(dut.sfd_mf_mode.value) == MF_STS and int(dut.sfd_phase.value) == PH["STS"]
 
@@ -78,7 +78,7 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
     assert bench.commits == want, f"commits {bench.commits} expected {want}"
     committed = [z for z in bench.zk if z[2]]
     assert all((z[0], z[1]) == (2 * 900, -2 * 400) for z in committed), f"committed sums {committed[:3]}"
-    await ClockCycles(dut.clk, 4)
+    await ClockCycles(dut.clk, max(0, 4 - flight))
     await FallingEdge(dut.clk)
     dets = [e for e in bench.events if e[1] == "sfd_sfd_det"]
     starts = [e for e in bench.events if e[1] == "sfd_fp_start"]
@@ -107,10 +107,10 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
     # sts symbols, then the gap, then data
     stat = int(dut.sfd_stat.value)
     assert (stat >> 8) & 0xFF == sum(want), "commit count in the status word"
-    await ClockCycles(dut.clk, CIR_TAPS // 8 - 10)
+    await ClockCycles(dut.clk, CIR_TAPS // 8 - 10 - sts_lead)
     await FallingEdge(dut.clk)
-    await bench.play_mode(CIR_TAPS, nsts - 1, MF_STS)
-    assert int(dut.sfd_phase.value) == PH["STS"] or nsts == 1
+    await bench.play_mode(CIR_TAPS, nsts - 1, MF_STS, first=CIR_TAPS - 8 * sts_lead)
+    assert int(dut.sfd_phase.value) == PH["STS"] or nsts == 1, "the STS phase ended a symbol early"
     await bench.play_mode(CIR_TAPS, 1, MF_STS)
     await FallingEdge(dut.clk)
     await FallingEdge(dut.clk)
@@ -371,3 +371,69 @@ async def stop_while_end_waits(dut):
     """An abort, a soft reset or a stop while the end waits gives no end of receive and frees the receiver."""
     for action in ("rrc_abort", "srst", "rrc_rx_stop"):
         await frame(dut, 12, data=2, end_first=True, in_wait=action)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def short_symbol_sts_start(dut):
+    """P = 124 with the last SFD symbol on lane 4: the preamble tap wrap that is still in the matched filter
+    when the mode changes is not taken as lag 0 of the STS, so the end of the windows that began in the SFD
+    is not counted as an STS symbol."""
+    await frame(dut, 12, sym_len=124, peak_tap=16, nsts=2, flight=4, sts_lead=40, fp_tap=20, sts_tap=18)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def frame_without_sts(dut):
+    """NSTS 0: the timestamp takes the preamble run as soon as it and the clock offset are in, the first STS-mode
+    tap wrap ends the gap and starts the data, and the frame ends without a run on the STS bank."""
+    fp_tap, fp_frac, ppm = 58, 23, -12 * 256
+    bench = SfdBench(dut, nsts=0, rx_lat=20000, ant_delay=300)
+    await bench.start()
+    await lock(bench)
+    skip = bench.fields["ACC_SKIP"]
+    classes = [1] * (skip + 12) + list(DEFAULT_SFD)
+    record = await bench.play_symbols(classes, flight=4)
+    assert len(record) == len(classes), f"stream stopped after {len(record)} of {len(classes)} symbols"
+    assert int(dut.sfd_phase.value) == PH["STS"] and int(dut.sfd_mf_mode.value) == MF_STS, \
+        f"phase {int(dut.sfd_phase.value)} after the match, expected STS"
+    want = expected_commits(classes, skip, len(DEFAULT_SFD))
+    assert bench.commits == want, f"commits {bench.commits} expected {want}"
+
+    dut.trk_ppm.value = ppm & 0xFFFF
+    await bench.pulse("trk_ppm_vld")
+    dut.fp_tap.value = fp_tap
+    dut.fp_frac.value = fp_frac & 0x7F
+    dut.fp_bank.value = BANK_PRE
+    await bench.pulse("fp_done")
+    result = bench.cycle
+    await wait_for(dut, lambda: any(e[1] == "sfd_ts_vld" for e in bench.events), 40, "timestamp")
+    for index, entry in enumerate(record):
+        entry["commit"] = want[index]
+        entry["match"] = index == len(record) - 1
+        entry["sigma"] = 0
+    expected = reference_timestamp(record, bench.fields, bench.sym_len, fp_tap, fp_frac, ppm)
+    stamps = [e for e in bench.events if e[1] == "sfd_ts_vld"]
+    assert len(stamps) == 1 and stamps[0][0] == result + 8, f"timestamp at {stamps} for a preamble run at {result}"
+    assert int(dut.sfd_ts.value) == expected, f"timestamp {int(dut.sfd_ts.value)} expected {expected}"
+    assert not int(dut.sfd_ts_joint.value), "joint source on a frame without STS"
+
+    # the gap, then data at the first STS-mode tap wrap
+    await ClockCycles(dut.clk, CIR_TAPS // 8 - 10)
+    await FallingEdge(dut.clk)
+    assert int(dut.sfd_phase.value) == PH["STS"], "the gap ended before its tap wrap"
+    await bench.play_mode(8, 1, MF_STS)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.sfd_phase.value) == PH["DATA"] and int(dut.sfd_mf_mode.value) == MF_DATA, \
+        f"phase {int(dut.sfd_phase.value)} after the gap, expected DATA"
+    await bench.play_mode(128, 3, MF_DATA)
+    await FallingEdge(dut.clk)
+    marks = [e for e in bench.events if e[1] == "sfd_data_sym"]
+    assert len(marks) == 3, f"{len(marks)} data symbol marks for 3"
+    await bench.pulse("pay_rx_done")
+    end_cycle = bench.cycle
+    await FallingEdge(dut.clk)
+    ends = [e for e in bench.events if e[1] == "sfd_rx_end"]
+    assert len(ends) == 1 and ends[0][0] == end_cycle and ends[0][3] == ST_OK, f"ends {ends} end {end_cycle}"
+    starts = [e for e in bench.events if e[1] == "sfd_fp_start"]
+    assert len(starts) == 1 and starts[0][2] == BANK_PRE, f"first-path runs {starts}"
+    assert int(dut.sfd_phase.value) == PH["IDLE"] and not int(dut.sfd_end_wait.value)
