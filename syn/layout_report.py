@@ -13,7 +13,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("slow", "fast")
-CORNER_LINE = re.compile(r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$")
+CHECKS = ("setup", "hold", "recovery", "removal")
+CORNER_LINE = re.compile(r"^corner (\S+) " + " ".join(rf"{check}_ws (\S+) {check}_tns (\S+)" for check in CHECKS) + "$")
 FINAL_KEYS = {
     "area": "finish__design__instance__area",
     "die": "finish__design__die__area",
@@ -49,7 +50,14 @@ def read_corners(path):
         match = CORNER_LINE.match(line.strip())
         if not match:
             raise ReportError(f"{path}: cannot read '{line}'")
-        corners[match.group(1)] = [float(value) for value in match.groups()[1:]]
+        values = match.groups()[1:]
+        figures = {}
+        for index, check in enumerate(CHECKS):
+            worst, total = values[2 * index], values[2 * index + 1]
+            if worst == "none":
+                raise ReportError(f"{path}: no {check} check at corner {match.group(1)}")
+            figures[check] = (float(worst), float(total))
+        corners[match.group(1)] = figures
     missing = [corner for corner in CORNERS if corner not in corners]
     if missing:
         raise ReportError(f"{path}: no corner {', '.join(missing)}")
@@ -88,16 +96,16 @@ def read_design(folder, signoff):
     final = read_json(logs / "6_report.json", FINAL_KEYS)
     route = read_json(logs / "5_2_route.json", ROUTE_KEYS)
     corners = read_corners(reports / "6_corners.txt")
-    slow, fast = corners["slow"], corners["fast"]
-    row = {
-        "design": design.removeprefix("npl_"),
-        "slow setup": slow[0], "slow setup tns": slow[1], "slow hold": slow[2], "slow hold tns": slow[3],
-        "fast setup": fast[0], "fast setup tns": fast[1], "fast hold": fast[2], "fast hold tns": fast[3],
+    row = {"design": design.removeprefix("npl_")}
+    for corner in CORNERS:
+        for check in CHECKS:
+            row[f"{corner} {check}"], row[f"{corner} {check} tns"] = corners[corner][check]
+    row.update({
         "cells": final["cells"], "macros": final["macros"], "area": final["area"] / 1e6,
         "die": final["die"] / 1e6, "util": 100 * final["utilization"],
         "drc": route["drc"], "antenna": route["antenna"],
-    }
-    failed = [name for name in ("slow setup", "slow hold", "fast setup", "fast hold") if row[name] < 0]
+    })
+    failed = [f"{corner} {check}" for corner in CORNERS for check in CHECKS if row[f"{corner} {check}"] < 0]
     failed += [name for name in ("drc", "antenna") if row[name] != 0]
     if signoff:
         row["kit drc"] = read_drc(folder / "drc")
@@ -113,6 +121,8 @@ COLUMNS = [
     ("slow hold", "hold ws slow", "{:.3f}"), ("slow hold tns", "tns", "{:.3f}"),
     ("fast setup", "setup ws fast", "{:.3f}"), ("fast setup tns", "tns", "{:.3f}"),
     ("fast hold", "hold ws fast", "{:.3f}"), ("fast hold tns", "tns", "{:.3f}"),
+    ("slow recovery", "recovery ws slow", "{:.3f}"), ("slow recovery tns", "tns", "{:.3f}"),
+    ("fast removal", "removal ws fast", "{:.3f}"), ("fast removal tns", "tns", "{:.3f}"),
     ("cells", "cells", "{:.0f}"), ("macros", "macros", "{:.0f}"),
     ("area", "area mm2", "{:.3f}"), ("die", "die mm2", "{:.3f}"), ("util", "util %", "{:.1f}"),
     ("drc", "router drc", "{:.0f}"), ("antenna", "antenna", "{:.0f}"),
