@@ -1,9 +1,9 @@
-`timescale 1ns / 1ps
+`timescale 1ns / 100fs
 
 module npl_top_reset_tb;
 
   localparam ADC_WIDTH = 6;
-  localparam HALF_PERIOD_NS = 8.015;
+  localparam HALF_PERIOD_NS = 8.0128;
   localparam RESET_CYCLES = 4;
   localparam CHECKED_CYCLES = 32;
 
