@@ -3,7 +3,8 @@ source [file join [file dirname [info script]] npl_clock.sdc]
 # A signal between two units is due at the unit boundary a share of the period after the edge.
 # Its driver gets that share, as the output delay is the rest of the period, and every receiver
 # gets the rest, so the two budgets of a path through two units add up to the period. Signals
-# that pass logic from one of the driving unit's inputs take a share past that input's.
+# that pass logic from one of the driving unit's inputs take a share past that input's. The last
+# entries are ports of parts of a unit that are synthesized alone for their figures.
 set registered_share 0.20
 set unit_shares {
   fe_stat          0.40
@@ -42,6 +43,9 @@ set unit_shares {
   key_sts_gnt      0.50
   key_rrc_gnt      0.65
   pay_tx_bit       0.70
+
+  seq_key_stop     0.30
+  value            0.45
 }
 
 # unit boundary
