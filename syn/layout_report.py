@@ -64,6 +64,35 @@ def read_corners(path):
     return corners
 
 
+def read_unrouted(path):
+    """Signal nets of two or more pins that the final DEF gives no wire."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    nets = unrouted = 0
+    inside = False
+    statement = []
+    with path.open() as lines:
+        for line in lines:
+            words = line.split()
+            if not inside:
+                inside = words[:1] == ["NETS"]
+                continue
+            if words[:2] == ["END", "NETS"]:
+                break
+            statement += words
+            if not words or words[-1] != ";":
+                continue
+            wired = any(word in statement for word in ("ROUTED", "FIXED", "COVER"))
+            use = statement[statement.index("USE") + 1] if "USE" in statement else "SIGNAL"
+            if use in ("SIGNAL", "CLOCK", "RESET", "SCAN", "TIEOFF") and not wired and statement.count("(") >= 2:
+                unrouted += 1
+            nets += 1
+            statement = []
+    if not inside or nets == 0:
+        raise ReportError(f"{path}: no NETS section")
+    return unrouted
+
+
 def read_drc(folder):
     databases = sorted(folder.glob("*.lyrdb"))
     if not databases:
@@ -93,6 +122,7 @@ def read_design(folder, signoff):
     design = folder.name
     logs = folder / "logs" / "ihp-sg13g2" / design / "base"
     reports = folder / "reports" / "ihp-sg13g2" / design / "base"
+    results = folder / "results" / "ihp-sg13g2" / design / "base"
     final = read_json(logs / "6_report.json", FINAL_KEYS)
     route = read_json(logs / "5_2_route.json", ROUTE_KEYS)
     corners = read_corners(reports / "6_corners.txt")
@@ -103,10 +133,11 @@ def read_design(folder, signoff):
     row.update({
         "cells": final["cells"], "macros": final["macros"], "area": final["area"] / 1e6,
         "die": final["die"] / 1e6, "util": 100 * final["utilization"],
+        "unrouted": read_unrouted(results / "6_final.def"),
         "drc": route["drc"], "antenna": route["antenna"],
     })
     failed = [f"{corner} {check}" for corner in CORNERS for check in CHECKS if row[f"{corner} {check}"] < 0]
-    failed += [name for name in ("drc", "antenna") if row[name] != 0]
+    failed += [name for name in ("unrouted", "drc", "antenna") if row[name] != 0]
     if signoff:
         row["kit drc"] = read_drc(folder / "drc")
         row["lvs"] = read_lvs(folder / "lvs")
@@ -125,7 +156,7 @@ COLUMNS = [
     ("fast removal", "removal ws fast", "{:.3f}"), ("fast removal tns", "tns", "{:.3f}"),
     ("cells", "cells", "{:.0f}"), ("macros", "macros", "{:.0f}"),
     ("area", "area mm2", "{:.3f}"), ("die", "die mm2", "{:.3f}"), ("util", "util %", "{:.1f}"),
-    ("drc", "router drc", "{:.0f}"), ("antenna", "antenna", "{:.0f}"),
+    ("unrouted", "unrouted", "{:.0f}"), ("drc", "router drc", "{:.0f}"), ("antenna", "antenna", "{:.0f}"),
 ]
 SIGNOFF_COLUMNS = [("kit drc", "kit drc", "{}"), ("lvs", "lvs", "{}")]
 
