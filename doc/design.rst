@@ -27,7 +27,7 @@ Time units
    * - chip
      - 128 ticks, 2.003 ns
    * - cycle
-     - 8 chips, 1024 ticks, 16.03 ns
+     - 8 chips, 1024 ticks, 16.0256 ns
    * - system time
      - 40-bit tick counter, advances by 1024 every cycle, wraps after 17.2 s
 
@@ -683,8 +683,8 @@ early and a late write together, and the three stages are cleared with the
 search. Besides the entries, the change holds four 127-way reads of an entry
 pair a cycle (two to turn, two for the flag), 64 constant multiplies and
 three pipeline stages of about 1,100, 450 and 290 bits, and synthesis of the
-whole unit meets 16.03 ns at the slow corner by the layout estimate
-(``make synth-acq``, 0.10 ns to spare).
+whole unit meets 16.0256 ns at the slow corner by the layout estimate
+(``make synth-acq``, 0.059 ns to spare).
 
 Length-31 search
 ~~~~~~~~~~~~~~~~
@@ -2959,8 +2959,8 @@ bits or less on any path:
 Because the range check leaves fewer than 2^31 for the quotient magnitude,
 the negated quotient never overflows, and a true quotient of exactly -2^31
 saturates to the value it already has. Synthesis of the unit alone at the
-slow corner (``make synth-rrc_tof``) gives 4,400 cells and meets
-16.03 ns with 0.91 ns to spare by the layout estimate and 1.78 ns by the
+slow corner (``make synth-rrc_tof``) gives 4,420 cells and meets
+16.0256 ns with 0.26 ns to spare by the layout estimate and 1.83 ns by the
 static estimate. The longest paths are the lower difference of cycle 18 and
 a radix-4 step of the products.
 
@@ -3065,7 +3065,7 @@ lowest index among equal earliest times. Outside it the result is the one of
 the tree as described, which the scheduler must not rely on. Each node takes
 one 40-bit subtraction and a 44-bit select per cycle. Synthesis of the unit
 alone with 8 sessions (``make synth-rrc_pick``) gives 1,699
-cells and 3.9 ns to spare at 16.03 ns by the layout estimate.
+cells and 2.06 ns to spare at 16.0256 ns by the layout estimate.
 
 AES client
 ^^^^^^^^^^
@@ -3160,8 +3160,8 @@ response with the key unit's error (a refused request, or a zeroization with
 the request in flight) ends the request with ``aes_error``. With an idle
 engine a draw takes 19 cycles from start to done and a tag 27
 (``make test-rrc_aes``). STS requests take the engine first and lengthen both. Synthesis of the unit
-alone (``make synth-rrc_aes``) gives 2,203 cells and 3.98 ns to
-spare at 16.03 ns by the layout estimate.
+alone (``make synth-rrc_aes``) gives 2,200 cells and 1.22 ns to
+spare at 16.0256 ns by the layout estimate.
 
 The key port answers every granted request exactly once and grants one
 round-controller request at a time, but its responses carry no tag. A flush
@@ -3176,10 +3176,11 @@ Timing
 ^^^^^^
 
 Each unit of the round controller is synthesized alone at the slow corner
-against 16.03 ns, default build (8 sessions), with a fifth of the period at
-its ports (``make synth-<unit>``, ``syn/npl_unit.sdc``). Every unit meets the
-clock by the layout estimate, which is the figure that must be positive, and by
-the static estimate, which times ideal clocks and unsized cells.
+against 16.0256 ns, default build (8 sessions), with the port budgets of the
+unit constraints (``make synth-<unit>``, ``syn/npl_unit.sdc``). Every unit meets
+the clock by the layout estimate, which is the figure that must be positive. The
+static estimate, which times ideal clocks and unsized cells, is negative for the
+exchange alone, on a carry of the time-of-flight accumulator.
 
 .. list-table::
    :header-rows: 1
@@ -3192,46 +3193,46 @@ the static estimate, which times ideal clocks and unsized cells.
      - Static slack (ns)
    * - ``npl_rrc_seq``
      - ``make synth-rrc_seq``
-     - 4,096
-     - 912
-     - 4.32
-     - 3.92
+     - 4,304
+     - 954
+     - 0.11
+     - 0.63
    * - ``npl_rrc_sched``
      - ``make synth-rrc_sched``
-     - 46,800
+     - 46,672
      - 8,140
-     - 0.20
-     - 0.28
+     - 0.07
+     - 0.34
    * - ``npl_rrc_pick``
      - ``make synth-rrc_pick``
      - 1,699
      - 300
-     - 3.92
-     - 5.78
+     - 2.06
+     - 2.55
    * - ``npl_rrc_xchg``
      - ``make synth-rrc_xchg``
-     - 19,332
+     - 19,375
      - 4,071
-     - 0.63
-     - 0.18
+     - 0.80
+     - -0.82
    * - ``npl_rrc_tof``
      - ``make synth-rrc_tof``
-     - 4,400
+     - 4,420
      - 768
-     - 0.91
-     - 1.78
+     - 0.26
+     - 1.83
    * - ``npl_rrc_aes``
      - ``make synth-rrc_aes``
-     - 2,203
+     - 2,200
      - 419
-     - 3.98
-     - 3.30
+     - 1.22
+     - 1.56
    * - ``npl_rrc`` (all of the above)
      - ``make synth-rrc``
-     - 73,739
-     - 13,627
-     - 1.51
-     - 0.47
+     - 74,121
+     - 13,670
+     - 0.02
+     - 0.31
 
 Synthesis builds each path just fast enough for the clock and spends the rest
 on area, so the layout estimate of a unit whose every path could be built
@@ -3533,7 +3534,7 @@ and wide (8, 1016, 8).
 Budgets
 -------
 
-Clock. 16.03 ns at the IHP SG13G2 slow corner. A register follows every
+Clock. 16.0256 ns (62.4 MHz) at the IHP SG13G2 slow corner. A register follows every
 multiply, every 40-bit add and every two or three levels of an adder tree, and
 every RAM access is registered on both sides. The AES round and the Viterbi
 add-compare-select each take one cycle.

@@ -66,7 +66,7 @@ Targets missed or not shown
 
    * - Issue
      - Reason
-   * - ``npl_fp`` takes 315,320 cells (``make synth-fp``), against the
+   * - ``npl_fp`` takes 322,286 cells (``make synth-fp``), against the
        120,000 of the size plan. By submodule (``make synth-fp-parts``, each
        synthesized alone): the STS run 187,125, of which normalization
        63,991 and one fit 22,688, and the preamble run about 128,000.
@@ -229,28 +229,51 @@ Weaknesses found by probes and reviews
 
    * - Issue
      - Reason
-   * - Not every unit has been laid out, proved equivalent and checked by
-       the kit's DRC and LVS, and the gate-level transmit test and the wide
-       build's synthesis did not finish.
-     - The units are laid out one by one (``make pnr``), each with one thread
-       on a machine loaded to 30 to 45 runnable processes. The rows that
-       finished and the checks that did not are listed in the synthesis and
-       layout manual (``syn/README.rst``).
+   * - Only tx, key, fe and rrc are laid out and timed with the present
+       constraints (``make pnr-table PNR_UNITS="tx key fe rrc"``). acq, cir,
+       fp, hif, pay, sfd, sts and trk have no valid layout, and the PDK's DRC
+       and LVS were not run on any unit. The gate-level transmit test was
+       not run on the present netlist, and the wide build was not
+       synthesized.
+     - The RTL of acq, cir, fp, hif, pay, sfd, sts and trk changes in this
+       round, so a layout now would have to be repeated. Their earlier
+       layouts were made at 16.03 ns with 0.2 of the period on every port
+       and a false path from ``rst_n``. The commands that lay them out are
+       in the synthesis and layout manual (``syn/README.rst``).
+   * - The front end's routed netlist is not proved equal to its source.
+       ``make eqcheck-fe`` was still searching after 30 minutes on two
+       threads, as it was after 90 minutes on one thread on an earlier
+       layout. tx, key and rrc are proved (``make eqcheck-<unit>``).
+     - Not traced. The other proofs take 2 to 3 minutes each.
    * - The PDK's density deck flags Metal1 to Metal5 and active fill on a
-       unit's GDS (``make layout-drc LAYOUT_UNIT=tx``).
+       unit's GDS (``make layout-drc LAYOUT_UNIT=tx``, on an earlier layout of
+       the transmitter).
      - The layout flow has no fill step.
-   * - The host interface does not route clean (``make pnr-hif``).
+   * - The host interface did not route clean (``make pnr-hif``, with the
+       earlier constraints).
      - Over 3,000 violations remain after five passes of the detailed
        router, at 45 % and at 15 % core utilization. The cause is not known.
-   * - The top of the default build meets 16.03 ns with 0.203 ns to spare by
-       the layout estimate and -5.064 ns by the static estimate (``make
-       synth``, 1,302,603 cells), on the merged design before the last change
-       of the STS check's ratio reference.
-     - The ratio reference adds three squarers and a compare in one cycle of
-       the first-path unit, and neither the unit nor the top was synthesized
-       after that change. The static estimate has been negative in every
-       round and the layout estimate is the figure that the units' layouts
-       have followed.
+   * - The port shares of the unit constraints are set by hand from the
+       structure of the units' RTL (synthesis and layout manual,
+       Constraints), and no check compares them with the netlists. An output
+       that comes to leave its unit through logic keeps the registered share
+       of 0.20, so a path through it is checked to more than a period until
+       the table is changed.
+     - The outputs were traced back to registers, macros and inputs once, on
+       the elaborated RTL of this round. The trace is not part of the flow.
+   * - Between two units only the clock uncertainty (0.30 ns) is left for
+       the wire of the top, and no layout times a path through two units as
+       a whole.
+     - The units are laid out alone, each against its share of the period.
+       The top is synthesized whole with the layout estimate of its wires,
+       but not laid out.
+   * - The top of the default build meets 16.0256 ns with 0.164 ns to spare
+       by the layout estimate and misses by 4.725 ns by the static estimate
+       (``make synth``, 1,308,031 cells).
+     - The worst paths by the layout estimate run in the first-path unit's
+       joint search. The static estimate has been negative in every round,
+       and the layout estimate is the figure that the units' layouts have
+       followed.
    * - ``.ci/run`` does not fit 3,600 s on two cores. The plan of the test
        plan (CI tiers and budget) gives about 8,300 s, of which make test
        takes about 4,240 s even with ``top_ranging``, ``top_review`` and
@@ -328,12 +351,15 @@ Weaknesses found by probes and reviews
        1/4 leaves the pulse about a third of a sample off its target, and
        after the slip the SFD symbols sit about a sample early in the two-tap
        window. The timing loop's gain is not changed by this round's work.
-   * - The round controller meets 16.03 ns with thin static margins: 0.18 ns
-       for the exchange (``make synth-rrc_xchg``) and 0.28 ns for the
-       scheduler (``make synth-rrc_sched``). The layout estimates leave 0.63
-       and 0.20 ns.
+   * - The round controller has thin margins at 16.0256 ns: the exchange
+       misses by 0.82 ns by the static estimate and meets by 0.80 ns by the
+       layout estimate (``make synth-rrc_xchg``), the scheduler meets by
+       0.34 and 0.07 ns (``make synth-rrc_sched``), and the whole unit by
+       0.019 ns by the layout estimate, on ``rrc_sess_run`` to the host
+       interface (``make synth-rrc``).
      - Synthesis trades spare time for area, and these figures moved by up to
-       0.8 ns between runs of nearly identical RTL.
+       1 ns between runs of nearly identical RTL. The layout estimate is the
+       figure that must be positive.
    * - The register stages of the round controller cost 18,391 cells and
        3,544 registers (73,739 cells against 55,348, ``make synth-rrc``). The
        scheduler alone grew from 28,590 to 46,800 cells

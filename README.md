@@ -10,7 +10,7 @@ hopping and contention draws. Scheduled DS-TWR rounds between two
 instances pass at 0 ppm and at +40 against -40 ppm. Missed targets, failing
 tests and features not complete are listed in `doc/known_issues.rst`, among
 them the size of the first-path unit, the clock-offset and length-31
-acquisition targets, the layout of five of the twelve units, and frames lost
+acquisition targets, the layout of eight of the twelve units, and frames lost
 at +40 against -40 ppm after a strong detection and on 32-symbol preambles
 since this round's fine frequency stage.
 
@@ -188,26 +188,32 @@ against the specification's two (listed in the known issues).
 
 ## Synthesis and layout
 
-`make synth` of the merged design, before the last change of the STS check's
-ratio reference, at the slow corner against 16.03 ns: 1,302,603 cells,
-132,535 registers and 22 SRAM macros, 20.01 mm2, with 0.203 ns to spare by
-the layout estimate (-5.064 ns static). The small build meets the clock with
-0.317 ns to spare after the SFD pattern sum was split into two stages (`make
-synth BUILD=small`, on the SFD branch), and the wide build was not
-synthesized. The first-path unit is 315,320 cells against a plan of 120,000
-(`make synth-fp`, branch), which is listed.
+The clock is constrained at 16.0256 ns (62.4 MHz) in every synthesis, layout
+and gate-level run. Each signal between two units has a share of the period,
+so the budgets of a path through two units add up to the period, and the
+units that own chip ports take the top's delays on them (`syn/README.rst`).
 
-The layout is made unit by unit. On the design before this round's merges,
-tx, fe, pay, key, sts, sfd and trk routed every net with no router DRC or
-antenna violation and met setup at the slow corner and hold at the fast
-corner (worst setup slack 1.774 ns, in sfd; worst hold slack 0.147 ns, in
-fe), and tx, sts, pay and key were proved equal to their source (`make
-pnr-<unit>`, `make pnr-table`, `make eqcheck-<unit>`). hif does not route
-clean, rrc, cir, acq and fp were not laid out, and sts, sfd and trk changed
-after their layout. The synthesized top leaves reset with every output known
-(`make gl-reset-synth`); the gate-level transmit test did not finish. The
-kit's DRC of tx gave no marker of the main deck and six density markers,
-because the flow has no fill step.
+`make synth` of the default build gives 1,308,031 cells, 132,562 registers
+and 22 SRAM macros, 20.03 mm2, with 0.164 ns to spare by the layout estimate
+(-4.725 ns static). Every unit synthesized alone meets the clock by the
+layout estimate, the tightest with 0.015 ns to spare (sfd) and the APB read
+path of the host interface with 0.271 ns of its 3.73 ns (`make
+synth-<unit>`). The small and wide builds were not synthesized with these
+constraints. The first-path unit is 322,286 cells against a plan of 120,000
+(`make synth-fp`), which is listed.
+
+The layout is made unit by unit. With these constraints tx, key, fe and rrc
+routed every net with no router DRC or antenna violation and met setup and
+recovery at the slow corner and hold and removal at the fast corner (worst
+setup slack 0.296 ns, in tx; worst hold slack 0.150 ns, in fe; worst removal
+slack 0.193 ns, in tx), and tx, key and rrc were proved equal to their
+source, where the proof of fe had not finished after 30 minutes (`make
+pnr-<unit>`, `make pnr-table`, `make eqcheck-<unit>`). acq, cir, fp, hif,
+pay, sfd, sts and trk were not laid out again, because their RTL changes in
+this round. The PDK's DRC and LVS were not run on these layouts. The
+synthesized top leaves reset with every output known, with its clock at
+16.0256 ns (`make gl-reset-synth`); the gate-level transmit test was not run
+on it.
 
 ## CI
 
