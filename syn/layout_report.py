@@ -69,13 +69,14 @@ def read_unrouted(path):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     nets = unrouted = 0
-    inside = False
+    declared = None
     statement = []
     with path.open() as lines:
         for line in lines:
             words = line.split()
-            if not inside:
-                inside = words[:1] == ["NETS"]
+            if declared is None:
+                if words[:1] == ["NETS"]:
+                    declared = int(words[1])
                 continue
             if words[:2] == ["END", "NETS"]:
                 break
@@ -88,8 +89,8 @@ def read_unrouted(path):
                 unrouted += 1
             nets += 1
             statement = []
-    if not inside or nets == 0:
-        raise ReportError(f"{path}: no NETS section")
+    if declared is None or nets != declared:
+        raise ReportError(f"{path}: NETS section declares {declared} nets, {nets} read")
     return unrouted
 
 
