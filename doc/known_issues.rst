@@ -232,7 +232,7 @@ Weaknesses found by probes and reviews
    * - Only tx, key, fe and rrc are laid out and timed with the present
        constraints (``make pnr-table PNR_UNITS="tx key fe rrc"``). acq, cir,
        fp, hif, pay, sfd, sts and trk have no valid layout, and the PDK's DRC
-       and LVS were not run on any unit. The gate-level transmit test was
+       and LVS were run on tx alone. The gate-level transmit test was
        not run on the present netlist, and the wide build was not
        synthesized.
      - The RTL of acq, cir, fp, hif, pay, sfd, sts and trk changes in this
@@ -246,8 +246,8 @@ Weaknesses found by probes and reviews
        layout. tx, key and rrc are proved (``make eqcheck-<unit>``).
      - Not traced. The other proofs take 2 to 3 minutes each.
    * - The PDK's density deck flags Metal1 to Metal5 and active fill on a
-       unit's GDS (``make layout-drc LAYOUT_UNIT=tx``, on an earlier layout of
-       the transmitter).
+       unit's GDS (``make layout-drc LAYOUT_UNIT=tx``, six markers), so
+       ``make layout-report LAYOUT_UNIT=tx`` fails.
      - The layout flow has no fill step.
    * - The host interface did not route clean (``make pnr-hif``, with the
        earlier constraints).

@@ -210,7 +210,9 @@ slack 0.193 ns, in tx), and tx, key and rrc were proved equal to their
 source, where the proof of fe had not finished after 30 minutes (`make
 pnr-<unit>`, `make pnr-table`, `make eqcheck-<unit>`). acq, cir, fp, hif,
 pay, sfd, sts and trk were not laid out again, because their RTL changes in
-this round. The PDK's DRC and LVS were not run on these layouts. The
+this round. The PDK's LVS of tx matches and its DRC finds only six density
+markers, because the flow has no fill step (`make layout-lvs`, `make
+layout-drc`, `LAYOUT_UNIT=tx`); neither was run on key, fe and rrc. The
 synthesized top leaves reset with every output known, with its clock at
 16.0256 ns (`make gl-reset-synth`); the gate-level transmit test was not run
 on it.
