@@ -550,7 +550,7 @@ eqcheck-one:
 	@cp -r $(layout_syn)/stages $(eq_dir)/in/stages
 	@$(call eq_reference,$(layout_name),$(eq_sources),$(eq_dir)/in/ref.v) \
 	  > $(eq_dir)/reference.log 2>&1 || { tail -n 20 $(eq_dir)/reference.log; exit 1; }
-	@$(call eq_run,$(eq_dir),$(layout_name),$(EQ_SECONDS)) || { tail -n 20 $(eq_dir)/proof.log; exit 1; }
+	@$(call eq_run,$(eq_dir),$(layout_name),$(EQ_SECONDS)) || { tail -n 20 $(ROOT)/$(eq_dir)/proof.log; exit 1; }
 	@tail -n 3 $(eq_dir)/proof.log
 
 # gl-test: the synthesized top from unknown values, with the PDK's cell models and the project's
