@@ -241,9 +241,10 @@ Weaknesses found by probes and reviews
        and a false path from ``rst_n``. The commands that lay them out are
        in the synthesis and layout manual (``syn/README.rst``).
    * - The front end's routed netlist is not proved equal to its source.
-       ``make eqcheck-fe`` was still searching after 30 minutes on two
-       threads, as it was after 90 minutes on one thread on an earlier
-       layout. tx, key and rrc are proved (``make eqcheck-<unit>``).
+       ``make eqcheck-fe`` ended undecided after 80 minutes on two threads,
+       with 131 compare points not decided, 747 registers without partner
+       and no difference found. tx, key and rrc are proved
+       (``make eqcheck-<unit>``).
      - Not traced. The other proofs take 2 to 3 minutes each.
    * - The PDK's density deck flags Metal1 to Metal5 and active fill on a
        unit's GDS (``make layout-drc LAYOUT_UNIT=tx``, six markers), so

@@ -207,7 +207,7 @@ routed every net with no router DRC or antenna violation and met setup and
 recovery at the slow corner and hold and removal at the fast corner (worst
 setup slack 0.296 ns, in tx; worst hold slack 0.150 ns, in fe; worst removal
 slack 0.193 ns, in tx), and tx, key and rrc were proved equal to their
-source, where the proof of fe had not finished after 30 minutes (`make
+source, where the proof of fe ended undecided after 80 minutes (`make
 pnr-<unit>`, `make pnr-table`, `make eqcheck-<unit>`). acq, cir, fp, hif,
 pay, sfd, sts and trk were not laid out again, because their RTL changes in
 this round. The PDK's LVS of tx matches and its DRC finds only six density
