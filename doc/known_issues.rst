@@ -232,7 +232,8 @@ Weaknesses found by probes and reviews
    * - Only tx, key, fe and rrc are laid out and timed with the present
        constraints (``make pnr-table PNR_UNITS="tx key fe rrc"``). acq, cir,
        fp, hif, pay, sfd, sts and trk have no valid layout, and the PDK's DRC
-       and LVS were run on tx alone. The gate-level transmit test was
+       and LVS finished on tx alone (the LVS of key and fe was stopped
+       unfinished after 50 minutes). The gate-level transmit test was
        not run on the present netlist, and the wide build was not
        synthesized.
      - The RTL of acq, cir, fp, hif, pay, sfd, sts and trk changes in this

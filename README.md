@@ -212,7 +212,8 @@ pnr-<unit>`, `make pnr-table`, `make eqcheck-<unit>`). acq, cir, fp, hif,
 pay, sfd, sts and trk were not laid out again, because their RTL changes in
 this round. The PDK's LVS of tx matches and its DRC finds only six density
 markers, because the flow has no fill step (`make layout-lvs`, `make
-layout-drc`, `LAYOUT_UNIT=tx`); neither was run on key, fe and rrc. The
+layout-drc`, `LAYOUT_UNIT=tx`); the LVS of key and fe was stopped unfinished, and
+neither check was run on rrc. The
 synthesized top leaves reset with every output known, with its clock at
 16.0256 ns (`make gl-reset-synth`); the gate-level transmit test was not run
 on it.
