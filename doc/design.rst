@@ -883,13 +883,13 @@ The preamble bank adds the committed symbols as they come, and nothing
 removes the frequency error that the lock leaves until the fit at SFD
 detection. An error of e radians a symbol therefore turns the preamble CIR
 over N committed symbols by N e, and the CIR has the magnitude
-|sin(N e / 2) / (N sin(e / 2))| of a CIR without the error. It is 10 dB down
-from |N e| = 1.5 pi, so its peak can fall on noise, and from 2 pi to 4 pi the
+\|sin(N e / 2) / (N sin(e / 2))\| of a CIR without the error. It is 10 dB down
+from \|N e\| = 1.5 pi, so its peak can fall on noise, and from 2 pi to 4 pi the
 sum is inverted against the data, so the rake turns every soft bit over. One
 pair over consecutive symbols leaves an error of sqrt(2) times the phase
 noise of one z_k, about 0.03 rad a symbol at +12 dB per pulse with the
 length-127 code and 0.06 with the length-31 code, whose z_k carry 6 dB less
-signal. On a 100-symbol preamble |N e| then reaches 1.5 pi on several frames
+signal. On a 100-symbol preamble \|N e\| then reaches 1.5 pi on several frames
 in a hundred. The M consecutive pairs of the consecutive lock phase add up to
 the angle turned over M symbols, so they cut that error M times while each
 pair keeps the reach of one symbol. The consecutive phase ends by symbol 19.7
@@ -897,7 +897,7 @@ after a strong detection at 20 dB per pulse, and by 20.7 at its deadline, so
 a long preamble leaves at least 11 symbols for accumulation. The single phase
 after a strong detection ends by symbol 13.7, so a short preamble commits at
 most 18 symbols with the length-31 code and 34 with the length-127 code, and
-|N e| reaches 1.5 pi with one pair only beyond 4.5 times its error.
+\|N e\| reaches 1.5 pi with one pair only beyond 4.5 times its error.
 
 On a 16-symbol preamble the coarse step comes 1.3 symbols after the
 detection, and accumulation must start by the first SFD symbol. With
@@ -1037,25 +1037,25 @@ table and passes when at most MAX_ERR of them differ. The second takes the
 symbol values themselves. With z_e the value of the symbol N_sfd - 1 - e
 places before the newest (16 bits a rail, the bits of z whose squares give
 the symbol energy), s_e entry e of the SFD table and K the number of nonzero
-entries, the unit forms the window energy E (the sum of |z_e|^2), the
+entries, the unit forms the window energy E (the sum of \|z_e\|^2), the
 pattern sum c = sum of s_e z_e and, with A the running mean energy of the
 committed symbols (the reference of the zero test), the squared distance of
 the window from the pattern at amplitude sqrt(A) and the best phase,
 
-   D = E - 2 sqrt(A) |c| + K A.
+   D = E - 2 sqrt(A) \|c\| + K A.
 
 The second test passes when D <= SOFT_K N_sfd A / 32 (reset SOFT_K 12, that
-is 3 A for 8 entries), |c| >= K sqrt(A) / 2 and the two symbols classified
+is 3 A for 8 entries), \|c\| >= K sqrt(A) / 2 and the two symbols classified
 just before the window are classified nonzero. The guard requires preamble
 energy just before the SFD, so silence, STS, PHR and data after a missed SFD,
 and a weak false SFD without a preamble, never match by distance. The
 distance test needs the reference, which the counting test does not.
 
-The distance test is formed without roots or division. E, |c|^2 and A are
-shifted right together by the amount that brings A under 2^11 (E and |c|^2
+The distance test is formed without roots or division. E, \|c\|^2 and A are
+shifted right together by the amount that brings A under 2^11 (E and \|c\|^2
 saturated to 20 bits), and the test requires 32 E + (32 K - SOFT_K N_sfd) A
-to be negative or its square to be at most 4096 A |c|^2, together with
-4 |c|^2 >= K^2 A. SOFT_K takes 4 to 15, and 0 turns the test off. A loaded
+to be negative or its square to be at most 4096 A \|c\|^2, together with
+4 \|c\|^2 >= K^2 A. SOFT_K takes 4 to 15, and 0 turns the test off. A loaded
 SFD table must keep a noise-free distance of at least 3 times the limit on
 every wrong alignment over the preamble and over the symbols after the SFD
 taken as empty. The default pattern has at least 8 A on every alignment that
@@ -2908,10 +2908,10 @@ FINAL and REPORT carry a message-authentication tag because the STS only
 authenticates the timing of a frame, not its PHR and payload. An attacker who
 overpowers FINAL after a genuine preamble and STS could otherwise shorten Ra or
 lengthen Da and so the range. The tag is bytes 0 to 7 (the 8 most significant
-bytes) of AES-CMAC(K_msg, C || m), sent byte 0 first, where C is the frame's
+bytes) of AES-CMAC(K_msg, C \|\| m), sent byte 0 first, where C is the frame's
 first STS counter (32 bits, big-endian) and m is the payload bytes after the
 header and before the tag.
-C || m is one block for FINAL (16 bytes) and 8 bytes for REPORT. The header is
+C \|\| m is one block for FINAL (16 bytes) and 8 bytes for REPORT. The header is
 not in m because C and the session's key already fix its fields. A receiver computes no
 time of flight from a FINAL, and an initiator accepts no ToF from a REPORT,
 before the tag has been checked. A tag mismatch ends the exchange like an STS
@@ -3339,8 +3339,8 @@ Key derivation
 Keys are derived by NIST SP 800-108 in counter mode with AES-CMAC keyed by the
 root key as the PRF. Output i is CMAC(root, M_i) with the 16-byte message
 
-   M_i = [i]_8 || "NPL-KDF" || 0x00 || session identifier (8 bits) ||
-   key epoch (32 bits, big-endian) || [512]_16
+   M_i = [i]_8 \|\| "NPL-KDF" \|\| 0x00 \|\| session identifier (8 bits) \|\|
+   key epoch (32 bits, big-endian) \|\| [512]_16
 
 in which "NPL-KDF" is 7 ASCII bytes and [512]_16 is big-endian. M_i is exactly
 one complete block, so CMAC(root, M_i) = AES(root, M_i xor K1) with K1 the CMAC

@@ -1810,6 +1810,7 @@ derotation is measured in the model only and is not built.
      - Worded as the RTL does it: stored symbols 1 to 3 are plain, a turn
        beyond 5/16 gives none, and the NCO takes no frequency before the
        search ends.
+     - none, a wording change
    * - 235
      - The time test compared the preamble run's first path with the STS bank's
        own first path, found with PF_STS at -9 dB. A genuine path 10 dB under
@@ -2430,7 +2431,7 @@ its RTL.
      - none, a wording change
    * - 359
      - The consecutive lock phase gave the loss of a turned CIR as a
-       cancellation at N e = 2 pi. The CIR is 10 dB down from |N e| = 1.5 pi
+       cancellation at N e = 2 pi. The CIR is 10 dB down from \|N e\| = 1.5 pi
        and inverted against the data from 2 pi to 4 pi, which is the PHR
        error of a frame whose committed symbols turned by 1.38 turns.
      - minor
@@ -2440,7 +2441,7 @@ its RTL.
    * - 360
      - A threshold of 48 symbols for every code kept one pair on length-31
        preambles of 32 to 47 symbols, whose pair has twice the error in
-       radians, so |N e| reached 1.5 pi on 2 to 4 % of them.
+       radians, so \|N e\| reached 1.5 pi on 2 to 4 % of them.
      - serious
      - The preamble is long from NPRE 32 with the length-31 code and from
        48 with the length-127 code. The consecutive phase ends by symbol

@@ -285,6 +285,17 @@ CI time
 
    * - Issue
      - Reason
+   * - ``.ci/run`` does not fit 3,600 s on two cores. The plan of the test
+       plan (CI tiers and budget) gives about 8,300 s, of which make test
+       takes about 4,240 s even with ``top_ranging``, ``top_review`` and
+       ``top`` on Verilator, and the step limits (6,550 s in all) will stop
+       the test and coverage steps. Not measured pinned on this branch.
+     - The two-instance top-level benches and the round controller's folders
+       hold most of the suite's processor time, and every one of their tests
+       is a directed or corner-case test that make test keeps. Formal takes
+       about 1,200 s of the two cores. The run needs cheaper top-level
+       benches (the radio bench works in Python every cycle) or a shorter
+       formal step.
 
 Weaknesses found by probes and reviews
 --------------------------------------
@@ -342,17 +353,6 @@ Weaknesses found by probes and reviews
        joint search. The static estimate has been negative in every round,
        and the layout estimate is the figure that the units' layouts have
        followed.
-   * - ``.ci/run`` does not fit 3,600 s on two cores. The plan of the test
-       plan (CI tiers and budget) gives about 8,300 s, of which make test
-       takes about 4,240 s even with ``top_ranging``, ``top_review`` and
-       ``top`` on Verilator, and the step limits (6,550 s in all) will stop
-       the test and coverage steps. Not measured pinned on this branch.
-     - The two-instance top-level benches and the round controller's folders
-       hold most of the suite's processor time, and every one of their tests
-       is a directed or corner-case test that make test keeps. Formal takes
-       about 1,200 s of the two cores. The run needs cheaper top-level
-       benches (the radio bench works in Python every cycle) or a shorter
-       formal step.
    * - Length-31 codes (P = 496): 2.82 % detection within 16 symbols at
        -15 dB per pulse, against 99 % (``make acq-target-k31``). The
        false-alarm limit holds (1 in 10,000 windows).

@@ -1459,7 +1459,7 @@ as the partial derivatives of (Ra Rb - Da Db) / S. With reply times of one
 slot w2 is about 1/2 and w1 and w3 about 1/4 each, and because all three are
 positive their sum is exactly 1. A receive timestamp is held to 10 cm, so the
 ToF is held to 10 cm of range, plus 1/16 tick of truncation, plus
-T (|ppm_a| + |ppm_b|) 10^-6 for the clock offsets, which is under 0.01 ticks
+T (\|ppm_a\| + \|ppm_b\|) 10^-6 for the clock offsets, which is under 0.01 ticks
 here. The tests compute the weights from the recorded intervals.
 
 Formal proofs
