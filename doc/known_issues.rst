@@ -92,6 +92,11 @@ Targets missed or not shown
        fell back onto the copy and its STS tap held a quarter of the STS
        peak power, which was not explained. PRESENT cannot go past 15.9 in
        its field, and one-degree lags need about 19.
+   * - ``sts_bound`` test_copies_flagged at 1,000 frames a row (``make
+       fp-bound``): the wrong-STS copy at 0 dB with one STS symbol passed on
+       1 frame. The suite's 40 frames a row pass.
+     - Not traced. It is the 0 dB pass with the first path more than 30 cm
+       early that test_no_early_pass counts at the same count.
    * - 16-symbol preambles at the top-level SNR, +-40 ppm: 99 % must report a
        timestamp. Shown at reduced counts only.
      - ``make test-top_rxfront`` passes. ``make rxfront-full`` was not run on
@@ -133,20 +138,6 @@ Failing tests and surviving mutants
 
    * - Test or row
      - Reason
-   * - ``top_review`` sts_copy_early_wrong_fast_tx and
-       sts_copy_early_wrong_slow_tx, on Verilator in ``make test``: the frame
-       with its early wrong-STS copy ends NO_FRAME at +40 against -40 ppm and
-       the reverse. Both passed before this round's fine stage was merged.
-     - A regression of the tracker's fine stage. After a strong detection the
-       timing correction moves the window, the next z_k is taken as a slip,
-       the lock pair comes two symbols later, and accumulation starts in the
-       SFD, so no SFD symbol is classified. The copy itself is flagged at 0
-       ppm. The fix (a lock pair from the z_k taken before the correction, or
-       a slip that costs no symbols) touches a reviewed rule of the fine
-       stage and was not made.
-   * - ``top_fp`` early_copy_wrong_sts_40ppm: NO_FRAME at +40 against -40
-       ppm and the reverse (seed 51).
-     - The same late lock after a strong detection as above.
    * - ``top_fp`` first_path_clear_40ppm, first_path_weak_0ppm and
        first_path_weak_40ppm: every frame of the suite's 4 a case ends
        NO_FRAME with the tracker not locked, on the bench's 32-symbol
@@ -157,15 +148,6 @@ Failing tests and surviving mutants
        Accumulation then starts after the preamble has ended. The
        first-path target through the top is therefore not shown on this
        format. first_path_clear_0ppm passes.
-   * - ``top_fp`` unverified_no_sts_energy and unverified_weak_sts: the frame
-       ends NO_FRAME with the tracker never locked, at 0 ppm on a 16-symbol
-       preamble, so no STS outcome is reported.
-     - The loss came with this round's fine stage and was not traced.
-   * - ``top_fp`` no_payload_record: a 16-symbol frame with 16 STS symbols
-       and no payload is stamped 204 ticks (96 cm) early with FP_JOINT set.
-     - The joint search took a path 1.6 chips before the true one. Not
-       traced. An early timestamp with FP_JOINT set is the fault that the
-       joint search must not make.
    * - ``top_fp_twr`` weak_first_path_round_40ppm: the genuine FINAL with its
        first path 10 dB under the strongest ends STS_FAIL at +40 against -40
        ppm, where the model expects OK, so the responder computes no ToF.
@@ -178,55 +160,6 @@ Failing tests and surviving mutants
      - Not traced. A difference between the simulators on a new tracker test
        can come from a register that relies on its start value, so it is
        listed as a weakness as well.
-   * - ``top_rxclean`` clean_k31_long_preamble: frame seed 2004 (K = 31,
-       L = 16, 105 preamble symbols, NSTS 3, 2 bytes, +40 ppm, +12 dB per
-       pulse) ends PHR_ERROR with its timestamp 53 ticks (25 cm) early.
-     - A clean strong frame is lost or mistimed, where the model receiver
-       decodes it and places it within 0.01 chip. The same frame run alone is
-       received, so the loss depends on the receives before it in the
-       simulation. Not traced.
-   * - ``top_rxclean`` p124_frames: no frame of the P = 124 format (K = 31,
-       L = 4) is received. At 0 ppm the record is STS_FAIL with the first
-       path at tap 16, at +40 and -40 ppm SFD_TIMEOUT with nearly every
-       symbol after lock classified 0.
-     - P = 124 is a supported format (design manual, Peak tap and slip
-       delay), and every such frame must end OK with its payload.
-   * - ``top_rxclean`` nsts0_frame and ``top_rxclean_small``
-       nsts0_frame_small: a frame with NSTS 0 ends STS_FAIL with PHR 0 and no
-       payload, STS_CHK UNVERIFIED on the default build and FAIL on the small
-       one, and RX_DONE comes 31,320 cycles (default) and 15,192 cycles
-       (small) after the frame's last chip.
-     - The receiver stays in the STS phase for a frame without an STS. The
-       record must be OK with STS_CHK NONE, FP_JOINT clear, the PHR and the
-       payload, within the record bound.
-   * - ``top_rxclean`` alternating_formats: the derotation checker
-       ``a_sector_fresh`` stops the run early in the P = 248 search of window
-       5, which follows a noise-only P = 992 receive of 1,342 cycles.
-     - A search that follows a receive at a longer symbol period reads
-       derotation entries that it has not written, where every entry that a
-       turn reads must have been written by complete symbols of the same
-       search (design manual, Derotation of the stored values). It shows on
-       about one change of format in 38, so the window seed of the test is
-       one whose fifth window shows it.
-   * - ``top_rxclean`` config_words_read_masked: 87 of the 96 unit config
-       words read back all ones after a write of 0xFFFFFFFF.
-     - Bits that no field uses must read as zero (interface manual, Unit
-       register blocks). The 9 words that pass have fields over all 32 bits.
-   * - ``top_rxclean`` clip_every_cycle: the front end's checker
-       ``a_clip_pulse`` stops the run in the first cycles of clipping with
-       CLIP_WIN 0 and CLIP_THR 0.
-     - With a window of one cycle and a threshold of 0, one clipped sample a
-       cycle correctly raises a clip event in every cycle, which the checker
-       forbids.
-   * - ``top_rxclean`` zeroize_at_sts_edge and ``top_rxclean_small``
-       zeroize_at_sts_edge_small: the acquisition checker ``a_take_ready``
-       stops the run when ZEROIZE takes effect at an STS symbol edge, 99
-       cycles (S = 127) and 36 cycles (S = 64) after the receive phase is
-       read as STS.
-     - The key error clears the STS coefficients before the matched filter
-       leaves STS mode, so coefficients that are not valid are taken. The
-       receive must end in one ABORTED record with no checker failure and no
-       coefficients-late flag.
    * - Mutant rows m23 and m47 are waived, the two that the rules allow.
        Both run in every mutant step and pass every test of their folder.
      - m47 drops the reset of ``cur_blk`` in the exchange. Every scheduled
@@ -243,8 +176,6 @@ Failing tests and surviving mutants
        region registers unmatched it was still partitioning after 8 minutes. Because m47 survives, its row runs all 56 tests of ``rrc``,
        808 s of the 2,500 s that the rows took in the last run of the table,
        which brings the mutant step past its 1,200 s limit on two cores.
-   * - ``ppm_target`` lost_after_lock_seed300_trial15
-     - The missed target above.
    * - ``top_ranging`` trim_update_held_40ppm (``NPL_RANGING_LONG``)
      - It failed while the round controller did not drive ``rrc_trim_take``
        and has not run since the strobe and the hold through the exchange
@@ -270,11 +201,6 @@ Failing tests and surviving mutants
        was not built. The pulse train moved the joint first path onto one of
        its own lags, whose one-degree value cleared 15 floors, and the STS
        bank's own first path followed it, so no test failed.
-   * - ``sts_bound`` test_copies_flagged at 1,000 frames a row (``make
-       fp-bound``): the wrong-STS copy at 0 dB with one STS symbol passed on
-       1 frame. The suite's 40 frames a row pass.
-     - Not traced. It is the 0 dB pass with the first path more than 30 cm
-       early that test_no_early_pass counts at the same count.
 
 CI time
 -------
@@ -411,14 +337,10 @@ Weaknesses found by probes and reviews
        several dB down. The run played the design before the strong lock
        phase took consecutive symbols, a change that reaches only frames
        with a strong detection.
-   * - ``ppm_target`` lost_after_lock_seed300_trial15: NO_FRAME, also after
-       the fine stage moved behind the timing loop.
-     - Traced again with the new lock phase: detection at symbol 9.3, timing
-       corrections at 19.3 and 24.3, lock at 31.9, a drift slip at 67.4
-       inside the SFD and loss of signal at 79.4. The second block's gain of
-       1/4 leaves the pulse about a third of a sample off its target, and
-       after the slip the SFD symbols sit about a sample early in the two-tap
-       window. The timing loop's gain is not changed by this round's work.
+       On the present design the suite's 8 trials of
+       ``clock_offset_target`` and the frame of
+       lost_after_lock_seed300_trial15 pass (``make test``), and the full
+       ``make ppm-target`` was not run again.
    * - The round controller has thin margins at 16.0256 ns: the exchange
        misses by 0.82 ns by the static estimate and meets by 0.80 ns by the
        layout estimate (``make synth-rrc_xchg``), the scheduler meets by
