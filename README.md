@@ -12,7 +12,7 @@ tests and features not complete are listed in `doc/known_issues.rst`, among
 them the size of the first-path unit, the clock-offset and length-31
 acquisition targets, the layout of eight of the twelve units, and frames lost
 at +40 against -40 ppm after a strong detection and on 32-symbol preambles
-since this round's fine frequency stage.
+since the fine frequency stage was added.
 
 ```
  adc_i/q   +----+   +-----+   +-----+   +-----+   +----+
@@ -145,6 +145,7 @@ measured again.
 | DS-TWR round between two instances, 18 m | ToF within the tolerance of the timestamp accuracy | -1.61 ticks at 0 ppm (tolerance 21.38) and -1.79 ticks at +40 against -40 ppm (tolerance 21.68), on Verilator | `make test-top_ranging` |
 | Eight sessions over one block, slow host | every record as the model expects | passed on Verilator, 10.35 ms simulated, on the CI branch | `make ranging-long` |
 | Time of flight from the four intervals | | within 0.0031 m over 120 exchanges up to 100 m at +-40 ppm, earlier design | `make test-rrc_tof` |
+| Clean strong frames at +12 dB per pulse (K = 127, L = 4, and K = 31, L = 4 to 16), 0 to +-40 ppm | every frame OK with its payload, timestamp within 10 cm | suite: every frame of `clean_frames` (3) and `clean_k31_long_preamble` (6), and of their small-build cases, OK with its payload and within 10 cm; the P = 124 frames (3) and the NSTS 0 frames on both builds OK with their payload; the 300-frame run was not made | `make rxclean-full`, suite `make test-top_rxclean test-top_rxclean_small` |
 | Data frames at -10 and -4 dB per pulse, +-40 ppm | | earlier design: RTL 2 and model 3 frame errors of 20 at -10 dB, none at -4 dB; +2 dB not run | `make data-fer` |
 
 The proofs of `make formal` at two sessions: every armed receive ends in
@@ -157,37 +158,41 @@ its own slot (induction, 120 of 120 checks at 8,383 cycles with 3 slots and at
 asserted are in `formal/README.rst`.
 
 Line and branch coverage on Verilator (`make coverage` in the clean-clone
-`.ci/run` below, 281 runs merged: the unit folders and the Verilator runs of
+`.ci/run` below, 295 runs merged: the unit folders and the Verilator runs of
 `top`, `top_review` and `top_ranging`). 26 of the 54 covergroup bins of the
 top checker and 4 of the 5 cover properties were hit, and the rest are listed
 as known holes with their reasons in `scripts/coverage_exclusions.txt`.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| acq | 100 % | 99.7 % |
+| acq | 100 % | 99.2 % |
 | cir | 100 % | 100 % |
 | common | 100 % | 100 % |
 | fe | 99.4 % | 96.9 % |
-| fp | 99.8 % | 98.3 % |
+| fp | 99.7 % | 98.3 % |
 | hif | 97.7 % | 98.1 % |
 | key | 99.1 % | 93.8 % |
 | pay | 99.3 % | 99.6 % |
-| rrc | 98.7 % | 97.3 % |
+| rrc | 98.8 % | 97.5 % |
 | sfd | 100 % | 99.6 % |
 | sts | 100 % | 100 % |
-| trk | 98.4 % | 97.5 % |
+| trk | 98.4 % | 98.2 % |
 | tx | 100 % | 100 % |
-| all | 99.3 % | 98.3 % |
+| all | 99.3 % | 98.4 % |
 
 Mutants (`make mutants`, 54 rows, deliberate test bugs applied to a copy):
-the mutant step runs every row. The last run of the whole table (three jobs,
-1,485 s) gave 43 rows killed, 9 proved equivalent (m17, m26, m27, m33 and m49
-by eqy, m31, m35, m44 and m50 by miter) and m23 and m47 waived, the two that
-the rules allow; none survived. m53 is killed by a first-path test with the
-path on the last tap of the bank, m27 is proved on the tracker estimator
-alone, and m31 in two halves on the sequencer and the host FIFO. m05 and m19
-left the table when their lines were rewritten, and both had been killed
-(`dv/mutants/README.rst`).
+the mutant step runs every row and ends with the count of each result. In the
+clean-clone `.ci/run` below, 41 rows were killed, 9 proved equivalent (m17,
+m26, m27, m33 and m49 by eqy, m31, m35, m44 and m50 by miter), m47 was waived
+and the three rows of the host interface (m06, m20 and m23) did not build,
+because the copies lacked the interface manual that the register tests read.
+With the manual in the copy, m06 and m20 were killed and m23 waived
+(`scripts/mutants.py run --only m06,m20,m23`). m23 and m47 are the two waived
+rows that the rules allow, and no row survives. m53 is killed by a
+first-path test with the path on the last tap of the bank, m27 is proved on
+the tracker estimator alone, and m31 in two halves on the sequencer and the
+host FIFO. m05 and m19 left the table when their lines were rewritten, and
+both had been killed (`dv/mutants/README.rst`).
 
 ## Synthesis and layout
 
@@ -196,7 +201,9 @@ and gate-level run. Each signal between two units has a share of the period,
 so the budgets of a path through two units add up to the period, and the
 units that own chip ports take the top's delays on them (`syn/README.rst`).
 
-`make synth` of the default build gives 1,308,031 cells, 132,562 registers
+The figures below were measured on the design before this round's receive
+changes to acq, cir, hif, sfd, sts and trk. `make synth` of the default build
+gave 1,308,031 cells, 132,562 registers
 and 22 SRAM macros, 20.03 mm2, with 0.164 ns to spare by the layout estimate
 (-4.725 ns static). Every unit synthesized alone meets the clock by the
 layout estimate, the tightest with 0.015 ns to spare (sfd) and the APB read
@@ -223,22 +230,16 @@ on it.
 
 ## CI
 
-A clean clone of the merged design was run with `.ci/run` on 8 cores, with
-HOME set to an empty folder, and took 2,366 s: lint 46 s, elab 6 s, `make
-test` 1,289 s (677 passed, 10 failed, 6 known failures), `make coverage` 340 s
-(passed), `make mutants` 335 s (49 rows passed, 3 failed) and `make formal`
-346 s (passed). It exited 1. Three of the test failures were two unit-bench
-wrappers that did not connect the new joint flag, which were fixed, and `make
-test-fp_target test-rx_backend` then passed 6 and 1. The other seven are
-listed as known failures with their causes, and the same results counted
-against the new list give 680 passed, 0 failed and 13 known failures. The
-three mutant rows failed because their proofs did not read the files that this
-round's splits added. After their file lists were mended, m50 was proved
-equivalent again, and m27 and m31 later got proofs that finish in under a
-minute. The whole `.ci/run` was not repeated after these fixes.
+A clean clone of the merged design (before the last documents, the mutant
+copy fix and the removal of the known failures that now pass) was run with
+`.ci/run` on 8 cores, with HOME set to an empty folder: lint 38 s, elab 5 s,
+`make test` 1,431 s (731 passed, 0 failed, 5 known failures), `make coverage`
+308 s (passed, 295 runs), `make mutants` 345 s (51 rows passed, 3 failed as
+no build) and `make formal` 223 s (passed). It exited 1 on the three mutant
+rows, which pass since their copies take the documents (see Mutants above).
+Eighteen tests listed as known failures passed in that run and left the list.
 
 `.ci/run` does not fit 3,600 s on two cores. It was not run pinned to two
-cores this round. The plan in `doc/test_plan.rst`, from measured processor
-times, gives about 8,350 s, and this run used 14,940 s of processor time
-(`time` of the run), which is about 7,500 s on two cores. The step limits in
+cores. The plan in `doc/test_plan.rst`, from measured processor times, gives
+about 8,350 s. The step limits in
 `.ci/run` (6,550 s in all) fit the 8-core landing.
