@@ -49,6 +49,16 @@ def expected_commits(classes, skip, sfd_len):
     return commits
 
 
+async def preamble_run_done(dut, bench, ppm, fp_tap, fp_frac):
+    """The clock-offset estimate, then the preamble run's first path."""
+    dut.trk_ppm.value = ppm & 0xFFFF
+    await bench.pulse("trk_ppm_vld")
+    dut.fp_tap.value = fp_tap
+    dut.fp_frac.value = fp_frac & 0x7F
+    dut.fp_bank.value = BANK_PRE
+    await bench.pulse("fp_done")
+
+
 def slip_sigma(bench, time):
     delay = (bench.fields["SLIP_DELAY"] + 1) * 1024
     # a dropped sample (direction 1) moves every later grid sample one sample later
@@ -86,12 +96,7 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
     assert starts[0][0] == dets[0][0] + 2, "preamble run not started two cycles after the match"
 
     # the clock offset and the preamble run, after which the timestamp still waits for the STS run
-    dut.trk_ppm.value = ppm & 0xFFFF
-    await bench.pulse("trk_ppm_vld")
-    dut.fp_tap.value = fp_tap
-    dut.fp_frac.value = fp_frac & 0x7F
-    dut.fp_bank.value = BANK_PRE
-    await bench.pulse("fp_done")
+    await preamble_run_done(dut, bench, ppm, fp_tap, fp_frac)
     await ClockCycles(dut.clk, 20)
     await FallingEdge(dut.clk)
     assert not [e for e in bench.events if e[1] == "sfd_ts_vld"], "timestamp before the STS run"
@@ -398,12 +403,7 @@ async def frame_without_sts(dut):
     want = expected_commits(classes, skip, len(DEFAULT_SFD))
     assert bench.commits == want, f"commits {bench.commits} expected {want}"
 
-    dut.trk_ppm.value = ppm & 0xFFFF
-    await bench.pulse("trk_ppm_vld")
-    dut.fp_tap.value = fp_tap
-    dut.fp_frac.value = fp_frac & 0x7F
-    dut.fp_bank.value = BANK_PRE
-    await bench.pulse("fp_done")
+    await preamble_run_done(dut, bench, ppm, fp_tap, fp_frac)
     result = bench.cycle
     await wait_for(dut, lambda: any(e[1] == "sfd_ts_vld" for e in bench.events), 40, "timestamp")
     for index, entry in enumerate(record):
