@@ -182,13 +182,9 @@ as known holes with their reasons in `scripts/coverage_exclusions.txt`.
 
 Mutants (`make mutants`, 54 rows, deliberate test bugs applied to a copy):
 the mutant step runs every row and ends with the count of each result. In the
-clean-clone `.ci/run` below, 41 rows were killed, 9 proved equivalent (m17,
-m26, m27, m33 and m49 by eqy, m31, m35, m44 and m50 by miter), m47 was waived
-and the three rows of the host interface (m06, m20 and m23) did not build,
-because the copies lacked the interface manual that the register tests read.
-With the manual in the copy, m06 and m20 were killed and m23 waived
-(`scripts/mutants.py run --only m06,m20,m23`). m23 and m47 are the two waived
-rows that the rules allow, and no row survives. m53 is killed by a
+clean-clone `.ci/run` below, 43 rows were killed, 9 proved equivalent (m17,
+m26, m27, m33 and m49 by eqy, m31, m35, m44 and m50 by miter) and m23 and m47
+waived, the two that the rules allow, and no row survived. m53 is killed by a
 first-path test with the path on the last tap of the bank, m27 is proved on
 the tracker estimator alone, and m31 in two halves on the sequencer and the
 host FIFO. m05 and m19 left the table when their lines were rewritten, and
@@ -230,14 +226,13 @@ on it.
 
 ## CI
 
-A clean clone of the merged design (before the last documents, the mutant
-copy fix and the removal of the known failures that now pass) was run with
-`.ci/run` on 8 cores, with HOME set to an empty folder: lint 38 s, elab 5 s,
-`make test` 1,431 s (731 passed, 0 failed, 5 known failures), `make coverage`
-308 s (passed, 295 runs), `make mutants` 345 s (51 rows passed, 3 failed as
-no build) and `make formal` 223 s (passed). It exited 1 on the three mutant
-rows, which pass since their copies take the documents (see Mutants above).
-Eighteen tests listed as known failures passed in that run and left the list.
+A clean clone of the merged design was run with `.ci/run` on 8 cores, with
+HOME set to an empty folder, and exited 0 after about 2,440 s: lint 39 s,
+elab 4 s, `make test` 1,408 s (731 passed, 0 failed, 5 known failures), `make
+coverage` 332 s (passed), `make mutants` 373 s (54 rows: 43 killed, 9
+equivalent, 2 waived) and `make formal` 277 s (passed). After it, only the SFD
+bench gained a shared stimulus helper (`make test-sfd` passes 17) and this
+section changed.
 
 `.ci/run` does not fit 3,600 s on two cores. It was not run pinned to two
 cores. The plan in `doc/test_plan.rst`, from measured processor times, gives
