@@ -31,6 +31,11 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 25 25
 export MACRO_PLACEMENT_TCL = $(NPL_ROOT)/syn/layout/macro_place.tcl
 
+# the acquisition unit's four SRAMs overflow global routing when stacked in a column
+ifeq ($(NPL_DESIGN),npl_acq)
+export MACRO_PLACEMENT_TCL = $(NPL_ROOT)/syn/layout/macro_place_centre.tcl
+endif
+
 # a unit alone has its configuration bus on pins, which needs every track of the edge
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PDN_TCL = $(NPL_ROOT)/syn/layout/pdn.tcl
