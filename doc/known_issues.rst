@@ -232,32 +232,43 @@ Weaknesses found by probes and reviews
 
    * - Issue
      - Reason
-   * - Only tx, key, fe and rrc are laid out and timed with the present
-       constraints (``make pnr-table PNR_UNITS="tx key fe rrc"``). acq, cir,
-       fp, hif, pay, sfd, sts and trk have no valid layout, and the PDK's DRC
-       and LVS finished on tx alone (the LVS of key and fe was stopped
-       unfinished after 50 minutes). The gate-level transmit test was
-       not run on the present netlist, and the wide build was not
-       synthesized.
-     - The RTL of acq, cir, fp, hif, pay, sfd, sts and trk changes in this
-       round, so a layout now would have to be repeated. Their earlier
-       layouts were made at 16.03 ns with 0.2 of the period on every port
-       and a false path from ``rst_n``. The commands that lay them out are
-       in the synthesis and layout manual (``syn/README.rst``).
-   * - The front end's routed netlist is not proved equal to its source.
-       ``make eqcheck-fe`` ended undecided after 80 minutes on two threads,
-       with 131 compare points not decided, 747 registers without partner
-       and no difference found. tx, key and rrc are proved
-       (``make eqcheck-<unit>``).
-     - Not traced. The other proofs take 2 to 3 minutes each.
+   * - Two units miss setup at the slow corner in layout: fp by 0.397 ns
+       (0.946 ns total) and acq by 1.658 ns (272 ns total), so ``make pnr``
+       does not pass. The other nine units that routed meet every check at
+       both corners (``make pnr-table``).
+     - fp: the path from ``u_pre.thr_mp`` to ``fp_mpath`` runs through a
+       linear chain of at least ten minimum-size and-or-invert cells, which
+       synthesis estimated with margin and repair did not resize. acq: not
+       traced past its slack. Neither was mended, and neither has had a
+       second attempt.
+   * - The host interface has no layout. Global routing ends with
+       congestion (GRT-0116, ``make pnr-hif``), as its earlier layout ended
+       with over 3,000 violations in the detailed router.
+     - The cause is not traced. The unit drives every unit's configuration
+       words on pins of its edge.
+   * - Equivalence is proved for tx, key, rrc, trk, sts, sfd and pay only.
+       The proofs of fe (again) and fp (1,598 s budget, 17,290 compare
+       points undecided, no difference found) ended undecided, and cir and
+       acq were not run (``make eqcheck-<unit>``).
+     - Not traced. The decided proofs took 2 to 25 minutes each.
+   * - The PDK's DRC and LVS were run on tx alone, on an earlier layout of
+       the same netlist and constraints. The gate-level transmit test has not
+       passed: on the small build's netlist the simulator was killed for
+       memory (``make gl-transmit GL_BUILD=small``, exit 137), and it was not
+       run on the default netlist.
+     - The LVS of key and fe was stopped unfinished after 50 minutes in an
+       earlier round, and the time for the others was spent on layout.
+   * - A clean-clone ``.ci/run`` of the landed RTL and tests, run while
+       layouts and proofs loaded the machine, exited 1. ``make test`` hit
+       its 2,400 s limit, and ``make coverage`` stopped on a shell syntax
+       error in ``test-verilator``.
+     - The time-out follows from the load. The syntax error was not traced
+       and may come from the folders that the stopped test step left
+       half-built. The earlier clean-clone run of the same RTL passed.
    * - The PDK's density deck flags Metal1 to Metal5 and active fill on a
        unit's GDS (``make layout-drc LAYOUT_UNIT=tx``, six markers), so
        ``make layout-report LAYOUT_UNIT=tx`` fails.
      - The layout flow has no fill step.
-   * - The host interface did not route clean (``make pnr-hif``, with the
-       earlier constraints).
-     - Over 3,000 violations remain after five passes of the detailed
-       router, at 45 % and at 15 % core utilization. The cause is not known.
    * - The port shares of the unit constraints are set by hand from the
        structure of the units' RTL (synthesis and layout manual,
        Constraints), and no check compares them with the netlists. An output
@@ -272,13 +283,13 @@ Weaknesses found by probes and reviews
      - The units are laid out alone, each against its share of the period.
        The top is synthesized whole with the layout estimate of its wires,
        but not laid out.
-   * - The top of the default build meets 16.0256 ns with 0.164 ns to spare
-       by the layout estimate and misses by 4.725 ns by the static estimate
-       (``make synth``, 1,308,031 cells).
+   * - The top of the default build meets 16.0256 ns with 0.194 ns to spare
+       by the layout estimate and misses by 4.975 ns by the static estimate
+       (``make synth``, 1,298,240 cells).
      - The worst paths by the layout estimate run in the first-path unit's
        joint search. The static estimate has been negative in every round,
-       and the layout estimate is the figure that the units' layouts have
-       followed.
+       and the layout estimate does not foresee the misses of fp and acq in
+       layout.
    * - Length-31 codes (P = 496): 2.82 % detection within 16 symbols at
        -15 dB per pulse, against 99 % (``make acq-target-k31``). The
        false-alarm limit holds (1 in 10,000 windows).

@@ -197,32 +197,28 @@ and gate-level run. Each signal between two units has a share of the period,
 so the budgets of a path through two units add up to the period, and the
 units that own chip ports take the top's delays on them (`syn/README.rst`).
 
-The figures below were measured on the design before this round's receive
-changes to acq, cir, hif, sfd, sts and trk. `make synth` of the default build
-gave 1,308,031 cells, 132,562 registers
-and 22 SRAM macros, 20.03 mm2, with 0.164 ns to spare by the layout estimate
-(-4.725 ns static). Every unit synthesized alone meets the clock by the
-layout estimate, the tightest with 0.015 ns to spare (sfd) and the APB read
-path of the host interface with 0.271 ns of its 3.73 ns (`make
-synth-<unit>`). The small and wide builds were not synthesized with these
-constraints. The first-path unit is 322,286 cells against a plan of 120,000
-(`make synth-fp`), which is listed.
+`make synth` of the default build gives 1,298,240 cells, 130,288 registers
+(the 22 SRAM macros included) and 19.87 mm2, with 0.194 ns to spare by the
+layout estimate (-4.975 ns static). The small build meets it by 0.360 ns and
+the wide build by 0.165 ns (`make synth BUILD=small`, `BUILD=wide`). Every unit
+synthesized alone meets the clock by the layout estimate, the tightest with
+0.019 ns to spare (rrc and key, `make synth-<unit>`). The first-path unit is
+322,286 cells against a plan of 120,000 (`make synth-fp`), which is listed.
 
-The layout is made unit by unit. With these constraints tx, key, fe and rrc
-routed every net with no router DRC or antenna violation and met setup and
-recovery at the slow corner and hold and removal at the fast corner (worst
-setup slack 0.296 ns, in tx; worst hold slack 0.150 ns, in fe; worst removal
-slack 0.193 ns, in tx), and tx, key and rrc were proved equal to their
-source, where the proof of fe ended undecided after 80 minutes (`make
-pnr-<unit>`, `make pnr-table`, `make eqcheck-<unit>`). acq, cir, fp, hif,
-pay, sfd, sts and trk were not laid out again, because their RTL changes in
-this round. The PDK's LVS of tx matches and its DRC finds only six density
-markers, because the flow has no fill step (`make layout-lvs`, `make
-layout-drc`, `LAYOUT_UNIT=tx`); the LVS of key and fe was stopped unfinished, and
-neither check was run on rrc. The
-synthesized top leaves reset with every output known, with its clock at
-16.0256 ns (`make gl-reset-synth`); the gate-level transmit test was not run
-on it.
+The layout is made unit by unit (`make pnr-<unit>`, `make pnr-table`). Eleven
+units routed every net with no router DRC or antenna violation and met hold
+and removal at the fast corner and recovery at the slow corner. Nine of them
+(tx, key, fe, rrc, trk, sts, sfd, pay, cir) also meet setup at both corners.
+fp misses setup at the slow corner by 0.397 ns and acq by 1.658 ns, and hif
+fails global routing, so `make pnr` does not pass. tx, key, rrc, trk, sts, sfd
+and pay are proved equal to their source (`make eqcheck-<unit>`). The proofs of
+fe and fp ended undecided, and cir and acq were not proved. The PDK's LVS of tx
+matches and its DRC finds only six density markers, because the flow has no
+fill step (`make layout-lvs`, `make layout-drc`, `LAYOUT_UNIT=tx`). Neither
+check was run on the other units. The synthesized top leaves reset with every
+output known (`make gl-reset-synth`). The gate-level transmit test has not
+passed, because its run on the small build's netlist was killed for memory.
+The figures and misses are in `syn/README.rst` and `doc/known_issues.rst`.
 
 ## CI
 
@@ -232,7 +228,11 @@ elab 4 s, `make test` 1,408 s (731 passed, 0 failed, 5 known failures), `make
 coverage` 332 s (passed), `make mutants` 373 s (54 rows: 43 killed, 9
 equivalent, 2 waived) and `make formal` 277 s (passed). After it, only the SFD
 bench gained a shared stimulus helper (`make test-sfd` passes 17) and this
-section changed.
+section changed. A later clean-clone run of the same RTL and tests, made
+while layouts and proofs loaded the machine, exited 1: `make test` hit its
+2,400 s limit in the acq_bound folder, and `make coverage` stopped on a shell
+syntax error in the Verilator build step (`test-verilator`), which was not
+traced. Mutants and formal passed in that run. `.ci/run` was not run again.
 
 `.ci/run` does not fit 3,600 s on two cores. It was not run pinned to two
 cores. The plan in `doc/test_plan.rst`, from measured processor times, gives
