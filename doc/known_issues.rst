@@ -244,8 +244,17 @@ Weaknesses found by probes and reviews
    * - The host interface has no layout. Global routing ends with
        congestion (GRT-0116, ``make pnr-hif``), as its earlier layout ended
        with over 3,000 violations in the detailed router.
-     - The cause is not traced. The unit drives every unit's configuration
-       words on pins of its edge.
+     - Not mended. The logs point at the macro placement: the unit has
+       8,053 pins on 10,366 edge slots, and the column placement puts its
+       784 um wide SRAM against the lower edge, so 608 nets reach pins
+       behind the macro over 229 tracks (worst overflow 153 % at its left
+       end). Hold repair in the clock-tree step also stopped at its buffer
+       limit near those pins. The centre placement that the acquisition unit
+       now takes was not tried on it.
+   * - When the payload unit's GDS was merged, the flow warned that two
+       delay-line cells of its 2048 x 64 SRAM were not found.
+     - Not traced. LVS of that unit was not run, so the merged GDS is not
+       shown to be complete.
    * - Equivalence is proved for tx, key, rrc, trk, sts, sfd and pay only.
        The proofs of fe (again) and fp (1,598 s budget, 17,290 compare
        points undecided, no difference found) ended undecided, and cir and
