@@ -238,8 +238,9 @@ Weaknesses found by probes and reviews
        both corners (``make pnr-table``).
      - fp: the path from ``u_pre.thr_mp`` to ``fp_mpath`` runs through a
        linear chain of at least ten minimum-size and-or-invert cells, which
-       synthesis estimated with margin and repair did not resize. acq: not
-       traced past its slack. Neither was mended, and neither has had a
+       synthesis estimated with margin and repair did not resize. acq: the
+       worst path runs from the input ``sfd_mf_mode`` to
+       ``u_ctl.line_coef_new``, and its stages were not read. Neither was mended, and neither has had a
        second attempt.
    * - The host interface has no layout. Global routing ends with
        congestion (GRT-0116, ``make pnr-hif``), as its earlier layout ended
