@@ -184,7 +184,7 @@ COVERAGE_TESTS ?= fe trk acq cir sfd fp sts pay tx rrc rrc_tof rrc_pick rrc_aes 
 coverage_runs := $(addprefix $(VTEST_ROOT)/,$(COVERAGE_TESTS) $(FAST_VL_TESTS))
 
 coverage:
-	@missing=$$(for name in $(FAST_VL_TESTS); do [ -f $(VTEST_ROOT)/$$name/counts ] || echo $$name; done); \
+	@missing=$$(for name in $(FAST_VL_TESTS); do [ -f $(VTEST_ROOT)/$$name/counts ] || printf '%s ' $$name; done); \
 	$(MAKE) --no-print-directory test-verilator VTESTS="$(COVERAGE_TESTS) $$missing" || true
 	@$(PYTHON) scripts/coverage_report.py --out build/coverage --min 90 --bins $(coverage_runs)
 
