@@ -1084,8 +1084,8 @@ Transmitter block (unit 8)
      - transmit timestamp
    * - 3
      - [29:0]
-     - cycle in which the chip generator started the last frame, three
-       cycles before its first output cycle
+     - cycle in which the chip generator started the last frame,
+       ceil((NPRE + NSFD) K L / 8) + 3 cycles before the cycle of its RMARKER
 
 The flags of status word 0 are sticky and cleared by the next arm.
 
