@@ -3968,8 +3968,11 @@ from the first preamble chip to the decision, about 18.5 symbols at P = 508.
 ``acq_det`` follows the decision by up to one symbol (11 to 62 cycles in the
 same run), and the receive phase (SFD status word 0) leaves SEARCH in the
 cycle after ``acq_det``. The bench feeds the acquisition unit with tracker
-words, so the latency of the front end and the tracker comes on top and was
-not measured.
+words, so the front end and the tracker add 12 cycles on top, from a sample at
+``adc_i`` and ``adc_q`` to the same sample at the acquisition unit's input,
+7 registers in the front end and 5 in the tracker. No setting changes the
+registers on that path, and the realigner holds no samples before lock, so the
+figure holds through the whole search.
 
 References
 ----------
