@@ -553,6 +553,17 @@ eqcheck-one:
 	@$(call eq_run,$(eq_dir),$(layout_name),$(EQ_SECONDS)) || { tail -n 20 $(ROOT)/$(eq_dir)/proof.log; exit 1; }
 	@tail -n 3 $(eq_dir)/proof.log
 
+# unit-<unit>: one changed unit from its RTL to a routed layout, its row of results and its proof.
+# The layout only waits for a netlist to exist, and the proof takes the stages of the last
+# synthesis, so synthesis is run here first to avoid laying out or proving a stale netlist.
+.PHONY: $(addprefix unit-,$(PNR_UNITS))
+
+$(addprefix unit-,$(PNR_UNITS)): unit-%:
+	@$(MAKE) --no-print-directory synth-$*
+	@$(MAKE) --no-print-directory pnr-$*
+	@status=0; $(MAKE) --no-print-directory pnr-table PNR_UNITS=$* || status=1; \
+	  $(MAKE) --no-print-directory eqcheck-$* || status=1; exit $$status
+
 # gl-test: the synthesized top from unknown values, with the PDK's cell models and the project's
 # own SRAM models: the reset check, then a transmit on one instance with its record read over APB,
 # outside CI. GL_BUILD=small takes the small build's netlist instead.
