@@ -2183,9 +2183,8 @@ up to a chip away from the CIR at 40 ppm, and a block that short cannot
 average that loss over a sweep as the payload does.
 
 The model derotates with its frequency estimate and resamples the data onto
-the transmitter's chip grid. Its residual frequency error turns the phase
-over the payload, and the demodulator has no phase tracking, so the last
-symbols of a frame lose much of their energy at -10 dB per pulse.
+the transmitter's chip grid. Its demodulator follows the residual carrier
+phase with the loop of the rake (Carrier phase loop).
 
 Rake position
 ^^^^^^^^^^^^^
@@ -2219,7 +2218,7 @@ formed from them with the same weights. The soft value is::
     y = S0 + a (S1 - S0)
 
 rounded, shifted right by SHIFT and clipped as before. A soft bit leaves the
-rake 24 cycles after the last lag of its symbol.
+rake 26 cycles after the last lag of its symbol.
 
 The position is sampled when the symbol's lag-0 mark reaches the rake. At that
 time the samples leaving the realigner lie about 150 chips past the start of
@@ -2237,6 +2236,143 @@ zero and the rake is the fixed rake. With SLIP_EN low the rate and the slips
 are zero, so the position stays at zero as well. The sum, the count and c
 are cleared while the receive is in IDLE or SEARCH, on an abort and on a
 soft reset. Nothing is carried from one frame to the next.
+
+Carrier phase loop
+^^^^^^^^^^^^^^^^^^
+
+The rake weights hold the carrier phase of the preamble CIR, and the STS and
+data are derotated with the frequency that the NCO holds after SFD detection.
+A residual frequency error therefore turns the data against the weights, by a
+quarter turn over 900 coded bits at 0.17 ppm, and a phase left at the start of
+the data turns them from the first symbol. The soft values then shrink, pass
+through zero and change sign. A decision-directed loop in the rake follows the
+carrier phase through the PHR and the payload.
+
+The rake forms the imaginary parts of S0 and S1 with the same weights and
+interpolates them as the real parts. The complex value y of a symbol is turned
+by the loop phase theta (in turns)::
+
+    z = y exp(-j 2 pi theta)
+
+The soft bit is taken from Re z as before. The phase detector takes Im z,
+rounded, shifted right by SHIFT and clipped to -7 to 7 exactly as the soft bit,
+and negates it when Re z is negative, so it gives e = sign(Re z) Im z in soft
+steps. After every data symbol the loop is updated::
+
+    theta = theta + omega + KP e 2^-16
+    omega = omega + KI e 2^-22
+
+with omega in turns a symbol. Both are held in 24 bits of 2^-24 turn and wrap.
+The error of a symbol moves the phase of the next one. theta and omega are
+zero at the first data symbol of every frame, because the weights already
+hold the phase of the preamble CIR, and they are cleared whenever the phase is
+not DATA, on an abort and on a soft reset.
+
+The turn uses the quarter-wave table of the front end's canceller (8-bit
+phase, amplitude 127, entries at half-step offsets), addressed by the 8 high
+bits of theta. The products are shifted right by 7, so a turned value has
+127/128 of the gain of the plain sum. Because the table never gives exactly 1
+and 0, KP = 0 bypasses the turn, and the rake then gives the soft bits of the
+plain rake bit for bit whatever KI holds. KI = 0 with KP set gives a
+first-order loop, which follows a phase step but lags a frequency error. The
+turn and the detector add 2 cycles to the rake, and the update reaches theta
+2 cycles after the soft bit, long before the next symbol is turned.
+
+KP and KI are fields of payload codec word 1, sampled when a frame enters DATA.
+The loop gain grows with the soft amplitude A, the size of a clean soft value
+in soft steps before the clip. The proportional and integral gains a symbol
+are::
+
+    gp = 2 pi A KP 2^-16
+    gi = 2 pi A KI 2^-22
+
+and the loop has the natural frequency sqrt(gi) radians a symbol and the
+damping gp / (2 sqrt(gi)). A scales with the pulse amplitude and the weights.
+The clean frames of +12 dB per pulse with 12 LSB pulses on the 6-bit converter
+give soft bits of +-6 to 7 at the reset SHIFT. At the reset gains (KP 64,
+KI 64) the natural frequency is 0.024 radians a symbol with damping 0.77 at
+A = 6, and 0.014 with damping 0.44 at A = 2.
+
+The reach of the loop was computed in the model on synthetic rake sums of
+127-byte frames (1,100 coded bits) through the bit-true loop and the decoder,
+20 frames a point (``make test-pay_loop`` with ``NPL_PAY_LOOP_FRAMES=20``). A
+frequency or start phase counts as followed when every frame of its point
+decodes, at both signs. The start phase was drawn within +-60 degrees for the
+frequency reach, and the frequency reach was scanned in steps of 0.25 ppm and
+the phase reach in steps of 5 degrees. At +12 dB per pulse (24 dB a coded
+bit):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Soft amplitude A
+     - Residual error followed
+     - Start phase followed at 0 ppm
+     - Start phase followed at half the residual error
+   * - 3
+     - 3.00 ppm
+     - 85 degrees
+     - 80 degrees
+   * - 4.5
+     - 4.25 ppm
+     - 85 degrees
+     - 80 degrees
+   * - 6
+     - 5.50 ppm
+     - 85 degrees
+     - 80 degrees
+   * - 7
+     - 6.25 ppm
+     - 85 degrees
+     - 85 degrees
+
+At -10 dB per pulse (2 dB a coded bit), 100 frames a row with the start phase
+drawn within +-45 degrees, the phase error is taken after the first 100
+symbols, and a cycle slip is a phase error past a quarter turn:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Soft amplitude A
+     - Residual error
+     - Frames lost
+     - Frames lost, loop off
+     - Phase error rms
+     - Frames with a slip
+   * - 2
+     - 0 ppm
+     - 0
+     - 8
+     - 4.7 degrees
+     - 0
+   * - 2
+     - 0.5 ppm
+     - 1
+     - 100
+     - 5.6 degrees
+     - 0
+   * - 6
+     - 0 ppm
+     - 0
+     - 4
+     - 5.6 degrees
+     - 0
+   * - 6
+     - 0.5 ppm
+     - 0
+     - 100
+     - 5.5 degrees
+     - 0
+
+No slip was seen in about 100,000 symbols a row, so the slip rate lies under
+3 in 100,000 symbols at 95 % confidence. The detector resolves the carrier only
+to half a turn. A start phase near a quarter turn can settle half a turn off,
+and a slip inverts every later coded bit, so the frame then ends CRC_ERROR.
+
+The model's floating-point receiver runs the same loop on its complex rake
+sums in floating point, with the soft step set to one sixth of the clean rake
+value that its preamble CIR predicts (16 times the energy of the finger taps
+over the number of code pulses), so that it behaves as the RTL at A = 6.
 
 Transmit path
 -------------
