@@ -424,11 +424,11 @@ def rake_fingers(h, tap, count):
     return taps, np.conj(h[taps])
 
 
-def data_soft(x, first_chip, symbols, taps, weights, origin):
-    """Rake-combined soft values of consecutive data symbols, positive for coded bit 0."""
+def data_rake(x, first_chip, symbols, taps, weights, origin):
+    """Complex rake sums of consecutive data symbols, real part positive for coded bit 0."""
     pattern = frame.data_pattern().astype(float)
     x = np.asarray(x)
-    soft = np.zeros(symbols)
+    soft = np.zeros(symbols, dtype=complex)
     for d in range(symbols):
         base = origin + first_chip + frame.DATA_CHIPS * d
         total = 0.0 + 0.0j
@@ -437,8 +437,112 @@ def data_soft(x, first_chip, symbols, taps, weights, origin):
             if index[-1] >= len(x) or index[0] < 0:
                 continue
             total += weight * np.sum(pattern * x[index])
-        soft[d] = total.real
+        soft[d] = total
     return soft
+
+
+def data_soft(x, first_chip, symbols, taps, weights, origin):
+    """Rake-combined soft values of consecutive data symbols, positive for coded bit 0."""
+    return data_rake(x, first_chip, symbols, taps, weights, origin).real
+
+
+# carrier phase loop of the rake
+
+LOOP_PHASE_BITS = 24
+LOOP_TABLE_BITS = 8
+LOOP_KP_SHIFT = 8
+LOOP_KI_SHIFT = 2
+LOOP_SOFT_LIMIT = 7
+LOOP_KP = 64
+LOOP_KI = 64
+LOOP_SOFT_NOMINAL = 6.0
+SINE_PEAK = 127
+_QUARTER = [round(SINE_PEAK * np.sin(2 * np.pi * (k + 0.5) / (1 << LOOP_TABLE_BITS)))
+            for k in range(1 << (LOOP_TABLE_BITS - 2))]
+
+
+def table_sincos(phase):
+    """Cosine and sine of a table phase in 1/256 turn, as the shared quarter-wave table gives them."""
+    quarter_bits = LOOP_TABLE_BITS - 2
+    mask = (1 << quarter_bits) - 1
+    index = phase & mask
+    sin_quadrant = (phase >> quarter_bits) & 3
+    cos_quadrant = (sin_quadrant + 1) & 3
+
+    def value(quadrant):
+        magnitude = _QUARTER[(mask - index) if quadrant & 1 else index]
+        return -magnitude if quadrant & 2 else magnitude
+
+    return value(cos_quadrant), value(sin_quadrant)
+
+
+def _wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class PhaseLoop:
+    """Bit-true carrier phase loop of the rake on interpolated integer rake sums.
+
+    theta is in 2^-24 turn and omega in 2^-24 turn a symbol. KP = 0 leaves the sums unturned."""
+
+    def __init__(self, kp=LOOP_KP, ki=LOOP_KI, shift=16):
+        self.kp = kp
+        self.ki = ki
+        self.shift = shift
+        self.theta = 0
+        self.omega = 0
+
+    def _clip(self, value):
+        half = (1 << self.shift) >> 1
+        return max(-LOOP_SOFT_LIMIT, min(LOOP_SOFT_LIMIT, (value + half) >> self.shift))
+
+    def step(self, real, imag):
+        """Soft bit and detector output of one symbol, then the loop update."""
+        if self.kp == 0:
+            return self._clip(real), 0
+        cos, sin = table_sincos(self.theta >> (LOOP_PHASE_BITS - LOOP_TABLE_BITS))
+        turned_real = (real * cos + imag * sin) >> 7
+        turned_imag = (imag * cos - real * sin) >> 7
+        error = self._clip(turned_imag)
+        if turned_real < 0:
+            error = -error
+        self.theta = (self.theta + self.omega + ((self.kp * error) << LOOP_KP_SHIFT)) & ((1 << LOOP_PHASE_BITS) - 1)
+        self.omega = _wrap(self.omega + ((self.ki * error) << LOOP_KI_SHIFT), LOOP_PHASE_BITS)
+        return self._clip(turned_real), error
+
+
+def rake_sums_fixed(symbol_i, symbol_q, lags, wi, wq, offset=0, fraction=0):
+    """Interpolated integer rake sums (real, imaginary) of one data symbol of 128 matched-filter values."""
+    sums = []
+    for shift in (0, 1):
+        real = imag = 0
+        for lag, a, b in zip(lags, wi, wq):
+            index = (lag + offset + shift) % frame.DATA_CHIPS
+            real += a * int(symbol_i[index]) - b * int(symbol_q[index])
+            imag += a * int(symbol_q[index]) + b * int(symbol_i[index])
+        sums.append((real, imag))
+    (real_a, imag_a), (real_b, imag_b) = sums
+    return real_a + (((real_b - real_a) * fraction) >> 6), imag_a + (((imag_b - imag_a) * fraction) >> 6)
+
+
+def track_phase(rake, unit, kp=LOOP_KP, ki=LOOP_KI):
+    """Floating-point form of the phase loop on complex rake sums, with the detector in soft-bit
+    units of size unit. Returns the turned sums."""
+    rake = np.asarray(rake, dtype=complex)
+    if kp == 0:
+        return rake.copy()
+    theta = omega = 0.0
+    out = np.zeros(len(rake), dtype=complex)
+    for n, value in enumerate(rake):
+        turned = value * np.exp(-2j * np.pi * theta)
+        out[n] = turned
+        error = np.clip(turned.imag / unit, -LOOP_SOFT_LIMIT, LOOP_SOFT_LIMIT)
+        if turned.real < 0:
+            error = -error
+        theta += omega + kp * error * 2.0 ** (LOOP_KP_SHIFT - LOOP_PHASE_BITS)
+        omega += ki * error * 2.0 ** (LOOP_KI_SHIFT - LOOP_PHASE_BITS)
+    return out
 
 
 # reference receiver
@@ -469,6 +573,8 @@ class RxSettings:
     ratio_log2: int = 3
     rake: int = 8
     fine_lag: int = 4
+    loop_kp: int = LOOP_KP
+    loop_ki: int = LOOP_KI
 
 
 def receive(samples, config, settings=None):
@@ -562,7 +668,9 @@ def receive(samples, config, settings=None):
     phase_at_data = np.exp(-1j * slope * (data_start / period))
     total = codec.data_symbol_count(127)
     available = (len(grid) - origin - data_start - settings.rake) // frame.DATA_CHIPS
-    soft = data_soft(grid * phase_at_data, data_start, min(total, max(0, available)), taps, weights, origin)
+    rake = data_rake(grid * phase_at_data, data_start, min(total, max(0, available)), taps, weights, origin)
+    clean = frame.DATA_PULSES * np.sum(np.abs(h_pre[taps]) ** 2) / config.k
+    soft = track_phase(rake, clean / LOOP_SOFT_NOMINAL, settings.loop_kp, settings.loop_ki).real
     phr = payload = None
     crc_ok = False
     if len(soft) >= codec.PHR_CODED:
