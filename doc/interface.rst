@@ -1023,6 +1023,18 @@ Payload codec block (unit 7)
      - 1
      - rake follows the sampling phase of the data (sampled when a frame
        enters the STS phase)
+   * - 1
+     - [16:9]
+     - KP
+     - 64
+     - proportional gain of the rake's carrier phase loop, 0 turns the loop
+       off (sampled when a frame enters DATA)
+   * - 1
+     - [24:17]
+     - KI
+     - 64
+     - integral gain of the rake's carrier phase loop (sampled when a frame
+       enters DATA)
 
 .. list-table::
    :header-rows: 1

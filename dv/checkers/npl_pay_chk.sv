@@ -15,13 +15,16 @@ module npl_pay_chk (
     input logic       sym_end,
     input logic       sym_open,
     input logic       soft_vld,
+    input logic        loop_on,
+    input logic [23:0] loop_theta,
+    input logic [23:0] loop_omega,
     input logic       pay_rx_phr_vld,
     input logic       pay_rx_done,
     input logic       acs_end,
     input logic       tb_active
 );
 
-  localparam int SOFT_LATENCY = 24;
+  localparam int SOFT_LATENCY = 26;
   localparam int SYMBOL_CYCLES = 16;
 
   logic phr_seen;
@@ -83,6 +86,16 @@ module npl_pay_chk (
       soft_vld |=> !soft_vld [* SYMBOL_CYCLES - 1])
   else $error("%m: two soft bits within one data symbol");
 
+  // carrier phase loop
+  a_loop_starts_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(data_mode) |-> (loop_theta == 24'd0) && (loop_omega == 24'd0))
+  else $error("%m: frame entered DATA with the phase loop at theta %0h, omega %0h", loop_theta, loop_omega);
+
+  a_loop_off_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !loop_on |-> (loop_theta == 24'd0))
+  else $error("%m: phase loop turned with KP 0");
+
   // receive results
   a_done_after_phr :
   assert property (@(posedge clk) disable iff (!rst_n) pay_rx_done |-> phr_seen)
@@ -111,6 +124,9 @@ bind npl_pay npl_pay_chk u_pay_chk (
     .sym_end       (u_rake.sym_end),
     .sym_open      (u_rake.open_q),
     .soft_vld      (u_rake.soft_vld),
+    .loop_on       (u_rake.loop_on_q),
+    .loop_theta    (u_rake.theta_q),
+    .loop_omega    (u_rake.omega_q),
     .pay_rx_phr_vld(pay_rx_phr_vld),
     .pay_rx_done   (pay_rx_done),
     .acs_end       (u_rx.u_vit.acs_end),

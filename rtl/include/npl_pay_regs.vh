@@ -10,8 +10,18 @@ localparam [NPL_PAY_CFG_SHIFT_W-1:0] NPL_PAY_SHIFT_RESET = 5'd16;
 // config word 1: rake follows the sampling phase of the data
 localparam NPL_PAY_CFG_TRACK = 40;
 
+// config word 1: proportional and integral gains of the carrier phase loop, KP 0 turns it off
+localparam NPL_PAY_CFG_KP_LSB = 41;
+localparam NPL_PAY_CFG_KP_W = 8;
+localparam [NPL_PAY_CFG_KP_W-1:0] NPL_PAY_KP_RESET = 8'd64;
+localparam NPL_PAY_CFG_KI_LSB = 49;
+localparam NPL_PAY_CFG_KI_W = 8;
+localparam [NPL_PAY_CFG_KI_W-1:0] NPL_PAY_KI_RESET = 8'd64;
+
 localparam [NPL_CFG_BITS-1:0] NPL_PAY_CFG_RESET = {
-  {(NPL_CFG_BITS - NPL_PAY_CFG_TRACK - 1) {1'b0}},
+  {(NPL_CFG_BITS - NPL_PAY_CFG_KI_LSB - NPL_PAY_CFG_KI_W) {1'b0}},
+  NPL_PAY_KI_RESET,
+  NPL_PAY_KP_RESET,
   1'b1,
   {(NPL_PAY_CFG_TRACK - NPL_PAY_CFG_SHIFT_LSB - NPL_PAY_CFG_SHIFT_W) {1'b0}},
   NPL_PAY_SHIFT_RESET,
@@ -21,7 +31,7 @@ localparam [NPL_CFG_BITS-1:0] NPL_PAY_CFG_RESET = {
 // field bits, the rest read as zero
 localparam [NPL_CFG_BITS-1:0] NPL_PAY_CFG_MASK = {
   192'd0,
-  32'h0000_011F,
+  32'h01FF_FF1F,
   32'h0000_007F
 };
 

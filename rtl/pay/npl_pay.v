@@ -155,6 +155,8 @@ module npl_pay (
       .shift     (cfg[NPL_PAY_CFG_SHIFT_LSB+:NPL_PAY_CFG_SHIFT_W]),
       .offset    (rake_offset),
       .fraction  (rake_fraction),
+      .loop_kp   (cfg[NPL_PAY_CFG_KP_LSB+:NPL_PAY_CFG_KP_W]),
+      .loop_ki   (cfg[NPL_PAY_CFG_KI_LSB+:NPL_PAY_CFG_KI_W]),
       .soft_vld  (soft_vld),
       .soft_value(soft_value)
   );

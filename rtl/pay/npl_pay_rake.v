@@ -16,6 +16,8 @@ module npl_pay_rake (
     input  wire [      4:0] shift,
     input  wire [      6:0] offset,
     input  wire [      5:0] fraction,
+    input  wire [      7:0] loop_kp,
+    input  wire [      7:0] loop_ki,
     output wire             soft_vld,
     output wire [      3:0] soft_value
 );
@@ -31,8 +33,12 @@ module npl_pay_rake (
   localparam PROD_W = SAMPLE_W + WEIGHT_W;
   localparam ACC_W = PROD_W + 5;
   localparam [3:0] CYCLE_LAST = 4'd15;
-  localparam signed [ACC_W-1:0] SOFT_HI = NPL_PAY_SOFT_LIMIT;
-  localparam signed [ACC_W-1:0] SOFT_LO = -NPL_PAY_SOFT_LIMIT;
+  localparam TURN_W = ACC_W + 1;
+  localparam COEF_W = 9;
+  localparam TURN_PROD_W = ACC_W + COEF_W;
+  localparam PHASE_W = 24;
+  localparam signed [TURN_W-1:0] SOFT_HI = NPL_PAY_SOFT_LIMIT;
+  localparam signed [TURN_W-1:0] SOFT_LO = -NPL_PAY_SOFT_LIMIT;
 
   // fingers, held for the whole frame
   reg         [         4:0] count_q;
@@ -71,29 +77,63 @@ module npl_pay_rake (
   reg signed  [  PROD_W-1:0] s2_aq_q;
   reg signed  [  PROD_W-1:0] s2_bi_q;
   reg signed  [  PROD_W-1:0] s2_bq_q;
+  reg signed  [  PROD_W-1:0] s2_ai_wq_q;
+  reg signed  [  PROD_W-1:0] s2_aq_wi_q;
+  reg signed  [  PROD_W-1:0] s2_bi_wq_q;
+  reg signed  [  PROD_W-1:0] s2_bq_wi_q;
   reg                        s3_term_vld_q;
   reg                        s3_first_q;
   reg                        s3_last_q;
   reg signed  [    PROD_W:0] s3_term_a_q;
   reg signed  [    PROD_W:0] s3_term_b_q;
+  reg signed  [    PROD_W:0] s3_imag_term_a_q;
+  reg signed  [    PROD_W:0] s3_imag_term_b_q;
   reg signed  [   ACC_W-1:0] acc_a_q;
   reg signed  [   ACC_W-1:0] acc_b_q;
+  reg signed  [   ACC_W-1:0] acc_imag_a_q;
+  reg signed  [   ACC_W-1:0] acc_imag_b_q;
   reg                        s3_vld_q;
   reg signed  [   ACC_W-1:0] s3_sum_a_q;
   reg signed  [   ACC_W-1:0] s3_sum_b_q;
+  reg signed  [   ACC_W-1:0] s3_imag_sum_a_q;
+  reg signed  [   ACC_W-1:0] s3_imag_sum_b_q;
   reg         [         5:0] mac_fraction_q;
   reg         [         5:0] s3_fraction_q;
   reg                        s4_vld_q;
   reg signed  [   ACC_W-1:0] s4_sum_a_q;
   reg signed  [     ACC_W:0] s4_step_q;
+  reg signed  [   ACC_W-1:0] s4_imag_sum_a_q;
+  reg signed  [     ACC_W:0] s4_imag_step_q;
   reg         [         5:0] s4_fraction_q;
   reg                        s5_vld_q;
   reg signed  [   ACC_W-1:0] s5_sum_a_q;
   reg signed  [  ACC_W+7:0] s5_part_q;
+  reg signed  [   ACC_W-1:0] s5_imag_sum_a_q;
+  reg signed  [  ACC_W+7:0] s5_imag_part_q;
   reg                        s6_vld_q;
   reg signed  [   ACC_W-1:0] s6_sum_q;
+  reg signed  [   ACC_W-1:0] s6_imag_q;
+  reg                        s7_vld_q;
+  reg signed  [TURN_PROD_W-1:0] s7_real_cos_q;
+  reg signed  [TURN_PROD_W-1:0] s7_imag_sin_q;
+  reg signed  [TURN_PROD_W-1:0] s7_imag_cos_q;
+  reg signed  [TURN_PROD_W-1:0] s7_real_sin_q;
+  reg                        s8_vld_q;
+  reg signed  [  TURN_W-1:0] s8_real_q;
+  reg signed  [  TURN_W-1:0] s8_imag_q;
   reg                        soft_vld_q;
   reg         [         3:0] soft_q;
+
+  // carrier phase loop, zero at the first data symbol of a frame
+  reg                        loop_on_q;
+  reg         [         7:0] kp_q;
+  reg         [         7:0] ki_q;
+  reg         [ PHASE_W-1:0] theta_q;
+  reg signed  [ PHASE_W-1:0] omega_q;
+  reg                        error_vld_q;
+  reg signed  [         3:0] error_q;
+  reg signed  [   COEF_W-1:0] cos_q;
+  reg signed  [   COEF_W-1:0] sin_q;
 
   wire        [         3:0] cycle_index;
   wire                       aligned;
@@ -105,12 +145,27 @@ module npl_pay_rake (
   wire signed [   ACC_W-1:0] acc_b_next;
   wire signed [   ACC_W-1:0] term_a_wide;
   wire signed [   ACC_W-1:0] term_b_wide;
-  // the interpolated sum lies between the two sums, so it fits their width
+  wire signed [   ACC_W-1:0] imag_a_next;
+  wire signed [   ACC_W-1:0] imag_b_next;
+  wire signed [   ACC_W-1:0] imag_a_wide;
+  wire signed [   ACC_W-1:0] imag_b_wide;
+  // the interpolated sums lie between the two sums, so they fit their width, and a turned
+  // value is at most sqrt(2) times its sum
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [  ACC_W+7:0] interpolated;
+  wire signed [  ACC_W+7:0] interpolated_imag;
+  wire signed [TURN_PROD_W:0] turned_real;
+  wire signed [TURN_PROD_W:0] turned_imag;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [   ACC_W-1:0] scaled;
-  wire signed [   ACC_W-1:0] round_half;
+  wire signed [  TURN_W-1:0] scaled;
+  wire signed [  TURN_W-1:0] scaled_imag;
+  wire signed [  TURN_W-1:0] round_half;
+  wire signed [         3:0] soft_next;
+  wire signed [         3:0] detector;
+  wire        [         7:0] table_cos;
+  wire        [         7:0] table_sin;
+  wire signed [        11:0] kp_term;
+  wire signed [        11:0] ki_term;
   integer                    f;
 
   // capture lags, modulo one data symbol
@@ -187,15 +242,68 @@ module npl_pay_rake (
     end
   end
 
-  // one finger a cycle: select, multiply, accumulate Re(w y)
+  // one finger a cycle: select, multiply, accumulate w y
   assign term_a_wide = {{(ACC_W - PROD_W - 1) {s3_term_a_q[PROD_W]}}, s3_term_a_q};
   assign term_b_wide = {{(ACC_W - PROD_W - 1) {s3_term_b_q[PROD_W]}}, s3_term_b_q};
-  // the sums start at half a soft step, so the shift below rounds instead of flooring
-  assign round_half = ({{(ACC_W - 1) {1'b0}}, 1'b1} << shift) >>> 1;
-  assign acc_a_next = (s3_first_q ? round_half : acc_a_q) + term_a_wide;
-  assign acc_b_next = (s3_first_q ? round_half : acc_b_q) + term_b_wide;
+  assign imag_a_wide = {{(ACC_W - PROD_W - 1) {s3_imag_term_a_q[PROD_W]}}, s3_imag_term_a_q};
+  assign imag_b_wide = {{(ACC_W - PROD_W - 1) {s3_imag_term_b_q[PROD_W]}}, s3_imag_term_b_q};
+  assign acc_a_next = (s3_first_q ? {ACC_W{1'b0}} : acc_a_q) + term_a_wide;
+  assign acc_b_next = (s3_first_q ? {ACC_W{1'b0}} : acc_b_q) + term_b_wide;
+  assign imag_a_next = (s3_first_q ? {ACC_W{1'b0}} : acc_imag_a_q) + imag_a_wide;
+  assign imag_b_next = (s3_first_q ? {ACC_W{1'b0}} : acc_imag_b_q) + imag_b_wide;
   assign interpolated = {{8{s5_sum_a_q[ACC_W-1]}}, s5_sum_a_q} + (s5_part_q >>> 6);
-  assign scaled = s6_sum_q >>> shift;
+  assign interpolated_imag = {{8{s5_imag_sum_a_q[ACC_W-1]}}, s5_imag_sum_a_q} + (s5_imag_part_q >>> 6);
+
+  // turn by -theta; the loop off multiplies by 128 and 0, so the plain sums pass exactly
+  assign turned_real = {s7_real_cos_q[TURN_PROD_W-1], s7_real_cos_q} +
+      {s7_imag_sin_q[TURN_PROD_W-1], s7_imag_sin_q};
+  assign turned_imag = {s7_imag_cos_q[TURN_PROD_W-1], s7_imag_cos_q} -
+      {s7_real_sin_q[TURN_PROD_W-1], s7_real_sin_q};
+
+  // half a soft step before the shift rounds instead of flooring
+  assign round_half = ({{(TURN_W - 1) {1'b0}}, 1'b1} << shift) >>> 1;
+  assign scaled = (s8_real_q + round_half) >>> shift;
+  assign scaled_imag = (s8_imag_q + round_half) >>> shift;
+  assign soft_next = (scaled > SOFT_HI) ? SOFT_HI[3:0] : (scaled < SOFT_LO) ? SOFT_LO[3:0] : scaled[3:0];
+  assign detector = (scaled_imag > SOFT_HI) ? SOFT_HI[3:0] :
+      (scaled_imag < SOFT_LO) ? SOFT_LO[3:0] : scaled_imag[3:0];
+
+  npl_fe_sincos u_sincos (
+      .phase  (theta_q[PHASE_W-1-:8]),
+      .cos_out(table_cos),
+      .sin_out(table_sin)
+  );
+
+  // loop update, one a symbol, and the table values for the next symbol
+  assign kp_term = $signed({4'd0, kp_q}) * error_q;
+  assign ki_term = $signed({4'd0, ki_q}) * error_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_on_q <= 1'b0;
+      kp_q <= 8'd0;
+      ki_q <= 8'd0;
+      theta_q <= {PHASE_W{1'b0}};
+      omega_q <= {PHASE_W{1'b0}};
+      cos_q <= {COEF_W{1'b0}};
+      sin_q <= {COEF_W{1'b0}};
+    end else if (clear || !data_mode) begin
+      loop_on_q <= (loop_kp != 8'd0);
+      kp_q <= loop_kp;
+      ki_q <= loop_ki;
+      theta_q <= {PHASE_W{1'b0}};
+      omega_q <= {PHASE_W{1'b0}};
+      cos_q <= 9'sd128;
+      sin_q <= {COEF_W{1'b0}};
+    end else begin
+      if (error_vld_q) begin
+        theta_q <= theta_q + omega_q + {{(PHASE_W - 20) {kp_term[11]}}, kp_term, 8'd0};
+        omega_q <= omega_q + {{(PHASE_W - 14) {ki_term[11]}}, ki_term, 2'd0};
+      end
+      cos_q <= loop_on_q ? {table_cos[7], table_cos} : 9'sd128;
+      sin_q <= loop_on_q ? {table_sin[7], table_sin} : {COEF_W{1'b0}};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,28 +327,53 @@ module npl_pay_rake (
       s2_aq_q <= {PROD_W{1'b0}};
       s2_bi_q <= {PROD_W{1'b0}};
       s2_bq_q <= {PROD_W{1'b0}};
+      s2_ai_wq_q <= {PROD_W{1'b0}};
+      s2_aq_wi_q <= {PROD_W{1'b0}};
+      s2_bi_wq_q <= {PROD_W{1'b0}};
+      s2_bq_wi_q <= {PROD_W{1'b0}};
       s3_term_vld_q <= 1'b0;
       s3_first_q <= 1'b0;
       s3_last_q <= 1'b0;
       s3_term_a_q <= {(PROD_W + 1) {1'b0}};
       s3_term_b_q <= {(PROD_W + 1) {1'b0}};
+      s3_imag_term_a_q <= {(PROD_W + 1) {1'b0}};
+      s3_imag_term_b_q <= {(PROD_W + 1) {1'b0}};
       acc_a_q <= {ACC_W{1'b0}};
       acc_b_q <= {ACC_W{1'b0}};
+      acc_imag_a_q <= {ACC_W{1'b0}};
+      acc_imag_b_q <= {ACC_W{1'b0}};
       s3_vld_q <= 1'b0;
       s3_sum_a_q <= {ACC_W{1'b0}};
       s3_sum_b_q <= {ACC_W{1'b0}};
+      s3_imag_sum_a_q <= {ACC_W{1'b0}};
+      s3_imag_sum_b_q <= {ACC_W{1'b0}};
       s3_fraction_q <= 6'd0;
       s4_vld_q <= 1'b0;
       s4_sum_a_q <= {ACC_W{1'b0}};
       s4_step_q <= {(ACC_W + 1) {1'b0}};
+      s4_imag_sum_a_q <= {ACC_W{1'b0}};
+      s4_imag_step_q <= {(ACC_W + 1) {1'b0}};
       s4_fraction_q <= 6'd0;
       s5_vld_q <= 1'b0;
       s5_sum_a_q <= {ACC_W{1'b0}};
       s5_part_q <= {(ACC_W + 8) {1'b0}};
+      s5_imag_sum_a_q <= {ACC_W{1'b0}};
+      s5_imag_part_q <= {(ACC_W + 8) {1'b0}};
       s6_vld_q <= 1'b0;
       s6_sum_q <= {ACC_W{1'b0}};
+      s6_imag_q <= {ACC_W{1'b0}};
+      s7_vld_q <= 1'b0;
+      s7_real_cos_q <= {TURN_PROD_W{1'b0}};
+      s7_imag_sin_q <= {TURN_PROD_W{1'b0}};
+      s7_imag_cos_q <= {TURN_PROD_W{1'b0}};
+      s7_real_sin_q <= {TURN_PROD_W{1'b0}};
+      s8_vld_q <= 1'b0;
+      s8_real_q <= {TURN_W{1'b0}};
+      s8_imag_q <= {TURN_W{1'b0}};
       soft_vld_q <= 1'b0;
       soft_q <= 4'd0;
+      error_vld_q <= 1'b0;
+      error_q <= 4'sd0;
     end else if (clear) begin
       mac_run_q <= 1'b0;
       s1_vld_q <= 1'b0;
@@ -250,7 +383,10 @@ module npl_pay_rake (
       s4_vld_q <= 1'b0;
       s5_vld_q <= 1'b0;
       s6_vld_q <= 1'b0;
+      s7_vld_q <= 1'b0;
+      s8_vld_q <= 1'b0;
       soft_vld_q <= 1'b0;
+      error_vld_q <= 1'b0;
     end else begin
       if (sym_end) begin
         mac_run_q      <= 1'b1;
@@ -279,21 +415,31 @@ module npl_pay_rake (
       s2_aq_q <= s1_aq_q * s1_wq_q;
       s2_bi_q <= s1_bi_q * s1_wi_q;
       s2_bq_q <= s1_bq_q * s1_wq_q;
+      s2_ai_wq_q <= s1_ai_q * s1_wq_q;
+      s2_aq_wi_q <= s1_aq_q * s1_wi_q;
+      s2_bi_wq_q <= s1_bi_q * s1_wq_q;
+      s2_bq_wi_q <= s1_bq_q * s1_wi_q;
 
       s3_term_vld_q <= s2_vld_q;
       s3_first_q <= s2_first_q;
       s3_last_q <= s2_last_q;
       s3_term_a_q <= {s2_ai_q[PROD_W-1], s2_ai_q} - {s2_aq_q[PROD_W-1], s2_aq_q};
       s3_term_b_q <= {s2_bi_q[PROD_W-1], s2_bi_q} - {s2_bq_q[PROD_W-1], s2_bq_q};
+      s3_imag_term_a_q <= {s2_ai_wq_q[PROD_W-1], s2_ai_wq_q} + {s2_aq_wi_q[PROD_W-1], s2_aq_wi_q};
+      s3_imag_term_b_q <= {s2_bi_wq_q[PROD_W-1], s2_bi_wq_q} + {s2_bq_wi_q[PROD_W-1], s2_bq_wi_q};
 
       if (s3_term_vld_q) begin
         acc_a_q <= acc_a_next;
         acc_b_q <= acc_b_next;
+        acc_imag_a_q <= imag_a_next;
+        acc_imag_b_q <= imag_b_next;
       end
       s3_vld_q <= s3_term_vld_q && s3_last_q;
       if (s3_term_vld_q && s3_last_q) begin
         s3_sum_a_q <= acc_a_next;
         s3_sum_b_q <= acc_b_next;
+        s3_imag_sum_a_q <= imag_a_next;
+        s3_imag_sum_b_q <= imag_b_next;
         s3_fraction_q <= mac_fraction_q;
       end
 
@@ -302,6 +448,8 @@ module npl_pay_rake (
       if (s3_vld_q) begin
         s4_sum_a_q <= s3_sum_a_q;
         s4_step_q <= {s3_sum_b_q[ACC_W-1], s3_sum_b_q} - {s3_sum_a_q[ACC_W-1], s3_sum_a_q};
+        s4_imag_sum_a_q <= s3_imag_sum_a_q;
+        s4_imag_step_q <= {s3_imag_sum_b_q[ACC_W-1], s3_imag_sum_b_q} - {s3_imag_sum_a_q[ACC_W-1], s3_imag_sum_a_q};
         s4_fraction_q <= s3_fraction_q;
       end
 
@@ -309,15 +457,35 @@ module npl_pay_rake (
       if (s4_vld_q) begin
         s5_sum_a_q <= s4_sum_a_q;
         s5_part_q <= s4_step_q * $signed({1'b0, s4_fraction_q});
+        s5_imag_sum_a_q <= s4_imag_sum_a_q;
+        s5_imag_part_q <= s4_imag_step_q * $signed({1'b0, s4_fraction_q});
       end
 
       s6_vld_q <= s5_vld_q;
-      if (s5_vld_q) s6_sum_q <= interpolated[ACC_W-1:0];
+      if (s5_vld_q) begin
+        s6_sum_q  <= interpolated[ACC_W-1:0];
+        s6_imag_q <= interpolated_imag[ACC_W-1:0];
+      end
 
-      soft_vld_q <= s6_vld_q;
+      s7_vld_q <= s6_vld_q;
       if (s6_vld_q) begin
-        soft_q <= (scaled > SOFT_HI) ? SOFT_HI[3:0] :
-            (scaled < SOFT_LO) ? SOFT_LO[3:0] : scaled[3:0];
+        s7_real_cos_q <= s6_sum_q * cos_q;
+        s7_imag_sin_q <= s6_imag_q * sin_q;
+        s7_imag_cos_q <= s6_imag_q * cos_q;
+        s7_real_sin_q <= s6_sum_q * sin_q;
+      end
+
+      s8_vld_q <= s7_vld_q;
+      if (s7_vld_q) begin
+        s8_real_q <= turned_real[7+:TURN_W];
+        s8_imag_q <= turned_imag[7+:TURN_W];
+      end
+
+      soft_vld_q  <= s8_vld_q;
+      error_vld_q <= s8_vld_q && loop_on_q && data_mode;
+      if (s8_vld_q) begin
+        soft_q  <= soft_next;
+        error_q <= s8_real_q[TURN_W-1] ? -detector : detector;
       end
     end
   end
