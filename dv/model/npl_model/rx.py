@@ -2,7 +2,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import codec, frame, pulse, timing
+from . import codec, frame, headers, pulse, timing
 
 def peak_tap(period):
     """Grid tap of the code boundary: P/8 rounded up to a multiple of 8, at most 64."""
@@ -452,9 +452,10 @@ LOOP_PHASE_BITS = 24
 LOOP_TABLE_BITS = 8
 LOOP_KP_SHIFT = 8
 LOOP_KI_SHIFT = 2
-LOOP_SOFT_LIMIT = 7
-LOOP_KP = 64
-LOOP_KI = 64
+_PAY = headers.load(("npl_defs.vh", "npl_regs.vh", "npl_pay_regs.vh"))
+LOOP_SOFT_LIMIT = _PAY["NPL_PAY_SOFT_LIMIT"]
+LOOP_KP = _PAY["NPL_PAY_KP_RESET"]
+LOOP_KI = _PAY["NPL_PAY_KI_RESET"]
 LOOP_SOFT_NOMINAL = 6.0
 SINE_PEAK = 127
 _QUARTER = [round(SINE_PEAK * np.sin(2 * np.pi * (k + 0.5) / (1 << LOOP_TABLE_BITS)))
