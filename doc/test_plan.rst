@@ -588,6 +588,23 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        low the rake does not move
      - both signs of the drift, skipped symbols in the preamble, slips in the
        data
+   * - carrier phase loop
+     - ``pay.test_loop_follows_carrier``, ``pay.test_loop_off_plain_rake``
+     - 127-byte frames turned by +-0.3 ppm from a start phase of +-60 degrees
+       decode, and every soft bit equals that of the model's bit-true loop
+       on the same matched-filter values; with KP 0 the soft bits are those
+       of the plain rake whatever KI holds, and each frame's loop starts
+       from zero
+     - 1 to 16 fingers, both signs, loop on and off in turn
+   * - reach of the phase loop
+     - ``pay_loop`` (2 frames a point in the suite, 20 with
+       ``NPL_PAY_LOOP_FRAMES=20``)
+     - in the model at the reset gains, 127-byte frames at +12 dB per pulse
+       decode with 2 ppm at a soft amplitude of 3 and 3 ppm at 6 from start
+       phases up to 60 degrees, and at -10 dB per pulse and 0.5 ppm no frame
+       is lost or slips; the table test prints the reach of the design
+       manual
+     - soft amplitudes 2 to 7, loop on and off
    * - data frame errors
      - ``data_fer``
      - RTL and model frame error rates on the same samples agree within a

@@ -6,7 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from codec_ref import frame_bits
-from npl_model import pulse
+from npl_model import codec, pulse, rx, timing
 
 PH_IDLE = 0
 PH_DATA = 6
@@ -498,3 +498,92 @@ async def test_rake_track_off(dut):
     result, worst, compared = await receive_drifting(dut, payload, 6 * 10**8, False, 0.0, rng)
     assert compared > 100
     assert worst == 0.0, f"rake moved by {worst:.4f} chip with TRACK low"
+
+
+# carrier phase loop
+
+KP_LSB = 41
+KI_LSB = 49
+TURN_PER_PPM = 1e-6 * timing.CARRIER_HZ * 128 * timing.CHIP_S
+
+
+class TurningChannel(Channel):
+    """Fingers whose carrier turns by a fixed step every symbol from a start phase. The amplitude
+    gives clean soft values of soft_amplitude steps, and every symbol sent is kept."""
+
+    def __init__(self, fingers, noise, ppm, degrees, soft_amplitude=5.0):
+        super().__init__(fingers=fingers, noise=noise)
+        gain = sum(wi * g.real - wq * g.imag for (wi, wq), g in zip(self.weights, self.gains))
+        self.amplitude = soft_amplitude * 2**SHIFT / gain
+        self.turn = TURN_PER_PPM * ppm
+        self.phase = degrees / 360
+        self.sent = []
+
+    def symbol(self, coded_bit):
+        rotation = np.exp(2j * np.pi * self.phase)
+        self.phase += self.turn
+        sign = 1 - 2 * coded_bit
+        samples = self.noise * (self.rng.standard_normal(128) + 1j * self.rng.standard_normal(128))
+        for lag, gain in zip(self.lags, self.gains):
+            samples[lag] += sign * self.amplitude * gain * rotation
+        real, imag = np.round(samples.real).astype(int), np.round(samples.imag).astype(int)
+        self.sent.append((real, imag))
+        return real, imag
+
+    def expected_soft(self, kp, ki):
+        loop = rx.PhaseLoop(kp, ki, SHIFT)
+        wi = [w[0] for w in self.weights]
+        wq = [w[1] for w in self.weights]
+        return [loop.step(*rx.rake_sums_fixed(real, imag, self.lags, wi, wq))[0] for real, imag in self.sent]
+
+
+async def collect_soft(dut, values):
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.soft_vld.value):
+            value = int(dut.soft_value.value)
+            values.append(value - 16 if value >= 8 else value)
+
+
+async def receive_turning(dut, channel, payload, kp, ki):
+    dut.cfg.value = (SHIFT << 32) | (kp << KP_LSB) | (ki << KI_LSB)
+    await load_fingers(dut, channel)
+    coded = frame_bits(payload)
+    soft = []
+    monitor = cocotb.start_soon(collect_soft(dut, soft))
+    result = await receive(dut, coded, channel)
+    monitor.cancel()
+    expected = channel.expected_soft(kp, ki)
+    mismatch = [n for n, (a, b) in enumerate(zip(soft, expected)) if a != b]
+    assert len(soft) == len(coded) and not mismatch, (
+        f"{len(soft)} soft bits for {len(coded)} symbols, first differences from the model at {mismatch[:8]}")
+    return result, expected
+
+
+@cocotb.test()
+async def test_loop_follows_carrier(dut):
+    """Data turned by a residual carrier error over 127 bytes and started 60 degrees off the
+    preamble cir decode with the loop at its reset gains."""
+    await start(dut)
+    for ppm, degrees in ((0.3, 60.0), (-0.3, -60.0)):
+        channel = TurningChannel(random.randint(1, 16), 300.0, ppm, degrees)
+        payload = bytes(random.getrandbits(8) for _ in range(127))
+        result, expected = await receive_turning(dut, channel, payload, rx.LOOP_KP, rx.LOOP_KI)
+        _, model_payload, model_crc = codec.decode_frame(np.array(expected, dtype=float))
+        assert model_crc and model_payload == payload, "the model loses the frame"
+        assert result["phr"] == (127, 1, 127), result
+        assert result["done"] == 1, result
+        assert (await read_buffer(dut))[:127] == payload
+
+
+@cocotb.test()
+async def test_loop_off_plain_rake(dut):
+    """KP 0 leaves the rake sums unturned whatever KI holds, and each frame's loop starts from zero."""
+    await start(dut)
+    for kp, ki in ((0, rx.LOOP_KI), (rx.LOOP_KP, rx.LOOP_KI), (0, 0)):
+        channel = TurningChannel(random.randint(1, 16), 300.0, 0.0, 20.0)
+        payload = bytes(random.getrandbits(8) for _ in range(10))
+        result, _ = await receive_turning(dut, channel, payload, kp, ki)
+        assert result["done"] == 1, result
+        assert (await read_buffer(dut))[:10] == payload
