@@ -456,7 +456,8 @@ _PAY = headers.load(("npl_defs.vh", "npl_regs.vh", "npl_pay_regs.vh"))
 LOOP_SOFT_LIMIT = _PAY["NPL_PAY_SOFT_LIMIT"]
 LOOP_KP = _PAY["NPL_PAY_KP_RESET"]
 LOOP_KI = _PAY["NPL_PAY_KI_RESET"]
-LOOP_SOFT_NOMINAL = 6.0
+# RTL soft steps per unit of sum |h|^2 / (K lead) at SHIFT 16 on the 6-bit converter
+LOOP_SOFT_SCALE = 0.33
 SINE_PEAK = 127
 _QUARTER = [round(SINE_PEAK * np.sin(2 * np.pi * (k + 0.5) / (1 << LOOP_TABLE_BITS)))
             for k in range(1 << (LOOP_TABLE_BITS - 2))]
@@ -527,6 +528,16 @@ def rake_sums_fixed(symbol_i, symbol_q, lags, wi, wq, offset=0, fraction=0):
     return real_a + (((real_b - real_a) * fraction) >> 6), imag_a + (((imag_b - imag_a) * fraction) >> 6)
 
 
+def soft_amplitude(h, k, adc_width=6, shift=16):
+    """Clean soft value of the RTL's rake in soft steps for fingers h, the first path first.
+
+    The RTL scales its weights by a power of two that puts the larger rail of the first finger
+    in 64 to 127, which moves its soft value by up to a factor of sqrt(2) either way of this."""
+    h = np.asarray(h)
+    lead = max(abs(h[0].real), abs(h[0].imag), 1e-12)
+    return LOOP_SOFT_SCALE * 2.0 ** (6 - adc_width + 16 - shift) * np.sum(np.abs(h) ** 2) / (k * lead)
+
+
 def track_phase(rake, unit, kp=LOOP_KP, ki=LOOP_KI):
     """Floating-point form of the phase loop on complex rake sums, with the detector in soft-bit
     units of size unit. Returns the turned sums."""
@@ -576,6 +587,8 @@ class RxSettings:
     fine_lag: int = 4
     loop_kp: int = LOOP_KP
     loop_ki: int = LOOP_KI
+    adc_width: int = 6
+    soft_shift: int = 16
 
 
 def receive(samples, config, settings=None):
@@ -671,7 +684,8 @@ def receive(samples, config, settings=None):
     available = (len(grid) - origin - data_start - settings.rake) // frame.DATA_CHIPS
     rake = data_rake(grid * phase_at_data, data_start, min(total, max(0, available)), taps, weights, origin)
     clean = frame.DATA_PULSES * np.sum(np.abs(h_pre[taps]) ** 2) / config.k
-    soft = track_phase(rake, clean / LOOP_SOFT_NOMINAL, settings.loop_kp, settings.loop_ki).real
+    amplitude = soft_amplitude(h_pre[taps], config.k, settings.adc_width, settings.soft_shift)
+    soft = track_phase(rake, clean / amplitude, settings.loop_kp, settings.loop_ki).real
     phr = payload = None
     crc_ok = False
     if len(soft) >= codec.PHR_CODED:
@@ -695,5 +709,6 @@ def receive(samples, config, settings=None):
         "payload": payload,
         "crc_ok": crc_ok,
         "h_pre": h_pre,
+        "soft_amplitude": float(amplitude),
         "h_sts": h_sts,
     }

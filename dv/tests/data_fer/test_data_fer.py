@@ -2,6 +2,7 @@ import os
 
 import cocotb
 import numpy as np
+from cocotb.triggers import ReadOnly, RisingEdge
 from scipy import stats
 
 from common.records import RxRecord
@@ -31,11 +32,23 @@ def samples(bench, chips, ppm, snr_db):
 
 
 def model_ok(i, q, config):
+    """Whether the model receiver decodes the payload, and the soft amplitude its phase loop takes."""
     try:
         result = rx.receive(np.asarray(i) + 1j * np.asarray(q), config)
     except (ValueError, IndexError):
-        return False
-    return bool(result["crc_ok"]) and result["payload"] == config.payload
+        return False, None
+    return bool(result["crc_ok"]) and result["payload"] == config.payload, result["soft_amplitude"]
+
+
+async def watch_soft(dut, values):
+    """Soft bits of the payload unit, which set the loop gain of the RTL."""
+    pay = dut.u_b.u_pay
+    while True:
+        await RisingEdge(dut.clk_b)
+        await ReadOnly()
+        if int(pay.soft_vld.value):
+            value = int(pay.soft_value.value)
+            values.append(value - 16 if value >= 8 else value)
 
 
 def energy_bound(snr_db, frames, rng):
@@ -60,6 +73,8 @@ def consistent(errors_a, errors_b, frames):
 async def measure(dut):
     bench = PlaybackBench(dut)
     await bench.start()
+    soft = []
+    cocotb.start_soon(watch_soft(dut, soft))
     rows = []
     for snr_db in SNR_POINTS:
         rtl_errors = model_errors = frames = lost = 0
@@ -68,8 +83,12 @@ async def measure(dut):
             config = bench.frame_config()
             config.payload = PAYLOAD
             i, q = samples(bench, frame.build_chips(config).chips, ppm, snr_db)
-            ok_model = model_ok(i, q, config)
+            ok_model, model_amplitude = model_ok(i, q, config)
+            soft.clear()
             record, stuck = await bench.receive(i, q)
+            if soft and model_amplitude is not None:
+                dut._log.info("%+.1f dB trial %d: mean soft magnitude %.2f on the RTL, model loop at a soft amplitude of "
+                              "%.2f", snr_db, trial, np.mean(np.abs(soft)), model_amplitude)
             status = "stuck" if stuck is not None else record.status_name
             if status not in DATA_STATUS:
                 lost += 1
