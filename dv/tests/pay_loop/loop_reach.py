@@ -7,25 +7,38 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from npl_model import codec, rx, timing  # noqa: E402
+from npl_model import codec, pulse, rx, timing  # noqa: E402
 
 SHIFT = 16
 TURN_PER_PPM = 1e-6 * timing.CARRIER_HZ * 128 * timing.CHIP_S
+CHIPS_PER_PPM = 1e-6 * 128
+FINGERS = np.arange(-4, 12)
+
+
+def rake_gain(lag, shifts):
+    """Rake sums of one path at lag (chips after a sample) with the data moved by each of shifts
+    chips, against the sum without the move."""
+    weights = pulse.shape(FINGERS - lag)
+    moved = pulse.shape(FINGERS[None, :] - lag - np.asarray(shifts, dtype=float)[:, None])
+    return moved @ weights / np.sum(weights**2)
 CLEAN_DB = 24.0
 LOW_DB = 2.0
 
 
 def run_frame(rng, ppm, phase, amplitude, snr_db, kp=rx.LOOP_KP, ki=rx.LOOP_KI, length=127):
     """One frame of rake sums whose carrier turns by ppm from phase (turns), through the loop and
-    the decoder. snr_db is per coded bit. Returns the decode result and the loop's phase error in
-    turns at every symbol."""
+    the decoder. The same error moves the data against the rake position by ppm x 128e-6 chip a
+    symbol, which the position does not follow. snr_db is per coded bit, at the clean rake sum.
+    Returns the decode result and the loop's phase error in turns at every symbol."""
     payload = bytes(rng.integers(0, 256, length).tolist())
     coded = np.array(codec.coded_bits(payload))
     index = np.arange(len(coded))
     carrier = phase + TURN_PER_PPM * ppm * index
+    lag = rng.uniform()
+    gain = rake_gain(lag, CHIPS_PER_PPM * ppm * index)
     sigma = amplitude / np.sqrt(2 * 10 ** (snr_db / 10))
     noise = sigma * (rng.standard_normal(len(index)) + 1j * rng.standard_normal(len(index)))
-    sums = ((1 - 2 * coded) * amplitude * np.exp(2j * np.pi * carrier) + noise) * 2**SHIFT
+    sums = ((1 - 2 * coded) * amplitude * gain * np.exp(2j * np.pi * carrier) + noise) * 2**SHIFT
     loop = rx.PhaseLoop(kp, ki, SHIFT)
     soft = np.zeros(len(index))
     error = np.zeros(len(index))
@@ -36,11 +49,11 @@ def run_frame(rng, ppm, phase, amplitude, snr_db, kp=rx.LOOP_KP, ki=rx.LOOP_KI, 
     return bool(crc_ok and data == payload), error
 
 
-def frequency_reach(rng, amplitude, frames, step=0.25, phase_limit=60.0):
-    """Largest residual error (ppm, in steps) at which every frame of 127 bytes decodes, both signs,
-    with the start phase drawn within phase_limit degrees."""
+def frequency_reach(rng, amplitude, frames, step=0.25, phase_limit=60.0, start=1.0):
+    """Largest residual error (ppm, in steps) at which every frame of 127 bytes (2,120 coded bits)
+    decodes, both signs, with the start phase drawn within phase_limit degrees."""
     reach = 0.0
-    ppm = step
+    ppm = start
     while ppm < 10:
         for trial in range(frames):
             sign = 1 if trial % 2 else -1
@@ -52,10 +65,10 @@ def frequency_reach(rng, amplitude, frames, step=0.25, phase_limit=60.0):
     return reach
 
 
-def phase_reach(rng, amplitude, frames, ppm, step=5.0):
+def phase_reach(rng, amplitude, frames, ppm, step=5.0, start=60.0):
     """Largest start phase (degrees, in steps) at which every frame decodes at +-ppm."""
     reach = 0.0
-    degrees = step
+    degrees = start
     while degrees < 90:
         for trial in range(frames):
             sign = 1 if trial % 2 else -1
@@ -91,8 +104,8 @@ def main(frames):
         print(f"soft amplitude {amplitude}: frequency reach {reach:.2f} ppm, start phase reach "
               f"{phase_reach(rng, amplitude, frames, 0.0):.0f} deg at 0 ppm, "
               f"{phase_reach(rng, amplitude, frames, reach / 2):.0f} deg at {reach / 2:.2f} ppm")
-    for amplitude in (2.0, 6.0):
-        for ppm in (0.0, 0.5):
+    for amplitude, errors in ((2.0, (0.0, 0.5, 1.0, 1.5, 2.0)), (6.0, (0.0, 0.5, 1.0))):
+        for ppm in errors:
             errors, jitter, slips = low_snr(rng, amplitude, 5 * frames, ppm)
             off, _, _ = low_snr(rng, amplitude, 5 * frames, ppm, kp=0, ki=0)
             print(f"-10 dB, soft amplitude {amplitude}, {ppm} ppm: {errors} of {5 * frames} frames lost, "

@@ -11,8 +11,8 @@ FRAMES = int(os.environ.get("NPL_PAY_LOOP_FRAMES", "2"))
 def test_follows_frequency_and_start_phase():
     rng = np.random.default_rng(11)
     for amplitude, reach in ((3.0, 2.0), (6.0, 3.0)):
-        assert frequency_reach(rng, amplitude, FRAMES, step=reach) >= reach
-        assert phase_reach(rng, amplitude, FRAMES, reach / 2, step=60.0) >= 60.0
+        assert frequency_reach(rng, amplitude, FRAMES, step=reach, start=reach) >= reach
+        assert phase_reach(rng, amplitude, FRAMES, reach / 2, step=30.0, start=60.0) >= 60.0
 
 
 def test_loop_off_loses_turned_data():
