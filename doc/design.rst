@@ -2135,9 +2135,9 @@ model, over the SNR points and frame counts that its environment sets
 (``NPL_DATA_FER_SNR``, ``NPL_DATA_FER_FRAMES``, ``NPL_DATA_FER_PPM``), with
 the clock offset drawn from +/-40 ppm and a 64-symbol preamble. Frames lost
 before the data are counted apart. With the rake following the sampling
-phase (TRACK set), 8 frames at -10 dB and 4 at each of -4 and +2 dB
-(``NPL_DATA_FER_FRAMES`` and ``NPL_DATA_FER_SNR`` set so, ``make
-test-data_fer``) gave:
+phase (TRACK set) and the phase loop at its reset gains, 4 frames at each of
+-10, -4 and +2 dB (``make test-data_fer`` with ``NPL_DATA_FER_FRAMES=4`` and
+``NPL_DATA_FER_SNR=-10,-4,2``) gave:
 
 .. list-table::
    :header-rows: 1
@@ -2149,9 +2149,9 @@ test-data_fer``) gave:
      - Lost before the data
      - Energy bound
    * - -10 dB
-     - 8
-     - 1
-     - 1
+     - 4
+     - 0
+     - 0
      - 0
      - 0 of 400
    * - -4 dB
@@ -2167,17 +2167,14 @@ test-data_fer``) gave:
      - 0
      - 0 of 400
 
-The full count of 20 frames a point (``make data-fer``, each point run alone
-with ``NPL_DATA_FER_SNR``) gave 2 RTL errors against 3 for the model at
--10 dB and none for either at -4 dB, with no frame lost before the data. The
-RTL and the model failed the same frame once. The +2 dB point was not run.
-The model's count takes a frame on which the model receiver raises an error
-as a model error. That happens when the STS bank of 1,016 taps outweighs the
-preamble bank of 508 in its joint first-path search, which is not fixed.
+The full count of 20 frames a point (``make data-fer``) has not been run with
+the phase loop. The model's count takes a frame on which the model receiver
+raises an error as a model error. That happens when the STS bank of 1,016 taps
+outweighs the preamble bank of 508 in its joint first-path search, which is
+not fixed.
 
-The RTL and the model lost different frames at -10 dB. With the fixed rake the
-same bench had lost 2 of the first 4 frames at -10 dB against none for the
-model. The PHR is the first 44 data symbols, where the fixed lags met the
+With the fixed rake the same bench had lost 2 of the first 4 frames at -10 dB
+against none for the model. The PHR is the first 44 data symbols, where the fixed lags met the
 data at the sampling phase reached since the centre of the committed symbols,
 up to a chip away from the CIR at 40 ppm, and a block that short cannot
 average that loss over a sweep as the payload does.
@@ -2268,9 +2265,9 @@ zero at the first data symbol of every frame, because the weights already
 hold the phase of the preamble CIR, and they are cleared whenever the phase is
 not DATA, on an abort and on a soft reset.
 
-The turn uses the quarter-wave table of the front end's canceller (8-bit
-phase, amplitude 127, entries at half-step offsets), addressed by the 8 high
-bits of theta. The products are shifted right by 7, so a turned value has
+The rake has its own instance of the front end's quarter-wave table module
+(8-bit phase, amplitude 127, entries at half-step offsets), addressed by the 8
+high bits of theta. The products are shifted right by 7, so a turned value has
 127/128 of the gain of the plain sum. Because the table never gives exactly 1
 and 0, KP = 0 bypasses the turn, and the rake then gives the soft bits of the
 plain rake bit for bit whatever KI holds. KI = 0 with KP set gives a
@@ -2287,20 +2284,25 @@ are::
     gi = 2 pi A KI 2^-22
 
 and the loop has the natural frequency sqrt(gi) radians a symbol and the
-damping gp / (2 sqrt(gi)). A scales with the pulse amplitude and the weights.
-The clean frames of +12 dB per pulse with 12 LSB pulses on the 6-bit converter
-give soft bits of +-6 to 7 at the reset SHIFT. At the reset gains (KP 64,
-KI 64) the natural frequency is 0.024 radians a symbol with damping 0.77 at
-A = 6, and 0.014 with damping 0.44 at A = 2.
+damping gp / (2 sqrt(gi)). At the reset gains (KP 64, KI 64) the natural
+frequency is 0.024 radians a symbol with damping 0.77 at A = 6, and 0.014 with
+damping 0.44 at A = 2. A scales with the pulse amplitude and with SHIFT, and
+the power of two that scales the weights moves it by up to a factor of 2. The
+clean frames of +12 dB per pulse with 12 LSB pulses on the 6-bit converter
+give soft bits of +-6 to 7 at the reset SHIFT, and the 4 LSB pulses of the
+data_fer bench give A of 1 to 2.
 
 The reach of the loop was computed in the model on synthetic rake sums of
-127-byte frames (1,100 coded bits) through the bit-true loop and the decoder,
-20 frames a point (``make test-pay_loop`` with ``NPL_PAY_LOOP_FRAMES=20``). A
-frequency or start phase counts as followed when every frame of its point
-decodes, at both signs. The start phase was drawn within +-60 degrees for the
-frequency reach, and the frequency reach was scanned in steps of 0.25 ppm and
-the phase reach in steps of 5 degrees. At +12 dB per pulse (24 dB a coded
-bit):
+127-byte frames (2,120 coded bits) through the bit-true loop and the decoder
+(``make test-pay_loop`` with ``NPL_PAY_LOOP_FRAMES=20``, which prints the
+figures). A residual error of f ppm also moves the data against the rake
+position by f x 128e-6 chip a symbol, because the position follows the
+tracker's drift rate and not the loop. The synthetic sums therefore lose
+amplitude with that move as a single path does (Rake position). A frequency
+or start phase counts as followed when every one of 20 frames decodes, at
+both signs. The residual error was scanned from 1 ppm in steps of 0.25 ppm
+with the start phase drawn within +-60 degrees, and the start phase from 60
+degrees in steps of 5 degrees. At +12 dB per pulse (24 dB a coded bit):
 
 .. list-table::
    :header-rows: 1
@@ -2314,17 +2316,21 @@ bit):
      - 85 degrees
      - 80 degrees
    * - 4.5
-     - 4.25 ppm
+     - 3.50 ppm
      - 85 degrees
-     - 80 degrees
+     - 85 degrees
    * - 6
-     - 5.50 ppm
+     - 3.50 ppm
      - 85 degrees
-     - 80 degrees
+     - 85 degrees
    * - 7
-     - 6.25 ppm
+     - 3.50 ppm
      - 85 degrees
      - 85 degrees
+
+The reach of 3.5 ppm from A = 4.5 up is set by the move of the data against
+the fingers, which comes to nearly a chip at the end of a frame, and not by
+the loop.
 
 At -10 dB per pulse (2 dB a coded bit), 100 frames a row with the start phase
 drawn within +-45 degrees, the phase error is taken after the first 100
@@ -2342,37 +2348,74 @@ symbols, and a cycle slip is a phase error past a quarter turn:
    * - 2
      - 0 ppm
      - 0
-     - 8
-     - 4.7 degrees
+     - 7
+     - 4.8 degrees
      - 0
    * - 2
-     - 0.5 ppm
-     - 1
-     - 100
-     - 5.6 degrees
-     - 0
-   * - 6
-     - 0 ppm
-     - 0
-     - 4
-     - 5.6 degrees
-     - 0
-   * - 6
      - 0.5 ppm
      - 0
      - 100
      - 5.5 degrees
      - 0
+   * - 2
+     - 1.0 ppm
+     - 1
+     - 100
+     - 7.8 degrees
+     - 0
+   * - 2
+     - 1.5 ppm
+     - 36
+     - 100
+     - 46.4 degrees
+     - 7
+   * - 2
+     - 2.0 ppm
+     - 99
+     - 100
+     - 133.4 degrees
+     - 84
+   * - 6
+     - 0 ppm
+     - 0
+     - 7
+     - 5.6 degrees
+     - 0
+   * - 6
+     - 0.5 ppm
+     - 0
+     - 100
+     - 5.6 degrees
+     - 0
+   * - 6
+     - 1.0 ppm
+     - 0
+     - 100
+     - 5.8 degrees
+     - 0
 
-No slip was seen in about 100,000 symbols a row, so the slip rate lies under
-3 in 100,000 symbols at 95 % confidence. The detector resolves the carrier only
-to half a turn. A start phase near a quarter turn can settle half a turn off,
-and a slip inverts every later coded bit, so the frame then ends CRC_ERROR.
+No frame slipped up to 1 ppm, so at those errors a frame slips with a
+probability under 3 % at 95 % confidence. At A = 2 the loop slips from about
+1.5 ppm, where the move of the data against the fingers adds to the loss. A
+slip inverts every later coded bit, so the frame ends CRC_ERROR.
+
+The detector resolves the carrier only to half a turn, and a frame whose loop
+settles half a turn off decodes every bit inverted and ends PHR_ERROR. The
+phase at the first data symbol is the one that the tracker leaves, its
+residual slope times the time from the centre of the committed symbols, which
+spans the SFD and the STS. A long STS after a short preamble can therefore
+start the loop past the reach above.
 
 The model's floating-point receiver runs the same loop on its complex rake
-sums in floating point, with the soft step set to one sixth of the clean rake
-value that its preamble CIR predicts (16 times the energy of the finger taps
-over the number of code pulses), so that it behaves as the RTL at A = 6.
+sums. Its soft step is its clean rake value (16 times the energy of the finger
+taps over the number of code pulses) divided by the soft amplitude of the
+RTL, which it takes as 0.33 sum |h|^2 / (K h_lead) for the 6-bit converter
+at SHIFT 16 (h the finger taps, h_lead the larger rail of the first finger).
+That puts it within the factor of 2 that the weights' power of two gives.
+On the first three frames of the data_fer bench at +25 dB (``make
+test-data_fer`` with ``NPL_DATA_FER_SNR=25`` and ``NPL_DATA_FER_FRAMES=3``)
+the model took 1.4, 1.4 and 1.1 where the RTL gave mean soft magnitudes of
+1.0, 1.9 and 1.0.
 
 Transmit path
 -------------

@@ -2470,3 +2470,52 @@ its RTL.
      - The rows read "a strong detection with a short preamble" and "with a
        long preamble", and the text defines a long preamble.
      - Not a behaviour
+   * - 364
+     - The loop starts at theta 0, but the phase at the first data symbol is
+       the tracker's residual slope turned over the whole STS. The detector
+       resolves half a turn, so a start past about 88 degrees can settle
+       half a turn off and invert every coded bit. A long STS after a short
+       P = 124 preamble reaches that on a few percent of frames.
+     - serious
+     - Not mended in the payload unit. The start phase is bounded by the
+       tracker's residual at SFD detection, which the tracker mends. The
+       design manual gives the start phase that the loop follows (85
+       degrees) and says that a start past a quarter turn ends PHR_ERROR. A
+       start through the STS would need the STS pulses in the rake.
+     - ``pay_loop`` test_reach_table (start phase), no test of a long STS
+   * - 365
+     - The reach ignored the timing drift of the same error. The rake
+       position does not follow the loop frequency, so f ppm moves the data
+       by f x 128e-6 chip a symbol against the fingers, 0.27 chip at 1 ppm
+       over a 127-byte frame.
+     - moderate
+     - The reach is computed with the data moving against the fingers and
+       the rake sum falling as for a single path, and the design manual
+       gives that reach. Feeding omega into the position would need the
+       frame-format RATIO in the payload unit and is not done.
+     - ``pay_loop`` test_reach_table, test_follows_frequency_and_start_phase
+   * - 366
+     - The loop gain follows the soft amplitude A, but the model ran its
+       loop at A = 6. The data_fer bench gives A of 1 to 2, where the RTL
+       loop is three to six times slower and can slip at errors that the
+       model follows.
+     - moderate
+     - The model takes A from its fingers as the RTL's weights and SHIFT
+       give it, within a factor of sqrt(2), and data_fer logs the RTL's
+       soft magnitude beside the model's A. The reach table has rows at A
+       = 2 up to 2 ppm at -10 dB. The RTL gain is not normalized to A.
+     - ``data_fer``, ``pay_loop`` test_reach_table
+   * - 367
+     - The reach was quoted for 127-byte frames of 1,100 coded bits, but 127
+       bytes take 2,120.
+     - minor
+     - The frames were 2,120 coded bits. The text gives that count and the
+       slip bound per frame.
+     - ``pay_loop``
+   * - 368
+     - "The quarter-wave table of the front end's canceller" could be read as
+       the canceller's own table, which it reads every cycle in DATA.
+     - minor
+     - The rake has its own instance of the table module, and the text says
+       so.
+     - Not a behaviour
