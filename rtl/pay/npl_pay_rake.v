@@ -132,6 +132,8 @@ module npl_pay_rake (
   reg signed  [ PHASE_W-1:0] omega_q;
   reg                        error_vld_q;
   reg signed  [         3:0] error_q;
+  reg                        error_flip_q;
+  reg signed  [  TURN_W-1:0] round_half_q;
   reg signed  [   COEF_W-1:0] cos_q;
   reg signed  [   COEF_W-1:0] sin_q;
 
@@ -159,7 +161,7 @@ module npl_pay_rake (
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [  TURN_W-1:0] scaled;
   wire signed [  TURN_W-1:0] scaled_imag;
-  wire signed [  TURN_W-1:0] round_half;
+  wire signed [         3:0] error;
   wire signed [         3:0] soft_next;
   wire signed [         3:0] detector;
   wire        [         7:0] table_cos;
@@ -252,19 +254,26 @@ module npl_pay_rake (
   assign imag_a_next = (s3_first_q ? {ACC_W{1'b0}} : acc_imag_a_q) + imag_a_wide;
   assign imag_b_next = (s3_first_q ? {ACC_W{1'b0}} : acc_imag_b_q) + imag_b_wide;
   assign interpolated = {{8{s5_sum_a_q[ACC_W-1]}}, s5_sum_a_q} + (s5_part_q >>> 6);
-  assign interpolated_imag = {{8{s5_imag_sum_a_q[ACC_W-1]}}, s5_imag_sum_a_q} + (s5_imag_part_q >>> 6);
+  assign interpolated_imag = {{8{s5_imag_sum_a_q[ACC_W-1]}}, s5_imag_sum_a_q} +
+      (s5_imag_part_q >>> 6);
 
-  // turn by -theta; the loop off multiplies by 128 and 0, so the plain sums pass exactly
+  // turn by -theta, with the factors 128 and 0 when the loop is off so that the plain sums
+  // pass exactly
   assign turned_real = {s7_real_cos_q[TURN_PROD_W-1], s7_real_cos_q} +
       {s7_imag_sin_q[TURN_PROD_W-1], s7_imag_sin_q};
   assign turned_imag = {s7_imag_cos_q[TURN_PROD_W-1], s7_imag_cos_q} -
       {s7_real_sin_q[TURN_PROD_W-1], s7_real_sin_q};
 
   // half a soft step before the shift rounds instead of flooring
-  assign round_half = ({{(TURN_W - 1) {1'b0}}, 1'b1} << shift) >>> 1;
-  assign scaled = (s8_real_q + round_half) >>> shift;
-  assign scaled_imag = (s8_imag_q + round_half) >>> shift;
-  assign soft_next = (scaled > SOFT_HI) ? SOFT_HI[3:0] : (scaled < SOFT_LO) ? SOFT_LO[3:0] : scaled[3:0];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) round_half_q <= {TURN_W{1'b0}};
+    else round_half_q <= ({{(TURN_W - 1) {1'b0}}, 1'b1} << shift) >>> 1;
+  end
+
+  assign scaled = (s8_real_q + round_half_q) >>> shift;
+  assign scaled_imag = (s8_imag_q + round_half_q) >>> shift;
+  assign soft_next = (scaled > SOFT_HI) ? SOFT_HI[3:0] :
+      (scaled < SOFT_LO) ? SOFT_LO[3:0] : scaled[3:0];
   assign detector = (scaled_imag > SOFT_HI) ? SOFT_HI[3:0] :
       (scaled_imag < SOFT_LO) ? SOFT_LO[3:0] : scaled_imag[3:0];
 
@@ -275,8 +284,9 @@ module npl_pay_rake (
   );
 
   // loop update, one a symbol, and the table values for the next symbol
-  assign kp_term = $signed({4'd0, kp_q}) * error_q;
-  assign ki_term = $signed({4'd0, ki_q}) * error_q;
+  assign error = error_flip_q ? -error_q : error_q;
+  assign kp_term = $signed({4'd0, kp_q}) * error;
+  assign ki_term = $signed({4'd0, ki_q}) * error;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,6 +384,7 @@ module npl_pay_rake (
       soft_q <= 4'd0;
       error_vld_q <= 1'b0;
       error_q <= 4'sd0;
+      error_flip_q <= 1'b0;
     end else if (clear) begin
       mac_run_q <= 1'b0;
       s1_vld_q <= 1'b0;
@@ -449,7 +460,8 @@ module npl_pay_rake (
         s4_sum_a_q <= s3_sum_a_q;
         s4_step_q <= {s3_sum_b_q[ACC_W-1], s3_sum_b_q} - {s3_sum_a_q[ACC_W-1], s3_sum_a_q};
         s4_imag_sum_a_q <= s3_imag_sum_a_q;
-        s4_imag_step_q <= {s3_imag_sum_b_q[ACC_W-1], s3_imag_sum_b_q} - {s3_imag_sum_a_q[ACC_W-1], s3_imag_sum_a_q};
+        s4_imag_step_q <= {s3_imag_sum_b_q[ACC_W-1], s3_imag_sum_b_q} -
+            {s3_imag_sum_a_q[ACC_W-1], s3_imag_sum_a_q};
         s4_fraction_q <= s3_fraction_q;
       end
 
@@ -485,7 +497,8 @@ module npl_pay_rake (
       error_vld_q <= s8_vld_q && loop_on_q && data_mode;
       if (s8_vld_q) begin
         soft_q  <= soft_next;
-        error_q <= s8_real_q[TURN_W-1] ? -detector : detector;
+        error_q <= detector;
+        error_flip_q <= s8_real_q[TURN_W-1];
       end
     end
   end
