@@ -2167,8 +2167,11 @@ phase (TRACK set) and the phase loop at its reset gains, 4 frames at each of
      - 0
      - 0 of 400
 
-The full count of 20 frames a point (``make data-fer``) has not been run with
-the phase loop. The model's count takes a frame on which the model receiver
+At the full count of 20 frames, run for -10 dB alone (``make test-data_fer``
+with ``NPL_DATA_FER_FRAMES=20`` and ``NPL_DATA_FER_SNR=-10``), neither the RTL
+nor the model lost a frame, and no frame was lost before the data. The -4 and
++2 dB points have not been run at the full count with the phase loop. The
+model's count takes a frame on which the model receiver
 raises an error as a model error. That happens when the STS bank of 1,016 taps
 outweighs the preamble bank of 508 in its joint first-path search, which is
 not fixed.
@@ -2272,8 +2275,9 @@ high bits of theta. The products are shifted right by 7, so a turned value has
 and 0, KP = 0 bypasses the turn, and the rake then gives the soft bits of the
 plain rake bit for bit whatever KI holds. KI = 0 with KP set gives a
 first-order loop, which follows a phase step but lags a frequency error. The
-turn and the detector add 2 cycles to the rake, and the update reaches theta
-2 cycles after the soft bit, long before the next symbol is turned.
+turn and the detector add 2 cycles to the rake. The update reaches theta in
+the cycle after the soft bit and the table values one cycle later, long before
+the next symbol is turned.
 
 KP and KI are fields of payload codec word 1, sampled when a frame enters DATA.
 The loop gain grows with the soft amplitude A, the size of a clean soft value
