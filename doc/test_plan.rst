@@ -589,8 +589,10 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - both signs of the drift, skipped symbols in the preamble, slips in the
        data
    * - carrier phase loop
-     - ``pay.test_loop_follows_carrier``, ``pay.test_loop_off_plain_rake``
-     - 127-byte frames turned by +-0.3 ppm from a start phase of +-60 degrees
+     - ``pay.test_loop_follows_carrier``,
+       ``pay.test_loop_lock_error_short_frames``, ``pay.test_loop_off_plain_rake``
+     - 127-byte frames turned by +-0.3 ppm from a start phase of +-60 degrees,
+       and frames of 0 to 3 bytes at 1.5 to 2 ppm from 45 to 75 degrees,
        decode, and every soft bit equals that of the model's bit-true loop
        on the same matched-filter values; with KP 0 the soft bits are those
        of the plain rake whatever KI holds, and each frame's loop starts

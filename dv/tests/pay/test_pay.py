@@ -587,3 +587,19 @@ async def test_loop_off_plain_rake(dut):
         result, _ = await receive_turning(dut, channel, payload, kp, ki)
         assert result["done"] == 1, result
         assert (await read_buffer(dut))[:10] == payload
+
+
+@cocotb.test()
+async def test_loop_lock_error_short_frames(dut):
+    """Short frames that keep the lock's frequency error and start far off the preamble cir, as a
+    lock without the fit leaves them, decode from the PHR on."""
+    await start(dut)
+    for ppm, degrees, length in ((1.5, 75.0, 0), (-2.0, -75.0, 3), (2.0, 45.0, 2)):
+        channel = TurningChannel(random.randint(1, 16), 300.0, ppm, degrees)
+        payload = bytes(random.getrandbits(8) for _ in range(length))
+        result, expected = await receive_turning(dut, channel, payload, rx.LOOP_KP, rx.LOOP_KI)
+        _, model_payload, model_crc = codec.decode_frame(np.array(expected, dtype=float))
+        assert model_crc and model_payload == payload, "the model loses the frame"
+        assert result["phr"] == (length, 1, length), result
+        assert result["done"] == 1, result
+        assert (await read_buffer(dut))[:length] == payload
