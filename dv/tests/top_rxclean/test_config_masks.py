@@ -29,7 +29,7 @@ FIELDS = {
     (DEFS.UNIT_FP, 3): [(4, 0), (13, 8), (20, 16)],
     (DEFS.UNIT_STS, 0): [(15, 0), (19, 16)],
     (DEFS.UNIT_PAY, 0): [(6, 0)],
-    (DEFS.UNIT_PAY, 1): [(4, 0), (8, 8)],
+    (DEFS.UNIT_PAY, 1): [(4, 0), (8, 8), (16, 9), (24, 17)],
     (DEFS.UNIT_TX, 0): [(15, 0)],
     (DEFS.UNIT_TX, 1): [(9, 0)],
     (DEFS.UNIT_RRC, 0): [(2, 0), (8, 8), (9, 9)],
