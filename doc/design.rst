@@ -2135,9 +2135,9 @@ model, over the SNR points and frame counts that its environment sets
 (``NPL_DATA_FER_SNR``, ``NPL_DATA_FER_FRAMES``, ``NPL_DATA_FER_PPM``), with
 the clock offset drawn from +/-40 ppm and a 64-symbol preamble. Frames lost
 before the data are counted apart. With the rake following the sampling
-phase (TRACK set), 8 frames at -10 dB and 4 at each of -4 and +2 dB
-(``NPL_DATA_FER_FRAMES`` and ``NPL_DATA_FER_SNR`` set so, ``make
-test-data_fer``) gave:
+phase (TRACK set) and the phase loop at its reset gains, 4 frames at each of
+-10, -4 and +2 dB (``make test-data_fer`` with ``NPL_DATA_FER_FRAMES=4`` and
+``NPL_DATA_FER_SNR=-10,-4,2``) gave:
 
 .. list-table::
    :header-rows: 1
@@ -2149,9 +2149,9 @@ test-data_fer``) gave:
      - Lost before the data
      - Energy bound
    * - -10 dB
-     - 8
-     - 1
-     - 1
+     - 4
+     - 0
+     - 0
      - 0
      - 0 of 400
    * - -4 dB
@@ -2167,25 +2167,24 @@ test-data_fer``) gave:
      - 0
      - 0 of 400
 
-The full count of 20 frames a point (``make data-fer``, each point run alone
-with ``NPL_DATA_FER_SNR``) gave 2 RTL errors against 3 for the model at
--10 dB and none for either at -4 dB, with no frame lost before the data. The
-RTL and the model failed the same frame once. The +2 dB point was not run.
-The model's count takes a frame on which the model receiver raises an error
-as a model error. That happens when the STS bank of 1,016 taps outweighs the
-preamble bank of 508 in its joint first-path search, which is not fixed.
+At the full count of 20 frames, run for -10 dB alone (``make test-data_fer``
+with ``NPL_DATA_FER_FRAMES=20`` and ``NPL_DATA_FER_SNR=-10``), neither the RTL
+nor the model lost a frame, and no frame was lost before the data. The -4 and
++2 dB points have not been run at the full count with the phase loop. The
+model's count takes a frame on which the model receiver
+raises an error as a model error. That happens when the STS bank of 1,016 taps
+outweighs the preamble bank of 508 in its joint first-path search, which is
+not fixed.
 
-The RTL and the model lost different frames at -10 dB. With the fixed rake the
-same bench had lost 2 of the first 4 frames at -10 dB against none for the
-model. The PHR is the first 44 data symbols, where the fixed lags met the
+With the fixed rake the same bench had lost 2 of the first 4 frames at -10 dB
+against none for the model. The PHR is the first 44 data symbols, where the fixed lags met the
 data at the sampling phase reached since the centre of the committed symbols,
 up to a chip away from the CIR at 40 ppm, and a block that short cannot
 average that loss over a sweep as the payload does.
 
 The model derotates with its frequency estimate and resamples the data onto
-the transmitter's chip grid. Its residual frequency error turns the phase
-over the payload, and the demodulator has no phase tracking, so the last
-symbols of a frame lose much of their energy at -10 dB per pulse.
+the transmitter's chip grid. Its demodulator follows the residual carrier
+phase with the loop of the rake (Carrier phase loop).
 
 Rake position
 ^^^^^^^^^^^^^
@@ -2219,7 +2218,7 @@ formed from them with the same weights. The soft value is::
     y = S0 + a (S1 - S0)
 
 rounded, shifted right by SHIFT and clipped as before. A soft bit leaves the
-rake 24 cycles after the last lag of its symbol.
+rake 26 cycles after the last lag of its symbol.
 
 The position is sampled when the symbol's lag-0 mark reaches the rake. At that
 time the samples leaving the realigner lie about 150 chips past the start of
@@ -2237,6 +2236,190 @@ zero and the rake is the fixed rake. With SLIP_EN low the rate and the slips
 are zero, so the position stays at zero as well. The sum, the count and c
 are cleared while the receive is in IDLE or SEARCH, on an abort and on a
 soft reset. Nothing is carried from one frame to the next.
+
+Carrier phase loop
+^^^^^^^^^^^^^^^^^^
+
+The rake weights hold the carrier phase of the preamble CIR, and the STS and
+data are derotated with the frequency that the NCO holds after SFD detection.
+A residual frequency error therefore turns the data against the weights, by a
+quarter turn over 900 coded bits at 0.17 ppm, and a phase left at the start of
+the data turns them from the first symbol. The soft values then shrink, pass
+through zero and change sign. A decision-directed loop in the rake follows the
+carrier phase through the PHR and the payload.
+
+The rake forms the imaginary parts of S0 and S1 with the same weights and
+interpolates them as the real parts. The complex value y of a symbol is turned
+by the loop phase theta (in turns)::
+
+    z = y exp(-j 2 pi theta)
+
+The soft bit is taken from Re z as before. The phase detector takes Im z,
+rounded, shifted right by SHIFT and clipped to -7 to 7 exactly as the soft bit,
+and negates it when Re z is negative, so it gives e = sign(Re z) Im z in soft
+steps. After every data symbol the loop is updated::
+
+    theta = theta + omega + KP e 2^-16
+    omega = omega + KI e 2^-22
+
+with omega in turns a symbol. Both are held in 24 bits of 2^-24 turn and wrap.
+The error of a symbol moves the phase of the next one. theta and omega are
+zero at the first data symbol of every frame, because the weights already
+hold the phase of the preamble CIR, and they are cleared whenever the phase is
+not DATA, on an abort and on a soft reset.
+
+The rake has its own instance of the front end's quarter-wave table module
+(8-bit phase, amplitude 127, entries at half-step offsets), addressed by the 8
+high bits of theta. The products are shifted right by 7, so a turned value has
+127/128 of the gain of the plain sum. Because the table never gives exactly 1
+and 0, KP = 0 bypasses the turn, and the rake then gives the soft bits of the
+plain rake bit for bit whatever KI holds. KI = 0 with KP set gives a
+first-order loop, which follows a phase step but lags a frequency error. The
+turn and the detector add 2 cycles to the rake. The update reaches theta in
+the cycle after the soft bit and the table values one cycle later, long before
+the next symbol is turned.
+
+KP and KI are fields of payload codec word 1, sampled when a frame enters DATA.
+The loop gain grows with the soft amplitude A, the size of a clean soft value
+in soft steps before the clip. The proportional and integral gains a symbol
+are::
+
+    gp = 2 pi A KP 2^-16
+    gi = 2 pi A KI 2^-22
+
+and the loop has the natural frequency sqrt(gi) radians a symbol and the
+damping gp / (2 sqrt(gi)). At the reset gains (KP 64, KI 64) the natural
+frequency is 0.024 radians a symbol with damping 0.77 at A = 6, and 0.014 with
+damping 0.44 at A = 2. A scales with the pulse amplitude and with SHIFT, and
+the power of two that scales the weights moves it by up to a factor of 2. The
+clean frames of +12 dB per pulse with 12 LSB pulses on the 6-bit converter
+give soft bits of +-6 to 7 at the reset SHIFT, and the 4 LSB pulses of the
+data_fer bench give A of 1 to 2.
+
+The reach of the loop was computed in the model on synthetic rake sums of
+127-byte frames (2,120 coded bits) through the bit-true loop and the decoder
+(``make test-pay_loop`` with ``NPL_PAY_LOOP_FRAMES=20``, which prints the
+figures). A residual error of f ppm also moves the data against the rake
+position by f x 128e-6 chip a symbol, because the position follows the
+tracker's drift rate and not the loop. The synthetic sums therefore lose
+amplitude with that move as a single path does (Rake position). A frequency
+or start phase counts as followed when every one of 20 frames decodes, at
+both signs. The residual error was scanned from 1 ppm in steps of 0.25 ppm
+with the start phase drawn within +-60 degrees, and the start phase from 60
+degrees in steps of 5 degrees. At +12 dB per pulse (24 dB a coded bit):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Soft amplitude A
+     - Residual error followed
+     - Start phase followed at 0 ppm
+     - Start phase followed at half the residual error
+   * - 3
+     - 3.00 ppm
+     - 85 degrees
+     - 80 degrees
+   * - 4.5
+     - 3.50 ppm
+     - 85 degrees
+     - 85 degrees
+   * - 6
+     - 3.50 ppm
+     - 85 degrees
+     - 85 degrees
+   * - 7
+     - 3.50 ppm
+     - 85 degrees
+     - 85 degrees
+
+The reach of 3.5 ppm from A = 4.5 up is set by the move of the data against
+the fingers, which comes to nearly a chip at the end of a frame, and not by
+the loop.
+
+At -10 dB per pulse (2 dB a coded bit), 100 frames a row with the start phase
+drawn within +-45 degrees, the phase error is taken after the first 100
+symbols, and a cycle slip is a phase error past a quarter turn:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Soft amplitude A
+     - Residual error
+     - Frames lost
+     - Frames lost, loop off
+     - Phase error rms
+     - Frames with a slip
+   * - 2
+     - 0 ppm
+     - 0
+     - 7
+     - 4.8 degrees
+     - 0
+   * - 2
+     - 0.5 ppm
+     - 0
+     - 100
+     - 5.5 degrees
+     - 0
+   * - 2
+     - 1.0 ppm
+     - 1
+     - 100
+     - 7.8 degrees
+     - 0
+   * - 2
+     - 1.5 ppm
+     - 36
+     - 100
+     - 46.4 degrees
+     - 7
+   * - 2
+     - 2.0 ppm
+     - 99
+     - 100
+     - 133.4 degrees
+     - 84
+   * - 6
+     - 0 ppm
+     - 0
+     - 7
+     - 5.6 degrees
+     - 0
+   * - 6
+     - 0.5 ppm
+     - 0
+     - 100
+     - 5.6 degrees
+     - 0
+   * - 6
+     - 1.0 ppm
+     - 0
+     - 100
+     - 5.8 degrees
+     - 0
+
+No frame slipped up to 1 ppm, so at those errors a frame slips with a
+probability under 3 % at 95 % confidence. At A = 2 the loop slips from about
+1.5 ppm, where the move of the data against the fingers adds to the loss. A
+slip inverts every later coded bit, so the frame ends CRC_ERROR.
+
+The detector resolves the carrier only to half a turn, and a frame whose loop
+settles half a turn off decodes every bit inverted and ends PHR_ERROR. The
+phase at the first data symbol is the one that the tracker leaves, its
+residual slope times the time from the centre of the committed symbols, which
+spans the SFD and the STS. A long STS after a short preamble can therefore
+start the loop past the reach above.
+
+The model's floating-point receiver runs the same loop on its complex rake
+sums. Its soft step is its clean rake value (16 times the energy of the finger
+taps over the number of code pulses) divided by the soft amplitude of the
+RTL, which it takes as 0.33 sum |h|^2 / (K h_lead) for the 6-bit converter
+at SHIFT 16 (h the finger taps, h_lead the larger rail of the first finger).
+That puts it within the factor of 2 that the weights' power of two gives.
+On the first three frames of the data_fer bench at +25 dB (``make
+test-data_fer`` with ``NPL_DATA_FER_SNR=25`` and ``NPL_DATA_FER_FRAMES=3``)
+the model took 1.4, 1.4 and 1.1 where the RTL gave mean soft magnitudes of
+1.0, 1.9 and 1.0.
 
 Transmit path
 -------------
