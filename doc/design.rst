@@ -879,25 +879,123 @@ estimate. A strong detection takes its pairs over consecutive symbols and its
 timing block from one z_k, because its SNR makes the timing exact enough, and
 a 16-symbol preamble has no symbol to spare.
 
-The preamble bank adds the committed symbols as they come, and nothing
-removes the frequency error that the lock leaves until the fit at SFD
-detection. An error of e radians a symbol therefore turns the preamble CIR
-over N committed symbols by N e, and the CIR has the magnitude
-\|sin(N e / 2) / (N sin(e / 2))\| of a CIR without the error. It is 10 dB down
-from \|N e\| = 1.5 pi, so its peak can fall on noise, and from 2 pi to 4 pi the
-sum is inverted against the data, so the rake turns every soft bit over. One
-pair over consecutive symbols leaves an error of sqrt(2) times the phase
-noise of one z_k, about 0.03 rad a symbol at +12 dB per pulse with the
-length-127 code and 0.06 with the length-31 code, whose z_k carry 6 dB less
-signal. On a 100-symbol preamble \|N e\| then reaches 1.5 pi on several frames
-in a hundred. The M consecutive pairs of the consecutive lock phase add up to
-the angle turned over M symbols, so they cut that error M times while each
-pair keeps the reach of one symbol. The consecutive phase ends by symbol 19.7
-after a strong detection at 20 dB per pulse, and by 20.7 at its deadline, so
-a long preamble leaves at least 11 symbols for accumulation. The single phase
-after a strong detection ends by symbol 13.7, so a short preamble commits at
-most 18 symbols with the length-31 code and 34 with the length-127 code, and
-\|N e\| reaches 1.5 pi with one pair only beyond 4.5 times its error.
+The preamble bank adds the committed symbols as they come. A frequency
+error of e rad a symbol turns the preamble CIR over N committed symbols by
+N e, and the CIR then has the magnitude \|sin(N e / 2) / (N sin(e / 2))\| of
+a CIR without the error. It is 10 dB down at \|N e\| = 1.5 pi, and from 2 pi
+to 4 pi the sum is inverted against the data, so the rake turns every soft
+bit over. The lock phases leave the errors below, from the model of a z_k over
+a two-tap window with the pulse between 0.75 sample early and 0.25 late,
+2,000 lock phases a row (``make test-trk``, accumulation_bound). N is the
+count of committed symbols at which one frame in 1,000 reaches 1.5 pi with
+the lock error alone.
+
+.. list-table:: Lock error
+   :header-rows: 1
+
+   * - Lock phase
+     - Code
+     - rms at +12 dB (mrad a symbol)
+     - N at +12 dB
+     - rms at -15 dB (mrad a symbol)
+     - N at -15 dB
+   * - paired, FINE_PAIRS 1
+     - 127, 31
+     - 4.9, 10.0
+     - 264, 138
+     - 132, 241
+     - 9, 7
+   * - paired, FINE_PAIRS 2
+     - 127, 31
+     - 3.6, 7.0
+     - 308, 185
+     - 92, 172
+     - 13, 9
+   * - paired, FINE_PAIRS 3
+     - 127, 31
+     - 1.8, 3.6
+     - 740, 324
+     - 48, 106
+     - 24, 13
+   * - single, not strong
+     - 127, 31
+     - 14.4, 28.3
+     - 96, 48
+     - 367, 666
+     - 3, 3
+   * - single, strong
+     - 127, 31
+     - 28.3, 57.7
+     - 53, 22
+     - not reached
+     - not reached
+   * - consecutive
+     - 127, 31
+     - 3.6, 7.0
+     - 366, 188
+     - not reached
+     - not reached
+
+A detection at -15 dB per pulse is not strong, so the strong phases do not
+occur there. No lock phase holds the turn under 1.5 pi over 255 symbols with
+the length-31 code at +12 dB, and none holds it over more than 24 symbols at
+-15 dB. The lock error is therefore not left on the whole preamble. During
+accumulation the oscillator takes the slope of the fit each time the fit
+count reaches 8, 16, 32, 64 and 128 (Full fit). A step leaves the error of a
+fit over that many symbols, which falls as the count grows, so the turn over
+the symbols up to the next step shrinks and does not grow with NPRE. The
+table gives the share of frames whose preamble CIR, taken against the phase
+of the data at the start of the PHR, keeps less than half its magnitude or is
+inverted. Each frame commits NPRE - 16 symbols, 2,000 frames a cell
+(``make test-trk``, accumulation_bound).
+
+.. list-table:: CIR under half against the data, with the accumulation steps
+   :header-rows: 1
+
+   * - Code, SNR per pulse
+     - Lock phase
+     - NPRE 32
+     - NPRE 64
+     - NPRE 128
+     - NPRE 255
+   * - 127 and 31, +12 dB
+     - every phase
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 127, -15 dB
+     - paired, FINE_PAIRS 1 to 3
+     - 0.5 to 0.9 %
+     - 0.7 to 0.8 %
+     - 0.5 to 0.9 %
+     - 0.5 to 0.9 %
+   * - 127, -15 dB
+     - single, not strong
+     - 10.9 %
+     - 3.9 %
+     - 3.4 %
+     - 3.6 %
+   * - 31, -15 dB
+     - paired and single
+     - 22 to 56 %
+     - 24 to 50 %
+     - 28 to 49 %
+     - 37 to 57 %
+
+The bound the design holds is the first two rows: no frame at +12 dB on any
+format, lock phase or NPRE up to 255, and under 1 % at -15 dB with the
+length-127 code and the paired phase. The single phase is the short-preamble
+setting, and at -15 dB it leaves 3 to 11 %. With the length-31 code at -15 dB
+a z_k holds about 0 dB of signal against noise, and neither the lock nor the
+fit can follow the phase. That SNR lies below the reach of the length-31
+acquisition as well (acquisition budget), and the bound is not met there.
+
+The consecutive phase ends by symbol 19.7 after a strong detection at 20 dB
+per pulse, and by 20.7 at its deadline, so a long preamble leaves at least 11
+symbols for accumulation. The single phase after a strong detection ends by
+symbol 13.7, so a short preamble commits at most 18 symbols with the
+length-31 code and 34 with the length-127 code.
 
 On a 16-symbol preamble the coarse step comes 1.3 symbols after the
 detection, and accumulation must start by the first SFD symbol. With
@@ -1105,27 +1203,96 @@ the step: its symbol distance times P, plus 8 times the cycles from the last
 fine z_k to the step, plus P/2 and 160 samples of latency from the window to
 the z_k. The angles enter the sums oldest first, ahead of the committed
 symbols. An error of 100 samples in that latency moves the slope by under
-0.01 ppm at 2 ppm of fine correction. With x the index and y the unwrapped phase, the slope is
+0.01 ppm at 2 ppm of fine correction.
+
+Each angle is unwrapped against a reference phase, y = r + wrap(angle - r),
+and the reference then moves halfway to y. The first fitted angle sets both.
+Against the last angle alone the unwrap error would carry the noise of two
+z_k, and one wrap at low SNR would move every later phase by a turn. Against
+the reference a wrap moves one phase only. With x the index and y the
+unwrapped phase, the slope is
 
    (N Sxy - Sx Sy) / (N Sxx - Sx^2)
 
-and its quotient is formed by a long division, one bit a cycle, once per frame
-at SFD detection. At SFD detection the NCO takes
-the residual slope and the phase drift from the centre of the fit (Sx / N) to
-the extrapolation point (the index of the last SFD symbol plus LEAD), but not
-the mean phase, so the STS and
-data keep the phase of the preamble CIR from which the rake weights are taken.
+and its quotient is formed by a long division, one bit a cycle.
+
+Accumulation steps. In accumulation, each time the fit count N reaches 8,
+16, 32, 64 or 128, the tracker solves the fit and the NCO takes its slope s as
+a frequency step. The NCO also adds the phase s x t / P, with t the samples
+from the centre of the window of the newest fitted z_k (index x_l) to the
+step, so the oscillator phase goes on from that z_k as if the step had been
+made there. The sums move onto the new line:
+
+   Sy := Sy - s (Sx - N x_l),   Sxy := Sxy - s (Sxx - x_l Sx)
+
+and the amount taken from Sy is added to Sc, which holds the offset of the
+measured phases from the line of the final frequency. A z_k held at the step
+was formed before it and is dropped, and the next one falls inside the
+settle time of the oscillator change. A step reports no estimate. Its
+sequence takes about 45 cycles, so at P = 124 one z_k that arrives meanwhile
+can be lost (``trk_zk_missed``). The steps follow the fit count, not NPRE,
+so a 16-symbol preamble takes at most the steps at 8 and 16.
+
+At SFD detection, once the fit holds 3 z_k or more, the tracker solves it
+once more and the NCO takes the residual slope and the phase drift from the
+centre of the fit (Sx / N) to the extrapolation point (the index of the last
+SFD symbol plus LEAD), less Sc / N. It does not take the mean phase, so the
+STS and data keep the phase of the preamble CIR from which the rake weights
+are taken. The steps and this correction are made whatever LS_EN. The drift
+rate of the realigner and of the payload unit follows the NCO at every step.
+
+The STS run keeps the NCO of the last fit, so it is left with that fit's
+slope error r. Over NSTS STS symbols of CIR_TAPS chips each it turns the STS
+bank by T = r NSTS CIR_TAPS / P, and the bank keeps \|sin(T / 2) / (T / 2)\|
+of its magnitude. The table gives the 99th percentile of r over the lock
+phases that occur, and T for 16 STS symbols on the default build, from the
+same model and frames as the table of the Fine stage (``make test-trk``,
+accumulation_bound). T grows in proportion to NSTS.
+
+.. list-table:: Frequency error left for the STS
+   :header-rows: 1
+
+   * - Format, SNR per pulse
+     - NPRE 32
+     - NPRE 64
+     - NPRE 128
+     - NPRE 255
+   * - P = 508, +12 dB
+     - 2.7 mrad, T = 0.09
+     - 0.54 mrad, T = 0.02
+     - 0.16 mrad, T = 0.005
+     - 0.06 mrad, T = 0.002
+   * - P = 124, +12 dB
+     - 5.2 mrad, T = 0.68
+     - 1.1 mrad, T = 0.15
+     - 0.30 mrad, T = 0.04
+     - 0.10 mrad, T = 0.014
+   * - P = 508, -15 dB, paired
+     - 47 mrad, T = 1.5
+     - 14 mrad, T = 0.46
+     - 5.0 mrad, T = 0.16
+     - 2.0 mrad, T = 0.06
+
+The errors are in rad a preamble symbol and T in rad. At +12 dB the bank loses
+under 0.2 dB with 16 STS symbols on every format. With 127 STS symbols after
+a 32-symbol preamble at P = 124, T reaches 5.4 rad in one frame of 100 and
+the STS bank loses most of its magnitude. At -15 dB with the length-31 code
+the error is not bounded (Fine stage).
 
 Full fit. The fit is a straight line, and the clock offset comes from its
 slope alone, so its error is that of a straight-line slope. Each fitted z_k is
 the phase of a different symbol, the fine-stage angles included, and N counts
-them. The fit needs N of 3 or more, and with fewer the fine estimate stays in
-``trk_ppm``. An estimate is full when N is at least FIT_MIN, and only then is
+them. LS_EN selects the reported estimate. With LS_EN high the NCO frequency
+after SFD detection is the estimate (``trk_ppm``, PPM_SRC FIT) when the fit
+held 3 or more z_k, and the fine estimate stays in ``trk_ppm`` when it held
+fewer. An estimate is full when N is at least FIT_MIN, and only then is
 ``trk_ppm_full`` high with ``trk_ppm_vld`` and the estimate offered to the
-automatic trim (Crystal trim). The
-coarse and fine estimates and a shorter fit carry it low, and so does every
-estimate while LS_EN is low. LS_EN and FIT_MIN are read at SFD detection, so
-the host must not write them during a receive.
+automatic trim (Crystal trim). The coarse and fine estimates and a shorter fit
+carry it low. With LS_EN low the estimate of the lock (FINE or COARSE) stays
+in ``trk_ppm``, no estimate is reported at SFD detection, and the trim is
+never offered one, while the NCO takes the same steps and correction. LS_EN
+and FIT_MIN are read at SFD detection, so the host must not write them
+during a receive.
 
 With a phase error of sigma rad on one z_k, the slope of N consecutive
 symbols is off by sigma sqrt(12 / (N (N^2 - 1))) rad a symbol. One radian a

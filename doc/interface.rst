@@ -548,7 +548,8 @@ Tracker block (unit 1)
      - FINE_PAIRS
      - 2
      - log2 of the z_k pairs averaged by the fine estimator after a
-       detection that is not strong
+       detection that is not strong. 0 takes the single lock phase, meant
+       for short preambles
    * - 0
      - [23:20]
      - ZK_SKIP
@@ -564,7 +565,9 @@ Tracker block (unit 1)
      - [28]
      - LS_EN
      - 1
-     - least-squares fit of phase against symbol index on
+     - the least-squares fit's frequency is the clock-offset estimate
+       (``trk_ppm``, PPM_SRC FIT, automatic trim). The NCO takes the fit's
+       corrections whatever LS_EN
    * - 0
      - [29]
      - SLIP_EN
@@ -1708,8 +1711,8 @@ least-squares fit of at least FIT_MIN z_k (tracker register), and clear for
 the coarse or fine estimate and for a shorter fit. The round controller takes
 ``trk_ppm`` and ``trk_ppm_full`` together on every ``trk_ppm_vld`` of the
 operation and clears both when it is idle, so the flag always belongs to the
-estimate beside it. The fit at SFD detection is the last ``trk_ppm_vld`` of a
-receive. Only an estimate with FIT_FULL is held to the specification's
+estimate beside it. With LS_EN high the fit at SFD detection gives the last
+``trk_ppm_vld`` of a receive, and with LS_EN low the lock does. Only an estimate with FIT_FULL is held to the specification's
 clock-offset figure. Frames with a 16-symbol preamble never reach FIT_MIN with the reset
 settings, so their records never have the flag. No other record is computed
 from the estimate.

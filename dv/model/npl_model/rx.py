@@ -157,6 +157,131 @@ def fit_slope_error_ppm(indices, sigma_rad, ppm_per_rad=24.1):
     return float(sigma_rad / np.sqrt(np.sum((x - x.mean()) ** 2)) * ppm_per_rad)
 
 
+# lock error and the turn that it leaves on the preamble CIR
+
+# lock phases as (D, M): spacing of a pair in symbols and pairs averaged
+LOCK_PHASES = {
+    "paired, FINE_PAIRS 1": (4, 2),
+    "paired, FINE_PAIRS 2": (4, 4),
+    "paired, FINE_PAIRS 3": (4, 8),
+    "single": (2, 1),
+    "single, strong": (1, 1),
+    "consecutive": (1, 8),
+}
+
+# fitted z_k after which the oscillator takes the fit's slope during accumulation
+ACCUM_STEPS = (8, 16, 32, 64, 128)
+# the unwrapping reference moves half way to each fitted phase
+UNWRAP_LEAK_LOG2 = 1
+
+
+def window_gain(offset):
+    """Energy of the pulse in a two-tap peak window against the whole pulse energy, with the pulse
+    offset samples from the window centre."""
+    amplitude = pulse.shape(-0.5 - np.asarray(offset)) + pulse.shape(0.5 - np.asarray(offset))
+    return amplitude ** 2 / 2
+
+
+def zk_angles(gen, k, snr_db, shape):
+    """Angles in rad of z_k of zero carrier phase: the code of k pulses summed over a two-tap window,
+    the pulse placed by the timing loop between 0.75 sample early and 0.25 late (one draw a trial)."""
+    trials = shape[0]
+    offset = gen.uniform(-0.75, 0.25, trials)
+    amplitude = np.sqrt(k * 10 ** (snr_db / 10) * 2 * window_gain(offset))
+    noise = gen.normal(0, 1, shape) + 1j * gen.normal(0, 1, shape)
+    return np.angle(amplitude.reshape((trials,) + (1,) * (len(shape) - 1)) + noise)
+
+
+def lock_error(gen, k, snr_db, lag, pairs, trials=4000):
+    """Frequency error in rad a symbol that a lock phase leaves: the mean of `pairs` wrapped pair
+    angles, each over `lag` symbols, divided by the lag."""
+    angles = zk_angles(gen, k, snr_db, (trials, lag + pairs))
+    steps = np.angle(np.exp(1j * (angles[:, lag:] - angles[:, :-lag])))
+    return steps.mean(axis=1) / lag
+
+
+def accumulation(gen, k, snr_db, error, committed, ring=8, steps=ACCUM_STEPS, lead=1,
+                 leak_log2=UNWRAP_LEAK_LOG2):
+    """Preamble accumulation after a lock that left `error` rad a symbol (one value a trial).
+
+    The fit takes `ring` fine-stage angles and the committed symbols after one dropped symbol, each
+    unwrapped against a reference that leaks by 2^-leak_log2 (None: against the last angle). When the
+    fit count reaches one of `steps`, the oscillator takes the fitted slope with its phase held on the
+    line at the newest fitted symbol, the sums move onto the new line, and the next z_k is dropped from
+    the fit. At SFD detection the oscillator takes the residual slope and the drift from the centre of
+    the fit to the extrapolation point, less the mean offset of the measured phases from the line.
+
+    Returns the signed gain of the preamble CIR against the data (1 for no loss, negative when inverted)
+    and the frequency error in rad a symbol left for the STS.
+    """
+    error = np.asarray(error, dtype=float)
+    trials = len(error)
+    indices = list(range(ring)) + list(range(ring + 1, ring + 1 + committed))
+    noise = zk_angles(gen, k, snr_db, (trials, len(indices)))
+    count = 0
+    sum_x = sum_xx = 0.0
+    sum_y = np.zeros(trials)
+    sum_xy = np.zeros(trials)
+    shift = np.zeros(trials)
+    reference = np.zeros(trials)
+    phase_y = np.zeros(trials)
+    corrections = []
+    cir = np.zeros(trials, dtype=complex)
+    dropped = set()
+    for position, x in enumerate(indices):
+        true = error * x - sum(df * (x - x0) for x0, df in corrections)
+        if x > ring:
+            cir += np.exp(1j * true)
+        if x in dropped:
+            continue
+        angle = np.angle(np.exp(1j * (true + noise[:, position])))
+        phase_y = angle if count == 0 else reference + np.angle(np.exp(1j * (angle - reference)))
+        if leak_log2 is None or count == 0:
+            reference = phase_y
+        else:
+            reference = reference + (phase_y - reference) / 2 ** leak_log2
+        count += 1
+        sum_x += x
+        sum_xx += x * x
+        sum_y += phase_y
+        sum_xy += phase_y * x
+        if count in steps:
+            df = (count * sum_xy - sum_x * sum_y) / (count * sum_xx - sum_x ** 2)
+            corrections.append((x, df))
+            sum_y -= df * (sum_x - count * x)
+            sum_xy -= df * (sum_xx - x * sum_x)
+            shift += df * (sum_x - count * x)
+            dropped.add(x + 1)
+    slope = (count * sum_xy - sum_x * sum_y) / (count * sum_xx - sum_x ** 2)
+    residual = error - sum(df for _, df in corrections)
+    extrapolated = indices[-1] + lead
+    step = slope * (extrapolated - sum_x / count) - shift / count
+    true_end = error * extrapolated - sum(df * (extrapolated - x0) for x0, df in corrections)
+    gain = np.abs(cir) / committed * np.cos(true_end - step - np.angle(cir))
+    return gain, residual - slope
+
+
+def accumulation_bound(seed=1, trials=2000, preambles=(32, 64, 128, 255), lead_in=16):
+    """Lock error of every lock phase and what the accumulation leaves, for both codes at +12 and -15 dB
+    per pulse. A frame commits NPRE - lead_in symbols. Returns rows of (code, SNR, lock phase, rms lock
+    error, 99.9th percentile of the lock error, {NPRE: (share of frames whose CIR gain against the data
+    is under 0.5, 99th percentile of the frequency error left for the STS)}), errors in rad a symbol."""
+    gen = np.random.default_rng(seed)
+    rows = []
+    for code in (127, 31):
+        for snr_db in (12.0, -15.0):
+            for name, (lag, pairs) in LOCK_PHASES.items():
+                error = lock_error(gen, code, snr_db, lag, pairs, trials)
+                ring = min(8, lag + pairs) if name.startswith("single") else 8
+                result = {}
+                for npre in preambles:
+                    gain, left = accumulation(gen, code, snr_db, error, npre - lead_in, ring=ring)
+                    result[npre] = (float(np.mean(gain < 0.5)), float(np.quantile(np.abs(left), 0.99)))
+                rows.append((code, snr_db, name, float(np.sqrt(np.mean(error ** 2))),
+                             float(np.quantile(np.abs(error), 0.999)), result))
+    return rows
+
+
 def frequency_to_ppm(offset_hz, carrier_hz=timing.CARRIER_HZ):
     """Transmitter clock less receiver clock, in ppm of the receiver's."""
     return offset_hz / carrier_hz * 1e6
