@@ -148,8 +148,9 @@ async def send_carrier_zk(bench, freq_true, phase0, gen, noise, commit=0, gap=64
     """A z_k built from the carrier model, recorded with its window time and noise."""
     time = window_time(bench)
     error = gen.normal(0, noise) + getattr(bench, "zk_extra", {}).get(len(bench.sent), 0.0)
-    bench.sent.append({"time": time, "noise": error, "commit": commit})
-    await send_zk(bench, carrier_phase(bench, freq_true, phase0, time) + error, commit=commit, gap=gap)
+    phase = carrier_phase(bench, freq_true, phase0, time) + error
+    bench.sent.append({"time": time, "noise": error, "commit": commit, "cycle": bench.cycle, "phase": phase})
+    await send_zk(bench, phase, commit=commit, gap=gap)
 
 
 async def wait_for(bench, signal, limit):
@@ -242,35 +243,123 @@ async def nco_derotation(dut):
         assert second == (first + 8) % bench.period, "grid does not run freely"
 
 
-async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, sfd_gap=64, **config):
+def settle_cycles(bench):
+    """Cycles after an oscillator change in which every z_k is dropped."""
+    return -(-bench.period // 8) + 12
+
+
+def fit_emulation(bench, lock_count, coarse, fine, skip, sfd_gap):
+    """The fitted z_k as (symbol index, phase in turns) and the fit with its accumulation steps, from numpy.
+
+    The ring angles are moved onto the line of the fine frequency. In accumulation, the first accepted
+    z_k after the lock are skipped, and the committed ones are fitted. Each time the fit count reaches a
+    step count, the fit's slope is taken, the phases so far move onto the line of the new frequency, and
+    every z_k that arrives from then to the settle time after the next oscillator change is dropped."""
+    sent = bench.sent
+    fine_cycle = next(c for c in bench.osc_changes if c >= sent[lock_count - 1]["cycle"])
+    fine_time = LANES * fine_cycle
+    ring = list(range(lock_count))[skip:][-8:]
+    points = [(n, sent[n]["phase"] + (fine - coarse) / 2**32 * (fine_time - sent[n]["time"])) for n in ring]
+    steps = []
+    drop_until = -1
+    state = {"count": 0, "sx": 0.0, "sxx": 0.0, "sy": 0.0, "sxy": 0.0, "shift": 0.0}
+    moved = {}
+
+    def add(x, y, after):
+        nonlocal drop_until
+        state["count"] += 1
+        state["sx"] += x
+        state["sxx"] += x * x
+        state["sy"] += y
+        state["sxy"] += x * y
+        count = state["count"]
+        if count in rx.ACCUM_STEPS:
+            slope = (count * state["sxy"] - state["sx"] * state["sy"]) / (count * state["sxx"] - state["sx"] ** 2)
+            change = next(c for c in bench.osc_changes if c > after)
+            steps.append((x, slope, change))
+            state["sy"] -= slope * (state["sx"] - count * x)
+            state["sxy"] -= slope * (state["sxx"] - x * state["sx"])
+            state["shift"] += slope * (state["sx"] - count * x)
+            for key in moved:
+                moved[key] -= slope * (key - x)
+            drop_until = change + settle_cycles(bench) + 1
+
+    for x, y in points:
+        moved[x] = y
+        add(x, y, fine_cycle)
+    skip_left = skip
+    last = len(sent) - 1
+    for n in range(lock_count, len(sent)):
+        if sent[n]["cycle"] <= drop_until:
+            continue
+        if skip_left:
+            skip_left -= 1
+            continue
+        if not sent[n]["commit"] or (n == last and sfd_gap < 8):
+            continue
+        moved[n] = sent[n]["phase"]
+        add(n, sent[n]["phase"], sent[n]["cycle"])
+    indices = np.array(sorted(moved))
+    phases = np.array([moved[x] for x in indices])
+    slope, intercept = np.polyfit(indices, phases, 1)
+    residual = phases - (slope * indices + intercept)
+    return indices, slope, steps, state["shift"], residual
+
+
+async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, sfd_gap=64, lock_extra=None, fitted=None,
+                  **config):
     """Lock, then accumulation z_k from the carrier model with a share of them committed, and the SFD.
     The fit takes the fine-stage angles, moved onto the line of the fine frequency, and the committed
-    symbols, each at its symbol index since the coarse step."""
+    symbols, each at its symbol index since the coarse step. During accumulation the oscillator takes
+    the fit's slope at every step count, and at SFD detection the rest, whatever LS_EN."""
     bench = TrkBench(dut)
     await bench.start(**config)
     gen = rng()
     freq_true = carrier_for_ppm(ppm) + 2.5e-6
     stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
     cocotb.start_soon(stream.run())
+    bench.zk_extra = lock_extra or {}
     coarse, fine = await lock(bench, freq_true, 100, gen)
+    bench.zk_extra = {}
+    lock_count = len(bench.sent)
     dut._log.info("coarse %d, fine %d, true %.1f", coarse, fine, freq_true * 2**32)
-    # coarse: the adjacent-period angle carries 0.01 rad of noise; fine: 5e-4 turn per symbol over D = 4
-    assert abs(coarse - freq_true * 2**32) < 4 * 0.01 / (2 * np.pi) / bench.period * 2**32, "coarse frequency"
-    assert abs(fine - freq_true * 2**32) < 4000, "fine frequency"
-    assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(fine)
+    if lock_extra is None:
+        # coarse: the adjacent-period angle carries 0.01 rad of noise; fine: 5e-4 turn per symbol over D = 4
+        assert abs(coarse - freq_true * 2**32) < 4 * 0.01 / (2 * np.pi) / bench.period * 2**32, "coarse frequency"
+        assert abs(fine - freq_true * 2**32) < 4000, "fine frequency"
+    lock_ppm = signed(dut.trk_ppm.value.to_unsigned(), 16)
+    assert lock_ppm == ppm_model(fine)
     assert not dut.trk_ppm_full.value, "fine estimate flagged as a full fit"
     assert dut.trk_ppm_src.value.to_unsigned() == SRC_FINE, "lock estimate not from the fine stage"
     skip = bench.config["zk_skip"]
-    fed = list(range(len(bench.sent)))[skip:][-8:]
+    ls_en = bench.config["ls_en"]
 
+    reports = []
+
+    async def watch_reports():
+        while True:
+            await FallingEdge(dut.clk)
+            if dut.trk_ppm_vld.value:
+                reports.append(bench.cycle)
+
+    watcher = cocotb.start_soon(watch_reports())
     dut.sfd_phase.value = PH_ACCUM
     for _ in range(skip):
         await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1)
-    for symbol in range(count):
-        commit = int(symbol < 3 or symbol == count - 1 or gen.random() < commit_share)
-        gap = sfd_gap if symbol == count - 1 else 64
-        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=commit, gap=gap)
+    if fitted is None:
+        for symbol in range(count):
+            commit = int(symbol < 3 or symbol == count - 1 or gen.random() < commit_share)
+            gap = sfd_gap if symbol == count - 1 else 64
+            await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=commit, gap=gap)
+    else:
+        # committed symbols until the fit holds one under the count asked for, then the last SFD symbol
+        while bench.status(3) & 0x1FF < fitted - 1:
+            await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1)
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1, gap=sfd_gap)
     sfd_index = len(bench.sent) - 1
+    bench.freq_true, bench.sfd_index, bench.lock_count = freq_true, sfd_index, lock_count
+    before = bench.nco_freq()
+    assert not reports, f"estimate reported during accumulation at cycles {reports}"
     dut.sfd_sfd_det.value = 1
     await bench.tick()
     dut.sfd_sfd_det.value = 0
@@ -281,36 +370,46 @@ async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, sfd_gap=
             break
         await bench.tick()
     assert step is not None, "no phase step after the fit"
-    assert await wait_for(bench, dut.trk_ppm_vld, 300), "no ppm after the fit"
+    if ls_en:
+        assert await wait_for(bench, dut.trk_ppm_vld, 300), "no ppm after the fit"
+    else:
+        await bench.tick(300)
+        assert not reports, "estimate reported at SFD detection with LS_EN low"
+    watcher.cancel()
     full = bool(dut.trk_ppm_full.value)
-    assert dut.trk_ppm_src.value.to_unsigned() == SRC_FIT, "estimate after the fit not from the fit"
     trim_before = bench.status(3) >> 16 & 0xFF
     await bench.tick(5)
 
-    # the fitted phases lie on the line of the fine frequency, with their own noise
-    fitted = fed + [n for n in range(len(fed) and fed[-1] + 1 + skip, len(bench.sent)) if bench.sent[n]["commit"]]
-    # an SFD decision that follows its last symbol within the z_k processing drops that symbol from the fit
-    if sfd_gap < 8:
-        fitted = fitted[:-1]
-    indices = np.array(fitted)
-    phases = np.array([(freq_true - fine / 2**32) * bench.sent[n]["time"] + bench.sent[n]["noise"] for n in fitted])
-    fit_slope, _ = np.polyfit(indices, phases, 1)
+    indices, slope, steps, shift, residual = fit_emulation(bench, lock_count, coarse, fine, skip, sfd_gap)
     got_slope = bench.fit_slope() / 2**20
-    dut._log.info("%d symbols fitted, slope %.6e turn/symbol, numpy %.6e", len(fitted), got_slope, fit_slope)
-    assert abs(got_slope - fit_slope) < 1e-5, "fitted slope"
-    expected_step = got_slope * (sfd_index + bench.config["lead"] - np.mean(indices))
+    dut._log.info("%d symbols fitted, %d steps, slope %.6e turn/symbol, numpy %.6e, worst residual %.4f turn",
+                  len(indices), len(steps), got_slope, slope, np.abs(residual[indices >= lock_count]).max())
+    assert abs(got_slope - slope) < 1e-5, "fitted slope"
+    # every step keeps the oscillator phase on the line from its newest fitted z_k
+    assert np.abs(residual[indices >= lock_count]).max() < 0.01, "measured phases off the fitted line after a step"
+    for x, step_slope, change in steps:
+        moved = (bench.nco_words[change + 6] - bench.nco_words[change - 1]) / 2**32 * bench.period
+        dut._log.info("step after symbol %d: oscillator %.6e turn/symbol, numpy %.6e", x, moved, step_slope)
+        assert abs(moved - step_slope) < 1e-5, "oscillator step during accumulation"
+    expected_step = got_slope * (sfd_index + bench.config["lead"] - np.mean(indices)) - shift / len(indices)
     dut._log.info("phase step %.6f turn, expected %.6f", step, expected_step)
     assert abs(step - expected_step) < 1e-4, "phase step"
     after = bench.nco_freq()
-    expected_step = got_slope / bench.period * 2**32
-    dut._log.info("oscillator step %d, expected %.1f, error against the carrier %.1f", after - fine, expected_step,
+    expected_freq = got_slope / bench.period * 2**32
+    dut._log.info("oscillator step %d, expected %.1f, error against the carrier %.1f", after - before, expected_freq,
                   after - freq_true * 2**32)
-    assert abs((after - fine) - expected_step) < 3
+    assert abs((after - before) - expected_freq) < 3
     assert abs(after - freq_true * 2**32) < carrier_tolerance, "oscillator off the carrier after the fit"
-    assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(after)
-    assert bench.status(3) & 0x1FF == len(fitted)
-    assert full == (len(fitted) >= bench.config["fit_min"]), f"full-fit flag {full} for {len(fitted)} fitted z_k"
-    return bench, len(fitted), full, trim_before
+    if ls_en:
+        assert dut.trk_ppm_src.value.to_unsigned() == SRC_FIT, "estimate after the fit not from the fit"
+        assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(after)
+    else:
+        assert dut.trk_ppm_src.value.to_unsigned() == SRC_FINE, "estimate with LS_EN low not the lock's"
+        assert signed(dut.trk_ppm.value.to_unsigned(), 16) == lock_ppm, "estimate moved with LS_EN low"
+    assert bench.status(3) & 0x1FF == len(indices)
+    expected_full = bool(ls_en) and len(indices) >= bench.config["fit_min"]
+    assert full == expected_full, f"full-fit flag {full} for {len(indices)} fitted z_k"
+    return bench, len(indices), full, trim_before
 
 
 @cocotb.test()
@@ -333,12 +432,83 @@ async def fit_without_last_sfd_symbol(dut):
 
 
 @cocotb.test()
+async def fit_correction_with_ls_en_low(dut):
+    """With LS_EN low the oscillator takes the same steps and SFD correction, while the estimate stays the
+    lock's, with no report at SFD detection."""
+    await fit_run(dut, 23.0, 1.0, 40, ls_en=0)
+
+
+def data_against_cir(bench):
+    """Signed gain of the preamble CIR of the committed symbols against the carrier phase that the data
+    take, one symbol past the last SFD symbol under the oscillator after the SFD correction."""
+    sent = bench.sent
+    committed = [n for n in range(bench.lock_count, bench.sfd_index + 1) if sent[n]["commit"]]
+    cir = np.sum([np.exp(2j * np.pi * (sent[n]["phase"] - sent[n]["noise"])) for n in committed])
+    time = sent[bench.sfd_index]["time"] + bench.config["lead"] * bench.period
+    cycle = bench.cycle
+    oscillator = bench.nco_phase[cycle] + bench.nco_words[cycle] / 2**32 * (time - LANES * cycle)
+    data = bench.phase0 + bench.freq_true * time - oscillator
+    return np.abs(cir) / len(committed) * np.cos(2 * np.pi * data - np.angle(cir)), len(committed)
+
+
+async def lock_error_run(dut, extra, count, **config):
+    """A lock whose pair carries an outlier, so that the lock leaves a known error, then a long preamble.
+    The preamble CIR must stay in phase with the data as the model of the accumulation steps says."""
+    bench, fitted, _, _ = await fit_run(dut, 7.0, 1.0, count, lock_extra=extra, **config)
+    lock_error = (bench.nco_words[bench.sent[bench.lock_count]["cycle"]] / 2**32 - bench.freq_true) * bench.period
+    gain, committed = data_against_cir(bench)
+    ring = min(8, bench.lock_count - bench.config["zk_skip"])
+    model, _ = rx.accumulation(np.random.default_rng(1), 127, 60.0, np.array([2 * np.pi * lock_error]), committed,
+                               ring=ring)
+    turn = 2 * np.pi * lock_error * committed
+    dut._log.info("lock error %.5f turn a symbol (%.2f pi over %d committed symbols), CIR against the data %.3f, "
+                  "model %.3f", lock_error, turn / np.pi, committed, gain, model[0])
+    assert abs(turn) > 2 * np.pi, "lock error too small to invert a CIR"
+    assert gain > 0.9 and abs(gain - model[0]) < 0.05, f"CIR against the data {gain:.3f}, model {model[0]:.3f}"
+
+
+@cocotb.test()
+async def lock_error_left_off_cir_single_phase(dut):
+    """FINE_PAIRS 0 after a detection that is not strong, on a long preamble: the one pair is 0.02 turn
+    off, so the lock leaves 0.01 turn a symbol, which would turn a CIR of 130 symbols by 2.6 pi."""
+    await lock_error_run(dut, {2: 0.02}, 130, fine_pairs_log2=0, zk_skip=0)
+
+
+@cocotb.test()
+async def lock_error_left_off_cir_ls_en_low(dut):
+    """The same lock error with LS_EN low: the oscillator still takes the steps."""
+    await lock_error_run(dut, {2: 0.02}, 130, fine_pairs_log2=0, zk_skip=0, ls_en=0)
+
+
+@cocotb.test()
+async def accumulation_bound(dut):
+    """Model bound of the turn that the lock error leaves on the preamble CIR against the data, with the
+    oscillator stepped during accumulation, for every lock phase, both codes, +12 and -15 dB per pulse and
+    NPRE 32 to 255."""
+    del dut
+    rows = rx.accumulation_bound()
+    for code, snr_db, name, rms, top, result in rows:
+        cells = ", ".join(f"NPRE {npre}: {share:.2%} under half, STS {left * 1e3:.2f} mrad"
+                          for npre, (share, left) in result.items())
+        cocotb.log.info("K = %d, %+.0f dB, %s: lock error %.1f mrad rms, N to 1.5 pi %.0f; %s", code, snr_db, name,
+                        rms * 1e3, 1.5 * np.pi / top, cells)
+    for code, snr_db, name, rms, top, result in rows:
+        shares = [share for share, _ in result.values()]
+        if snr_db > 0:
+            assert max(shares) == 0, f"K = {code}, {name}: a CIR under half at +12 dB"
+        elif code == 127 and name.startswith("paired"):
+            assert max(shares) < 0.015, f"K = {code}, {name}: {max(shares):.2%} under half at -15 dB"
+    # the lock error alone falls short of 255 symbols with the length-31 code
+    assert all(1.5 * np.pi / top < 255 for code, snr_db, name, rms, top, _ in rows if code == 31)
+
+
+@cocotb.test()
 async def fit_below_minimum(dut):
     """A fit of one z_k under FIT_MIN reports its estimate without the full-fit flag and leaves the trim."""
     bench = TrkBench(dut)
     minimum = bench.config["fit_min"]
-    bench, fitted, full, trim_before = await fit_run(dut, 11.0, 1.0, minimum - 9, carrier_tolerance=1000,
-                                                    trim_auto=1, trim_gain=0x0100)
+    bench, fitted, full, trim_before = await fit_run(dut, 11.0, 1.0, None, carrier_tolerance=1000,
+                                                    fitted=minimum - 1, trim_auto=1, trim_gain=0x0100)
     assert fitted == minimum - 1 and not full, f"{fitted} fitted z_k, flag {full}"
     dut.sfd_phase.value = PH_IDLE
     await bench.tick(5)
@@ -366,7 +536,8 @@ async def trim_run(dut, ppm, config, expected, search_before_take=False):
     minimum = bench.config["fit_min"]
     settings = {"trim_auto": 1, "trim_gain": 0x0100}
     settings.update(config)
-    bench, fitted, full, trim_before = await fit_run(dut, ppm, 1.0, minimum - 8, carrier_tolerance=1000, **settings)
+    bench, fitted, full, trim_before = await fit_run(dut, ppm, 1.0, None, carrier_tolerance=1000, fitted=minimum,
+                                                    **settings)
     assert fitted == minimum and full, f"{fitted} fitted z_k, flag {full}"
     ppm_raw = signed(dut.trk_ppm.value.to_unsigned(), 16)
     dut.sfd_phase.value = PH_IDLE

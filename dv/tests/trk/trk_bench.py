@@ -94,6 +94,8 @@ class TrkBench:
         self.period = K_DEFAULT << LLOG2_DEFAULT
         self.nco_phase = [0.0]
         self.sent = []
+        self.osc_changes = []
+        self.nco_words = [0]
 
     async def start(self, **overrides):
         dut = self.dut
@@ -142,7 +144,15 @@ class TrkBench:
             self.cycle += 1
             assert self.cycle < WATCHDOG_CYCLES, "cycle watchdog"
             # oscillator phase in turns at the start of every cycle, for z_k built from a carrier model
-            self.nco_phase.append(self.nco_phase[-1] + LANES * self.nco_freq() / 2**32)
+            estimator = self.dut.u_trk.u_est
+            step = 0.0
+            if estimator.phase_add.value:
+                step = signed(estimator.phase_step.value.to_unsigned(), 32) / 2**32
+            if estimator.freq_load.value or estimator.phase_add.value:
+                self.osc_changes.append(self.cycle)
+            word = self.nco_freq()
+            self.nco_words.append(word)
+            self.nco_phase.append(self.nco_phase[-1] + LANES * word / 2**32 + step)
 
     def status(self, word):
         return (self.dut.trk_stat.value.to_unsigned() >> (32 * word)) & 0xFFFFFFFF
