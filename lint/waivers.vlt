@@ -48,3 +48,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_hist.v" -match "*'block'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_eval.v" -match "*'tap'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_eval.v" -match "*'en_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_mf_lane.v" -match "*'line_?'*"
+
+// tracker solution: the products are read in the slices that each step needs, and the reference
+// average drops its half bit
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_solve.v" -match "*'product'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_solve.v" -match "*'moved'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_fit.v" -match "*'reference_sum'[0]*"

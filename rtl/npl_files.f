@@ -80,6 +80,7 @@ rtl/trk/npl_trk_nco.v
 rtl/trk/npl_trk_align.v
 rtl/trk/npl_trk_timing.v
 rtl/trk/npl_trk_fit.v
+rtl/trk/npl_trk_solve.v
 rtl/trk/npl_trk_branch.v
 rtl/trk/npl_trk_zkin.v
 rtl/trk/npl_trk_est.v

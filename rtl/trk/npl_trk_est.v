@@ -56,7 +56,7 @@ module npl_trk_est (
     output reg         fine_done,
     output wire        zk_missed,
     output wire [ 8:0] fit_count,
-    output reg  [31:0] fit_slope
+    output wire [31:0] fit_slope
 );
 
   `include "npl_defs.vh"
@@ -68,8 +68,6 @@ module npl_trk_est (
   localparam MUL_B_W = 18;
   localparam PROD_W = MUL_A_W + MUL_B_W;
   localparam X_W = 8;
-  localparam SX_W = 16;
-  localparam SXX_W = 24;
   localparam [15:0] PPM_SCALE = 16'd15625;
   // samples from the centre of a correlation window to its z_k, less half a symbol
   localparam [9:0] ZK_LATENCY = 10'd160;
@@ -89,16 +87,12 @@ module npl_trk_est (
   localparam [5:0] ST_ZK = 6'd5;
   localparam [5:0] ST_WAIT = 6'd7;
   localparam [5:0] ST_FINE_SET = 6'd8;
-  localparam [5:0] ST_LS_FREQ = 6'd13;
-  localparam [5:0] ST_LS_PHASE = 6'd15;
-  localparam [5:0] ST_LS_SLOPE = 6'd16;
   localparam [5:0] ST_COARSE_RANGE = 6'd3;
-  localparam [5:0] ST_LS_CENTRE = 6'd23;
-  localparam [5:0] ST_LS_OFFSET = 6'd24;
   localparam [5:0] ST_COARSE_CHECK = 6'd25;
   localparam [5:0] ST_FEED = 6'd26;
   localparam [5:0] ST_FIT_ADD = 6'd27;
   localparam [5:0] ST_SOLVE = 6'd9;
+  localparam [5:0] ST_APPLY = 6'd11;
   localparam [5:0] ST_RATE = 6'd17;
   localparam [5:0] ST_PPM = 6'd18;
   localparam [5:0] ST_PPM_SET = 6'd19;
@@ -124,9 +118,13 @@ module npl_trk_est (
   wire [MUL_A_W-1:0] fit_mul_a;
   wire [MUL_B_W-1:0] fit_mul_b;
   wire fit_owns;
+  wire [MUL_A_W-1:0] solve_mul_a;
+  wire [MUL_B_W-1:0] solve_mul_b;
+  wire solve_owns;
   wire signed [MUL_A_W-1:0] mul_in_a = timing_owns ? {{(MUL_A_W - 36) {timing_mul_a[35]}}, timing_mul_a}
-                                     : fit_owns ? fit_mul_a : mul_a;
-  wire signed [MUL_B_W-1:0] mul_in_b = timing_owns ? timing_mul_b : fit_owns ? fit_mul_b : mul_b;
+                                     : fit_owns ? fit_mul_a : solve_owns ? solve_mul_a : mul_a;
+  wire signed [MUL_B_W-1:0] mul_in_b = timing_owns ? timing_mul_b : fit_owns ? fit_mul_b
+                                     : solve_owns ? solve_mul_b : mul_b;
 
   always @(posedge clk) begin
     mul_p <= mul_in_a * mul_in_b;
@@ -216,9 +214,13 @@ module npl_trk_est (
   wire [7:0] zk_age;
   reg [13:0] ring_span;
   reg [13:0] feed_time;
-  reg signed [MUL_A_W-1:0] slope;
   reg signed [23:0] freq_step;
   reg from_fit;
+  reg report;
+  reg final_apply;
+  reg solve_start;
+  reg [7:0] fit_age;
+  reg [8:0] stepped_count;
   wire fit_full = from_fit && (fit_count >= {1'b0, fit_min});
 
   reg off_measure;
@@ -275,7 +277,6 @@ module npl_trk_est (
 
   wire [5:0] coarse_shift = {1'b0, recip_shift} + {3'd0, spread_log2} - {5'd0, half_segment};
   wire [5:0] fine_shift = {1'b0, recip_shift} + {3'd0, spread_log2} + fine_d_log2;
-  wire [5:0] freq_shift = {1'b0, recip_shift} + {3'd0, spread_log2};
   wire signed [PROD_W-1:0] product = mul_p >>> mul_shift;
   wire ppm_over = (product > 68'sd32767) || (product < -68'sd32768);
   wire [15:0] trim_round = mul_p[31:16] + {15'd0, mul_p[15]};
@@ -283,16 +284,22 @@ module npl_trk_est (
   wire [X_W+3:0] extrap_index = {4'd0, sfd_index} + {{X_W{1'b0}}, lead};
   wire [9:0] symbol_samples = {3'd0, code_len} << spread_log2;
 
+  // During accumulation the oscillator takes the fit's slope each time the fit count reaches a step count,
+  // so the lock's error does not turn the whole preamble CIR.
+  wire step_count = (fit_count == 9'd8) || (fit_count == 9'd16) || (fit_count == 9'd32) || (fit_count == 9'd64)
+                  || (fit_count == 9'd128);
+  wire step_due = (mode == MODE_ACCUM) && step_count && (stepped_count != fit_count);
+  wire [13:0] step_samples = {3'd0, fit_age, 3'd0} + 14'd8 + {5'd0, symbol_samples[9:1]} + {4'd0, ZK_LATENCY};
+
   // A coarse branch beyond 104 ppm is taken one segment turn nearer zero. The limit leaves 24 ppm above the
   // 80 ppm corner for the error of the adjacent-period angle.
   wire signed [ANG_W+5:0] coarse_turned = mul_p[PROD_W-1] ? coarse_angle + SEGMENT_TURN : coarse_angle - SEGMENT_TURN;
   wire coarse_out_of_range = (mul_p > DRIFT_LIMIT) || (mul_p < -DRIFT_LIMIT);
 
+  wire solve_recip_fit;
+
   always @(*) begin
-    case (state)
-      ST_LS_CENTRE: recip_count = fit_count;
-      default: recip_count = {2'b00, code_len};
-    endcase
+    recip_count = solve_recip_fit ? fit_count : {2'b00, code_len};
   end
 
   // sample timing loop
@@ -301,7 +308,10 @@ module npl_trk_est (
   wire       fine_last = (pairs + 4'd1 == fine_m);
   wire       timing_measure = zk_fine_step && off_measure && timing_left != 2'd0;
   wire       timing_block_end;
-  wire       zk_take = (state == ST_IDLE) && !det_pending && feed_left == 4'd0 && !sfd_pending && zk_pending;
+  wire       zk_take = (state == ST_IDLE) && !det_pending && feed_left == 4'd0 && !sfd_pending && !step_due
+                     && zk_pending;
+  // a z_k held at a step was formed before it
+  wire       zk_discard = (state == ST_APPLY) && !final_apply;
   wire       seq_clear = srst || idle || (searching && mode != MODE_NONE);
   wire       timing_done;
   wire       timing_busy;
@@ -339,7 +349,7 @@ module npl_trk_est (
       .clear         (seq_clear),
       .tracking      (mode == MODE_FINE || mode == MODE_ACCUM),
       .restart       (state == ST_COARSE_SET),
-      .take          (zk_take),
+      .take          (zk_take || zk_discard),
       .osc_change    (freq_load || phase_add),
       .symbol_samples(symbol_samples),
       .zk_vld        (zk_vld),
@@ -403,6 +413,13 @@ module npl_trk_est (
   wire [15:0] fit_sum_x;
   wire [23:0] fit_sum_xx;
   wire [49:0] fit_slope_value;
+  wire        fit_solve_go;
+  wire        fit_adjust_go;
+  wire [33:0] fit_adjust_y;
+  wire [41:0] fit_adjust_xy;
+  wire        solve_done;
+  wire [23:0] solve_freq_step;
+  wire [31:0] solve_phase_step;
 
   npl_trk_fit u_fit (
       .clk    (clk),
@@ -410,7 +427,10 @@ module npl_trk_est (
       .clear  (seq_clear),
       .restart(state == ST_FINE_SET),
       .add_go (state == ST_FIT_ADD),
-      .solve_go(state == ST_SOLVE),
+      .solve_go(fit_solve_go),
+      .adjust_go(fit_adjust_go),
+      .adjust_y(fit_adjust_y),
+      .adjust_xy(fit_adjust_xy),
       .angle  (fit_angle),
       .index  (fit_x),
       .mul_p  (mul_p),
@@ -423,6 +443,51 @@ module npl_trk_est (
       .sum_xx (fit_sum_xx),
       .slope  (fit_slope_value)
   );
+
+  // solution of the fit and the oscillator corrections that follow from it
+  npl_trk_solve u_solve (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (seq_clear),
+      .restart     (state == ST_FINE_SET),
+      .go          (solve_start),
+      .final_fit   (final_apply),
+      .fit_count   (fit_count),
+      .fit_sum_x   (fit_sum_x),
+      .fit_sum_xx  (fit_sum_xx),
+      .fit_done    (fit_done),
+      .fit_slope   (fit_slope_value),
+      .newest_index(fit_x),
+      .extrap_index(extrap_index),
+      .step_samples(step_samples),
+      .recip_mant  (recip_mant),
+      .recip_shift (recip_shift),
+      .spread_log2 (spread_log2),
+      .mul_p       (mul_p),
+      .mul_a       (solve_mul_a),
+      .mul_b       (solve_mul_b),
+      .owns        (solve_owns),
+      .recip_fit   (solve_recip_fit),
+      .solve_go    (fit_solve_go),
+      .adjust_go   (fit_adjust_go),
+      .adjust_y    (fit_adjust_y),
+      .adjust_xy   (fit_adjust_xy),
+      .done        (solve_done),
+      .freq_step   (solve_freq_step),
+      .phase_step  (solve_phase_step),
+      .slope_report(fit_slope)
+  );
+
+  // cycles since the newest z_k that the sequencer took arrived
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_age <= 8'd0;
+    end else if (zk_take) begin
+      fit_age <= (zk_age == 8'hFF) ? zk_age : zk_age + 8'd1;
+    end else if (fit_age != 8'hFF) begin
+      fit_age <= fit_age + 8'd1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -456,9 +521,12 @@ module npl_trk_est (
       ring_span      <= 14'd0;
       feed_time      <= 14'd0;
       zk_was_commit  <= 1'b0;
-      slope          <= {MUL_A_W{1'b0}};
       freq_step      <= 24'd0;
       from_fit       <= 1'b0;
+      report         <= 1'b0;
+      final_apply    <= 1'b0;
+      solve_start    <= 1'b0;
+      stepped_count  <= 9'd0;
       det_pending    <= 1'b0;
       sfd_pending    <= 1'b0;
       freq_load      <= 1'b0;
@@ -480,7 +548,6 @@ module npl_trk_est (
       trim_vld       <= 1'b0;
       trim_delta     <= 16'd0;
       fine_done      <= 1'b0;
-      fit_slope      <= 32'd0;
     end else if (seq_clear) begin
       // a receive that lost its lock searches again from the start frequency
       state       <= ST_IDLE;
@@ -489,6 +556,7 @@ module npl_trk_est (
       det_pending <= 1'b0;
       sfd_pending <= 1'b0;
       feed_left   <= 4'd0;
+      solve_start <= 1'b0;
       // the oscillator itself clears on a soft reset, and takes the start frequency in the next idle cycle
       freq_load   <= !srst && (freq_est != freq_init);
       freq_est    <= srst ? 24'd0 : freq_init;
@@ -501,9 +569,10 @@ module npl_trk_est (
       trim_vld    <= 1'b0;
       fine_done   <= 1'b0;
     end else begin
-      atan_start <= 1'b0;
-      freq_load  <= 1'b0;
-      phase_add  <= 1'b0;
+      atan_start  <= 1'b0;
+      solve_start <= 1'b0;
+      freq_load   <= 1'b0;
+      phase_add   <= 1'b0;
       lock_req   <= 1'b0;
       lock_pulse <= 1'b0;
       ppm_vld    <= 1'b0;
@@ -540,14 +609,19 @@ module npl_trk_est (
             resume    <= ST_FEED;
             state     <= ST_WAIT;
           end else if (sfd_pending) begin
+            // the correction is made whatever LS_EN, which selects only the reported estimate
             sfd_pending <= 1'b0;
             mode        <= MODE_DONE;
-            if (ls_en && fit_count >= 9'd3) begin
-              mul_a     <= {{(MUL_A_W - SXX_W) {1'b0}}, fit_sum_xx};
-              mul_b     <= {9'd0, fit_count};
-              mul_shift <= 6'd0;
-              state     <= ST_SOLVE;
+            if (fit_count >= 9'd3) begin
+              final_apply <= 1'b1;
+              solve_start <= 1'b1;
+              state       <= ST_SOLVE;
             end
+          end else if (step_due) begin
+            stepped_count <= fit_count;
+            final_apply   <= 1'b0;
+            solve_start   <= 1'b1;
+            state         <= ST_SOLVE;
           end else if (zk_pending) begin
             zk_was_commit <= zk_hold_commit;
             zk_index      <= zk_hold_index;
@@ -635,6 +709,7 @@ module npl_trk_est (
           lock_req   <= 1'b1;
           mode       <= MODE_FINE;
           skip_left  <= skip_set;
+          report     <= 1'b1;
           timing_left <= timing_blocks_set;
           fine_left  <= deadline_set;
           fine_taken <= 1'b0;
@@ -737,61 +812,31 @@ module npl_trk_est (
           feed_pos     <= fine_count[2:0] - 3'd1;
           feed_time    <= ring_span + {3'd0, zk_age, 3'd0} + 14'd8 + {5'd0, symbol_samples[9:1]} + {4'd0, ZK_LATENCY};
           from_fit     <= 1'b0;
+          report       <= 1'b1;
+          stepped_count <= 9'd0;
           state       <= ST_RATE;
         end
 
-        // slope in 2^-20 turn per symbol, with the symbol index since lock as abscissa
+        // the solution owns the multiplier
         ST_SOLVE: begin
-          if (fit_done) begin
-            state <= ST_LS_SLOPE;
+          if (solve_done) begin
+            state <= ST_APPLY;
           end
         end
 
-        ST_LS_SLOPE: begin
-          slope     <= fit_slope_value;
-          fit_slope <= fit_slope_value[31:0];
-          mul_a     <= fit_slope_value <<< 12;
-          mul_b     <= recip_b;
-          mul_shift <= freq_shift;
-          resume    <= ST_LS_FREQ;
-          state     <= ST_WAIT;
-        end
-
-        ST_LS_FREQ: begin
-          freq_step <= product[23:0];
-          mul_a     <= {{(MUL_A_W - X_W - 4) {1'b0}}, extrap_index};
-          mul_b     <= {9'd0, fit_count};
-          mul_shift <= 6'd0;
-          resume    <= ST_LS_CENTRE;
-          state     <= ST_WAIT;
-        end
-
-        // distance from the centre of the fit to the extrapolation point, 2^-4 symbol
-        ST_LS_CENTRE: begin
-          mul_a     <= mul_p[MUL_A_W-1:0] - {{(MUL_A_W - SX_W) {1'b0}}, fit_sum_x};
-          mul_b     <= recip_b;
-          mul_shift <= {1'b0, recip_shift} - 6'd4;
-          resume    <= ST_LS_OFFSET;
-          state     <= ST_WAIT;
-        end
-
-        ST_LS_OFFSET: begin
-          mul_a     <= slope;
-          mul_b     <= product[MUL_B_W-1:0];
-          mul_shift <= 6'd4;
-          resume    <= ST_LS_PHASE;
-          state     <= ST_WAIT;
-        end
-
-        // The phase step is the drift from the centre of the fit only, so the STS and data
-        // keep the phase of the preamble CIR that the rake weights come from.
-        ST_LS_PHASE: begin
-          freq_est   <= freq_est + freq_step;
+        // A step reports no estimate, and the one at SFD detection only with LS_EN.
+        ST_APPLY: begin
+          freq_est   <= freq_est + solve_freq_step;
           freq_load  <= 1'b1;
           phase_add  <= 1'b1;
-          phase_step <= {product[19:0], 12'd0};
-          from_fit   <= 1'b1;
-          state      <= ST_RATE;
+          phase_step <= solve_phase_step;
+          if (final_apply) begin
+            from_fit <= ls_en;
+            report   <= ls_en;
+          end else begin
+            report <= 1'b0;
+          end
+          state <= ST_RATE;
         end
 
         // clock offset: per-cycle drift, then ppm
@@ -814,17 +859,21 @@ module npl_trk_est (
 
         // only an estimate from a fit of at least FIT_MIN z_k counts as full and moves the trim
         ST_PPM_SET: begin
-          ppm      <= ppm_over ? {product[PROD_W-1], {15{~product[PROD_W-1]}}} : product[15:0];
-          ppm_vld  <= 1'b1;
-          ppm_full <= fit_full;
-          if (fit_full) begin
-            mul_a     <= {{(MUL_A_W - 16) {product[15]}}, product[15:0]};
-            mul_b     <= {{2{trim_gain[15]}}, trim_gain};
-            mul_shift <= 6'd16;
-            resume    <= ST_TRIM;
-            state     <= ST_WAIT;
-          end else begin
+          if (!report) begin
             state <= ST_IDLE;
+          end else begin
+            ppm      <= ppm_over ? {product[PROD_W-1], {15{~product[PROD_W-1]}}} : product[15:0];
+            ppm_vld  <= 1'b1;
+            ppm_full <= fit_full;
+            if (fit_full) begin
+              mul_a     <= {{(MUL_A_W - 16) {product[15]}}, product[15:0]};
+              mul_b     <= {{2{trim_gain[15]}}, trim_gain};
+              mul_shift <= 6'd16;
+              resume    <= ST_TRIM;
+              state     <= ST_WAIT;
+            end else begin
+              state <= ST_IDLE;
+            end
           end
         end
 

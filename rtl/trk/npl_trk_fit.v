@@ -5,6 +5,9 @@ module npl_trk_fit (
     input  wire        restart,
     input  wire        add_go,
     input  wire        solve_go,
+    input  wire        adjust_go,
+    input  wire [33:0] adjust_y,
+    input  wire [41:0] adjust_xy,
     input  wire [15:0] angle,
     input  wire [ 7:0] index,
     input  wire [67:0] mul_p,
@@ -46,8 +49,7 @@ module npl_trk_fit (
 
   reg [3:0] state;
   reg [3:0] resume;
-  reg [ANG_W-1:0] last_angle;
-  reg signed [Y_W-1:0] phase_y;
+  reg signed [Y_W-1:0] reference;
   reg signed [SY_W-1:0] sum_y;
   reg signed [SXY_W-1:0] sum_xy;
   reg [PROD_W-1:0] part;
@@ -57,10 +59,12 @@ module npl_trk_fit (
   reg [4:0] step;
   reg negative;
 
-  // phase unwrapped against the last fitted angle
-  wire signed [ANG_W-1:0] unwrap_step = $signed(angle - last_angle);
+  // Each phase is unwrapped against a reference that moves halfway to it, so that a wrong wrap at low SNR
+  // moves one phase and not every later one.
+  wire signed [ANG_W-1:0] unwrap_step = $signed(angle - reference[ANG_W-1:0]);
   wire signed [Y_W-1:0] phase_next = (count == 9'd0) ? {{(Y_W - ANG_W) {angle[ANG_W-1]}}, angle}
-                                                      : phase_y + {{(Y_W - ANG_W) {unwrap_step[ANG_W-1]}}, unwrap_step};
+                                                      : reference + {{(Y_W - ANG_W) {unwrap_step[ANG_W-1]}}, unwrap_step};
+  wire signed [Y_W:0] reference_sum = {reference[Y_W-1], reference} + {phase_next[Y_W-1], phase_next};
 
   // slope N Sxy - Sx Sy over N Sxx - Sx^2, by long division of the magnitudes
   wire signed [PROD_W-1:0] num = $signed(part) - $signed(mul_p);
@@ -85,8 +89,7 @@ module npl_trk_fit (
       mul_a      <= {MUL_A_W{1'b0}};
       mul_b      <= {MUL_B_W{1'b0}};
       count      <= 9'd0;
-      last_angle <= {ANG_W{1'b0}};
-      phase_y    <= {Y_W{1'b0}};
+      reference  <= {Y_W{1'b0}};
       sum_y      <= {SY_W{1'b0}};
       sum_xy     <= {SXY_W{1'b0}};
       sum_x      <= {SX_W{1'b0}};
@@ -111,8 +114,7 @@ module npl_trk_fit (
         // the solve_go starts on the operands that the sequencer set, N Sxx
         F_IDLE: begin
           if (add_now && !full) begin
-            last_angle <= angle;
-            phase_y    <= phase_next;
+            reference  <= (count == 9'd0) ? phase_next : reference_sum[Y_W:1];
             sum_y      <= sum_y + {{(SY_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
             sum_x      <= sum_x + {{(SX_W - X_W) {1'b0}}, index};
             mul_a      <= {{(MUL_A_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
@@ -121,6 +123,9 @@ module npl_trk_fit (
             state      <= F_WAIT;
           end else if (solve_go) begin
             state <= F_SXX;
+          end else if (adjust_go) begin
+            sum_y  <= sum_y - $signed(adjust_y);
+            sum_xy <= sum_xy - $signed(adjust_xy);
           end
         end
 
