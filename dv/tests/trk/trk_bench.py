@@ -95,6 +95,7 @@ class TrkBench:
         self.nco_phase = [0.0]
         self.sent = []
         self.osc_changes = []
+        self.phase_steps = {}
         self.nco_words = [0]
 
     async def start(self, **overrides):
@@ -148,6 +149,7 @@ class TrkBench:
             step = 0.0
             if estimator.phase_add.value:
                 step = signed(estimator.phase_step.value.to_unsigned(), 32) / 2**32
+                self.phase_steps[self.cycle] = step
             if estimator.freq_load.value or estimator.phase_add.value:
                 self.osc_changes.append(self.cycle)
             word = self.nco_freq()
