@@ -902,52 +902,56 @@ the lock error alone.
    * - paired, FINE_PAIRS 1
      - 127, 31
      - 4.9, 10.0
-     - 264, 138
-     - 132, 241
+     - 264, 135
+     - 134, 232
      - 9, 7
    * - paired, FINE_PAIRS 2
      - 127, 31
-     - 3.6, 7.0
-     - 308, 185
-     - 92, 172
-     - 13, 9
+     - 3.6, 7.2
+     - 308, 181
+     - 92, 167
+     - 12, 9
    * - paired, FINE_PAIRS 3
      - 127, 31
      - 1.8, 3.6
-     - 740, 324
+     - 740, 357
      - 48, 106
-     - 24, 13
+     - 22, 12
    * - single, not strong
      - 127, 31
-     - 14.4, 28.3
-     - 96, 48
-     - 367, 666
+     - 14.4, 28.4
+     - 96, 43
+     - 375, 681
      - 3, 3
    * - single, strong
      - 127, 31
-     - 28.3, 57.7
+     - 28.3, 56.6
      - 53, 22
      - not reached
      - not reached
    * - consecutive
      - 127, 31
-     - 3.6, 7.0
-     - 366, 188
+     - 3.4, 7.2
+     - 357, 168
      - not reached
      - not reached
 
 A detection at -15 dB per pulse is not strong, so the strong phases do not
-occur there. No lock phase holds the turn under 1.5 pi over 255 symbols with
-the length-31 code at +12 dB, and none holds it over more than 24 symbols at
--15 dB. The lock error is therefore not left on the whole preamble. During
-accumulation the oscillator takes the slope of the fit each time the fit
-count reaches 8, 16, 32, 64 and 128 (Full fit). A step leaves the error of a
-fit over that many symbols, which falls as the count grows, so the turn over
-the symbols up to the next step shrinks and does not grow with NPRE. The
-table gives the share of frames whose preamble CIR, taken against the phase
-of the data at the start of the PHR, keeps less than half its magnitude or is
-inverted. Each frame commits NPRE - 16 symbols, 2,000 frames a cell
-(``make test-trk``, accumulation_bound).
+occur there. No lock phase but FINE_PAIRS 3 holds the turn under 1.5 pi over
+255 symbols with the length-31 code at +12 dB, and none holds it over more
+than 22 symbols at -15 dB. The lock error is therefore not left on the whole
+preamble. During accumulation the oscillator takes the slope of the fit each
+time the fit count reaches 8, 16, 32, 64 and 128 (accumulation steps, Sample
+timing). A step leaves the error of a fit over that many symbols, which falls
+as the count grows, so the turn over the symbols up to the next step shrinks
+and does not grow with NPRE. The table gives the share of frames whose
+preamble CIR, taken against the phase of the data at the extrapolation point
+after the SFD correction, keeps less than half its magnitude or is inverted.
+Each frame commits NPRE - 16 symbols at P = 508 (length 127) or P = 124
+(length 31), with the symbols and z_k that each step leaves at the old
+frequency or drops, 2,000 frames a cell (``make test-trk``,
+accumulation_bound). A phase is counted only where it can occur: the single
+strong phase below a long preamble and the consecutive phase from one.
 
 .. list-table:: CIR under half against the data, with the accumulation steps
    :header-rows: 1
@@ -966,27 +970,28 @@ inverted. Each frame commits NPRE - 16 symbols, 2,000 frames a cell
      - 0
    * - 127, -15 dB
      - paired, FINE_PAIRS 1 to 3
-     - 0.5 to 0.9 %
+     - 1.6 to 2.4 %
      - 0.7 to 0.8 %
-     - 0.5 to 0.9 %
-     - 0.5 to 0.9 %
+     - 0.3 to 0.7 %
+     - 0.4 to 1.1 %
    * - 127, -15 dB
      - single, not strong
-     - 10.9 %
-     - 3.9 %
-     - 3.4 %
+     - 17.6 %
+     - 3.2 %
+     - 3.8 %
      - 3.6 %
    * - 31, -15 dB
      - paired and single
-     - 22 to 56 %
-     - 24 to 50 %
-     - 28 to 49 %
-     - 37 to 57 %
+     - 50 to 81 %
+     - 43 to 67 %
+     - 33 to 55 %
+     - 41 to 60 %
 
 The bound the design holds is the first two rows: no frame at +12 dB on any
-format, lock phase or NPRE up to 255, and under 1 % at -15 dB with the
-length-127 code and the paired phase. The single phase is the short-preamble
-setting, and at -15 dB it leaves 3 to 11 %. With the length-31 code at -15 dB
+format, lock phase or NPRE up to 255, and under 2.5 % at -15 dB with the
+length-127 code and the paired phases (2,000 frames a cell, so a cell carries
+about 0.3 % of sampling error). The single phase is the short-preamble
+setting, and at -15 dB it leaves 3 to 18 %. With the length-31 code at -15 dB
 a z_k holds about 0 dB of signal against noise, and neither the lock nor the
 fit can follow the phase. That SNR lies below the reach of the length-31
 acquisition as well (acquisition budget), and the bound is not met there.
@@ -1010,9 +1015,10 @@ of two z_k and a pair over D = 2 ended on its deadline at symbol 14.9 to
 (``ppm_target`` short_preamble_frames).
 
 The source of the clock-offset estimate (``trk_ppm_src``, record field
-PPM_SRC) is FIT when the least-squares fit ran, FINE when the lock took a
-fine estimate (all M pairs or those taken by the deadline) and no fit ran,
-and COARSE when the lock kept the coarse estimate and no fit ran.
+PPM_SRC) is FIT when LS_EN is high and the fit held 3 z_k or more at SFD
+detection, FINE when the lock took a fine estimate (all M pairs or those
+taken by the deadline) and the fit is not reported, and COARSE when the lock
+kept the coarse estimate and the fit is not reported.
 
 The fit count N is not the divisor of the slip mean of the timestamp. The
 SFD unit divides the slip sum by the committed-symbol count (Timestamps),
@@ -1226,58 +1232,77 @@ made there. The sums move onto the new line:
    Sy := Sy - s (Sx - N x_l),   Sxy := Sxy - s (Sxx - x_l Sx)
 
 and the amount taken from Sy is added to Sc, which holds the offset of the
-measured phases from the line of the final frequency. A z_k held at the step
-was formed before it and is dropped, and the next one falls inside the
-settle time of the oscillator change. A step reports no estimate. Its
-sequence takes about 45 cycles, so at P = 124 one z_k that arrives meanwhile
-can be lost (``trk_zk_missed``). The steps follow the fit count, not NPRE,
-so a 16-symbol preamble takes at most the steps at 8 and 16.
+measured phases from the line of the final frequency. A count that the
+fine-stage angles reach when they enter the sums at the lock (8 with a full
+ring) is stepped at once after them, with the newest ring angle as x_l. The
+sequence takes about 45 cycles, and the load lands about 75 cycles after the
+z_k at x_l arrives. A z_k held at the load was formed before it and is
+dropped, one that arrives while another is held is lost, and those that
+arrive in the settle time after the load are dropped as after every
+oscillator change. A step therefore leaves about 6 z_k out of the fit at
+P = 124, 3 at P = 248, 2 at P = 496 and 508 and 1 at P = 992 and 1016, and the
+model of the bounds (Fine stage) counts them. A step reports no estimate.
+The steps follow the fit count, not NPRE, so a 16-symbol preamble takes at
+most the steps at 8 and 16. Leaving SEARCH or ACCUM for IDLE or SEARCH (an
+abort, a soft reset or loss of signal) cancels a step that has not loaded,
+with the fit count, and the NCO takes the start frequency.
 
 At SFD detection, once the fit holds 3 z_k or more, the tracker solves it
 once more and the NCO takes the residual slope and the phase drift from the
 centre of the fit (Sx / N) to the extrapolation point (the index of the last
 SFD symbol plus LEAD), less Sc / N. It does not take the mean phase, so the
 STS and data keep the phase of the preamble CIR from which the rake weights
-are taken. The steps and this correction are made whatever LS_EN. The drift
-rate of the realigner and of the payload unit follows the NCO at every step.
+are taken. A decision that comes while a step runs waits for the step's load,
+and the SFD solve then reads the moved sums. The correction lands about 47
+cycles after the decision, or about 100 after a running step, so inside STS
+symbol 0 on the default build (127 cycles) and in STS symbol 0 or 1 on the
+small build (64 cycles). The part of the STS before it carries only the turn
+of the last residual. The steps and this correction are made whatever
+LS_EN. The drift rate of the realigner and of the payload unit follows the
+NCO at every step.
 
-The STS run keeps the NCO of the last fit, so it is left with that fit's
-slope error r. Over NSTS STS symbols of CIR_TAPS chips each it turns the STS
-bank by T = r NSTS CIR_TAPS / P, and the bank keeps \|sin(T / 2) / (T / 2)\|
-of its magnitude. The table gives the 99th percentile of r over the lock
-phases that occur, and T for 16 STS symbols on the default build, from the
-same model and frames as the table of the Fine stage (``make test-trk``,
-accumulation_bound). T grows in proportion to NSTS.
+The STS run and the data keep the NCO of the last fit, so they are left with
+that fit's slope error r. Over NSTS STS symbols of CIR_TAPS chips each it turns
+the STS bank by T = r NSTS CIR_TAPS / P, and the bank keeps
+\|sin(T / 2) / (T / 2)\| of its magnitude. Over the data it turns the coded
+bits against the rake weights by r times 128 chips / P a coded bit, and the
+carrier phase loop of the data demodulator (Data) must follow that turn. The
+table gives the 99th percentile of r over the lock phases that occur, with T
+for 16 STS symbols on the default build and the turn over the 2,120 coded bits
+of a 127-byte payload, from the same model and frames as the table of the
+Fine stage (``make test-trk``, accumulation_bound). T grows in proportion to
+NSTS.
 
-.. list-table:: Frequency error left for the STS
+.. list-table:: Frequency error left for the STS and the data
    :header-rows: 1
 
    * - Format, SNR per pulse
-     - NPRE 32
-     - NPRE 64
-     - NPRE 128
-     - NPRE 255
+     - NPRE
+     - r (mrad a symbol)
+     - T, 16 STS symbols (rad)
+     - Turn over a 127-byte payload (rad)
    * - P = 508, +12 dB
-     - 2.7 mrad, T = 0.09
-     - 0.54 mrad, T = 0.02
-     - 0.16 mrad, T = 0.005
-     - 0.06 mrad, T = 0.002
+     - 32, 64, 128, 255
+     - 2.5, 0.53, 0.16, 0.06
+     - 0.08, 0.02, 0.005, 0.002
+     - 1.4, 0.28, 0.09, 0.03
    * - P = 124, +12 dB
-     - 5.2 mrad, T = 0.68
-     - 1.1 mrad, T = 0.15
-     - 0.30 mrad, T = 0.04
-     - 0.10 mrad, T = 0.014
+     - 32, 64, 128, 255
+     - 7.1, 1.4, 0.43, 0.12
+     - 0.93, 0.19, 0.06, 0.02
+     - 15.6, 3.1, 0.94, 0.26
    * - P = 508, -15 dB, paired
-     - 47 mrad, T = 1.5
-     - 14 mrad, T = 0.46
-     - 5.0 mrad, T = 0.16
-     - 2.0 mrad, T = 0.06
+     - 32, 64, 128, 255
+     - 52, 14, 5.0, 3.5
+     - 1.7, 0.46, 0.16, 0.11
+     - not decoded
 
-The errors are in rad a preamble symbol and T in rad. At +12 dB the bank loses
-under 0.2 dB with 16 STS symbols on every format. With 127 STS symbols after
-a 32-symbol preamble at P = 124, T reaches 5.4 rad in one frame of 100 and
-the STS bank loses most of its magnitude. At -15 dB with the length-31 code
-the error is not bounded (Fine stage).
+At +12 dB the STS bank loses under 0.4 dB with 16 STS symbols on every
+format. With 127 STS symbols after a 32-symbol preamble at P = 124, T reaches
+7.4 rad in one frame of 100 and the STS bank loses most of its magnitude. On
+short length-31 preambles the data turn by several turns over a long payload,
+which only a phase loop in the data demodulator can follow. At -15 dB with
+the length-31 code the error is not bounded (Fine stage).
 
 Full fit. The fit is a straight line, and the clock offset comes from its
 slope alone, so its error is that of a straight-line slope. Each fitted z_k is

@@ -2470,3 +2470,66 @@ its RTL.
      - The rows read "a strong detection with a short preamble" and "with a
        long preamble", and the text defines a long preamble.
      - Not a behaviour
+   * - 364
+     - The bound on the CIR against the data held one symbol after the SFD
+       only. The residual slope r of the last fit keeps turning the STS and
+       the data, past 90 degrees on many clean frames at P = 124 with long
+       STS runs or payloads.
+     - serious
+     - The tracker leaves r, and the carrier phase loop of the data
+       demodulator follows it through the data. The manual now bounds r and
+       gives the turn it leaves over 16 STS symbols and over a 127-byte
+       payload for each format and NPRE, and names that loop.
+     - ``trk`` accumulation_bound (r and the turns), the data phase loop in
+       its own unit's tests
+   * - 365
+     - An accumulation step could still run at SFD detection, and the order
+       of the two solves, the sums read and the two NCO loads was not given.
+     - medium
+     - The SFD solve waits for the step's load and reads the moved sums. The
+       manual gives the cycles of the correction (about 47 after the
+       decision, about 100 after a running step) and where it lands in the
+       STS on both builds.
+     - ``trk`` fit_with_sfd_during_step (the default format only)
+   * - 366
+     - A step could load after the receive left ACCUM and add its slope to the
+       start frequency.
+     - medium
+     - An abort, a soft reset or loss of signal clears the step's sequence and
+       the fit count with the tracker's other state, so the load never comes
+       and the NCO takes the start frequency.
+     - ``trk`` abort_during_step
+   * - 367
+     - It was unclear whether the step at a fit count of 8 is made when the
+       ring brings the count to 8 at the lock.
+     - medium
+     - It is made at once after the ring angles enter the sums, with the
+       newest ring angle as the pivot, and the manual says so. The z_k that
+       its load drops are those of every step.
+     - ``trk`` fit_and_ppm and the other fit tests (emulated steps)
+   * - 368
+     - Some z_k fitted after a step could have been derotated before its load.
+     - low
+     - The held z_k is dropped at the load, a second one is lost, and those
+       in the settle time after the load are dropped. The manual gives the
+       count for each format (about 6 at P = 124 down to 1 at P = 1016), and
+       the model keeps those symbols at the old frequency in the CIR and out
+       of the fit. A window that starts up to 64 samples before the load is
+       still taken, as after every oscillator change.
+     - ``trk`` fit emulation of the dropped z_k, accumulation_bound
+   * - 369
+     - The bound of under 1 % at -15 dB with the paired phases did not hold at
+       NPRE 32 (1.1 to 1.7 % in 20,000 frames).
+     - low
+     - With the step timing of row 368 the cells give 1.6 to 2.4 % at NPRE
+       32, and the manual states the bound as under 2.5 % with the sampling
+       error of 2,000 frames a cell.
+     - ``trk`` accumulation_bound
+   * - 370
+     - PPM_SRC FIT and the last ``trk_ppm_vld`` were defined by the fit
+       running, which it now does whatever LS_EN.
+     - low
+     - PPM_SRC is FIT when LS_EN is high and the fit held 3 z_k or more at SFD
+       detection, and the interface gives the last ``trk_ppm_vld`` the same
+       way.
+     - ``trk`` fit_correction_with_ls_en_low

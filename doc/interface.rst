@@ -1711,8 +1711,9 @@ least-squares fit of at least FIT_MIN z_k (tracker register), and clear for
 the coarse or fine estimate and for a shorter fit. The round controller takes
 ``trk_ppm`` and ``trk_ppm_full`` together on every ``trk_ppm_vld`` of the
 operation and clears both when it is idle, so the flag always belongs to the
-estimate beside it. With LS_EN high the fit at SFD detection gives the last
-``trk_ppm_vld`` of a receive, and with LS_EN low the lock does. Only an estimate with FIT_FULL is held to the specification's
+estimate beside it. With LS_EN high and a fit of 3 z_k or more the fit at SFD
+detection gives the last ``trk_ppm_vld`` of a receive, and otherwise the lock
+does. Only an estimate with FIT_FULL is held to the specification's
 clock-offset figure. Frames with a 16-symbol preamble never reach FIT_MIN with the reset
 settings, so their records never have the flag. No other record is computed
 from the estimate.

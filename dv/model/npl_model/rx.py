@@ -173,6 +173,19 @@ LOCK_PHASES = {
 ACCUM_STEPS = (8, 16, 32, 64, 128)
 # the unwrapping reference moves half way to each fitted phase
 UNWRAP_LEAK_LOG2 = 1
+# cycles from the arrival of the z_k that reaches a step count to the oscillator load
+STEP_CYCLES = 75
+
+
+def step_timing(period):
+    """Symbols after the newest fitted z_k that a step leaves at the old frequency (their windows start
+    before the load), and the z_k after it that the step drops from the fit (held, or inside the settle
+    time of P/8 + 12 cycles)."""
+    symbol_cycles = period / 8
+    load = 8 * STEP_CYCLES + period / 2 + 160
+    old = int(np.ceil(load / period))
+    dropped = int((STEP_CYCLES + np.ceil(symbol_cycles) + 12) // symbol_cycles)
+    return old, dropped
 
 
 def window_gain(offset):
@@ -201,14 +214,14 @@ def lock_error(gen, k, snr_db, lag, pairs, trials=4000):
 
 
 def accumulation(gen, k, snr_db, error, committed, ring=8, steps=ACCUM_STEPS, lead=1,
-                 leak_log2=UNWRAP_LEAK_LOG2):
+                 leak_log2=UNWRAP_LEAK_LOG2, period=508):
     """Preamble accumulation after a lock that left `error` rad a symbol (one value a trial).
 
     The fit takes `ring` fine-stage angles and the committed symbols after one dropped symbol, each
     unwrapped against a reference that leaks by 2^-leak_log2 (None: against the last angle). When the
     fit count reaches one of `steps`, the oscillator takes the fitted slope with its phase held on the
-    line at the newest fitted symbol, the sums move onto the new line, and the next z_k is dropped from
-    the fit. At SFD detection the oscillator takes the residual slope and the drift from the centre of
+    line at the newest fitted symbol, and the sums move onto the new line. The load lands after the
+    symbols of step_timing, which stay at the old frequency and leave the fit. At SFD detection the oscillator takes the residual slope and the drift from the centre of
     the fit to the extrapolation point, less the mean offset of the measured phases from the line.
 
     Returns the signed gain of the preamble CIR against the data (1 for no loss, negative when inverted)
@@ -228,8 +241,9 @@ def accumulation(gen, k, snr_db, error, committed, ring=8, steps=ACCUM_STEPS, le
     corrections = []
     cir = np.zeros(trials, dtype=complex)
     dropped = set()
+    old, skipped = step_timing(period)
     for position, x in enumerate(indices):
-        true = error * x - sum(df * (x - x0) for x0, df in corrections)
+        true = error * x - sum(df * (x - x0) for x0, df in corrections if x > x0 + old)
         if x > ring:
             cir += np.exp(1j * true)
         if x in dropped:
@@ -251,7 +265,7 @@ def accumulation(gen, k, snr_db, error, committed, ring=8, steps=ACCUM_STEPS, le
             sum_y -= df * (sum_x - count * x)
             sum_xy -= df * (sum_xx - x * sum_x)
             shift += df * (sum_x - count * x)
-            dropped.add(x + 1)
+            dropped.update(range(x + 1, x + 1 + skipped))
     slope = (count * sum_xy - sum_x * sum_y) / (count * sum_xx - sum_x ** 2)
     residual = error - sum(df for _, df in corrections)
     extrapolated = indices[-1] + lead
@@ -261,11 +275,23 @@ def accumulation(gen, k, snr_db, error, committed, ring=8, steps=ACCUM_STEPS, le
     return gain, residual - slope
 
 
+def lock_phase_occurs(name, code, snr_db, npre):
+    """Whether a lock phase can follow the detection of a frame: a strong detection needs a high SNR, and
+    its phase is single on a short preamble and consecutive on a long one."""
+    long_preamble = npre >= (32 if code == 31 else 48)
+    if name == "single, strong":
+        return snr_db > 0 and not long_preamble
+    if name == "consecutive":
+        return snr_db > 0 and long_preamble
+    return True
+
+
 def accumulation_bound(seed=1, trials=2000, preambles=(32, 64, 128, 255), lead_in=16):
     """Lock error of every lock phase and what the accumulation leaves, for both codes at +12 and -15 dB
-    per pulse. A frame commits NPRE - lead_in symbols. Returns rows of (code, SNR, lock phase, rms lock
+    per pulse, at P = 508 and 124. A frame commits NPRE - lead_in symbols. Returns rows of (code, SNR, lock phase, rms lock
     error, 99.9th percentile of the lock error, {NPRE: (share of frames whose CIR gain against the data
-    is under 0.5, 99th percentile of the frequency error left for the STS)}), errors in rad a symbol."""
+    is under 0.5, 99th percentile of the frequency error left for the STS), or None where the phase does
+    not occur}), errors in rad a symbol."""
     gen = np.random.default_rng(seed)
     rows = []
     for code in (127, 31):
@@ -275,7 +301,11 @@ def accumulation_bound(seed=1, trials=2000, preambles=(32, 64, 128, 255), lead_i
                 ring = min(8, lag + pairs) if name.startswith("single") else 8
                 result = {}
                 for npre in preambles:
-                    gain, left = accumulation(gen, code, snr_db, error, npre - lead_in, ring=ring)
+                    if not lock_phase_occurs(name, code, snr_db, npre):
+                        result[npre] = None
+                        continue
+                    gain, left = accumulation(gen, code, snr_db, error, npre - lead_in, ring=ring,
+                                          period=508 if code == 127 else 124)
                     result[npre] = (float(np.mean(gain < 0.5)), float(np.quantile(np.abs(left), 0.99)))
                 rows.append((code, snr_db, name, float(np.sqrt(np.mean(error ** 2))),
                              float(np.quantile(np.abs(error), 0.999)), result))
