@@ -410,7 +410,10 @@ async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, sfd_gap=
     dut._log.info("oscillator step %d, expected %.1f, error against the carrier %.1f", after - before, expected_freq,
                   after - freq_true * 2**32)
     assert abs((after - before) - expected_freq) < 3
-    assert abs(after - freq_true * 2**32) < carrier_tolerance, "oscillator off the carrier after the fit"
+    # four standard deviations of the slope of the fitted z_k, 0.002 turn each
+    spread = 0.002 / np.sqrt(np.sum((indices - indices.mean()) ** 2)) / bench.period * 2**32
+    assert abs(after - freq_true * 2**32) < max(carrier_tolerance, 4 * spread + 50), \
+        "oscillator off the carrier after the fit"
     if ls_en:
         assert dut.trk_ppm_src.value.to_unsigned() == SRC_FIT, "estimate after the fit not from the fit"
         assert signed(dut.trk_ppm.value.to_unsigned(), 16) == ppm_model(after)
