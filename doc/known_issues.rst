@@ -457,6 +457,12 @@ Weaknesses found by probes and reviews
        3 alarms in 10,000 windows, and both seed sets raised exactly 3.
      - DTHR 360 lies near the 1-in-1,000 point. A higher DTHR was not tried
        against the detection figure.
+   * - ``npl_trk_est.v`` holds 804 lines of logic, past the limit of about
+       600.
+     - The fit's solution and the accumulation steps were built in
+       ``npl_trk_solve.v``. The coarse stage, the fine stage and the estimate
+       report still share the sequencer and its multiplier in one file, and
+       their split was cut for time.
    * - ``npl_rrc_sched.v`` holds 864 lines of logic, past the limit of about
        600.
      - The frame lengths and the planner's time sums were moved to

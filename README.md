@@ -47,8 +47,9 @@ since the fine frequency stage was added.
 - Two-stage preamble search with the stored search values derotated by the
   carrier turn of the symbol before, carrier and clock tracking with sample
   slip, a fine frequency stage that takes its pairs only after the last
-  timing correction, and a least-squares fit whose source (fit, fine or
-  coarse) each record gives.
+  timing correction, and a least-squares fit that steps the oscillator
+  during the preamble and corrects it at SFD detection. Each record gives
+  the source of its clock-offset estimate (fit, fine or coarse).
 - Crystal-trim output that moves only on a fitted estimate from a frame of a
   session's own exchange that passed the STS check, by a limited step,
   clamped to the pull range and held until the exchange ends.
