@@ -1235,8 +1235,9 @@ and the amount taken from Sy is added to Sc, which holds the offset of the
 measured phases from the line of the final frequency. A count that the
 fine-stage angles reach when they enter the sums at the lock (8 with a full
 ring) is stepped at once after them, with the newest ring angle as x_l. The
-sequence takes about 45 cycles, and the load lands about 75 cycles after the
-z_k at x_l arrives. A z_k held at the load was formed before it and is
+sequence takes about 45 cycles, and the load lands about 70 cycles after the
+z_k at x_l arrives (``make test-trk``, the fit tests log it, and the model of
+the bounds takes 75). A z_k held at the load was formed before it and is
 dropped, one that arrives while another is held is lost, and those that
 arrive in the settle time after the load are dropped as after every
 oscillator change. A step therefore leaves about 6 z_k out of the fit at

@@ -400,7 +400,8 @@ async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, sfd_gap=
     assert np.abs(residual[indices >= lock_count]).max() < 0.01, "measured phases off the fitted line after a step"
     for x, step_slope, change in steps:
         moved = (bench.nco_words[change + 6] - bench.nco_words[change - 1]) / 2**32 * bench.period
-        dut._log.info("step after symbol %d: oscillator %.6e turn/symbol, numpy %.6e", x, moved, step_slope)
+        dut._log.info("step after symbol %d, loaded %d cycles after its arrival: oscillator %.6e turn/symbol, "
+                      "numpy %.6e", x, change - bench.sent[x]["cycle"], moved, step_slope)
         assert abs(moved - step_slope) < tolerance, "oscillator step during accumulation"
     expected_step = got_slope * (sfd_index + bench.config["lead"] - np.mean(indices)) - shift / len(indices)
     dut._log.info("phase step %.6f turn, expected %.6f", step, expected_step)
