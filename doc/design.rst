@@ -987,10 +987,11 @@ strong phase below a long preamble and the consecutive phase from one.
      - 33 to 55 %
      - 41 to 60 %
 
-The bound the design holds is the first two rows: no frame at +12 dB on any
-format, lock phase or NPRE up to 255, and under 2.5 % at -15 dB with the
-length-127 code and the paired phases (2,000 frames a cell, so a cell carries
-about 0.3 % of sampling error). The single phase is the short-preamble
+The design holds the bound of the first two rows. At +12 dB no frame falls
+under half with either code, any lock phase or NPRE up to 255, at P = 124,
+whose steps drop the most z_k, and at P = 508. At -15 dB with the length-127
+code and the paired phases under 2.5 % fall under half (2,000 frames a cell,
+so a cell carries about 0.3 % of sampling error). The single phase is the short-preamble
 setting, and at -15 dB it leaves 3 to 18 %. With the length-31 code at -15 dB
 a z_k holds about 0 dB of signal against noise, and neither the lock nor the
 fit can follow the phase. That SNR lies below the reach of the length-31
@@ -1224,7 +1225,7 @@ and its quotient is formed by a long division, one bit a cycle.
 
 Accumulation steps. In accumulation, each time the fit count N reaches 8,
 16, 32, 64 or 128, the tracker solves the fit and the NCO takes its slope s as
-a frequency step. The NCO also adds the phase s x t / P, with t the samples
+a frequency step. The NCO also adds the phase s t / P, with t the samples
 from the centre of the window of the newest fitted z_k (index x_l) to the
 step, so the oscillator phase goes on from that z_k as if the step had been
 made there. The sums move onto the new line:
@@ -1254,12 +1255,13 @@ centre of the fit (Sx / N) to the extrapolation point (the index of the last
 SFD symbol plus LEAD), less Sc / N. It does not take the mean phase, so the
 STS and data keep the phase of the preamble CIR from which the rake weights
 are taken. A decision that comes while a step runs waits for the step's load,
-and the SFD solve then reads the moved sums. The correction lands about 47
-cycles after the decision, or about 100 after a running step, so inside STS
-symbol 0 on the default build (127 cycles) and in STS symbol 0 or 1 on the
-small build (64 cycles). The part of the STS before it carries only the turn
-of the last residual. The steps and this correction are made whatever
-LS_EN. The drift rate of the realigner and of the payload unit follows the
+and the SFD solve then reads the moved sums. The correction lands about 46
+cycles after the decision, and at most about 100 after it behind a running
+step (80 in ``make test-trk``, fit_with_sfd_during_step). It therefore lands
+inside STS symbol 0 on the default build (127 cycles) and in STS symbol 0 or 1
+on the small build (64 cycles). The STS taken before it is off by the phase
+step of the correction, which the accumulation steps keep small. The steps
+and this correction are made whatever LS_EN. The drift rate of the realigner and of the payload unit follows the
 NCO at every step.
 
 The STS run and the data keep the NCO of the last fit, so they are left with
