@@ -2487,9 +2487,9 @@ its RTL.
        of the two solves, the sums read and the two NCO loads was not given.
      - medium
      - The SFD solve waits for the step's load and reads the moved sums. The
-       manual gives the cycles of the correction (about 47 after the
-       decision, about 100 after a running step) and where it lands in the
-       STS on both builds.
+       manual gives the cycles of the correction (about 46 after the
+       decision, at most about 100 behind a running step) and where it lands
+       in the STS on both builds.
      - ``trk`` fit_with_sfd_during_step (the default format only)
    * - 366
      - A step could load after the receive left ACCUM and add its slope to the
