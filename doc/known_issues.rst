@@ -168,9 +168,9 @@ Failing tests and surviving mutants
      - The STS check flags most genuine frames with such a weak first path
        (76.5 % with one STS symbol, ``make sts-attacks``), the cost of its
        presence factor. The 0 ppm round passes.
-   * - ``verilator:trk`` lock_at_deadline_on_pairs_taken: the lock comes
-       after 10 z_k where the deadline is 21. The test passes on the
-       simulator.
+   * - ``verilator:trk`` and ``verilator:trk_small``
+       lock_at_deadline_on_pairs_taken: the lock comes after 10 z_k where the
+       deadline is 21. The test passes on the simulator.
      - Not traced. A difference between the simulators on a new tracker test
        can come from a register that relies on its start value, so it is
        listed as a weakness as well.
