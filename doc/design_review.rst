@@ -2490,7 +2490,10 @@ its RTL.
        manual gives the cycles of the correction (about 46 after the
        decision, at most about 100 behind a running step) and where it lands
        in the STS on both builds.
-     - ``trk`` fit_with_sfd_during_step (the default format only)
+     - ``trk`` fit_with_sfd_during_step (P = 508) and
+       fit_with_sfd_during_step_long_symbols (P = 1016). P = 124 and 248 are
+       not tested in the unit bench, whose z_k handling assumes at least 64
+       cycles a symbol.
    * - 366
      - A step could load after the receive left ACCUM and add its slope to the
        start frequency.

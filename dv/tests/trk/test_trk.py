@@ -167,12 +167,13 @@ async def wait_for(bench, signal, limit):
     return False
 
 
-async def lock(bench, freq_true, tap, gen):
+async def lock(bench, freq_true, tap, gen, gap=64):
     """Search, detection, coarse, fine: returns the oscillator words after coarse and after fine."""
     dut = bench.dut
     dut.sfd_phase.value = PH_SEARCH
     await bench.tick(20)
-    await detect(bench, freq_true, tap, gen)
+    # the search segment is half the symbol at P = 992 and 1016
+    await detect(bench, freq_true, tap, gen, segment=bench.period // 2 if bench.period > 508 else None)
     dut.sfd_phase.value = PH_LOCK
     await bench.tick(400)
     coarse = bench.nco_freq()
@@ -181,7 +182,7 @@ async def lock(bench, freq_true, tap, gen):
     locked = False
     # the timing blocks come first when the bench sends window halves, then the fine pairs
     for _ in range(LOCK_ZK_MAX):
-        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.0005)
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.0005, gap=gap)
         if bench.status(0) >> 17 & 1:
             locked = True
             break
@@ -314,19 +315,23 @@ def fit_emulation(bench, lock_count, coarse, fine, skip, sfd_gap):
 
 
 async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, sfd_gap=64, lock_extra=None, fitted=None,
-                  **config):
+                  llog2=2, **config):
     """Lock, then accumulation z_k from the carrier model with a share of them committed, and the SFD.
     The fit takes the fine-stage angles, moved onto the line of the fine frequency, and the committed
     symbols, each at its symbol index since the coarse step. During accumulation the oscillator takes
     the fit's slope at every step count, and at SFD detection the rest, whatever LS_EN."""
     bench = TrkBench(dut)
     await bench.start(**config)
+    dut.cfg_frm.value = frame_word(llog2=llog2)
+    bench.period = 127 << llog2
+    # z_k a symbol apart, rounded up to whole cycles
+    gap = max(64, -(-bench.period // 8))
     gen = rng()
     freq_true = carrier_for_ppm(ppm) + 2.5e-6
     stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
     cocotb.start_soon(stream.run())
     bench.zk_extra = lock_extra or {}
-    coarse, fine = await lock(bench, freq_true, 100, gen)
+    coarse, fine = await lock(bench, freq_true, 100, gen, gap=gap)
     bench.zk_extra = {}
     lock_count = len(bench.sent)
     dut._log.info("coarse %d, fine %d, true %.1f", coarse, fine, freq_true * 2**32)
@@ -352,16 +357,16 @@ async def fit_run(dut, ppm, commit_share, count, carrier_tolerance=300, sfd_gap=
     watcher = cocotb.start_soon(watch_reports())
     dut.sfd_phase.value = PH_ACCUM
     for _ in range(skip):
-        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1)
+        await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1, gap=gap)
     if fitted is None:
         for symbol in range(count):
             commit = int(symbol < 3 or symbol == count - 1 or gen.random() < commit_share)
-            gap = sfd_gap if symbol == count - 1 else 64
-            await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=commit, gap=gap)
+            await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=commit,
+                                  gap=sfd_gap if symbol == count - 1 else gap)
     else:
         # committed symbols until the fit holds one under the count asked for, then the last SFD symbol
         while bench.status(3) & 0x1FF < fitted - 1:
-            await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1)
+            await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1, gap=gap)
         await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1, gap=sfd_gap)
     sfd_index = len(bench.sent) - 1
     bench.freq_true, bench.sfd_index, bench.lock_count = freq_true, sfd_index, lock_count
@@ -451,6 +456,12 @@ async def fit_with_sfd_during_step(dut):
     """The last SFD symbol brings the fit count to 32, and the decision comes while that step runs: the step
     loads first, and the SFD solve reads the moved sums."""
     await fit_run(dut, -9.0, 1.0, None, fitted=32, sfd_gap=40)
+
+
+@cocotb.test()
+async def fit_with_sfd_during_step_long_symbols(dut):
+    """The same at P = 1016, whose steps drop one z_k and whose oscillator word takes half the slope."""
+    await fit_run(dut, 17.0, 1.0, None, fitted=32, sfd_gap=40, llog2=3)
 
 
 @cocotb.test()
