@@ -573,10 +573,10 @@ module npl_trk_est (
       solve_start <= 1'b0;
       freq_load   <= 1'b0;
       phase_add   <= 1'b0;
-      lock_req   <= 1'b0;
-      lock_pulse <= 1'b0;
-      ppm_vld    <= 1'b0;
-      trim_vld   <= 1'b0;
+      lock_req    <= 1'b0;
+      lock_pulse  <= 1'b0;
+      ppm_vld     <= 1'b0;
+      trim_vld    <= 1'b0;
 
       // events wait while the sequencer is busy
       if (acq_det && searching && mode == MODE_NONE) begin
@@ -811,10 +811,10 @@ module npl_trk_est (
           feed_left    <= fine_count;
           feed_pos     <= fine_count[2:0] - 3'd1;
           feed_time    <= ring_span + {3'd0, zk_age, 3'd0} + 14'd8 + {5'd0, symbol_samples[9:1]} + {4'd0, ZK_LATENCY};
-          from_fit     <= 1'b0;
-          report       <= 1'b1;
+          from_fit      <= 1'b0;
+          report        <= 1'b1;
           stepped_count <= 9'd0;
-          state       <= ST_RATE;
+          state         <= ST_RATE;
         end
 
         // the solution owns the multiplier
