@@ -36,7 +36,7 @@ module npl_trk_solve (
   localparam PROD_W = 68;
   localparam SY_W = 34;
   localparam SXY_W = 42;
-  // a step takes at most 1/8 turn a symbol, the reach of the closest fine pairs
+  // A step is clamped to 1/8 turn a symbol so its slope fits the 18-bit operand. The lock leaves far less.
   localparam signed [MUL_A_W-1:0] STEP_LIMIT = 50'sd131071;
 
   localparam [3:0] S_IDLE = 4'd0;
