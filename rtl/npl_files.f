@@ -83,6 +83,8 @@ rtl/trk/npl_trk_fit.v
 rtl/trk/npl_trk_solve.v
 rtl/trk/npl_trk_branch.v
 rtl/trk/npl_trk_zkin.v
+rtl/trk/npl_trk_fine.v
+rtl/trk/npl_trk_accum.v
 rtl/trk/npl_trk_est.v
 rtl/trk/npl_trk_trim.v
 rtl/trk/npl_trk.v

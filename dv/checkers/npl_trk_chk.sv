@@ -142,5 +142,5 @@ bind npl_trk npl_trk_chk u_npl_trk_chk (
     .trim_step(trim_step),
     .adjust_vld(adjust_vld),
     .fine_stage(u_est.mode == 2'd1),
-    .ring_count(u_est.ring_count)
+    .ring_count(u_est.u_fine.ring_count)
 );

@@ -69,8 +69,6 @@ module npl_trk_est (
   localparam PROD_W = MUL_A_W + MUL_B_W;
   localparam X_W = 8;
   localparam [15:0] PPM_SCALE = 16'd15625;
-  // samples from the centre of a correlation window to its z_k, less half a symbol
-  localparam [9:0] ZK_LATENCY = 10'd160;
   // 104 ppm as oscillator frequency times RATIO, the ppm scale being 15625 / 2^42
   localparam signed [PROD_W-1:0] DRIFT_LIMIT = 68'sd29273397578;
   localparam signed [ANG_W+5:0] SEGMENT_TURN = 22'sd65536;
@@ -99,8 +97,6 @@ module npl_trk_est (
   localparam [5:0] ST_TRIM = 6'd20;
   localparam [5:0] ST_FINE_PART = 6'd10;
   localparam [5:0] ST_TIMING = 6'd28;
-
-  integer k;
 
   reg [5:0] state;
   reg [5:0] resume;
@@ -178,25 +174,22 @@ module npl_trk_est (
   // fine estimate over symbols D apart, and the fit of the committed symbols
   reg [1:0] mode;
   reg [3:0] skip_left;
-  reg [ANG_W-1:0] ring[0:7];
-  reg [3:0] ring_count;
-  reg [3:0] pairs;
-  reg signed [ANG_W+3:0] fine_sum;
-  // A strong detection and the short-preamble settings take the single-pair lock phase, a strong one
-  // over consecutive symbols. D spans about 2,032 samples, so long symbols take half the spacing.
-  // A strong detection on a long preamble averages eight consecutive pairs, because the preamble bank
-  // keeps the error of the estimate over every committed symbol.
-  wire single = det_strong || fine_pairs_log2 == 2'd0;
-  wire consecutive = det_strong && long_preamble;
-  wire [3:0] fine_d = det_strong ? 4'd1 : single ? (half_segment ? 4'd1 : 4'd2) : fine_d8 ? 4'd8
-                    : half_segment ? 4'd2 : 4'd4;
-  wire [5:0] fine_d_log2 = det_strong ? 6'd0 : single ? (half_segment ? 6'd0 : 6'd1) : fine_d8 ? 6'd3
-                         : half_segment ? 6'd1 : 6'd2;
-  wire [3:0] fine_m = consecutive ? 4'd8 : single ? 4'd1 : 4'd1 << fine_pairs_log2;
-  wire [1:0] mean_shift = consecutive ? 2'd3 : single ? 2'd0 : fine_pairs_log2;
-  wire signed [ANG_W-1:0] fine_step = $signed(atan_angle - ring[fine_d-1]);
-  wire signed [ANG_W+3:0] fine_sum_next = fine_sum + {{4{fine_step[ANG_W-1]}}, fine_step};
-  wire signed [ANG_W+3:0] fine_mean = fine_sum_next >>> mean_shift;
+  wire [2:0] timing_length;
+  wire [3:0] skip_set;
+  wire timing_open;
+  wire fine_deadline;
+  wire fine_taken;
+  wire pairs_any;
+  wire last_pair;
+  wire signed [ANG_W+3:0] fine_sum;
+  wire signed [ANG_W+3:0] fine_mean;
+  wire [17:0] pair_recip;
+  wire [5:0] fine_d_log2;
+  wire feeding;
+  wire [23:0] fine_df;
+  wire [13:0] feed_time;
+  wire [ANG_W-1:0] feed_angle;
+  wire [X_W-1:0] feed_index;
   reg [ANG_W-1:0] fit_angle;
   wire [X_W-1:0] symbol_index;
   wire [X_W-1:0] zk_hold_index;
@@ -206,20 +199,12 @@ module npl_trk_est (
   reg signed [ANG_W+5:0] coarse_angle;
   reg coarse_checked;
   reg [X_W-1:0] fit_x;
-  reg [X_W-1:0] fine_last_index;
-  reg [3:0] fine_count;
-  reg [3:0] feed_left;
-  reg [2:0] feed_pos;
-  reg [23:0] fine_df;
   wire [7:0] zk_age;
-  reg [13:0] ring_span;
-  reg [13:0] feed_time;
   reg signed [23:0] freq_step;
   reg from_fit;
   reg report;
   reg final_apply;
   reg solve_start;
-  reg [7:0] fit_age;
   reg [8:0] stepped_count;
   wire fit_full = from_fit && (fit_count >= {1'b0, fit_min});
 
@@ -227,36 +212,7 @@ module npl_trk_est (
   reg zk_was_slip;
   reg zk_was_split;
 
-  // lock phase: timing blocks, then fine pairs, with a deadline counted in z_k from the coarse step
-  localparam [5:0] DEADLINE_SPARE = 6'd3;
-  // at P = 124 the last correction lands after the first fine z_k and costs one more
-  localparam [9:0] SHORT_SYMBOL = 10'd200;
-  wire [9:0] period_samples = {3'd0, code_len} << spread_log2;
-  reg [1:0] timing_left;
-  reg [5:0] fine_left;
-  reg fine_taken;
-  wire [1:0] timing_blocks_set = single ? 2'd1 : 2'd2;
-  wire [2:0] timing_length = det_strong ? 3'd1 : single ? 3'd2 : 3'd4;
-  wire [3:0] skip_set = det_strong ? 4'd0 : zk_skip;
-  wire [5:0] deadline_set = {2'd0, skip_set} + (single ? {3'd0, timing_length} : {2'd0, timing_length, 1'b0})
-                          + {2'd0, fine_d} + {2'd0, fine_m} + DEADLINE_SPARE + {5'd0, period_samples < SHORT_SYMBOL};
-
   assign ppm_src = from_fit ? NPL_PPM_SRC_FIT : fine_taken ? NPL_PPM_SRC_FINE : NPL_PPM_SRC_COARSE;
-
-  // 1/n in 2^-16 for the mean of the pairs taken by the deadline
-  reg [17:0] pair_recip;
-
-  always @(*) begin
-    case (pairs[2:0])
-      3'd1: pair_recip = 18'd65536;
-      3'd2: pair_recip = 18'd32768;
-      3'd3: pair_recip = 18'd21845;
-      3'd4: pair_recip = 18'd16384;
-      3'd5: pair_recip = 18'd13107;
-      3'd6: pair_recip = 18'd10923;
-      default: pair_recip = 18'd9362;
-    endcase
-  end
 
   // pending events
   reg det_pending;
@@ -281,15 +237,7 @@ module npl_trk_est (
   wire ppm_over = (product > 68'sd32767) || (product < -68'sd32768);
   wire [15:0] trim_round = mul_p[31:16] + {15'd0, mul_p[15]};
 
-  wire [X_W+3:0] extrap_index = {4'd0, sfd_index} + {{X_W{1'b0}}, lead};
   wire [9:0] symbol_samples = {3'd0, code_len} << spread_log2;
-
-  // During accumulation the oscillator takes the fit's slope each time the fit count reaches a step count,
-  // so the lock's error does not turn the whole preamble CIR.
-  wire step_count = (fit_count == 9'd8) || (fit_count == 9'd16) || (fit_count == 9'd32) || (fit_count == 9'd64)
-                  || (fit_count == 9'd128);
-  wire step_due = (mode == MODE_ACCUM) && step_count && (stepped_count != fit_count);
-  wire [13:0] step_samples = {3'd0, fit_age, 3'd0} + 14'd8 + {5'd0, symbol_samples[9:1]} + {4'd0, ZK_LATENCY};
 
   // A coarse branch beyond 104 ppm is taken one segment turn nearer zero. The limit leaves 24 ppm above the
   // 80 ppm corner for the error of the adjacent-period angle.
@@ -297,6 +245,11 @@ module npl_trk_est (
   wire coarse_out_of_range = (mul_p > DRIFT_LIMIT) || (mul_p < -DRIFT_LIMIT);
 
   wire solve_recip_fit;
+  wire step_due;
+  wire fit_done;
+  wire solve_done;
+  wire [23:0] solve_freq_step;
+  wire [31:0] solve_phase_step;
 
   always @(*) begin
     recip_count = solve_recip_fit ? fit_count : {2'b00, code_len};
@@ -304,11 +257,11 @@ module npl_trk_est (
 
   // sample timing loop
   wire       zk_fine_step = (state == ST_ZK) && atan_done && skip_left == 4'd0 && mode == MODE_FINE;
-  wire       ring_full = (ring_count >= fine_d);
-  wire       fine_last = (pairs + 4'd1 == fine_m);
-  wire       timing_measure = zk_fine_step && off_measure && timing_left != 2'd0;
+  wire       timing_measure = zk_fine_step && off_measure && timing_open;
+  // a z_k of the timing blocks is measured and never paired
+  wire       zk_paired = zk_fine_step && !(timing_open && zk_was_split);
   wire       timing_block_end;
-  wire       zk_take = (state == ST_IDLE) && !det_pending && feed_left == 4'd0 && !sfd_pending && !step_due
+  wire       zk_take = (state == ST_IDLE) && !det_pending && !feeding && !sfd_pending && !step_due
                      && zk_pending;
   // a z_k held at a step was formed before it
   wire       zk_discard = (state == ST_APPLY) && !final_apply;
@@ -408,86 +361,90 @@ module npl_trk_est (
       .timing_count(timing_count)
   );
 
-  // least-squares fit of phase against symbol index
-  wire        fit_done;
-  wire [15:0] fit_sum_x;
-  wire [23:0] fit_sum_xx;
-  wire [49:0] fit_slope_value;
-  wire        fit_solve_go;
-  wire        fit_adjust_go;
-  wire [33:0] fit_adjust_y;
-  wire [41:0] fit_adjust_xy;
-  wire        solve_done;
-  wire [23:0] solve_freq_step;
-  wire [31:0] solve_phase_step;
-
-  npl_trk_fit u_fit (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (seq_clear),
-      .restart(state == ST_FINE_SET),
-      .add_go (state == ST_FIT_ADD),
-      .solve_go(fit_solve_go),
-      .adjust_go(fit_adjust_go),
-      .adjust_y(fit_adjust_y),
-      .adjust_xy(fit_adjust_xy),
-      .angle  (fit_angle),
-      .index  (fit_x),
-      .mul_p  (mul_p),
-      .mul_a  (fit_mul_a),
-      .mul_b  (fit_mul_b),
-      .owns   (fit_owns),
-      .done   (fit_done),
-      .count  (fit_count),
-      .sum_x  (fit_sum_x),
-      .sum_xx (fit_sum_xx),
-      .slope  (fit_slope_value)
+  // fine pairs and their feed into the fit
+  npl_trk_fine #(
+      .ANG_W(ANG_W),
+      .X_W  (X_W)
+  ) u_fine (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (seq_clear),
+      .restart        (state == ST_COARSE_SET),
+      .fine_mode      (mode == MODE_FINE),
+      .det_strong     (det_strong),
+      .long_preamble  (long_preamble),
+      .half_segment   (half_segment),
+      .fine_d8        (fine_d8),
+      .fine_pairs_log2(fine_pairs_log2),
+      .zk_skip        (zk_skip),
+      .symbol_samples (symbol_samples),
+      .zk_vld         (zk_vld),
+      .block_end      (timing_block_end),
+      .adjust_vld     (adjust_vld),
+      .push           (zk_paired && !zk_was_slip),
+      .slip           (zk_paired && zk_was_slip),
+      .angle          (atan_angle),
+      .index          (zk_index),
+      .part_take      (state == ST_FINE_PART),
+      .feed_start     (state == ST_FINE_SET),
+      .feed_step      (state == ST_FEED),
+      .zk_age         (zk_age),
+      .freq_step      (product[23:0]),
+      .timing_length  (timing_length),
+      .skip_set       (skip_set),
+      .timing_open    (timing_open),
+      .deadline       (fine_deadline),
+      .taken          (fine_taken),
+      .pairs_any      (pairs_any),
+      .last_pair      (last_pair),
+      .sum            (fine_sum),
+      .mean           (fine_mean),
+      .pair_recip     (pair_recip),
+      .d_log2         (fine_d_log2),
+      .feeding        (feeding),
+      .feed_df        (fine_df),
+      .feed_time      (feed_time),
+      .feed_angle     (feed_angle),
+      .feed_index     (feed_index)
   );
 
-  // solution of the fit and the oscillator corrections that follow from it
-  npl_trk_solve u_solve (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (seq_clear),
-      .restart     (state == ST_FINE_SET),
-      .go          (solve_start),
-      .final_fit   (final_apply),
-      .fit_count   (fit_count),
-      .fit_sum_x   (fit_sum_x),
-      .fit_sum_xx  (fit_sum_xx),
-      .fit_done    (fit_done),
-      .fit_slope   (fit_slope_value),
-      .newest_index(fit_x),
-      .extrap_index(extrap_index),
-      .step_samples(step_samples),
-      .recip_mant  (recip_mant),
-      .recip_shift (recip_shift),
-      .spread_log2 (spread_log2),
-      .mul_p       (mul_p),
-      .mul_a       (solve_mul_a),
-      .mul_b       (solve_mul_b),
-      .owns        (solve_owns),
-      .recip_fit   (solve_recip_fit),
-      .solve_go    (fit_solve_go),
-      .adjust_go   (fit_adjust_go),
-      .adjust_y    (fit_adjust_y),
-      .adjust_xy   (fit_adjust_xy),
-      .done        (solve_done),
-      .freq_step   (solve_freq_step),
-      .phase_step  (solve_phase_step),
-      .slope_report(fit_slope)
+  // fit of the committed symbols, its solution and the accumulation steps
+  npl_trk_accum u_accum (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (seq_clear),
+      .restart       (state == ST_FINE_SET),
+      .accumulating  (mode == MODE_ACCUM),
+      .add_go        (state == ST_FIT_ADD),
+      .angle         (fit_angle),
+      .index         (fit_x),
+      .go            (solve_start),
+      .final_fit     (final_apply),
+      .stepped_count (stepped_count),
+      .zk_take       (zk_take),
+      .zk_age        (zk_age),
+      .half_symbol   (symbol_samples[9:1]),
+      .sfd_index     (sfd_index),
+      .lead          (lead),
+      .recip_mant    (recip_mant),
+      .recip_shift   (recip_shift),
+      .spread_log2   (spread_log2),
+      .mul_p         (mul_p),
+      .fit_mul_a     (fit_mul_a),
+      .fit_mul_b     (fit_mul_b),
+      .fit_owns      (fit_owns),
+      .solve_mul_a   (solve_mul_a),
+      .solve_mul_b   (solve_mul_b),
+      .solve_owns    (solve_owns),
+      .recip_fit     (solve_recip_fit),
+      .fit_done      (fit_done),
+      .fit_count     (fit_count),
+      .step_due      (step_due),
+      .done          (solve_done),
+      .freq_step     (solve_freq_step),
+      .phase_step    (solve_phase_step),
+      .slope_report  (fit_slope)
   );
-
-  // cycles since the newest z_k that the sequencer took arrived
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fit_age <= 8'd0;
-    end else if (zk_take) begin
-      fit_age <= (zk_age == 8'hFF) ? zk_age : zk_age + 8'd1;
-    end else if (fit_age != 8'hFF) begin
-      fit_age <= fit_age + 8'd1;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -500,26 +457,13 @@ module npl_trk_est (
       atan_start <= 1'b0;
       atan_re    <= {ATAN_IN_W{1'b0}};
       atan_im    <= {ATAN_IN_W{1'b0}};
-      for (k = 0; k < 8; k = k + 1) begin
-        ring[k] <= {ANG_W{1'b0}};
-      end
       skip_left      <= 4'd0;
-      ring_count     <= 4'd0;
-      pairs          <= 4'd0;
-      fine_sum       <= {(ANG_W + 4) {1'b0}};
       zk_index       <= {X_W{1'b0}};
       sfd_index      <= {X_W{1'b0}};
       coarse_angle   <= {(ANG_W + 6) {1'b0}};
       coarse_checked <= 1'b0;
       fit_angle      <= {ANG_W{1'b0}};
       fit_x          <= {X_W{1'b0}};
-      fine_last_index <= {X_W{1'b0}};
-      fine_count     <= 4'd0;
-      feed_left      <= 4'd0;
-      feed_pos       <= 3'd0;
-      fine_df        <= 24'd0;
-      ring_span      <= 14'd0;
-      feed_time      <= 14'd0;
       zk_was_commit  <= 1'b0;
       freq_step      <= 24'd0;
       from_fit       <= 1'b0;
@@ -542,9 +486,6 @@ module npl_trk_est (
       off_measure    <= 1'b0;
       zk_was_slip    <= 1'b0;
       zk_was_split   <= 1'b0;
-      timing_left    <= 2'd0;
-      fine_left      <= 6'd0;
-      fine_taken     <= 1'b0;
       trim_vld       <= 1'b0;
       trim_delta     <= 16'd0;
       fine_done      <= 1'b0;
@@ -555,7 +496,6 @@ module npl_trk_est (
       atan_start  <= 1'b0;
       det_pending <= 1'b0;
       sfd_pending <= 1'b0;
-      feed_left   <= 4'd0;
       solve_start <= 1'b0;
       // the oscillator itself clears on a soft reset, and takes the start frequency in the next idle cycle
       freq_load   <= !srst && (freq_est != freq_init);
@@ -582,12 +522,6 @@ module npl_trk_est (
       if (acq_det && searching && mode == MODE_NONE) begin
         det_pending <= 1'b1;
       end
-      if (zk_vld && mode == MODE_FINE && fine_left != 6'd0) begin
-        fine_left <= fine_left - 6'd1;
-      end
-      if (timing_block_end && timing_left != 2'd0) begin
-        timing_left <= timing_left - 2'd1;
-      end
       // the last SFD symbol is the newest z_k, whose index the counter may have passed already
       if (sfd_det && mode == MODE_ACCUM) begin
         sfd_pending <= 1'b1;
@@ -602,7 +536,7 @@ module npl_trk_est (
             atan_re     <= {{(ATAN_IN_W - QSUM_W) {first_qsum_i[QSUM_W-1]}}, first_qsum_i};
             atan_im     <= {{(ATAN_IN_W - QSUM_W) {first_qsum_q[QSUM_W-1]}}, first_qsum_q};
             state       <= ST_QSUM;
-          end else if (feed_left != 4'd0) begin
+          end else if (feeding) begin
             mul_a     <= {{(MUL_A_W - 24) {fine_df[23]}}, fine_df};
             mul_b     <= {4'd0, feed_time};
             mul_shift <= 6'd16;
@@ -632,14 +566,14 @@ module npl_trk_est (
             atan_re       <= {{2{zk_hold_i[21]}}, zk_hold_i};
             atan_im       <= {{2{zk_hold_q[21]}}, zk_hold_q};
             state         <= ST_ZK;
-          end else if (mode == MODE_FINE && fine_left == 6'd0 && !timing_busy && pairs != 4'd0) begin
+          end else if (mode == MODE_FINE && fine_deadline && !timing_busy && pairs_any) begin
             // at the deadline the pairs taken so far give the fine estimate
             mul_a     <= {{(MUL_A_W - ANG_W - 4) {fine_sum[ANG_W+3]}}, fine_sum};
             mul_b     <= pair_recip;
             mul_shift <= 6'd16;
             resume    <= ST_FINE_PART;
             state     <= ST_WAIT;
-          end else if (mode == MODE_FINE && fine_left == 6'd0 && !timing_busy) begin
+          end else if (mode == MODE_FINE && fine_deadline && !timing_busy) begin
             // without a pair the lock keeps the coarse frequency
             mul_a     <= {MUL_A_W{1'b0}};
             mul_b     <= recip_b;
@@ -710,14 +644,6 @@ module npl_trk_est (
           mode       <= MODE_FINE;
           skip_left  <= skip_set;
           report     <= 1'b1;
-          timing_left <= timing_blocks_set;
-          fine_left  <= deadline_set;
-          fine_taken <= 1'b0;
-          ring_count <= 4'd0;
-          pairs      <= 4'd0;
-          fine_sum   <= {(ANG_W + 4) {1'b0}};
-          fine_count <= 4'd0;
-          ring_span  <= 14'd0;
           from_fit   <= 1'b0;
           state      <= ST_RATE;
         end
@@ -727,38 +653,14 @@ module npl_trk_est (
             state <= ST_IDLE;
             if (skip_left != 4'd0) begin
               skip_left <= skip_left - 4'd1;
-            end else if (mode == MODE_FINE && timing_left != 2'd0 && zk_was_split) begin
-              // a z_k of the timing blocks is measured and never paired
-            end else if (mode == MODE_FINE && zk_was_slip) begin
-              // the window moved, so the next pair starts after it
-              ring_count <= 4'd0;
-              fine_count <= 4'd0;
-              ring_span  <= 14'd0;
             end else if (mode == MODE_FINE) begin
-              // without a timing measurement the pairs start at once
-              timing_left <= 2'd0;
-              for (k = 1; k < 8; k = k + 1) begin
-                ring[k] <= ring[k-1];
-              end
-              ring[0] <= atan_angle;
-              fine_last_index <= zk_index;
-              if (fine_count != 4'd8) begin
-                fine_count <= fine_count + 4'd1;
-                ring_span  <= (fine_count == 4'd0) ? 14'd0 : ring_span + {4'd0, symbol_samples};
-              end
-              if (!ring_full) begin
-                ring_count <= ring_count + 4'd1;
-              end else begin
-                fine_sum <= fine_sum_next;
-                pairs    <= pairs + 4'd1;
-                if (fine_last) begin
-                  fine_taken <= 1'b1;
-                  mul_a      <= {{(MUL_A_W - ANG_W - 20) {fine_mean[ANG_W+3]}}, fine_mean, 16'd0};
-                  mul_b      <= recip_b;
-                  mul_shift  <= fine_shift;
-                  resume     <= ST_FINE_SET;
-                  state      <= ST_WAIT;
-                end
+              // the last pair of the lock phase gives the fine estimate
+              if (zk_paired && !zk_was_slip && last_pair) begin
+                mul_a     <= {{(MUL_A_W - ANG_W - 20) {fine_mean[ANG_W+3]}}, fine_mean, 16'd0};
+                mul_b     <= recip_b;
+                mul_shift <= fine_shift;
+                resume    <= ST_FINE_SET;
+                state     <= ST_WAIT;
               end
             end else if (mode == MODE_ACCUM) begin
               if (zk_was_commit) begin
@@ -785,11 +687,8 @@ module npl_trk_est (
 
         // fine-stage angles enter the fit oldest first, ahead of the committed symbols
         ST_FEED: begin
-          fit_angle <= ring[feed_pos] + product[ANG_W-1:0];
-          fit_x     <= fine_last_index - {{(X_W - 3) {1'b0}}, feed_pos};
-          feed_left <= feed_left - 4'd1;
-          feed_pos  <= feed_pos - 3'd1;
-          feed_time <= feed_time - {4'd0, symbol_samples};
+          fit_angle <= feed_angle + product[ANG_W-1:0];
+          fit_x     <= feed_index;
           state     <= ST_FIT_ADD;
         end
 
@@ -807,10 +706,6 @@ module npl_trk_est (
           fine_done   <= 1'b1;
           mode        <= MODE_ACCUM;
           skip_left   <= zk_skip;
-          fine_df      <= product[23:0];
-          feed_left    <= fine_count;
-          feed_pos     <= fine_count[2:0] - 3'd1;
-          feed_time    <= ring_span + {3'd0, zk_age, 3'd0} + 14'd8 + {5'd0, symbol_samples[9:1]} + {4'd0, ZK_LATENCY};
           from_fit      <= 1'b0;
           report        <= 1'b1;
           stepped_count <= 9'd0;
@@ -878,12 +773,11 @@ module npl_trk_est (
         end
 
         ST_FINE_PART: begin
-          fine_taken <= 1'b1;
-          mul_a      <= {{(MUL_A_W - ANG_W - 20) {product[ANG_W+3]}}, product[ANG_W+3:0], 16'd0};
-          mul_b      <= recip_b;
-          mul_shift  <= fine_shift;
-          resume     <= ST_FINE_SET;
-          state      <= ST_WAIT;
+          mul_a     <= {{(MUL_A_W - ANG_W - 20) {product[ANG_W+3]}}, product[ANG_W+3:0], 16'd0};
+          mul_b     <= recip_b;
+          mul_shift <= fine_shift;
+          resume    <= ST_FINE_SET;
+          state     <= ST_WAIT;
         end
 
         // the step is rounded to the nearest code
@@ -897,15 +791,6 @@ module npl_trk_est (
           state <= ST_IDLE;
         end
       endcase
-
-      // a correction moves the window, so no pair may straddle it
-      if (adjust_vld && mode == MODE_FINE) begin
-        ring_count <= 4'd0;
-        fine_count <= 4'd0;
-        ring_span  <= 14'd0;
-        pairs      <= 4'd0;
-        fine_sum   <= {(ANG_W + 4) {1'b0}};
-      end
     end
   end
 

@@ -477,7 +477,7 @@ async def abort_during_step(dut):
     cocotb.start_soon(stream.run())
     await lock(bench, freq_true, 100, gen)
     dut.sfd_phase.value = PH_ACCUM
-    solver = dut.u_trk.u_est.u_solve
+    solver = dut.u_trk.u_est.u_accum.u_solve
     while bench.status(3) & 0x1FF < 15:
         await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1)
     await send_carrier_zk(bench, freq_true, bench.phase0, gen, 0.002, commit=1, gap=1)
