@@ -457,12 +457,15 @@ Weaknesses found by probes and reviews
        3 alarms in 10,000 windows, and both seed sets raised exactly 3.
      - DTHR 360 lies near the 1-in-1,000 point. A higher DTHR was not tried
        against the detection figure.
-   * - ``npl_trk_est.v`` holds 804 lines of logic, past the limit of about
+   * - ``npl_trk_est.v`` holds 710 lines of logic, past the limit of about
        600.
-     - The fit's solution and the accumulation steps were built in
-       ``npl_trk_solve.v``. The coarse stage, the fine stage and the estimate
-       report still share the sequencer and its multiplier in one file, and
-       their split was cut for time.
+     - The fine pairs, the lock deadline and the feed of the fine angles into
+       the fit are in ``npl_trk_fine.v``, and the fit with its solution and
+       the accumulation steps in ``npl_trk_accum.v``. The rest is the
+       sequencer, whose states load the operands of the shared multiplier for
+       the coarse stage, the fine estimate and the estimate report. Its split
+       would need a new state encoding or a port list of about 90 signals,
+       and was not made.
    * - ``npl_rrc_sched.v`` holds 864 lines of logic, past the limit of about
        600.
      - The frame lengths and the planner's time sums were moved to
