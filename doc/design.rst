@@ -879,25 +879,129 @@ estimate. A strong detection takes its pairs over consecutive symbols and its
 timing block from one z_k, because its SNR makes the timing exact enough, and
 a 16-symbol preamble has no symbol to spare.
 
-The preamble bank adds the committed symbols as they come, and nothing
-removes the frequency error that the lock leaves until the fit at SFD
-detection. An error of e radians a symbol therefore turns the preamble CIR
-over N committed symbols by N e, and the CIR has the magnitude
-\|sin(N e / 2) / (N sin(e / 2))\| of a CIR without the error. It is 10 dB down
-from \|N e\| = 1.5 pi, so its peak can fall on noise, and from 2 pi to 4 pi the
-sum is inverted against the data, so the rake turns every soft bit over. One
-pair over consecutive symbols leaves an error of sqrt(2) times the phase
-noise of one z_k, about 0.03 rad a symbol at +12 dB per pulse with the
-length-127 code and 0.06 with the length-31 code, whose z_k carry 6 dB less
-signal. On a 100-symbol preamble \|N e\| then reaches 1.5 pi on several frames
-in a hundred. The M consecutive pairs of the consecutive lock phase add up to
-the angle turned over M symbols, so they cut that error M times while each
-pair keeps the reach of one symbol. The consecutive phase ends by symbol 19.7
-after a strong detection at 20 dB per pulse, and by 20.7 at its deadline, so
-a long preamble leaves at least 11 symbols for accumulation. The single phase
-after a strong detection ends by symbol 13.7, so a short preamble commits at
-most 18 symbols with the length-31 code and 34 with the length-127 code, and
-\|N e\| reaches 1.5 pi with one pair only beyond 4.5 times its error.
+The preamble bank adds the committed symbols as they come. A frequency
+error of e rad a symbol turns the preamble CIR over N committed symbols by
+N e, and the CIR then has the magnitude \|sin(N e / 2) / (N sin(e / 2))\| of
+a CIR without the error. It is 10 dB down at \|N e\| = 1.5 pi, and from 2 pi
+to 4 pi the sum is inverted against the data, so the rake turns every soft
+bit over. The lock phases leave the errors below, from the model of a z_k over
+a two-tap window with the pulse between 0.75 sample early and 0.25 late,
+2,000 lock phases a row (``make test-trk``, accumulation_bound). N is the
+count of committed symbols at which one frame in 1,000 reaches 1.5 pi with
+the lock error alone.
+
+.. list-table:: Lock error
+   :header-rows: 1
+
+   * - Lock phase
+     - Code
+     - rms at +12 dB (mrad a symbol)
+     - N at +12 dB
+     - rms at -15 dB (mrad a symbol)
+     - N at -15 dB
+   * - paired, FINE_PAIRS 1
+     - 127, 31
+     - 4.9, 10.0
+     - 264, 135
+     - 134, 232
+     - 9, 7
+   * - paired, FINE_PAIRS 2
+     - 127, 31
+     - 3.6, 7.2
+     - 308, 181
+     - 92, 167
+     - 12, 9
+   * - paired, FINE_PAIRS 3
+     - 127, 31
+     - 1.8, 3.6
+     - 740, 357
+     - 48, 106
+     - 22, 12
+   * - single, not strong
+     - 127, 31
+     - 14.4, 28.4
+     - 96, 43
+     - 375, 681
+     - 3, 3
+   * - single, strong
+     - 127, 31
+     - 28.3, 56.6
+     - 53, 22
+     - not reached
+     - not reached
+   * - consecutive
+     - 127, 31
+     - 3.4, 7.2
+     - 357, 168
+     - not reached
+     - not reached
+
+A detection at -15 dB per pulse is not strong, so the strong phases do not
+occur there. No lock phase but FINE_PAIRS 3 holds the turn under 1.5 pi over
+255 symbols with the length-31 code at +12 dB, and none holds it over more
+than 22 symbols at -15 dB. The lock error is therefore not left on the whole
+preamble. During accumulation the oscillator takes the slope of the fit each
+time the fit count reaches 8, 16, 32, 64 and 128 (accumulation steps, Sample
+timing). A step leaves the error of a fit over that many symbols, which falls
+as the count grows, so the turn over the symbols up to the next step shrinks
+and does not grow with NPRE. The table gives the share of frames whose
+preamble CIR, taken against the phase of the data at the extrapolation point
+after the SFD correction, keeps less than half its magnitude or is inverted.
+Each frame commits NPRE - 16 symbols at P = 508 (length 127) or P = 124
+(length 31), with the symbols and z_k that each step leaves at the old
+frequency or drops, 2,000 frames a cell (``make test-trk``,
+accumulation_bound). A phase is counted only where it can occur: the single
+strong phase below a long preamble and the consecutive phase from one.
+
+.. list-table:: CIR under half against the data, with the accumulation steps
+   :header-rows: 1
+
+   * - Code, SNR per pulse
+     - Lock phase
+     - NPRE 32
+     - NPRE 64
+     - NPRE 128
+     - NPRE 255
+   * - 127 and 31, +12 dB
+     - every phase
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 127, -15 dB
+     - paired, FINE_PAIRS 1 to 3
+     - 1.6 to 2.4 %
+     - 0.7 to 0.8 %
+     - 0.3 to 0.7 %
+     - 0.4 to 1.1 %
+   * - 127, -15 dB
+     - single, not strong
+     - 17.6 %
+     - 3.2 %
+     - 3.8 %
+     - 3.6 %
+   * - 31, -15 dB
+     - paired and single
+     - 50 to 81 %
+     - 43 to 67 %
+     - 33 to 55 %
+     - 41 to 60 %
+
+The design holds the bound of the first two rows. At +12 dB no frame falls
+under half with either code, any lock phase or NPRE up to 255, at P = 124,
+whose steps drop the most z_k, and at P = 508. At -15 dB with the length-127
+code and the paired phases under 2.5 % fall under half (2,000 frames a cell,
+so a cell carries about 0.3 % of sampling error). The single phase is the short-preamble
+setting, and at -15 dB it leaves 3 to 18 %. With the length-31 code at -15 dB
+a z_k holds about 0 dB of signal against noise, and neither the lock nor the
+fit can follow the phase. That SNR lies below the reach of the length-31
+acquisition as well (acquisition budget), and the bound is not met there.
+
+The consecutive phase ends by symbol 19.7 after a strong detection at 20 dB
+per pulse, and by 20.7 at its deadline, so a long preamble leaves at least 11
+symbols for accumulation. The single phase after a strong detection ends by
+symbol 13.7, so a short preamble commits at most 18 symbols with the
+length-31 code and 34 with the length-127 code.
 
 On a 16-symbol preamble the coarse step comes 1.3 symbols after the
 detection, and accumulation must start by the first SFD symbol. With
@@ -912,9 +1016,10 @@ of two z_k and a pair over D = 2 ended on its deadline at symbol 14.9 to
 (``ppm_target`` short_preamble_frames).
 
 The source of the clock-offset estimate (``trk_ppm_src``, record field
-PPM_SRC) is FIT when the least-squares fit ran, FINE when the lock took a
-fine estimate (all M pairs or those taken by the deadline) and no fit ran,
-and COARSE when the lock kept the coarse estimate and no fit ran.
+PPM_SRC) is FIT when LS_EN is high and the fit held 3 z_k or more at SFD
+detection, FINE when the lock took a fine estimate (all M pairs or those
+taken by the deadline) and the fit is not reported, and COARSE when the lock
+kept the coarse estimate and the fit is not reported.
 
 The fit count N is not the divisor of the slip mean of the timestamp. The
 SFD unit divides the slip sum by the committed-symbol count (Timestamps),
@@ -1105,27 +1210,117 @@ the step: its symbol distance times P, plus 8 times the cycles from the last
 fine z_k to the step, plus P/2 and 160 samples of latency from the window to
 the z_k. The angles enter the sums oldest first, ahead of the committed
 symbols. An error of 100 samples in that latency moves the slope by under
-0.01 ppm at 2 ppm of fine correction. With x the index and y the unwrapped phase, the slope is
+0.01 ppm at 2 ppm of fine correction.
+
+Each angle is unwrapped against a reference phase, y = r + wrap(angle - r),
+and the reference then moves halfway to y. The first fitted angle sets both.
+Against the last angle alone the unwrap error would carry the noise of two
+z_k, and one wrap at low SNR would move every later phase by a turn. Against
+the reference a wrap moves one phase only. With x the index and y the
+unwrapped phase, the slope is
 
    (N Sxy - Sx Sy) / (N Sxx - Sx^2)
 
-and its quotient is formed by a long division, one bit a cycle, once per frame
-at SFD detection. At SFD detection the NCO takes
-the residual slope and the phase drift from the centre of the fit (Sx / N) to
-the extrapolation point (the index of the last SFD symbol plus LEAD), but not
-the mean phase, so the STS and
-data keep the phase of the preamble CIR from which the rake weights are taken.
+and its quotient is formed by a long division, one bit a cycle.
+
+Accumulation steps. In accumulation, each time the fit count N reaches 8,
+16, 32, 64 or 128, the tracker solves the fit and the NCO takes its slope s as
+a frequency step. The NCO also adds the phase s t / P, with t the samples
+from the centre of the window of the newest fitted z_k (index x_l) to the
+step, so the oscillator phase goes on from that z_k as if the step had been
+made there. The sums move onto the new line:
+
+   Sy := Sy - s (Sx - N x_l),   Sxy := Sxy - s (Sxx - x_l Sx)
+
+and the amount taken from Sy is added to Sc, which holds the offset of the
+measured phases from the line of the final frequency. A count that the
+fine-stage angles reach when they enter the sums at the lock (8 with a full
+ring) is stepped at once after them, with the newest ring angle as x_l. The
+sequence takes about 45 cycles, and the load lands about 70 cycles after the
+z_k at x_l arrives (``make test-trk``, the fit tests log it, and the model of
+the bounds takes 75). A z_k held at the load was formed before it and is
+dropped, one that arrives while another is held is lost, and those that
+arrive in the settle time after the load are dropped as after every
+oscillator change. A step therefore leaves about 6 z_k out of the fit at
+P = 124, 3 at P = 248, 2 at P = 496 and 508 and 1 at P = 992 and 1016, and the
+model of the bounds (Fine stage) counts them. A step reports no estimate.
+The steps follow the fit count, not NPRE, so a 16-symbol preamble takes at
+most the steps at 8 and 16. Leaving SEARCH or ACCUM for IDLE or SEARCH (an
+abort, a soft reset or loss of signal) cancels a step that has not loaded,
+with the fit count, and the NCO takes the start frequency.
+
+At SFD detection, once the fit holds 3 z_k or more, the tracker solves it
+once more and the NCO takes the residual slope and the phase drift from the
+centre of the fit (Sx / N) to the extrapolation point (the index of the last
+SFD symbol plus LEAD), less Sc / N. It does not take the mean phase, so the
+STS and data keep the phase of the preamble CIR from which the rake weights
+are taken. A decision that comes while a step runs waits for the step's load,
+and the SFD solve then reads the moved sums. The correction lands about 46
+cycles after the decision, and at most about 100 after it behind a running
+step (80 in ``make test-trk``, fit_with_sfd_during_step). It therefore lands
+inside STS symbol 0 on the default build (127 cycles) and in STS symbol 0 or 1
+on the small build (64 cycles). The STS taken before it is off by the phase
+step of the correction, which the accumulation steps keep small. The steps
+and this correction are made whatever LS_EN. The drift rate of the realigner and of the payload unit follows the
+NCO at every step.
+
+The STS run and the data keep the NCO of the last fit, so they are left with
+that fit's slope error r. Over NSTS STS symbols of CIR_TAPS chips each it turns
+the STS bank by T = r NSTS CIR_TAPS / P, and the bank keeps
+\|sin(T / 2) / (T / 2)\| of its magnitude. Over the data it turns the coded
+bits against the rake weights by r times 128 chips / P a coded bit, and the
+carrier phase loop of the data demodulator (Data) must follow that turn. The
+table gives the 99th percentile of r over the lock phases that occur, with T
+for 16 STS symbols on the default build and the turn over the 2,120 coded bits
+of a 127-byte payload, from the same model and frames as the table of the
+Fine stage (``make test-trk``, accumulation_bound). T grows in proportion to
+NSTS.
+
+.. list-table:: Frequency error left for the STS and the data
+   :header-rows: 1
+
+   * - Format, SNR per pulse
+     - NPRE
+     - r (mrad a symbol)
+     - T, 16 STS symbols (rad)
+     - Turn over a 127-byte payload (rad)
+   * - P = 508, +12 dB
+     - 32, 64, 128, 255
+     - 2.5, 0.53, 0.16, 0.06
+     - 0.08, 0.02, 0.005, 0.002
+     - 1.4, 0.28, 0.09, 0.03
+   * - P = 124, +12 dB
+     - 32, 64, 128, 255
+     - 7.1, 1.4, 0.43, 0.12
+     - 0.93, 0.19, 0.06, 0.02
+     - 15.6, 3.1, 0.94, 0.26
+   * - P = 508, -15 dB, paired
+     - 32, 64, 128, 255
+     - 52, 14, 5.0, 3.5
+     - 1.7, 0.46, 0.16, 0.11
+     - not decoded
+
+At +12 dB the STS bank loses under 0.4 dB with 16 STS symbols on every
+format. With 127 STS symbols after a 32-symbol preamble at P = 124, T reaches
+7.4 rad in one frame of 100 and the STS bank loses most of its magnitude. On
+short length-31 preambles the data turn by several turns over a long payload,
+which only a phase loop in the data demodulator can follow. At -15 dB with
+the length-31 code the error is not bounded (Fine stage).
 
 Full fit. The fit is a straight line, and the clock offset comes from its
 slope alone, so its error is that of a straight-line slope. Each fitted z_k is
 the phase of a different symbol, the fine-stage angles included, and N counts
-them. The fit needs N of 3 or more, and with fewer the fine estimate stays in
-``trk_ppm``. An estimate is full when N is at least FIT_MIN, and only then is
+them. LS_EN selects the reported estimate. With LS_EN high the NCO frequency
+after SFD detection is the estimate (``trk_ppm``, PPM_SRC FIT) when the fit
+held 3 or more z_k, and the fine estimate stays in ``trk_ppm`` when it held
+fewer. An estimate is full when N is at least FIT_MIN, and only then is
 ``trk_ppm_full`` high with ``trk_ppm_vld`` and the estimate offered to the
-automatic trim (Crystal trim). The
-coarse and fine estimates and a shorter fit carry it low, and so does every
-estimate while LS_EN is low. LS_EN and FIT_MIN are read at SFD detection, so
-the host must not write them during a receive.
+automatic trim (Crystal trim). The coarse and fine estimates and a shorter fit
+carry it low. With LS_EN low the estimate of the lock (FINE or COARSE) stays
+in ``trk_ppm``, no estimate is reported at SFD detection, and the trim is
+never offered one, while the NCO takes the same steps and correction. LS_EN
+and FIT_MIN are read at SFD detection, so the host must not write them
+during a receive.
 
 With a phase error of sigma rad on one z_k, the slope of N consecutive
 symbols is off by sigma sqrt(12 / (N (N^2 - 1))) rad a symbol. One radian a

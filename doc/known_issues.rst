@@ -64,6 +64,20 @@ Targets missed or not shown
 
    * - Issue
      - Reason
+   * - With the length-31 code at -15 dB per pulse the accumulation steps do
+       not hold the preamble CIR. In the model 33 to 81 % of frames keep
+       under half of the CIR against the data (``make test-trk``,
+       accumulation_bound), and the single lock phase (FINE_PAIRS 0) leaves
+       3 to 18 % with the length-127 code at -15 dB.
+     - A length-31 z_k holds about 0 dB of signal against noise at -15 dB, so
+       neither the lock nor the fit follows the phase. That SNR lies below
+       the reach of the length-31 acquisition as well.
+   * - After a 32-symbol length-31 preamble at P = 124 the fit leaves up to
+       7.1 mrad a symbol (99th percentile), which turns 127 STS symbols by
+       7.4 rad and a 127-byte payload by 15.6 rad.
+     - The tracker's steps bound the CIR, not the residual of a short fit.
+       The payload relies on the data demodulator's phase loop, and long STS
+       runs after short length-31 preambles lose STS bank magnitude.
    * - ``npl_fp`` takes 322,286 cells (``make synth-fp``), against the
        120,000 of the size plan. By submodule (``make synth-fp-parts``, each
        synthesized alone): the STS run 187,125, of which normalization
@@ -154,9 +168,9 @@ Failing tests and surviving mutants
      - The STS check flags most genuine frames with such a weak first path
        (76.5 % with one STS symbol, ``make sts-attacks``), the cost of its
        presence factor. The 0 ppm round passes.
-   * - ``verilator:trk`` lock_at_deadline_on_pairs_taken: the lock comes
-       after 10 z_k where the deadline is 21. The test passes on the
-       simulator.
+   * - ``verilator:trk`` and ``verilator:trk_small``
+       lock_at_deadline_on_pairs_taken: the lock comes after 10 z_k where the
+       deadline is 21. The test passes on the simulator.
      - Not traced. A difference between the simulators on a new tracker test
        can come from a register that relies on its start value, so it is
        listed as a weakness as well.
@@ -443,6 +457,15 @@ Weaknesses found by probes and reviews
        3 alarms in 10,000 windows, and both seed sets raised exactly 3.
      - DTHR 360 lies near the 1-in-1,000 point. A higher DTHR was not tried
        against the detection figure.
+   * - ``npl_trk_est.v`` holds 710 lines of logic, past the limit of about
+       600.
+     - The fine pairs, the lock deadline and the feed of the fine angles into
+       the fit are in ``npl_trk_fine.v``, and the fit with its solution and
+       the accumulation steps in ``npl_trk_accum.v``. The rest is the
+       sequencer, whose states load the operands of the shared multiplier for
+       the coarse stage, the fine estimate and the estimate report. Its split
+       would need a new state encoding or a port list of about 90 signals,
+       and was not made.
    * - ``npl_rrc_sched.v`` holds 864 lines of logic, past the limit of about
        600.
      - The frame lengths and the planner's time sums were moved to
