@@ -2519,6 +2519,7 @@ its RTL.
      - The rake has its own instance of the table module, and the text says
        so.
      - Not a behaviour
+   * - 369
      - The bound on the CIR against the data held one symbol after the SFD
        only. The residual slope r of the last fit keeps turning the STS and
        the data, past 90 degrees on many clean frames at P = 124 with long
