@@ -619,6 +619,11 @@ acq-bound:
 fp-bound:
 	@NPL_FP_BOUND_FULL=1 $(MAKE) --no-print-directory test-fp_bound test-sts_bound
 
+# timestamp error of a slip in the preamble accumulation in the model, on the full grid, outside the suite
+.PHONY: slip-bound
+slip-bound:
+	@NPL_SLIP_BOUND_FULL=1 $(MAKE) --no-print-directory test-slip_bound
+
 # first-path targets and STS check rates of the first-path unit alone at the full count
 .PHONY: fp-unit-target-full
 fp-unit-target-full:

@@ -517,6 +517,16 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        did, the 0 dB copy flagged on every frame and no frame without an STS
        passing
      - joint factor and C swept, STS bank 0, 3, 6 and 10 dB under
+   * - slip during accumulation
+     - ``slip_bound`` (18 sweeps and 48 starts of the drift accumulator in the
+       suite, 99 sweeps and 128 starts in ``make slip-bound``)
+     - the model's timestamp error of the preamble run's first path when the
+       drift accumulator slips during accumulation: at most 3, 6 and 21
+       ticks with the placed interval at no turn, a quarter turn and a half
+       turn of the preamble CIR, with a window loss of at most 4.8 dB, at
+       least 15 ticks with the lock phase's interval at a quarter turn, and
+       no slip with the placed interval over a sweep under half a sample
+     - accumulator on either edge, sweeps of 0 to 20.7 samples either way
    * - first-path targets on the RTL
      - ``fp_target.first_path_*`` (50 frames each in the suite, 200 in
        ``make fp-target-full``)

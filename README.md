@@ -109,7 +109,7 @@ acq-target-k31` (with `ACQ_LOG2L`, `ACQ_SNR` and `NPL_ACQ_TARGET_SEEDS`),
 frames over every format), `make data-fer`, `make
 fp-target-full` (the RX record's timestamp through the top), `make
 fp-unit-target-full` (the first-path unit alone) and `make sts-attacks`, and
-the model bounds `make acq-bound` and `make fp-bound`. `make test-times` lists
+the model bounds `make acq-bound`, `make fp-bound` and `make slip-bound`. `make test-times` lists
 the slowest runs of the last `make test`.
 
 `make synth` synthesizes the top at the slow corner, `make synth-units` and
