@@ -575,9 +575,10 @@ The fine stage (below) refines the coarse frequency before the lock.
 
 At lock the realigner shifts the sample stream so that every symbol
 starts on lane 0, or on lanes 0 and 4 in turn when P/4 is odd, and from then on
-it drops or repeats one sample whenever its drift accumulator d leaves the
-interval [-1/2, +1/2) of a chip: a sample is repeated when d >= +1/2 and
-dropped when d < -1/2, and d moves by one chip the other way. The half-open
+it drops or repeats one sample whenever its drift accumulator d leaves its
+interval, [-1/2, +1/2) of a chip in the lock phase: a sample is repeated when
+d >= +1/2 and dropped when d < -1/2, and d moves by one chip the other way.
+From the fine step on the interval is [-1, +1/2) (Sample timing). The half-open
 rule keeps a d of exactly one half from slipping back and forth at zero
 drift. Each slip is counted for the timestamp. The drift accumulator runs at
 the coarse and then the fine frequency, and the timing loop below keeps it
@@ -1015,6 +1016,79 @@ accumulator runs at the fine rate, whose error moves the pulse by under
 0.001 sample a symbol. The sums and a division in progress are cleared at
 every coarse step and whenever the receive phase is IDLE or SEARCH, and the
 latch while the realigner is unlocked.
+
+Interval from the fine step. The corrections hold d in [-1/2, +1/2). From
+the first clock-offset estimate after the lock pulse (``trk_ppm_vld``), which
+carries the fine rate, the interval of d is [-1, +1/2), so the pulse stays
+within 0.75 sample of the window centre and the two-tap window still loses at
+most 4.7 dB. In the first input word after that estimate, d is lowered by one
+sample with a slip when the drift rate is zero or positive and d is zero or
+more. The accumulation therefore starts at least half a sample from the edge
+toward which d moves, and its first slip comes only after the pulse has
+moved half a sample. A rising d slips at +1/2 to -1/2 and sweeps the pulse
+from 0.25 sample late to 0.75 early, as in the lock phase. A falling d slips
+at -1 to 0 and sweeps it from 0.25 sample early to 0.75 late, the mirror
+image, whose average again lies a quarter sample from a tap. The placement and
+the wider interval are left out with ZK_WIN = 1, with SLIP_EN low, and when no
+correction was made since the coarse step, because d then does not hold the
+offset of the pulse.
+
+A slip during accumulation leaves the preamble CIR with the pulse at two grid
+positions one tap apart. The mean slip count of the timestamp (Timestamps,
+term 3) is exact only when the fitted first path lies at the mean of the
+positions that the CIR holds, and a fit to such a mix misses that mean. The
+miss is largest when the pulse hardly moves, so that the CIR holds two narrow
+groups, and it grows with the turn that the frequency error of the lock gives
+the CIR over the accumulation, because the groups then add at different
+phases. With the placement a slip comes only into an accumulation over which
+d moves half a sample or more, and the positions then spread over the tap.
+The table gives the largest timestamp error of the preamble run's first path
+in the model, for one noise-free path, over every start of d, sweeps of 0 to
+20.7 samples (255 symbols of P = 1016 at 80 ppm) in either direction and three
+turns of the CIR over the accumulation (``make slip-bound``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule for d from the fine step
+     - No turn (ticks)
+     - Quarter turn (ticks)
+     - Half turn (ticks)
+   * - [-1/2, +1/2), as in the lock phase
+     - 13.2
+     - 18.7
+     - 52.3
+   * - [-3/4, +3/4), target on the window centre
+     - 5.8
+     - 10.1
+     - 29.0
+   * - [-1, +1/2), placed (this design)
+     - 2.8
+     - 5.4
+     - 19.6
+   * - [-1/2, +1/2), slip mean corrected by the error of one slip at 0 ppm
+     - 15.7
+     - 12.8
+     - 54.4
+
+The placed interval keeps the error at the 2.8 ticks that a sweep of a
+sample or more leaves anyway, and at 5.4 ticks up to a quarter turn. A half
+turn still puts up to 19.6 ticks (9.2 cm) on a sweep near 0.7 sample, so the
+bound of 5.4 ticks holds only while the frequency error of the lock turns the
+preamble CIR by a quarter turn or less. Hysteresis gives only a quarter sample
+before the first slip, because the window allows an interval of 1.5 samples
+at most, and a correction of the slip mean follows only the error curve that
+it was made for.
+
+The bound is that of the preamble run's first path, which a long preamble
+with few STS symbols uses, because the STS bank then falls more than 3 dB
+under the preamble bank. When the STS bank joins the search, it holds the
+pulse at the position of its own moment, and the joint tap can fall on the
+other side of the preamble CIR's mean, where the preamble fraction is clipped
+at half a sample. With an STS bank as strong as the preamble bank the model
+then puts up to 41.5 ticks on a sweep of 0.23 sample with the lock phase's
+interval and 37.9 ticks on a sweep of 1.7 samples with the placed one, with or
+without a slip.
 
 With ZK_WIN = 1 there is no correction, and the +40 against -40 ppm corner
 then loses frames as before. With ZK_WIN 3 or 4 the ratio has a slope of
@@ -2332,7 +2406,10 @@ the sum of these terms, all in ticks:
 
 Adding the slips since lock instead of their mean would count a slip after the
 CIR centre twice and put up to 60 cm of error on most frames at 40 ppm. The
-arithmetic is pipelined with one 40-bit add per stage.
+mean is exact when the fitted first path lies at the mean of the grid
+positions that the preamble CIR holds, and Sample timing gives the bound of a
+slip during accumulation. The arithmetic is pipelined with one 40-bit add per
+stage.
 
 The boundary in term 1 is taken from the correlator output. The tap 0 output of
 the last SFD symbol leaves the matched filter (K - 1) L chips after its window
