@@ -1154,6 +1154,35 @@ end OK with its payload and a timestamp within 10 cm of the true arrival.
      - K = 31, L = 8, 200 preamble symbols, NSTS 2, 2 payload bytes
      - the frame is received
 
+The module ``test_rx_slip`` plays K = 31, L = 8 frames of 200 preamble
+symbols at +12 dB per pulse on the same bench, from reset with the SFD
+timeout raised. Their seeds, offsets and pulse fractions leave the drift
+accumulator within 0.04 sample of the edge of the lock phase's interval
+toward which it moves, so that interval slips once 60 to 130 symbols into the
+accumulation (Sample timing in the design manual). Every frame must end OK
+with its payload and a timestamp within 8 ticks of the true arrival, the
+model's bound of 5.4 ticks at a quarter turn of the preamble CIR and about 3
+ticks for the noise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Test
+     - Frames
+     - Passes when
+   * - ``slip_edge_rising``
+     - seeds 53 and 12 at +2 and +1 ppm, the pulse 0.74 and 0.73 chip after a
+       sample
+     - both frames are received within 8 ticks
+   * - ``slip_edge_falling``
+     - seeds 42 and 62 at -1 and -2 ppm, the pulse 0.715 and 0.70 chip after a
+       sample
+     - both frames are received within 8 ticks
+   * - ``slip_edge_0ppm``
+     - seeds 32 and 33 at 0 ppm, the pulse 0.75 and 0.76 chip after a sample
+     - both frames are received within 8 ticks
+
 ``make test`` runs 4 frames of 16 symbols, the 16- and 40-symbol frames at +40
 against -40 ppm and the 24- and 64-symbol frames at the reverse, two frames of
 the P = 1016 format (one of each sign, which is the lock test at +40 against

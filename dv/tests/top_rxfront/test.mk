@@ -1,4 +1,4 @@
 TOPLEVEL = npl_ppm_target_tb
 DUT = npl_top
 SOURCES = dv/tests/ppm_target/npl_ppm_target_tb.sv
-COCOTB_TEST_MODULES = test_rxfront,test_rx_strong,test_rx_formats
+COCOTB_TEST_MODULES = test_rxfront,test_rx_strong,test_rx_formats,test_rx_slip
