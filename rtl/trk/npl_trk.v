@@ -269,6 +269,23 @@ module npl_trk (
   wire [6:0] fill;
   wire       overflow;
 
+  // The first estimate after the lock pulse carries the fine rate, whose sign places the accumulator. The
+  // placement needs d to hold the pulse offset and the rate to be the fine one, so it waits for a
+  // correction, a split window and an estimate that is not the coarse one.
+  reg        place_armed;
+  wire       place = place_armed && trk_ppm_vld && slip_en && sfd_zk_split && (timing_count != 4'd0) &&
+                     (trk_ppm_src != NPL_PPM_SRC_COARSE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_armed <= 1'b0;
+    end else if (srst || !frame_active || trk_ppm_vld) begin
+      place_armed <= 1'b0;
+    end else if (trk_lock) begin
+      place_armed <= 1'b1;
+    end
+  end
+
   npl_trk_align #(
       .LANES   (NPL_LANES),
       .SAMPLE_W(NPL_TRK_W),
@@ -283,6 +300,7 @@ module npl_trk (
       .in_i        (rot_i),
       .in_q        (rot_q),
       .period      (period),
+      .preamble_len(preamble_len),
       .lock_req    (lock_req),
       .det_tap     (acq_det_tap),
       .peak_tap    (trk_peak_tap),
@@ -290,6 +308,7 @@ module npl_trk (
       .drift_rate  (slip_en ? drift_rate : {DRIFT_W{1'b0}}),
       .adjust_vld  (slip_en && adjust_vld),
       .adjust      (adjust),
+      .place       (place),
       .locked      (locked),
       .out_vld     (trk_vld),
       .out_i       (trk_i),

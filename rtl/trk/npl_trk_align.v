@@ -12,6 +12,7 @@ module npl_trk_align #(
     input  wire [LANES*SAMPLE_W-1:0] in_i,
     input  wire [LANES*SAMPLE_W-1:0] in_q,
     input  wire [         TAP_W-1:0] period,
+    input  wire [               7:0] preamble_len,
     input  wire                      lock_req,
     input  wire [         TAP_W-1:0] det_tap,
     input  wire [         TAP_W-1:0] peak_tap,
@@ -19,6 +20,7 @@ module npl_trk_align #(
     input  wire [       DRIFT_W-1:0] drift_rate,
     input  wire                      adjust_vld,
     input  wire [       DRIFT_W-1:0] adjust,
+    input  wire                      place,
     output reg                       locked,
     output reg                       out_vld,
     output reg  [LANES*SAMPLE_W-1:0] out_i,
@@ -91,29 +93,71 @@ module npl_trk_align #(
   wire signed [DRIFT_W-1:0] drift_next = drift + (in_vld ? $signed(drift_rate) : {DRIFT_W{1'b0}}) +
                                         (adjust_vld ? $signed(adjust) : {DRIFT_W{1'b0}});
 
+  // sweep of the preamble at this rate, 1.25 samples or more
+  localparam [33:0] SWEEP_LONG = 34'd10 << 20;
+  reg  [17:0] span;
+  reg         sweep_long;
+  wire [DRIFT_W-1:0] rate_mag = drift_rate[DRIFT_W-1] ? -drift_rate : drift_rate;
+  wire [15:0] rate_top = (|rate_mag[DRIFT_W-1:36]) ? 16'hFFFF : rate_mag[35:20];
+  wire [33:0] sweep = {18'd0, rate_top} * {16'd0, span};
+  wire unused_rate = &{1'b0, rate_mag[19:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span       <= 18'd0;
+      sweep_long <= 1'b0;
+    end else begin
+      span       <= {{(18 - TAP_W) {1'b0}}, period} * {10'd0, preamble_len};
+      sweep_long <= sweep >= SWEEP_LONG;
+    end
+  end
+
+  // After the fine step d runs in [-1, +1/2). A rising d of zero or more is lowered by a sample once,
+  // so that the accumulation starts half a sample from the edge it moves toward. A preamble that sweeps
+  // more than a sample keeps d where it is, because its first period would then span up to 1.5 samples.
+  reg wide;
+  reg place_due;
+  wire place_now = place_due && in_vld && !slip_pending;
+  wire lower = place_now && !drift_rate[DRIFT_W-1] && !sweep_long;
+  wire over_high = lower ? !drift_next[DRIFT_W-1] : (drift_next >= $signed(HALF_SAMPLE));
+  wire under_low = (wide || place_now) ? (drift_next < -$signed(ONE_SAMPLE)) : (drift_next < -$signed(HALF_SAMPLE));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drift             <= {DRIFT_W{1'b0}};
       slip_pending      <= 1'b0;
       slip_pending_drop <= 1'b0;
+      wide              <= 1'b0;
+      place_due         <= 1'b0;
     end else if (srst || !locked || align_now) begin
       drift             <= {DRIFT_W{1'b0}};
       slip_pending      <= 1'b0;
       slip_pending_drop <= 1'b0;
-    end else if (in_vld || adjust_vld) begin
-      if (slip_pending || !in_vld) begin
-        slip_pending <= slip_pending && !in_vld;
-        drift        <= drift_next;
-      end else if (drift_next >= $signed(HALF_SAMPLE)) begin
-        slip_pending      <= 1'b1;
-        slip_pending_drop <= 1'b0;
-        drift             <= drift_next - $signed(ONE_SAMPLE);
-      end else if (drift_next < -$signed(HALF_SAMPLE)) begin
-        slip_pending      <= 1'b1;
-        slip_pending_drop <= 1'b1;
-        drift             <= drift_next + $signed(ONE_SAMPLE);
-      end else begin
-        drift <= drift_next;
+      wide              <= 1'b0;
+      place_due         <= 1'b0;
+    end else begin
+      if (place_now) begin
+        wide      <= 1'b1;
+        place_due <= 1'b0;
+      end else if (place) begin
+        place_due <= 1'b1;
+      end
+
+      if (in_vld || adjust_vld) begin
+        if (slip_pending || !in_vld) begin
+          slip_pending <= slip_pending && !in_vld;
+          drift        <= drift_next;
+        end else if (over_high) begin
+          slip_pending      <= 1'b1;
+          slip_pending_drop <= 1'b0;
+          drift             <= drift_next - $signed(ONE_SAMPLE);
+        end else if (under_low) begin
+          slip_pending      <= 1'b1;
+          slip_pending_drop <= 1'b1;
+          drift             <= drift_next + $signed(ONE_SAMPLE);
+        end else begin
+          drift <= drift_next;
+        end
       end
     end
   end

@@ -664,29 +664,44 @@ async def timing_run(dut, offset, noise=0.0, noisy=None):
     expected = timing_model(block)
     count = bench.status(0) >> 20 & 0xF
     last = first[0] if first else None
-    slips = [(i, w["dir"]) for i, w in enumerate(stream.words) if w["slip"]]
+    lock_word = next(i for i, w in enumerate(stream.words) if w["lock"])
+    slips = [(i, w["dir"]) for i, w in enumerate(stream.words[:lock_word]) if w["slip"]]
+    bench.placed = [(i, w["dir"]) for i, w in enumerate(stream.words) if w["slip"] and i >= lock_word]
     dut._log.info("offset %+.2f: expected correction %s (2^-8 sample), status %d corrections, last %s (2^-6), "
-                  "slips %s", offset, expected, count, "none" if last is None else last, slips)
+                  "slips %s in the lock phase, %s after the fine step", offset, expected, count,
+                  "none" if last is None else last, slips, bench.placed)
     return bench, expected, count, last, slips
+
+
+def expected_placement(bench, drift):
+    """Slips after the fine step: one repeat when the rate is zero or positive and d, in samples, is zero
+    or more (Sample timing)."""
+    return [False] if bench.nco_freq() >= 0 and drift >= 0 else []
 
 
 @cocotb.test()
 async def timing_loop_late_pulse(dut):
     """A pulse 0.75 sample late in the peak window: the first block moves d a sample below the quarter-sample
-    target, which drops one sample at once."""
+    target, which drops one sample at once, and the placement after the fine step repeats one when d and
+    the rate are not negative."""
     bench, expected, count, last, slips = await timing_run(dut, 0.75)
     assert expected is not None and count >= 1, "no correction"
     assert abs(last - (expected >> 2)) <= 1, f"correction {last} (2^-6 sample), expected {expected >> 2}"
     assert len(slips) == 1 and slips[0][1], f"slips {slips}, expected one drop"
+    placed = [direction for _, direction in bench.placed]
+    assert placed == expected_placement(bench, expected / 256 + 1), f"slips after the fine step {bench.placed}"
 
 
 @cocotb.test()
 async def timing_loop_early_pulse(dut):
-    """A pulse 0.3 sample early, near the quarter-sample target: d moves to +0.05 and no slip is needed."""
+    """A pulse 0.3 sample early, near the quarter-sample target: d moves to +0.05 with no slip in the lock
+    phase, and the placement after the fine step repeats one sample when the rate is not negative."""
     bench, expected, count, last, slips = await timing_run(dut, -0.3)
     assert expected is not None and count >= 1, "no correction"
     assert abs(last - (expected >> 2)) <= 1, f"correction {last} (2^-6 sample), expected {expected >> 2}"
     assert not slips, f"slips {slips}"
+    placed = [direction for _, direction in bench.placed]
+    assert placed == expected_placement(bench, expected / 256), f"slips after the fine step {bench.placed}"
 
 
 @cocotb.test()
@@ -694,7 +709,7 @@ async def timing_loop_weak_block(dut):
     """A block whose noise window holds as much energy as the peak window makes no correction."""
     bench, expected, count, last, slips = await timing_run(dut, 0.75, noise=1.0)
     assert expected is None and count == 0 and last is None, f"{count} corrections from a block without signal"
-    assert not slips, f"slips {slips}"
+    assert not slips and not bench.placed, f"slips {slips} and {bench.placed}"
 
 
 @cocotb.test()
@@ -717,6 +732,7 @@ async def timing_loop_noisy_window(dut):
     dut._log.info("second correction %d (2^-6 sample), model %d to %d", last, low, high)
     assert low - 1 <= last <= high + 1, f"second correction {last} (2^-6 sample) outside the model's {low} to {high}"
     assert not slips, f"slips {slips}"
+    assert [direction for _, direction in bench.placed] in ([], [False]), f"slips after the fine step {bench.placed}"
 
 
 async def deadline_run(dut, strong, expected, npre=64):
