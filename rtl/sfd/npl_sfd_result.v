@@ -83,6 +83,13 @@ module npl_sfd_result (
   wire wait_over = end_wait && (wait_count == NPL_SFD_END_WAIT);
   wire use_joint = sts_have && sts_joint;
 
+  // A joint tap next to the preamble's whose fraction is clipped toward it is the preamble's own path,
+  // which the fit at the wrong tap cannot reach, so the preamble run's first path is taken instead.
+  localparam [NPL_FRAC_W-1:0] FRAC_LOW = {1'b1, {(NPL_FRAC_W - 1) {1'b0}}};
+  localparam [NPL_FRAC_W-1:0] FRAC_HIGH = {1'b0, {(NPL_FRAC_W - 1) {1'b1}}};
+  wire joint_clipped = (fp_tap == pre_tap + 1'b1 && fp_frac == FRAC_LOW) ||
+                       (fp_tap + 1'b1 == pre_tap && fp_frac == FRAC_HIGH);
+
   assign ts_go = ts_armed && ((fp_pre_seen && ppm_seen && sts_resolved) || wait_over);
   assign ts_tap = use_joint ? sts_tap : pre_tap;
   assign ts_frac = use_joint ? sts_frac : pre_frac;
@@ -121,7 +128,7 @@ module npl_sfd_result (
       if (fp_done && fp_bank == NPL_BANK_STS && sts_run) begin
         sts_tap   <= fp_tap;
         sts_frac  <= fp_frac;
-        sts_joint <= fp_joint;
+        sts_joint <= fp_joint && !joint_clipped;
         sts_have  <= 1'b1;
         sts_run   <= 1'b0;
       end

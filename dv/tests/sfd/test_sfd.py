@@ -67,7 +67,7 @@ def slip_sigma(bench, time):
 
 async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=DEFAULT_SFD, nsts=1, data=6,
                 gap_prob=0.0, sym_len=508, phr_error=False, slip_before_grid=None, joint=True, sts_tap=61,
-                sts_frac=22, end_first=False, in_wait=None, peak_tap=64, flight=0, sts_lead=0):
+                sts_frac=22, end_first=False, in_wait=None, peak_tap=64, flight=0, sts_lead=0, source_joint=None):
     bench = SfdBench(dut, sym_len=sym_len, sfd=sfd, nsts=nsts, rx_lat=20000, ant_delay=300, peak_tap=peak_tap)
     await bench.start()
     await lock(bench)
@@ -104,7 +104,8 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
         entry["commit"] = want[index]
         entry["match"] = index == len(record) - 1
         entry["sigma"] = slip_sigma(bench, entry["time"])
-    if joint:
+    source = joint if source_joint is None else source_joint
+    if source:
         expected = reference_timestamp(record, bench.fields, bench.sym_len, sts_tap, sts_frac, ppm)
     else:
         expected = reference_timestamp(record, bench.fields, bench.sym_len, fp_tap, fp_frac, ppm)
@@ -125,7 +126,7 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
     starts = [e for e in bench.events if e[1] == "sfd_fp_start"]
     assert len(starts) == 2 and starts[1][2] == BANK_STS, "no first-path run on the STS bank"
     if not end_first:
-        await sts_run_result(bench, joint, sts_tap, sts_frac, expected)
+        await sts_run_result(bench, joint, sts_tap, sts_frac, expected, source)
     await bench.play_mode(128, data, MF_DATA)
     await FallingEdge(dut.clk)
     marks = [e for e in bench.events if e[1] == "sfd_data_sym"]
@@ -176,8 +177,9 @@ async def frame(dut, preamble, slip_at=None, ppm=0, fp_tap=63, fp_frac=-17, sfd=
     return bench
 
 
-async def sts_run_result(bench, joint, sts_tap, sts_frac, expected):
-    """Gives the STS run's result and checks the timestamp that follows it; returns the result's cycle."""
+async def sts_run_result(bench, joint, sts_tap, sts_frac, expected, source=None):
+    """Gives the STS run's result and checks the timestamp that follows it and its source, the joint run's
+    unless source says otherwise; returns the result's cycle."""
     dut = bench.dut
     dut.fp_tap.value = sts_tap
     dut.fp_frac.value = sts_frac & 0x7F
@@ -191,7 +193,7 @@ async def sts_run_result(bench, joint, sts_tap, sts_frac, expected):
     assert len(stamps) == 1 and stamps[0][0] == result + 8, f"timestamp at {stamps} for a result at {result}"
     got = int(dut.sfd_ts.value)
     assert got == expected, f"timestamp {got} expected {expected} (difference {got - expected})"
-    assert int(dut.sfd_ts_joint.value) == int(joint), "first-path source of the timestamp"
+    assert int(dut.sfd_ts_joint.value) == int(joint if source is None else source), "first-path source of the timestamp"
     stat = int(dut.sfd_stat.value)
     assert (stat >> 32) & ((1 << 40) - 1) == got, "timestamp in the status words"
     return result
@@ -355,6 +357,16 @@ async def no_match_on_silence_or_weak_sfd(dut):
 async def fallback_timestamp(dut):
     """An STS run that fell back leaves the timestamp on the preamble run's first path."""
     await frame(dut, 12, joint=False, fp_tap=70, fp_frac=40, sts_tap=20, sts_frac=-60)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def joint_tap_clipped_next_to_preamble(dut):
+    """A joint first path one tap after or before the preamble run's, with its fraction clipped toward it,
+    leaves the timestamp on the preamble run's first path. One fraction step inside the clip keeps the
+    joint path."""
+    for fp_frac, sts_tap, sts_frac, source in ((40, 71, -64, False), (-30, 69, 63, False), (40, 71, -63, True)):
+        await frame(dut, 12, fp_tap=70, fp_frac=fp_frac, sts_tap=sts_tap, sts_frac=sts_frac, source_joint=source)
+        dut.trk_lock.value = 0
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
