@@ -114,13 +114,15 @@ module npl_trk_align #(
 
   // After the fine step d runs in [-1, +1/2). A rising d of zero or more is lowered by a sample once,
   // so that the accumulation starts half a sample from the edge it moves toward. A preamble that sweeps
-  // more than a sample keeps d where it is, because its first period would then span up to 1.5 samples.
+  // 1.25 samples or more keeps the lock phase's interval, because a first period of up to 1.5 samples
+  // would leave an uneven mix of positions in its CIR.
   reg wide;
   reg place_due;
   wire place_now = place_due && in_vld && !slip_pending;
-  wire lower = place_now && !drift_rate[DRIFT_W-1] && !sweep_long;
+  wire widen = place_now && !sweep_long;
+  wire lower = widen && !drift_rate[DRIFT_W-1];
   wire over_high = lower ? !drift_next[DRIFT_W-1] : (drift_next >= $signed(HALF_SAMPLE));
-  wire under_low = (wide || place_now) ? (drift_next < -$signed(ONE_SAMPLE)) : (drift_next < -$signed(HALF_SAMPLE));
+  wire under_low = (wide || widen) ? (drift_next < -$signed(ONE_SAMPLE)) : (drift_next < -$signed(HALF_SAMPLE));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,7 +139,7 @@ module npl_trk_align #(
       place_due         <= 1'b0;
     end else begin
       if (place_now) begin
-        wide      <= 1'b1;
+        wide      <= !sweep_long;
         place_due <= 1'b0;
       end else if (place) begin
         place_due <= 1'b1;
