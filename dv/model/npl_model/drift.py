@@ -36,23 +36,30 @@ PLACED = Rule("interval [-1, 1/2), placed at the lock", -1.0, 0.5, -0.25, placed
 TERM = Rule("interval [-1/2, 1/2), slip term from a table", -0.5, 0.5, -0.25, term=True)
 RULES = (PRESENT, HYSTERESIS, PLACED, TERM)
 TABLE_STEPS = 32
-# symbols from the last accumulated one to the STS bank
+# symbols from the last accumulated one to the STS bank, and the preamble symbols before the accumulation
 STS_LAG = 12
+LOCK_SYMBOLS = 24
+SWEEP_LONG = 1.25
 
 
-def place(d, rate, rule):
+def place(d, rate, rule, preamble):
     """d at the start of the accumulation. Every rule starts from d in [-1/2, 1/2), where the
-    corrections leave it."""
-    if rule.placed and rate >= 0 and d >= 0:
+    corrections leave it. A preamble of the given symbols that sweeps SWEEP_LONG samples or more keeps
+    the lock phase's interval under the placed rule (track)."""
+    if rule.placed and rate >= 0 and d >= 0 and abs(rate) * preamble < SWEEP_LONG:
         return d - 1.0
     return d
 
 
-def track(d0, rate, count, rule):
-    """d at each accumulated symbol, and the net slips before it (a slip that lowers d counts +1)."""
+def track(d0, rate, count, rule, preamble=None):
+    """d at each accumulated symbol, and the net slips before it (a slip that lowers d counts +1). The
+    preamble is LOCK_SYMBOLS longer than the accumulation unless given."""
     values = np.empty(count)
     slips = np.zeros(count, dtype=int)
-    d = place(d0, rate, rule)
+    preamble = count + LOCK_SYMBOLS if preamble is None else preamble
+    if rule.placed and abs(rate) * preamble >= SWEEP_LONG:
+        rule = PRESENT
+    d = place(d0, rate, rule, preamble)
     total = 0
     for n in range(count):
         values[n] = d
@@ -95,6 +102,10 @@ def fitted(h_pre, h_sts=None):
         found = rx.first_path(h_pre, 256, 8, 8.0, 13 / 256, 32)
     else:
         found = rx.joint_first_path(h_pre, h_sts)
+        # a joint tap next to the preamble's with its fraction clipped toward it takes the preamble's path
+        beside = found.tap - found.pre.tap
+        if found.joint and (beside, found.fraction) in ((1, rx.PHI_MIN), (-1, rx.PHI_MAX)):
+            found = found.pre
     return found.tap + found.fraction / timing.TICKS_PER_CHIP - ORIGIN - 0.5
 
 
@@ -166,7 +177,7 @@ def worst(rule, sweeps, starts=64, count=200, turns=(0.0,), sts=False):
         grid = np.concatenate([uniform, 0.5 - near, -0.5 + near, -near, near])
         for rate in {sweep / count, -sweep / count}:
             for d0 in grid:
-                values, slips = track(d0, rate, count + STS_LAG, rule)
+                values, slips = track(d0, rate, count + STS_LAG, rule, count + LOCK_SYMBOLS)
                 values, slips, sts_value = values[:count], slips[:count], values[-1]
                 positions = offsets(values, rule)
                 loss = max(window_loss_db(positions.min()), window_loss_db(positions.max()))
