@@ -1028,10 +1028,29 @@ toward which d moves, and its first slip comes only after the pulse has
 moved half a sample. A rising d slips at +1/2 to -1/2 and sweeps the pulse
 from 0.25 sample late to 0.75 early, as in the lock phase. A falling d slips
 at -1 to 0 and sweeps it from 0.25 sample early to 0.75 late, the mirror
-image, whose average again lies a quarter sample from a tap. The placement and
-the wider interval are left out with ZK_WIN = 1, with SLIP_EN low, and when no
-correction was made since the coarse step, because d then does not hold the
-offset of the pulse.
+image, whose average again lies a quarter sample from a tap.
+
+The placement slip leaves the realigner 8 cycles after the lock pulse.
+With ACC_SKIP 2 or more (the reset value) that is before the window of the
+first accumulated symbol, so every committed symbol counts it alike. With
+ACC_SKIP 0 or 1 it can fall into that window, and it is then counted as a
+drift slip would be. The placement rests on the sign of the rate, which holds
+from the fine step to the SFD detection. A change of the realigner's rate
+during accumulation must therefore keep its sign, or d can start at the
+other edge.
+
+The placement and the wider interval are both left out, so that d keeps the
+lock phase's interval, in these cases:
+
+- ZK_WIN = 1, SLIP_EN low, or no correction since the coarse step, because d
+  then does not hold the offset of the pulse.
+- An estimate from the coarse stage alone (PPM_SRC COARSE), because d then
+  runs at a rate that can differ from the pulse's by several ppm.
+- A preamble that sweeps 1.25 samples or more at the fine rate (rate times
+  NPRE symbols, a product formed once per frame). Such a preamble slips
+  anyway, and in the wider interval its first period could span up to 1.5
+  samples where every later one spans a sample, which leaves an uneven mix of
+  positions in the CIR.
 
 A slip during accumulation leaves the preamble CIR with the pulse at two grid
 positions one tap apart. The mean slip count of the timestamp (Timestamps,
@@ -1042,10 +1061,11 @@ groups, and it grows with the turn that the frequency error of the lock gives
 the CIR over the accumulation, because the groups then add at different
 phases. With the placement a slip comes only into an accumulation over which
 d moves half a sample or more, and the positions then spread over the tap.
-The table gives the largest timestamp error of the preamble run's first path
-in the model, for one noise-free path, over every start of d, sweeps of 0 to
-20.7 samples (255 symbols of P = 1016 at 80 ppm) in either direction and three
-turns of the CIR over the accumulation (``make slip-bound``).
+The table gives the largest timestamp error in the model, for one noise-free
+path, over every start of d, sweeps of 0 to 20.7 samples (255 symbols of
+P = 1016 at 80 ppm) in either direction and three turns of the CIR over the
+accumulation (``make slip-bound``). It takes the preamble run's first path,
+and the preamble 24 symbols longer than the accumulation.
 
 .. list-table::
    :header-rows: 1
@@ -1054,41 +1074,46 @@ turns of the CIR over the accumulation (``make slip-bound``).
      - No turn (ticks)
      - Quarter turn (ticks)
      - Half turn (ticks)
+     - Half turn, sweeps of 1.25 samples or more (ticks)
    * - [-1/2, +1/2), as in the lock phase
      - 13.2
      - 18.7
      - 52.3
+     - 15.2
    * - [-3/4, +3/4), target on the window centre
      - 5.8
      - 10.1
      - 29.0
+     - 15.2
    * - [-1, +1/2), placed (this design)
-     - 2.8
+     - 2.9
      - 5.4
      - 19.6
+     - 15.2
    * - [-1/2, +1/2), slip mean corrected by the error of one slip at 0 ppm
      - 15.7
      - 12.8
      - 54.4
+     - 14.4
 
-The placed interval keeps the error at the 2.8 ticks that a sweep of a
-sample or more leaves anyway, and at 5.4 ticks up to a quarter turn. A half
-turn still puts up to 19.6 ticks (9.2 cm) on a sweep near 0.7 sample, so the
-bound of 5.4 ticks holds only while the frequency error of the lock turns the
-preamble CIR by a quarter turn or less. Hysteresis gives only a quarter sample
-before the first slip, because the window allows an interval of 1.5 samples
-at most, and a correction of the slip mean follows only the error curve that
-it was made for.
+The placed interval keeps the error at the 2.9 ticks that a sweep of a
+sample or more leaves anyway, and at 5.4 ticks up to a quarter turn. A
+half turn still puts up to 19.6 ticks on a sweep under a sample. On sweeps
+of 1.25 samples or more the lock phase's interval is kept, so the last column
+is the same for both. The bound of 5.4 ticks therefore holds only while the
+frequency error of the lock turns the preamble CIR by a quarter turn or less,
+a limit that the tracker's lock must keep. Hysteresis gives only a quarter
+sample before the first slip, because the window allows an interval of 1.5
+samples at most, and a correction of the slip mean follows only the error
+curve that it was made for.
 
-The bound is that of the preamble run's first path, which a long preamble
-with few STS symbols uses, because the STS bank then falls more than 3 dB
-under the preamble bank. When the STS bank joins the search, it holds the
-pulse at the position of its own moment, and the joint tap can fall on the
-other side of the preamble CIR's mean, where the preamble fraction is clipped
-at half a sample. With an STS bank as strong as the preamble bank the model
-then puts up to 41.5 ticks on a sweep of 0.23 sample with the lock phase's
-interval and 37.9 ticks on a sweep of 1.7 samples with the placed one, with or
-without a slip.
+When the STS bank joins the first-path search, it holds the pulse at the
+position of its own moment, and the joint tap can fall next to the preamble
+run's tap on the far side of the CIR's mean. The fraction fitted there on the
+preamble bank is then clipped at half a sample, and the timestamp takes the
+preamble run's first path instead (Timestamps). With an STS bank as strong as
+the preamble bank the model then gives 2.9 ticks at most with the placed
+interval.
 
 With ZK_WIN = 1 there is no correction, and the +40 against -40 ppm corner
 then loses frames as before. With ZK_WIN 3 or 4 the ratio has a slope of
@@ -2428,7 +2453,11 @@ preamble grid, with the preamble bank's fraction). When it reports
 ``fp_joint`` low, which means the search fell back to the preamble bank, the
 timestamp takes the preamble run's first path. A frame without an STS takes
 the preamble run's first path as soon as that run and the clock-offset
-estimate are in. ``sfd_ts_joint`` is valid with ``sfd_ts_vld`` and tells the
+estimate are in. A joint first path one tap after the preamble run's with
+the fraction -64, or one tap before it with the fraction +63, is the preamble
+run's own path fitted at the wrong tap, and the timestamp takes the preamble
+run's first path for it (Sample timing). ``sfd_ts_joint`` is valid with
+``sfd_ts_vld`` and tells the
 round controller which source was used, so the RX record's first-path word
 and FP_JOINT always match the timestamp, and Ra, Rb, Da and Db take the same
 timestamp.

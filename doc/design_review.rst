@@ -2470,3 +2470,64 @@ its RTL.
      - The rows read "a strong detection with a short preamble" and "with a
        long preamble", and the text defines a long preamble.
      - Not a behaviour
+   * - 364
+     - With an STS bank as strong as the preamble bank, the joint tap fell
+       next to the preamble run's tap on the far side of the CIR's mean, where
+       the preamble fraction is clipped at half a sample. The model put 10 % of
+       starts of d over 10 cm at a sweep of one sample (P = 508 at +40 against
+       -40 ppm, NPRE 40, NSTS 25), up to 37.9 ticks, with or without a slip.
+     - serious
+     - A joint first path one tap after the preamble run's with the fraction
+       -64, or one tap before it with +63, gives the timestamp the preamble
+       run's first path, with ``sfd_ts_joint`` low. The model then gives
+       2.9 ticks at most. The proposed shift of the STS bank by the mean d
+       was not built, because the clipped fraction is the case that the model
+       shows over the bound.
+     - ``sfd`` joint_tap_clipped_next_to_preamble, ``slip_bound``
+       test_placed_interval_joint_and_long_sweeps
+   * - 365
+     - The bound of a slip during accumulation holds only up to a quarter turn
+       of the preamble CIR, and the lock at the reset settings turns a long
+       length-31 preamble by more on a share of frames (about 1.7 rad rms over
+       239 committed symbols).
+     - serious
+     - Not mended by the accumulator's interval. Sample timing states that the
+       bound needs the tracker's lock to hold the turn to a quarter turn, the
+       table gives the error at a half turn, and the known issues list the
+       frames beyond it.
+     - ``slip_bound`` (no turn, a quarter turn and a half turn)
+   * - 366
+     - The placed interval was worse than the lock phase's on long sweeps at
+       large turns (17.6 against 4.6 ticks at a half turn and a sweep of two
+       samples), because its first period spans up to 1.5 samples.
+     - serious
+     - The placement and the wider interval are left out when the preamble
+       sweeps 1.25 samples or more at the fine rate (rate times NPRE), formed
+       once per frame in the realigner, so such a frame keeps the lock phase's
+       interval. The table has a column for such sweeps.
+     - ``slip_bound`` test_placed_interval_joint_and_long_sweeps
+   * - 367
+     - A tracker that steps the realigner's rate during accumulation can turn
+       its sign after the placement, and d then starts near the other edge.
+     - minor
+     - In this design the rate holds from the fine step to the SFD detection.
+       Sample timing states that the placement rests on its sign and that a
+       rate change during accumulation must keep it.
+     - Not a behaviour of this design
+   * - 368
+     - The manual did not say where the placement slip lands against the
+       window of the first committed symbol.
+     - minor
+     - It leaves the realigner 8 cycles after the lock pulse, before the
+       first accumulated window with ACC_SKIP 2 or more. With ACC_SKIP 0 or 1
+       it is counted as a drift slip. Sample timing says so.
+     - ``top_rxfront`` slip_edge_rising (the placement slip is counted and the
+       timestamp lies within 8 ticks)
+   * - 369
+     - The placement assumed that the estimate after the lock pulse carries
+       the fine rate. After a lock on the coarse estimate d runs at a rate that
+       can be several ppm off the pulse's.
+     - minor
+     - The placement is left out when that estimate is the coarse one
+       (PPM_SRC COARSE).
+     - No test of its own

@@ -116,18 +116,15 @@ Targets missed or not shown
        at clock offset, which allows 10 of 200.
 
    * - Clean frames at +12 dB per pulse must all be received with the
-       timestamp within 10 cm. A K = 31, L = 8 frame of 200 symbols at 0 ppm,
-       played on the playback bench of ``top_rxfront`` after four others
-       without a reset between them, ended OK with the timestamp 22 ticks
-       (10.3 cm) late. No test of the suite holds this frame, and the
-       statistical tests of this target are not in the suite.
-     - Traced. The drift accumulator sat at the edge of its interval, so one
-       slip came 98 symbols into the accumulation. The preamble CIR then
-       holds the pulse at two positions one tap apart, and the first-path
-       fit to such a mix differs from the mean position that the mean slip
-       count of the timestamp assumes by up to 16 ticks (the model's first
-       path on noise-free mixes). A mend needs a change of the CIR
-       accumulation or of the slip term of the timestamp, and none was made.
+       timestamp within 10 cm. A slip during the preamble accumulation is
+       held to 5.4 ticks only while the frequency error of the lock turns
+       the preamble CIR by a quarter turn or less.
+     - The model gives up to 19.6 ticks at a half turn (``make slip-bound``),
+       close to the 21.3 ticks of 10 cm, and more beyond it. The lock at the
+       reset settings turns the CIR of a long length-31 preamble by more than
+       a quarter turn on a share of frames. Those frames are held under 10 cm
+       only when the lock's frequency error is, which the drift accumulator's
+       interval (Sample timing) cannot do.
 
 Failing tests and surviving mutants
 -----------------------------------

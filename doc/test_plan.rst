@@ -393,10 +393,13 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - timestamp source and end of reception
      - ``sfd.frame_timeline``, ``sfd.fallback_timestamp``,
        ``sfd.timestamp_with_slips``, ``sfd.end_waits_for_sts_run``,
-       ``sfd.end_wait_guard``, ``sfd.stop_while_end_waits``
+       ``sfd.end_wait_guard``, ``sfd.stop_while_end_waits``,
+       ``sfd.joint_tap_clipped_next_to_preamble``
      - the timestamp against the timestamp rule with the STS run's first
        path when the bench drives ``fp_joint`` high and the preamble run's
-       when low, no timestamp before the STS run, the timestamp 9 cycles and
+       when low, the preamble run's for a joint tap next to it with the
+       fraction clipped toward it (-64 one tap after, +63 one tap before) and
+       the joint one at -63, no timestamp before the STS run, the timestamp 9 cycles and
        ``sfd_rx_end`` 10 cycles after the STS run's result when the frame
        ended first, the guard's timestamp and end at E + 1,033 and
        E + 1,034 on the preamble path, and no end after an abort, a soft
@@ -523,9 +526,12 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - the model's timestamp error of the preamble run's first path when the
        drift accumulator slips during accumulation: at most 3, 6 and 21
        ticks with the placed interval at no turn, a quarter turn and a half
-       turn of the preamble CIR, with a window loss of at most 4.8 dB, at
-       least 15 ticks with the lock phase's interval at a quarter turn, and
-       no slip with the placed interval over a sweep under half a sample
+       turn of the preamble CIR, with a window loss of at most 4.8 dB, no more
+       than the lock phase's interval on sweeps of 1.25 samples or more at a
+       half turn, at most 4 ticks on the joint first path with an STS bank as
+       strong as the preamble bank, at least 15 ticks with the lock phase's
+       interval at a quarter turn, and no slip with the placed interval over
+       a sweep under half a sample
      - accumulator on either edge, sweeps of 0 to 20.7 samples either way
    * - first-path targets on the RTL
      - ``fp_target.first_path_*`` (50 frames each in the suite, 200 in
