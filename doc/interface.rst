@@ -1743,8 +1743,10 @@ UNVERIFIED, and STS_CHK tells the two apart. A frame with an STS (NSTS not
 zero) whose timestamp came without a check result is recorded UNVERIFIED.
 
 The receive timestamp and the first-path tap, fraction, first-path power and
-NLOS flag come from the STS run when its search was joint (FP_JOINT set), and
-from the preamble run otherwise. The peak tap, peak power, noise floor and
+NLOS flag come from the STS run when the timestamp takes its joint first path
+(FP_JOINT set), and from the preamble run otherwise, which includes a joint
+path next to the preamble run's with its fraction clipped toward it (design
+manual, Timestamps). The peak tap, peak power, noise floor and
 MPATH flag always come from the preamble run. The record of a frame with an
 STS waits for the STS run (design manual, Timestamps). The CRC is not part of
 the payload words. An RX record is at most NPL_RX_MAX_WORDS = 38 words after
