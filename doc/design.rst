@@ -578,7 +578,7 @@ starts on lane 0, or on lanes 0 and 4 in turn when P/4 is odd, and from then on
 it drops or repeats one sample whenever its drift accumulator d leaves its
 interval, [-1/2, +1/2) of a chip in the lock phase: a sample is repeated when
 d >= +1/2 and dropped when d < -1/2, and d moves by one chip the other way.
-From the fine step on the interval is [-1, +1/2) (Sample timing). The half-open
+From the fine step on the interval can widen to [-1, +1/2) (Sample timing). The half-open
 rule keeps a d of exactly one half from slipping back and forth at zero
 drift. Each slip is counted for the timestamp. The drift accumulator runs at
 the coarse and then the fine frequency, and the timing loop below keeps it
