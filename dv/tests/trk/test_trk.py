@@ -668,8 +668,8 @@ async def timing_run(dut, offset, noise=0.0, noisy=None):
     slips = [(i, w["dir"]) for i, w in enumerate(stream.words[:lock_word]) if w["slip"]]
     bench.placed = [(i, w["dir"]) for i, w in enumerate(stream.words) if w["slip"] and i >= lock_word]
     dut._log.info("offset %+.2f: expected correction %s (2^-8 sample), status %d corrections, last %s (2^-6), "
-                  "slips %s in the lock phase, %s after the fine step", offset, expected, count,
-                  "none" if last is None else last, slips, bench.placed)
+                  "slips %s in the lock phase, %s after the fine step at word %d", offset, expected, count,
+                  "none" if last is None else last, slips, bench.placed, lock_word)
     return bench, expected, count, last, slips
 
 
