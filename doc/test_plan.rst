@@ -393,10 +393,13 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
    * - timestamp source and end of reception
      - ``sfd.frame_timeline``, ``sfd.fallback_timestamp``,
        ``sfd.timestamp_with_slips``, ``sfd.end_waits_for_sts_run``,
-       ``sfd.end_wait_guard``, ``sfd.stop_while_end_waits``
+       ``sfd.end_wait_guard``, ``sfd.stop_while_end_waits``,
+       ``sfd.joint_tap_clipped_next_to_preamble``
      - the timestamp against the timestamp rule with the STS run's first
        path when the bench drives ``fp_joint`` high and the preamble run's
-       when low, no timestamp before the STS run, the timestamp 9 cycles and
+       when low, the preamble run's for a joint tap next to it with the
+       fraction clipped toward it (-64 one tap after, +63 one tap before) and
+       the joint one at -63, no timestamp before the STS run, the timestamp 9 cycles and
        ``sfd_rx_end`` 10 cycles after the STS run's result when the frame
        ended first, the guard's timestamp and end at E + 1,033 and
        E + 1,034 on the preamble path, and no end after an abort, a soft
@@ -517,6 +520,19 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        did, the 0 dB copy flagged on every frame and no frame without an STS
        passing
      - joint factor and C swept, STS bank 0, 3, 6 and 10 dB under
+   * - slip during accumulation
+     - ``slip_bound`` (18 sweeps and 48 starts of the drift accumulator in the
+       suite, 99 sweeps and 128 starts in ``make slip-bound``)
+     - the model's timestamp error of the preamble run's first path when the
+       drift accumulator slips during accumulation: at most 3, 6 and 21
+       ticks with the placed interval at no turn, a quarter turn and a half
+       turn of the preamble CIR, with a window loss of at most 4.8 dB, no more
+       than the lock phase's interval on sweeps of 1.25 samples or more at a
+       half turn, at most 4 ticks on the joint first path with an STS bank as
+       strong as the preamble bank, at least 15 ticks with the lock phase's
+       interval at a quarter turn, and no slip with the placed interval over
+       a sweep under half a sample
+     - accumulator on either edge, sweeps of 0 to 20.7 samples either way
    * - first-path targets on the RTL
      - ``fp_target.first_path_*`` (50 frames each in the suite, 200 in
        ``make fp-target-full``)
@@ -1162,6 +1178,35 @@ end OK with its payload and a timestamp within 10 cm of the true arrival.
    * - ``long_k31_l8_200_symbols``
      - K = 31, L = 8, 200 preamble symbols, NSTS 2, 2 payload bytes
      - the frame is received
+
+The module ``test_rx_slip`` plays K = 31, L = 8 frames of 200 preamble
+symbols at +12 dB per pulse on the same bench, from reset with the SFD
+timeout raised. Their seeds, offsets and pulse fractions leave the drift
+accumulator within 0.04 sample of the edge of the lock phase's interval
+toward which it moves, so that interval slips once 60 to 130 symbols into the
+accumulation (Sample timing in the design manual). Every frame must end OK
+with its payload and a timestamp within 8 ticks of the true arrival, the
+model's bound of 5.4 ticks at a quarter turn of the preamble CIR and about 3
+ticks for the noise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Test
+     - Frames
+     - Passes when
+   * - ``slip_edge_rising``
+     - seeds 53 and 12 at +2 and +1 ppm, the pulse 0.74 and 0.73 chip after a
+       sample
+     - both frames are received within 8 ticks
+   * - ``slip_edge_falling``
+     - seeds 42 and 62 at -1 and -2 ppm, the pulse 0.715 and 0.70 chip after a
+       sample
+     - both frames are received within 8 ticks
+   * - ``slip_edge_0ppm``
+     - seeds 32 and 33 at 0 ppm, the pulse 0.75 and 0.76 chip after a sample
+     - both frames are received within 8 ticks
 
 ``make test`` runs 4 frames of 16 symbols, the 16- and 40-symbol frames at +40
 against -40 ppm and the 24- and 64-symbol frames at the reverse, two frames of
