@@ -1222,11 +1222,34 @@ arrival.
    * - ``clean_frames_small``
      - K = 127, L = 4 frames of 98 and 93 symbols at 0 ppm, small build
      - every frame is received
+   * - ``p124_long_payload``
+     - K = 31, L = 4 with the length-31 m-sequence in the code table, 48 to
+       70 preamble symbols, NSTS 1 to 4, 60 to 127 payload bytes at 0 and
+       +-40 ppm
+     - every frame is received, with the PHR of its payload length
+   * - ``ls_off_k31_l8``
+     - LS_EN 0 and TIMEOUT 255, K = 31, L = 8, 32 to 149 preamble symbols,
+       NSTS 1 to 3, 0 to 3 payload bytes at 0 and +-20 ppm
+     - every frame is received, with the PHR of its payload length
+   * - ``ls_off_k127_l4``
+     - LS_EN 0 and TIMEOUT 255, K = 127, L = 4, 32 to 47 preamble symbols,
+       NSTS 1 to 3, 0 to 3 payload bytes at 0 and +-20 ppm
+     - every frame is received, with the PHR of its payload length
+   * - ``fine_pairs_0_k31_l8``
+     - FINE_PAIRS 0 and TIMEOUT 255, K = 31, L = 8, 90 to 149 preamble
+       symbols, NSTS 1 to 3, 0 to 3 payload bytes at 0 and +-20 ppm
+     - every frame is received, with the PHR of its payload length
+
+The last four tests write their tracker and SFD fields once after reset, and
+the sample memory of the folder holds 65,536 cycles, enough for a P = 124
+frame with 127 payload bytes.
 
 ``make test`` runs 3 frames in ``clean_frames``, 5 in
-``clean_k31_long_preamble`` and 24 windows in ``alternating_formats``.
+``clean_k31_long_preamble`` and 24 windows in ``alternating_formats``, and
+the last four tests run a few frames each on the fixed seeds of their module.
 ``make rxclean-full`` (part of ``make test-full``) runs 300 frames and 200
-windows.
+windows, and 200 frames in each of the last four tests, from seeds 6000,
+7000, 8000 and 9000.
 
 Crystal trim
 ------------
