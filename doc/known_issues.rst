@@ -176,6 +176,32 @@ Failing tests and surviving mutants
        region registers unmatched it was still partitioning after 8 minutes. Because m47 survives, its row runs all 56 tests of ``rrc``,
        808 s of the 2,500 s that the rows took in the last run of the table,
        which brings the mutant step past its 1,200 s limit on two cores.
+   * - ``top_rxclean`` p124_long_payload: clean P = 124 frames with 60 to 127
+       payload bytes end CRC_ERROR with the PHR and the timestamp right, at
+       0 ppm as well (5 of seeds 6000 to 6009, and seed 6026 of the suite at
+       0 ppm with 62 bytes). The record's clock offset lies 0.15 to 0.28 ppm
+       off on these frames.
+     - The STS and data are derotated with the frequency that the NCO holds
+       after SFD detection, and nothing follows the carrier phase through
+       the payload. The residual error of a fit over a short P = 124
+       preamble turns the data against the rake weights of the preamble CIR,
+       by a quarter turn over 900 coded bits at 0.17 ppm. Not mended.
+   * - ``top_rxclean`` ls_off_k31_l8 and ls_off_k127_l4: with LS_EN 0 clean
+       frames end PHR_ERROR or CRC_ERROR with the timestamp right (5 of 60
+       seeds at K = 31, L = 8 and 4 of 12 at K = 127, L = 4 under 48
+       symbols). The record's clock offset lies 0.5 to 1.1 ppm off on these
+       frames.
+     - With LS_EN 0 nothing removes the lock's frequency error before the
+       data, which then arrive turned against the preamble CIR by that error
+       times the symbols from the CIR's centre. Not mended.
+   * - ``top_rxclean`` fine_pairs_0_k31_l8: with FINE_PAIRS 0 clean K = 31,
+       L = 8 frames at +-20 ppm end OK with their payload and the timestamp
+       30 and 67 ticks (14 and 31 cm) late (seeds 9007 and 9056 of the
+       suite), where the model receiver places them within 0.01 chip. Played
+       after seeds 9000 to 9006, seed 9007 was 81 ticks early. One frame at
+       0 ppm (seed 9066) ended PHR_ERROR with the timestamp right when played
+       after seeds 9062 and 9065, and was received after seeds 9007 and 9056.
+     - Not traced.
    * - ``top_ranging`` trim_update_held_40ppm (``NPL_RANGING_LONG``)
      - It failed while the round controller did not drive ``rrc_trim_take``
        and has not run since the strobe and the hold through the exchange
