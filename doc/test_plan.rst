@@ -1240,9 +1240,11 @@ arrival.
        symbols, NSTS 1 to 3, 0 to 3 payload bytes at 0 and +-20 ppm
      - every frame is received, with the PHR of its payload length
 
-The last four tests write their tracker and SFD fields once after reset, and
-the sample memory of the folder holds 65,536 cycles, enough for a P = 124
-frame with 127 payload bytes.
+The last four tests write their tracker and SFD fields once after reset. The
+receiver is not reset between frames, and a frame can end differently after
+other frames, so a seed run alone in ``NPL_RXCLEAN_SEEDS`` replays the same
+samples but not always the same outcome. The sample memory of the folder
+holds 65,536 cycles, enough for a P = 124 frame with 127 payload bytes.
 
 ``make test`` runs 3 frames in ``clean_frames``, 5 in
 ``clean_k31_long_preamble`` and 24 windows in ``alternating_formats``, and
