@@ -119,8 +119,9 @@ Targets missed or not shown
        timestamp within 10 cm. A K = 31, L = 8 frame of 200 symbols at 0 ppm,
        played on the playback bench of ``top_rxfront`` after four others
        without a reset between them, ended OK with the timestamp 22 ticks
-       (10.3 cm) late. No test of the suite holds this frame, and the
-       statistical tests of this target are not in the suite.
+       (10.3 cm) late. That frame is not in the suite, and ``top_rxclean``
+       long_preamble_slip holds two frames of the same kind (Failing tests
+       below). The long-preamble runs of ``make rxclean-full`` were not run.
      - Traced. The drift accumulator sat at the edge of its interval, so one
        slip came 98 symbols into the accumulation. The preamble CIR then
        holds the pulse at two positions one tap apart, and the first-path
@@ -148,6 +149,14 @@ Failing tests and surviving mutants
        Accumulation then starts after the preamble has ended. The
        first-path target through the top is therefore not shown on this
        format. first_path_clear_0ppm passes.
+   * - ``top_rxclean`` long_preamble_slip: two K = 31, L = 8 frames end OK
+       with the timestamp over 10 cm late, seed 101177 (NPRE 171, 0 ppm, the
+       first frame after reset) by 23 ticks and seed 200443 (NPRE 231,
+       -2 ppm, after the frame of seed 200427) by 22 ticks.
+     - The SFD unit counted one slip among the committed symbols of each, so
+       the preamble CIR holds the pulse at two taps, as in the clean-frame
+       row of the targets above. The model receiver places both arrivals
+       within 0.01 chip of the truth.
    * - ``top_fp_twr`` weak_first_path_round_40ppm: the genuine FINAL with its
        first path 10 dB under the strongest ends STS_FAIL at +40 against -40
        ppm, where the model expects OK, so the responder computes no ToF.

@@ -1188,6 +1188,21 @@ arrival.
      - K = 31, L = 8 or 16, 96 to 110 preamble symbols, 0 to 8 bytes, the
        same frames on both builds
      - every frame is received
+   * - ``long_preamble_k31``
+     - K = 31, L = 8, 40 to 255 preamble symbols, NSTS 1 to 4, 0 to 16
+       bytes, offsets 0, +-2 and +-5 ppm, the frames played one after another
+       without a reset
+     - every frame is received
+   * - ``long_preamble_k127``
+     - K = 127, L = 4, 155 to 255 preamble symbols, the rest as in
+       ``long_preamble_k31``
+     - every frame is received
+   * - ``long_preamble_slip``
+     - frames drawn as in ``long_preamble_k31`` in two runs, each from a
+       reset: seed 101177 (0 ppm) alone, and seeds 200427 and 200443
+       (-2 ppm). The last frame of each run takes one slip among its
+       committed symbols.
+     - every frame is received
    * - ``p124_frames``
      - K = 31, L = 4 with the length-31 m-sequence in the code table, NPRE
        64, NSTS 2, 0 to 5 bytes at 0 and +-40 ppm
@@ -1223,10 +1238,18 @@ arrival.
      - K = 127, L = 4 frames of 98 and 93 symbols at 0 ppm, small build
      - every frame is received
 
+The long-preamble tests raise TIMEOUT (SFD word 1) to 255, because an
+accumulation can outlast the reset value. Their log gives, for every frame,
+the SFD unit's committed symbols, slip sum and accumulated symbols, read while
+the receive is in the STS or data phase.
+
 ``make test`` runs 3 frames in ``clean_frames``, 5 in
-``clean_k31_long_preamble`` and 24 windows in ``alternating_formats``.
-``make rxclean-full`` (part of ``make test-full``) runs 300 frames and 200
-windows.
+``clean_k31_long_preamble``, 4 in ``long_preamble_k31``, 2 in
+``long_preamble_k127`` and 24 windows in ``alternating_formats``.
+``make rxclean-full`` (part of ``make test-full``) runs 300 frames in
+``clean_frames`` and in ``long_preamble_k31``, 150 in ``long_preamble_k127``
+and 200 windows. ``NPL_RXCLEAN_LONG_FRAMES`` sets the frame count of both
+long-preamble runs.
 
 Crystal trim
 ------------

@@ -3,4 +3,4 @@ DUT = npl_top
 SOURCES = dv/tests/ppm_target/npl_ppm_target_tb.sv
 PARAMS = DEPTH=32768
 PYTHONPATH_EXTRA = dv/tests/top_rxfront
-COCOTB_TEST_MODULES = test_clean,test_formats,test_config_masks,test_checkers
+COCOTB_TEST_MODULES = test_clean,test_formats,test_config_masks,test_checkers,test_long_preamble
