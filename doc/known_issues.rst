@@ -120,8 +120,8 @@ Targets missed or not shown
        played on the playback bench of ``top_rxfront`` after four others
        without a reset between them, ended OK with the timestamp 22 ticks
        (10.3 cm) late. That frame is not in the suite, and ``top_rxclean``
-       long_preamble_slip holds two frames of the same kind (Failing tests
-       below). The long-preamble runs of ``make rxclean-full`` were not run.
+       long_preamble_slip and long_preamble_slip_sts hold three frames of the
+       same kind (Failing tests below). The long-preamble runs of ``make rxclean-full`` were not run.
      - Traced. The drift accumulator sat at the edge of its interval, so one
        slip came 98 symbols into the accumulation. The preamble CIR then
        holds the pulse at two positions one tap apart, and the first-path
@@ -157,6 +157,15 @@ Failing tests and surviving mutants
        the preamble CIR holds the pulse at two taps, as in the clean-frame
        row of the targets above. The model receiver places both arrivals
        within 0.01 chip of the truth.
+   * - ``top_rxclean`` long_preamble_slip_sts: the fourth K = 31, L = 8 frame
+       of a run at 0 ppm (seed 301860, NPRE 243, after seeds 301351, 301585
+       and 301627) ends STS_FAIL with the timestamp 43 ticks (20.2 cm) late
+       and one slip among its committed symbols. The same frame received
+       alone, or after the third frame alone, ends OK within 2 ticks and
+       without a slip.
+     - Not traced. The record gives 28,632 ticks for the STS minus the
+       preamble first path. The model receiver places the arrival within
+       0.01 chip of the truth.
    * - ``top_fp_twr`` weak_first_path_round_40ppm: the genuine FINAL with its
        first path 10 dB under the strongest ends STS_FAIL at +40 against -40
        ppm, where the model expects OK, so the responder computes no ToF.

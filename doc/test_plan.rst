@@ -1203,6 +1203,11 @@ arrival.
        (-2 ppm). The last frame of each run takes one slip among its
        committed symbols.
      - every frame is received
+   * - ``long_preamble_slip_sts``
+     - one run of four frames drawn as in ``long_preamble_k31``, all at
+       0 ppm (seeds 301351, 301585, 301627 and 301860), whose last frame
+       takes one slip
+     - every frame is received
    * - ``p124_frames``
      - K = 31, L = 4 with the length-31 m-sequence in the code table, NPRE
        64, NSTS 2, 0 to 5 bytes at 0 and +-40 ppm

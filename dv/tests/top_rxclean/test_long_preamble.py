@@ -27,6 +27,10 @@ TIMEOUT_MS = 1000 if FULL else 40
 # runs whose last frame takes one slip among its committed symbols
 SLIP_RUNS = [[101177], [200427, 200443]]
 
+# a 0 ppm run whose fourth frame takes a slip and fails its STS check, though the same frame
+# received alone or after the third alone takes none
+SLIP_STS_RUN = [301351, 301585, 301627, 301860]
+
 
 def draw_long_frame(seed, k, l_log2):
     gen = np.random.default_rng([seed, k, l_log2])
@@ -112,11 +116,22 @@ async def long_preamble_k127(dut):
     judge(await long_run(dut, [draw_long_frame(seed, 127, 2) for seed in seeds]), len(seeds))
 
 
-@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
-async def long_preamble_slip(dut):
-    """The runs of SLIP_RUNS, each from a reset."""
-    runs = [seeds_from_env([])] if os.environ.get("NPL_RXCLEAN_SEEDS") else SLIP_RUNS
+async def slip_runs(dut, runs):
+    if os.environ.get("NPL_RXCLEAN_SEEDS"):
+        runs = [seeds_from_env([])]
     faults = []
     for seeds in runs:
         faults += await long_run(dut, [draw_long_frame(seed, 31, 3) for seed in seeds])
     judge(faults, sum(len(seeds) for seeds in runs))
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def long_preamble_slip(dut):
+    """The runs of SLIP_RUNS, each from a reset."""
+    await slip_runs(dut, SLIP_RUNS)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def long_preamble_slip_sts(dut):
+    """The run of SLIP_STS_RUN from a reset."""
+    await slip_runs(dut, [SLIP_STS_RUN])
