@@ -120,8 +120,8 @@ Targets missed or not shown
        played on the playback bench of ``top_rxfront`` after four others
        without a reset between them, ended OK with the timestamp 22 ticks
        (10.3 cm) late. That frame is not in the suite, and ``top_rxclean``
-       long_preamble_slip and long_preamble_slip_sts hold three frames of the
-       same kind (Failing tests below). The long-preamble runs of ``make rxclean-full`` were not run.
+       long_preamble_slip, long_preamble_slip_sts and long_preamble_slip_crc
+       hold four frames of the same kind (Failing tests below). The long-preamble runs of ``make rxclean-full`` were not run.
      - Traced. The drift accumulator sat at the edge of its interval, so one
        slip came 98 symbols into the accumulation. The preamble CIR then
        holds the pulse at two positions one tap apart, and the first-path
@@ -166,6 +166,13 @@ Failing tests and surviving mutants
      - Not traced. The record gives 28,632 ticks for the STS minus the
        preamble first path. The model receiver places the arrival within
        0.01 chip of the truth.
+   * - ``top_rxclean`` long_preamble_slip_crc: the fourth K = 31, L = 8 frame
+       of a run at +2 ppm (seed 201330, NPRE 247, after seeds 201080, 201125
+       and 201172) ends CRC_ERROR with the timestamp 99 ticks (46.4 cm) late
+       and one slip among its committed symbols.
+     - Not traced. The first three frames of the run took one slip each and
+       were received within 12 ticks. The model receiver decodes the payload
+       and places the arrival within 0.01 chip of the truth.
    * - ``top_fp_twr`` weak_first_path_round_40ppm: the genuine FINAL with its
        first path 10 dB under the strongest ends STS_FAIL at +40 against -40
        ppm, where the model expects OK, so the responder computes no ToF.

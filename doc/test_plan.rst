@@ -1208,6 +1208,11 @@ arrival.
        0 ppm (seeds 301351, 301585, 301627 and 301860), whose last frame
        takes one slip
      - every frame is received
+   * - ``long_preamble_slip_crc``
+     - one run of four frames drawn as in ``long_preamble_k31``, all at
+       +2 ppm (seeds 201080, 201125, 201172 and 201330), each taking one
+       slip
+     - every frame is received
    * - ``p124_frames``
      - K = 31, L = 4 with the length-31 m-sequence in the code table, NPRE
        64, NSTS 2, 0 to 5 bytes at 0 and +-40 ppm

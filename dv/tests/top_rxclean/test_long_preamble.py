@@ -31,6 +31,9 @@ SLIP_RUNS = [[101177], [200427, 200443]]
 # received alone or after the third alone takes none
 SLIP_STS_RUN = [301351, 301585, 301627, 301860]
 
+# a run whose fourth frame, at +2 ppm, takes a slip and loses its payload
+SLIP_CRC_RUN = [201080, 201125, 201172, 201330]
+
 
 def draw_long_frame(seed, k, l_log2):
     gen = np.random.default_rng([seed, k, l_log2])
@@ -135,3 +138,9 @@ async def long_preamble_slip(dut):
 async def long_preamble_slip_sts(dut):
     """The run of SLIP_STS_RUN from a reset."""
     await slip_runs(dut, [SLIP_STS_RUN])
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def long_preamble_slip_crc(dut):
+    """The run of SLIP_CRC_RUN from a reset."""
+    await slip_runs(dut, [SLIP_CRC_RUN])
