@@ -121,7 +121,12 @@ Targets missed or not shown
        without a reset between them, ended OK with the timestamp 22 ticks
        (10.3 cm) late. That frame is not in the suite, and ``top_rxclean``
        long_preamble_slip, long_preamble_slip_sts and long_preamble_slip_crc
-       hold four frames of the same kind (Failing tests below). The long-preamble runs of ``make rxclean-full`` were not run.
+       hold four frames of the same kind (Failing tests below). Five more
+       K = 31, L = 8 frames with one slip, at 0 and +2 ppm, were stamped up
+       to 81 ticks early and 54 late, and are not in the suite. The
+       long-preamble runs of ``make rxclean-full`` were not run. Runs of 60
+       frames of ``long_preamble_k31`` and 30 of ``long_preamble_k127``
+       (``NPL_RXCLEAN_LONG_FRAMES``) received every frame.
      - Traced. The drift accumulator sat at the edge of its interval, so one
        slip came 98 symbols into the accumulation. The preamble CIR then
        holds the pulse at two positions one tap apart, and the first-path
