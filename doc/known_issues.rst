@@ -159,6 +159,30 @@ Failing tests and surviving mutants
        Accumulation then starts after the preamble has ended. The
        first-path target through the top is therefore not shown on this
        format. first_path_clear_0ppm passes.
+   * - ``top_rxclean`` long_preamble_slip: two K = 31, L = 8 frames end OK
+       with the timestamp over 10 cm late, seed 101177 (NPRE 171, 0 ppm, the
+       first frame after reset) by 23 ticks and seed 200443 (NPRE 231,
+       -2 ppm, after the frame of seed 200427) by 22 ticks.
+     - The SFD unit counted one slip among the committed symbols of each, so
+       the preamble CIR holds the pulse at two taps, as in the clean-frame
+       row of the targets above. The model receiver places both arrivals
+       within 0.01 chip of the truth.
+   * - ``top_rxclean`` long_preamble_slip_sts: the fourth K = 31, L = 8 frame
+       of a run at 0 ppm (seed 301860, NPRE 243, after seeds 301351, 301585
+       and 301627) ends STS_FAIL with the timestamp 43 ticks (20.2 cm) late
+       and one slip among its committed symbols. The same frame received
+       alone, or after the third frame alone, ends OK within 2 ticks and
+       without a slip.
+     - Not traced. The record gives 28,632 ticks for the STS minus the
+       preamble first path. The model receiver places the arrival within
+       0.01 chip of the truth.
+   * - ``top_rxclean`` long_preamble_slip_crc: the fourth K = 31, L = 8 frame
+       of a run at +2 ppm (seed 201330, NPRE 247, after seeds 201080, 201125
+       and 201172) ends CRC_ERROR with the timestamp 99 ticks (46.4 cm) late
+       and one slip among its committed symbols.
+     - Not traced. The first three frames of the run took one slip each and
+       were received within 12 ticks. The model receiver decodes the payload
+       and places the arrival within 0.01 chip of the truth.
    * - ``top_fp_twr`` weak_first_path_round_40ppm: the genuine FINAL with its
        first path 10 dB under the strongest ends STS_FAIL at +40 against -40
        ppm, where the model expects OK, so the responder computes no ToF.
