@@ -2707,7 +2707,7 @@ start the loop past the reach above.
 The model's floating-point receiver runs the same loop on its complex rake
 sums. Its soft step is its clean rake value (16 times the energy of the finger
 taps over the number of code pulses) divided by the soft amplitude of the
-RTL, which it takes as 0.33 sum |h|^2 / (K h_lead) for the 6-bit converter
+RTL, which it takes as 0.33 sum \|h\|^2 / (K h_lead) for the 6-bit converter
 at SHIFT 16 (h the finger taps, h_lead the larger rail of the first finger).
 That puts it within the factor of 2 that the weights' power of two gives.
 On the first three frames of the data_fer bench at +25 dB (``make

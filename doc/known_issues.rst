@@ -132,13 +132,13 @@ Targets missed or not shown
    * - Clean frames at +12 dB per pulse must all be received with the
        timestamp within 10 cm. A slip during the preamble accumulation is
        held to 5.4 ticks only while the frequency error of the lock turns
-       the preamble CIR by a quarter turn or less.
+       the preamble CIR by a quarter turn or less. The runs of 200 frames a
+       case (``make rxclean-full``) were not made on this design.
      - The model gives up to 19.6 ticks at a half turn (``make slip-bound``),
-       close to the 21.3 ticks of 10 cm, and more beyond it. The lock at the
-       reset settings turns the CIR of a long length-31 preamble by more than
-       a quarter turn on a share of frames. Those frames are held under 10 cm
-       only when the lock's frequency error is, which the drift accumulator's
-       interval (Sample timing) cannot do.
+       close to the 21.3 ticks of 10 cm, and more beyond it. The tracker's
+       accumulation steps bound the share of CIRs turned past half their
+       size (Fine stage), and the share turned past a quarter turn was not
+       computed.
 
 Failing tests and surviving mutants
 -----------------------------------
@@ -159,30 +159,6 @@ Failing tests and surviving mutants
        Accumulation then starts after the preamble has ended. The
        first-path target through the top is therefore not shown on this
        format. first_path_clear_0ppm passes.
-   * - ``top_rxclean`` long_preamble_slip: two K = 31, L = 8 frames end OK
-       with the timestamp over 10 cm late, seed 101177 (NPRE 171, 0 ppm, the
-       first frame after reset) by 23 ticks and seed 200443 (NPRE 231,
-       -2 ppm, after the frame of seed 200427) by 22 ticks.
-     - The SFD unit counted one slip among the committed symbols of each, so
-       the preamble CIR holds the pulse at two taps, as in the clean-frame
-       row of the targets above. The model receiver places both arrivals
-       within 0.01 chip of the truth.
-   * - ``top_rxclean`` long_preamble_slip_sts: the fourth K = 31, L = 8 frame
-       of a run at 0 ppm (seed 301860, NPRE 243, after seeds 301351, 301585
-       and 301627) ends STS_FAIL with the timestamp 43 ticks (20.2 cm) late
-       and one slip among its committed symbols. The same frame received
-       alone, or after the third frame alone, ends OK within 2 ticks and
-       without a slip.
-     - Not traced. The record gives 28,632 ticks for the STS minus the
-       preamble first path. The model receiver places the arrival within
-       0.01 chip of the truth.
-   * - ``top_rxclean`` long_preamble_slip_crc: the fourth K = 31, L = 8 frame
-       of a run at +2 ppm (seed 201330, NPRE 247, after seeds 201080, 201125
-       and 201172) ends CRC_ERROR with the timestamp 99 ticks (46.4 cm) late
-       and one slip among its committed symbols.
-     - Not traced. The first three frames of the run took one slip each and
-       were received within 12 ticks. The model receiver decodes the payload
-       and places the arrival within 0.01 chip of the truth.
    * - ``top_fp_twr`` weak_first_path_round_40ppm: the genuine FINAL with its
        first path 10 dB under the strongest ends STS_FAIL at +40 against -40
        ppm, where the model expects OK, so the responder computes no ToF.
@@ -211,32 +187,6 @@ Failing tests and surviving mutants
        region registers unmatched it was still partitioning after 8 minutes. Because m47 survives, its row runs all 56 tests of ``rrc``,
        808 s of the 2,500 s that the rows took in the last run of the table,
        which brings the mutant step past its 1,200 s limit on two cores.
-   * - ``top_rxclean`` p124_long_payload: clean P = 124 frames with 60 to 127
-       payload bytes end CRC_ERROR with the PHR and the timestamp right, at
-       0 ppm as well (5 of seeds 6000 to 6009, and seed 6026 of the suite at
-       0 ppm with 62 bytes). The record's clock offset lies 0.15 to 0.28 ppm
-       off on these frames.
-     - The STS and data are derotated with the frequency that the NCO holds
-       after SFD detection, and nothing follows the carrier phase through
-       the payload. The residual error of a fit over a short P = 124
-       preamble turns the data against the rake weights of the preamble CIR,
-       by a quarter turn over 900 coded bits at 0.17 ppm. Not mended.
-   * - ``top_rxclean`` ls_off_k31_l8 and ls_off_k127_l4: with LS_EN 0 clean
-       frames end PHR_ERROR or CRC_ERROR with the timestamp right (5 of 60
-       seeds at K = 31, L = 8 and 4 of 12 at K = 127, L = 4 under 48
-       symbols). The record's clock offset lies 0.5 to 1.1 ppm off on these
-       frames.
-     - With LS_EN 0 nothing removes the lock's frequency error before the
-       data, which then arrive turned against the preamble CIR by that error
-       times the symbols from the CIR's centre. Not mended.
-   * - ``top_rxclean`` fine_pairs_0_k31_l8: with FINE_PAIRS 0 clean K = 31,
-       L = 8 frames at +-20 ppm end OK with their payload and the timestamp
-       30 and 67 ticks (14 and 31 cm) late (seeds 9007 and 9056 of the
-       suite), where the model receiver places them within 0.01 chip. Played
-       after seeds 9000 to 9006, seed 9007 was 81 ticks early. One frame at
-       0 ppm (seed 9066) ended PHR_ERROR with the timestamp right when played
-       after seeds 9062 and 9065, and was received after seeds 9007 and 9056.
-     - Not traced.
    * - ``top_ranging`` trim_update_held_40ppm (``NPL_RANGING_LONG``)
      - It failed while the round controller did not drive ``rrc_trim_take``
        and has not run since the strobe and the hold through the exchange
@@ -612,3 +562,38 @@ Weaknesses found by probes and reviews
        ticks early.
      - The error is the same with a strong timing block of two z_k and with a
        pair over two symbols, so it does not come from the lock schedule.
+   * - The carrier phase loop of the rake starts at the phase of the
+       preamble CIR and resolves half a turn, so a frame whose data start
+       more than about 85 degrees from that phase settles half a turn off
+       and ends PHR_ERROR. The tracker's residual slope turned over a long
+       STS after a short preamble reaches that (by the review's figures 18 %
+       of clean P = 124 frames with NPRE 32 and NSTS 127), and no test holds
+       a long STS.
+     - A start from the STS bank, or a loop that runs through the STS with
+       its known pulses, was not built (Carrier phase loop).
+   * - The rake position does not follow the loop's frequency, so the
+       residual error also moves the data against the fingers. That sets the
+       loop's reach at 3.5 ppm at +12 dB per pulse and adds loss at -10 dB
+       from 1.5 ppm (``make test-pay_loop``).
+     - Feeding the loop frequency into the position needs the frame
+       format's RATIO in the payload unit.
+   * - The loop gain of the rake follows the soft amplitude of the frame
+       (the weights and SHIFT), and the model matches the RTL's gain within a
+       factor of 2 only, so at -10 dB per pulse with 1.5 ppm or more of
+       residual error the RTL can slip where the model does not.
+     - The gain is not normalized to the amplitude in the RTL.
+   * - At -15 dB per pulse the tracker's accumulation steps do not bound the
+       turn of the preamble CIR with the length-31 code (33 to 81 % of
+       frames with the CIR under half its size or inverted in the model), or
+       with FINE_PAIRS 0 and the length-127 code (3 to 18 %).
+     - The z_k of such frames are too noisy for the fit at the first step
+       counts (Fine stage). The length-31 formats already miss the
+       acquisition figure at that SNR.
+   * - On a design with the realigner's placed interval but without the
+       tracker's accumulation steps, the fourth frame of the 0 ppm run of
+       ``top_rxclean`` long_preamble_slip_sts ended STS_FAIL with its
+       preamble first path at tap 11, 22 taps before the peak, and the
+       timestamp 2,835 ticks early. The test passes on the present design.
+     - Not traced. A preamble first path far before the peak on a clean
+       frame points at the first-path search of a CIR that holds the pulse
+       at two taps and turns.
