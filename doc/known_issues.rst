@@ -138,7 +138,12 @@ Targets missed or not shown
        close to the 21.3 ticks of 10 cm, and more beyond it. The tracker's
        accumulation steps bound the share of CIRs turned past half their
        size (Fine stage), and the share turned past a quarter turn was not
-       computed.
+       computed. Four runs of frames with one slip each, found on the design
+       before these changes and not in the suite (``NPL_RXCLEAN_SEEDS`` set
+       to 313963,314043,314149,314465,314530, to 202330,202440,202468,202753,
+       to 203003,203105,203106 and to 203353,203373 for ``top_rxclean``
+       long_preamble_slip), were received with every timestamp within
+       2 ticks.
 
 Failing tests and surviving mutants
 -----------------------------------
@@ -304,11 +309,12 @@ Weaknesses found by probes and reviews
      - The units are laid out alone, each against its share of the period.
        The top is synthesized whole with the layout estimate of its wires,
        but not laid out.
-   * - The top of the default build meets 16.0256 ns with 0.194 ns to spare
-       by the layout estimate and misses by 4.975 ns by the static estimate
-       (``make synth``, 1,298,240 cells).
-     - The worst paths by the layout estimate run in the first-path unit's
-       joint search. The static estimate has been negative in every round,
+   * - The top of the default build meets 16.0256 ns with 0.181 ns to spare
+       by the layout estimate and misses by 4.433 ns by the static estimate
+       (``make synth``, 1,313,959 cells).
+     - The worst path by the layout estimate runs from the APB port
+       ``penable`` to ``prdata``, and the next ones in the first-path unit's
+       rake groups and joint search. The static estimate has been negative in every round,
        and the layout estimate does not foresee the misses of fp and acq in
        layout.
    * - Length-31 codes (P = 496): 2.82 % detection within 16 symbols at

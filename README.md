@@ -200,12 +200,14 @@ and gate-level run. Each signal between two units has a share of the period,
 so the budgets of a path through two units add up to the period, and the
 units that own chip ports take the top's delays on them (`syn/README.rst`).
 
-`make synth` of the default build gives 1,298,240 cells, 130,288 registers
-(the 22 SRAM macros included) and 19.87 mm2, with 0.194 ns to spare by the
-layout estimate (-4.975 ns static). The small build meets it by 0.360 ns and
-the wide build by 0.165 ns (`make synth BUILD=small`, `BUILD=wide`). Every unit
+`make synth` of the default build gives 1,313,959 cells, 131,432 registers
+(the 22 SRAM macros included) and 20.06 mm2, with 0.181 ns to spare by the
+layout estimate (-4.433 ns static). The small build met it by 0.360 ns and
+the wide build by 0.165 ns before the last receive changes (`make synth
+BUILD=small`, `BUILD=wide`). Every unit
 synthesized alone meets the clock by the layout estimate, the tightest with
-0.019 ns to spare (rrc and key, `make synth-<unit>`). The first-path unit is
+0.019 ns to spare (rrc and key, `make synth-<unit>`), and the payload and SFD
+units with 0.026 and 0.025 ns. The first-path unit is
 322,286 cells against a plan of 120,000 (`make synth-fp`), which is listed.
 
 The layout is made unit by unit (`make pnr-<unit>`, `make pnr-table`). Eleven
