@@ -215,9 +215,11 @@ units routed every net with no router DRC or antenna violation and met hold
 and removal at the fast corner and recovery at the slow corner. Nine of them
 (tx, key, fe, rrc, trk, sts, sfd, pay, cir) also meet setup at both corners.
 fp misses setup at the slow corner by 0.397 ns and acq by 1.658 ns, and hif
-fails global routing, so `make pnr` does not pass. tx, key, rrc, trk, sts, sfd
-and pay are proved equal to their source (`make eqcheck-<unit>`). The proofs of
-fe and fp ended undecided, and cir and acq were not proved. The PDK's LVS of tx
+fails global routing, so `make pnr` does not pass. The payload unit, the
+tracker and the SFD unit were laid out again after the last receive changes
+(`make unit-<unit>`). tx, key, rrc, trk, sts and pay are proved equal to their
+source (`make eqcheck-<unit>`). The proofs of sfd, fe and fp ended undecided,
+and cir and acq were not proved. The PDK's LVS of tx
 matches and its DRC finds only six density markers, because the flow has no
 fill step (`make layout-lvs`, `make layout-drc`, `LAYOUT_UNIT=tx`). Neither
 check was run on the other units. The synthesized top leaves reset with every
