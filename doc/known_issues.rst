@@ -164,6 +164,23 @@ Failing tests and surviving mutants
        Accumulation then starts after the preamble has ended. The
        first-path target through the top is therefore not shown on this
        format. first_path_clear_0ppm passes.
+   * - ``ppm_target`` no_frame_seed0_trial85: the frame at -34.7 ppm and
+       -10 dB per pulse ends CRC_ERROR with the clock-offset estimate
+       0.05 ppm off, where the model receiver decodes the payload.
+     - Not traced. It ended STS_FAIL with the payload right, which the test
+       accepts, on the design before the receive changes and with each of
+       the rake's phase loop, the tracker's accumulation steps and the
+       realigner's placed interval alone. With the phase loop off the
+       present design still ends CRC_ERROR, so the tracker's steps together
+       with the placed interval are the suspect.
+   * - ``top_fp`` first_path_clear_0ppm: frames 1 to 3 of 4 end NO_FRAME with
+       the tracker not locked, where 2 misses are allowed.
+     - On the design before the receive changes frames 1 and 2 ended so and
+       frame 3 was received. Frame 3 is lost with the phase loop alone and
+       with the tracker's steps alone as well, although the phase loop does
+       not act before the data, so the lock of these frames sits at the edge
+       that the reset lock schedule leaves on the bench's 32-symbol preamble
+       (first_path_weak_0ppm).
    * - ``top_fp_twr`` weak_first_path_round_40ppm: the genuine FINAL with its
        first path 10 dB under the strongest ends STS_FAIL at +40 against -40
        ppm, where the model expects OK, so the responder computes no ToF.
