@@ -166,21 +166,29 @@ Failing tests and surviving mutants
        format. first_path_clear_0ppm passes.
    * - ``ppm_target`` no_frame_seed0_trial85: the frame at -34.7 ppm and
        -10 dB per pulse ends CRC_ERROR with the clock-offset estimate
-       0.05 ppm off, where the model receiver decodes the payload.
-     - Not traced. It ended STS_FAIL with the payload right, which the test
-       accepts, on the design before the receive changes and with each of
-       the rake's phase loop, the tracker's accumulation steps and the
-       realigner's placed interval alone. With the phase loop off the
-       present design still ends CRC_ERROR, so the tracker's steps together
-       with the placed interval are the suspect.
+       0.05 ppm off, where the model receiver decodes the payload. It ended
+       STS_FAIL with the payload right, which the test accepts, on the design
+       before the receive changes.
+     - Traced. The placed interval of the drift accumulator keeps the
+       frame's one slip out of the preamble, so the preamble CIR peaks at
+       tap 65 with 65 % of the peak power on tap 64. The rake takes its
+       fingers from the first path (tap 65) on and leaves tap 64 out, about a
+       third of the path's energy, and the rake's output SNR falls from 1.36
+       to 0.99. 8 of 120 coded bits are then wrong. Steps, slips, the rake
+       position and the oscillator phase were traced and are correct.
+       Fingers that start one tap before the first path decode the frame,
+       and that change of the finger rule (manual, model, first-path bench)
+       was not made.
    * - ``top_fp`` first_path_clear_0ppm: frames 1 to 3 of 4 end NO_FRAME with
-       the tracker not locked, where 2 misses are allowed.
-     - On the design before the receive changes frames 1 and 2 ended so and
-       frame 3 was received. Frame 3 is lost with the phase loop alone and
-       with the tracker's steps alone as well, although the phase loop does
-       not act before the data, so the lock of these frames sits at the edge
-       that the reset lock schedule leaves on the bench's 32-symbol preamble
-       (first_path_weak_0ppm).
+       the tracker not locked, where 2 misses are allowed. On the design
+       before the receive changes frame 3 was received.
+     - Traced. Frame 3 locks at about symbol 29 of 32 (first_path_weak_0ppm
+       gives the cause), and its SFD match rests on the zero test of the
+       last SFD symbol, about 1 % over its threshold before the changes and
+       1 % under it now. The oscillator phase runs on between receives, so
+       the frames before move the phase that frame 3 starts with. The
+       tracker's step just after the lock (about 0.9 ppm, within the fit's
+       noise at this SNR) decides it.
    * - ``top_fp_twr`` weak_first_path_round_40ppm: the genuine FINAL with its
        first path 10 dB under the strongest ends STS_FAIL at +40 against -40
        ppm, where the model expects OK, so the responder computes no ToF.
