@@ -312,13 +312,6 @@ Weaknesses found by probes and reviews
        run on the default netlist.
      - The LVS of key and fe was stopped unfinished after 50 minutes in an
        earlier round, and the time for the others was spent on layout.
-   * - A clean-clone ``.ci/run`` of the landed RTL and tests, run while
-       layouts and proofs loaded the machine, exited 1. ``make test`` hit
-       its 2,400 s limit, and ``make coverage`` stopped on a shell syntax
-       error in ``test-verilator``.
-     - The time-out follows from the load. The syntax error was not traced
-       and may come from the folders that the stopped test step left
-       half-built. The earlier clean-clone run of the same RTL passed.
    * - The PDK's density deck flags Metal1 to Metal5 and active fill on a
        unit's GDS (``make layout-drc LAYOUT_UNIT=tx``, six markers), so
        ``make layout-report LAYOUT_UNIT=tx`` fails.

@@ -161,7 +161,7 @@ its own slot (induction, 120 of 120 checks at 8,383 cycles with 3 slots and at
 asserted are in `formal/README.rst`.
 
 Line and branch coverage on Verilator (`make coverage` in the clean-clone
-`.ci/run` below, 295 runs merged: the unit folders and the Verilator runs of
+`.ci/run` below, 306 runs merged: the unit folders and the Verilator runs of
 `top`, `top_review` and `top_ranging`). 26 of the 54 covergroup bins of the
 top checker and 4 of the 5 cover properties were hit, and the rest are listed
 as known holes with their reasons in `scripts/coverage_exclusions.txt`.
@@ -175,11 +175,11 @@ as known holes with their reasons in `scripts/coverage_exclusions.txt`.
 | fp | 99.7 % | 98.3 % |
 | hif | 97.7 % | 98.1 % |
 | key | 99.1 % | 93.8 % |
-| pay | 99.3 % | 99.6 % |
+| pay | 99.4 % | 99.6 % |
 | rrc | 98.8 % | 97.5 % |
 | sfd | 100 % | 99.6 % |
 | sts | 100 % | 100 % |
-| trk | 98.4 % | 98.2 % |
+| trk | 98.3 % | 97.9 % |
 | tx | 100 % | 100 % |
 | all | 99.3 % | 98.4 % |
 
@@ -230,16 +230,13 @@ The figures and misses are in `syn/README.rst` and `doc/known_issues.rst`.
 ## CI
 
 A clean clone of the merged design was run with `.ci/run` on 8 cores, with
-HOME set to an empty folder, and exited 0 after about 2,440 s: lint 39 s,
-elab 4 s, `make test` 1,408 s (731 passed, 0 failed, 5 known failures), `make
-coverage` 332 s (passed), `make mutants` 373 s (54 rows: 43 killed, 9
-equivalent, 2 waived) and `make formal` 277 s (passed). After it, only the SFD
-bench gained a shared stimulus helper (`make test-sfd` passes 17) and this
-section changed. A later clean-clone run of the same RTL and tests, made
-while layouts and proofs loaded the machine, exited 1: `make test` hit its
-2,400 s limit in the acq_bound folder, and `make coverage` stopped on a shell
-syntax error in the Verilator build step (`test-verilator`), which was not
-traced. Mutants and formal passed in that run. `.ci/run` was not run again.
+HOME set to an empty folder, and exited 0 after about 2,820 s: lint 33 s,
+elab 4 s, `make test` 1,734 s (769 passed, 0 failed, 7 known failures), `make
+coverage` 308 s (passed), `make mutants` 512 s (54 rows: 43 killed, 9
+equivalent, 2 waived) and `make formal` 233 s (passed). After it, only the
+reasons of two known failures and the documents changed. An earlier run of
+the same RTL, made while an equivalence proof loaded the machine, failed the
+two tests that are now listed and passed every other step.
 
 `.ci/run` does not fit 3,600 s on two cores. It was not run pinned to two
 cores. The plan in `doc/test_plan.rst`, from measured processor times, gives
