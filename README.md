@@ -149,7 +149,7 @@ measured again.
 | Eight sessions over one block, slow host | every record as the model expects | passed on Verilator, 10.35 ms simulated, on the CI branch | `make ranging-long` |
 | Time of flight from the four intervals | | within 0.0031 m over 120 exchanges up to 100 m at +-40 ppm, earlier design | `make test-rrc_tof` |
 | Clean strong frames at +12 dB per pulse (K = 127, L = 4, and K = 31, L = 4 to 16), 0 to +-40 ppm | every frame OK with its payload, timestamp within 10 cm | suite: every frame OK with its payload and within 10 cm in `clean_frames` (3), `clean_k31_long_preamble` (5), `long_preamble_k31` (4, NPRE 40 to 255), `long_preamble_k127` (2), the three runs of frames with a slip in the accumulation (10), P = 124 frames of 60 to 127 bytes (`p124_long_payload`), LS_EN 0 (`ls_off_k31_l8`, `ls_off_k127_l4`) and FINE_PAIRS 0 (`fine_pairs_0_k31_l8`), and the small-build cases. The 300-frame and 200-frame runs were not made on this design | `make rxclean-full`, suite `make test-top_rxclean test-top_rxclean_small` |
-| Data frames at -10 and -4 dB per pulse, +-40 ppm | | with the carrier phase loop: RTL 0 and model 0 frame errors of 20 at -10 dB, and of 4 at -4 and +2 dB; the full count at -4 and +2 dB was not run | `make data-fer` with `NPL_DATA_FER_SNR` one point at a time |
+| Data frames at -10 and -4 dB per pulse, +-40 ppm | | with the carrier phase loop, on the payload unit's branch before the merge: RTL 0 and model 0 frame errors of 20 at -10 dB, and of 4 at -4 and +2 dB; the full count at -4 and +2 dB was not run | `make data-fer` with `NPL_DATA_FER_SNR` one point at a time |
 
 The proofs of `make formal` at two sessions: every armed receive ends in
 exactly one RX record, now with the wait for the STS run in its assumptions
