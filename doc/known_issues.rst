@@ -298,7 +298,7 @@ Weaknesses found by probes and reviews
      - Not traced. LVS of that unit was not run, so the merged GDS is not
        shown to be complete.
    * - Equivalence is proved for tx, key, rrc, trk, sts and pay only. The
-       proofs of sfd (its present RTL, two attempts, the second on a netlist
+       proofs of sfd (its present RTL, three attempts, the second on a netlist
        that keeps every register), fe and fp (1,598 s budget, 17,290 compare
        points undecided, no difference found) ended undecided, and cir and
        acq were not run (``make eqcheck-<unit>``).
