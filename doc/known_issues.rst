@@ -163,7 +163,7 @@ Failing tests and surviving mutants
        schedule (a deadline of 21 symbols) is sized for 64-symbol preambles.
        Accumulation then starts after the preamble has ended. The
        first-path target through the top is therefore not shown on this
-       format. first_path_clear_0ppm passes.
+       format.
    * - ``ppm_target`` no_frame_seed0_trial85: the frame at -34.7 ppm and
        -10 dB per pulse ends CRC_ERROR with the clock-offset estimate
        0.05 ppm off, where the model receiver decodes the payload. It ended
@@ -335,9 +335,9 @@ Weaknesses found by probes and reviews
        (``make synth``, 1,313,959 cells).
      - The worst path by the layout estimate runs from the APB port
        ``penable`` to ``prdata``, and the next ones in the first-path unit's
-       rake groups and joint search. The static estimate has been negative in every round,
-       and the layout estimate does not foresee the misses of fp and acq in
-       layout.
+       rake groups and joint search. The static estimate has been negative
+       in every round, and the layout estimate does not foresee the misses
+       of fp and acq in layout.
    * - Length-31 codes (P = 496): 2.82 % detection within 16 symbols at
        -15 dB per pulse, against 99 % (``make acq-target-k31``). The
        false-alarm limit holds (1 in 10,000 windows).

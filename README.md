@@ -136,7 +136,7 @@ measured again.
 | Acquisition at -15 dB per pulse, +-40 ppm, K = 127, P = 508 | 99 % detection within 16 symbols, under one false alarm in 1,000 windows of 64 symbols | 99.55 % of 4,000 trials, 3 false alarms in 10,000 windows | `make acq-target ACQ_LOG2L=2` |
 | Acquisition, K = 127, P = 1016 | as above | 6.40 % (missed; 3 of 16 decisions differ from the bench's integer reference, not traced), 2 false alarms | `make acq-target ACQ_LOG2L=3` |
 | Acquisition, length-31 code | as above | P = 124, 248, 496 and 992: 1 of 4,000, 4.13 %, 2.82 % and 0 % (missed). No 16-symbol search can meet it: the ideal search reaches 33.6, 29.6, 25.9 and 22.5 % at -15 dB, and 99 % near -11.3 dB. The RTL lies 2.0 dB from the ideal search (71.03 % at -11.3 dB, P = 496) | `make acq-target-k31 ACQ_LOG2L=2` to `5`, `ACQ_SNR=-11.3` |
-| First path through the top, 20 dB CIR peak-to-noise, 0 and +40 against -40 ppm | 95 % of RX timestamps within 10 cm | suite of 4 frames a case, 32-symbol preamble, 12 STS symbols: 2 of 4 within 10 cm at 0 ppm (two frames NO_FRAME), 0 of 4 at +40 against -40 ppm (every frame NO_FRAME, known failure). The 200-frame runs were not made | `make fp-target-full`, suite `make test-top_fp` |
+| First path through the top, 20 dB CIR peak-to-noise, 0 and +40 against -40 ppm | 95 % of RX timestamps within 10 cm | suite of 4 frames a case, 32-symbol preamble, 12 STS symbols: 1 of 4 within 10 cm at 0 ppm (three frames NO_FRAME, known failure), 0 of 4 at +40 against -40 ppm (every frame NO_FRAME, known failure). The 200-frame runs were not made | `make fp-target-full`, suite `make test-top_fp` |
 | First path 10 dB under the strongest, through the top | 90 % within 30 cm | suite: 0 of 4 at 0 ppm and at +40 against -40 ppm, every frame NO_FRAME (known failures). The 200-frame runs were not made | `make fp-target-full`, suite `make test-top_fp` |
 | DS-TWR round with the responder's first path 10 dB under the strongest | ToF within 30 cm | ToF 0.1 cm off at 0 ppm; at +40 against -40 ppm the genuine FINAL was flagged STS_FAIL and no ToF was computed (known failure) | `make test-top_fp_twr` |
 | Clock offset, 64-symbol preamble at -10 dB per pulse, 0 ppm and +40 against -40 ppm | under 0.1 ppm rms over every frame | missed: 65 of 200 trials reached on the tracker's branch before its last change, 0.071 ppm rms on the 32 trials at 0 ppm, and at +40 against -40 ppm two frames NO_FRAME and one 6.8 ppm off, 0.863 ppm rms over all 63 estimates | `make ppm-target` |
