@@ -230,11 +230,16 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
      - a third of the accumulation symbols not committed
    * - full fit
      - ``trk.fit_below_minimum``, ``trk.fit_at_minimum``,
-       ``ppm_target.clock_offset_target``
+       ``ppm_target.clock_offset_target``,
+       ``ppm_target.full_fit_at_minus_10_db``
      - ``trk_ppm_full`` low on the fine estimate and on a fit of FIT_MIN - 1
        z_k, high on a fit of FIT_MIN, the automatic trim moved only by the
        full fit; at the top, FIT_FULL of every record against the lock time
-       of its frame
+       of its frame. With reset settings at -10 dB per pulse, every frame
+       that locks by symbol 32.3 (the bound of the method) carries FIT_FULL,
+       the full fits meet the clock-offset figure and host-armed frames
+       leave ``xtal_trim`` unmoved (16 frames, 126 at 0 ppm and 126 at
+       +-80 ppm with NPL_PPM_TARGET_FULL=1)
      - one z_k either side of FIT_MIN
    * - coarse branch
      - ``trk.coarse_branch_range_check``, ``_negative``,
