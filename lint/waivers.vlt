@@ -49,8 +49,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_eval.v" -match "*'tap'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_eval.v" -match "*'en_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/npl_acq_mf_lane.v" -match "*'line_?'*"
 
-// tracker solution: the products are read in the slices that each step needs, and the reference
-// average drops its half bit
+// tracker solution: the products are read in the slices that each step needs, the reference
+// average drops its half bit, and a moved angle keeps the turn bits of its slope times distance
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_solve.v" -match "*'product'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_solve.v" -match "*'moved'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_fit.v" -match "*'reference_sum'[0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/npl_trk_fit.v" -match "*'whole?'*"

@@ -46,13 +46,18 @@ module npl_trk_accum (
   wire        fit_adjust_go;
   wire [33:0] fit_adjust_y;
   wire [41:0] fit_adjust_xy;
+  wire [17:0] fit_adjust_slope;
+  wire [11:0] fit_adjust_reach;
+  wire [15:0] fit_adjust_move;
+  wire        fit_adjust_large;
 
   // During accumulation the oscillator takes the fit's slope each time the fit count reaches a step count,
   // so the lock's error does not turn the whole preamble CIR.
   wire step_count = (fit_count == 9'd8) || (fit_count == 9'd16) || (fit_count == 9'd32) || (fit_count == 9'd64)
                   || (fit_count == 9'd128);
   assign step_due = accumulating && step_count && (stepped_count != fit_count);
-  wire [13:0] step_samples = {3'd0, fit_age, 3'd0} + 14'd8 + {5'd0, half_symbol} + {4'd0, ZK_LATENCY};
+  // the oscillator takes the new frequency 13 cycles after the cycle in which the solve reads this count
+  wire [13:0] step_samples = {3'd0, fit_age, 3'd0} + 14'd104 + {5'd0, half_symbol} + {4'd0, ZK_LATENCY};
   wire [11:0] extrap_index = {4'd0, sfd_index} + {8'd0, lead};
 
   // cycles since the newest z_k that the sequencer took arrived
@@ -68,26 +73,30 @@ module npl_trk_accum (
 
   // least-squares fit of phase against symbol index
   npl_trk_fit u_fit (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .restart  (restart),
-      .add_go   (add_go),
-      .solve_go (fit_solve_go),
-      .adjust_go(fit_adjust_go),
-      .adjust_y (fit_adjust_y),
-      .adjust_xy(fit_adjust_xy),
-      .angle    (angle),
-      .index    (index),
-      .mul_p    (mul_p),
-      .mul_a    (fit_mul_a),
-      .mul_b    (fit_mul_b),
-      .owns     (fit_owns),
-      .done     (fit_done),
-      .count    (fit_count),
-      .sum_x    (fit_sum_x),
-      .sum_xx   (fit_sum_xx),
-      .slope    (fit_slope)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .restart     (restart),
+      .add_go      (add_go),
+      .solve_go    (fit_solve_go),
+      .adjust_go   (fit_adjust_go),
+      .adjust_y    (fit_adjust_y),
+      .adjust_xy   (fit_adjust_xy),
+      .adjust_slope(fit_adjust_slope),
+      .adjust_reach(fit_adjust_reach),
+      .adjust_move (fit_adjust_move),
+      .adjust_large(fit_adjust_large),
+      .angle       (angle),
+      .index       (index),
+      .mul_p       (mul_p),
+      .mul_a       (fit_mul_a),
+      .mul_b       (fit_mul_b),
+      .owns        (fit_owns),
+      .done        (fit_done),
+      .count       (fit_count),
+      .sum_x       (fit_sum_x),
+      .sum_xx      (fit_sum_xx),
+      .slope       (fit_slope)
   );
 
   // solution of the fit and the oscillator corrections that follow from it
@@ -106,6 +115,7 @@ module npl_trk_accum (
       .newest_index(index),
       .extrap_index(extrap_index),
       .step_samples(step_samples),
+      .half_symbol (half_symbol),
       .recip_mant  (recip_mant),
       .recip_shift (recip_shift),
       .spread_log2 (spread_log2),
@@ -118,6 +128,10 @@ module npl_trk_accum (
       .adjust_go   (fit_adjust_go),
       .adjust_y    (fit_adjust_y),
       .adjust_xy   (fit_adjust_xy),
+      .adjust_slope(fit_adjust_slope),
+      .adjust_reach(fit_adjust_reach),
+      .adjust_move (fit_adjust_move),
+      .adjust_large(fit_adjust_large),
       .done        (done),
       .freq_step   (freq_step),
       .phase_step  (phase_step),

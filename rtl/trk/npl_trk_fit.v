@@ -8,6 +8,10 @@ module npl_trk_fit (
     input  wire        adjust_go,
     input  wire [33:0] adjust_y,
     input  wire [41:0] adjust_xy,
+    input  wire [17:0] adjust_slope,
+    input  wire [11:0] adjust_reach,
+    input  wire [15:0] adjust_move,
+    input  wire        adjust_large,
     input  wire [15:0] angle,
     input  wire [ 7:0] index,
     input  wire [67:0] mul_p,
@@ -46,6 +50,8 @@ module npl_trk_fit (
   localparam [3:0] F_SXY = 4'd6;
   localparam [3:0] F_NUM = 4'd7;
   localparam [3:0] F_DIV = 4'd8;
+  localparam [3:0] F_MOVE = 4'd9;
+  localparam [3:0] F_ADD = 4'd10;
 
   reg [3:0] state;
   reg [3:0] resume;
@@ -58,11 +64,23 @@ module npl_trk_fit (
   reg [QUO_W-1:0] quo;
   reg [4:0] step;
   reg negative;
+  reg [ANG_W-1:0] work_angle;
+  integer k;
+
+  // the last two steps, each with its newest fitted z_k, slope, reach and the move of the z_k across its load
+  reg               step_valid[0:1];
+  reg [X_W-1:0]     step_x    [0:1];
+  reg [17:0]        step_slope[0:1];
+  reg [11:0]        step_reach[0:1];
+  reg [ANG_W-1:0]   step_move [0:1];
+  reg               step_large[0:1];
+  reg [X_W-1:0]     distance  [0:1];
+  reg               near      [0:1];
 
   // Each phase is unwrapped against a reference that moves halfway to it, so that a wrong wrap at low SNR
   // moves one phase and not every later one.
-  wire signed [ANG_W-1:0] unwrap_step = $signed(angle - reference[ANG_W-1:0]);
-  wire signed [Y_W-1:0] phase_next = (count == 9'd0) ? {{(Y_W - ANG_W) {angle[ANG_W-1]}}, angle}
+  wire signed [ANG_W-1:0] unwrap_step = $signed(work_angle - reference[ANG_W-1:0]);
+  wire signed [Y_W-1:0] phase_next = (count == 9'd0) ? {{(Y_W - ANG_W) {work_angle[ANG_W-1]}}, work_angle}
                                                       : reference + {{(Y_W - ANG_W) {unwrap_step[ANG_W-1]}}, unwrap_step};
   wire signed [Y_W:0] reference_sum = {reference[Y_W-1], reference} + {phase_next[Y_W-1], phase_next};
 
@@ -75,12 +93,24 @@ module npl_trk_fit (
   wire [QUO_W-1:0] half = {1'b0, quo[QUO_W-1:1]} + {{(QUO_W - 1) {1'b0}}, quo[0]};
   wire signed [MUL_A_W-1:0] slope_mag = {{(MUL_A_W - QUO_W) {1'b0}}, half};
 
+  // A z_k whose window lay wholly before a step's load is moved by s d, the one across the load by the move
+  // that the solve formed for it, or dropped behind a large phase jump.
+  wire before0 = near[0] && distance[0] < {4'd0, step_reach[0][11:8]};
+  wire before1 = near[1] && distance[1] < {4'd0, step_reach[1][11:8]};
+  wire across0 = near[0] && distance[0] == {4'd0, step_reach[0][11:8]} && step_reach[0][7:0] != 8'd0;
+  wire across1 = near[1] && distance[1] == {4'd0, step_reach[1][11:8]} && step_reach[1][7:0] != 8'd0;
+  wire drop = (across0 && step_large[0]) || (across1 && step_large[1]);
+  wire signed [21:0] whole0 = $signed(step_slope[0]) * $signed({1'b0, distance[0][3:0]});
+  wire signed [21:0] whole1 = $signed(step_slope[1]) * $signed({1'b0, distance[1][3:0]});
+  wire [ANG_W-1:0] move0 = before0 ? whole0[19:4] : across0 ? step_move[0] : {ANG_W{1'b0}};
+  wire [ANG_W-1:0] move1 = before1 ? whole1[19:4] : across1 ? step_move[1] : {ANG_W{1'b0}};
+
   wire add_now = add_go && state == F_IDLE;
   wire full = (count == COUNT_MAX);
 
   assign slope = negative ? -slope_mag : slope_mag;
   assign owns  = (state != F_IDLE);
-  assign done  = (add_now && full) || state == F_SQ || (state == F_DIV && step == 5'd0);
+  assign done  = (add_now && full) || (state == F_MOVE && drop) || state == F_SQ || (state == F_DIV && step == 5'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,10 +130,25 @@ module npl_trk_fit (
       quo        <= {QUO_W{1'b0}};
       step       <= 5'd0;
       negative   <= 1'b0;
+      work_angle <= {ANG_W{1'b0}};
+      for (k = 0; k < 2; k = k + 1) begin
+        step_valid[k] <= 1'b0;
+        step_x[k]     <= {X_W{1'b0}};
+        step_slope[k] <= 18'd0;
+        step_reach[k] <= 12'd0;
+        step_move[k]  <= {ANG_W{1'b0}};
+        step_large[k] <= 1'b0;
+        distance[k]   <= {X_W{1'b0}};
+        near[k]       <= 1'b0;
+      end
     end else if (clear) begin
-      state <= F_IDLE;
-      count <= 9'd0;
+      state         <= F_IDLE;
+      count         <= 9'd0;
+      step_valid[0] <= 1'b0;
+      step_valid[1] <= 1'b0;
     end else if (restart) begin
+      step_valid[0] <= 1'b0;
+      step_valid[1] <= 1'b0;
       count  <= 9'd0;
       sum_y  <= {SY_W{1'b0}};
       sum_xy <= {SXY_W{1'b0}};
@@ -114,19 +159,45 @@ module npl_trk_fit (
         // the solve_go starts on the operands that the sequencer set, N Sxx
         F_IDLE: begin
           if (add_now && !full) begin
-            reference  <= (count == 9'd0) ? phase_next : reference_sum[Y_W:1];
-            sum_y      <= sum_y + {{(SY_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
-            sum_x      <= sum_x + {{(SX_W - X_W) {1'b0}}, index};
-            mul_a      <= {{(MUL_A_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
-            mul_b      <= {{(MUL_B_W - X_W) {1'b0}}, index};
-            resume     <= F_SUM;
-            state      <= F_WAIT;
+            work_angle  <= angle;
+            distance[0] <= index - step_x[0];
+            distance[1] <= index - step_x[1];
+            near[0]     <= step_valid[0] && index > step_x[0];
+            near[1]     <= step_valid[1] && index > step_x[1];
+            state       <= F_MOVE;
           end else if (solve_go) begin
             state <= F_SXX;
           end else if (adjust_go) begin
-            sum_y  <= sum_y - $signed(adjust_y);
-            sum_xy <= sum_xy - $signed(adjust_xy);
+            sum_y         <= sum_y - $signed(adjust_y);
+            sum_xy        <= sum_xy - $signed(adjust_xy);
+            step_valid[0] <= step_valid[1];
+            step_x[0]     <= step_x[1];
+            step_slope[0] <= step_slope[1];
+            step_reach[0] <= step_reach[1];
+            step_move[0]  <= step_move[1];
+            step_large[0] <= step_large[1];
+            step_valid[1] <= 1'b1;
+            step_x[1]     <= index;
+            step_slope[1] <= adjust_slope;
+            step_reach[1] <= adjust_reach;
+            step_move[1]  <= adjust_move;
+            step_large[1] <= adjust_large;
           end
+        end
+
+        F_MOVE: begin
+          work_angle <= work_angle - move0 - move1;
+          state      <= drop ? F_IDLE : F_ADD;
+        end
+
+        F_ADD: begin
+          reference <= (count == 9'd0) ? phase_next : reference_sum[Y_W:1];
+          sum_y     <= sum_y + {{(SY_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
+          sum_x     <= sum_x + {{(SX_W - X_W) {1'b0}}, index};
+          mul_a     <= {{(MUL_A_W - Y_W) {phase_next[Y_W-1]}}, phase_next};
+          mul_b     <= {{(MUL_B_W - X_W) {1'b0}}, index};
+          resume    <= F_SUM;
+          state     <= F_WAIT;
         end
 
         F_WAIT: begin
