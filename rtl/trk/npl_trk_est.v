@@ -146,6 +146,12 @@ module npl_trk_est (
   wire                        atan_done;
   wire        [    ANG_W-1:0] atan_angle;
 
+  // in accumulation the z_k input owns the arctangent
+  wire                        angle_feed = (mode == MODE_ACCUM);
+  wire                        zk_atan_go;
+  wire        [         21:0] zk_atan_i;
+  wire        [         21:0] zk_atan_q;
+
   npl_trk_atan #(
       .IN_W (ATAN_IN_W),
       .ANG_W(ANG_W)
@@ -153,9 +159,9 @@ module npl_trk_est (
       .clk  (clk),
       .rst_n(rst_n),
       .srst (srst),
-      .start(atan_start),
-      .in_re(atan_re),
-      .in_im(atan_im),
+      .start(angle_feed ? zk_atan_go : atan_start),
+      .in_re(angle_feed ? {{2{zk_atan_i[21]}}, zk_atan_i} : atan_re),
+      .in_im(angle_feed ? {{2{zk_atan_q[21]}}, zk_atan_q} : atan_im),
       .done (atan_done),
       .angle(atan_angle)
   );
@@ -195,7 +201,6 @@ module npl_trk_est (
   wire [X_W-1:0] zk_hold_index;
   reg [X_W-1:0] zk_index;
   reg [X_W-1:0] sfd_index;
-  reg zk_was_commit;
   reg signed [ANG_W+5:0] coarse_angle;
   reg coarse_checked;
   reg [X_W-1:0] fit_x;
@@ -219,7 +224,6 @@ module npl_trk_est (
   wire zk_pending;
   wire [21:0] zk_hold_i;
   wire [21:0] zk_hold_q;
-  wire zk_hold_commit;
   wire [21:0] zk_hold_di;
   wire [21:0] zk_hold_dq;
   wire [9:0] zk_hold_mid;
@@ -229,6 +233,12 @@ module npl_trk_est (
   wire zk_hold_slip;
   wire zk_hold_split;
   reg sfd_pending;
+  wire angle_vld;
+  wire [ANG_W-1:0] angle_value;
+  wire [X_W-1:0] angle_index;
+  wire [7:0] angle_age;
+  wire zk_backlog;
+  wire [X_W-1:0] zk_backlog_index;
 
 
   wire [5:0] coarse_shift = {1'b0, recip_shift} + {3'd0, spread_log2} - {5'd0, half_segment};
@@ -263,8 +273,12 @@ module npl_trk_est (
   wire       timing_block_end;
   wire       zk_take = (state == ST_IDLE) && !det_pending && !feeding && !sfd_pending && !step_due
                      && zk_pending;
-  // a z_k held at a step was formed before it
-  wire       zk_discard = (state == ST_APPLY) && !final_apply;
+  // The SFD solve waits for the angles of every committed z_k before the last SFD symbol, and a step
+  // count reached after the decision starts no step.
+  wire       sfd_go = sfd_pending && !(zk_backlog && zk_backlog_index < sfd_index);
+  wire       step_go = step_due && !sfd_pending;
+  wire       angle_take = (state == ST_IDLE) && !det_pending && !feeding && !sfd_go && !step_go && angle_feed
+                        && angle_vld;
   wire       seq_clear = srst || idle || (searching && mode != MODE_NONE);
   wire       timing_done;
   wire       timing_busy;
@@ -301,9 +315,11 @@ module npl_trk_est (
       .srst          (srst),
       .clear         (seq_clear),
       .tracking      (mode == MODE_FINE || mode == MODE_ACCUM),
+      .accumulating  (angle_feed),
       .restart       (state == ST_COARSE_SET),
-      .take          (zk_take || zk_discard),
+      .take          (zk_take),
       .osc_change    (freq_load || phase_add),
+      .step_load     (phase_add && angle_feed),
       .symbol_samples(symbol_samples),
       .zk_vld        (zk_vld),
       .zk_i          (zk_i),
@@ -320,7 +336,6 @@ module npl_trk_est (
       .missed        (zk_missed),
       .hold_i        (zk_hold_i),
       .hold_q        (zk_hold_q),
-      .hold_commit   (zk_hold_commit),
       .hold_index    (zk_hold_index),
       .hold_di       (zk_hold_di),
       .hold_dq       (zk_hold_dq),
@@ -331,7 +346,19 @@ module npl_trk_est (
       .hold_slip     (zk_hold_slip),
       .hold_split    (zk_hold_split),
       .symbol_index  (symbol_index),
-      .zk_age        (zk_age)
+      .zk_age        (zk_age),
+      .atan_go       (zk_atan_go),
+      .atan_i        (zk_atan_i),
+      .atan_q        (zk_atan_q),
+      .atan_done     (atan_done),
+      .atan_angle    (atan_angle),
+      .angle_take    (angle_take),
+      .angle_vld     (angle_vld),
+      .angle_value   (angle_value),
+      .angle_index   (angle_index),
+      .angle_age     (angle_age),
+      .backlog       (zk_backlog),
+      .backlog_index (zk_backlog_index)
   );
 
   npl_trk_timing u_timing (
@@ -421,8 +448,8 @@ module npl_trk_est (
       .go            (solve_start),
       .final_fit     (final_apply),
       .stepped_count (stepped_count),
-      .zk_take       (zk_take),
-      .zk_age        (zk_age),
+      .zk_take       (zk_take || angle_take),
+      .zk_age        (angle_take ? angle_age : zk_age),
       .half_symbol   (symbol_samples[9:1]),
       .sfd_index     (sfd_index),
       .lead          (lead),
@@ -464,7 +491,6 @@ module npl_trk_est (
       coarse_checked <= 1'b0;
       fit_angle      <= {ANG_W{1'b0}};
       fit_x          <= {X_W{1'b0}};
-      zk_was_commit  <= 1'b0;
       freq_step      <= 24'd0;
       from_fit       <= 1'b0;
       report         <= 1'b0;
@@ -542,7 +568,7 @@ module npl_trk_est (
             mul_shift <= 6'd16;
             resume    <= ST_FEED;
             state     <= ST_WAIT;
-          end else if (sfd_pending) begin
+          end else if (sfd_go) begin
             // the correction is made whatever LS_EN, which selects only the reported estimate
             sfd_pending <= 1'b0;
             mode        <= MODE_DONE;
@@ -551,13 +577,19 @@ module npl_trk_est (
               solve_start <= 1'b1;
               state       <= ST_SOLVE;
             end
-          end else if (step_due) begin
+          end else if (step_go) begin
             stepped_count <= fit_count;
             final_apply   <= 1'b0;
             solve_start   <= 1'b1;
             state         <= ST_SOLVE;
+          end else if (angle_take) begin
+            // The SFD decision comes after the last SFD symbol was committed, so that symbol leaves the fit.
+            fit_angle <= angle_value;
+            fit_x     <= angle_index;
+            if (!(sfd_pending && angle_index == sfd_index)) begin
+              state <= ST_FIT_ADD;
+            end
           end else if (zk_pending) begin
-            zk_was_commit <= zk_hold_commit;
             zk_index      <= zk_hold_index;
             off_measure   <= zk_hold_use;
             zk_was_slip   <= zk_hold_slip;
@@ -662,15 +694,6 @@ module npl_trk_est (
                 resume    <= ST_FINE_SET;
                 state     <= ST_WAIT;
               end
-            end else if (mode == MODE_ACCUM) begin
-              if (zk_was_commit) begin
-                fit_angle <= atan_angle;
-                fit_x     <= zk_index;
-              end
-              // The SFD decision comes after the last SFD symbol was committed, so that symbol leaves the fit.
-              if (zk_was_commit && !(sfd_pending && zk_index == sfd_index)) begin
-                state <= ST_FIT_ADD;
-              end
             end
             if (timing_measure) begin
               state <= ST_TIMING;
@@ -705,7 +728,6 @@ module npl_trk_est (
           lock_pulse  <= 1'b1;
           fine_done   <= 1'b1;
           mode        <= MODE_ACCUM;
-          skip_left   <= zk_skip;
           from_fit      <= 1'b0;
           report        <= 1'b1;
           stepped_count <= 9'd0;
