@@ -137,14 +137,16 @@ def lock_deadline(zk_skip=2, blocks=2, block_len=4, lag=4, pairs=4):
 
 
 def fit_indices(detection, preamble=64, sfd=None, coarse_symbols=1.3, lock_symbols=None, ring=8,
-                acc_skip=1):
+                acc_skip=2):
     """Symbol indices since the coarse step of the z_k that the fit takes: the fine-stage angles
-    in the ring, the committed preamble symbols and the +1 SFD symbols before the last one."""
+    in the ring, the committed preamble symbols and the +1 SFD symbols before the last one. The
+    SFD unit commits from acc_skip symbols after the lock, and the z_k in the settle time of the
+    fine load (the first after the lock) is dropped whatever acc_skip."""
     sfd = sfd if sfd is not None else [0, 1, 0, -1, 1, 0, 0, -1]
     lock_symbols = lock_length() if lock_symbols is None else lock_symbols
     coarse = int(np.ceil(detection + coarse_symbols))
     fine = list(range(max(lock_symbols - ring, 1), lock_symbols))
-    first = lock_symbols + acc_skip
+    first = lock_symbols + max(acc_skip, 1)
     committed = list(range(first, preamble - coarse))
     committed += [preamble - coarse + k for k, value in enumerate(sfd[:-1]) if value > 0]
     return np.asarray(fine + committed, dtype=float)
@@ -173,19 +175,72 @@ LOCK_PHASES = {
 ACCUM_STEPS = (8, 16, 32, 64, 128)
 # the unwrapping reference moves half way to each fitted phase
 UNWRAP_LEAK_LOG2 = 1
-# cycles from the arrival of the z_k that reaches a step count to the oscillator load
-STEP_CYCLES = 75
+# cycles from the arrival of the z_k that reaches a step count to the first sample of the new frequency,
+# for a step in accumulation and for the step that follows the lock after the eight ring angles
+STEP_CYCLES = 81
+LOCK_STEP_CYCLES = 160
+# samples from the centre of a correlation window to its z_k, beyond half a symbol
+ZK_LATENCY = 160
+
+
+def step_samples(period, cycles=STEP_CYCLES):
+    """T of a step: samples from the window centre of its newest fitted z_k to the new frequency."""
+    return 8 * cycles + period // 2 + ZK_LATENCY
+
+
+def step_reach(period, cycles=STEP_CYCLES):
+    """Reach q of a step's load in symbols: the phase jump, a cycle before the new frequency, lies
+    q - 1/2 symbols after the window centre of the newest fitted z_k."""
+    return (step_samples(period, cycles) - 8) / period + 0.5
+
+
+def step_move(distance, reach):
+    """g_d of a z_k d symbols after the newest fitted z_k of a step: the mean, in symbols, over its
+    window of the distance by which the oscillator phase after the load departs from the old line.
+    The step moves the z_k's angle by -s g_d."""
+    share = np.clip(reach - np.asarray(distance, dtype=float), 0.0, 1.0)
+    return share * (2 * np.asarray(distance, dtype=float) - 1 + share) / 2
 
 
 def step_timing(period):
-    """Symbols after the newest fitted z_k that a step leaves at the old frequency (their windows start
-    before the load), and the z_k after it that the step drops from the fit (held, or inside the settle
-    time of P/8 + 12 cycles)."""
-    symbol_cycles = period / 8
-    load = 8 * STEP_CYCLES + period / 2 + 160
-    old = int(np.ceil(load / period))
-    dropped = int((STEP_CYCLES + np.ceil(symbol_cycles) + 12) // symbol_cycles)
-    return old, dropped
+    """Symbols after the newest fitted z_k that a step leaves at the old frequency in the preamble
+    CIR, those whose windows start before the load."""
+    return int(np.ceil(step_reach(period) - 0.5))
+
+
+def straddle_error(k, spread_log2, slope, distance, reach, offset=0.0):
+    """Angle error in rad of a z_k moved by -s g_d against the new line, for a noise-free window of the
+    code of k chips, 2^spread_log2 samples a chip, whose samples before the load keep the old oscillator
+    phase and those after it take the step of slope rad a symbol. The load lies offset samples later
+    than the reach says, the quantization of the z_k's arrival to a cycle."""
+    code = np.asarray(frame.default_code(k), dtype=float)
+    period = k << spread_log2
+    samples = np.arange(period)
+    chips = np.repeat(code, 1 << spread_log2) * ((samples % (1 << spread_log2)) == 0)
+    # sample times from the window centre of the newest fitted z_k, in symbols
+    time = distance - 0.5 + (samples + 0.5) / period
+    load = reach - 0.5 + offset / period
+    added = np.where(time >= load, slope * (time - offset / period), 0.0)
+    z = np.sum(chips ** 2 * np.exp(-1j * added))
+    moved = np.angle(z) - slope * step_move(distance, reach)
+    return float(np.angle(np.exp(1j * (moved + slope * distance))))
+
+
+def straddle_bound(k, spread_log2, jump, cycles=(STEP_CYCLES, LOCK_STEP_CYCLES), offsets=(-4, 0, 4)):
+    """Largest error in rad of a moved z_k over the reaches of the steps near the given cycles (a cycle
+    either way), the z_k at every distance, arrival offsets of half a cycle and the slope whose phase
+    jump is `jump` rad. A z_k arrives in the first cycle after its window and latency, so its window
+    lies up to half a cycle either way of where the cycle count puts it."""
+    period = k << spread_log2
+    worst = 0.0
+    for base in cycles:
+        for cycles_now in range(base - 1, base + 2):
+            reach = step_reach(period, cycles_now)
+            slope = jump / (reach - 0.5)
+            for offset in offsets:
+                for distance in range(1, int(np.ceil(reach)) + 1):
+                    worst = max(worst, abs(straddle_error(k, spread_log2, slope, distance, reach, offset)))
+    return worst
 
 
 def window_gain(offset):
@@ -221,8 +276,10 @@ def accumulation(gen, k, snr_db, error, committed, ring=8, steps=ACCUM_STEPS, le
     unwrapped against a reference that leaks by 2^-leak_log2 (None: against the last angle). When the
     fit count reaches one of `steps`, the oscillator takes the fitted slope with its phase held on the
     line at the newest fitted symbol, and the sums move onto the new line. The load lands after the
-    symbols of step_timing, which stay at the old frequency and leave the fit. At SFD detection the oscillator takes the residual slope and the drift from the centre of
-    the fit to the extrapolation point, less the mean offset of the measured phases from the line.
+    symbols of step_timing, which stay at the old frequency in the CIR, and their angles are moved
+    onto the new line before they are fitted, so the fit drops none. At SFD detection the oscillator
+    takes the residual slope and the drift from the centre of the fit to the extrapolation point, less
+    the mean offset of the measured phases from the line.
 
     Returns the signed gain of the preamble CIR against the data (1 for no loss, negative when inverted)
     and the frequency error in rad a symbol left for the STS.
@@ -240,15 +297,13 @@ def accumulation(gen, k, snr_db, error, committed, ring=8, steps=ACCUM_STEPS, le
     phase_y = np.zeros(trials)
     corrections = []
     cir = np.zeros(trials, dtype=complex)
-    dropped = set()
-    old, skipped = step_timing(period)
+    old = step_timing(period)
     for position, x in enumerate(indices):
         true = error * x - sum(df * (x - x0) for x0, df in corrections if x > x0 + old)
         if x > ring:
             cir += np.exp(1j * true)
-        if x in dropped:
-            continue
-        angle = np.angle(np.exp(1j * (true + noise[:, position])))
+        line = error * x - sum(df * (x - x0) for x0, df in corrections)
+        angle = np.angle(np.exp(1j * (line + noise[:, position])))
         phase_y = angle if count == 0 else reference + np.angle(np.exp(1j * (angle - reference)))
         if leak_log2 is None or count == 0:
             reference = phase_y
@@ -265,7 +320,6 @@ def accumulation(gen, k, snr_db, error, committed, ring=8, steps=ACCUM_STEPS, le
             sum_y -= df * (sum_x - count * x)
             sum_xy -= df * (sum_xx - x * sum_x)
             shift += df * (sum_x - count * x)
-            dropped.update(range(x + 1, x + 1 + skipped))
     slope = (count * sum_xy - sum_x * sum_y) / (count * sum_xx - sum_x ** 2)
     residual = error - sum(df for _, df in corrections)
     extrapolated = indices[-1] + lead
@@ -273,6 +327,89 @@ def accumulation(gen, k, snr_db, error, committed, ring=8, steps=ACCUM_STEPS, le
     true_end = error * extrapolated - sum(df * (extrapolated - x0) for x0, df in corrections)
     gain = np.abs(cir) / committed * np.cos(true_end - step - np.angle(cir))
     return gain, residual - slope
+
+
+def zk_noise_swept(gen, k, snr_db, indices, trials, drift):
+    """Angle noise in rad of z_k at the given symbol indices, with the pulse swept by the clock offset
+    through the timing loop's range (drift samples a symbol, 0.041 at 80 ppm and P = 508) from a random
+    start, and slipped back by a sample at each edge."""
+    start = gen.uniform(0.0, 1.0, (trials, 1))
+    position = (start + drift * np.asarray(indices, dtype=float)) % 1.0
+    offset = -0.75 + position if drift >= 0 else 0.25 - position
+    amplitude = np.sqrt(k * 10 ** (snr_db / 10) * 2 * window_gain(offset))
+    noise = gen.normal(0, 1, offset.shape) + 1j * gen.normal(0, 1, offset.shape)
+    return np.angle(amplitude + noise)
+
+
+# phase jump of a step's load, in turns, above which a z_k whose window straddles the load is dropped
+STRADDLE_JUMP = 1 / 16
+
+
+def fit_frames(seed=1, trials=2000, detections=(8, 9, 10), drift=0.0, snr_db=-10.0, k=127, period=508,
+               fit_min=40, ppm_per_rad=24.1, lag=4, pairs=4, lock_symbols=None):
+    """Clock-offset estimates of 64-symbol frames: the reset lock phase leaves its error, the fit takes
+    the z_k of fit_indices, each step at 8, 16, 32 and 64 moves the sums and every later z_k onto its
+    line, and a z_k whose window straddles a load behind a phase jump of STRADDLE_JUMP or more is
+    dropped. The estimate is the oscillator frequency after the SFD correction. Returns the fitted z_k
+    counts, the share of full fits and the rms error in ppm of the full fits, over frames whose
+    detection is drawn evenly from the detections given."""
+    gen = np.random.default_rng(seed)
+    counts, errors = [], []
+    for detection in detections:
+        indices = fit_indices(detection, lock_symbols=lock_symbols)
+        n = trials // len(detections)
+        error = lock_error(gen, k, snr_db, lag, pairs, n)
+        noise = zk_noise_swept(gen, k, snr_db, indices, n, drift)
+        ring = int(np.sum(indices < indices[0] + 8))
+        for trial in range(n):
+            count = 0
+            sum_x = sum_xx = sum_y = sum_xy = 0.0
+            reference = 0.0
+            steps = pivot = 0.0
+            straddler = None
+            for position, x in enumerate(indices):
+                if x == straddler:
+                    continue
+                line = (error[trial] - steps) * x + pivot
+                angle = np.angle(np.exp(1j * (line + noise[trial, position])))
+                phase_y = angle if count == 0 else reference + np.angle(np.exp(1j * (angle - reference)))
+                reference = phase_y if count == 0 else reference + (phase_y - reference) / 2 ** UNWRAP_LEAK_LOG2
+                count += 1
+                sum_x += x
+                sum_xx += x * x
+                sum_y += phase_y
+                sum_xy += phase_y * x
+                if count in ACCUM_STEPS:
+                    df = (count * sum_xy - sum_x * sum_y) / (count * sum_xx - sum_x ** 2)
+                    # the new line runs through the newest fitted z_k, and every later angle is moved onto it
+                    steps += df
+                    pivot += df * x
+                    sum_y -= df * (sum_x - count * x)
+                    sum_xy -= df * (sum_xx - x * sum_x)
+                    reach = step_reach(period, LOCK_STEP_CYCLES if count == ring == 8 else STEP_CYCLES)
+                    if abs(df) * (reach - 0.5) >= 2 * np.pi * STRADDLE_JUMP:
+                        straddler = x + np.ceil(reach - 1)
+            slope = (count * sum_xy - sum_x * sum_y) / (count * sum_xx - sum_x ** 2)
+            counts.append(count)
+            errors.append((error[trial] - steps - slope) * ppm_per_rad)
+    counts = np.asarray(counts)
+    errors = np.asarray(errors)
+    full = counts >= fit_min
+    rms = float(np.sqrt(np.mean(errors[full] ** 2))) if full.any() else float("nan")
+    return counts, float(full.mean()), rms, float(np.sqrt(np.mean(errors ** 2)))
+
+
+def fit_bound(seed=1, trials=2000, detections=((8, 9, 10), (11,), (12,))):
+    """Rows of fit_frames for 64-symbol frames of the length-127 code at P = 508 at -10 dB per pulse, at 0
+    and +-80 ppm relative (0.041 samples a symbol), with the detection drawn evenly from each set given,
+    as (ppm, detections, counts, share of full fits, rms error in ppm of the full fits, rms error in
+    ppm of every estimate)."""
+    rows = []
+    for ppm, drift in ((0, 0.0), (80, 0.041), (-80, -0.041)):
+        for chosen in detections:
+            counts, share, rms, rms_all = fit_frames(seed, trials, detections=chosen, drift=drift)
+            rows.append((ppm, chosen, counts, share, rms, rms_all))
+    return rows
 
 
 def lock_phase_occurs(name, code, snr_db, npre):
