@@ -144,11 +144,30 @@ def carrier_phase(bench, freq_true, phase0, time):
     return phase0 + freq_true * time - bench.nco_phase[min(cycle, len(bench.nco_phase) - 1)]
 
 
+def window_phase(bench, freq_true, phase0, centre):
+    """Phase in turns of the correlation of one symbol of carrier after the oscillator: the angle of the
+    sum over the window's pulses, one every 2^LLOG2 samples and placed evenly about the centre, so that
+    a window across an oscillator change mixes the two phases as the correlator does."""
+    code_len = 31 if bench.period % 31 == 0 else 127
+    spacing = bench.period // code_len
+    times = centre - bench.period / 2 + spacing * (np.arange(code_len) + 0.5)
+    cycles = np.clip((times // LANES).astype(int), 0, len(bench.nco_phase) - 1)
+    # the phase of a cycle runs on at the word that the next cycle records, as the record sums it
+    start = cycles.min()
+    phase = np.array(bench.nco_phase[start:cycles.max() + 1])
+    words = np.array(bench.nco_words[start + 1:cycles.max() + 2], dtype=float)
+    words = np.concatenate([words, np.full(len(phase) - len(words), bench.nco_words[-1], dtype=float)])
+    oscillator = phase[cycles - start] + words[cycles - start] / 2**32 * (times - LANES * cycles)
+    phases = phase0 + freq_true * times - oscillator
+    mean = np.sum(np.exp(2j * np.pi * (phases - phases[0])))
+    return phases[0] + np.angle(mean) / (2 * np.pi)
+
+
 async def send_carrier_zk(bench, freq_true, phase0, gen, noise, commit=0, gap=64):
     """A z_k built from the carrier model, recorded with its window time and noise."""
     time = window_time(bench)
     error = gen.normal(0, noise) + getattr(bench, "zk_extra", {}).get(len(bench.sent), 0.0)
-    phase = carrier_phase(bench, freq_true, phase0, time) + error
+    phase = window_phase(bench, freq_true, phase0, time) + error
     bench.sent.append({"time": time, "noise": error, "commit": commit, "cycle": bench.cycle, "phase": phase})
     await send_zk(bench, phase, commit=commit, gap=gap)
 
@@ -258,10 +277,12 @@ def settle_cycles(bench):
 def fit_emulation(bench, lock_count, coarse, fine, skip, sfd_gap):
     """The fitted z_k as (symbol index, phase in turns) and the fit with its accumulation steps, from numpy.
 
-    The ring angles are moved onto the line of the fine frequency. In accumulation, the first accepted
-    z_k after the lock are skipped, and the committed ones are fitted. Each time the fit count reaches a
-    step count, the fit's slope is taken, the phases so far move onto the line of the new frequency, and
-    every z_k that arrives from then to the settle time after the next oscillator change is dropped."""
+    The ring angles are moved onto the line of the fine frequency. In accumulation the committed z_k are
+    fitted. Each time the fit count reaches a step count, the fit's slope is taken and the phases so far
+    move onto the line of the new frequency. A later z_k takes, in place of the step's phase, the mean
+    over the samples of its window before the load of the phase that the step adds after it, so that it
+    lands on the new line. A z_k whose window straddles the load is dropped when the load's phase jump
+    is 1/16 turn or more. ZK_SKIP leaves its z_k out of the ring and applies to the lock phase alone."""
     sent = bench.sent
     fine_cycle = next(c for c in bench.osc_changes if c >= sent[lock_count - 1]["cycle"])
     switch = next(c for c in range(fine_cycle, len(bench.nco_words)) if bench.nco_words[c] == fine)
@@ -269,12 +290,10 @@ def fit_emulation(bench, lock_count, coarse, fine, skip, sfd_gap):
     ring = list(range(lock_count))[skip:][-8:]
     points = [(n, sent[n]["phase"] + (fine - coarse) / 2**32 * (fine_time - sent[n]["time"])) for n in ring]
     steps = []
-    drop_until = -1
     state = {"count": 0, "sx": 0.0, "sxx": 0.0, "sy": 0.0, "sxy": 0.0, "shift": 0.0}
     moved = {}
 
     def add(x, y, after):
-        nonlocal drop_until
         state["count"] += 1
         state["sx"] += x
         state["sxx"] += x * x
@@ -290,23 +309,38 @@ def fit_emulation(bench, lock_count, coarse, fine, skip, sfd_gap):
             state["shift"] += slope * (state["sx"] - count * x)
             for key in moved:
                 moved[key] -= slope * (key - x)
-            drop_until = change + settle_cycles(bench) + 1
+
+    def step_moves(n):
+        """Phase that the steps move z_k n by, or None when a straddle behind a large jump drops it."""
+        total = 0.0
+        spacing = bench.period // (31 if bench.period % 31 == 0 else 127)
+        for x, slope, change in steps:
+            if n <= x:
+                continue
+            # samples of the window before the load, from the window centre of the step's newest z_k
+            centre = sent[x]["time"]
+            # the phase jump lands in the cycle of the change, a cycle before the frequency
+            load = LANES * change
+            times = sent[n]["time"] - bench.period / 2 + spacing * (np.arange(bench.period // spacing) + 0.5)
+            before = times < load
+            if before.any() and not before.all() and abs(bench.phase_steps.get(change, 0.0)) >= 1 / 16:
+                return None
+            total += slope / bench.period * np.sum(times[before] - centre) / len(times)
+        return total
 
     for x, y in points:
         moved[x] = y
         add(x, y, fine_cycle)
-    skip_left = skip
     last = len(sent) - 1
     for n in range(lock_count, len(sent)):
-        if sent[n]["cycle"] <= drop_until:
+        # the decision comes before the angle of the last SFD symbol is added when it follows within 16 cycles
+        if not sent[n]["commit"] or (n == last and sfd_gap < 16):
             continue
-        if skip_left:
-            skip_left -= 1
+        shift = step_moves(n)
+        if shift is None:
             continue
-        if not sent[n]["commit"] or (n == last and sfd_gap < 8):
-            continue
-        moved[n] = sent[n]["phase"]
-        add(n, sent[n]["phase"], sent[n]["cycle"])
+        moved[n] = sent[n]["phase"] - shift
+        add(n, moved[n], sent[n]["cycle"])
     indices = np.array(sorted(moved))
     phases = np.array([moved[x] for x in indices])
     slope, intercept = np.polyfit(indices, phases, 1)
@@ -1144,15 +1178,25 @@ async def fine_reach_at_long_symbols(dut):
 
 @cocotb.test()
 async def fit_bound_at_minus_10_db(dut):
-    """Model bound of the clock-offset method: slope error of the least-squares fit over the z_k that the
-    lock schedule leaves in a 64-symbol preamble, at the 0.25 rad a z_k seen at -10 dB per pulse."""
+    """Model bound of the clock-offset method: the z_k that the lock schedule and the accumulation steps
+    leave in the fit of a 64-symbol preamble, the slope error at the 0.25 rad a z_k seen at -10 dB per
+    pulse, and the fit itself over frames at -10 dB at 0 and +-80 ppm relative."""
     del dut
     bounds = {d: rx.fit_slope_error_ppm(rx.fit_indices(d), 0.25) for d in (8, 9, 10)}
     late = rx.fit_slope_error_ppm(rx.fit_indices(9, lock_symbols=rx.lock_deadline()), 0.25)
     counts = {d: len(rx.fit_indices(d)) for d in (8, 9, 10)}
     cocotb.log.info("fit bound %s ppm rms over %s z_k, at the deadline %.4f ppm", bounds, counts, late)
     assert rx.lock_length() == 20 and rx.lock_deadline() == 21
+    assert min(counts.values()) >= 40 and len(rx.fit_indices(9, lock_symbols=rx.lock_deadline())) >= 40
     assert max(bounds.values()) < 0.08 and late < 0.08
+    for ppm, detections, fits, share, rms, rms_all in rx.fit_bound():
+        values, frames = np.unique(fits, return_counts=True)
+        cocotb.log.info("%+d ppm, detection at %s: fitted z_k %s in %s frames, %.1f %% full, %.4f ppm rms over the full "
+                        "fits, %.4f ppm over every estimate", ppm, detections, values.tolist(), frames.tolist(),
+                        share * 100, rms, rms_all)
+        # the specification's 0.1 ppm holds for every full fit, and a detection by symbol 10 gives one
+        if 10 >= max(detections):
+            assert values.min() >= 39 and share > 0.95 and rms < 0.1, f"{ppm:+d} ppm: {share:.1%} full, {rms:.4f} ppm"
 
 
 @cocotb.test()
