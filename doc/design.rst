@@ -949,8 +949,8 @@ and does not grow with NPRE. The table gives the share of frames whose
 preamble CIR, taken against the phase of the data at the extrapolation point
 after the SFD correction, keeps less than half its magnitude or is inverted.
 Each frame commits NPRE - 16 symbols at P = 508 (length 127) or P = 124
-(length 31), with the symbols and z_k that each step leaves at the old
-frequency or drops, 2,000 frames a cell (``make test-trk``,
+(length 31), with the symbols that each step leaves at the old frequency in
+the CIR and their z_k moved onto the new line in the fit, 2,000 frames a cell (``make test-trk``,
 accumulation_bound). A phase is counted only where it can occur: the single
 strong phase below a long preamble and the consecutive phase from one.
 
@@ -971,29 +971,29 @@ strong phase below a long preamble and the consecutive phase from one.
      - 0
    * - 127, -15 dB
      - paired, FINE_PAIRS 1 to 3
-     - 1.6 to 2.4 %
-     - 0.7 to 0.8 %
-     - 0.3 to 0.7 %
-     - 0.4 to 1.1 %
+     - 1.1 to 1.7 %
+     - 0.7 to 0.9 %
+     - 0.3 to 0.5 %
+     - 0.5 to 0.9 %
    * - 127, -15 dB
      - single, not strong
-     - 17.6 %
+     - 16.8 %
+     - 3.0 %
+     - 3.4 %
      - 3.2 %
-     - 3.8 %
-     - 3.6 %
    * - 31, -15 dB
      - paired and single
-     - 50 to 81 %
-     - 43 to 67 %
-     - 33 to 55 %
-     - 41 to 60 %
+     - 45 to 77 %
+     - 29 to 56 %
+     - 29 to 52 %
+     - 37 to 57 %
 
 The design holds the bound of the first two rows. At +12 dB no frame falls
 under half with either code, any lock phase or NPRE up to 255, at P = 124,
-whose steps drop the most z_k, and at P = 508. At -15 dB with the length-127
-code and the paired phases under 2.5 % fall under half (2,000 frames a cell,
-so a cell carries about 0.3 % of sampling error). The single phase is the short-preamble
-setting, and at -15 dB it leaves 3 to 18 %. With the length-31 code at -15 dB
+whose steps reach the furthest, and at P = 508. At -15 dB with the length-127
+code and the paired phases under 2 % fall under half (2,000 frames a cell,
+so a cell carries about 0.3 % of sampling error). The single phase is the
+short-preamble setting, and at -15 dB it leaves 3 to 17 %. With the length-31 code at -15 dB
 a z_k holds about 0 dB of signal against noise, and neither the lock nor the
 fit can follow the phase. That SNR lies below the reach of the length-31
 acquisition as well (acquisition budget), and the bound is not met there.
@@ -1324,41 +1324,149 @@ and its quotient is formed by a long division, one bit a cycle.
 
 Accumulation steps. In accumulation, each time the fit count N reaches 8,
 16, 32, 64 or 128, the tracker solves the fit and the NCO takes its slope s as
-a frequency step. The NCO also adds the phase s t / P, with t the samples
-from the centre of the window of the newest fitted z_k (index x_l) to the
-step, so the oscillator phase goes on from that z_k as if the step had been
-made there. The sums move onto the new line:
+a frequency step. The NCO adds the phase s T / P in the cycle of the load and
+takes the frequency one cycle later, with T the samples from the centre of
+the window of the newest fitted z_k (index x_l) to the first sample of the
+new frequency. The oscillator phase therefore goes on from that z_k as if
+the step had been made there. T is 8 times the age of that z_k in cycles,
+counted from its arrival at the z_k input, plus P/2 and 160 samples of
+latency from the window centre to the z_k and the 13 cycles from the solve's
+reading of the age to the new frequency. The age is 8 bits wide and
+saturates at 255 cycles. The sums move onto the new line:
 
    Sy := Sy - s (Sx - N x_l),   Sxy := Sxy - s (Sxx - x_l Sx)
 
 and the amount taken from Sy is added to Sc, which holds the offset of the
 measured phases from the line of the final frequency. A count that the
 fine-stage angles reach when they enter the sums at the lock (8 with a full
-ring) is stepped at once after them, with the newest ring angle as x_l. The
-sequence takes about 45 cycles, and the load lands about 70 cycles after the
-z_k at x_l arrives (``make test-trk``, the fit tests log it, and the model of
-the bounds takes 75). A z_k held at the load was formed before it and is
-dropped, one that arrives while another is held is lost, and those that
-arrive in the settle time after the load are dropped as after every
-oscillator change. A step therefore leaves about 6 z_k out of the fit at
-P = 124, 3 at P = 248, 2 at P = 496 and 508 and 1 at P = 992 and 1016, and the
-model of the bounds (Fine stage) counts them. A step reports no estimate.
-The steps follow the fit count, not NPRE, so a 16-symbol preamble takes at
-most the steps at 8 and 16. Leaving SEARCH or ACCUM for IDLE or SEARCH (an
-abort, a soft reset or loss of signal) cancels a step that has not loaded,
-with the fit count, and the NCO takes the start frequency.
+ring) is stepped at once after them, with the newest ring angle as x_l. A
+step takes about 56 cycles from its start to the load. Additions to the fit
+wait from the start of a step until its load, so the next step's count can
+only be reached after it. A step reports no estimate.
 
-At SFD detection, once the fit holds 3 z_k or more, the tracker solves it
-once more and the NCO takes the residual slope and the phase drift from the
-centre of the fit (Sx / N) to the extrapolation point (the index of the last
-SFD symbol plus LEAD), less Sc / N. It does not take the mean phase, so the
+The z_k after x_l keep their place in the fit across the step. The solve
+also forms the reach q = (T - 8) / P + 1/2 of the load in 2^-8 symbol, the
+phase jump lying q - 1/2 symbols after the window centre of x_l. A z_k at
+x = x_l + d, whose window is centred d P samples after that of x_l, has the
+share f_d = min(1, max(0, q - d)) of its window before the jump. Its angle is
+moved by
+
+   -s g_d,   g_d = f_d (2 d - 1 + f_d) / 2
+
+before it is unwrapped and added, the mean over its window of the phase that
+the step adds after the load. A window wholly before the load (f_d = 1) is
+moved by s d, as the sums are, and one wholly after it (f_d = 0) is not moved.
+The z_k whose window straddles the jump, at most one a step, is moved by the
+value s g_d that the solve forms for it, but only when the jump s (q - 1/2)
+is under 1/16 turn in magnitude. Behind a larger jump its angle is no longer
+the mean phase of its window, and it is dropped from the fit. Every z_k is
+moved for the last two steps. The reach is 2.6 symbols at P = 508 and 7.5 at
+P = 124 for a step in accumulation, and 3.8 and 12.6 for the step that
+follows the lock, whose eight ring additions come first. The step after next
+needs 24 more fitted z_k, so no z_k lies within the reach of three steps. The
+settle time after an oscillator change (Preamble length) applies to the
+coarse and fine loads and not to the steps.
+
+.. list-table:: Reach of a step's load
+   :header-rows: 1
+
+   * - P
+     - 124
+     - 248
+     - 496
+     - 508
+     - 992
+     - 1016
+   * - Step in accumulation (symbols)
+     - 7.45
+     - 4.23
+     - 2.61
+     - 2.57
+     - 1.81
+     - 1.79
+   * - Step after the lock (symbols)
+     - 12.55
+     - 6.77
+     - 3.89
+     - 3.82
+     - 2.44
+     - 2.41
+
+The move takes the window's phase as the mean of its sample phases and the
+window's position from the cycle in which its z_k arrives, which puts it up to
+half a cycle either way. The model forms a noise-free straddling z_k from the
+code's chips and the oscillator phase of each sample (``make test-trk``,
+moved_phase_on_new_line, rx.straddle_bound) and gives the largest error of
+the move over the reaches of each format, every distance d and the arrival
+offset:
+
+.. list-table:: Error of a moved z_k
+   :header-rows: 1
+
+   * - Format
+     - Jump 0.1 rad
+     - Jump 0.2 rad
+     - Jump 0.39 rad (1/16 turn)
+     - Jump 0.8 rad
+   * - Length 127, P = 508 and 1016
+     - 1.0 mrad
+     - 2.1 mrad
+     - 4.8 mrad
+     - 18 mrad
+   * - Length 31, P = 124 to 992
+     - 3.9 mrad
+     - 7.6 mrad
+     - 15 mrad
+     - 38 mrad
+
+The z_k noise of the model's two-tap window is 0.26 rad rms at -10 dB per
+pulse and 20 mrad at +12 dB with the length-127 code, and 0.62 rad and 41 mrad
+with the length-31 code, so the limit of 1/16 turn keeps the error of a moved
+z_k under a quarter of the +12 dB noise with the length-127 code and under
+two fifths with the length-31 code. The uneven placing of the chips of a
+loaded code with zero entries moves its window's centroid and is not
+covered. An error of e samples in the latency of 160 samples offsets every
+z_k after the step by s e / P and moves a straddling z_k by up to s e (d + 1)
+/ P.
+
+In accumulation the angles are formed beside the sequencer. Each committed
+z_k that arrives after the settle time enters a queue of two in the z_k
+input, with its symbol index and its arrival cycle. The arctangent, which
+has no other use in accumulation, takes the oldest one whenever its result
+has room, and it starts the next in the cycle after it finishes, so it takes
+a z_k every 15 cycles against a symbol of 15.5 cycles at P = 124. Each angle
+enters a queue of eight, from which the sequencer adds one to the fit in
+about 8 cycles. A step holds up only the additions. The queues are deepest
+after the step that follows the lock at P = 124, whose ring additions and
+solve hold up the additions for about 150 cycles, so that up to 7 committed
+z_k wait there against the 10 places of the two queues. The unit bench fits
+every one of 60 committed z_k at P = 124 and P = 508, with at most 6 waiting
+(``make test-trk``, zk_count_kept_across_steps). A z_k that finds both queues full is dropped
+and sets the z_k missed flag (``trk_stat``), which no bench run has set.
+Uncommitted z_k take no arctangent in accumulation. The queues and an
+arctangent in progress are cleared whenever the receive phase is IDLE or
+SEARCH after the tracker's detection and on a soft reset, so an angle that
+completes after such a clear is not taken, and the receive that follows
+starts with both empty. The steps follow the fit count, not NPRE, so a
+16-symbol preamble takes at most the steps at 8 and 16. Leaving SEARCH or
+ACCUM for IDLE or SEARCH (an abort, a soft reset or loss of signal) cancels a
+step that has not loaded, with the fit count, and the NCO takes the start
+frequency. An abort in the cycle of a load wins over the load.
+
+At SFD detection the tracker first adds the angle of every committed z_k
+that arrived before the last SFD symbol, and a step count that those
+additions reach starts no step. Once the fit holds 3 z_k or more, the tracker
+then solves it once more, and the NCO takes the residual slope and the phase
+drift from the centre of the fit (Sx / N) to the extrapolation point (the
+index of the last SFD symbol plus LEAD), less Sc / N. It does not take the mean phase, so the
 STS and data keep the phase of the preamble CIR from which the rake weights
 are taken. A decision that comes while a step runs waits for the step's load,
 and the SFD solve then reads the moved sums. The correction lands about 46
-cycles after the decision, and at most about 100 after it behind a running
-step (80 in ``make test-trk``, fit_with_sfd_during_step). It therefore lands
-inside STS symbol 0 on the default build (127 cycles) and in STS symbol 0 or 1
-on the small build (64 cycles). The STS taken before it is off by the phase
+cycles after the decision, and behind a running step about 105 cycles after
+it at P = 508 (89 in ``make test-trk``, fit_with_sfd_during_step) and about
+140 at P = 124, where the angles that the step held up are added first. It
+therefore lands inside STS symbol 0 or 1 on the default build (127 cycles)
+and in STS symbol 0, 1 or 2 on the small build (64 cycles). The STS taken before it is off by the phase
 step of the correction, which the accumulation steps keep small. The steps
 and this correction are made whatever LS_EN. The drift rate of the realigner and of the payload unit follows the
 NCO at every step.
@@ -1385,23 +1493,23 @@ NSTS.
      - Turn over a 127-byte payload (rad)
    * - P = 508, +12 dB
      - 32, 64, 128, 255
-     - 2.5, 0.53, 0.16, 0.06
+     - 2.6, 0.50, 0.15, 0.05
      - 0.08, 0.02, 0.005, 0.002
-     - 1.4, 0.28, 0.09, 0.03
+     - 1.4, 0.27, 0.08, 0.03
    * - P = 124, +12 dB
      - 32, 64, 128, 255
-     - 7.1, 1.4, 0.43, 0.12
-     - 0.93, 0.19, 0.06, 0.02
-     - 15.6, 3.1, 0.94, 0.26
+     - 4.5, 1.0, 0.33, 0.10
+     - 0.59, 0.14, 0.04, 0.01
+     - 9.8, 2.3, 0.72, 0.22
    * - P = 508, -15 dB, paired
      - 32, 64, 128, 255
-     - 52, 14, 5.0, 3.5
-     - 1.7, 0.46, 0.16, 0.11
+     - 48, 14, 4.7, 2.2
+     - 1.5, 0.45, 0.15, 0.07
      - not decoded
 
 At +12 dB the STS bank loses under 0.4 dB with 16 STS symbols on every
 format. With 127 STS symbols after a 32-symbol preamble at P = 124, T reaches
-7.4 rad in one frame of 100 and the STS bank loses most of its magnitude. On
+4.7 rad in one frame of 100 and the STS bank loses most of its magnitude. On
 short length-31 preambles the data turn by several turns over a long payload,
 which only a phase loop in the data demodulator can follow. At -15 dB with
 the length-31 code the error is not bounded (Fine stage).
@@ -4336,17 +4444,72 @@ consecutive symbols has a slope error of sigma sqrt(12 / (N (N^2 - 1))) rad a
 symbol, and one radian a symbol is 24.1 ppm at P = 508 on channel 5. Over a
 300 us reply, 0.1 ppm is 30 ps.
 
-Bound of the method. With a detection 8 to 10 symbols into a 64-symbol
-preamble and the coarse step 1.3 symbols later, the reset lock phase takes
-20 symbols when every fine pair is taken and 21 at its deadline. The fit then
-holds the 8 fine-stage z_k and the committed preamble and SFD symbols, 41 to
-43 z_k over about 46 symbol indices. At a sigma of 0.25 rad the slope error is
-0.072 to 0.077 ppm rms, and 0.077 ppm for a lock at the deadline after a
-detection at symbol 9. The method therefore meets the 0.1 ppm target with
-about 20 % of margin, which a frame with a late detection or dropped z_k
-uses up. A fit under FIT_MIN = 40 z_k is not flagged full, so a detection
-after symbol 11 gives no full fit. These figures come from the model of the fit (``make test-trk``,
-fit_bound_at_minus_10_db).
+Bound of the method. At -10 dB per pulse the preamble is detected one to two
+symbols after NMIN = 8 stored symbols (Preamble length), so at symbol 9 or 10
+of a 64-symbol preamble, and the coarse step follows 1.3 symbols later. The
+reset lock phase then takes 20 symbols when every fine pair is taken and 21
+at its deadline. The fit holds the 8 fine-stage z_k of the ring and the
+committed symbols. The z_k after the lock falls in the settle time of the
+fine load, and the SFD unit commits from the third z_k after the lock
+(ACC_SKIP = 2), so the first committed symbol lies 22 symbols after the
+coarse step. The committed preamble symbols follow up to symbol 63, and the
++1 symbols of the SFD before its last one (2 of the default pattern) end the
+fit. A detection at symbol 8, 9 or 10 therefore gives 42, 41 or 40 fitted
+z_k, one fewer for a lock at the deadline, and the steps at 8, 16 and 32 leave
+every one in the fit but a straddling z_k behind a large jump. At a sigma of
+0.25 rad the slope error of those abscissas is 0.072 to 0.078 ppm rms, and
+0.078 ppm for a lock at the deadline after a detection at symbol 9. A fit
+under FIT_MIN = 40 z_k is not flagged full, so a detection after symbol 10,
+or a lock at its deadline after a detection at symbol 10, gives no full fit.
+Such a frame still reports the fit's estimate (PPM_SRC FIT) without
+FIT_FULL, and the automatic trim does not take it.
+
+The model of the fit over such frames (``make test-trk``,
+fit_bound_at_minus_10_db) takes the length-127 code at P = 508 on channel 5,
+the lock error of the reset pairs, the z_k noise of the two-tap window with
+the pulse swept by the relative clock offset, the steps with their moved and
+dropped z_k and the unwrapping of the tracker. Each row holds 2,000 frames,
+their detection symbol set and drawn evenly from the symbols given.
+
+.. list-table:: Fit of a 64-symbol preamble at -10 dB per pulse (model)
+   :header-rows: 1
+
+   * - Relative clock offset
+     - Detection symbol
+     - Fitted z_k
+     - Full fits
+     - Error of the full fits (ppm rms)
+     - Error of every estimate (ppm rms)
+   * - 0 ppm
+     - 8, 9, 10
+     - 39 to 42
+     - 98.0 %
+     - 0.082
+     - 0.082
+   * - 0 ppm
+     - 11
+     - 38, 39
+     - none
+     -
+     - 0.089
+   * - +80 ppm
+     - 8, 9, 10
+     - 39 to 42
+     - 98.0 %
+     - 0.080
+     - 0.080
+   * - -80 ppm
+     - 8, 9, 10
+     - 39 to 42
+     - 98.3 %
+     - 0.082
+     - 0.082
+
+A frame of 39 fitted z_k after a detection at symbol 8 to 10 is one whose
+step after the lock dropped its straddling z_k, about 2 % of frames. The full
+fits lie at 0.080 to 0.082 ppm rms against the specification's 0.1 ppm, and
+the estimates of frames detected at symbol 11 or 12, which are not full, at
+0.088 to 0.089 ppm.
 
 Measured figure. ``make ppm-target`` reached 65 of its 200 trials before it
 was stopped for time. The even trials, the receiver at 0 ppm, gave 0.071 ppm
@@ -4396,9 +4559,10 @@ skip, 6 symbols at most. Because an empty SFD symbol never becomes the reference
 still received when accumulation starts as late as the first SFD symbol, with
 the CIR then taken from the +1 symbols of the SFD.
 
-The tracker drops every z_k that arrives within P/8 + 12 cycles of an
-oscillator change, because its window began before the change and mixes two
-frequencies. ZK_SKIP counts the z_k dropped after that. ACC_SKIP = 1 is
+The tracker drops every z_k that arrives within P/8 + 12 cycles of a coarse
+or fine load, because its window began before the change and mixes two
+frequencies. In the lock phase ZK_SKIP counts the z_k dropped after that. The
+accumulation steps move such z_k instead (Sample timing). ACC_SKIP = 1 is
 enough because the lock always comes within half a symbol after a z_k.
 
 The drop also covers the cycle in which the new frequency is loaded, although

@@ -2646,3 +2646,171 @@ its RTL.
      - The placement is left out when that estimate is the coarse one
        (PPM_SRC COARSE).
      - No test of its own
+   * - 386
+     - The reach of a step's load rested on a latency "of 160 samples from the
+       window centre", which puts a z_k before the end of its window, and the
+       stated reaches follow only from P/2 + 160 samples.
+     - serious
+     - The manual gives the latency as P/2 and 160 samples from the window
+       centre, and T as the age of x_l plus that latency plus the 13 cycles
+       from the solve's reading of the age to the new frequency. The unit
+       bench measured T against the oscillator record, which showed that the
+       step's phase had been about 40 samples short, and the RTL now counts
+       them.
+     - ``trk`` zk_count_kept_across_steps, moved_phase_on_new_line (T within
+       2 samples of the bench at every load)
+   * - 387
+     - An error in the latency also offsets every z_k after a step, not only
+       the straddling one, and no tolerance was stated.
+     - minor
+     - Sample timing gives both effects, s e / P on every later z_k and up to
+       s e (d + 1) / P on a straddling one. The latency itself is the
+       design's figure, used since before by the fine feed and the step
+       phase, and it was not measured on the top.
+     - Not measured on the top
+   * - 388
+     - The age of a queued z_k had no stated origin, width or use.
+     - minor
+     - The age counts from the arrival at the z_k input, through both queues
+       and the arctangent, is 8 bits wide, saturates at 255 cycles and gives
+       T of a step.
+     - ``trk`` zk_count_kept_across_steps_p124
+   * - 389
+     - No worst-case queue depth and no behaviour for a full queue; at
+       P = 124 after the lock five angles could be ready against four places.
+     - serious
+     - The angle queue has eight places and the z_k queue two. Additions wait
+       from a step's start to its load. Up to 7 z_k wait after the lock's
+       step at P = 124 by the count of cycles, 6 in the unit bench. A z_k
+       that finds both queues full is dropped and sets the z_k missed flag.
+     - ``trk`` zk_count_kept_across_steps_p124 (fitted count equals the
+       committed count)
+   * - 390
+     - Steps could overlap, with a margin of 0.3 symbol at P = 124, and no
+       rule covered an angle within the reach of two steps.
+     - serious
+     - Additions wait for a step's load, so the next count comes after it.
+       Each angle is moved for the last two steps, and the step after next
+       needs 24 more fitted z_k against reaches under 13 symbols.
+     - ``trk`` zk_count_kept_across_steps_p124 (lock step reach 12.6
+       symbols), the two-step move is not checked angle by angle
+   * - 391
+     - The reach of the step after the lock was given only for P = 124, its
+       phase jump at P = 508 exceeded the limit on the worst frames, and no
+       drop rate was given.
+     - minor
+     - Sample timing gives both reaches for the six formats. The model of the
+       frames counts the straddlers dropped, about 2 % of frames at -10 dB,
+       all at the step after the lock.
+     - ``trk`` fit_bound_at_minus_10_db
+   * - 392
+     - The limit of 1/16 turn did not keep the error under a third of the
+       +12 dB noise at P = 1016.
+     - minor
+     - The errors are given for both codes with the arrival quantized to a
+       cycle (4.8 mrad and 15 mrad at the limit), against the model's z_k
+       noise (20 and 41 mrad at +12 dB), and the manual states the ratio that
+       holds.
+     - ``trk`` moved_phase_on_new_line, moved_phase_on_new_line_p124
+   * - 393
+     - A z_k wholly after the load is off when the code's chip centroid is not
+       at the window centre.
+     - minor
+     - The default codes have no zero chip, so their centroid is the window
+       centre (rx.straddle_error gives no error there). The manual states that
+       a loaded code with zero entries is not covered.
+     - rx.straddle_error
+   * - 394
+     - The SFD solve rule left the last SFD symbol and the z_k still queued
+       or in the arctangent undefined.
+     - serious
+     - The SFD solve waits for the angles of every committed z_k that arrived
+       before the last SFD symbol, wherever it waits, and leaves that symbol
+       out unless its angle was added before the decision.
+     - ``trk`` fit_without_last_sfd_symbol, fit_with_sfd_during_step
+   * - 395
+     - A step pending at the end of accumulation had no stated order against
+       the SFD solve.
+     - minor
+     - A running step loads first, a step count reached after the decision
+       starts no step, and the correction lands about 105 cycles after the
+       decision behind a step at P = 508 and about 140 at P = 124. The queues
+       clear when the receive phase returns to IDLE.
+     - ``trk`` fit_with_sfd_during_step, fit_with_sfd_during_step_long_symbols
+   * - 396
+     - An angle completing after a cancel, an abort in the cycle of a load and
+       an abort during the lock's step were not covered.
+     - minor
+     - The clear removes the in-flight flag with the queues, so a late angle
+       is not taken. An abort wins over a load in the same cycle, as before.
+     - ``trk`` abort_during_step
+   * - 397
+     - The count of 40 to 42 fitted z_k could not be derived.
+     - minor
+     - The bound of the method gives each term: 8 ring angles, the first
+       committed symbol 22 symbols after the coarse step (settle drop and
+       ACC_SKIP 2), the preamble to symbol 63 and the 2 SFD symbols. The old
+       count assumed ACC_SKIP 1.
+     - ``trk`` fit_bound_at_minus_10_db
+   * - 398
+     - The bound covered detections at symbols 8 to 10 only and gave no
+       figure for the frames without a full fit.
+     - serious
+     - At -10 dB the detection comes at symbol 9 or 10 (one to two symbols
+       after NMIN). The table adds a row for detection at symbol 11 and the
+       error of every estimate, 0.088 to 0.089 ppm for frames without a full
+       fit, which report PPM_SRC FIT without FIT_FULL.
+     - ``trk`` fit_bound_at_minus_10_db
+   * - 399
+     - The bound table named no format, detection rule or build.
+     - minor
+     - The text names the length-127 code at P = 508 on channel 5, a
+       detection symbol set per row, 2,000 frames a row. The model has no
+       CIR_TAPS dependence.
+     - ``trk`` fit_bound_at_minus_10_db
+   * - 400
+     - The conclusion was written ahead of the figures.
+     - minor
+     - The figures come from the run named with them, and the text compares
+       them with the specification's 0.1 ppm without rewriting it.
+     - ``trk`` fit_bound_at_minus_10_db
+   * - 401
+     - The z_k noise figures did not follow from each other.
+     - minor
+     - They are the model's two-tap window figures (rx.zk_angles): 0.26 rad
+       and 20 mrad with the length-127 code at -10 and +12 dB, 0.62 rad and
+       41 mrad with the length-31 code. The 0.25 rad of the bound is the
+       reduced bench's figure with every other error of the chain.
+     - rx.zk_angles
+   * - 402
+     - The throughput at P = 124 had a 3 % margin without a stated initiation
+       interval.
+     - minor
+     - The arctangent starts the next z_k in the cycle after it finishes, an
+       interval of 15 cycles with no turnaround cycle.
+     - ``trk`` zk_count_kept_across_steps_p124 (60 z_k at 15.5 cycles)
+   * - 403
+     - The jump limit did not say magnitude or which value it is taken from.
+     - minor
+     - The limit applies to the magnitude of the phase that the NCO adds at
+       the load, the exact s T / P. The reach table covers P = 124, 248, 496,
+       508, 992 and 1016.
+     - ``trk`` straddler_dropped_behind_large_jump
+   * - 404
+     - The Fine stage sentence dropped "or drops" although a straddler can
+       still be dropped, and the single hold of the lock phase at P = 124 was
+       not costed.
+     - minor
+     - The accumulation model drops no z_k because a straddler behind a jump
+       of 1/16 turn is rare at the SNRs of its table, and the sentence says
+       the z_k are moved. The lock phase's hold register belongs to the lock
+       path, which is changed separately.
+     - Not a behaviour of the fit
+   * - 405
+     - The ownership of the arctangent at the lock-to-accumulation boundary
+       was not specified.
+     - minor
+     - The z_k input owns it from the fine step, when the mode becomes
+       ACCUM. The lock phase's last arctangent has finished by then, because
+       the fine step follows its result or the deadline in the idle state.
+     - ``trk`` every fit test (the fine step is followed by accumulation)

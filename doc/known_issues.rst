@@ -65,16 +65,16 @@ Targets missed or not shown
    * - Issue
      - Reason
    * - With the length-31 code at -15 dB per pulse the accumulation steps do
-       not hold the preamble CIR. In the model 33 to 81 % of frames keep
+       not hold the preamble CIR. In the model 29 to 77 % of frames keep
        under half of the CIR against the data (``make test-trk``,
        accumulation_bound), and the single lock phase (FINE_PAIRS 0) leaves
-       3 to 18 % with the length-127 code at -15 dB.
+       3 to 17 % with the length-127 code at -15 dB.
      - A length-31 z_k holds about 0 dB of signal against noise at -15 dB, so
        neither the lock nor the fit follows the phase. That SNR lies below
        the reach of the length-31 acquisition as well.
    * - After a 32-symbol length-31 preamble at P = 124 the fit leaves up to
-       7.1 mrad a symbol (99th percentile), which turns 127 STS symbols by
-       7.4 rad and a 127-byte payload by 15.6 rad.
+       4.5 mrad a symbol (99th percentile), which turns 127 STS symbols by
+       4.7 rad and a 127-byte payload by 9.8 rad.
      - The tracker's steps bound the CIR, not the residual of a short fit.
        The payload relies on the data demodulator's phase loop, and long STS
        runs after short length-31 preambles lose STS bank magnitude.
