@@ -2693,7 +2693,8 @@ its RTL.
        Each angle is moved for the last two steps, and the step after next
        needs 24 more fitted z_k against reaches under 13 symbols.
      - ``trk`` zk_count_kept_across_steps_p124 (lock step reach 12.6
-       symbols), the two-step move is not checked angle by angle
+       symbols), moved_phase_across_two_steps_p124 (each angle against the
+       model's moves of both steps)
    * - 391
      - The reach of the step after the lock was given only for P = 124, its
        phase jump at P = 508 exceeded the limit on the worst frames, and no

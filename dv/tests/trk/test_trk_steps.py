@@ -12,6 +12,7 @@ async def accumulate(dut, k=127, llog2=2, count=60, lock_extra=None, **config):
     keep the symbol's rate. Returns the bench and the fitted count before and after each z_k is sent."""
     bench = TrkBench(dut)
     bench.adds = []
+    bench.add_index = []
     bench.adjusts = []
     await bench.start(**config)
     cocotb.start_soon(watch_adds(bench))
@@ -73,6 +74,7 @@ async def watch_adds(bench):
 
         if count == last_count + 1 and pending is not None:
             adds.append(pending)
+            bench.add_index.append(fit.index.value.to_unsigned())
             pending = None
         if solve.adjust_go.value:
             bench.adjusts.append(fit.index.value.to_unsigned())
@@ -103,7 +105,7 @@ async def zk_count_kept_across_steps_p124(dut):
     assert fitted(bench) == 8 + 60, f"fit count {fitted(bench)}, expected 68"
 
 
-async def moved_run(dut, extra, k=127, llog2=2, count=40, dropped=0):
+async def moved_run(dut, extra, k=127, llog2=2, count=40, dropped=0, **config):
     """A single lock phase left off by an outlier in its pair, so that the steps are large, then
     noise-free z_k. Each angle that enters the fit after a step must lie on the line of the new
     oscillator (the carrier at the window centre against the oscillator's line after the load, continued
@@ -111,8 +113,9 @@ async def moved_run(dut, extra, k=127, llog2=2, count=40, dropped=0):
     move (rx.straddle_error). A straddling z_k behind a phase jump of 1/16 turn or more is dropped."""
     bench = TrkBench(dut)
     bench.adds = []
+    bench.add_index = []
     bench.adjusts = []
-    await bench.start(fine_pairs_log2=0, zk_skip=0)
+    await bench.start(**(config or {"fine_pairs_log2": 0, "zk_skip": 0}))
     cocotb.start_soon(watch_adds(bench))
     dut.cfg_frm.value = frame_word(k=k, llog2=llog2)
     bench.period = k << llog2
@@ -124,7 +127,6 @@ async def moved_run(dut, extra, k=127, llog2=2, count=40, dropped=0):
     await lock(bench, bench.freq_true, 100, gen, gap=-(-bench.period // 8))
     bench.zk_extra = {}
     lock_count = len(bench.sent)
-    ring = fitted(bench)
     dut.sfd_phase.value = PH_ACCUM
     symbol = bench.period / LANES
     start = bench.cycle
@@ -134,6 +136,7 @@ async def moved_run(dut, extra, k=127, llog2=2, count=40, dropped=0):
     await bench.tick(300)
 
     sent = bench.sent
+    ring = sum(index < lock_count for index in bench.add_index)
     fine_load = next(c for c in bench.osc_changes if c >= sent[lock_count - 1]["cycle"])
     loads = [c for c in bench.osc_changes if c > fine_load][:len(bench.adjusts)]
     newest = bench.adjusts
@@ -151,8 +154,10 @@ async def moved_run(dut, extra, k=127, llog2=2, count=40, dropped=0):
             position += 1
             continue
         load, x = loads[steps[-1]], newest[steps[-1]]
-        slope = (bench.nco_words[load + 2] - bench.nco_words[load - 1]) / 2**32 * period
-        reach = (bench.phase_steps[load] / slope * period - LANES) / period + 0.5
+        slopes_now = [(bench.nco_words[loads[j] + 2] - bench.nco_words[loads[j] - 1]) / 2**32 * period for j in steps]
+        reaches = [(bench.phase_steps[loads[j]] / slopes_now[i] * period - LANES) / period + 0.5
+                   for i, j in enumerate(steps)]
+        slope = slopes_now[-1]
         cycle = load + 2
         centre = sent[n]["time"]
         line = bench.nco_phase[cycle] + bench.nco_words[cycle + 1] / 2**32 * (centre - LANES * cycle)
@@ -160,28 +165,38 @@ async def moved_run(dut, extra, k=127, llog2=2, count=40, dropped=0):
         # the phase jump, which the window sees first, lands in the cycle of the load
         edge = LANES * load
         kind = "after" if centre - period / 2 >= edge else "before" if centre + period / 2 <= edge else "straddle"
-        if kind == "straddle" and abs(bench.phase_steps[load]) >= 1 / 16:
+        straddled = [j for j in steps if centre - period / 2 < LANES * loads[j] < centre + period / 2]
+        if any(abs(bench.phase_steps[loads[j]]) >= 1 / 16 for j in straddled):
             left_out += 1
             continue
         assert position < len(angles), f"z_k {n} and later not fitted, {len(angles)} of {count} angles fitted"
         error = (angles[position] - expected + 0.5) % 1.0 - 0.5
         # the move of the model against the move made
         move = (sent[n]["phase"] - angles[position] + 0.5) % 1.0 - 0.5
-        model = slope * float(rx.step_move(n - x, reach))
-        worst_model = max(worst_model, abs(move - model))
+        # the move of every step whose newest z_k came before, two at most within reach
+        model = sum(s * float(rx.step_move(n - newest[j], q)) for s, q, j in zip(slopes_now, reaches, steps))
+        # the reach and the share are held to 2^-8 symbol
+        rounding = sum(abs(s) * (n - newest[j] + 1) / 256 for s, j in zip(slopes_now, steps))
+        worst_model = max(worst_model, abs(move - model) - rounding)
         dut._log.info("z_k %d, window %s the load at cycle %d: moved %.5f turn, model %.5f, off the new line %.2e turn",
                       n, kind, load, move, model, error)
         # The windows of the bench follow the cycle of each z_k, so they lie up to a cycle off d P.
-        spread = abs(slope) * LANES / period * (n - x + 1 if kind == "straddle" else 1)
-        worst[kind] = max(worst[kind], abs(error) - spread)
+        spread = sum(abs(s) * LANES / period * (n - newest[j] + 1 if j in straddled else 1)
+                     for s, q, j in zip(slopes_now, reaches, steps) if rx.step_move(n - newest[j], q) > 0)
+        # The bench sends the lock phase's z_k a whole cycle count apart and waits after the lock, so a step
+        # whose newest z_k is a lock z_k is checked against the model alone.
+        if all(newest[j] >= lock_count for j in steps if rx.step_move(n - newest[j], 99) > 0):
+            worst[kind] = max(worst[kind], abs(error) - spread)
         checked[kind] += 1
         position += 1
-    dut._log.info("ring %d, steps after z_k %s, checked %s, worst beyond the bench's spread %s, against the model %.2e",
+    dut._log.info("ring %d, steps after z_k %s, checked %s, worst beyond the bench's spread %s, against the model "
+                  "beyond its rounding %.2e",
                   ring, newest, checked, worst, worst_model)
     assert len(angles) == count - left_out, f"{len(angles)} angles fitted of {count} sent, {left_out} straddlers"
     assert left_out == dropped, f"{left_out} straddling z_k dropped, expected {dropped}"
     assert checked["before"] >= 2 and checked["straddle"] >= 1 - dropped, "no z_k formed before or across a load"
-    assert worst_model < 1.5e-4, "move off the model's"
+    bench.worst_model = worst_model
+    assert worst_model < 5e-5, "move off the model's"
     assert worst["before"] < 1e-4 and worst["after"] < 1e-4, "z_k of a whole window off the new line"
     slopes = [abs(bench.nco_words[c + 2] - bench.nco_words[c - 1]) / 2**32 * period * 2 * np.pi for c in loads]
     bound = max(abs(rx.straddle_error(k, llog2, max(slopes), d, q)) for q in np.arange(1.0, 11.0, 0.1)
@@ -208,3 +223,10 @@ async def straddler_dropped_behind_large_jump(dut):
     """A lock 0.05 turn a symbol off at P = 508: the first step's load jumps by more than 1/16 turn, and
     the one z_k whose window straddles it is left out, every other z_k fitted."""
     await moved_run(dut, {2: 0.1}, dropped=1)
+
+
+@cocotb.test()
+async def moved_phase_across_two_steps_p124(dut):
+    """The reset lock phase at P = 124: the step after the lock reaches about 12.6 symbols, past the newest
+    z_k of the step at 16, so the z_k between take the moves of both steps."""
+    await moved_run(dut, {9: 0.05}, k=31, fine_pairs_log2=2, zk_skip=2)
