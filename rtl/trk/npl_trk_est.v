@@ -101,6 +101,7 @@ module npl_trk_est (
   reg [5:0] state;
   reg [5:0] resume;
   reg [5:0] mul_shift;
+  reg [1:0] mode;
 
   // shared multiplier, one cycle from operands to product
   reg signed [MUL_A_W-1:0] mul_a;
@@ -178,7 +179,6 @@ module npl_trk_est (
   wire signed [ANG_W+5:0] segment_angle;
 
   // fine estimate over symbols D apart, and the fit of the committed symbols
-  reg [1:0] mode;
   reg [3:0] skip_left;
   wire [2:0] timing_length;
   wire [3:0] skip_set;
