@@ -643,11 +643,11 @@ class PhaseLoop:
 
     theta is in 2^-24 turn and omega in 2^-24 turn a symbol. KP = 0 leaves the sums unturned."""
 
-    def __init__(self, kp=LOOP_KP, ki=LOOP_KI, shift=16):
+    def __init__(self, kp=LOOP_KP, ki=LOOP_KI, shift=16, theta=0):
         self.kp = kp
         self.ki = ki
         self.shift = shift
-        self.theta = 0
+        self.theta = theta
         self.omega = 0
 
     def _clip(self, value):
@@ -669,13 +669,14 @@ class PhaseLoop:
         return self._clip(turned_real), error
 
 
-def rake_sums_fixed(symbol_i, symbol_q, lags, wi, wq, offset=0, fraction=0):
-    """Interpolated integer rake sums (real, imaginary) of one data symbol of 128 matched-filter values."""
+def rake_sums_fixed(symbol_i, symbol_q, lags, wi, wq, offset=0, fraction=0, period=frame.DATA_CHIPS):
+    """Interpolated integer rake sums (real, imaginary) of one symbol of matched-filter values, 128 for
+    a data symbol (lags taken modulo 128) or CIR_TAPS for an STS symbol."""
     sums = []
     for shift in (0, 1):
         real = imag = 0
         for lag, a, b in zip(lags, wi, wq):
-            index = (lag + offset + shift) % frame.DATA_CHIPS
+            index = (lag + offset + shift) % period
             real += a * int(symbol_i[index]) - b * int(symbol_q[index])
             imag += a * int(symbol_q[index]) + b * int(symbol_i[index])
         sums.append((real, imag))
@@ -711,6 +712,200 @@ def track_phase(rake, unit, kp=LOOP_KP, ki=LOOP_KI):
         omega += ki * error * 2.0 ** (LOOP_KI_SHIFT - LOOP_PHASE_BITS)
     return out
 
+
+
+# start phase of the data from the STS
+
+STS_ANGLE_BITS = 16
+STS_KP_SHIFT = 2
+STS_KI_SHIFT = 6
+STS_CLIP = 1 << (LOOP_PHASE_BITS - 3)
+STS_MIN_SYMBOLS = 8
+STS_MISS_RATIO = 8
+STS_SUM_SHIFT = 7
+STS_HISTORY = 16
+
+
+ATAN_STEPS = 13
+ATAN_TAN_FRAC = 17
+_ATAN_TAN = [round(np.tan(2 * np.pi * 2.0 ** -(k + 4)) * (1 << ATAN_TAN_FRAC)) for k in range(ATAN_STEPS)]
+
+
+def binary_atan(real, imag, in_bits=24, angle_bits=STS_ANGLE_BITS):
+    """Binary-search arctangent of the tracker, bit-true: the vector folded into the first octant and
+    left-aligned, then one tangent step of 2^-(k+4) turn a cycle. Returns the angle in 2^-angle_bits
+    turn."""
+    half = real < 0
+    if half:
+        real, imag = -real, -imag
+    negative = imag < 0
+    imag = abs(imag)
+    swap = imag > real
+    x, y = (imag, real) if swap else (real, imag)
+    lead = max((b for b in range(in_bits) if (x >> b) & 1), default=0)
+    shift = in_bits - 2 - lead if lead < in_bits - 2 else 0
+    x <<= shift
+    y <<= shift
+    angle = 0
+    for step in range(ATAN_STEPS):
+        next_x = x + ((y * _ATAN_TAN[step]) >> ATAN_TAN_FRAC)
+        next_y = y - ((x * _ATAN_TAN[step]) >> ATAN_TAN_FRAC)
+        if next_y >= 0:
+            x, y = next_x, next_y
+            angle += 1 << (angle_bits - 4 - step)
+    if swap:
+        angle = (1 << (angle_bits - 2)) - angle
+    if negative:
+        angle = -angle
+    if half:
+        angle += 1 << (angle_bits - 1)
+    return angle & ((1 << angle_bits) - 1)
+
+
+def sts_angle(real, imag):
+    """Angle of an STS rake sum in 2^-16 turn, from the sums shifted right as the rake gives them to
+    the arctangent."""
+    return binary_atan(real >> STS_SUM_SHIFT, imag >> STS_SUM_SHIFT)
+
+
+class StsStart:
+    """Bit-true filter of the STS angles and the start phase it gives the carrier phase loop.
+
+    theta and the start are in 2^-24 turn, omega in 2^-24 turn an STS symbol. The start is taken when
+    at least STS_MIN_SYMBOLS entered and at most one in STS_MISS_RATIO of the last STS_HISTORY
+    missed."""
+
+    def __init__(self):
+        self.theta = 0
+        self.omega = 0
+        self.symbols = 0
+        self.history = []
+
+    def step(self, angle):
+        mask = (1 << LOOP_PHASE_BITS) - 1
+        predicted = (self.theta + self.omega) & mask
+        error = _wrap((angle << (LOOP_PHASE_BITS - STS_ANGLE_BITS)) - predicted, LOOP_PHASE_BITS)
+        self.history = (self.history + [abs(error) >= STS_CLIP])[-STS_HISTORY:]
+        error = max(-(STS_CLIP - 1), min(STS_CLIP - 1, error))
+        self.theta = (predicted + (error >> STS_KP_SHIFT)) & mask
+        self.omega = _wrap(self.omega + (error >> STS_KI_SHIFT), LOOP_PHASE_BITS)
+        self.symbols += 1
+
+    @property
+    def taken(self):
+        return self.symbols >= STS_MIN_SYMBOLS and STS_MISS_RATIO * sum(self.history) <= len(self.history)
+
+    def start(self):
+        if not self.taken:
+            return 0
+        return (self.theta + 2 * self.omega + (self.omega >> 1)) & ((1 << LOOP_PHASE_BITS) - 1)
+
+
+def sts_first_symbol(cir_taps):
+    """First STS symbol that enters the filter with W = 32: the fingers load before lag 0 of the
+    symbol before it."""
+    return 2 if cir_taps > 512 else 3
+
+
+def sts_start_errors(gen, slope, phase, cir_taps, period, snr_db, ppm=0.0, max_sts=127, capture=0.9):
+    """Start phase error in rad at the first data symbol, from the STS and without it, for every
+    N_sts from 1 to max_sts (columns) and every trial (rows). slope is the tracker's residual in rad a
+    preamble symbol and phase the carrier phase against the preamble CIR at the RMARKER."""
+    slope = np.asarray(slope, dtype=float)
+    phase = np.asarray(phase, dtype=float)
+    trials = len(slope)
+    pulses = cir_taps // frame.PULSE_SPACING
+    turn = slope * cir_taps / period
+    amplitude = np.sqrt(pulses * capture * 10 ** (snr_db / 10))
+    mask = (1 << LOOP_PHASE_BITS) - 1
+    theta = np.zeros(trials, dtype=np.int64)
+    omega = np.zeros(trials, dtype=np.int64)
+    symbols = 0
+    history = np.zeros(trials, dtype=np.int64)
+    slip_chips = 1e6 / abs(ppm) if ppm else None
+    slip_at = gen.uniform(0, slip_chips, trials) if ppm else None
+    first = sts_first_symbol(cir_taps)
+    with_sts = np.zeros((trials, max_sts))
+    without = np.zeros((trials, max_sts))
+    for n_sts in range(1, max_sts + 1):
+        last = n_sts - 2
+        if last >= first:
+            gain = np.ones(trials)
+            if ppm:
+                start_chip = last * cir_taps
+                hit = np.floor((start_chip + cir_taps - slip_at) / slip_chips) > np.floor((start_chip - slip_at) / slip_chips)
+                gain = np.where(hit, gen.uniform(0.09, 1.0, trials), 1.0)
+            truth = phase + turn * (last + 0.5)
+            noise = (gen.standard_normal(trials) + 1j * gen.standard_normal(trials)) / np.sqrt(2)
+            z = amplitude * gain * np.exp(1j * truth) + noise
+            angle = np.floor(np.angle(z) / (2 * np.pi) * (1 << STS_ANGLE_BITS) + 0.5).astype(np.int64)
+            angle &= (1 << STS_ANGLE_BITS) - 1
+            predicted = (theta + omega) & mask
+            error = ((angle << (LOOP_PHASE_BITS - STS_ANGLE_BITS)) - predicted + (1 << (LOOP_PHASE_BITS - 1))) & mask
+            error -= 1 << (LOOP_PHASE_BITS - 1)
+            missed = np.abs(error) >= STS_CLIP
+            history = ((history << 1) | missed) & ((1 << STS_HISTORY) - 1)
+            error = np.clip(error, -(STS_CLIP - 1), STS_CLIP - 1)
+            theta = (predicted + (error >> STS_KP_SHIFT)) & mask
+            omega = omega + (error >> STS_KI_SHIFT)
+            omega = ((omega + (1 << (LOOP_PHASE_BITS - 1))) & mask) - (1 << (LOOP_PHASE_BITS - 1))
+            symbols += 1
+        recent = np.zeros(trials, dtype=np.int64)
+        for bit in range(STS_HISTORY):
+            recent += (history >> bit) & 1
+        window = min(symbols, STS_HISTORY)
+        taken = (symbols >= STS_MIN_SYMBOLS) & (STS_MISS_RATIO * recent <= window)
+        start = np.where(taken, (theta + 2 * omega + (omega >> 1)) & mask, 0) / (1 << LOOP_PHASE_BITS) * 2 * np.pi
+        data = phase + turn * (n_sts + 1 + frame.DATA_CHIPS / 2 / cir_taps)
+        with_sts[:, n_sts - 1] = np.angle(np.exp(1j * (data - start)))
+        without[:, n_sts - 1] = np.angle(np.exp(1j * data))
+    return with_sts, without
+
+
+def sts_start_slopes(gen, code, snr_db, npre, period, trials=200, lead_in=16):
+    """Residual slope (rad a preamble symbol) and start phase at the RMARKER from the model of the
+    accumulation, over every lock phase that occurs. The phase is taken from the signed gain of the
+    preamble CIR, with a random sign."""
+    slopes = []
+    phases = []
+    for name, (lag, pairs) in LOCK_PHASES.items():
+        if not lock_phase_occurs(name, code, snr_db, npre):
+            continue
+        error = lock_error(gen, code, snr_db, lag, pairs, trials)
+        ring = min(8, lag + pairs) if name.startswith("single") else 8
+        gain, left = accumulation(gen, code, snr_db, error, npre - lead_in, ring=ring, period=period)
+        slopes.append(left)
+        phases.append(np.arccos(np.clip(gain, -1.0, 1.0)) * gen.choice((-1.0, 1.0), len(gain)))
+    return np.concatenate(slopes), np.concatenate(phases)
+
+
+def sts_start_bound(seed=1, trials=200, preambles=range(32, 65, 4), formats=((31, 124), (31, 248), (127, 508)),
+                    snrs=(12.0, -10.0), builds=(1016, 512), offsets=(0.0, 40.0)):
+    """Start phase error of the data over NPRE and N_sts 1 to 127, at 0 ppm and a slip every 1/ppm chips.
+    Returns rows of (K, P, SNR, CIR_TAPS, first N_sts of the STS start, then in degrees the 99th
+    percentile and the largest error of the cells under that N_sts, of the cells from it with the
+    STS start, and of the cells from it without), each 99th percentile the largest over the cells."""
+    gen = np.random.default_rng(seed)
+    rows = []
+    for code, period in formats:
+        for snr_db in snrs:
+            for cir_taps in builds:
+                first = sts_first_symbol(cir_taps) + 1 + STS_MIN_SYMBOLS
+                cells = {"short": [], "sts": [], "without": []}
+                for npre in preambles:
+                    slope, phase = sts_start_slopes(gen, code, snr_db, npre, period, trials)
+                    for ppm in offsets:
+                        with_sts, without = sts_start_errors(gen, slope, phase, cir_taps, period, snr_db, ppm)
+                        cells["short"].append(np.abs(with_sts[:, :first - 1]))
+                        cells["sts"].append(np.abs(with_sts[:, first - 1:]))
+                        cells["without"].append(np.abs(without[:, first - 1:]))
+                figures = []
+                for name in ("short", "sts", "without"):
+                    quantile = max(float(np.max(np.quantile(cell, 0.99, axis=0))) for cell in cells[name])
+                    largest = max(float(np.max(cell)) for cell in cells[name])
+                    figures += [float(np.degrees(quantile)), float(np.degrees(largest))]
+                rows.append((code, period, snr_db, cir_taps, first) + tuple(figures))
+    return rows
 
 # reference receiver
 
