@@ -69,6 +69,7 @@ rtl/fp/npl_fp.v
 rtl/pay/npl_pay_enc.v
 rtl/pay/npl_pay_vit.v
 rtl/pay/npl_pay_pos.v
+rtl/pay/npl_pay_sts.v
 rtl/pay/npl_pay_rake.v
 rtl/pay/npl_pay_rx.v
 rtl/pay/npl_pay.v

@@ -9,6 +9,7 @@ module npl_pay_chk (
     input logic       pay_tx_bit,
     input logic       pay_tx_last,
     input logic       data_mode,
+    input logic       sts_mode,
     input logic       sfd_data_sym,
     input logic       acq_mf_vld,
     input logic [9:0] acq_mf_tap,
@@ -18,6 +19,8 @@ module npl_pay_chk (
     input logic        loop_on,
     input logic [23:0] loop_theta,
     input logic [23:0] loop_omega,
+    input logic        sts_taken,
+    input logic [23:0] sts_start,
     input logic       pay_rx_phr_vld,
     input logic       pay_rx_done,
     input logic       acs_end,
@@ -86,11 +89,17 @@ module npl_pay_chk (
       soft_vld |=> !soft_vld [* SYMBOL_CYCLES - 1])
   else $error("%m: two soft bits within one data symbol");
 
-  // carrier phase loop
-  a_loop_starts_at_zero :
+  // carrier phase loop, started from the STS when its filter passed the test
+  a_loop_starts_at_sts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(data_mode) |-> (loop_theta == 24'd0) && (loop_omega == 24'd0))
+      $rose(data_mode) |-> (loop_omega == 24'd0) &&
+      (loop_theta == ((loop_on && $past(sts_taken) && !$past(srst || rrc_abort)) ? $past(sts_start) : 24'd0)))
   else $error("%m: frame entered DATA with the phase loop at theta %0h, omega %0h", loop_theta, loop_omega);
+
+  a_sts_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!sts_mode && !data_mode) |=> !sts_taken && (sts_start == 24'd0))
+  else $error("%m: STS start kept outside the STS, GAP and DATA phases");
 
   a_loop_off_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !loop_on |-> (loop_theta == 24'd0))
@@ -118,6 +127,7 @@ bind npl_pay npl_pay_chk u_pay_chk (
     .pay_tx_bit    (pay_tx_bit),
     .pay_tx_last   (pay_tx_last),
     .data_mode     (data_mode),
+    .sts_mode      (sts_mode),
     .sfd_data_sym  (sfd_data_sym),
     .acq_mf_vld    (acq_mf_vld),
     .acq_mf_tap    (acq_mf_tap),
@@ -127,6 +137,8 @@ bind npl_pay npl_pay_chk u_pay_chk (
     .loop_on       (u_rake.loop_on_q),
     .loop_theta    (u_rake.theta_q),
     .loop_omega    (u_rake.omega_q),
+    .sts_taken     (u_rake.sts_taken),
+    .sts_start     (u_rake.sts_start),
     .pay_rx_phr_vld(pay_rx_phr_vld),
     .pay_rx_done   (pay_rx_done),
     .acs_end       (u_rx.u_vit.acs_end),

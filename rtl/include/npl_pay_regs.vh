@@ -40,6 +40,7 @@ localparam NPL_PAY_ST_TX_BUSY = 0;
 localparam NPL_PAY_ST_RX_BUSY = 1;
 localparam NPL_PAY_ST_PHR_OK = 2;
 localparam NPL_PAY_ST_CRC_OK = 3;
+localparam NPL_PAY_ST_STS_START = 4;
 localparam NPL_PAY_ST_RX_LEN_LSB = 8;
 localparam NPL_PAY_ST_PHR_LSB = 16;
 

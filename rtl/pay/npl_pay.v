@@ -53,6 +53,10 @@ module npl_pay (
 
   wire               clear;
   wire               data_mode;
+  wire               sts_mode;
+  wire               sts_taken;
+  reg                data_mode_q;
+  reg                sts_start_q;
   wire               tx_busy;
   wire               rx_busy;
   wire               soft_vld;
@@ -65,6 +69,7 @@ module npl_pay (
 
   assign clear = srst || rrc_abort;
   assign data_mode = (sfd_phase == NPL_PH_DATA);
+  assign sts_mode = (sfd_phase == NPL_PH_STS) || (sfd_phase == NPL_PH_GAP);
 
   npl_pay_enc u_enc (
       .clk        (clk),
@@ -142,6 +147,7 @@ module npl_pay (
       .rst_n     (rst_n),
       .clear     (clear),
       .data_mode (data_mode),
+      .sts_mode  (sts_mode),
       .data_sym  (data_sym_s1),
       .mf_vld    (mf_vld_s1),
       .mf_i      (mf_i_s1),
@@ -158,7 +164,8 @@ module npl_pay (
       .loop_kp   (cfg[NPL_PAY_CFG_KP_LSB+:NPL_PAY_CFG_KP_W]),
       .loop_ki   (cfg[NPL_PAY_CFG_KI_LSB+:NPL_PAY_CFG_KI_W]),
       .soft_vld  (soft_vld),
-      .soft_value(soft_value)
+      .soft_value(soft_value),
+      .sts_taken (sts_taken)
   );
 
   npl_pay_rx u_rx (
@@ -180,6 +187,17 @@ module npl_pay (
   );
 
   // outcome of the last frame and saturating counters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_mode_q <= 1'b0;
+      sts_start_q <= 1'b0;
+    end else begin
+      data_mode_q <= data_mode;
+      if (data_mode && !data_mode_q)
+        sts_start_q <= sts_taken && !clear && (cfg[NPL_PAY_CFG_KP_LSB+:NPL_PAY_CFG_KP_W] != 8'd0);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phr_ok_q  <= 1'b0;
@@ -205,7 +223,8 @@ module npl_pay (
   assign pay_stat[NPL_PAY_ST_RX_BUSY] = rx_busy;
   assign pay_stat[NPL_PAY_ST_PHR_OK] = phr_ok_q;
   assign pay_stat[NPL_PAY_ST_CRC_OK] = crc_ok_q;
-  assign pay_stat[NPL_PAY_ST_RX_LEN_LSB-1:NPL_PAY_ST_CRC_OK+1] = 4'd0;
+  assign pay_stat[NPL_PAY_ST_STS_START] = sts_start_q;
+  assign pay_stat[NPL_PAY_ST_RX_LEN_LSB-1:NPL_PAY_ST_STS_START+1] = 3'd0;
   assign pay_stat[NPL_PAY_ST_RX_LEN_LSB+:7] = pay_rx_len;
   assign pay_stat[NPL_PAY_ST_PHR_LSB-1] = 1'b0;
   assign pay_stat[NPL_PAY_ST_PHR_LSB+:16] = pay_rx_phr;
