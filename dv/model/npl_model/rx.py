@@ -669,14 +669,18 @@ class PhaseLoop:
         return self._clip(turned_real), error
 
 
-def rake_sums_fixed(symbol_i, symbol_q, lags, wi, wq, offset=0, fraction=0, period=frame.DATA_CHIPS):
+def rake_sums_fixed(symbol_i, symbol_q, lags, wi, wq, offset=0, fraction=0, period=frame.DATA_CHIPS, wrap=True):
     """Interpolated integer rake sums (real, imaginary) of one symbol of matched-filter values, 128 for
-    a data symbol (lags taken modulo 128) or CIR_TAPS for an STS symbol."""
+    a data symbol (lags taken modulo 128) or CIR_TAPS for an STS symbol, where wrap False leaves out a
+    finger whose lag falls outside the symbol."""
     sums = []
     for shift in (0, 1):
         real = imag = 0
         for lag, a, b in zip(lags, wi, wq):
-            index = (lag + offset + shift) % period
+            index = lag + offset + shift
+            if not wrap and not 0 <= index < period:
+                continue
+            index %= period
             real += a * int(symbol_i[index]) - b * int(symbol_q[index])
             imag += a * int(symbol_q[index]) + b * int(symbol_i[index])
         sums.append((real, imag))
@@ -721,7 +725,7 @@ STS_KP_SHIFT = 2
 STS_KI_SHIFT = 6
 STS_CLIP = 1 << (LOOP_PHASE_BITS - 3)
 STS_MIN_SYMBOLS = 8
-STS_MISS_RATIO = 8
+STS_MISS_SHARE = (3, 16)
 STS_SUM_SHIFT = 7
 STS_HISTORY = 16
 
@@ -793,7 +797,8 @@ class StsStart:
 
     @property
     def taken(self):
-        return self.symbols >= STS_MIN_SYMBOLS and STS_MISS_RATIO * sum(self.history) <= len(self.history)
+        share, whole = STS_MISS_SHARE
+        return self.symbols >= STS_MIN_SYMBOLS and whole * sum(self.history) <= share * len(self.history)
 
     def start(self):
         if not self.taken:
@@ -809,7 +814,8 @@ def sts_first_symbol(cir_taps):
 
 def sts_start_errors(gen, slope, phase, cir_taps, period, snr_db, ppm=0.0, max_sts=127, capture=0.9):
     """Start phase error in rad at the first data symbol, from the STS and without it, for every
-    N_sts from 1 to max_sts (columns) and every trial (rows). slope is the tracker's residual in rad a
+    N_sts from 1 to max_sts (columns) and every trial (rows), and whether the STS start was taken.
+    slope is the tracker's residual in rad a
     preamble symbol and phase the carrier phase against the preamble CIR at the RMARKER."""
     slope = np.asarray(slope, dtype=float)
     phase = np.asarray(phase, dtype=float)
@@ -827,6 +833,7 @@ def sts_start_errors(gen, slope, phase, cir_taps, period, snr_db, ppm=0.0, max_s
     first = sts_first_symbol(cir_taps)
     with_sts = np.zeros((trials, max_sts))
     without = np.zeros((trials, max_sts))
+    takes = np.zeros((trials, max_sts), dtype=bool)
     for n_sts in range(1, max_sts + 1):
         last = n_sts - 2
         if last >= first:
@@ -854,12 +861,13 @@ def sts_start_errors(gen, slope, phase, cir_taps, period, snr_db, ppm=0.0, max_s
         for bit in range(STS_HISTORY):
             recent += (history >> bit) & 1
         window = min(symbols, STS_HISTORY)
-        taken = (symbols >= STS_MIN_SYMBOLS) & (STS_MISS_RATIO * recent <= window)
+        taken = (symbols >= STS_MIN_SYMBOLS) & (STS_MISS_SHARE[1] * recent <= STS_MISS_SHARE[0] * window)
         start = np.where(taken, (theta + 2 * omega + (omega >> 1)) & mask, 0) / (1 << LOOP_PHASE_BITS) * 2 * np.pi
         data = phase + turn * (n_sts + 1 + frame.DATA_CHIPS / 2 / cir_taps)
         with_sts[:, n_sts - 1] = np.angle(np.exp(1j * (data - start)))
         without[:, n_sts - 1] = np.angle(np.exp(1j * data))
-    return with_sts, without
+        takes[:, n_sts - 1] = taken
+    return with_sts, without, takes
 
 
 def sts_start_slopes(gen, code, snr_db, npre, period, trials=200, lead_in=16):
@@ -879,33 +887,45 @@ def sts_start_slopes(gen, code, snr_db, npre, period, trials=200, lead_in=16):
     return np.concatenate(slopes), np.concatenate(phases)
 
 
-def sts_start_bound(seed=1, trials=200, preambles=range(32, 65, 4), formats=((31, 124), (31, 248), (127, 508)),
-                    snrs=(12.0, -10.0), builds=(1016, 512), offsets=(0.0, 40.0)):
-    """Start phase error of the data over NPRE and N_sts 1 to 127, at 0 ppm and a slip every 1/ppm chips.
-    Returns rows of (K, P, SNR, CIR_TAPS, first N_sts of the STS start, then in degrees the 99th
-    percentile and the largest error of the cells under that N_sts, of the cells from it with the
-    STS start, and of the cells from it without), each 99th percentile the largest over the cells."""
+STS_BOUND_ROWS = ((31, 124, 12.0, 1016), (31, 124, 12.0, 512), (31, 248, 12.0, 1016), (31, 248, 12.0, 512),
+                  (127, 508, 12.0, 1016), (127, 508, 12.0, 512), (127, 1016, 12.0, 1016),
+                  (127, 508, -10.0, 1016), (127, 508, -10.0, 512), (127, 1016, -10.0, 1016),
+                  (31, 124, -10.0, 1016), (31, 124, -10.0, 512), (31, 248, -10.0, 1016), (31, 248, -10.0, 512))
+
+
+def sts_start_bound(seed=1, trials=200, preambles=range(32, 65, 4), rows=STS_BOUND_ROWS, offsets=(0.0, 80.0)):
+    """Start phase error of the data over NPRE and N_sts 1 to 127, at 0 ppm and at a relative offset
+    that slips once every 1e6 / ppm chips. Returns one dict a row (K, P, SNR, CIR_TAPS): the first
+    N_sts that can take the STS start, in degrees the largest 99th percentile over the cells and the
+    largest error of the cells under it, from it with the STS start and from it without, the share of
+    frames from it that did not take the start and that started past 85 degrees, and the 99th
+    percentile of the tracker's residual at the data in ppm."""
     gen = np.random.default_rng(seed)
-    rows = []
-    for code, period in formats:
-        for snr_db in snrs:
-            for cir_taps in builds:
-                first = sts_first_symbol(cir_taps) + 1 + STS_MIN_SYMBOLS
-                cells = {"short": [], "sts": [], "without": []}
-                for npre in preambles:
-                    slope, phase = sts_start_slopes(gen, code, snr_db, npre, period, trials)
-                    for ppm in offsets:
-                        with_sts, without = sts_start_errors(gen, slope, phase, cir_taps, period, snr_db, ppm)
-                        cells["short"].append(np.abs(with_sts[:, :first - 1]))
-                        cells["sts"].append(np.abs(with_sts[:, first - 1:]))
-                        cells["without"].append(np.abs(without[:, first - 1:]))
-                figures = []
-                for name in ("short", "sts", "without"):
-                    quantile = max(float(np.max(np.quantile(cell, 0.99, axis=0))) for cell in cells[name])
-                    largest = max(float(np.max(cell)) for cell in cells[name])
-                    figures += [float(np.degrees(quantile)), float(np.degrees(largest))]
-                rows.append((code, period, snr_db, cir_taps, first) + tuple(figures))
-    return rows
+    results = []
+    for code, period, snr_db, cir_taps in rows:
+        first = sts_first_symbol(cir_taps) + 1 + STS_MIN_SYMBOLS
+        cells = {"short": [], "sts": [], "without": []}
+        refused = []
+        slopes = []
+        for npre in preambles:
+            slope, phase = sts_start_slopes(gen, code, snr_db, npre, period, trials)
+            slopes.append(np.abs(slope))
+            for ppm in offsets:
+                with_sts, without, takes = sts_start_errors(gen, slope, phase, cir_taps, period, snr_db, ppm)
+                cells["short"].append(np.abs(with_sts[:, :first - 1]))
+                cells["sts"].append(np.abs(with_sts[:, first - 1:]))
+                cells["without"].append(np.abs(without[:, first - 1:]))
+                refused.append(~takes[:, first - 1:])
+        row = {"format": (code, period, snr_db, cir_taps), "first": first}
+        for name in ("short", "sts", "without"):
+            row[name] = (float(np.degrees(max(np.max(np.quantile(c, 0.99, axis=0)) for c in cells[name]))),
+                         float(np.degrees(max(np.max(c) for c in cells[name]))))
+        row["refused"] = float(np.mean(np.concatenate([r.ravel() for r in refused])))
+        row["past"] = float(np.mean(np.concatenate([c.ravel() for c in cells["sts"]]) > np.radians(85.0)))
+        carrier_per_chip = 2 * np.pi * timing.CARRIER_HZ * timing.CHIP_S
+        row["residual_ppm"] = float(np.quantile(np.concatenate(slopes), 0.99) / period / carrier_per_chip * 1e6)
+        results.append(row)
+    return results
 
 # reference receiver
 

@@ -6,9 +6,10 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from codec_ref import frame_bits
 from npl_model import codec, rx
-from test_pay import (KI_LSB, KP_LSB, LANES, MF_W, SHIFT, TRACK, TurningChannel, collect_soft, pack, read_buffer,
-                      receive, start)
+from test_pay import (KI_LSB, KP_LSB, LANES, MF_W, SHIFT, TRACK, TurningChannel, collect_soft, load_fingers, pack,
+                      read_buffer, receive, start)
 
+PH_IDLE = 0
 PH_ACCUM = 3
 PH_STS = 4
 PH_GAP = 5
@@ -22,9 +23,11 @@ class StsChannel(TurningChannel):
     fixed rate in chips from a start phase. An STS symbol carries the data's path amplitude times
     taps / 128, as S pulses against 16, at the phase of its centre."""
 
-    def __init__(self, taps, fingers, noise, turn_per_sts, degrees, low=16, high=100, wrong=False):
+    def __init__(self, taps, fingers, noise, turn_per_sts, degrees, low=16, high=100, wrong=False, first_tap=None):
         super().__init__(fingers, noise, 0.0, degrees)
         self.taps = sorted(random.sample(range(low, high), fingers))
+        if first_tap is not None:
+            self.taps[0] = first_tap
         self.lags = [tap % 128 for tap in self.taps]
         self.length = taps
         self.turn_per_chip = turn_per_sts / taps
@@ -69,7 +72,7 @@ class StsChannel(TurningChannel):
         for index, real, imag in self.sts_sent:
             if first <= index <= last:
                 start.step(rx.sts_angle(*rx.rake_sums_fixed(real, imag, self.taps, wi, wq, self.offset,
-                                                             period=self.length)))
+                                                             period=self.length, wrap=False)))
         return start
 
     def expected_soft(self, kp, ki, theta=0):
@@ -137,6 +140,7 @@ async def receive_sts(dut, channel, n_sts, payload, kp=rx.LOOP_KP, ki=rx.LOOP_KI
     theta = int(dut.u_rake.theta_q.value)
     first = n_sts if opened is None else opened + 1
     model = channel.model_start(first, n_sts - 2)
+    cocotb.log.info("STS start: rake theta %#x, model %#x (taken %s, %d symbols from %d)", theta, model.start(), model.taken, model.symbols, first)
     channel.start_data(n_sts)
     coded = frame_bits(payload)
     result = await receive(dut, coded, channel, lead=2)
@@ -148,11 +152,16 @@ async def receive_sts(dut, channel, n_sts, payload, kp=rx.LOOP_KP, ki=rx.LOOP_KI
     return result, theta, model, expected
 
 
-def check_frame(result, payload, expected):
+STS_START_BIT = 4
+
+
+def check_frame(dut, result, payload, expected, sts_start):
     _, model_payload, model_crc = codec.decode_frame(np.array(expected, dtype=float))
     assert model_crc and model_payload == payload, "the model loses the frame"
     assert result["phr"] == (len(payload), 1, len(payload)), result
     assert result["done"] == 1, result
+    flag = int(dut.pay_stat.value) >> STS_START_BIT & 1
+    assert flag == int(sts_start), f"STS_START {flag}"
 
 
 def turn_for(start_degrees, data_degrees, n_sts):
@@ -174,34 +183,37 @@ async def test_sts_start_long_sts(dut):
         result, theta, model, expected = await receive_sts(dut, channel, n_sts, payload)
         assert model.taken and theta == model.start(), (
             f"theta {theta:#x} at the end of the STS, the model's start {model.start():#x}")
-        check_frame(result, payload, expected)
+        check_frame(dut, result, payload, expected, True)
         assert (await read_buffer(dut))[:20] == payload
 
 
 @cocotb.test()
 async def test_sts_start_after_slip(dut):
-    """With TRACK set, a slip before the STS moves the STS capture by the same chip as the data."""
+    """With TRACK set, a slip before the STS moves the STS capture by the same chip as the data, and
+    the finger at tap 0, whose lag then lies before the STS symbol, is left out of the STS sums, also
+    when its capture registers still hold the data of the frame before."""
     await start(dut)
-    await FallingEdge(dut.clk)
-    dut.sfd_phase.value = PH_ACCUM
-    for _ in range(4):
-        dut.sfd_commit_vld.value = 1
-        dut.sfd_commit.value = 1
+    for _ in range(2):
         await FallingEdge(dut.clk)
-        dut.sfd_commit_vld.value = 0
-        for _ in range(15):
+        dut.sfd_phase.value = PH_ACCUM
+        for _ in range(4):
+            dut.sfd_commit_vld.value = 1
+            dut.sfd_commit.value = 1
             await FallingEdge(dut.clk)
-    dut.trk_slip.value = 1
-    dut.trk_slip_dir.value = 1
-    await FallingEdge(dut.clk)
-    dut.trk_slip.value = 0
-    dut.trk_slip_dir.value = 0
-    channel = StsChannel(1016, 6, 200.0, turn_for(0.0, 170.0, 32), 0.0, low=20, high=60)
-    channel.offset = -1
-    payload = bytes(random.getrandbits(8) for _ in range(8))
-    result, theta, model, expected = await receive_sts(dut, channel, 32, payload, track=True)
-    assert model.taken and theta == model.start(), f"theta {theta:#x}, the model's start {model.start():#x}"
-    check_frame(result, payload, expected)
+            dut.sfd_commit_vld.value = 0
+            for _ in range(15):
+                await FallingEdge(dut.clk)
+        dut.trk_slip.value = 1
+        dut.trk_slip_dir.value = 1
+        await FallingEdge(dut.clk)
+        dut.trk_slip.value = 0
+        dut.trk_slip_dir.value = 0
+        channel = StsChannel(1016, 6, 200.0, turn_for(0.0, 170.0, 32), 0.0, low=20, high=60, first_tap=0)
+        channel.offset = -1
+        payload = bytes(random.getrandbits(8) for _ in range(8))
+        result, theta, model, expected = await receive_sts(dut, channel, 32, payload, track=True)
+        assert model.taken and theta == model.start(), f"theta {theta:#x}, the model's start {model.start():#x}"
+        check_frame(dut, result, payload, expected, True)
 
 
 @cocotb.test()
@@ -213,7 +225,7 @@ async def test_sts_start_late_fingers(dut):
     result, theta, model, expected = await receive_sts(dut, channel, 40, payload, fingers_at=5 * 64 + 30 + 10)
     assert model.symbols == 40 - 2 - 7 + 1 and theta == model.start(), (
         f"{model.symbols} symbols in the model, theta {theta:#x} against {model.start():#x}")
-    check_frame(result, payload, expected)
+    check_frame(dut, result, payload, expected, True)
 
 
 @cocotb.test()
@@ -226,7 +238,7 @@ async def test_sts_short_or_wrong_keeps_cir_phase(dut):
         payload = bytes(random.getrandbits(8) for _ in range(6))
         result, theta, model, expected = await receive_sts(dut, channel, n_sts, payload)
         assert not model.taken and theta == 0, f"theta {theta:#x} at the end of the STS"
-        check_frame(result, payload, expected)
+        check_frame(dut, result, payload, expected, False)
 
 
 @cocotb.test()
@@ -235,5 +247,54 @@ async def test_sts_loop_off_plain_rake(dut):
     await start(dut)
     channel = StsChannel(1016, 8, 200.0, turn_for(0.0, 30.0, 20), 0.0)
     payload = bytes(random.getrandbits(8) for _ in range(6))
-    result, _, _, expected = await receive_sts(dut, channel, 20, payload, kp=0, ki=rx.LOOP_KI)
-    check_frame(result, payload, expected)
+    result, theta, model, expected = await receive_sts(dut, channel, 20, payload, kp=0, ki=rx.LOOP_KI)
+    assert model.taken and theta == 0, f"theta {theta:#x} with KP 0"
+    check_frame(dut, result, payload, expected, False)
+
+
+@cocotb.test()
+async def test_sts_start_cleared(dut):
+    """A frame whose STS start was taken, then a frame aborted inside its STS, then frames without STS
+    (N_sts 0, and one that enters DATA from IDLE): the last two start at zero."""
+    await start(dut)
+    channel = StsChannel(1016, 4, 200.0, turn_for(0.0, 160.0, 30), 0.0)
+    payload = bytes(random.getrandbits(8) for _ in range(5))
+    result, theta, model, expected = await receive_sts(dut, channel, 30, payload)
+    assert model.taken and theta == model.start()
+    check_frame(dut, result, payload, expected, True)
+
+    aborted = StsChannel(1016, 4, 200.0, turn_for(0.0, 90.0, 30), 0.0)
+    cocotb.start_soon(abort_at(dut, FINGERS_AT + 14 * 127))
+    await play_sts(dut, aborted, 30)
+    await FallingEdge(dut.clk)
+    dut.sfd_phase.value = PH_IDLE
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+
+    for n_sts in (0, None):
+        channel = StsChannel(1016, 4, 200.0, 0.0, 40.0)
+        payload = bytes(random.getrandbits(8) for _ in range(5))
+        soft = []
+        monitor = cocotb.start_soon(collect_soft(dut, soft))
+        if n_sts is not None:
+            await play_sts(dut, channel, n_sts, fingers_at=2)
+        else:
+            await load_fingers(dut, channel)
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        theta = int(dut.u_rake.theta_q.value)
+        channel.start_data(0)
+        channel.phase = 40.0 / 360
+        result = await receive(dut, frame_bits(payload), channel, lead=2)
+        monitor.cancel()
+        expected = channel.expected_soft(rx.LOOP_KP, rx.LOOP_KI)
+        assert theta == 0 and soft == expected, f"theta {theta:#x}, soft bits {'equal' if soft == expected else 'differ'}"
+        check_frame(dut, result, payload, expected, False)
+
+
+async def abort_at(dut, cycles):
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+    dut.rrc_abort.value = 1
+    await FallingEdge(dut.clk)
+    dut.rrc_abort.value = 0
