@@ -2522,7 +2522,10 @@ fingers of its symbol either too early or too late, so one soft bit per slip
 loses up to about half its size. At 80 ppm relative offset the drift reaches
 one chip in 98 data symbols. A finger lag within one chip of either end of
 the symbol takes a matched-filter output of the neighbouring window, so
-fingers are valid from lag 1 to lag 125.
+fingers are valid from lag 1 to lag 125. The STS sums (STS start phase) take
+the position at the lag 0 that opens their STS symbol as well. It then lies
+within half an STS symbol and 150 chips of the middle of their windows,
+which at 80 ppm moves them by under 0.06 chip.
 
 TRACK (payload codec word 1) is sampled when a frame enters the STS phase and
 holds for the frame. With TRACK low, or when no symbol was committed, o and a are
@@ -2557,10 +2560,12 @@ steps. After every data symbol the loop is updated::
     omega = omega + KI e 2^-22
 
 with omega in turns a symbol. Both are held in 24 bits of 2^-24 turn and wrap.
-The error of a symbol moves the phase of the next one. theta and omega are
-zero at the first data symbol of every frame, because the weights already
-hold the phase of the preamble CIR, and they are cleared whenever the phase is
-not DATA, on an abort and on a soft reset.
+The error of a symbol moves the phase of the next one. At the first data
+symbol of a frame omega is zero and theta holds the start phase that the rake
+measured on the STS (STS start phase), or zero when it took none, in which
+case the start is the phase of the preamble CIR that the weights hold. Both
+are cleared on an abort and on a soft reset, and held at that start whenever
+the phase is not DATA.
 
 The rake has its own instance of the front end's quarter-wave table module
 (8-bit phase, amplitude 127, entries at half-step offsets), addressed by the 8
@@ -2700,9 +2705,12 @@ slip inverts every later coded bit, so the frame ends CRC_ERROR.
 The detector resolves the carrier only to half a turn, and a frame whose loop
 settles half a turn off decodes every bit inverted and ends PHR_ERROR. The
 phase at the first data symbol is the one that the tracker leaves, its
-residual slope times the time from the centre of the committed symbols, which
-spans the SFD and the STS. A long STS after a short preamble can therefore
-start the loop past the reach above.
+residual slope r times the time from the centre of the committed symbols,
+which spans the SFD, the STS and the gap. Over N_sts STS symbols alone that
+is r N_sts CIR_TAPS / P, 7.4 rad for 127 STS symbols after a 32-symbol
+preamble at P = 124 with r at its 99th percentile of 7.1 mrad a symbol
+(Frequency error left for the STS and the data), far past the reach above,
+so the loop starts from the phase measured on the STS.
 
 The model's floating-point receiver runs the same loop on its complex rake
 sums. Its soft step is its clean rake value (16 times the energy of the finger
@@ -2714,6 +2722,230 @@ On the first three frames of the data_fer bench at +25 dB (``make
 test-data_fer`` with ``NPL_DATA_FER_SNR=25`` and ``NPL_DATA_FER_FRAMES=3``)
 the model took 1.4, 1.4 and 1.1 where the RTL gave mean soft magnitudes of
 1.0, 1.9 and 1.0.
+The model's receiver starts the loop at zero, because it derotates the data
+with its own fit over the whole preamble.
+
+STS start phase
+^^^^^^^^^^^^^^^
+
+The STS is known to the receiver, and the matched filter correlates every
+STS symbol with its own pulses, so its outputs at the finger taps hold the
+channel during the STS with no modulation. The STS bank pairs its tap t with
+tap t of the preamble bank (First path, STS run), so the same taps hold the
+same paths, and the rake sum of an STS symbol with the data weights has as
+its angle the carrier phase of the STS against the preamble CIR, over a whole
+turn. The rake measures that angle on each STS symbol, follows it with a
+second-order filter and starts the carrier phase loop of the data from it.
+
+STS symbols are counted from 0, the symbol that starts at the RMARKER, and
+lag 0 of a symbol is the matched-filter output of the window that starts at
+its first chip. In the STS and GAP phases every finger captures the outputs
+of each STS symbol at its whole tap plus o and plus o + 1, with o sign
+extended, and o and a sampled at the lag 0 that opens the symbol (Rake
+position). The rake forms S0, S1 and their interpolation Y_n as for a data
+symbol. Lag 0 of symbol n + 1 closes symbol n and starts its sum, while the
+captures of symbol n + 1 go to the other bank, so those of symbol n are held
+through the 16-cycle sum. The last STS symbol is never closed, because the
+frame enters DATA when its lags end. A capture lag that no output of the
+symbol carries, below 0 or past the last tap, leaves its finger out of S0 or
+S1 of that symbol. The realigner keeps o within -2 to 1, so fingers are valid
+in the STS from tap 2 to CIR_TAPS - 3. A finger of a path that wraps in the
+preamble symbol (Peak tap and slip delay) meets no pulse of the same STS
+symbol at its tap and adds only noise to Y_n.
+
+Symbol n enters the filter only when the frame's fingers were loaded before
+lag 0 of symbol n - 1. Its windows then begin after the load, and the load
+follows the tracker's SFD correction by at least 20 cycles. The preamble run
+takes at least 120 cycles from ``sfd_fp_start``, which follows the SFD
+decision by 2 cycles, and the correction lands at most about 100 cycles after
+the decision (Sample timing). The preamble run ends within 2 S cycles of
+``sfd_fp_start`` for W up to 96 at 512 taps and every W at 1016 (First-path
+latency), so STS symbol 3 and the later ones enter on every frame, and symbol 2 as well on the
+default build when the run ends before lag 0 of symbol 1, as it does with the
+reset WIN of 32. Symbols 2 or 3 to N_sts - 2 therefore enter.
+
+The angle of Y_n comes from an instance of the tracker's binary-search
+arctangent, on bits 30 to 7 of the 31-bit sums, as 16 bits of a turn. The 24
+bits hold every sum. An STS symbol has S pulses against the 16 of a data
+symbol, so its sum is about 8 A 2^SHIFT on the default build and 4 A 2^SHIFT
+on the small one, with A the soft amplitude (Carrier phase loop). From A = 1
+at the reset SHIFT the shifted sum is at least 2^11, where the truncation of
+both rails moves the angle by under 0.1 degree. The tracker word keeps the
+converter's most significant bit on top, so this holds for every converter
+width.
+
+The filter keeps theta_s in 2^-24 turn and omega_s in 2^-24 turn an STS
+symbol, both zero at the start of the STS, which are the phase of the
+preamble CIR and the NCO's frequency. For each symbol that enters::
+
+    pred    = theta_s + omega_s
+    e       = clip(wrap(angle - pred), -(2^21 - 1), 2^21 - 1)
+    theta_s = pred + e / 4
+    omega_s = omega_s + e / 64
+
+with wrap to 24-bit two's complement (half a turn is -2^23) and both
+divisions arithmetic right shifts. A symbol whose wrapped difference is 2^21
+(1/8 turn) or more in magnitude is a miss, and the clip limits the pull of
+one bad symbol, such as one with a slip inside its windows, to 1/32 turn.
+The update lands only in the STS and GAP phases, inside the symbol after the
+one it measures. The filter follows a frequency error with no phase lag in
+steady state. At +12 dB per pulse an STS symbol has about 33 dB of SNR on
+the default build, so one angle is off by about 0.9 degree rms. At -10 dB it
+has about 10 dB (7 dB on the small build), and the filter averages the noise
+over about 8 symbols. theta_s, omega_s, the count of symbols and the miss
+history are cleared whenever the phase is not STS, GAP or DATA, on an abort
+and on a soft reset, and held in DATA.
+
+When the frame enters DATA, the rake takes the STS result if at least 8
+symbols entered and 16 m <= 3 w, with w the number of the last symbols
+looked at (all that entered, at most 16) and m the misses among them. The
+test looks at the last symbols only, so the misses of a filter that is still
+pulling in from a large start phase are forgotten. The data loop then starts
+at::
+
+    theta = theta_s + 2 omega_s + omega_s / 2
+
+The gap is one STS symbol (Frame format), so the middle of the first data
+symbol, 64 chips in, lies 2.56 STS symbols (default build) or 2.63 (small
+build) after the middle of the last symbol that entered, and the 2.5 leaves
+0.06 or 0.13 omega_s. Otherwise theta starts at zero, as for a frame without
+STS. A frame with N_sts under 11 (default build with the early preamble run)
+or 12 therefore starts at the preamble CIR's phase. The frequency is not
+carried into the data loop. The tracker's residual at the data is at most
+0.41 ppm (99th percentile, table below), well inside the loop's reach. Bit 4
+of payload codec status word 0 (STS_START) shows whether the data loop of
+the last frame started from the STS.
+
+A wrong STS (a bad key, or pulses that the receiver does not expect) gives
+sums of random phase, and each angle falls within 1/8 turn of the prediction
+with probability 1/4, whatever the filter holds. Such a frame passes the
+test with probability 3.8e-4 with 8 symbols, 1.1e-4 with 9, 3.0e-5 with 10,
+1.3e-4 with 11 (where two misses become allowed), under 4e-5 from 12 to 15
+and 3.8e-6 from 16 on (``make test-pay_loop``, test_wrong_sts_rarely_taken,
+checks the filter against these rates). Otherwise it starts at the preamble
+CIR's phase exactly as without the STS start, and its STS check fails as
+before. An early copy whose fingers also hold the genuine path takes part of
+the genuine STS into Y_n, and its start phase is then not bounded here.
+
+KP = 0 bypasses the turn, so the STS result then has no effect and the rake
+gives the plain soft bits, and STS_START stays low. With TRACK low o and a
+are zero for the STS sums as for the data.
+
+The sum of an STS symbol takes the 16 cycles of the rake sum, 6 cycles to the
+interpolated sum, 14 cycles of the arctangent and 3 of the filter, 39 cycles
+that end inside the next STS symbol (64 cycles on the small build). The data
+path keeps its latency. The unit gains the arctangent (two 26 by 18 bit
+multipliers), the whole finger taps (3 more bits a finger), a validity flag
+for each capture, and the filter (two 24-bit registers, a 16-bit miss
+history and two counters).
+
+The start phase error at the first data symbol was computed in the model
+(``make test-pay_loop`` with ``NPL_PAY_LOOP_STS_TRIALS=1000``, which prints
+the table, test_sts_start_bound). The tracker's residual slope and the
+carrier phase at the RMARKER come from the model of the accumulation (Fine
+stage) for every lock phase that occurs, 1,000 frames each. The phase is
+taken from the signed gain of the preamble CIR, which overstates it where the
+CIR is smeared. The STS angles are drawn at the per-pulse SNR with the rake
+capturing 0.9 of the pulse energy, as for a single path, and at 80 ppm
+relative offset (either sign) a slip every 12,500 chips leaves the STS
+symbol holding it between 0.09 and 1 of its sum. The cells are NPRE 32 to 64
+in steps of 4, N_sts 1 to 127, 0 and 80 ppm. Each figure is the largest 99th
+percentile over the cells, with the largest single error after it. Refused
+counts the frames with enough symbols whose test failed, and past 85 the
+frames that the STS start left past 85 degrees:
+
+.. list-table:: Start phase error of the data (degrees)
+   :header-rows: 1
+
+   * - Format, SNR per pulse
+     - Build
+     - N_sts under the STS start
+     - From the STS
+     - Same cells, start at zero
+     - Refused, past 85
+     - Residual (ppm)
+   * - P = 124, +12 dB
+     - default
+     - 33.7, 76.4
+     - 10.4, 20.6
+     - 176.1, 180
+     - 0, 0
+     - 0.33
+   * - P = 124, +12 dB
+     - small
+     - 24.8, 60.5
+     - 6.5, 14.2
+     - 153.0, 180
+     - 0, 0
+     - 0.33
+   * - P = 248, +12 dB
+     - default
+     - 14.7, 28.2
+     - 4.1, 12.6
+     - 117.4, 179.9
+     - 0, 0
+     - 0.13
+   * - P = 248, +12 dB
+     - small
+     - 11.1, 23.0
+     - 3.2, 14.3
+     - 57.8, 100.8
+     - 0, 0
+     - 0.13
+   * - P = 508, +12 dB
+     - default
+     - 6.8, 12.6
+     - 2.4, 10.7
+     - 30.2, 56.9
+     - 0, 0
+     - 0.03
+   * - P = 508, +12 dB
+     - small
+     - 7.3, 12.7
+     - 2.6, 14.6
+     - 16.9, 31.0
+     - 0, 0
+     - 0.03
+   * - P = 1016, +12 dB
+     - default
+     - 6.7, 13.7
+     - 2.4, 12.1
+     - 16.4, 28.6
+     - 0, 0
+     - 0.02
+   * - P = 508, -10 dB
+     - default
+     - 56.7, 168.8
+     - 39.1, 173.6
+     - 177.9, 180
+     - 2e-4, under 1e-4
+     - 0.40
+   * - P = 508, -10 dB
+     - small
+     - 51.6, 178.2
+     - 44.9, 177.8
+     - 167.3, 180
+     - 2.3e-3, under 1e-4
+     - 0.41
+   * - P = 1016, -10 dB
+     - default
+     - 51.9, 81.9
+     - 23.0, 91.2
+     - 165.2, 180
+     - 1e-4, under 1e-4
+     - 0.19
+
+At +12 dB every start from the STS lies within 21 degrees, and every start
+before it, under 11 or 12 STS symbols, within the 85 degrees that the loop
+follows. At -10 dB the tracker leaves the STS up to about 60 degrees off the
+CIR, as the first column shows, and the filter pulls in from there by at most
+1/32 turn a symbol through STS symbols of 10 or 7 dB, so the cells just past
+the start hold most of the error. The largest single errors are rare frames,
+under 1 in 10,000 past 85 degrees. With the length-31 code at -10 dB per
+pulse the tracker's residual is not bounded (Fine stage). It reaches 24 to
+52 ppm and turns an STS symbol by up to several radians, and the STS start
+bounds nothing there (3 to 7 % of those frames refused and 1 to 4 % past 85
+degrees). At -15 dB per pulse the data is not decoded.
 
 Transmit path
 -------------
@@ -4380,7 +4612,8 @@ cycles after it, so the run on the preamble bank must end no later than
 more time. The run takes 120 cycles at 512 taps and 183 at 1016 with W = 32,
 and one more cycle for every further 8 taps of W when the peak is at least W
 taps into the bank. The limit therefore holds for W up to 96 at 512 taps and
-for every W at 1016.
+for every W at 1016. The start of the data from the STS takes only the STS
+symbols whose windows begin after the load (STS start phase).
 
 Preamble length. Accumulation must start while preamble symbols remain,
 because the first classified symbol becomes the phase reference and the SFD

@@ -2646,3 +2646,126 @@ its RTL.
      - The placement is left out when that estimate is the coarse one
        (PPM_SRC COARSE).
      - No test of its own
+   * - 386
+     - The STS start kept its filter state from one frame to the next, so a
+       frame without STS after one with a long STS, or after an abort inside
+       the STS, could start at the old phase.
+     - serious
+     - The filter, its symbol count and miss history are cleared whenever
+       the phase is not STS, GAP or DATA, on an abort and on a soft reset.
+       STS start phase says so, and a checker asserts it.
+     - ``pay`` test_sts_start_cleared, checker a_sts_cleared
+   * - 387
+     - The STS fingers had no validity range, and a capture lag past the
+       last tap of the STS symbol or below 0 would have read a stale value.
+     - serious
+     - Each capture carries a flag set when its lag was reached in the
+       symbol, and a finger whose lag was not is left out of that sum.
+       Fingers are valid from tap 2 to CIR_TAPS - 3, since the realigner
+       keeps o within -2 to 1. Wrapped preamble paths add noise only.
+     - ``pay`` test_sts_start_after_slip (o = -1 with a finger at tap 0)
+   * - 388
+     - At -10 dB per pulse the miss test refused about 2 % of good frames
+       on the small build, which then start at the phase of the preamble
+       CIR, and the table did not say whether it counts them.
+     - serious
+     - The test allows 3 misses in 16 of the last 16 symbols. The table
+       counts refused frames in its columns and gives their share and the
+       share past 85 degrees for each row.
+     - ``pay_loop`` test_sts_start_bound
+   * - 389
+     - The entry rule rested on an undefined W and on the earliest load of
+       the fingers.
+     - minor
+     - The manual numbers the STS symbols, takes the latest end of the
+       preamble run (2 S cycles after ``sfd_fp_start``) and gives symbol 3
+       on every frame and symbol 2 on the default build with the reset WIN.
+     - ``pay`` test_sts_start_late_fingers
+   * - 390
+     - The scaling of the sums into the arctangent was not bounded.
+     - minor
+     - The 24 bits hold every sum, and from A = 1 at the reset SHIFT the
+       shifted sum is at least 2^11 on either build and every converter
+       width.
+     - Analysis in STS start phase
+   * - 391
+     - The model's cells held 40 ppm only, not 80 ppm relative.
+     - minor
+     - The cells are 0 and 80 ppm relative, a slip every 12,500 chips.
+     - ``pay_loop`` test_sts_start_bound
+   * - 392
+     - 16-symbol preambles were not in the cells.
+     - minor
+     - Not changed. The model of the accumulation needs 16 symbols before
+       the first committed one, and short preambles come with short STS, for
+       which the start stays at the CIR's phase as before.
+     - No test of its own
+   * - 393
+     - The table had no row for P = 1016 and none at -10 dB for the
+       length-31 code or at -15 dB.
+     - minor
+     - Rows for P = 1016 added. The length-31 code at -10 dB is given in
+       the text as not bounded, with its refused share, and the data is not
+       decoded at -15 dB.
+     - ``pay_loop`` test_sts_start_bound
+   * - 394
+     - The bound drew angles, not real sums through the rake, and named no
+       test of the entry rule, the test, the clears, KP 0 or TRACK.
+     - minor
+     - The unit tests play STS symbols through the rake with the data
+       weights and compare the start with the bit-true model, which forms the
+       same sums and the arctangent. The pass bounds of the model test are
+       in its docstring.
+     - ``pay`` test_pay_sts (six tests)
+   * - 395
+     - Limits and the clip were not given in integers, and whether the
+       start was taken could not be seen.
+     - minor
+     - The manual gives the filter in 2^-24 turn with its inclusive miss
+       limit, the clip and the wrap, and status word 0 bit 4 (STS_START).
+     - ``pay`` test_pay_sts, STS_START checked on every frame
+   * - 396
+     - The frequency left out of the data loop was justified at one point.
+     - minor
+     - The table gives the tracker's residual at the data for every row,
+       at most 0.41 ppm with the length-127 code at -10 dB.
+     - ``pay_loop`` test_sts_start_bound
+   * - 397
+     - The -10 dB figures did not follow from the filter's noise alone.
+     - minor
+     - The manual says that they come from the pull-in from the tracker's
+       start phase of up to about 60 degrees.
+     - ``pay_loop`` test_sts_start_bound
+   * - 398
+     - The drift bound for the STS position held only for low taps.
+     - minor
+     - Stated as within half an STS symbol and 150 chips of the window
+       middle, under 0.06 chip at 80 ppm.
+     - Analysis in Rake position
+   * - 399
+     - Several figures were loose: under a degree at 33 dB, 2.9e-5, the
+       rise of the wrong-STS rate where more misses become allowed, the gap
+       length, the 7.4 rad and the taps' width.
+     - minor
+     - Each is stated in full in the manual: 0.9 degree rms, the rate for
+       each count, the gap of one STS symbol, r N_sts CIR_TAPS / P with r,
+       3 more bits a finger in the 10-bit tap.
+     - ``pay_loop`` test_wrong_sts_rarely_taken
+   * - 400
+     - An early copy whose fingers also hold the genuine STS is not sums of
+       random phase.
+     - minor
+     - Not bounded, and the manual says so.
+     - No test of its own
+   * - 401
+     - The percentiles over 300 frames a lock phase were noisy.
+     - minor
+     - The table takes 1,000 frames a lock phase.
+     - ``pay_loop`` test_sts_start_bound with NPL_PAY_LOOP_STS_TRIALS=1000
+   * - 402
+     - The captures of symbol n could be overwritten by symbol n + 1 before
+       its sum.
+     - minor
+     - The captures of the symbol that a lag 0 opens go to the other bank,
+       and the manual says so.
+     - ``pay`` test_sts_start_long_sts

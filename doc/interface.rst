@@ -1031,7 +1031,7 @@ Payload codec block (unit 7)
      - KP
      - 64
      - proportional gain of the rake's carrier phase loop, 0 turns the loop
-       off (sampled when a frame enters DATA)
+       and its start from the STS off (sampled when a frame enters DATA)
    * - 1
      - [24:17]
      - KI
@@ -1048,6 +1048,10 @@ Payload codec block (unit 7)
    * - 0
      - [0], [1], [2], [3]
      - encoder busy, decoder busy, PHR check passed, CRC passed
+   * - 0
+     - [4]
+     - STS_START: the data loop of the last frame started from the phase
+       measured on its STS
    * - 0
      - [14:8], [31:16]
      - received payload length, received PHR

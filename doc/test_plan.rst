@@ -623,6 +623,30 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        is lost or slips; the table test prints the reach of the design
        manual
      - soft amplitudes 2 to 7, loop on and off
+   * - start phase from the STS
+     - ``pay.test_sts_start_long_sts``, ``pay.test_sts_start_after_slip``,
+       ``pay.test_sts_start_late_fingers``,
+       ``pay.test_sts_short_or_wrong_keeps_cir_phase``,
+       ``pay.test_sts_loop_off_plain_rake``, ``pay.test_sts_start_cleared``
+     - frames whose data start 150 to 200 degrees off the preamble CIR after
+       24 to 60 STS symbols decode, the rake's start equals that of the
+       model's bit-true filter and arctangent on the same matched-filter
+       values, and every soft bit equals the model's; the symbols before the
+       fingers' load and the one after it stay out; an STS of 10 symbols or
+       of random phase, KP 0, an abort inside the STS and frames without STS
+       leave the start at zero; STS_START follows every frame
+     - STS symbols of 1016 and 512 taps, taps above 127, a slip before the
+       STS with TRACK set and a finger whose lag lies before the symbol
+   * - bound of the STS start
+     - ``pay_loop`` test_sts_start_bound (30 frames a lock phase in the
+       suite, 1,000 with ``NPL_PAY_LOOP_STS_TRIALS=1000``),
+       test_wrong_sts_rarely_taken, test_vector_form_matches_filter
+     - in the model, at +12 dB per pulse every start from the STS lies within
+       45 degrees and every start before it within 85, with the length-127
+       code at -10 dB the 99th percentile lies within 85, and sums of random
+       phase pass the test no more often than the binomial law gives
+     - P = 124 to 1016, both builds, NPRE 32 to 64, N_sts 1 to 127, 0 and
+       80 ppm
    * - data frame errors
      - ``data_fer``
      - RTL and model frame error rates on the same samples agree within a

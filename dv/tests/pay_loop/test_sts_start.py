@@ -10,27 +10,36 @@ TRIALS = int(os.environ.get("NPL_PAY_LOOP_STS_TRIALS", "30"))
 
 
 def test_sts_start_bound(capsys):
+    """Start phase error of the data from the STS, with the tracker's residual from the model of the
+    accumulation. At +12 dB every start lies within 45 degrees where the STS start is taken and within
+    85 without it, and at -10 dB with the length-127 code the 99th percentile lies within 85."""
     rows = rx.sts_start_bound(trials=TRIALS)
     with capsys.disabled():
         print()
-        print(f"start phase error at the first data symbol, NPRE 32 to 64, 0 and 40 ppm, {TRIALS} frames a lock phase")
-        print("K    P    SNR  CIR_TAPS  STS from  | short 99% max | STS 99% max | without 99% max (degrees)")
-        for code, period, snr_db, taps, first, *figures in rows:
-            print(f"{code:3d} {period:4d} {snr_db:+5.0f} {taps:6d} {first:6d}      | "
-                  + " | ".join(f"{figures[i]:6.1f} {figures[i + 1]:6.1f}" for i in (0, 2, 4)))
-    for code, period, snr_db, taps, first, short_q, short_max, sts_q, sts_max, without_q, without_max in rows:
+        print(f"start phase error at the first data symbol (degrees), NPRE 32 to 64, 0 and 80 ppm, "
+              f"{TRIALS} frames a lock phase")
+        print("  K     P  SNR  taps  from | short 99%   max | STS 99%   max | without 99%   max | refused   past"
+              "  residual ppm")
+        for row in rows:
+            code, period, snr_db, taps = row["format"]
+            print(f"{code:3d} {period:5d} {snr_db:+4.0f} {taps:5d} {row['first']:5d} | "
+                  + " | ".join(f"{row[name][0]:9.1f} {row[name][1]:5.1f}" for name in ("short", "sts", "without"))
+                  + f" | {row['refused']:7.4f} {row['past']:6.4f} {row['residual_ppm']:8.2f}")
+    for row in rows:
+        code, period, snr_db, taps = row["format"]
         if snr_db > 0:
-            assert sts_max < 45.0, f"P = {period}, {taps} taps: {sts_max:.1f} degrees from the STS"
-            assert short_max < 85.0, f"P = {period}, {taps} taps: {short_max:.1f} degrees without enough STS"
+            assert row["sts"][1] < 45.0, f"P = {period}, {taps} taps: {row['sts'][1]:.1f} degrees from the STS"
+            assert row["short"][1] < 85.0, f"P = {period}, {taps} taps: {row['short'][1]:.1f} degrees before it"
+            assert row["refused"] == 0.0
         elif code == 127:
-            assert sts_q < 85.0, f"P = {period}, {taps} taps: {sts_q:.1f} degrees at -10 dB"
-        if code == 31 and period == 124 and snr_db > 0:
-            assert without_max > 90.0, "the case of a long STS at P = 124 no longer needs the STS start"
+            assert row["sts"][0] < 85.0, f"P = {period}, {taps} taps: {row['sts'][0]:.1f} degrees at -10 dB"
+        if (code, period, snr_db) == (31, 124, 12.0):
+            assert row["without"][1] > 90.0, "a long STS at P = 124 no longer needs the STS start"
 
 
 def test_wrong_sts_rarely_taken():
-    """Sums of random phase pass the start test at the rate the binomial law gives for each count of
-    symbols, and never under 8 symbols."""
+    """Sums of random phase pass the start test at no more than the rate that the binomial law gives
+    for each count of symbols (an angle agrees with probability 1/4), and never under 8 symbols."""
     gen = np.random.default_rng(21)
     trials = 20000
     for symbols in (7, 8, 9, 12, 16, 24):
@@ -41,7 +50,9 @@ def test_wrong_sts_rarely_taken():
                 start.step(int(angle))
             taken += start.taken
         window = min(symbols, rx.STS_HISTORY)
-        expected = binom.cdf(window // rx.STS_MISS_RATIO, window, 0.75) if symbols >= rx.STS_MIN_SYMBOLS else 0.0
+        share, whole = rx.STS_MISS_SHARE
+        allowed = share * window // whole
+        expected = (1 - binom.cdf(window - allowed - 1, window, 0.25)) if symbols >= rx.STS_MIN_SYMBOLS else 0.0
         assert taken <= 5 + 3 * expected * trials, f"{symbols} symbols: {taken} of {trials} taken"
         if symbols < rx.STS_MIN_SYMBOLS:
             assert taken == 0
@@ -53,7 +64,7 @@ def test_vector_form_matches_filter():
     slope = gen.normal(0, 0.01, 50)
     phase = gen.uniform(-1, 1, 50)
     state = gen.bit_generator.state
-    with_sts, _ = rx.sts_start_errors(gen, slope, phase, 1016, 124, 12.0, max_sts=40)
+    with_sts, _, _ = rx.sts_start_errors(gen, slope, phase, 1016, 124, 12.0, max_sts=40)
     gen.bit_generator.state = state
     amplitude = np.sqrt(127 * 0.9 * 10 ** 1.2)
     starts = [rx.StsStart() for _ in range(50)]
