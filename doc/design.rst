@@ -2783,8 +2783,9 @@ preamble CIR and the NCO's frequency. For each symbol that enters::
     theta_s = pred + e / 4
     omega_s = omega_s + e / 64
 
-with wrap to 24-bit two's complement (half a turn is -2^23) and both
-divisions arithmetic right shifts. A symbol whose wrapped difference is 2^21
+with the angle moved up by 8 bits into 2^-24 turn, wrap to 24-bit two's
+complement (half a turn is -2^23) and both divisions arithmetic right
+shifts. A symbol whose wrapped difference is 2^21
 (1/8 turn) or more in magnitude is a miss, and the clip limits the pull of
 one bad symbol, such as one with a slip inside its windows, to 1/32 turn.
 The update lands only in the STS and GAP phases, inside the symbol after the
