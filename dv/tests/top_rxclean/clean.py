@@ -4,7 +4,8 @@ from dataclasses import dataclass
 import numpy as np
 from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
 
-from common.scenarios import ADC_WIDTH, SESSION
+from common.records import RxRecord
+from common.scenarios import ADC_WIDTH, SESSION, set_fields
 from npl_model import channel, codec, timing
 from npl_model.headers import DEFS
 from rxfront import LANES, LONGEST_DATA_CYCLES, Playback, Stimulus, frame_faults
@@ -22,6 +23,14 @@ LONGEST_PAYLOAD = 40
 
 # (K, log2 L) of the clean-frame runs
 CLEAN_FORMATS = [(127, 2), (31, 3), (31, 4)]
+
+# Frames played with a fixed lead have their first chip this many cycles after the RX_ARM
+# command takes effect. The command acts ARM_TO_SAMPLE_CYCLES before sample 0 of the playback.
+WINDOW_LEAD_CYCLES = 40
+ARM_TO_SAMPLE_CYCLES = 2
+
+STS_CHECKS = {DEFS.STS_CHK_NONE: "NONE", DEFS.STS_CHK_PASS: "PASS", DEFS.STS_CHK_FAIL: "FAIL",
+              DEFS.STS_CHK_UNVERIFIED: "UNVERIFIED"}
 
 
 @dataclass
@@ -61,11 +70,14 @@ def seeds_from_env(default):
 class CleanBench(Playback):
     """The playback bench of the receive front-end tests, with every frame drawn from its own seed."""
 
+    # STS counters of successive seeds, at least the AES blocks of the longest STS apart
+    counter_step = 0x40
+
     def spec_config(self, spec, n_sts=None, code=None):
         # The STS counter follows the seed, so that a frame run alone sends the same STS. Seeds
         # therefore run in rising order, to keep every counter above the floor of the last one.
         self.gen = np.random.default_rng([spec.seed, 1])
-        self.counter = 0x100 + 0x40 * spec.seed - 0x10
+        self.counter = 0x100 + self.counter_step * spec.seed - 0x10
         payload = bytes(int(b) for b in self.gen.integers(0, 256, spec.length))
         config = self.frame_config(k=spec.k, l_log2=spec.l_log2, n_pre=spec.n_pre,
                                    n_sts=spec.n_sts if n_sts is None else n_sts, payload=payload)
@@ -73,9 +85,9 @@ class CleanBench(Playback):
             config.code = list(code)
         return config
 
-    def spec_stimulus(self, spec, config):
+    def spec_stimulus(self, spec, config, lead_chips=None):
         return self.stimulus(config, spec.offset_ppm, 0.0, snr_db=SNR_DB, fraction=spec.fraction,
-                             amplitude=AMPLITUDE)
+                             amplitude=AMPLITUDE, lead_chips=lead_chips)
 
     async def run_spec(self, spec, code=None):
         config = self.spec_config(spec, code=code)
@@ -83,6 +95,25 @@ class CleanBench(Playback):
         stimulus = self.spec_stimulus(spec, config)
         outcome = await self.receive(stimulus)
         return outcome, stimulus
+
+    async def run_spec_with_lead(self, spec, code=None):
+        """As run_spec, with the first chip WINDOW_LEAD_CYCLES after the RX_ARM command acts. Also
+        returns the cycles from the command's write to sample 0, as the ports showed them."""
+        config = self.spec_config(spec, code=code)
+        await self.device.program_frame(config)
+        stimulus = self.spec_stimulus(spec, config, lead_chips=LANES * (WINDOW_LEAD_CYCLES - ARM_TO_SAMPLE_CYCLES))
+        await self.load(stimulus)
+        await self.device.arm_rx(SESSION, config.sts_counter, stimulus.cycles)
+        armed = self.device.systime
+        await self.play()
+        arm_to_sample = (self.origin - armed) // timing.TICKS_PER_CYCLE
+        hung = await self.wait_rx_done(2 * stimulus.cycles + LONGEST_DATA_CYCLES)
+        record = await self.rx_record()
+        outcome = self.outcome(record, stimulus, hung is not None)
+        if record.status != DEFS.ST_OK:
+            outcome.trace = await self.status_trace(record)
+        await self.finish_playback()
+        return outcome, stimulus, arm_to_sample
 
     def noise(self, cycles, seed):
         """Converter samples of noise alone at the level of the clean frames."""
@@ -124,6 +155,45 @@ async def clean_run(dut, specs, code=None):
 
 def phr_of(payload):
     return codec.phr_word(len(payload))
+
+
+async def lead_faults(dut, specs, settings, code=None):
+    """Each frame of specs into its own host receive, with the given fields written after reset and the
+    window opened WINDOW_LEAD_CYCLES before the first chip. Returns, by seed, what was wrong with every
+    frame that did not end OK with the PHR and payload of the stimulus and its timestamp within 10 cm of
+    the true arrival."""
+    bench = CleanBench(dut)
+    # an STS of 127 symbols takes 126 blocks
+    bench.counter_step = 0x80
+    await bench.start(bench.spec_config(specs[0], code=code))
+    await set_fields(bench.device, settings)
+    faults = {}
+    for spec in specs:
+        outcome, stimulus, arm_to_sample = await bench.run_spec_with_lead(spec, code=code)
+        found = frame_faults(outcome, stimulus)
+        if outcome.status == "OK":
+            phr = RxRecord(outcome.record).phr
+            if phr != phr_of(stimulus.config.payload):
+                found.append(f"PHR {phr:#x}, expected {phr_of(stimulus.config.payload):#x}")
+        text = f"{spec.describe()}, arm write {arm_to_sample} cycles before sample 0: {outcome.describe()}"
+        if outcome.record.length >= DEFS.RX_FIXED_WORDS:
+            text += f", STS_CHK {STS_CHECKS[RxRecord(outcome.record).sts_chk]}"
+        if found:
+            model = stimulus.model()
+            dut._log.info("%s (model receiver: payload %s, arrival %+.2f chips from the truth)", text,
+                          "right" if model["payload"] == stimulus.config.payload else "wrong",
+                          model["arrival_rx_chips"] - stimulus.arrival_chips)
+            faults[spec.seed] = f"{spec.describe()}: {'; '.join(found)}"
+        else:
+            dut._log.info("%s", text)
+    dut._log.info("%d of %d frames wrong", len(faults), len(specs))
+    return faults
+
+
+async def lead_run(dut, specs, settings, code=None):
+    """lead_faults, failing unless every frame was received."""
+    faults = await lead_faults(dut, specs, settings, code)
+    assert not faults, f"{len(faults)} of {len(specs)} frames wrong: " + " | ".join(faults.values())
 
 
 async def wait_phase(bench, phase, cycles):

@@ -124,8 +124,10 @@ class Playback:
     # stimulus
 
     def stimulus(self, config, tx_ppm, rx_ppm, snr_db=SNR_DB, fraction=None, tail_chips=TAIL_CHIPS,
-                 amplitude=AMPLITUDE):
+                 amplitude=AMPLITUDE, lead_chips=None):
         lead = int(self.gen.integers(*LEAD_CHIPS))
+        if lead_chips is not None:
+            lead = lead_chips
         fraction = float(self.gen.uniform(0, 1)) if fraction is None else fraction
         built = frame.build_chips(config)
         link = channel.ChannelConfig(amplitude=amplitude, snr_db=snr_db, tx_ppm=tx_ppm, rx_ppm=rx_ppm,
