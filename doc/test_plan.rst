@@ -1328,12 +1328,34 @@ arrival.
      - FINE_PAIRS 0 and TIMEOUT 255, K = 31, L = 8, 90 to 149 preamble
        symbols, NSTS 1 to 3, 0 to 3 payload bytes at 0 and +-20 ppm
      - every frame is received, with the PHR of its payload length
+   * - ``long_sts_p124``, ``long_sts_p124_small``
+     - K = 31, L = 4 with the length-31 m-sequence in the code table, 48 to
+       64 preamble symbols, NSTS 96 to 127, 0 to 40 payload bytes at 0,
+       +-20 and +-40 ppm
+     - every frame is received, with the PHR of its payload length
+   * - ``long_sts_p124_short_preamble``,
+       ``long_sts_p124_short_preamble_small``
+     - FINE_PAIRS 0 and ZK_SKIP 0, 32 to 47 preamble symbols, NSTS 64 to
+       127, the rest as in ``long_sts_p124``
+     - every frame is received, with the PHR of its payload length
+   * - ``short_k31_p124``, ``short_k31_p248``, ``short_k31_small``
+     - FINE_PAIRS 0 and ZK_SKIP 0, K = 31, L = 4 or 8 with the length-31
+       m-sequence in the code table, NSTS 1 to 4, 0 to 20 payload bytes, 16
+       to 31 preamble symbols at 0 and +-20 ppm, 32 to 47 at 0, +-20 and
+       +-40 ppm
+     - every frame is received, with the PHR of its payload length
 
-The last four tests write their tracker and SFD fields once after reset. The
-receiver is not reset between frames, and a frame can end differently after
-other frames, so a seed run alone in ``NPL_RXCLEAN_SEEDS`` replays the same
-samples but not always the same outcome. The sample memory of the folder
+The lock-error, long-STS and short-preamble tests write their tracker and SFD
+fields once after reset. The receiver is not reset between frames, and a frame
+can end differently after other frames, so a seed run alone in
+``NPL_RXCLEAN_SEEDS`` replays the same samples but not always the same
+outcome. The sample memory of the folder
 holds 65,536 cycles, enough for a P = 124 frame with 127 payload bytes.
+
+The long-STS and short-preamble tests open the receive window 40 cycles before
+the first chip of each frame. They space the STS counters of successive seeds
+128 apart, because an STS of 127 symbols takes 126 AES blocks and a counter
+under the floor left by the frame before is refused.
 
 The long-preamble tests raise TIMEOUT (SFD word 1) to 255, because an
 accumulation can outlast the reset value. Their log gives, for every frame,
@@ -1349,6 +1371,20 @@ module. ``make rxclean-full`` (part of ``make test-full``) runs 300 frames in
 200 windows, and 200 frames in each of the four lock-error tests, from seeds
 6000, 7000, 8000 and 9000. ``NPL_RXCLEAN_LONG_FRAMES`` sets the frame count of
 both long-preamble runs.
+
+The long-STS and short-preamble tests play the seeds listed in their modules
+in ``make test``, 4 frames in ``long_sts_p124``, 2 in
+``long_sts_p124_short_preamble``, 7 in ``short_k31_p124`` and 5 in
+``short_k31_p248``. ``make rxclean-full`` adds 96 frames from seed 10000 in
+``long_sts_p124``, 16 from seed 11000 in ``long_sts_p124_short_preamble`` and
+16 frames a cell in the short-preamble tests. The listed seeds include frames
+of NPRE 49 with NSTS 127 at -40 ppm and NPRE 52 with NSTS 118 at 0 ppm
+(``long_sts_p124``), NPRE 23 with NSTS 1 at 0 ppm (``short_k31_p124``) and
+NPRE 16 (``short_k31_p124``, ``short_k31_p248``). The small-build tests
+``long_sts_p124_small``, ``long_sts_p124_short_preamble_small`` and
+``short_k31_small`` play 2, 2 and 4 frames drawn as in the default build's
+tests, chosen among those that fit the folder's sample memory of 16,384
+cycles.
 
 Crystal trim
 ------------
