@@ -136,6 +136,105 @@ def lock_deadline(zk_skip=2, blocks=2, block_len=4, lag=4, pairs=4):
     return zk_skip + blocks * block_len + lag + pairs + 3
 
 
+# lock timeline in cycles of the tracker's sequencer
+
+# acq_det to the coarse load: the adjacent-period angle alone at P <= 248, the four quarter-sum angles
+# before it from P = 496 on
+COARSE_CYCLES_SHORT = 22
+COARSE_CYCLES_LONG = 82
+# a z_k arriving this many cycles beyond a symbol after an oscillator change is the first one kept
+SETTLE_EXTRA = 12
+# take of a z_k to the take of the next one: its angle, and its angle with the timing products beside it
+ZK_CYCLES = 16
+MEASURED_CYCLES = 18
+# last timing product of a block to the correction, and the decision on the last pair to the lock pulse
+DIVISION_CYCLES = 13
+LOCK_TAIL = 3
+# z_k of preamble symbol s after the first preamble chip: (s + 1) P/8 cycles plus this latency
+ZK_ARRIVAL = 20
+
+# one-block lock phases as (timing block length, D, M), P/8 odd symbols of D halved at P >= 992
+ONE_BLOCK_PHASES = {
+    "single, strong": (1, 1, 1),
+    "single, not strong": (2, 2, 1),
+    "consecutive": (1, 1, 8),
+}
+
+
+def coarse_cycles(period):
+    return COARSE_CYCLES_SHORT if period <= 248 else COARSE_CYCLES_LONG
+
+
+def lock_cycles(period, phase, zk_phase):
+    """Cycles from acq_det to the lock pulse in a one-block lock phase with every z_k clean, ZK_SKIP 0.
+    z_k reach the tracker at zk_phase + k P/8 cycles after acq_det (on the cycle grid). A z_k is kept
+    when it arrives more than P/8 + 12 cycles after the coarse load, waits in the one hold register while
+    the sequencer is busy, and is overwritten by the next one if that arrives first. The pairs start with
+    the timing block, and the lock waits for the block's correction."""
+    block, lag, pairs = ONE_BLOCK_PHASES[phase]
+    if period > 508 and phase == "single, not strong":
+        lag = 1
+    symbol = period / 8
+    load = coarse_cycles(period)
+    settle = int(np.ceil(symbol)) + SETTLE_EXTRA
+    arrivals = [int(np.floor(zk_phase + k * symbol)) for k in range(64)]
+    arrivals = [t for t in arrivals if t > load + settle]
+    free = 0
+    measured = 0
+    ring = 0
+    taken_pairs = 0
+    correction = None
+    held = None
+    for index, arrival in enumerate(arrivals):
+        following = arrivals[index + 1] if index + 1 < len(arrivals) else None
+        take = max(arrival + 1, free)
+        # a z_k still held when the next one arrives is overwritten
+        if following is not None and following + 1 <= take:
+            continue
+        measure = measured < block
+        free = take + (MEASURED_CYCLES if measure else ZK_CYCLES)
+        decided = free - 1
+        if measure:
+            measured += 1
+            if measured == block:
+                correction = decided + DIVISION_CYCLES
+        if ring >= lag:
+            taken_pairs += 1
+            if taken_pairs == pairs:
+                lock = decided + LOCK_TAIL
+                if correction is not None:
+                    lock = max(lock, correction + 1)
+                return lock
+        ring += 1
+        held = arrival
+    raise AssertionError(f"no lock within 64 z_k (last kept {held})")
+
+
+def lock_cycles_max(period, phase, steps=64):
+    """Longest acq_det to lock over the phase of the z_k stream."""
+    symbol = period / 8
+    return max(lock_cycles(period, phase, symbol * k / steps) for k in range(steps))
+
+
+def lock_latest(npre, period, acc_skip=2):
+    """Latest lock pulse, in cycles after the first preamble chip, from which the first classified symbol
+    (the (acc_skip + 1)-th z_k after the lock) is no later than the first SFD symbol."""
+    return (npre - acc_skip + 1) * period / 8 + ZK_ARRIVAL
+
+
+def detection_latest(npre, period, phase, acc_skip=2):
+    """Latest acq_det in cycles after the first preamble chip that a preamble of npre symbols allows."""
+    return lock_latest(npre, period, acc_skip) - lock_cycles_max(period, phase)
+
+
+def shortest_preamble(period, phase, detection_cycles, acc_skip=2):
+    """Fewest preamble symbols that a detection detection_cycles after the first chip leaves enough."""
+    npre = 1
+    while detection_latest(npre, period, phase, acc_skip) < detection_cycles:
+        npre += 1
+    return npre
+
+
 def fit_indices(detection, preamble=64, sfd=None, coarse_symbols=1.3, lock_symbols=None, ring=8,
                 acc_skip=1):
     """Symbol indices since the coarse step of the z_k that the fit takes: the fine-stage angles

@@ -1,0 +1,229 @@
+import random
+
+import cocotb
+import numpy as np
+
+from npl_model import rx
+from test_trk import PH_LOCK, PH_SEARCH, SRC_FINE, Stream, carrier_for_ppm, carrier_phase, detect, window_time
+from trk_bench import TrkBench, frame_word
+
+PHASE_NAMES = {True: "single, strong", False: "single, not strong"}
+# window halves that put the pulse 0.3 sample after the window centre, and a noise window at a tenth of z
+PULSE_OFFSET = 0.3
+NOISE_SHARE = 0.1
+ZK_NOISE_TURNS = 0.0005
+ZK_AMPLITUDE = 1.5e6
+
+
+def rng():
+    return np.random.default_rng(random.getrandbits(32))
+
+
+def drive_zk(bench, phase_turns):
+    """Present one z_k with its window halves and noise window for the next cycle."""
+    dut = bench.dut
+    value = ZK_AMPLITUDE * np.exp(2j * np.pi * phase_turns)
+    diff = 1.82 * PULSE_OFFSET * value
+    noise = NOISE_SHARE * value * np.exp(0.7j)
+    for name, word in (("sfd_zk_i", value.real), ("sfd_zk_q", value.imag), ("sfd_zk_diff_i", diff.real),
+                       ("sfd_zk_diff_q", diff.imag), ("sfd_zk_noise_i", noise.real), ("sfd_zk_noise_q", noise.imag)):
+        getattr(dut, name).value = int(round(word)) & 0x3FFFFF
+    dut.sfd_zk_split.value = 1
+    dut.sfd_zk_commit.value = 0
+    dut.sfd_zk_vld.value = 1
+
+
+async def lock_time_run(dut, k, llog2, strong, npre=16, ppm=20.0, zk_phase=None, limit=3000):
+    """A detection, then z_k every P/8 cycles from the carrier model, the first zk_phase cycles after
+    acq_det, with the short-preamble settings. Returns the cycles from acq_det to trk_lock and the
+    bench, with the cycles of the timing corrections (from acq_det) in bench.corrections."""
+    bench = TrkBench(dut)
+    await bench.start(fine_pairs_log2=0, zk_skip=0)
+    period = k << llog2
+    bench.period = period
+    dut.cfg_frm.value = frame_word(k=k, llog2=llog2, npre=npre)
+    gen = rng()
+    symbol = period / 8
+    zk_phase = gen.uniform(0, symbol) if zk_phase is None else zk_phase
+    stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
+    cocotb.start_soon(stream.run())
+    await bench.tick(30)
+    freq_true = carrier_for_ppm(ppm)
+    dut.sfd_phase.value = PH_SEARCH
+    await bench.tick(20)
+    dut.acq_det_strong.value = int(strong)
+    # the search segment is half the symbol at P = 992 and 1016
+    det_cycle = bench.cycle
+    await detect(bench, freq_true, 100, gen, segment=period // 2 if period > 508 else None)
+    dut.acq_det_strong.value = 0
+    dut.sfd_phase.value = PH_LOCK
+    phase0 = gen.random()
+    due = {det_cycle + int(np.floor(zk_phase + n * symbol)) for n in range(limit // int(symbol) + 2)}
+    bench.corrections = []
+    estimator = dut.u_trk.u_est
+    lock = None
+    while lock is None:
+        assert bench.cycle - det_cycle < limit, f"no trk_lock within {limit} cycles of acq_det"
+        if bench.cycle in due:
+            phase = carrier_phase(bench, freq_true, phase0, window_time(bench)) + gen.normal(0, ZK_NOISE_TURNS)
+            drive_zk(bench, phase)
+        else:
+            dut.sfd_zk_vld.value = 0
+        await bench.tick()
+        if estimator.adjust_vld.value:
+            bench.corrections.append(bench.cycle - 1 - det_cycle)
+        if dut.trk_lock.value:
+            lock = bench.cycle - 1 - det_cycle
+    dut.sfd_zk_vld.value = 0
+    for _ in range(40):
+        await bench.tick()
+        if estimator.adjust_vld.value:
+            bench.corrections.append(bench.cycle - 1 - det_cycle)
+    bench.zk_phase = zk_phase
+    bench.fine_ppm = (bench.nco_freq() / 2**32 - freq_true) / carrier_for_ppm(1.0)
+    return lock, bench
+
+
+async def lock_time_check(dut, k, llog2, strong, runs=2):
+    """The lock comes within the model's longest time for the phase, no z_k of the lock phase is
+    overwritten, the fine estimate holds the carrier, and the block's correction lands with the lock."""
+    period = k << llog2
+    name = PHASE_NAMES[strong]
+    bound = rx.lock_cycles_max(period, name)
+    for _ in range(runs):
+        lock, bench = await lock_time_run(dut, k, llog2, strong)
+        expected = rx.lock_cycles(period, name, bench.zk_phase)
+        missed = bench.status(0) >> 19 & 1
+        dut._log.info("K %d, P %d, %s: lock %d cycles after acq_det (model %d for z_k phase %.1f, longest %d), "
+                      "corrections at %s, fine %+.3f ppm off, z_k missed %d", k, period, name, lock, expected,
+                      bench.zk_phase, bound, bench.corrections, bench.fine_ppm, missed)
+        assert lock <= bound, f"lock {lock} cycles after acq_det, the model's longest is {bound}"
+        assert not missed, "a z_k of the lock phase was overwritten in the hold register"
+        assert dut.trk_ppm_src.value.to_unsigned() == SRC_FINE, "lock not on the fine estimate"
+        assert abs(bench.fine_ppm) < 1.5, f"fine estimate {bench.fine_ppm:+.3f} ppm off"
+        assert bench.corrections, "no timing correction"
+        assert min(bench.corrections) > lock, f"correction at {bench.corrections}, before the lock at {lock}"
+
+
+@cocotb.test()
+async def lock_time_strong_p124(dut):
+    """K = 31, L = 4, strong detection: one timing z_k and one pair over consecutive symbols."""
+    await lock_time_check(dut, 31, 2, True)
+
+
+@cocotb.test()
+async def lock_time_single_p124(dut):
+    """K = 31, L = 4, FINE_PAIRS 0 after a detection that is not strong: a block of two z_k and a pair
+    over D = 2."""
+    await lock_time_check(dut, 31, 2, False)
+
+
+@cocotb.test()
+async def lock_time_strong_p248(dut):
+    await lock_time_check(dut, 31, 3, True)
+
+
+@cocotb.test()
+async def lock_time_single_p248(dut):
+    await lock_time_check(dut, 31, 3, False)
+
+
+@cocotb.test()
+async def lock_time_strong_p496(dut):
+    await lock_time_check(dut, 31, 4, True)
+
+
+@cocotb.test()
+async def lock_time_single_p508(dut):
+    await lock_time_check(dut, 127, 2, False)
+
+
+@cocotb.test()
+async def lock_time_strong_p992(dut):
+    await lock_time_check(dut, 31, 5, True)
+
+
+@cocotb.test()
+async def lock_time_single_p1016(dut):
+    await lock_time_check(dut, 127, 3, False)
+
+
+@cocotb.test()
+async def lock_time_consecutive_p124(dut):
+    """A strong detection on a 32-symbol length-31 preamble takes eight consecutive pairs. At P = 124 the
+    sequencer keeps every z_k of the phase, and the lock comes within the model's longest time."""
+    period = 31 << 2
+    bound = rx.lock_cycles_max(period, "consecutive")
+    lock, bench = await lock_time_run(dut, 31, 2, True, npre=32)
+    missed = bench.status(0) >> 19 & 1
+    dut._log.info("consecutive phase at P = 124: lock %d cycles after acq_det (model %d, longest %d), "
+                  "fine %+.3f ppm off, z_k missed %d", lock, rx.lock_cycles(period, "consecutive", bench.zk_phase),
+                  bound, bench.fine_ppm, missed)
+    assert lock <= bound, f"lock {lock} cycles after acq_det, the model's longest is {bound}"
+    assert not missed, "a z_k of the lock phase was overwritten in the hold register"
+    assert abs(bench.fine_ppm) < 0.5, f"fine estimate {bench.fine_ppm:+.3f} ppm off"
+
+
+async def coarse_load_cycles(dut, k, llog2):
+    bench = TrkBench(dut)
+    await bench.start()
+    period = k << llog2
+    bench.period = period
+    dut.cfg_frm.value = frame_word(k=k, llog2=llog2, npre=16)
+    gen = rng()
+    dut.sfd_phase.value = PH_SEARCH
+    await bench.tick(20)
+    det_cycle = bench.cycle
+    freq_true = carrier_for_ppm(float(gen.uniform(-80, 80)))
+    await detect(bench, freq_true, 100, gen)
+    dut.sfd_phase.value = PH_LOCK
+    estimator = dut.u_trk.u_est
+    while not estimator.freq_load.value:
+        assert bench.cycle - det_cycle < 400, "no coarse load"
+        await bench.tick()
+    cycles = bench.cycle - 1 - det_cycle
+    await bench.tick(3)
+    error_ppm = (bench.nco_freq() / 2**32 - freq_true) / carrier_for_ppm(1.0)
+    return cycles, error_ppm, freq_true / carrier_for_ppm(1.0)
+
+
+@cocotb.test()
+async def coarse_step_from_adjacent_angle(dut):
+    """At P = 124 and 248 the coarse frequency is loaded within the model's cycles of acq_det, from the
+    adjacent-period angle, on its branch over the whole range of 80 ppm either way. The angle noise of the
+    bench's detection is about 1 ppm rms at P = 124, and a wrong branch lies 310 or 620 ppm off."""
+    for llog2 in (2, 3):
+        for _ in range(3):
+            cycles, error_ppm, ppm = await coarse_load_cycles(dut, 31, llog2)
+            dut._log.info("P = %d at %+.1f ppm: coarse load %d cycles after acq_det, %+.3f ppm off", 31 << llog2,
+                          ppm, cycles, error_ppm)
+            assert cycles <= rx.COARSE_CYCLES_SHORT, f"coarse load {cycles} cycles after acq_det"
+            assert abs(error_ppm) < 5.0, f"coarse estimate {error_ppm:+.3f} ppm off"
+
+
+@cocotb.test()
+async def lock_timeline_bound(dut):
+    """Model of the lock timeline: the longest acq_det to lock of the one-block lock phases over the phase
+    of the z_k, and the latest acq_det that a 16-symbol preamble allows with ACC_SKIP 2 (Preamble length)."""
+    del dut
+    rows = {}
+    for k, llog2 in ((31, 2), (31, 3), (31, 4), (31, 5), (127, 2), (127, 3)):
+        period = k << llog2
+        symbol = period / 8
+        long_preamble = 32 if k == 31 else 48
+        rows[period] = (rx.lock_cycles_max(period, "single, strong"), rx.lock_cycles_max(period, "single, not strong"),
+                        round(rx.detection_latest(16, period, "single, strong") / symbol, 1),
+                        round(rx.detection_latest(16, period, "single, not strong") / symbol, 1),
+                        rx.lock_cycles_max(period, "consecutive"),
+                        round(rx.detection_latest(long_preamble, period, "consecutive") / symbol, 1))
+        cocotb.log.info("P = %d: strong %d cycles, not strong %d, latest acq_det on 16 symbols %.1f and %.1f "
+                        "symbols; consecutive %d cycles, latest acq_det on %d symbols %.1f", period, *rows[period][:5],
+                        long_preamble, rows[period][5])
+    assert rows == {
+        124: (103, 121, 9.6, 8.5, 215, 18.4),
+        248: (146, 177, 10.9, 9.9, 363, 19.9),
+        496: (299, 361, 10.5, 9.5, 733, 19.5),
+        992: (485, 498, 11.2, 11.1, 1353, 20.2),
+        508: (304, 368, 10.5, 9.5, 749, 35.5),
+        1016: (493, 506, 11.3, 11.2, 1382, 36.3),
+    }, "model figures differ from the design manual's table"
