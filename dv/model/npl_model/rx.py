@@ -136,24 +136,28 @@ def lock_deadline(zk_skip=2, blocks=2, block_len=4, lag=4, pairs=4):
     return zk_skip + blocks * block_len + lag + pairs + 3
 
 
-# lock timeline in cycles of the tracker's sequencer
+# lock timeline in cycles of the tracker's sequencer, counted in clock edges from the one that takes acq_det
 
-# acq_det to the coarse load: the adjacent-period angle alone at P <= 248, the four quarter-sum angles
-# before it from P = 496 on
-COARSE_CYCLES_SHORT = 22
-COARSE_CYCLES_LONG = 82
-# a z_k arriving this many cycles beyond a symbol after an oscillator change is the first one kept
+# to the coarse load: the adjacent-period angle alone at P <= 248, the four quarter-sum angles before it
+# from P = 496 on
+COARSE_CYCLES_SHORT = 21
+COARSE_CYCLES_LONG = 81
+# a z_k is kept from this many cycles beyond P/8 after an oscillator change
 SETTLE_EXTRA = 12
-# take of a z_k to the take of the next one: its angle, and its angle with the timing products beside it
-ZK_CYCLES = 16
-MEASURED_CYCLES = 18
-# last timing product of a block to the correction, and the decision on the last pair to the lock pulse
-DIVISION_CYCLES = 13
-LOCK_TAIL = 3
-# z_k of preamble symbol s after the first preamble chip: (s + 1) P/8 cycles plus this latency
-ZK_ARRIVAL = 20
+SETTLE_EDGES = 2
+# take of a z_k to its decision: the angle alone, a measured z_k, and the last z_k of a timing block
+ZK_DECIDE = 15
+MEASURED_DECIDE = 17
+BLOCK_DECIDE = 19
+# take of the last z_k of a block to the first edge at which the lock may follow its correction
+CORRECTION_READY = 31
+# decision on the last pair to the lock pulse
+LOCK_TAIL = 2
+# z_k of preamble symbol s after the first preamble chip: at least (s + 1) P/8 cycles plus this latency
+ZK_ARRIVAL = 17
 
-# one-block lock phases as (timing block length, D, M), P/8 odd symbols of D halved at P >= 992
+# one-block lock phases as (timing block length, D, M); the single phase after a detection that is not
+# strong takes D = 1 at P = 992 and 1016
 ONE_BLOCK_PHASES = {
     "single, strong": (1, 1, 1),
     "single, not strong": (2, 2, 1),
@@ -165,74 +169,68 @@ def coarse_cycles(period):
     return COARSE_CYCLES_SHORT if period <= 248 else COARSE_CYCLES_LONG
 
 
-def lock_cycles(period, phase, zk_phase):
-    """Cycles from acq_det to the lock pulse in a one-block lock phase with every z_k clean, ZK_SKIP 0.
-    z_k reach the tracker at zk_phase + k P/8 cycles after acq_det (on the cycle grid). A z_k is kept
-    when it arrives more than P/8 + 12 cycles after the coarse load, waits in the one hold register while
-    the sequencer is busy, and is overwritten by the next one if that arrives first. The pairs start with
-    the timing block, and the lock waits for the block's correction."""
+def lock_cycles(period, phase, zk_phase, slipped=None):
+    """Cycles from acq_det to the lock pulse in a one-block lock phase, ZK_SKIP 0. z_k reach the tracker
+    at floor(zk_phase + k P/8) cycles after acq_det. A z_k is kept from P/8 + 12 cycles (P/8 rounded up)
+    and two edges after the coarse load, waits in the one hold register while the sequencer is busy, and
+    is overwritten by the next one if that arrives before its take. The pairs start with the timing
+    block, and the lock waits for the block's correction. The kept z_k of index `slipped` took a slip:
+    it is neither measured nor paired and clears the ring."""
     block, lag, pairs = ONE_BLOCK_PHASES[phase]
     if period > 508 and phase == "single, not strong":
         lag = 1
     symbol = period / 8
-    load = coarse_cycles(period)
-    settle = int(np.ceil(symbol)) + SETTLE_EXTRA
-    arrivals = [int(np.floor(zk_phase + k * symbol)) for k in range(64)]
-    arrivals = [t for t in arrivals if t > load + settle]
+    first = coarse_cycles(period) + int(np.ceil(symbol)) + SETTLE_EXTRA + SETTLE_EDGES
+    arrivals = [int(np.floor(zk_phase + k * symbol)) for k in range(80)]
+    arrivals = [t for t in arrivals if t >= first]
     free = 0
     measured = 0
     ring = 0
     taken_pairs = 0
-    correction = None
-    held = None
+    ready = 0
     for index, arrival in enumerate(arrivals):
-        following = arrivals[index + 1] if index + 1 < len(arrivals) else None
         take = max(arrival + 1, free)
         # a z_k still held when the next one arrives is overwritten
-        if following is not None and following + 1 <= take:
+        if index + 1 < len(arrivals) and arrivals[index + 1] < take:
+            raise AssertionError(f"z_k at {arrival} overwritten in the hold register")
+        if index == slipped:
+            free = take + ZK_DECIDE + 1
+            ring = 0
             continue
-        measure = measured < block
-        free = take + (MEASURED_CYCLES if measure else ZK_CYCLES)
-        decided = free - 1
-        if measure:
+        if measured < block:
             measured += 1
+            decide = take + (BLOCK_DECIDE if measured == block else MEASURED_DECIDE)
             if measured == block:
-                correction = decided + DIVISION_CYCLES
+                ready = take + CORRECTION_READY
+        else:
+            decide = take + ZK_DECIDE
+        free = decide + 1
         if ring >= lag:
             taken_pairs += 1
             if taken_pairs == pairs:
-                lock = decided + LOCK_TAIL
-                if correction is not None:
-                    lock = max(lock, correction + 1)
-                return lock
+                return max(decide + LOCK_TAIL, ready)
         ring += 1
-        held = arrival
-    raise AssertionError(f"no lock within 64 z_k (last kept {held})")
+    raise AssertionError("no lock within 80 z_k")
 
 
-def lock_cycles_max(period, phase, steps=64):
-    """Longest acq_det to lock over the phase of the z_k stream."""
+def lock_cycles_max(period, phase, slip=False, steps=64):
+    """Longest acq_det to lock over the phase of the z_k stream, and with slip over the kept z_k that
+    takes one slip as well."""
     symbol = period / 8
-    return max(lock_cycles(period, phase, symbol * k / steps) for k in range(steps))
+    slips = range(10) if slip else [None]
+    return max(lock_cycles(period, phase, symbol * k / steps, slipped) for k in range(steps) for slipped in slips)
 
 
 def lock_latest(npre, period, acc_skip=2):
     """Latest lock pulse, in cycles after the first preamble chip, from which the first classified symbol
-    (the (acc_skip + 1)-th z_k after the lock) is no later than the first SFD symbol."""
+    (the (acc_skip + 1)-th z_k that arrives in a later cycle than the lock) is no later than the first
+    SFD symbol."""
     return (npre - acc_skip + 1) * period / 8 + ZK_ARRIVAL
 
 
-def detection_latest(npre, period, phase, acc_skip=2):
+def detection_latest(npre, period, phase, acc_skip=2, slip=False):
     """Latest acq_det in cycles after the first preamble chip that a preamble of npre symbols allows."""
-    return lock_latest(npre, period, acc_skip) - lock_cycles_max(period, phase)
-
-
-def shortest_preamble(period, phase, detection_cycles, acc_skip=2):
-    """Fewest preamble symbols that a detection detection_cycles after the first chip leaves enough."""
-    npre = 1
-    while detection_latest(npre, period, phase, acc_skip) < detection_cycles:
-        npre += 1
-    return npre
+    return lock_latest(npre, period, acc_skip) - lock_cycles_max(period, phase, slip)
 
 
 def fit_indices(detection, preamble=64, sfd=None, coarse_symbols=1.3, lock_symbols=None, ring=8,
@@ -294,20 +292,26 @@ def window_gain(offset):
     return amplitude ** 2 / 2
 
 
-def zk_angles(gen, k, snr_db, shape):
+def zk_angles(gen, k, snr_db, shape, corrected=True):
     """Angles in rad of z_k of zero carrier phase: the code of k pulses summed over a two-tap window,
-    the pulse placed by the timing loop between 0.75 sample early and 0.25 late (one draw a trial)."""
+    the pulse placed by the timing loop between 0.75 sample early and 0.25 late (one draw a trial).
+    Before the correction the pulse lies within half a sample of the window centre at the coarse step
+    and d sweeps it by up to half a sample more either way."""
     trials = shape[0]
-    offset = gen.uniform(-0.75, 0.25, trials)
+    if corrected:
+        offset = gen.uniform(-0.75, 0.25, trials)
+    else:
+        offset = gen.uniform(-0.5, 0.5, trials) - gen.uniform(-0.5, 0.5, trials)
     amplitude = np.sqrt(k * 10 ** (snr_db / 10) * 2 * window_gain(offset))
     noise = gen.normal(0, 1, shape) + 1j * gen.normal(0, 1, shape)
     return np.angle(amplitude.reshape((trials,) + (1,) * (len(shape) - 1)) + noise)
 
 
-def lock_error(gen, k, snr_db, lag, pairs, trials=4000):
+def lock_error(gen, k, snr_db, lag, pairs, trials=4000, corrected=True):
     """Frequency error in rad a symbol that a lock phase leaves: the mean of `pairs` wrapped pair
-    angles, each over `lag` symbols, divided by the lag."""
-    angles = zk_angles(gen, k, snr_db, (trials, lag + pairs))
+    angles, each over `lag` symbols, divided by the lag, with the pulse offset after or before the
+    timing correction."""
+    angles = zk_angles(gen, k, snr_db, (trials, lag + pairs), corrected)
     steps = np.angle(np.exp(1j * (angles[:, lag:] - angles[:, :-lag])))
     return steps.mean(axis=1) / lag
 

@@ -204,26 +204,112 @@ async def coarse_step_from_adjacent_angle(dut):
 @cocotb.test()
 async def lock_timeline_bound(dut):
     """Model of the lock timeline: the longest acq_det to lock of the one-block lock phases over the phase
-    of the z_k, and the latest acq_det that a 16-symbol preamble allows with ACC_SKIP 2 (Preamble length)."""
+    of the z_k, clean and with one slipped window, and the latest acq_det in symbols after the first
+    preamble chip that a 16-symbol preamble allows with ACC_SKIP 2, and a long one (32 symbols with the
+    length-31 code, 48 with the length-127 code) in the consecutive phase (Preamble length)."""
     del dut
     rows = {}
     for k, llog2 in ((31, 2), (31, 3), (31, 4), (31, 5), (127, 2), (127, 3)):
         period = k << llog2
         symbol = period / 8
         long_preamble = 32 if k == 31 else 48
-        rows[period] = (rx.lock_cycles_max(period, "single, strong"), rx.lock_cycles_max(period, "single, not strong"),
-                        round(rx.detection_latest(16, period, "single, strong") / symbol, 1),
-                        round(rx.detection_latest(16, period, "single, not strong") / symbol, 1),
-                        rx.lock_cycles_max(period, "consecutive"),
-                        round(rx.detection_latest(long_preamble, period, "consecutive") / symbol, 1))
-        cocotb.log.info("P = %d: strong %d cycles, not strong %d, latest acq_det on 16 symbols %.1f and %.1f "
-                        "symbols; consecutive %d cycles, latest acq_det on %d symbols %.1f", period, *rows[period][:5],
-                        long_preamble, rows[period][5])
+        row = []
+        for phase, npre in (("single, strong", 16), ("single, not strong", 16), ("consecutive", long_preamble)):
+            for slip in (False, True):
+                row.append((rx.lock_cycles_max(period, phase, slip),
+                            round(rx.detection_latest(npre, period, phase, slip=slip) / symbol, 1)))
+        rows[period] = row
+        cocotb.log.info("P = %d: (cycles, latest acq_det in symbols) strong %s, not strong %s, consecutive on %d "
+                        "symbols %s, each clean and with a slip", period, row[0:2], row[2:4], long_preamble, row[4:6])
     assert rows == {
-        124: (103, 121, 9.6, 8.5, 215, 18.4),
-        248: (146, 177, 10.9, 9.9, 363, 19.9),
-        496: (299, 361, 10.5, 9.5, 733, 19.5),
-        992: (485, 498, 11.2, 11.1, 1353, 20.2),
-        508: (304, 368, 10.5, 9.5, 749, 35.5),
-        1016: (493, 506, 11.3, 11.2, 1382, 36.3),
+        124: [(104, 9.4), (136, 7.3), (122, 8.2), (170, 5.1), (216, 18.2), (248, 16.1)],
+        248: [(145, 10.9), (207, 8.9), (176, 9.9), (269, 6.9), (362, 19.9), (424, 17.9)],
+        496: [(298, 10.5), (422, 8.5), (360, 9.5), (546, 6.5), (732, 19.5), (856, 17.5)],
+        992: [(484, 11.2), (732, 9.2), (498, 11.1), (732, 9.2), (1352, 20.2), (1600, 18.2)],
+        508: [(303, 10.5), (430, 8.5), (367, 9.5), (557, 6.5), (748, 35.5), (875, 33.5)],
+        1016: [(492, 11.3), (746, 9.3), (506, 11.1), (746, 9.3), (1381, 36.3), (1635, 34.3)],
     }, "model figures differ from the design manual's table"
+
+
+@cocotb.test()
+async def lock_error_before_correction(dut):
+    """Model: the one-block lock phases pair z_k whose pulse has not had its timing correction, within
+    a sample of the window centre, where the corrected pulse lies 0.75 sample early to 0.25 late. The rms
+    lock error of each one-block phase then grows by under 10 % at +12 and -15 dB per pulse with both
+    codes (Fine stage)."""
+    del dut
+    gen = np.random.default_rng(1)
+    worst = 0.0
+    for code in (127, 31):
+        for snr_db in (12.0, -15.0):
+            for name, (lag, pairs) in (("single, strong", (1, 1)), ("single, not strong", (2, 1)),
+                                       ("consecutive", (1, 8))):
+                after = rx.lock_error(gen, code, snr_db, lag, pairs, 20000)
+                before = rx.lock_error(gen, code, snr_db, lag, pairs, 20000, corrected=False)
+                ratio = np.sqrt(np.mean(before ** 2) / np.mean(after ** 2))
+                worst = max(worst, ratio)
+                cocotb.log.info("K %d, %+.0f dB, %s: rms lock error %.1f mrad a symbol corrected, %.1f before the "
+                                "correction (%.3f)", code, snr_db, name, 1e3 * np.sqrt(np.mean(after ** 2)),
+                                1e3 * np.sqrt(np.mean(before ** 2)), ratio)
+    assert worst < 1.1, f"lock error before the correction {worst:.3f} times that after it"
+
+
+@cocotb.test()
+async def held_correction_dropped_by_search(dut):
+    """A strong lock phase at P = 124 whose block correction is held is left for SEARCH before its lock.
+    The held correction is dropped unapplied, and the next lock applies its own block's correction alone,
+    in the cycle after the lock pulse."""
+    bench = TrkBench(dut)
+    await bench.start(fine_pairs_log2=0, zk_skip=0)
+    period = 31 << 2
+    bench.period = period
+    dut.cfg_frm.value = frame_word(k=31, llog2=2, npre=16)
+    gen = rng()
+    stream = Stream(bench, lambda n: np.zeros(n.shape, dtype=complex))
+    cocotb.start_soon(stream.run())
+    await bench.tick(30)
+    freq_true = carrier_for_ppm(15.0)
+    estimator = dut.u_trk.u_est
+    corrections = []
+    locks = []
+
+    async def receive(cycles):
+        dut.sfd_phase.value = PH_SEARCH
+        await bench.tick(20)
+        dut.acq_det_strong.value = 1
+        start = bench.cycle
+        await detect(bench, freq_true, 100, gen)
+        dut.acq_det_strong.value = 0
+        dut.sfd_phase.value = PH_LOCK
+        phase0 = gen.random()
+        due = {start + int(np.floor(3.0 + n * period / 8)) for n in range(40)}
+        while bench.cycle - start < cycles and not locks:
+            if bench.cycle in due:
+                drive_zk(bench, carrier_phase(bench, freq_true, phase0, window_time(bench)))
+            else:
+                dut.sfd_zk_vld.value = 0
+            await bench.tick()
+            if estimator.adjust_vld.value:
+                corrections.append(bench.cycle)
+            if dut.trk_lock.value:
+                locks.append(bench.cycle)
+        dut.sfd_zk_vld.value = 0
+
+    # the first kept z_k arrives about 66 cycles after acq_det and its correction is ready 30 cycles after
+    await receive(100)
+    held = int(estimator.u_timing.held.value)
+    dut._log.info("100 cycles into the first lock phase: locks %s, corrections %s, correction held %d", locks,
+                  corrections, held)
+    assert not locks and not corrections, "lock or correction within the first lock phase"
+    assert held, "the block's correction is not held"
+    dut.sfd_phase.value = PH_SEARCH
+    await bench.tick(5)
+    assert not int(estimator.u_timing.held.value), "the held correction survived the return to SEARCH"
+    await receive(400)
+    for _ in range(40):
+        await bench.tick()
+        if estimator.adjust_vld.value:
+            corrections.append(bench.cycle)
+    dut._log.info("second receive: lock at %s, corrections at %s", locks, corrections)
+    assert locks, "no lock in the second receive"
+    assert corrections == [locks[0] + 1], f"corrections at {corrections}, expected one after the lock at {locks[0]}"
