@@ -531,23 +531,29 @@ the tests in 52 bits. The stored values are bounded, so none of them can wrap,
 whatever the input.
 
 At lock the DFT bin gives the coarse frequency and the adjacent-period angle
-of D refines it. The phase between quarter-code partial sums selects the
-branch, because at 80 ppm both the bin and the adjacent-period angle can wrap.
-The branch is then range checked. When the magnitude of the coarse frequency
-exceeds 104 ppm (frequency times RATIO against the limit), the segment angle is
-moved one turn toward zero and the frequency is computed again, once. The
-limit is the 80 ppm of one end at +40 ppm and the other at -40 ppm plus 24 ppm
-for the error of the adjacent-period angle, which at high SNR near 80 ppm is a
-bias of several ppm that the search does not yet remove. A limit of 88 ppm
-turned the correct branch of such frames to about -65 ppm
-(``make test-top_review``, rx_timestamp_slips_fast_tx). A wrong branch lies one segment turn (RATIO/P in frequency,
-151.4 ppm for P = 508 on channel 5) from the true offset. The frequency word
-holds +-150 ppm on channel 5 and wraps beyond, so a wrong branch at true
-offset f is seen at f +- 151.4 less one wrap of 300.4 ppm, and the check
-catches it only for true offsets under 45 ppm. Above that the branch rests on
-the quarter sums. On another channel the turn scales with RATIO (123 ppm on
-channel 9 at P = 508) and the caught range shrinks accordingly.
-The fine stage (below) refines the coarse frequency before the lock.
+of D refines it. From P = 496 on, the phase between quarter-code partial sums
+selects the branch, because at 80 ppm both the bin and the adjacent-period
+angle can wrap. At P = 124 and 248 one segment turn (620 and 310 ppm on
+channel 5) exceeds twice the limit of the range check below, so the
+adjacent-period angle alone gives the branch and the quarter sums are not
+used. The coarse frequency is then loaded 21 cycles after the cycle that takes
+``acq_det``, against 81 with the five arctangents of the longer symbols. The
+branch is then range checked on every format. When the magnitude of the coarse
+frequency exceeds 104 ppm (frequency times RATIO against the limit), the
+segment angle is moved one turn toward zero and the frequency is computed
+again, once. The limit is the 80 ppm of one end at +40 ppm and the other at
+-40 ppm plus 24 ppm for the error of the adjacent-period angle, which at high
+SNR near 80 ppm is a bias of several ppm that the search does not yet remove.
+A limit of 88 ppm turned the correct branch of such frames to about -65 ppm
+(``make test-top_review``, rx_timestamp_slips_fast_tx). A wrong branch lies
+one segment turn (RATIO/P in frequency, 151.4 ppm for P = 508 on channel 5)
+from the true offset. The frequency word holds +-150 ppm on channel 5 and
+wraps beyond, so a wrong branch at true offset f is seen at f +- 151.4 less
+one wrap of 300.4 ppm, and the check catches it only for true offsets under 45
+ppm. Above that the branch rests on the quarter sums. On another channel the
+turn scales with RATIO (123 ppm on channel 9 at P = 508) and the caught range
+shrinks accordingly. The fine stage (below) refines the coarse frequency
+before the lock.
 
 .. list-table:: Coarse branch
    :header-rows: 1
@@ -568,6 +574,10 @@ The fine stage (below) refines the coarse frequency before the lock.
      - 496
      - 155 ppm
      - 41 ppm
+   * - P = 248 (K = 31, L = 8)
+     - 248
+     - 310 ppm
+     - not needed, one turn exceeds the range
    * - P = 124 (K = 31, L = 4)
      - 124
      - 620 ppm
@@ -802,16 +812,34 @@ accumulation. This also drops the slips of an earlier receive.
 Fine stage
 ~~~~~~~~~~
 
-The fine estimate is the mean angle of M pairs z_k conj(z_(k-D)), each of
-two symbols D apart. A pair is formed only from two z_k taken with the same
-peak window and after the last timing correction of the lock phase, so the
-fine stage runs after the timing loop (Sample timing) and not beside it. The
-ring of fine-stage angles is cleared, and the pairs taken so far with it,
-whenever the timing loop applies a correction. It is cleared without the
-pairs when a z_k arrives whose window took a sample slip, and that z_k is not
-taken. A z_k within P/8 + 12 cycles of an oscillator change never reaches
-the stage. A pair therefore never straddles a timing correction, a slip that
-moves the window or an NCO change.
+The fine estimate is the mean angle of M pairs z_k conj(z_(k-D)), each of two
+symbols D apart. A pair is formed only from two z_k taken with the same peak
+window. The lock phases of one timing block are the single and consecutive
+phases of the table, that is every strong detection, whatever FINE_PAIRS, and
+FINE_PAIRS 0 after a detection that is not strong. They take their pairs from
+the first measured z_k on, and the block's correction is held and applied in
+the cycle after the lock pulse, with the fine frequency. The lock waits for
+that correction, so the lock pulse comes no sooner than 31 cycles after the
+take of the block's last z_k. The held correction is dropped by every coarse
+step and whenever the receive phase is IDLE or SEARCH, so it lands only at the
+lock of the block that formed it, and a block whose windows all slipped forms
+none. The paired phases pair only after their second block, whose z_k are not
+paired, and their corrections land at once. The ring of fine-stage angles is
+cleared, and the pairs taken so far with it, whenever the timing loop applies
+a correction in the lock phase. It is cleared without the pairs when a z_k
+arrives whose window took a sample slip, or whose index does not follow that
+of the last angle in the ring because a z_k was lost in the hold register, and
+that z_k is not taken. A z_k within P/8 + 12 cycles of an oscillator change
+never reaches the stage. A pair therefore never straddles a timing correction,
+a slip that moves the window, a lost z_k or an NCO change.
+
+The one-block phases pair z_k whose pulse has not had its correction. At the
+coarse step it lies within half a sample of the window centre and d sweeps it
+by up to half a sample more, where the corrected pulse lies 0.75 sample early
+to 0.25 late. In the model of the Lock error table below that raises the rms
+lock error of each one-block phase by 1 to 10 % at +12 and -15 dB per pulse
+with both codes (``make test-trk``, lock_error_before_correction), and the
+table gives the errors after the correction.
 
 .. list-table::
    :header-rows: 1
@@ -855,30 +883,31 @@ used. A preamble is long when NPRE (frame-format word 0) is 32 or more with
 the length-31 code and 48 or more with the length-127 code. The frame-format
 block refuses writes while a receive is armed, so NPRE holds for the whole
 receive. The short-preamble settings (FINE_PAIRS 0, ZK_SKIP 0) take the
-single lock phase after a detection that is not strong, so that a 16-symbol
-preamble needs no strong detection.
+single lock phase after a detection that is not strong, the shortest lock
+phase of such a detection. A 16-symbol preamble still needs a strong
+detection (Preamble length).
 
 The stage has a deadline. Counted in z_k from the coarse step, it is
 
     W = ZK_SKIP + B x L + D + M + 3
 
-with B timing blocks of L measured z_k. The 3 symbols cover the z_k dropped
-after the coarse load, the z_k that arrives while the last block's
-correction is computed, and one spare symbol. That z_k was formed before the
-correction, so the correction clears it from the ring. At P = 124 a symbol
-lasts 15.5 cycles, so one more z_k arrives before the correction lands, and W
-takes one more symbol there. W is 21 with the reset settings, 8 with
-FINE_PAIRS 0, 13 in the consecutive lock phase and 6 after any other strong
-detection. When the M-th pair has not come by the W-th z_k,
+with B timing blocks of L measured z_k, and one more at P = 124. In the paired
+phases the 3 symbols cover the z_k dropped after the coarse load, the z_k that
+arrives while the last block's correction is computed, and one spare symbol.
+The one-block phases pair during their block, so there W leaves the symbols of
+the block and the spare for slipped windows. W counts every z_k that the SFD
+unit sends, whether the tracker keeps it or not. W is 21 with the reset
+settings, 8 with FINE_PAIRS 0, 13 in the consecutive lock phase and 6 after
+any other strong detection. When the M-th pair has not come by the W-th z_k,
 the lock takes the mean of the pairs taken so far (the sum times 1/n from a
-table of seven entries), or the coarse estimate when there is none. The z_k
-in the ring then enter the fit with the same correction as after a full fine
+table of seven entries), or the coarse estimate when there is none. The z_k in
+the ring then enter the fit with the same correction as after a full fine
 stage. With the reset settings one slip anywhere in the fine stage still
 leaves at least one pair by the deadline. In the single lock phase a slip on
-the first z_k of the ring leaves none, and the lock keeps the coarse
-estimate. A strong detection takes its pairs over consecutive symbols and its
-timing block from one z_k, because its SNR makes the timing exact enough, and
-a 16-symbol preamble has no symbol to spare.
+the first z_k of the ring leaves none, and the lock keeps the coarse estimate.
+A strong detection takes its pairs over consecutive symbols and its timing
+block from one z_k, because its SNR makes the timing exact enough, and a
+16-symbol preamble has no symbol to spare.
 
 The preamble bank adds the committed symbols as they come. A frequency
 error of e rad a symbol turns the preamble CIR over N committed symbols by
@@ -998,23 +1027,8 @@ a z_k holds about 0 dB of signal against noise, and neither the lock nor the
 fit can follow the phase. That SNR lies below the reach of the length-31
 acquisition as well (acquisition budget), and the bound is not met there.
 
-The consecutive phase ends by symbol 19.7 after a strong detection at 20 dB
-per pulse, and by 20.7 at its deadline, so a long preamble leaves at least 11
-symbols for accumulation. The single phase after a strong detection ends by
-symbol 13.7, so a short preamble commits at most 18 symbols with the
-length-31 code and 34 with the length-127 code.
-
-On a 16-symbol preamble the coarse step comes 1.3 symbols after the
-detection, and accumulation must start by the first SFD symbol. With
-FINE_PAIRS 0 the lock phase takes 7 symbols with its pair and 8 at the
-deadline, so a detection that is not strong must come by symbol 6.7 of the
-preamble, or 5.7 when the pair is lost. After a strong detection the lock
-phase takes 5 symbols and 6 at the deadline. The strong detection at 20 dB
-per pulse comes 4.3 to 5.3 symbols in, so the lock comes by symbol 11.6 with
-a pair and by symbol 12.6 at the deadline. A strong lock phase of one block
-of two z_k and a pair over D = 2 ended on its deadline at symbol 14.9 to
-15.9, and a frame at -40 against +40 ppm then missed its SFD
-(``ppm_target`` short_preamble_frames).
+The time from ``acq_det`` to the lock, and the latest detection that a
+preamble of NPRE symbols allows, are given under Preamble length (Budgets).
 
 The source of the clock-offset estimate (``trk_ppm_src``, record field
 PPM_SRC) is FIT when LS_EN is high and the fit held 3 z_k or more at SFD
@@ -1054,10 +1068,10 @@ of the next z_k, and flags a window that a slip entered between two passes
 of the peak tap.
 
 After ZK_SKIP, the lock phase measures every z_k whose window took no slip
-while ``sfd_zk_split`` is high, in B blocks of L z_k (Fine stage). Fine pairs
-start only after the last block. z, dz and n are shifted right so that the
-larger rail of the block's first z keeps 12 bits, and saturated to 16 bits.
-For each measured z_k the tracker adds, on its shared multiplier:
+while ``sfd_zk_split`` is high, in B blocks of L z_k (Fine stage). z, dz and
+n are shifted right so that the larger rail of the block's first z keeps 12
+bits, and saturated to 16 bits. For each measured z_k the tracker adds, on
+its shared multiplier and while the arctangent of the same z_k runs:
 
 .. list-table::
    :header-rows: 1
@@ -1105,22 +1119,42 @@ The gain g is 1 for the first block when its signal is at least 6 dB over the
 window noise (5 S_e >= 4 S_z), 1/2 for a weaker first block, and 1/4 for a
 second block. c is added to d in the drift adder in the cycle after the
 division. A d outside [-1/2, +1/2) then slips once or twice, on every second
-input word. A correction lands about 25 cycles after the z_k that closed its
-block, after the latch of the next window, so that window pairs its offset
-with the d it was formed under, or is left out when the correction slipped
-inside it.
+input word, so the slips of a correction, which is clipped to one sample,
+leave the realigner within 4 cycles. The products of a measured z_k run while
+its arctangent does and end 17 cycles after its take, 19 for the last of a
+block, whose division then starts. Its correction is ready 30 cycles after the
+take of the block's last z_k. In the paired phases it lands then, before the
+first z_k of the next block or of the fine stage is decided, because that z_k
+is taken no sooner than 20 cycles after the block's last and decided 15 cycles
+after its take. The correction moves d and no sample, so a window measured
+after it pairs its offset with the d latched at its middle, and a window that
+a slip entered is left out. In the lock phases of one block the correction is
+held and lands in the cycle after the lock pulse (Fine stage).
 
-Corrections are made only in the lock phase. Between drift slips the pulse
-sweeps one sample of the grid, and the drift slips keep that range in place,
-while a correction moves it. One made during accumulation would spread the
-preamble CIR over two taps against the STS bank. The last correction lands
-before the fine stage takes its first z_k, or at P = 124 clears the ring
-that the first one started, so none falls inside a committed symbol or
-between the two z_k of a fine pair. From the lock on the
-accumulator runs at the fine rate, whose error moves the pulse by under
-0.001 sample a symbol. The sums and a division in progress are cleared at
-every coarse step and whenever the receive phase is IDLE or SEARCH, and the
-latch while the realigner is unlocked.
+A z_k takes 16 cycles of the sequencer from its take to the next take, and a
+measured one 18, or 20 as the last of a block, against 15.5 cycles a symbol at
+P = 124. A z_k that arrives while another waits overwrites it. In the
+one-block phases at most 2 z_k are measured and at most 9 taken, so a z_k
+waits 8 cycles at most, under the 15 before the next arrives, and none is
+lost. The paired phases measure 8 z_k, and at P = 124 they can lose one in
+each block, which then takes the next. After the lock the z_k are served as in
+accumulation (Accumulation steps).
+
+Corrections are made only in the lock phase, the held correction of a
+one-block phase included. Between drift slips the pulse sweeps one sample of
+the grid, and the drift slips keep that range in place, while a correction
+moves it. One made during accumulation would spread the preamble CIR over two
+taps against the STS bank. The last correction of the paired phases lands
+before their fine stage takes its first z_k. The held correction of a
+one-block phase lands with the lock, and its slips leave the realigner within
+5 cycles of the lock pulse, ahead of the placement slip. With ACC_SKIP 2 they
+precede the window of the first committed symbol from P = 248 on. At P = 124,
+and with ACC_SKIP 0 or 1, they can fall inside it and are then counted as
+drift slips, as the placement slip is. None falls between the two z_k of a
+fine pair. From the lock on the accumulator runs at the fine rate, whose error
+moves the pulse by under 0.001 sample a symbol. The sums and a division in
+progress are cleared at every coarse step and whenever the receive phase is
+IDLE or SEARCH, and the latch while the realigner is unlocked.
 
 Interval from the fine step. The corrections hold d in [-1/2, +1/2). From
 the first clock-offset estimate after the lock pulse (``trk_ppm_vld``), which
@@ -4384,17 +4418,97 @@ for every W at 1016.
 
 Preamble length. Accumulation must start while preamble symbols remain,
 because the first classified symbol becomes the phase reference and the SFD
-match needs N_sfd classified symbols. The preamble is detected one to two
-symbols after NMIN stored symbols, the coarse frequency and the realignment
-take about 150 cycles, and the lock phase then needs up to W symbols (Fine
-stage), after which ACC_SKIP symbols are not accumulated. With the reset
-values and a detection that is not strong this adds up to about 33 symbols at
-P = 508. At high SNR the strong test declares the preamble at the second
-stored symbol that the preamble fills, and the single lock phase then takes
-one timing block of one z_k and one pair of consecutive symbols with no
-skip, 6 symbols at most. Because an empty SFD symbol never becomes the reference, the frame is
-still received when accumulation starts as late as the first SFD symbol, with
-the CIR then taken from the +1 symbols of the SFD.
+match needs N_sfd classified symbols. An empty SFD symbol never becomes the
+reference, so with an SFD table whose first nonzero entry is +1, as in the
+default table, the frame is still received when the first classified symbol
+is the first SFD symbol. The CIR is then taken from the +1 symbols of the
+SFD alone. The z_k of preamble symbol s (0 for the first) reaches the
+tracker (s + 1) P/8 + 17 cycles after the first preamble chip or later
+(17.8 to 20.9 cycles measured over the six formats, ``make
+test-trk_timeline``), and the SFD unit classifies from the (ACC_SKIP + 1)-th
+z_k that arrives in a later cycle than the lock pulse. The lock must
+therefore come within
+
+   L_max = (NPRE - ACC_SKIP + 1) P/8 + 17
+
+cycles of the first preamble chip. From ``acq_det`` to the lock the tracker
+takes the coarse step, waits for the first z_k kept after the coarse load
+(P/8 + 12 cycles, P/8 rounded up, and up to a symbol more by the phase of the
+z_k), and runs the lock phase. The table gives the longest time from the
+cycle that takes ``acq_det`` to the lock pulse, over the phase of the z_k,
+with every window clean and with one slipped window, for the one-block lock
+phases with ZK_SKIP 0 (the short-preamble settings and every strong
+detection), and the latest ``acq_det`` after the first preamble chip that a
+16-symbol preamble then allows with ACC_SKIP 2. The figures come from the
+model of the lock timeline (``make test-trk``, lock_timeline_bound), and the
+unit bench holds the design to them with z_k at floor(phase + k P/8) cycles
+(``make test-trk``, the lock_time tests). They hold on every build, because
+the lock path does not depend on CIR_TAPS. Each further preamble symbol moves
+the latest detection one symbol later.
+
+.. list-table:: Lock time and latest detection on 16 symbols, ACC_SKIP 2
+   :header-rows: 1
+
+   * - Format
+     - Lock, strong (cycles)
+     - Lock, not strong (cycles)
+     - Latest acq_det, strong (symbols)
+     - Latest acq_det, not strong (symbols)
+   * - K = 31, P = 124
+     - 104, 136 with a slip
+     - 122, 170 with a slip
+     - 9.4, 7.3 with a slip
+     - 8.2, 5.1 with a slip
+   * - K = 31, P = 248
+     - 145, 207
+     - 176, 269
+     - 10.9, 8.9
+     - 9.9, 6.9
+   * - K = 31, P = 496
+     - 298, 422
+     - 360, 546
+     - 10.5, 8.5
+     - 9.5, 6.5
+   * - K = 31, P = 992
+     - 484, 732
+     - 498, 732
+     - 11.2, 9.2
+     - 11.1, 9.2
+   * - K = 127, P = 508
+     - 303, 430
+     - 367, 557
+     - 10.5, 8.5
+     - 9.5, 6.5
+   * - K = 127, P = 1016
+     - 492, 746
+     - 506, 746
+     - 11.3, 9.3
+     - 11.1, 9.3
+
+The model takes the cycles of the sequencer. The coarse load comes 21 cycles
+after the cycle that takes ``acq_det`` at P = 124 and 248 and 81 from P = 496
+on, and a z_k is kept from P/8 + 14 cycles after the coarse load. A z_k is
+decided 15 cycles after its take, a measured one 17, and the last of a block
+19, and the next take follows one cycle after the decision. The lock pulse
+comes 2 cycles after the decision on the last pair, and no sooner than 31
+cycles after the take of the block's last z_k. A slipped window is not taken
+and clears the ring, which costs one or two symbols. At 80 ppm relative a
+slip comes every 12,500 samples, so at most one falls into a one-block lock
+phase on every format, and at P = 1016 about one strong lock phase in six
+takes one.
+
+A detection that is not strong comes at NMIN = 8 stored symbols or later,
+so a 16-symbol preamble needs a strong detection, at an SNR at which the
+strong test passes early enough for the strong column (see the acquisition
+budget). The consecutive phase of a strong detection on a long preamble
+takes up to 216 cycles at P = 124 (248 with a slip), 362 at P = 248, 732 at
+P = 496, 1,352 at P = 992, 748 at P = 508 and 1,381 at P = 1016, which leaves
+the latest detection 18.2 to 20.2 symbols after the first chip on a 32-symbol
+length-31 preamble, 2 symbols less with a slip, and 35.5 to 36.3 on a
+48-symbol length-127 preamble. With the reset values (the paired lock phase
+and ZK_SKIP 2) and a detection that is not strong the lock phase takes up to
+W = 21 symbols (Fine stage), which a 64-symbol preamble allows at P = 508 for
+a detection up to about 40 symbols after the first chip.
 
 The tracker drops every z_k that arrives within P/8 + 12 cycles of an
 oscillator change, because its window began before the change and mixes two

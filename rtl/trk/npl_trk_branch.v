@@ -9,6 +9,7 @@ module npl_trk_branch (
     input  wire [71:0] acq_det_qsum_i,
     input  wire [71:0] acq_det_qsum_q,
     input  wire        half_segment,
+    input  wire        diff_only,
     input  wire        quarter_clear,
     input  wire        quarter_take,
     input  wire [15:0] angle,
@@ -70,7 +71,8 @@ module npl_trk_branch (
   wire signed [ANG_W+5:0] diff_angle = {{6{angle[ANG_W-1]}}, angle};
   wire signed [ANG_W+5:0] diff_turns = (segment_bin - diff_angle + 22'sd32768) >>> ANG_W;
 
-  assign segment_angle = diff_angle + (diff_turns <<< ANG_W);
+  // At P = 124 and 248 one segment turn exceeds twice the range, so the angle of D is the branch.
+  assign segment_angle = diff_only ? diff_angle : diff_angle + (diff_turns <<< ANG_W);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -96,7 +96,6 @@ module npl_trk_est (
   localparam [5:0] ST_PPM_SET = 6'd19;
   localparam [5:0] ST_TRIM = 6'd20;
   localparam [5:0] ST_FINE_PART = 6'd10;
-  localparam [5:0] ST_TIMING = 6'd28;
 
   reg [5:0] state;
   reg [5:0] resume;
@@ -110,7 +109,7 @@ module npl_trk_est (
   // the timing loop and the fit drive the operands while the sequencer waits for them
   wire [35:0] timing_mul_a;
   wire [17:0] timing_mul_b;
-  wire timing_owns = (state == ST_TIMING);
+  wire timing_owns;
   wire [MUL_A_W-1:0] fit_mul_a;
   wire [MUL_B_W-1:0] fit_mul_b;
   wire fit_owns;
@@ -208,9 +207,7 @@ module npl_trk_est (
   reg [8:0] stepped_count;
   wire fit_full = from_fit && (fit_count >= {1'b0, fit_min});
 
-  reg off_measure;
   reg zk_was_slip;
-  reg zk_was_split;
 
   assign ppm_src = from_fit ? NPL_PPM_SRC_FIT : fine_taken ? NPL_PPM_SRC_FINE : NPL_PPM_SRC_COARSE;
 
@@ -238,6 +235,7 @@ module npl_trk_est (
   wire [15:0] trim_round = mul_p[31:16] + {15'd0, mul_p[15]};
 
   wire [9:0] symbol_samples = {3'd0, code_len} << spread_log2;
+  wire diff_only = (symbol_samples <= 10'd248);
 
   // A coarse branch beyond 104 ppm is taken one segment turn nearer zero. The limit leaves 24 ppm above the
   // 80 ppm corner for the error of the adjacent-period angle.
@@ -256,18 +254,31 @@ module npl_trk_est (
   end
 
   // sample timing loop
-  wire       zk_fine_step = (state == ST_ZK) && atan_done && skip_left == 4'd0 && mode == MODE_FINE;
-  wire       timing_measure = zk_fine_step && off_measure && timing_open;
-  // a z_k of the timing blocks is measured and never paired
-  wire       zk_paired = zk_fine_step && !(timing_open && zk_was_split);
-  wire       timing_block_end;
+  wire       timing_running;
+  wire       timing_block_done;
+  reg        angle_ready;
+  reg        zk_in_block;
   wire       zk_take = (state == ST_IDLE) && !det_pending && !feeding && !sfd_pending && !step_due
                      && zk_pending;
+  // A z_k is decided once its angle is ready and its timing products, which run beside the angle, are done.
+  wire       zk_decide = (state == ST_ZK) && (atan_done || angle_ready) && !timing_running;
+  wire       zk_fine_step = zk_decide && skip_left == 4'd0 && mode == MODE_FINE;
+  // a lock phase of one timing block pairs during the block, and the others after their blocks
+  wire       single_block = det_strong || fine_pairs_log2 == 2'd0;
+  wire       block_open = single_block ? !timing_block_done : timing_open;
+  wire       timing_measure = zk_take && skip_left == 4'd0 && mode == MODE_FINE && zk_hold_use && block_open;
+  wire       zk_paired = zk_fine_step && (single_block || !zk_in_block);
+  // a pair takes only z_k one index apart, so a z_k lost in the hold register restarts the ring
+  reg        ring_open;
+  reg [X_W-1:0] ring_index;
+  wire       ring_gap = ring_open && (zk_index != ring_index + {{(X_W - 1) {1'b0}}, 1'b1});
+  wire       zk_push = zk_paired && !zk_was_slip && !ring_gap;
+  wire       timing_block_end;
   // a z_k held at a step was formed before it
   wire       zk_discard = (state == ST_APPLY) && !final_apply;
   wire       seq_clear = srst || idle || (searching && mode != MODE_NONE);
-  wire       timing_done;
   wire       timing_busy;
+  assign     timing_owns = timing_running;
 
   npl_trk_branch u_branch (
       .clk           (clk),
@@ -280,6 +291,7 @@ module npl_trk_est (
       .acq_det_qsum_i(acq_det_qsum_i),
       .acq_det_qsum_q(acq_det_qsum_q),
       .half_segment  (half_segment),
+      .diff_only     (diff_only),
       .quarter_clear (!seq_clear && state == ST_IDLE && det_pending),
       .quarter_take  (!seq_clear && state == ST_QSUM && atan_done),
       .angle         (atan_angle),
@@ -349,12 +361,15 @@ module npl_trk_est (
       .z_im        (atan_im),
       .measure     (timing_measure),
       .length      (timing_length),
+      .defer       (single_block),
+      .locking     (lock_pulse),
       .mul_p       (mul_p[46:0]),
       .mul_a       (timing_mul_a),
       .mul_b       (timing_mul_b),
-      .done        (timing_done),
+      .running     (timing_running),
       .busy        (timing_busy),
       .block_end   (timing_block_end),
+      .block_done  (timing_block_done),
       .adjust_vld  (adjust_vld),
       .adjust      (adjust),
       .timing_last (timing_last),
@@ -381,8 +396,8 @@ module npl_trk_est (
       .zk_vld         (zk_vld),
       .block_end      (timing_block_end),
       .adjust_vld     (adjust_vld),
-      .push           (zk_paired && !zk_was_slip),
-      .slip           (zk_paired && zk_was_slip),
+      .push           (zk_push),
+      .slip           (zk_paired && !zk_push),
       .angle          (atan_angle),
       .index          (zk_index),
       .part_take      (state == ST_FINE_PART),
@@ -407,6 +422,19 @@ module npl_trk_est (
       .feed_angle     (feed_angle),
       .feed_index     (feed_index)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_open  <= 1'b0;
+      ring_index <= {X_W{1'b0}};
+    end else if (seq_clear || state == ST_COARSE_SET || (zk_paired && !zk_push)
+                 || (adjust_vld && mode == MODE_FINE)) begin
+      ring_open <= 1'b0;
+    end else if (zk_push) begin
+      ring_open  <= 1'b1;
+      ring_index <= zk_index;
+    end
+  end
 
   // fit of the committed symbols, its solution and the accumulation steps
   npl_trk_accum u_accum (
@@ -483,9 +511,9 @@ module npl_trk_est (
       ppm            <= 16'd0;
       ppm_full       <= 1'b0;
       drift_rate     <= 42'd0;
-      off_measure    <= 1'b0;
+      angle_ready    <= 1'b0;
+      zk_in_block    <= 1'b0;
       zk_was_slip    <= 1'b0;
-      zk_was_split   <= 1'b0;
       trim_vld       <= 1'b0;
       trim_delta     <= 16'd0;
       fine_done      <= 1'b0;
@@ -494,6 +522,7 @@ module npl_trk_est (
       state       <= ST_IDLE;
       mode        <= MODE_NONE;
       atan_start  <= 1'b0;
+      angle_ready <= 1'b0;
       det_pending <= 1'b0;
       sfd_pending <= 1'b0;
       solve_start <= 1'b0;
@@ -530,7 +559,13 @@ module npl_trk_est (
 
       case (state)
         ST_IDLE: begin
-          if (det_pending) begin
+          if (det_pending && diff_only) begin
+            det_pending <= 1'b0;
+            atan_start  <= 1'b1;
+            atan_re     <= det_diff_i;
+            atan_im     <= det_diff_q;
+            state       <= ST_DIFF;
+          end else if (det_pending) begin
             det_pending <= 1'b0;
             atan_start  <= 1'b1;
             atan_re     <= {{(ATAN_IN_W - QSUM_W) {first_qsum_i[QSUM_W-1]}}, first_qsum_i};
@@ -559,9 +594,8 @@ module npl_trk_est (
           end else if (zk_pending) begin
             zk_was_commit <= zk_hold_commit;
             zk_index      <= zk_hold_index;
-            off_measure   <= zk_hold_use;
+            zk_in_block   <= timing_open && zk_hold_split;
             zk_was_slip   <= zk_hold_slip;
-            zk_was_split  <= zk_hold_split;
             atan_start    <= 1'b1;
             atan_re       <= {{2{zk_hold_i[21]}}, zk_hold_i};
             atan_im       <= {{2{zk_hold_q[21]}}, zk_hold_q};
@@ -583,8 +617,11 @@ module npl_trk_est (
           end
         end
 
+        // the lock waits for the correction of the last timing block
         ST_WAIT: begin
-          state <= resume;
+          if (!(resume == ST_FINE_SET && timing_busy)) begin
+            state <= resume;
+          end
         end
 
         ST_QSUM: begin
@@ -650,12 +687,16 @@ module npl_trk_est (
 
         ST_ZK: begin
           if (atan_done) begin
-            state <= ST_IDLE;
+            angle_ready <= 1'b1;
+          end
+          if ((atan_done || angle_ready) && !timing_running) begin
+            angle_ready <= 1'b0;
+            state       <= ST_IDLE;
             if (skip_left != 4'd0) begin
               skip_left <= skip_left - 4'd1;
             end else if (mode == MODE_FINE) begin
               // the last pair of the lock phase gives the fine estimate
-              if (zk_paired && !zk_was_slip && last_pair) begin
+              if (zk_push && last_pair) begin
                 mul_a     <= {{(MUL_A_W - ANG_W - 20) {fine_mean[ANG_W+3]}}, fine_mean, 16'd0};
                 mul_b     <= recip_b;
                 mul_shift <= fine_shift;
@@ -672,16 +713,6 @@ module npl_trk_est (
                 state <= ST_FIT_ADD;
               end
             end
-            if (timing_measure) begin
-              state <= ST_TIMING;
-            end
-          end
-        end
-
-        // the timing loop owns the multiplier
-        ST_TIMING: begin
-          if (timing_done) begin
-            state <= ST_IDLE;
           end
         end
 

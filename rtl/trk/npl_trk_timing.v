@@ -13,12 +13,15 @@ module npl_trk_timing (
     input  wire [23:0] z_im,
     input  wire        measure,
     input  wire [ 2:0] length,
+    input  wire        defer,
+    input  wire        locking,
     input  wire [46:0] mul_p,
     output reg  [35:0] mul_a,
     output reg  [17:0] mul_b,
-    output wire        done,
+    output wire        running,
     output wire        busy,
     output wire        block_end,
+    output reg         block_done,
     output reg         adjust_vld,
     output reg  [41:0] adjust,
     output reg  [ 7:0] timing_last,
@@ -77,6 +80,7 @@ module npl_trk_timing (
   // divider, which runs beside the sequencer
   reg div_run;
   reg div_done;
+  reg held;
   reg div_neg;
   reg [1:0] div_gain;
   reg [REM_W-1:0] rem;
@@ -132,9 +136,9 @@ module npl_trk_timing (
   wire signed [D_W+1:0] limit_wide = {{(D_W - 8) {1'b0}}, LIMIT};
   wire signed [9:0] c = (c_gain > limit_wide) ? $signed(LIMIT) : (c_gain < -limit_wide) ? -$signed(LIMIT) : c_gain[9:0];
 
-  assign done = (state == T_W && count + 3'd1 != length) || state == T_BLOCK;
   assign block_end = (state == T_BLOCK);
   assign busy = div_run || div_done;
+  assign running = (state != T_IDLE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,6 +174,8 @@ module npl_trk_timing (
       den          <= {S_W{1'b0}};
       quo          <= 10'd0;
       step         <= 4'd0;
+      held         <= 1'b0;
+      block_done   <= 1'b0;
       adjust_vld   <= 1'b0;
       adjust       <= 42'd0;
       timing_last  <= 8'd0;
@@ -183,6 +189,8 @@ module npl_trk_timing (
       sum_w      <= {W_W{1'b0}};
       div_run    <= 1'b0;
       div_done   <= 1'b0;
+      held       <= 1'b0;
+      block_done <= 1'b0;
       adjust_vld <= 1'b0;
     end else begin
       adjust_vld <= 1'b0;
@@ -208,11 +216,17 @@ module npl_trk_timing (
         end
       end
       div_done <= div_run && step == 4'd0;
+      // the correction of a one-block lock phase waits for the lock
       if (div_done) begin
-        adjust_vld   <= 1'b1;
+        adjust_vld   <= !defer;
+        held         <= defer;
         adjust       <= {c[9:0], 32'd0};
         timing_last  <= c[9:2];
         timing_count <= (timing_count == 4'hF) ? timing_count : timing_count + 4'd1;
+      end
+      if (locking && held) begin
+        adjust_vld <= 1'b1;
+        held       <= 1'b0;
       end
 
       // seven products a z_k, then the numerator of the block
@@ -312,7 +326,8 @@ module npl_trk_timing (
 
         // a weak block makes no correction
         T_BLOCK: begin
-          count <= 3'd0;
+          block_done <= 1'b1;
+          count      <= 3'd0;
           sum_p <= {S_W{1'b0}};
           sum_e <= {S_W{1'b0}};
           sum_z <= {S_W{1'b0}};
@@ -344,6 +359,8 @@ module npl_trk_timing (
         sum_w        <= {W_W{1'b0}};
         div_run      <= 1'b0;
         div_done     <= 1'b0;
+        held         <= 1'b0;
+        block_done   <= 1'b0;
         timing_count <= 4'd0;
       end
     end
