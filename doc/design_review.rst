@@ -2646,3 +2646,145 @@ its RTL.
      - The placement is left out when that estimate is the coarse one
        (PPM_SRC COARSE).
      - No test of its own
+   * - 386
+     - The held correction of a one-block lock phase is ready 30 cycles after
+       the take of the block's last z_k, later than the lock pulse would come
+       when that z_k is also the last of the phase.
+     - serious
+     - The lock waits for the correction, and the model and the table take
+       the wait (lock no sooner than 31 cycles after that take). Fine stage
+       says so.
+     - ``trk`` lock_time tests (the correction lands in the cycle after the
+       lock), lock_timeline_bound
+   * - 387
+     - The slips of the held correction were said to precede the first
+       committed window with ACC_SKIP 2, which is not shown at P = 124, and
+       ACC_SKIP 0 and 1 had no rule.
+     - serious
+     - Sample timing gives the bound (two slips at most, within 5 cycles of
+       the lock pulse, ahead of the placement slip), says that they precede
+       that window from P = 248 on with ACC_SKIP 2, and that at P = 124 and
+       with ACC_SKIP 0 or 1 they are counted as drift slips, as the placement
+       slip is.
+     - No test of its own
+   * - 388
+     - The one-block phases pair z_k before the timing correction, which was
+       justified only at the SNR of a strong detection, with no figure.
+     - serious
+     - The model gives the lock error with the uncorrected pulse (within a
+       sample of the window centre): 1 to 10 % above the corrected rms at +12
+       and -15 dB with both codes. Fine stage states it.
+     - ``trk`` lock_error_before_correction
+   * - 389
+     - The claim that no z_k of the lock phase is lost at P = 124 used 16
+       cycles a z_k for every z_k and did not cover the paired phases.
+     - minor
+     - Sample timing gives 16, 18 and 20 cycles and the wait in the one-block
+       phases (8 cycles at most), says that the paired phases can lose one z_k
+       a block at P = 124, and a pair now takes only z_k one index apart.
+     - ``trk`` lock_time tests (no z_k missed), lock_time_consecutive_p124;
+       the index rule has no test of its own
+   * - 390
+     - Leaving out the range check at P <= 248 removed the guard against a
+       noise-wrapped adjacent-period angle.
+     - minor
+     - The range check runs on every format; only the quarter sums are left
+       out at P = 124 and 248, and the coarse load still comes 21 cycles after
+       acq_det.
+     - ``trk`` coarse_step_from_adjacent_angle
+   * - 391
+     - L_max took 20 cycles of z_k latency where 18.6 to 20.7 were measured,
+       gave no rounding and did not say whether a z_k in the cycle of the lock
+       pulse counts.
+     - minor
+     - L_max takes 17 cycles, under the least measured on all six formats, and
+       counts the z_k that arrive in a later cycle than the lock pulse.
+     - ``trk_timeline`` zk_arrival_and_lock (17.8 to 20.9 cycles)
+   * - 392
+     - The budget held for clean windows only, while at +-40 ppm a slipped
+       window is likely at P = 1016.
+     - minor
+     - The model and the table give each lock time and latest detection with
+       one slipped window as well.
+     - ``trk`` lock_timeline_bound
+   * - 393
+     - The division was given as 12 cycles and the model took 13, and whether
+       a paired-phase correction clears the first fine-stage z_k at P = 248
+       rested on an unstated order.
+     - minor
+     - Sample timing gives the cycle counts of the method exactly, and that the
+       correction of the paired phases lands before the next z_k is decided on
+       every format.
+     - ``trk`` fine_pairs_after_last_correction, lock_time tests
+   * - 394
+     - A 16-symbol preamble works only with a strong detection, and the SNR
+       of the strong test is not named.
+     - minor
+     - Preamble length states that a 16-symbol preamble needs a strong
+       detection by the table's strong column and refers to the acquisition
+       budget for the SNR. The Fine stage no longer says that the
+       short-preamble settings need no strong detection.
+     - No test of its own (acquisition)
+   * - 395
+     - The held correction had no defined lifetime.
+     - minor
+     - It is dropped by every coarse step and whenever the receive phase is
+       IDLE or SEARCH, so it lands only at the lock of the block that formed
+       it. Fine stage says so.
+     - ``trk`` held_correction_dropped_by_search
+   * - 396
+     - The choice of one-block phase was ambiguous for a strong detection with
+       FINE_PAIRS 1 to 3 and between the single and consecutive phases.
+     - minor
+     - Fine stage names them: every strong detection, whatever FINE_PAIRS, the
+       consecutive one on a long preamble, and FINE_PAIRS 0 after a detection
+       that is not strong.
+     - ``trk`` strong_lock_takes_one_pair_on_short_preamble,
+       strong_lock_takes_consecutive_pairs
+   * - 397
+     - The slip count of the held correction assumed a bounded correction.
+     - minor
+     - The correction is clipped to one sample and d lies in [-1/2, +1/2)
+       before it, so it slips twice at most, within 4 cycles. Sample timing
+       says so.
+     - No test of its own
+   * - 398
+     - The table could not be recomputed from the text, and the bench's z_k
+       spacing and the tests' tolerance were not given.
+     - minor
+     - Preamble length gives every cycle count of the model and the z_k at
+       floor(phase + k P/8). The tests hold the design to the model's longest
+       time with no tolerance, and log the model's time for their own phase,
+       which the runs met to the cycle.
+     - ``trk`` lock_time tests
+   * - 399
+     - A first classified symbol in the SFD rests on the loaded SFD table and
+       leaves a preamble CIR of SFD symbols only.
+     - minor
+     - Preamble length states the condition (first nonzero entry +1, as in the
+       default table) and that the CIR is then taken from the SFD alone.
+     - No test of its own
+   * - 400
+     - At P = 124 the sequencer falls behind the z_k after the lock.
+     - minor
+     - Sample timing refers to the accumulation, where the z_k are queued
+       (Accumulation steps).
+     - Not part of the lock
+   * - 401
+     - The unchanged deadline W could not be checked against the new order.
+     - minor
+     - W counts every z_k that the SFD unit sends from the coarse step, kept or
+       not, so the order inside the tracker does not move it.
+     - ``trk`` lock_exits_on_coarse_after_strong_detection and the other
+       deadline tests
+   * - 402
+     - The reset lock phase gave no latest detection.
+     - minor
+     - Preamble length gives about 40 symbols on a 64-symbol preamble at
+       P = 508. The fit bound is that of the clock-offset budget.
+     - No test of its own
+   * - 403
+     - The build of the table and measurements was not named.
+     - minor
+     - Preamble length states that the lock path does not depend on CIR_TAPS.
+     - ``trk_small`` runs the lock_time tests on the small build
