@@ -2,6 +2,7 @@ import random
 
 import cocotb
 import numpy as np
+from cocotb.handle import Force, Release
 
 from npl_model import rx
 from test_trk import PH_LOCK, PH_SEARCH, SRC_FINE, Stream, carrier_for_ppm, carrier_phase, detect, window_time
@@ -33,10 +34,12 @@ def drive_zk(bench, phase_turns):
     dut.sfd_zk_vld.value = 1
 
 
-async def lock_time_run(dut, k, llog2, strong, npre=16, ppm=20.0, zk_phase=None, limit=3000):
+async def lock_time_run(dut, k, llog2, strong, npre=16, ppm=20.0, zk_phase=None, limit=3000, slipped=None):
     """A detection, then z_k every P/8 cycles from the carrier model, the first zk_phase cycles after
-    acq_det, with the short-preamble settings. Returns the cycles from acq_det to trk_lock and the
-    bench, with the cycles of the timing corrections (from acq_det) in bench.corrections."""
+    acq_det, with the short-preamble settings. The window of the kept z_k of index slipped (counted from
+    the first that arrives P/8 + 14 cycles after the coarse load) takes a slip. Returns the cycles from
+    acq_det to trk_lock and the bench, with the cycles of the timing corrections (from acq_det) in
+    bench.corrections."""
     bench = TrkBench(dut)
     await bench.start(fine_pairs_log2=0, zk_skip=0)
     period = k << llog2
@@ -62,14 +65,27 @@ async def lock_time_run(dut, k, llog2, strong, npre=16, ppm=20.0, zk_phase=None,
     bench.corrections = []
     estimator = dut.u_trk.u_est
     lock = None
+    load = None
+    kept = 0
+    forced = False
     while lock is None:
         assert bench.cycle - det_cycle < limit, f"no trk_lock within {limit} cycles of acq_det"
+        if forced:
+            dut.u_trk.window_slip.value = Release()
+            forced = False
         if bench.cycle in due:
             phase = carrier_phase(bench, freq_true, phase0, window_time(bench)) + gen.normal(0, ZK_NOISE_TURNS)
             drive_zk(bench, phase)
+            if load is not None and bench.cycle - det_cycle >= load + int(np.ceil(symbol)) + 14:
+                if kept == slipped:
+                    dut.u_trk.window_slip.value = Force(1)
+                    forced = True
+                kept += 1
         else:
             dut.sfd_zk_vld.value = 0
         await bench.tick()
+        if load is None and estimator.freq_load.value:
+            load = bench.cycle - 1 - det_cycle
         if estimator.adjust_vld.value:
             bench.corrections.append(bench.cycle - 1 - det_cycle)
         if dut.trk_lock.value:
@@ -313,3 +329,29 @@ async def held_correction_dropped_by_search(dut):
     dut._log.info("second receive: lock at %s, corrections at %s", locks, corrections)
     assert locks, "no lock in the second receive"
     assert corrections == [locks[0] + 1], f"corrections at {corrections}, expected one after the lock at {locks[0]}"
+
+
+async def lock_slip_check(dut, k, llog2, strong):
+    """With one slipped window among the first three kept z_k, the lock still comes on a fine pair and
+    within the model's longest time with a slip."""
+    period = k << llog2
+    name = PHASE_NAMES[strong]
+    bound = rx.lock_cycles_max(period, name, slip=True)
+    for slipped in range(3):
+        lock, bench = await lock_time_run(dut, k, llog2, strong, slipped=slipped)
+        expected = rx.lock_cycles(period, name, bench.zk_phase, slipped)
+        dut._log.info("K %d, P %d, %s, kept z_k %d slipped: lock %d cycles after acq_det (model %d, longest %d), "
+                      "fine %+.3f ppm off", k, period, name, slipped, lock, expected, bound, bench.fine_ppm)
+        assert lock <= bound, f"lock {lock} cycles after acq_det, the model's longest with a slip is {bound}"
+        assert dut.trk_ppm_src.value.to_unsigned() == SRC_FINE, "lock not on a fine pair"
+        assert abs(bench.fine_ppm) < 1.5, f"fine estimate {bench.fine_ppm:+.3f} ppm off"
+
+
+@cocotb.test()
+async def lock_time_strong_with_slip_p508(dut):
+    await lock_slip_check(dut, 127, 2, True)
+
+
+@cocotb.test()
+async def lock_time_single_with_slip_p124(dut):
+    await lock_slip_check(dut, 31, 2, False)
