@@ -903,11 +903,11 @@ the lock takes the mean of the pairs taken so far (the sum times 1/n from a
 table of seven entries), or the coarse estimate when there is none. The z_k in
 the ring then enter the fit with the same correction as after a full fine
 stage. With the reset settings one slip anywhere in the fine stage still
-leaves at least one pair by the deadline. In the single lock phase a slip on
-the first z_k of the ring leaves none, and the lock keeps the coarse estimate.
-A strong detection takes its pairs over consecutive symbols and its timing
-block from one z_k, because its SNR makes the timing exact enough, and a
-16-symbol preamble has no symbol to spare.
+leaves at least one pair by the deadline, and so does one slip in a one-block
+phase, whose pairs start with the block (``make test-trk``, the
+lock_time_*_with_slip tests). A strong detection takes its pairs over
+consecutive symbols and its timing block from one z_k, because its SNR makes
+the timing exact enough, and a 16-symbol preamble has no symbol to spare.
 
 The preamble bank adds the committed symbols as they come. A frequency
 error of e rad a symbol turns the preamble CIR over N committed symbols by

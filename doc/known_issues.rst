@@ -502,12 +502,6 @@ Weaknesses found by probes and reviews
        table and did not change the RTL.
      - The description changed while it was built (4 bits a tap, 3 cycles to
        the history, a rule in place of the search tag).
-   * - In the single lock phase (a strong detection on a short preamble, or
-       FINE_PAIRS 0) a slip in the window of the first ring z_k leaves no
-       pair by the deadline, and the lock keeps the coarse estimate.
-     - A 16-symbol preamble has no room for more spare symbols. At 80 ppm
-       relative a drift slip comes every 24.6 symbols, so about 4 % of such
-       frames lock on the coarse estimate.
    * - The automatic trim hunts between sessions whose peers differ in
        frequency, and a third party's frame whose STS check passes falsely
        moves it by up to TRIM_STEP codes.
@@ -568,15 +562,6 @@ Weaknesses found by probes and reviews
        was 1/34 of the path's, and failed the ratio test at R = 2. The attack
        rates under STS check were measured before this change and before the
        second time test, and ``make sts-attacks`` has not been run again.
-   * - After a strong detection on a 16-symbol preamble with reset settings,
-       a timing correction that moves the window by a sample flags a slip on
-       the next z_k, so the lock pair comes two symbols later and the lock
-       lands 8.7 us after the detection. Accumulation then starts in the SFD
-       and no symbol is classified, so the frame ends NO_FRAME (``top_fp``
-       early_copy_wrong_sts_40ppm, seed 51).
-     - A pair of the two z_k taken before the correction would lock in time,
-       but the tracker checker asserts that every correction clears the ring,
-       so that rule must be reviewed first.
    * - With reset settings and a detection that is not strong, the lock phase
        ends about 19 symbols after the coarse step, so on a 32-symbol preamble
        accumulation starts after the preamble and the SFD is missed
