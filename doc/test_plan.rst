@@ -281,6 +281,23 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        symbol (3 ppm) on a 47-symbol one
      - reset, single and consecutive lock phases, P = 508 and 1016, NPRE 32,
        47, 48 and 64
+   * - lock timeline
+     - ``trk.lock_time_strong_p124``, ``_single_p124``, ``_strong_p248``,
+       ``_single_p248``, ``_strong_p496``, ``_single_p508``,
+       ``_strong_p992``, ``_single_p1016``, ``lock_time_consecutive_p124``,
+       ``lock_time_strong_with_slip_p508``, ``_single_with_slip_p124``,
+       ``held_correction_dropped_by_search``,
+       ``coarse_step_from_adjacent_angle``, ``lock_timeline_bound``,
+       ``lock_error_before_correction``, ``trk_timeline``
+     - z_k every P/8 cycles after a detection with the short-preamble
+       settings: the lock within the model's longest time for the lock phase
+       (with one slip where a window slips), no z_k overwritten, the fine
+       estimate within 1.5 ppm, the block's correction in the cycle after the
+       lock pulse and a held one dropped by SEARCH; the coarse load 21 cycles
+       after acq_det at P = 124 and 248; the model's table of lock times and
+       latest detections; at the top, the z_k latency after its symbol
+     - one-block lock phases, every format, one slipped window among the
+       first three kept z_k
    * - crystal trim
      - ``trk.fit_at_minimum``, ``trim_step_limit_register``,
        ``trim_clamped_to_pull_range``,
