@@ -819,7 +819,7 @@ phases of the table, that is every strong detection, whatever FINE_PAIRS, and
 FINE_PAIRS 0 after a detection that is not strong. They take their pairs from
 the first measured z_k on, and the block's correction is held and applied in
 the cycle after the lock pulse, with the fine frequency. The lock waits for
-that correction, so the lock pulse comes no sooner than 31 cycles after the
+that correction, so the lock pulse comes no sooner than 25 cycles after the
 take of the block's last z_k. The held correction is dropped by every coarse
 step and whenever the receive phase is IDLE or SEARCH, so it lands only at the
 lock of the block that formed it, and a block whose windows all slipped forms
@@ -1121,24 +1121,23 @@ second block. c is added to d in the drift adder in the cycle after the
 division. A d outside [-1/2, +1/2) then slips once or twice, on every second
 input word, so the slips of a correction, which is clipped to one sample,
 leave the realigner within 4 cycles. The products of a measured z_k run while
-its arctangent does and end 17 cycles after its take, 19 for the last of a
-block, whose division then starts. Its correction is ready 30 cycles after the
-take of the block's last z_k. In the paired phases it lands then, before the
-first z_k of the next block or of the fine stage is decided, because that z_k
-is taken no sooner than 20 cycles after the block's last and decided 15 cycles
-after its take. The correction moves d and no sample, so a window measured
+its arctangent does, one a cycle, and end 11 cycles after its take, 12 for the
+last of a block, whose division then starts. Its correction is ready 24 cycles
+after the take of the block's last z_k. In the paired phases it lands then,
+before the first z_k of the next block or of the fine stage is decided,
+because that z_k is taken no sooner than 16 cycles after the block's last and
+decided 15 cycles after its take. The correction moves d and no sample, so a window measured
 after it pairs its offset with the d latched at its middle, and a window that
 a slip entered is left out. In the lock phases of one block the correction is
 held and lands in the cycle after the lock pulse (Fine stage).
 
-A z_k takes 16 cycles of the sequencer from its take to the next take, and a
-measured one 18, or 20 as the last of a block, against 15.5 cycles a symbol at
-P = 124. A z_k that arrives while another waits overwrites it. In the
-one-block phases at most 2 z_k are measured and at most 9 taken, so a z_k
-waits 8 cycles at most, under the 15 before the next arrives, and none is
-lost. The paired phases measure 8 z_k, and at P = 124 they can lose one in
-each block, which then takes the next. After the lock the z_k are served as in
-accumulation (Accumulation steps).
+A z_k takes 16 cycles of the sequencer from its take to the next take,
+measured or not, against 15.5 cycles a symbol at P = 124. A z_k that arrives
+while another waits overwrites it. The sequencer falls behind by half a cycle
+a z_k at P = 124, so a z_k of the one-block phases waits 4 cycles at most, and
+one of the paired phases, whose 21 z_k are the most that a lock phase takes,
+under 11, so no z_k of a lock phase is lost. After the lock the z_k are
+served as in accumulation (Accumulation steps).
 
 Corrections are made only in the lock phase, the held correction of a
 one-block phase included. Between drift slips the pulse sweeps one sample of
@@ -4455,10 +4454,10 @@ the latest detection one symbol later.
      - Latest acq_det, strong (symbols)
      - Latest acq_det, not strong (symbols)
    * - K = 31, P = 124
-     - 104, 136 with a slip
-     - 122, 170 with a slip
-     - 9.4, 7.3 with a slip
-     - 8.2, 5.1 with a slip
+     - 100, 132 with a slip
+     - 116, 164 with a slip
+     - 9.6, 7.6 with a slip
+     - 8.6, 5.5 with a slip
    * - K = 31, P = 248
      - 145, 207
      - 176, 269
@@ -4471,9 +4470,9 @@ the latest detection one symbol later.
      - 9.5, 6.5
    * - K = 31, P = 992
      - 484, 732
-     - 498, 732
+     - 492, 732
      - 11.2, 9.2
-     - 11.1, 9.2
+     - 11.2, 9.2
    * - K = 127, P = 508
      - 303, 430
      - 367, 557
@@ -4481,17 +4480,17 @@ the latest detection one symbol later.
      - 9.5, 6.5
    * - K = 127, P = 1016
      - 492, 746
-     - 506, 746
+     - 500, 746
      - 11.3, 9.3
-     - 11.1, 9.3
+     - 11.2, 9.3
 
 The model takes the cycles of the sequencer. The coarse load comes 21 cycles
 after the cycle that takes ``acq_det`` at P = 124 and 248 and 81 from P = 496
 on, and a z_k is kept from P/8 + 14 cycles after the coarse load. A z_k is
-decided 15 cycles after its take, a measured one 17, and the last of a block
-19, and the next take follows one cycle after the decision. The lock pulse
-comes 2 cycles after the decision on the last pair, and no sooner than 31
-cycles after the take of the block's last z_k. A slipped window is not taken
+decided 15 cycles after its take, measured or not, and the next take follows
+one cycle after the decision. The lock pulse comes 2 cycles after the
+decision on the last pair, and no sooner than 25 cycles after the take of the
+block's last z_k. A slipped window is not taken
 and clears the ring, which costs one or two symbols. At 80 ppm relative a
 slip comes every 12,500 samples, so at most one falls into a one-block lock
 phase on every format, and at P = 1016 about one strong lock phase in six
@@ -4501,9 +4500,9 @@ A detection that is not strong comes at NMIN = 8 stored symbols or later,
 so a 16-symbol preamble needs a strong detection, at an SNR at which the
 strong test passes early enough for the strong column (see the acquisition
 budget). The consecutive phase of a strong detection on a long preamble
-takes up to 216 cycles at P = 124 (248 with a slip), 362 at P = 248, 732 at
+takes up to 212 cycles at P = 124 (244 with a slip), 362 at P = 248, 732 at
 P = 496, 1,352 at P = 992, 748 at P = 508 and 1,381 at P = 1016, which leaves
-the latest detection 18.2 to 20.2 symbols after the first chip on a 32-symbol
+the latest detection 18.4 to 20.2 symbols after the first chip on a 32-symbol
 length-31 preamble, 2 symbols less with a slip, and 35.5 to 36.3 on a
 48-symbol length-127 preamble. With the reset values (the paired lock phase
 and ZK_SKIP 2) and a detection that is not strong the lock phase takes up to

@@ -2647,13 +2647,13 @@ its RTL.
        (PPM_SRC COARSE).
      - No test of its own
    * - 386
-     - The held correction of a one-block lock phase is ready 30 cycles after
-       the take of the block's last z_k, later than the lock pulse would come
-       when that z_k is also the last of the phase.
+     - The held correction of a one-block lock phase was ready 30 to 31
+       cycles after the take of the block's last z_k, later than the lock
+       pulse would come when that z_k is also the last of the phase.
      - serious
      - The lock waits for the correction, and the model and the table take
-       the wait (lock no sooner than 31 cycles after that take). Fine stage
-       says so.
+       the wait (lock no sooner than 25 cycles after that take, with the
+       timing products one a cycle). Fine stage says so.
      - ``trk`` lock_time tests (the correction lands in the cycle after the
        lock), lock_timeline_bound
    * - 387
@@ -2679,9 +2679,11 @@ its RTL.
      - The claim that no z_k of the lock phase is lost at P = 124 used 16
        cycles a z_k for every z_k and did not cover the paired phases.
      - minor
-     - Sample timing gives 16, 18 and 20 cycles and the wait in the one-block
-       phases (8 cycles at most), says that the paired phases can lose one z_k
-       a block at P = 124, and a pair now takes only z_k one index apart.
+     - The timing products now run one a cycle beside the arctangent, so a
+       measured z_k takes 16 cycles like any other. Sample timing gives the
+       wait (4 cycles at most in the one-block phases, under 11 in the paired
+       ones), so no z_k of a lock phase is lost, and a pair takes only z_k one
+       index apart.
      - ``trk`` lock_time tests (no z_k missed), lock_time_consecutive_p124;
        the index rule has no test of its own
    * - 390

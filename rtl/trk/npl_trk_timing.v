@@ -47,13 +47,13 @@ module npl_trk_timing (
   localparam [3:0] T_N1 = 4'd6;
   localparam [3:0] T_N2 = 4'd7;
   localparam [3:0] T_N3 = 4'd8;
-  localparam [3:0] T_W = 4'd9;
-  localparam [3:0] T_BLOCK = 4'd10;
-  localparam [3:0] T_WAIT = 4'd11;
+  localparam [3:0] T_W1 = 4'd9;
+  localparam [3:0] T_W2 = 4'd10;
+  localparam [3:0] T_W3 = 4'd11;
+  localparam [3:0] T_BLOCK = 4'd12;
 
   reg [3:0] state;
   reg [2:0] count;
-  reg [3:0] resume;
   reg first;
   reg [3:0] shift;
   reg signed [21:0] work_di;
@@ -143,7 +143,6 @@ module npl_trk_timing (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state        <= T_IDLE;
-      resume       <= T_IDLE;
       mul_a        <= 36'd0;
       mul_b        <= 18'd0;
       count        <= 3'd0;
@@ -229,16 +228,12 @@ module npl_trk_timing (
         held       <= 1'b0;
       end
 
-      // seven products a z_k, then the numerator of the block
+      // seven products a z_k, one a cycle, each taken two cycles after it is set, then the numerator of the block
       case (state)
         T_IDLE: begin
           if (measure) begin
             state <= T_START;
           end
-        end
-
-        T_WAIT: begin
-          state <= resume;
         end
 
         T_START: begin
@@ -253,71 +248,71 @@ module npl_trk_timing (
         end
 
         T_P1: begin
-          mul_a  <= {{(S_W - OFF_W) {zi[OFF_W-1]}}, zi};
-          mul_b  <= {{(18 - OFF_W) {di[OFF_W-1]}}, di};
-          resume <= T_P2;
-          state  <= T_WAIT;
+          mul_a <= {{(S_W - OFF_W) {zi[OFF_W-1]}}, zi};
+          mul_b <= {{(18 - OFF_W) {di[OFF_W-1]}}, di};
+          state <= T_P2;
         end
 
         T_P2: begin
-          sum_p  <= sum_p + {{(S_W - 32) {mul_p[31]}}, mul_p[31:0]};
-          mul_a  <= {{(S_W - OFF_W) {zq[OFF_W-1]}}, zq};
-          mul_b  <= {{(18 - OFF_W) {dq[OFF_W-1]}}, dq};
-          resume <= T_E1;
-          state  <= T_WAIT;
+          mul_a <= {{(S_W - OFF_W) {zq[OFF_W-1]}}, zq};
+          mul_b <= {{(18 - OFF_W) {dq[OFF_W-1]}}, dq};
+          state <= T_E1;
         end
 
         T_E1: begin
-          sum_p  <= sum_p + {{(S_W - 32) {mul_p[31]}}, mul_p[31:0]};
-          mul_a  <= {{(S_W - OFF_W) {zi[OFF_W-1]}}, zi};
-          mul_b  <= {{(18 - OFF_W) {zi[OFF_W-1]}}, zi};
-          resume <= T_E2;
-          state  <= T_WAIT;
+          sum_p <= sum_p + {{(S_W - 32) {mul_p[31]}}, mul_p[31:0]};
+          mul_a <= {{(S_W - OFF_W) {zi[OFF_W-1]}}, zi};
+          mul_b <= {{(18 - OFF_W) {zi[OFF_W-1]}}, zi};
+          state <= T_E2;
         end
 
         T_E2: begin
-          energy <= mul_p[31:0];
-          mul_a  <= {{(S_W - OFF_W) {zq[OFF_W-1]}}, zq};
-          mul_b  <= {{(18 - OFF_W) {zq[OFF_W-1]}}, zq};
-          resume <= T_N1;
-          state  <= T_WAIT;
+          sum_p <= sum_p + {{(S_W - 32) {mul_p[31]}}, mul_p[31:0]};
+          mul_a <= {{(S_W - OFF_W) {zq[OFF_W-1]}}, zq};
+          mul_b <= {{(18 - OFF_W) {zq[OFF_W-1]}}, zq};
+          state <= T_N1;
         end
 
         T_N1: begin
-          sum_z  <= sum_z + {{(S_W - 32) {1'b0}}, energy + mul_p[31:0]};
-          sum_e  <= sum_e + {{(S_W - 32) {1'b0}}, energy + mul_p[31:0]};
-          weight <= {1'b0, energy + mul_p[31:0]};
+          energy <= mul_p[31:0];
           mul_a  <= {{(S_W - OFF_W) {ni[OFF_W-1]}}, ni};
           mul_b  <= {{(18 - OFF_W) {ni[OFF_W-1]}}, ni};
-          resume <= T_N2;
-          state  <= T_WAIT;
+          state  <= T_N2;
         end
 
         T_N2: begin
-          sum_e  <= sum_e - {{(S_W - 32) {1'b0}}, mul_p[31:0]};
-          weight <= weight - {1'b0, mul_p[31:0]};
+          sum_z  <= sum_z + {{(S_W - 32) {1'b0}}, energy + mul_p[31:0]};
+          sum_e  <= sum_e + {{(S_W - 32) {1'b0}}, energy + mul_p[31:0]};
+          weight <= {1'b0, energy + mul_p[31:0]};
           mul_a  <= {{(S_W - OFF_W) {nq[OFF_W-1]}}, nq};
           mul_b  <= {{(18 - OFF_W) {nq[OFF_W-1]}}, nq};
-          resume <= T_N3;
-          state  <= T_WAIT;
+          state  <= T_N3;
         end
 
         T_N3: begin
           sum_e  <= sum_e - {{(S_W - 32) {1'b0}}, mul_p[31:0]};
+          weight <= weight - {1'b0, mul_p[31:0]};
+          state  <= T_W1;
+        end
+
+        T_W1: begin
+          sum_e  <= sum_e - {{(S_W - 32) {1'b0}}, mul_p[31:0]};
           weight <= weight_last;
           mul_a  <= {{(S_W - 33) {weight_last[32]}}, weight_last};
           mul_b  <= {{(18 - 10) {work_mid[9]}}, work_mid};
-          resume <= T_W;
-          state  <= T_WAIT;
+          state  <= T_W2;
         end
 
-        T_W: begin
+        T_W2: begin
+          mul_a <= sum_p;
+          mul_b <= GAIN;
+          state <= T_W3;
+        end
+
+        T_W3: begin
           sum_w <= sum_w + $signed(mul_p[W_W-1:0]);
           if (count + 3'd1 == length) begin
-            mul_a  <= sum_p;
-            mul_b  <= GAIN;
-            resume <= T_BLOCK;
-            state  <= T_WAIT;
+            state <= T_BLOCK;
           end else begin
             count <= count + 3'd1;
             state <= T_IDLE;

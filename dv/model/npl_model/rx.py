@@ -147,10 +147,10 @@ SETTLE_EXTRA = 12
 SETTLE_EDGES = 2
 # take of a z_k to its decision: the angle alone, a measured z_k, and the last z_k of a timing block
 ZK_DECIDE = 15
-MEASURED_DECIDE = 17
-BLOCK_DECIDE = 19
+MEASURED_DECIDE = 15
+BLOCK_DECIDE = 15
 # take of the last z_k of a block to the first edge at which the lock may follow its correction
-CORRECTION_READY = 31
+CORRECTION_READY = 25
 # decision on the last pair to the lock pulse
 LOCK_TAIL = 2
 # z_k of preamble symbol s after the first preamble chip: at least (s + 1) P/8 cycles plus this latency

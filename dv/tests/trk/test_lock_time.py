@@ -238,12 +238,12 @@ async def lock_timeline_bound(dut):
         cocotb.log.info("P = %d: (cycles, latest acq_det in symbols) strong %s, not strong %s, consecutive on %d "
                         "symbols %s, each clean and with a slip", period, row[0:2], row[2:4], long_preamble, row[4:6])
     assert rows == {
-        124: [(104, 9.4), (136, 7.3), (122, 8.2), (170, 5.1), (216, 18.2), (248, 16.1)],
+        124: [(100, 9.6), (132, 7.6), (116, 8.6), (164, 5.5), (212, 18.4), (244, 16.4)],
         248: [(145, 10.9), (207, 8.9), (176, 9.9), (269, 6.9), (362, 19.9), (424, 17.9)],
         496: [(298, 10.5), (422, 8.5), (360, 9.5), (546, 6.5), (732, 19.5), (856, 17.5)],
-        992: [(484, 11.2), (732, 9.2), (498, 11.1), (732, 9.2), (1352, 20.2), (1600, 18.2)],
+        992: [(484, 11.2), (732, 9.2), (492, 11.2), (732, 9.2), (1352, 20.2), (1600, 18.2)],
         508: [(303, 10.5), (430, 8.5), (367, 9.5), (557, 6.5), (748, 35.5), (875, 33.5)],
-        1016: [(492, 11.3), (746, 9.3), (506, 11.1), (746, 9.3), (1381, 36.3), (1635, 34.3)],
+        1016: [(492, 11.3), (746, 9.3), (500, 11.2), (746, 9.3), (1381, 36.3), (1635, 34.3)],
     }, "model figures differ from the design manual's table"
 
 
@@ -289,7 +289,7 @@ async def held_correction_dropped_by_search(dut):
     corrections = []
     locks = []
 
-    async def receive(cycles):
+    async def receive(cycles, zk_until):
         dut.sfd_phase.value = PH_SEARCH
         await bench.tick(20)
         dut.acq_det_strong.value = 1
@@ -298,7 +298,7 @@ async def held_correction_dropped_by_search(dut):
         dut.acq_det_strong.value = 0
         dut.sfd_phase.value = PH_LOCK
         phase0 = gen.random()
-        due = {start + int(np.floor(3.0 + n * period / 8)) for n in range(40)}
+        due = {start + int(np.floor(3.0 + n * period / 8)) for n in range(40) if 3.0 + n * period / 8 < zk_until}
         while bench.cycle - start < cycles and not locks:
             if bench.cycle in due:
                 drive_zk(bench, carrier_phase(bench, freq_true, phase0, window_time(bench)))
@@ -311,8 +311,9 @@ async def held_correction_dropped_by_search(dut):
                 locks.append(bench.cycle)
         dut.sfd_zk_vld.value = 0
 
-    # the first kept z_k arrives about 66 cycles after acq_det and its correction is ready 30 cycles after
-    await receive(100)
+    # the first kept z_k arrives 65 cycles after acq_det, and its correction is ready 24 cycles after its
+    # take; the next z_k, which would close the pair, is not sent
+    await receive(100, 70)
     held = int(estimator.u_timing.held.value)
     dut._log.info("100 cycles into the first lock phase: locks %s, corrections %s, correction held %d", locks,
                   corrections, held)
@@ -321,7 +322,7 @@ async def held_correction_dropped_by_search(dut):
     dut.sfd_phase.value = PH_SEARCH
     await bench.tick(5)
     assert not int(estimator.u_timing.held.value), "the held correction survived the return to SEARCH"
-    await receive(400)
+    await receive(400, 400)
     for _ in range(40):
         await bench.tick()
         if estimator.adjust_vld.value:
