@@ -269,6 +269,7 @@ module npl_acq #(
   wire [4:0] nsym;
   wire [NPL_ACQ_NF_W-1:0] nf_sum;
   wire [NPL_ACQ_NF_W+3:0] nf_hist;
+  wire [NPL_ACQ_NF_W:0] nf_two;
 
   npl_acq_hist u_hist (
       .clk      (clk),
@@ -290,7 +291,8 @@ module npl_acq #(
       .wr_slot  (wr_slot),
       .nsym     (nsym),
       .nf_sum   (nf_sum),
-      .nf_hist  (nf_hist)
+      .nf_hist  (nf_hist),
+      .nf_two   (nf_two)
   );
 
   // stage two
@@ -310,6 +312,7 @@ module npl_acq #(
       .enable     (searching),
       .period     (sym_len),
       .long_code  (long_code),
+      .short_code (~code_len[NPL_FRM_K_W-1]),
       .win        (win),
       .nmin       (nmin),
       .dthr       (dthr),
@@ -325,6 +328,7 @@ module npl_acq #(
       .wr_slot    (wr_slot),
       .nsym       (nsym),
       .nf_hist    (nf_hist),
+      .nf_two     (nf_two),
       .found      (found),
       .found_strong(found_strong),
       .found_tap  (found_tap),

@@ -5,6 +5,7 @@ module npl_acq_eval (
     enable,
     period,
     long_code,
+    short_code,
     win,
     nmin,
     dthr,
@@ -20,6 +21,7 @@ module npl_acq_eval (
     wr_slot,
     nsym,
     nf_hist,
+    nf_two,
     found,
     found_strong,
     found_tap,
@@ -39,6 +41,7 @@ module npl_acq_eval (
   input wire enable;
   input wire [NPL_TAP_W:0] period;
   input wire long_code;
+  input wire short_code;
   input wire [2:0] win;
   input wire [NPL_ACQ_NMIN_W-1:0] nmin;
   input wire [NPL_ACQ_DTHR_W-1:0] dthr;
@@ -54,6 +57,7 @@ module npl_acq_eval (
   input wire [3:0] wr_slot;
   input wire [4:0] nsym;
   input wire [NPL_ACQ_NF_W+3:0] nf_hist;
+  input wire [NPL_ACQ_NF_W:0] nf_two;
   output reg found;
   output reg found_strong;
   output reg [NPL_TAP_W-1:0] found_tap;
@@ -75,6 +79,9 @@ module npl_acq_eval (
 
   // the strong test runs from this many stored symbols on, at 16 times the threshold
   localparam [4:0] STRONG_MIN = 5'd2;
+
+  // before NMIN the length-31 code reads this many stored symbols for its early strong test
+  localparam [4:0] EARLY_DEPTH = 5'd2;
 
   localparam [1:0] R_IDLE = 2'd0;
   localparam [1:0] R_SETUP = 2'd1;
@@ -100,10 +107,35 @@ module npl_acq_eval (
   wire [3:0] win_mask = (win == 3'd1) ? 4'b0001 : (win == 3'd2) ? 4'b0011 : (win == 3'd3) ? 4'b0111 : 4'b1111;
   wire [4:0] depth = long_code ? 5'd3 : 5'd15;
   wire [4:0] done_sym = (nsym == 0) ? 5'd0 : nsym - 1'b1;
+
+  // Before NMIN a length-31 candidate is evaluated only when its window lies within one tap of the
+  // window of the candidate before, which every candidate updates.
+  reg last_vld;
+  reg [NPL_TAP_W-1:0] last_tap;
+  wire [NPL_TAP_W:0] tap_step = {1'b0, cand_tap} - {1'b0, last_tap};
+  wire near = last_vld && ((tap_step == 0) || (tap_step == 1) || (tap_step == {(NPL_TAP_W + 1) {1'b1}}) ||
+                           (tap_step == period - 1'b1) || (tap_step == ~period + 11'd2));
+  wire early = short_code && (done_sym < nmin);
   wire start_ok = cand_vld && enable && (rstate == R_IDLE) && ((done_sym >= nmin) || (done_sym >= STRONG_MIN)) &&
-                  (done_sym != 0);
+                  (done_sym != 0) && (near || !early);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_vld <= 1'b0;
+    end else if (srst || !enable) begin
+      last_vld <= 1'b0;
+    end else if (cand_vld) begin
+      last_vld <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cand_vld) last_tap <= cand_tap;
+  end
+
   reg c_normal;
   reg c_strong;
+  reg c_early;
   reg [15:0] c_values;
 
   function [7:0] energy;
@@ -204,10 +236,11 @@ module npl_acq_eval (
       c_i <= cand_i;
       c_q <= cand_q;
       c_slot <= wr_slot;
-      c_avail <= (done_sym > depth) ? depth : done_sym;
+      c_avail <= early ? ((done_sym > EARLY_DEPTH) ? EARLY_DEPTH : done_sym) : (done_sym > depth) ? depth : done_sym;
       c_normal <= done_sym >= nmin;
-      c_strong <= done_sym >= STRONG_MIN;
-      c_nf <= nf_hist;
+      c_strong <= (done_sym >= STRONG_MIN) && !early;
+      c_early <= early;
+      c_nf <= early ? {3'd0, nf_two} : nf_hist;
       w_on <= win_mask;
       w_tap <= w_tap_next;
     end
@@ -337,11 +370,29 @@ module npl_acq_eval (
     end
   endfunction
 
-  // The half bins wait for the best of the 32 bins to leave the pipeline.
-  localparam [5:0] MAIN_STEPS = 6'd32;
-  localparam [5:0] HALF_STEP = 6'd40;
-  localparam [5:0] JUDGE_STEP = 6'd50;
-  localparam [5:0] LAST_STEP = 6'd51;
+  // At P = 124 and 248 the bins are those about bin 0 that the offset range reaches. The half
+  // bins wait for the best bin to leave the pipeline.
+  reg [5:0] main_steps;
+  reg [4:0] first_bin;
+  reg [5:0] half_step;
+  reg [5:0] judge_step;
+  reg [5:0] last_step;
+
+  always @(posedge clk) begin
+    if (period == 11'd124) begin
+      main_steps <= 6'd13;
+      first_bin  <= 5'd26;
+    end else if (period == 11'd248) begin
+      main_steps <= 6'd23;
+      first_bin  <= 5'd21;
+    end else begin
+      main_steps <= 6'd32;
+      first_bin  <= 5'd0;
+    end
+    half_step  <= main_steps + 6'd8;
+    judge_step <= main_steps + 6'd18;
+    last_step  <= main_steps + 6'd19;
+  end
 
   reg  [             5:0] step;
   reg  [     2*NT*SW-1:0] dft_lead;
@@ -353,6 +404,8 @@ module npl_acq_eval (
   reg                     dft_pair;
   reg                     dft_normal;
   reg                     dft_strong;
+  reg                     dft_early;
+  reg  [       OWN_W-1:0] dft_own;
   reg  [        FW-1:0] dft_nf_strong;
   reg  [             4:0] best_bin;
 
@@ -362,9 +415,11 @@ module npl_acq_eval (
 
   // The strong floor is at least P / 2, so that a lone stored value cannot pass.
   wire [        FW-1:0] floor_strong = {{(FW - NPL_TAP_W) {1'b0}}, period[NPL_TAP_W:1]};
-  wire                    issue_main = dft_busy && (step < MAIN_STEPS);
-  wire                    issue_half = dft_busy && (step[5:1] == HALF_STEP[5:1]);
-  wire [             5:0] freq = issue_half ? {best_bin, 1'b0} + (step[0] ? 6'd1 : 6'd63) : {step[4:0], 1'b0};
+  wire                    issue_main = dft_busy && (step < main_steps);
+  wire                    half_low = dft_busy && (step == half_step);
+  wire                    issue_half = half_low || (dft_busy && (step == half_step + 6'd1));
+  wire [             4:0] main_bin = first_bin + step[4:0];
+  wire [             5:0] freq = issue_half ? {best_bin, 1'b0} + (half_low ? 6'd63 : 6'd1) : {main_bin, 1'b0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,13 +433,14 @@ module npl_acq_eval (
       step <= 6'd0;
     end else if (dft_busy) begin
       step <= step + 1'b1;
-      if (step == LAST_STEP) dft_busy <= 1'b0;
+      if (step == last_step) dft_busy <= 1'b0;
     end
   end
 
   // bin of each step, registered ahead of the products
   reg       issue_s;
   reg       half_s;
+  reg       first_s;
   reg [5:0] freq_s;
 
   always @(posedge clk or negedge rst_n) begin
@@ -398,8 +454,9 @@ module npl_acq_eval (
   end
 
   always @(posedge clk) begin
-    half_s <= issue_half;
-    freq_s <= freq;
+    half_s  <= issue_half;
+    first_s <= issue_main && (step == 6'd0);
+    freq_s  <= freq;
   end
 
   always @(posedge clk) begin
@@ -414,6 +471,8 @@ module npl_acq_eval (
       dft_pair <= (w_on == 4'b0011);
       dft_normal <= c_normal;
       dft_strong <= c_strong;
+      dft_early <= c_early;
+      dft_own <= own_en;
     end
   end
 
@@ -526,6 +585,7 @@ module npl_acq_eval (
   // best bin of the 32, best energy of all steps
   reg [6:0] vpipe;
   reg [6:0] hpipe;
+  reg [6:0] fpipe;
   reg [7*5-1:0] bpipe;
   reg [NPL_ACQ_EN_W-1:0] best_en;
   wire [4:0] en_bin = bpipe[6*5+:5];
@@ -542,11 +602,12 @@ module npl_acq_eval (
 
   always @(posedge clk) begin
     hpipe <= {hpipe[5:0], half_s};
+    fpipe <= {fpipe[5:0], first_s};
     bpipe <= {bpipe[0+:6*5], freq_s[5:1]};
     if (dft_load) begin
       best_en  <= {NPL_ACQ_EN_W{1'b0}};
       best_bin <= 5'd0;
-    end else if (vpipe[6] && !hpipe[6] && (en_bin == 5'd0 || en_d7 > best_en)) begin
+    end else if (vpipe[6] && !hpipe[6] && (fpipe[6] || en_d7 > best_en)) begin
       best_en  <= en_d7;
       best_bin <= en_bin;
     end else if (vpipe[6] && hpipe[6] && en_d7 > best_en) begin
@@ -586,11 +647,24 @@ module npl_acq_eval (
     lhs_hi      <= best_en * count[11:6];
   end
 
+  // Both stored symbols of the early test must hold the window: 2 E > 3 v 127^2 O, with v = 2
+  // values a tap read for one segment and 4 for two.
+  reg [OWN_W+2:0] coh1;
+  reg [OWN_W+16:0] coh2;
+  reg coh_ok;
+
+  always @(posedge clk) begin
+    coh1   <= long_code ? {2'b00, dft_own, 1'b0} + {1'b0, dft_own, 2'b00} : {3'b000, dft_own} + {2'b00, dft_own, 1'b0};
+    coh2   <= coh1 * TWIDDLE_GAIN;
+    coh_ok <= best_en > {{(NPL_ACQ_EN_W - OWN_W - 17) {1'b0}}, coh2};
+  end
+
   reg judge;
   wire pass_normal = {lhs_prod, 4'd0} > {{(LW - FW - NPL_ACQ_DTHR_W - 17) {1'b0}}, rhs3};
   wire pass_strong = {4'd0, lhs_prod} > {{(LW - FW - NPL_ACQ_DTHR_W - 17) {1'b0}}, rhs3_strong};
+  wire pass_early = {1'b0, lhs_prod, 3'd0} > {{(LW - FW - NPL_ACQ_DTHR_W - 17) {1'b0}}, rhs3_strong};
   wire take_normal = dft_normal && pass_normal;
-  wire take_strong = dft_strong && pass_strong;
+  wire take_strong = (dft_strong && pass_strong) || (dft_early && coh_ok && pass_early);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -604,7 +678,7 @@ module npl_acq_eval (
       found_strong <= 1'b0;
       eval_done <= 1'b0;
     end else begin
-      judge <= dft_busy && (step == JUDGE_STEP);
+      judge <= dft_busy && (step == judge_step);
       eval_done <= judge;
       found <= judge && (take_normal || take_strong);
       found_strong <= judge && take_strong;

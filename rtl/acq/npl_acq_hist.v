@@ -18,7 +18,8 @@ module npl_acq_hist (
     wr_slot,
     nsym,
     nf_sum,
-    nf_hist
+    nf_hist,
+    nf_two
 );
 
   `include "npl_defs.vh"
@@ -44,6 +45,7 @@ module npl_acq_hist (
   output reg [4:0] nsym;
   output reg [NPL_ACQ_NF_W-1:0] nf_sum;
   output reg [NPL_ACQ_NF_W+3:0] nf_hist;
+  output reg [NPL_ACQ_NF_W:0] nf_two;
 
   localparam QW = NPL_ACQ_Q_W;
   localparam VW = 2 * QW;
@@ -172,7 +174,8 @@ module npl_acq_hist (
   end
 
   // The noise floor of a test is taken over the symbols that its DFT reads: the last
-  // 15 complete symbols, or 3 with two segments, newest first.
+  // 15 complete symbols, or 3 with two segments, newest first, or the last two for the
+  // early test.
   reg  [15*NW-1:0] nf_line;
   reg  [      4:0] nf_count;
   wire [   NW-1:0] nf_leave = long_code ? nf_line[2*NW+:NW] : nf_line[14*NW+:NW];
@@ -182,12 +185,15 @@ module npl_acq_hist (
     if (!rst_n) begin
       nf_count <= 5'd0;
       nf_hist  <= {(NW + 4) {1'b0}};
+      nf_two   <= {(NW + 1) {1'b0}};
     end else if (srst || !enable) begin
       nf_count <= 5'd0;
       nf_hist  <= {(NW + 4) {1'b0}};
+      nf_two   <= {(NW + 1) {1'b0}};
     end else if (vld_h1 && edge_h1 && nsym != 5'd0) begin
       if (nf_count != 5'd31) nf_count <= nf_count + 1'b1;
       nf_hist <= nf_hist + {4'd0, nf_new} - (nf_full ? {4'd0, nf_leave} : {(NW + 4) {1'b0}});
+      nf_two  <= {1'b0, nf_new} + ((nf_count != 5'd0) ? {1'b0, nf_line[0+:NW]} : {(NW + 1) {1'b0}});
     end
   end
 
