@@ -11,6 +11,8 @@ Q_MAX = 7
 BINS = 32
 TWIDDLE_GAIN = 127 * 127
 STRONG_MIN = 2
+# before NMIN the length-31 code reads the last EARLY_DEPTH stored symbols
+EARLY_DEPTH = 2
 COS_TABLE = [127, 126, 125, 122, 117, 112, 106, 98, 90, 81, 71, 60, 49, 37, 25, 12, 0]
 
 
@@ -38,6 +40,14 @@ def dft(values, freq):
         xr += vr * c + vi * s
         xi += vi * c - vr * s
     return xr, xi
+
+
+def dft_bins(period):
+    """Bins of the DFT in the order evaluated: 13 and 23 about bin 0 at P = 124 and 248, else 32."""
+    half = {124: 6, 248: 11}.get(period)
+    if half is None:
+        return list(range(BINS))
+    return [(b + BINS) % BINS for b in range(-half, half + 1)]
 
 
 def bin_energy(lead, rest, freq, pair):
@@ -169,16 +179,23 @@ class Evaluation:
     d_i: int
     d_q: int
     strong: bool = False
+    edge: int = 0
 
 
-def evaluate(cand, hist, win, nmin, dthr):
-    """Stage two for the candidate closed at edge number cand.edge (counted from 0)."""
+def evaluate(cand, hist, win, nmin, dthr, code_len=127, same_window=True):
+    """Stage two for the candidate closed at edge number cand.edge (counted from 0). Before NMIN the
+    length-31 code reads the last two stored symbols and takes the early strong test in place of the
+    strong test, and only a candidate whose window lies within one tap of that of the candidate
+    before (same_window) is evaluated."""
     done = cand.edge  # complete symbols 1 .. edge, symbol 0 is partial
     # the strong test runs from STRONG_MIN stored symbols on, the normal one from NMIN on
     if done < max(min(nmin, STRONG_MIN), 1):
         return None
+    early = code_len == 31 and done < nmin
+    if early and not same_window:
+        return None
     depth = 3 if hist.long_code else 15
-    avail = min(done, depth)
+    avail = min(done, EARLY_DEPTH if early else depth)
     taps = [(cand.tap + w) % hist.period for w in range(win)]
     lead = []
     rest = []
@@ -193,8 +210,8 @@ def evaluate(cand, hist, win, nmin, dthr):
     lead = missing + lead
     rest = missing + rest
     pair = win == 2
-    best_bin, best_energy = 0, -1
-    for b in range(BINS):
+    best_bin, best_energy = None, -1
+    for b in dft_bins(hist.period):
         energy = bin_energy(lead, rest, 2 * b, pair)
         if energy > best_energy:
             best_bin, best_energy = b, energy
@@ -202,17 +219,23 @@ def evaluate(cand, hist, win, nmin, dthr):
     for freq in (2 * best_bin - 1, 2 * best_bin + 1):
         best_energy = max(best_energy, bin_energy(lead, rest, freq, pair))
     # The floor is the energy of every stored value of the symbols read, less the window's own
-    # values. The normal test takes it as at least 2 n P, the strong test as at least P / 2.
+    # values. The normal test takes it as at least 2 n P, the strong tests as at least P / 2.
     own = sum(int(v.real) ** 2 + int(v.imag) ** 2
               for sym in range(cand.edge - avail + 1, cand.edge + 1)
               for t in taps for v in hist.symbols[sym][t][:segs])
     floor = sum(hist.energy[cand.edge - avail + 1: cand.edge + 1]) - own
     least = 2 * avail * hist.period
     span = hist.period - win
-    strong = done >= STRONG_MIN and best_energy * span > dthr * win * TWIDDLE_GAIN * max(floor, hist.period // 2)
+    strong_floor = max(floor, hist.period // 2)
+    if early:
+        # both symbols must hold the window: 2 E > 3 v 127^2 O with v values a tap read
+        coherent = 2 * best_energy > 3 * avail * segs * TWIDDLE_GAIN * own
+        strong = coherent and best_energy * span * 8 > dthr * win * TWIDDLE_GAIN * strong_floor
+    else:
+        strong = done >= STRONG_MIN and best_energy * span > dthr * win * TWIDDLE_GAIN * strong_floor
     normal = done >= nmin and best_energy * span * 16 > dthr * win * TWIDDLE_GAIN * max(floor, least)
     found = strong or normal
-    return Evaluation(cand.tap, best_bin, best_energy, found, cand.d_i, cand.d_q, strong)
+    return Evaluation(cand.tap, best_bin, best_energy, found, cand.d_i, cand.d_q, strong, cand.edge)
 
 
 # 256 times the cosine and sine of s/64 turn (inner quarters) and 3s/64 turn (outer quarters)
@@ -306,10 +329,13 @@ def search(d_cycles, seg_cycles, period, long_code, win=2, cthr=0, shift=5, nmin
         seg_cycles = derotate(d_cycles, quart_cycles, period, win, stats)
     hist = history(seg_cycles, period, long_code, segment_shift(shift, code_len, long_code))
     evaluations = []
+    last_tap = None
     for cand in stage_one(d_cycles, period, win, cthr):
         if cand is None or cand.edge >= len(hist.symbols):
             continue
-        result = evaluate(cand, hist, win, nmin, dthr)
+        same = last_tap is not None and (cand.tap - last_tap + 1) % period <= 2
+        last_tap = cand.tap
+        result = evaluate(cand, hist, win, nmin, dthr, code_len, same)
         if result is None:
             continue
         evaluations.append(result)

@@ -8,6 +8,7 @@ import numpy as np
 
 from npl_model import channel, frame, timing
 
+import acq_ref
 from acq_search_ref import correlate, derotated, quantize, saturate, stage_one
 
 K = 127
@@ -58,6 +59,7 @@ class Passes:
     stat: np.ndarray
     strong: np.ndarray
     done: np.ndarray
+    early: np.ndarray = None
 
 
 def search_passes(i, q, first, settings, code=None, log2l=LOG2L):
@@ -87,7 +89,22 @@ def search_passes(i, q, first, settings, code=None, log2l=LOG2L):
                                         sum_i, sum_q)
     val = quantize(seg_i, shift) + 1j * quantize(seg_q, shift)
     floor = (quantize(seg_i, shift) ** 2 + quantize(seg_q, shift) ** 2).sum(axis=1)
-    depth = settings.depth
+    stat, strong, _ = stage_two(val, floor, cand, settings.depth, settings)
+    # Before NMIN the length-31 code takes the early strong test over the last two stored symbols,
+    # on a window within one tap of the one that stage one gave at the boundary before.
+    early = None
+    if len(code) == 31:
+        _, early_strong, coherence = stage_two(val, floor, cand, acq_ref.EARLY_DEPTH, settings)
+        same = np.zeros(passes, dtype=bool)
+        same[1:] = (cand[1:] - cand[:-1] + 1) % period <= 2
+        early = np.where(same & (coherence > 1.5 * acq_ref.EARLY_DEPTH), early_strong, 0.0)
+    return Passes(cand, stat, strong, np.arange(passes) + 1, early)
+
+
+def stage_two(val, floor, cand, depth, settings):
+    """Statistics of the normal and the strong test over the last depth stored symbols of every pass,
+    and the coherence E / (127^2 O) against the window's own energy O."""
+    passes, period = val.shape
     pad = np.zeros((depth - 1, period), dtype=complex)
     padded = np.concatenate([pad, val])
     floor_sum = np.concatenate([np.zeros(depth - 1), floor.astype(float)])
@@ -103,9 +120,10 @@ def search_passes(i, q, first, settings, code=None, log2l=LOG2L):
     energy = np.abs(x_lead + x_rest) ** 2
     if settings.win == 2:
         energy = np.maximum(energy, 2 * np.maximum(np.abs(x_lead) ** 2, np.abs(x_rest) ** 2))
-    main = energy[:, 0::2]
-    best_bin = np.argmax(main, axis=1)
-    best_energy = main[np.arange(passes), best_bin]
+    bins = np.array(acq_ref.dft_bins(period))
+    main = energy[:, 2 * bins]
+    best_bin = bins[np.argmax(main, axis=1)]
+    best_energy = energy[np.arange(passes), 2 * best_bin]
     for step in (-1, 1):
         best_energy = np.maximum(best_energy, energy[np.arange(passes), (2 * best_bin + step) % 64])
     own = np.zeros(passes)
@@ -116,7 +134,8 @@ def search_passes(i, q, first, settings, code=None, log2l=LOG2L):
     scale = (period - settings.win) / (settings.win * TWIDDLE_GAIN)
     stat = best_energy * scale / np.maximum(nf, least)
     strong = best_energy * scale / np.maximum(nf, period // 2)
-    return Passes(cand, stat, strong, np.arange(passes) + 1)
+    coherence = best_energy / (TWIDDLE_GAIN * np.maximum(own, 1))
+    return stat, strong, coherence
 
 
 # the acquisition target's scenario
@@ -164,7 +183,8 @@ def detection_trials(seed, tx_ppm, methods, lead_max=LEAD_MAX, snr_db=SNR_DB, am
         error = (passes.tap - last % period + period / 2) % period - period / 2
         ok = np.abs(error) <= TAP_TOLERANCE
         n = min(limit + 1, len(passes.stat))
-        results.append((Passes(passes.tap[:n], passes.stat[:n], passes.strong[:n], passes.done[:n]), ok[:n]))
+        results.append((Passes(passes.tap[:n], passes.stat[:n], passes.strong[:n], passes.done[:n],
+                               None if passes.early is None else passes.early[:n]), ok[:n]))
     return results
 
 
@@ -180,9 +200,39 @@ def noise_windows(seed, methods, k=K, log2l=LOG2L):
     for settings in methods:
         passes = search_passes(i, q, period, settings, frame.default_code(k), log2l)
         results.append(Passes(passes.tap[:WINDOW_SYMBOLS], passes.stat[:WINDOW_SYMBOLS],
-                              passes.strong[:WINDOW_SYMBOLS], passes.done[:WINDOW_SYMBOLS]))
+                              passes.strong[:WINDOW_SYMBOLS], passes.done[:WINDOW_SYMBOLS],
+                              None if passes.early is None else passes.early[:WINDOW_SYMBOLS]))
     return results
 
 
 def noise_window(seed, settings):
     return noise_windows(seed, [settings])[0]
+
+
+def short_frame_passes(seed, log2l, adc_width, snr_db=12.0, symbols=16, settings=None):
+    """A clean length-31 preamble at one of 0, +-20 and +-40 ppm with amplitude 12 LSB on the 6-bit
+    converter and 6 on the 5-bit one, searched from the start. Returns the passes and the index of
+    the pass that holds the second stored symbol that the preamble fills at its code boundary."""
+    period = 31 << log2l
+    gen = np.random.default_rng(seed)
+    lead = 2 * period + int(gen.integers(0, period))
+    fraction = float(gen.uniform())
+    ppm = float(gen.choice([-40.0, -20.0, 0.0, 20.0, 40.0]))
+    symbol = np.zeros(period, dtype=int)
+    symbol[:: 1 << log2l] = frame.default_code(31)
+    chips = np.concatenate([np.zeros(lead, dtype=int), np.tile(symbol, symbols), np.zeros(3 * period, dtype=int)])
+    config = channel.ChannelConfig(amplitude=12.0 if adc_width == 6 else 6.0, snr_db=snr_db, tx_ppm=ppm,
+                                   carrier_phase=float(gen.uniform(0, 2 * np.pi)), adc_width=adc_width,
+                                   seed=int(gen.integers(1 << 30)))
+    i, q, _, _ = channel.transmit(chips, config, lead_in_chips=0, tail_chips=0, start_s=fraction * timing.CHIP_S)
+    global TRK_SHIFT
+    saved, TRK_SHIFT = TRK_SHIFT, 10 - adc_width
+    try:
+        passes = search_passes(i, q, period, settings, frame.default_code(31), log2l)
+    finally:
+        TRK_SHIFT = saved
+    # pass k holds the window at the boundary that starts at period + k P + (lead mod P), filled
+    # once that start is the first chip or later
+    starts = period + np.arange(len(passes.stat)) * period + lead % period
+    filled = np.flatnonzero(starts >= lead)
+    return passes, int(filled[1])

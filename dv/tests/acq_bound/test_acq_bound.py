@@ -46,11 +46,26 @@ def reset_settings():
 
 
 def decision(passes, settings, dthr):
-    """Index of the first pass that one of the two tests declares, or None."""
+    """Index of the first pass that one of the tests declares, or None."""
     normal = (passes.done >= settings.nmin) & (passes.stat * 16 > dthr)
-    strong = (passes.done >= 2) & (passes.strong > dthr)
+    strong = strong_passes(passes, settings, dthr)
     hits = np.flatnonzero(normal | strong)
     return int(hits[0]) if len(hits) else None
+
+
+def strong_passes(passes, settings, dthr):
+    """Passes that a strong test declares. Before NMIN the length-31 code takes the early strong
+    test in place of the strong test."""
+    strong = (passes.done >= 2) & (passes.strong > dthr)
+    if passes.early is not None:
+        strong = np.where(passes.done < settings.nmin, (passes.done >= 2) & (passes.early * 8 > dthr), strong)
+    return strong
+
+
+def strong_decision(passes, settings, dthr):
+    """Whether the first declared pass is declared by a strong test."""
+    hit = decision(passes, settings, dthr)
+    return hit is not None and bool(strong_passes(passes, settings, dthr)[hit])
 
 
 def detection_job(args):
@@ -333,3 +348,120 @@ def test_differential_angle_at_high_snr():
         angle = np.angle(d_i[tap] + 1j * d_q[tap]) / (2 * np.pi)
         errors.append(float((angle - turn + 0.5) % 1 - 0.5))
     assert max(abs(e) for e in errors) < 0.01, f"differential angle off by {errors} turn"
+
+
+SHORT_PERIOD_LOG2L = (2, 3, 4)
+
+
+def early_strong_job(args):
+    seed, log2l, adc_width, settings, dthr = args
+    passes, second = acq_model.short_frame_passes(seed, log2l, adc_width, settings=settings)
+    hit = decision(passes, settings, dthr)
+    return hit, second, strong_decision(passes, settings, dthr), float(passes.early[second])
+
+
+def test_early_strong_length31_at_high_snr():
+    """Clean length-31 preambles at +12 dB per pulse at P = 124, 248 and 496 on both converter
+    widths, at 0, +-20 and +-40 ppm: every one is declared strong by the early test, at the second
+    stored symbol that it fills, or at the third where stage one gave the window there first."""
+    settings, dthr = reset_settings()
+    settings = dataclasses.replace(settings, derotate=True)
+    count = 80 if FULL else 24
+    seeds = np.random.SeedSequence([SEED, 31, 12]).generate_state(count)
+    jobs = [(int(seeds[n]), log2l, width, settings, dthr) for log2l in SHORT_PERIOD_LOG2L for width in (6, 5)
+            for n in range(count)]
+    with ProcessPoolExecutor(JOBS) as pool:
+        results = list(pool.map(early_strong_job, jobs, chunksize=4))
+    late = []
+    at_second = 0
+    least = min(stat for _, _, _, stat in results if stat > 0)
+    for (seed, log2l, width, _, _), (hit, second, strong, _) in zip(jobs, results):
+        if hit is None or not strong or hit > second + 1 or hit < second:
+            late.append((31 << log2l, width, seed, hit, second, strong))
+        elif hit == second:
+            at_second += 1
+    warnings.warn(f"early strong test at +12 dB: {at_second} of {len(jobs)} declared at the second filled stored "
+                  f"symbol, {len(jobs) - at_second - len(late)} at the third, least early statistic "
+                  f"{least:.1f} against {dthr / 8:.1f}")
+    assert not late, f"declared late, early or not strong: {late}"
+    assert at_second >= 0.9 * len(jobs)
+
+
+def short_noise_job(args):
+    seed, log2l, settings, dthr = args
+    (passes,) = acq_model.noise_windows(seed, [settings], k=31, log2l=log2l)
+    return decision(passes, settings, dthr) is not None, float(np.max(passes.early))
+
+
+def test_length31_false_alarms_with_early_test():
+    """Noise-only windows of 64 symbols at P = 124 and 248 with the early strong test: the
+    false-alarm limit holds, and the early statistic stays far under its threshold."""
+    settings, dthr = reset_settings()
+    settings = dataclasses.replace(settings, derotate=True)
+    windows = WINDOWS if FULL else WINDOWS // 2
+    lines = []
+    for log2l in (2, 3):
+        seeds = np.random.SeedSequence([SEED, 31, log2l]).generate_state(windows)
+        with ProcessPoolExecutor(JOBS) as pool:
+            alarms = list(pool.map(short_noise_job, [(int(s), log2l, settings, dthr) for s in seeds], chunksize=8))
+        false_alarms = sum(1 for hit, _ in alarms if hit)
+        largest = max(x for _, x in alarms)
+        lines.append(f"P = {31 << log2l}: {false_alarms} false alarms in {windows} windows, largest early "
+                     f"statistic {largest:.1f}")
+        limit = FA_BOUND if FULL else FA_BOUND // 2
+        assert false_alarms <= limit, "; ".join(lines)
+        assert largest * 8 < dthr / 2, "; ".join(lines)
+    warnings.warn("length-31 noise with the early test: " + "; ".join(lines))
+
+
+def lone_symbol_job(args):
+    seed, log2l, snr_db, settings = args
+    period = 31 << log2l
+    gen = np.random.default_rng(seed)
+    symbol = np.zeros(period, dtype=int)
+    symbol[:: 1 << log2l] = frame.default_code(31)
+    chips = np.concatenate([np.zeros(2 * period + int(gen.integers(0, period)), dtype=int), symbol,
+                            np.zeros(12 * period, dtype=int)])
+    i, q = acq_model.received(chips, gen.uniform(), 0.0, gen, snr_db=snr_db, amplitude=12.0)
+    passes = acq_model.search_passes(i, q, period, settings, frame.default_code(31), log2l)
+    return float(np.max(passes.early))
+
+
+def test_lone_symbol_length31():
+    """One length-31 symbol at +12, +20 and +30 dB per pulse, then noise: the coherence condition
+    keeps the early strong statistic under its threshold at P = 124, 248 and 496."""
+    settings, dthr = reset_settings()
+    settings = dataclasses.replace(settings, derotate=True)
+    jobs = [(100 + n, log2l, snr, settings) for log2l in SHORT_PERIOD_LOG2L for snr in (12.0, 20.0, 30.0)
+            for n in range(20 if FULL else 6)]
+    with ProcessPoolExecutor(JOBS) as pool:
+        largest = list(pool.map(lone_symbol_job, jobs, chunksize=4))
+    warnings.warn(f"lone length-31 symbol: largest early statistic {max(largest):.1f} against {dthr / 8:.1f}")
+    assert max(largest) * 8 < dthr
+
+
+def test_early_strong_on_aborted_length31_data():
+    """The STS and data of an aborted length-31 frame at 20 dB per pulse, searched from four points
+    of the first STS symbol on: the largest early strong statistic before NMIN is stated. It is not
+    held under the threshold (the design manual gives it as a limit of the early test)."""
+    settings, dthr = reset_settings()
+    settings = dataclasses.replace(settings, derotate=True)
+    keys = crypto.kdf(ROOT_KEY, 0, 0x101)
+    lines = []
+    for log2l in SHORT_PERIOD_LOG2L:
+        period = 31 << log2l
+        largest = 0.0
+        for payload in (b"aborted", b"nopal frame", bytes(range(40))):
+            config = frame.FrameConfig(k=31, l_log2=log2l, n_pre=16, n_sfd=8, n_sts=2, cir_taps=1016,
+                                       sts_key=keys.sts_key, upper96=keys.upper96, sts_counter=0x20, payload=payload)
+            built = frame.build_chips(config)
+            for start in range(0, config.sts_symbol_chips, config.sts_symbol_chips // 4):
+                chips = np.concatenate([built.chips[built.rmarker + start:], np.zeros(8 * period, dtype=int)])
+                for seed in range(3 if FULL else 1):
+                    gen = np.random.default_rng(seed)
+                    i, q = acq_model.received(chips, gen.uniform(), 0.0, gen, snr_db=20.0, amplitude=6.0)
+                    passes = acq_model.search_passes(i, q, 0, settings, frame.default_code(31), log2l)
+                    early = (passes.done >= 2) & (passes.done < settings.nmin)
+                    largest = max(largest, float(np.max(np.where(early, passes.early, 0))))
+        lines.append(f"P = {period}: {largest:.1f}")
+    warnings.warn(f"early strong statistic on aborted length-31 data against {dthr / 8:.1f}: " + "; ".join(lines))

@@ -2,6 +2,7 @@ import cocotb
 
 from test_acq_mf import preamble_case, sts_data_case
 from test_acq_search import SHORT_CFG, search_case
+from test_acq_short import short_preamble_case
 
 
 @cocotb.test()
@@ -26,3 +27,22 @@ async def small_mf_sts_lane4(dut):
 async def small_search_k127_l4(dut):
     """Two-stage search on the small build against the integer reference."""
     await search_case(dut, 127, 2, SHORT_CFG, 20, 100, -180e3, True)
+
+
+@cocotb.test()
+async def small_short_preamble_strong_p124(dut):
+    """5-bit converter, P = 124: a clean +12 dB length-31 preamble is declared strong at the second
+    stored symbol that it fills."""
+    await short_preamble_case(dut, 2, 6, 1124)
+
+
+@cocotb.test()
+async def small_short_preamble_strong_p248(dut):
+    """5-bit converter, P = 248."""
+    await short_preamble_case(dut, 3, 4, 1248)
+
+
+@cocotb.test()
+async def small_short_preamble_strong_p496(dut):
+    """5-bit converter, P = 496."""
+    await short_preamble_case(dut, 4, 3, 1496)

@@ -145,6 +145,7 @@ def search(i, q, code, spacing, first, settings):
         hist.energy.append(int((val_i[k] ** 2 + val_q[k] ** 2).sum()))
 
     evaluations = []
+    last_tap = None
     for k in range(passes):
         best = int(np.argmax(mag[k]))
         if mag[k, best] <= settings.cthr:
@@ -152,7 +153,9 @@ def search(i, q, code, spacing, first, settings):
         e = k * period + best
         cand = acq_ref.Candidate((best + 1 - settings.win) % period, int(saturate(sum_i[e], acq_ref.D_W)),
                                  int(saturate(sum_q[e], acq_ref.D_W)), k + 1)
-        result = acq_ref.evaluate(cand, hist, settings.win, settings.nmin, settings.dthr)
+        same = last_tap is not None and (cand.tap - last_tap + 1) % period <= 2
+        last_tap = cand.tap
+        result = acq_ref.evaluate(cand, hist, settings.win, settings.nmin, settings.dthr, len(code), same)
         if result is None:
             continue
         evaluations.append((k, result))
