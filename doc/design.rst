@@ -385,14 +385,17 @@ from it, and at 12 it lies within 0.01 turn (``make test-acq_bound``,
 ``test_differential_angle_at_high_snr``).
 
 The second stage reads the stored segments of the candidate window over the
-last 15 complete symbols at most (3 with two segments), and forms two 32-point
-DFTs across them, one of the first tap and one of the sum of the other taps.
-Their sum is the DFT of the whole window. With a two-tap window each tap alone,
+last 15 complete symbols at most (3 with two segments), and forms two DFTs
+across them, one of the first tap and one of the sum of the other taps.
+Their sum is the DFT of the whole window. The DFTs have 32 bins of 1/32 turn
+a stored value. At P = 124 and 248 the carrier turns by at most 0.16 and
+0.32 turn a symbol at 80 ppm on channel 9, so only the 13 bins from -6 to +6
+and the 23 bins from -11 to +11 are evaluated, in that order. With a two-tap window each tap alone,
 at twice its energy, also competes in every bin, because a pulse that falls on
-one tap would otherwise carry the noise of the other. After the 32 bins the two
+one tap would otherwise carry the noise of the other. After the bins the two
 half bins beside the best bin are evaluated too. They recover most of the loss
 of an offset that falls between bins, but the reported bin stays the best of
-the 32. The winning window is the code boundary, and the symbol grid is placed
+the bins. The winning window is the code boundary, and the symbol grid is placed
 so that it lands on the peak tap (see Peak tap and slip delay).
 
 A stored symbol is a complete symbol of the search, from tap 0 of the grid to
@@ -425,9 +428,17 @@ decide on a candidate:
    * - strong
      - 2 stored symbols
      - E x (P - W) > DTHR x W x 127^2 x max(F, P / 2)
+   * - early strong, length-31 code before NMIN in place of the strong test
+     - 2 stored symbols
+     - E x (P - W) x 8 > DTHR x W x 127^2 x max(F, P / 2) and
+       2 E > 3 v x 127^2 x O
 
-A candidate that passes either test is declared, and one that passes the
-strong test is reported to the tracker as strong on ``acq_det_strong``. F /
+A candidate that passes any test is declared, and one that passes a strong
+test is reported to the tracker as strong on ``acq_det_strong``. The early
+strong test reads the last two stored symbols only, so n, F and O are those
+of the two. O is the energy of the window's own stored values, which F
+leaves out, and v is the count of stored values a tap that were read, 2 with
+one segment and 4 with two (see Length-31 search). F /
 (P - W) is the mean energy of a stored value times the values read per tap, so
 DTHR/16 is the normal threshold in units of the expected noise energy of a
 bin, and the strong threshold lies 16 times (12 dB) higher. The floor is taken
@@ -475,8 +486,8 @@ The pulse counts are those of the default codes, whose chips are all nonzero,
 and a loaded code of another weight moves the figures. With a shift of 10 a
 half code of the length-31 code at 20 dB per pulse and the amplitude of the
 top-level tests (about 1,230) would store about one step and pass neither
-test. With 8 it stores about 4.8 steps, and the strong test passes at the
-second stored symbol. The shift is taken when the search starts and held until
+test. With 8 it stores about 4.8 steps, and the early strong test passes at
+the second stored symbol. The shift is taken when the search starts and held until
 it ends. The length-31 formats do not meet the acquisition figure, see the
 acquisition budget. The winning window is the code boundary, and the
 symbol grid is placed so that it lands on the peak tap (see Peak tap and slip
@@ -692,6 +703,40 @@ whole unit meets 16.0256 ns at the slow corner by the layout estimate
 
 Length-31 search
 ~~~~~~~~~~~~~~~~
+
+A length-31 value reaches the clip of the stored values, 7 steps a rail,
+from about +3 dB per pulse at QSHIFT - 2, and above that its statistic grows
+with the number of symbols only. At +12 dB per pulse the noise is still
+0.8 steps a rail, so a stored value holds at most about 18 dB of signal over
+noise, and the strong test over all stored symbols passes only after 6 to 10
+stored preamble symbols. The length-31 code therefore takes an early strong
+test in place of the strong test before NMIN stored symbols. A candidate is
+then evaluated only when its window lies within one tap of the window of the
+candidate before, because a preamble holds its window from symbol to symbol,
+and a skipped candidate leaves the evaluator free for the next one. The
+evaluation reads the last two stored symbols, and its statistic, which then
+does not grow as the search goes on, is held to DTHR/8 (45 bin-noise units
+at the reset value), so the test marks the SNR of those two symbols. From
+NMIN on the length-31 code takes the normal and the strong test over all
+stored symbols, as the length-127 code does.
+
+The coherence condition keeps a lone symbol from the early test. Two symbols
+that hold the preamble give E close to 2 v 127^2 O, and a lone symbol with
+noise at most about v 127^2 O, so the condition lies at 1.5 v.
+
+In the model a clean preamble at +12 dB per pulse at 0, +-20 and +-40 ppm
+was declared strong at the second stored symbol that it fills on 441 of 480
+frames (80 frames at each of P = 124, 248 and 496 on each converter width),
+and at the third on the others, where stage one moved its window between the
+first two filled symbols. The least early statistic was 50.8 against 45
+(``make test-acq_bound``, test_early_strong_length31_at_high_snr). Noise
+alone keeps the early statistic under 8 (test_length31_false_alarms_with_early_test).
+A lone symbol at +12 to +30 dB per pulse followed by noise reached at
+most 29 (test_lone_symbol_length31). The STS and data of an aborted
+length-31 frame at 20 dB per pulse, searched from 0, 1/4, 1/2 and 3/4 of the
+first STS symbol on, reached 15, 73 and 22 before NMIN at P = 124, 248 and
+496 (test_early_strong_on_aborted_length31_data), so at P = 248 a
+receive armed on the rest of an aborted frame can declare on it.
 
 The search of the length-31 formats is changed in three places, because at
 P = 496 it lies 2.0 dB from the ideal search (see the acquisition budget).
@@ -4328,6 +4373,53 @@ the threshold of 22.5 bin-noise units against the ideal's 20.05 (0.37 dB at
 largest stage-one windows of each symbol raised detection to 94.5%, and LEAK 4
 in place of 3 to 93.5%, so no change of the candidate path alone brings the
 search within 1 dB of the ideal (see Length-31 search).
+
+Early detection of a short preamble. A strong ``acq_det`` must come early
+enough that the tracker's strong lock phase still brings a 16-symbol preamble
+to accumulation by its first SFD symbol: at most 137, 327, 639 and 1,383
+cycles after the first preamble chip reaches the acquisition unit at P = 124,
+248, 496 and 992 (149.5, 339, 651 and 1,395 cycles at the converter, less the
+12 cycles of the front end and the tracker). A candidate reaches the
+evaluator 6 cycles after its stored symbol closes, 9 with two segments. The
+evaluation takes one cycle to set up, one read for each stored symbol read
+(two for a window over two rows) and 4 cycles of latency, and then the DFT,
+which takes the bins plus 20 steps: 33 cycles at P = 124, 43 at P = 248 and 52
+from P = 496 on. A candidate that is read while a DFT runs waits for it, and
+one that arrives while the reader waits is dropped. ``acq_det`` follows the
+decision by 1 to P/8 + 3 cycles. Clean frames at +12 dB per pulse from random
+grid phases, with the window opened 40 cycles before the first chip, gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - Declared at the second filled stored symbol
+     - Declared at the third
+     - Deadline
+   * - 124
+     - 99 to 115 cycles
+     - 146 cycles
+     - 137 cycles
+   * - 248
+     - 161 cycles
+     - 192 cycles
+     - 327 cycles
+   * - 496
+     - 253 to 315 cycles
+     - 253 cycles
+     - 639 cycles
+   * - 992
+     - 499 cycles
+     - 499 cycles
+     - 1,383 cycles
+
+The figures come from ``make test-acq`` and ``make test-acq_small``
+(test_acq_short short_preamble_strong_p124 to _p992 and
+small_short_preamble_strong_p124 to _p496, 6, 4, 3 and 2 frames a format on
+each converter width). At P = 124 a frame whose second filled symbol is not
+evaluated, because stage one moved its window there or the evaluator was
+busy, is declared at the third, and ``acq_det`` then misses the deadline by
+9 cycles (known issues).
 
 Clock offset. At -10 dB per pulse a 127-pulse symbol has 11 dB of correlator
 SNR, so one z_k has a phase error of about 0.2 rad rms, and the reduced bench

@@ -2646,3 +2646,112 @@ its RTL.
      - The placement is left out when that estimate is the coarse one
        (PPM_SRC COARSE).
      - No test of its own
+   * - 386
+     - The evaluation-time paragraph of the early strong test gave no bound,
+       and the deadline that it has to meet was not in the manual.
+     - serious
+     - The acquisition budget states the deadline (a strong ``acq_det`` that
+       the tracker's strong lock phase still brings to accumulation on a
+       16-symbol preamble) and the latencies that make it up, per P.
+     - ``acq`` short_preamble_strong_p124, _p248, _p496, _p992 and
+       ``acq_small`` small_short_preamble_strong_p124, _p248, _p496 (every
+       frame against the deadline, random grid phase)
+   * - 387
+     - The window rule does not keep the evaluator free when stage one holds
+       the window already at the first filled symbol, and a frame whose
+       window moves between the first two filled symbols is declared one
+       symbol later.
+     - serious
+     - Not fixed. The budget gives both cases. At P = 124 the second filled
+       symbol gave ``acq_det`` 99 to 115 cycles after the first chip, and the
+       third 146 cycles, over the deadline of 137.
+     - ``acq`` short_preamble_strong_p124 (fails on the frame declared at the
+       third filled symbol)
+   * - 388
+     - The early test runs only before NMIN stored symbols counted from the
+       arm, so a receive whose window opens more than about 5 symbols before
+       the preamble falls back to the strong test over all symbols.
+     - serious
+     - Not fixed. A test at every n needs a second DFT or a second read per
+       evaluation, which doubles the evaluation at P <= 248. Known issues
+       state the limit.
+     - No test of its own
+   * - 389
+     - The rule for the evaluation time did not reproduce the bench figures.
+     - minor
+     - The budget gives the evaluation from the bench trace (reads, latency,
+       DFT of the bins plus 20 steps) and that a waiting candidate's reads
+       overlap the running DFT.
+     - ``acq`` short_preamble_strong tests (logged times)
+   * - 390
+     - The window rule was not defined closely enough: exact or within one
+       tap, which candidates update it, when it is cleared.
+     - minor
+     - Within one tap modulo P. Every candidate of the search updates it,
+       also a skipped or dropped one, and it is cleared when SEARCH ends, at
+       an abort and at a soft reset.
+     - ``acq`` short_preamble_strong tests against the integer reference
+   * - 391
+     - A candidate that waited could read the two newest symbols in place of
+       the two that end at its own symbol.
+     - minor
+     - The read is placed by the slot of the candidate's own boundary, as for
+       every evaluation, so it takes the two symbols that end there.
+     - ``acq`` short_preamble_strong tests against the integer reference
+   * - 392
+     - The early test declares on the STS and data of a length-31 frame at
+       20 dB per pulse (up to 73 against 45 at P = 248).
+     - minor
+     - Stated in Length-31 search as a limit of the early test.
+     - ``acq_bound`` test_early_strong_on_aborted_length31_data (states the
+       figure)
+   * - 393
+     - The coherence threshold and the early threshold rested on clean
+       +12 dB frames with one segment a symbol.
+     - minor
+     - The model figures are committed tests. P = 992 runs on the unit bench
+       only. Multipath, tones and SNR between 0 and +12 dB were not measured.
+     - ``acq_bound`` test_early_strong_length31_at_high_snr,
+       test_lone_symbol_length31
+   * - 394
+     - A frame that fails the early test now waits for NMIN where the strong
+       test over all symbols could have passed before.
+     - minor
+     - Not fixed. Before NMIN the early test replaces the strong test for the
+       length-31 code, and a frame at +12 dB passes it at the second or third
+       filled symbol in the model, against 6 to 10 for the strong test.
+     - ``acq_bound`` test_early_strong_length31_at_high_snr
+   * - 395
+     - The false-alarm figure of the early test came from 300 windows.
+     - minor
+     - 10,000 noise windows a format at P = 124 and 248 in the model's full
+       count, with the largest early statistic. The RTL count (acq-target at
+       these formats) was not run.
+     - ``acq_bound`` test_length31_false_alarms_with_early_test
+   * - 396
+     - The text did not say where O is formed or whether it fits the
+       latency.
+     - minor
+     - O is the window's own energy that the read already sums for the floor,
+       and the coherence products take two register stages inside the DFT
+       time.
+     - ``acq`` short_preamble_strong tests against the integer reference
+   * - 397
+     - The reduced bins change the normal test at P = 124 and 248 at every n.
+     - minor
+     - Stated. Fewer bins give the noise fewer cells. The -15 dB figures of
+       these formats were not measured again.
+     - No test of its own
+   * - 398
+     - The bin ranges hold for channels 5 and 9 only.
+     - minor
+     - The second-stage paragraph names the carrier.
+     - Not a behaviour of this design
+   * - 399
+     - Remaining notes of the review (the early statistic's maximum, the
+       factor 2 of the coherence, the limit in the interface specification,
+       a short burst of the code forcing a declaration).
+     - minor
+     - The coherence factor is derived in Length-31 search. The others are
+       not taken up in this change.
+     - No test of its own

@@ -64,6 +64,28 @@ Targets missed or not shown
 
    * - Issue
      - Reason
+   * - At P = 124 a clean length-31 preamble at +12 dB per pulse whose
+       second filled stored symbol is not evaluated is declared at the third,
+       and ``acq_det`` comes 146 cycles after the first chip at the
+       acquisition unit, 9 over the strong deadline of a 16-symbol preamble
+       (``acq`` short_preamble_strong_p124, ``acq_small``
+       small_short_preamble_strong_p124, 1 frame of 6 in each).
+     - Stage one moved its window between the first two filled symbols, so
+       the early test skips the second, or the evaluator was still busy with
+       the candidate before. The evaluation at P = 124 takes 40 cycles
+       against a symbol of 15.5.
+   * - The early strong test of the length-31 code runs only before NMIN
+       stored symbols. A receive whose window opens more than about 5
+       symbols before a short preamble is declared by the strong test over
+       all symbols, after 6 to 10 stored preamble symbols, or by the normal
+       test.
+     - A test over the last two symbols at every n needs a second DFT or a
+       second read each evaluation, which would double the evaluation time
+       at P = 124 and 248.
+   * - With the length-31 code the early strong test can declare on the STS
+       and data of a frame at 20 dB per pulse (73 against 45 at P = 248 in
+       the model).
+     - Two stored symbols of that data hold coherent structure at one tap.
    * - With the length-31 code at -15 dB per pulse the accumulation steps do
        not hold the preamble CIR. In the model 33 to 81 % of frames keep
        under half of the CIR against the data (``make test-trk``,
