@@ -98,8 +98,9 @@ Targets missed or not shown
        4.5 mrad a symbol (99th percentile), which turns 127 STS symbols by
        4.7 rad and a 127-byte payload by 9.8 rad.
      - The tracker's steps bound the CIR, not the residual of a short fit.
-       The payload relies on the data demodulator's phase loop, and long STS
-       runs after short length-31 preambles lose STS bank magnitude.
+       The data loop starts from the phase measured on the STS (STS start
+       phase), but the STS bank of a long STS after a short length-31
+       preamble still loses magnitude to that turn.
    * - ``npl_fp`` takes 322,286 cells (``make synth-fp``), against the
        120,000 of the size plan. By submodule (``make synth-fp-parts``, each
        synthesized alone): the STS run 187,125, of which normalization
@@ -296,15 +297,15 @@ Weaknesses found by probes and reviews
    * - Issue
      - Reason
    * - Two units miss setup at the slow corner in layout: fp by 0.397 ns
-       (0.946 ns total) and acq by 1.658 ns (272 ns total), so ``make pnr``
+       (0.946 ns total) and acq by 0.364 ns (49.5 ns total), so ``make pnr``
        does not pass. The other nine units that routed meet every check at
        both corners (``make pnr-table``).
      - fp: the path from ``u_pre.thr_mp`` to ``fp_mpath`` runs through a
        linear chain of at least ten minimum-size and-or-invert cells, which
        synthesis estimated with margin and repair did not resize. acq: the
-       worst path runs from the input ``sfd_mf_mode`` to
-       ``u_ctl.line_coef_new``, and its stages were not read. Neither was mended, and neither has had a
-       second attempt.
+       worst path of its present layout runs from the input ``rst_n`` to
+       ``u_win.best``, and its stages were not read. Neither was mended, and
+       neither has had a second attempt.
    * - The host interface has no layout. Global routing ends with
        congestion (GRT-0116, ``make pnr-hif``), as its earlier layout ended
        with over 3,000 violations in the detailed router.
@@ -503,15 +504,16 @@ Weaknesses found by probes and reviews
        3 alarms in 10,000 windows, and both seed sets raised exactly 3.
      - DTHR 360 lies near the 1-in-1,000 point. A higher DTHR was not tried
        against the detection figure.
-   * - ``npl_trk_est.v`` holds 710 lines of logic, past the limit of about
-       600.
+   * - ``npl_trk_est.v`` holds 758 lines of logic and ``npl_acq_eval.v``
+       612, past the limit of about 600.
      - The fine pairs, the lock deadline and the feed of the fine angles into
        the fit are in ``npl_trk_fine.v``, and the fit with its solution and
        the accumulation steps in ``npl_trk_accum.v``. The rest is the
        sequencer, whose states load the operands of the shared multiplier for
        the coarse stage, the fine estimate and the estimate report. Its split
        would need a new state encoding or a port list of about 90 signals,
-       and was not made.
+       and was not made. The evaluator of the acquisition unit grew past the
+       limit with the early strong test and was not split.
    * - ``npl_rrc_sched.v`` holds 864 lines of logic, past the limit of about
        600.
      - The frame lengths and the planner's time sums were moved to
@@ -524,6 +526,46 @@ Weaknesses found by probes and reviews
        table and did not change the RTL.
      - The description changed while it was built (4 bits a tap, 3 cycles to
        the history, a rule in place of the search tag).
+   * - In the model of the fit about 2 % of 64-symbol frames at -10 dB per
+       pulse drop the z_k that straddles the step after the lock, behind a
+       phase jump of 1/16 turn or more, and end with 39 z_k, one under
+       FIT_MIN (``make test-trk``, fit_bound_at_minus_10_db).
+     - The move of a straddling z_k is bounded only below that jump. The
+       latency of 160 samples from a window's centre to its z_k, on which
+       the move rests, is the design's figure and was not measured on the
+       top.
+   * - The one-block lock phases (every strong detection, and FINE_PAIRS 0)
+       pair z_k before the timing correction of the block. The model gives 1
+       to 10 % more rms lock error, and the Lock error tables of the design
+       manual were not run again. The rule that a pair takes only z_k one
+       index apart has no test of its own.
+     - The pairs are taken during the block so that the lock of a 16-symbol
+       length-31 preamble comes in time.
+   * - On the design before this round, 21 of 126 frames at -10 dB per pulse
+       and +-80 ppm relative ended NO_FRAME with reset settings (MAX_ERR 0),
+       and 30 of the frames that locked in time held fewer than FIT_MIN - 8
+       symbols classified +1 (full count of ``ppm_target``
+       full_fit_at_minus_10_db). Neither was measured on this design.
+     - The suite count of that test judges only frames with enough +1
+       symbols, and frame loss is held by clock_offset_target, which plays
+       its frames with MAX_ERR 2.
+   * - The early strong test of the length-31 code was measured in the model
+       on clean frames at +12 dB per pulse only (smallest statistic 50.8
+       against 45) and on noise alone at P = 124 and 248 (at most one false
+       alarm in 10,000 windows each). SNRs between 0 and +12 dB, multipath,
+       a tone, P = 992 in the model, the RTL's false-alarm count at the
+       length-31 formats and the -15 dB figures with the reduced DFT bins
+       were not measured.
+     - Cut for time.
+   * - The STS start of the data loop was bounded in a model that takes a
+       single path with 0.9 of the pulse energy in the rake and the phase
+       from the CIR's gain, and the floating-point receiver of the model does
+       not use the STS start.
+     - The top-level tests with long STS hold the RTL to the payload and
+       timestamp, not to the start phase.
+   * - The small build's playback memory holds 16,384 cycles, so its
+       long-STS tests carry payloads of at most about 25 bytes.
+     - The testbench memory, not the design, sets the limit.
    * - The automatic trim hunts between sessions whose peers differ in
        frequency, and a third party's frame whose STS check passes falsely
        moves it by up to TRIM_STEP codes.
@@ -596,15 +638,16 @@ Weaknesses found by probes and reviews
        ticks early.
      - The error is the same with a strong timing block of two z_k and with a
        pair over two symbols, so it does not come from the lock schedule.
-   * - The carrier phase loop of the rake starts at the phase of the
-       preamble CIR and resolves half a turn, so a frame whose data start
-       more than about 85 degrees from that phase settles half a turn off
-       and ends PHR_ERROR. The tracker's residual slope turned over a long
-       STS after a short preamble reaches that (by the review's figures 18 %
-       of clean P = 124 frames with NPRE 32 and NSTS 127), and no test holds
-       a long STS.
-     - A start from the STS bank, or a loop that runs through the STS with
-       its known pulses, was not built (Carrier phase loop).
+   * - The carrier phase loop of the data resolves half a turn. It starts
+       from the STS only when at least 8 STS symbols entered the STS filter,
+       so a frame with fewer than 11 STS symbols (12 on the small build)
+       starts from the preamble CIR's phase, up to 76 degrees off at P = 124
+       and +12 dB in the model (``make test-pay_loop``,
+       test_sts_start_bound). An early copy whose fingers also hold the
+       genuine path gives a start phase that is not bounded.
+     - A short STS gives too few angles for the acceptance rule. The early
+       copy case is stated in the design manual (STS start phase) and has no
+       test.
    * - The rake position does not follow the loop's frequency, so the
        residual error also moves the data against the fingers. That sets the
        loop's reach at 3.5 ppm at +12 dB per pulse and adds loss at -10 dB

@@ -135,11 +135,11 @@ measured again.
 | --- | --- | --- | --- |
 | Acquisition at -15 dB per pulse, +-40 ppm, K = 127, P = 508 | 99 % detection within 16 symbols, under one false alarm in 1,000 windows of 64 symbols | 99.55 % of 4,000 trials, 3 false alarms in 10,000 windows | `make acq-target ACQ_LOG2L=2` |
 | Acquisition, K = 127, P = 1016 | as above | 6.40 % (missed; 3 of 16 decisions differ from the bench's integer reference, not traced), 2 false alarms | `make acq-target ACQ_LOG2L=3` |
-| Acquisition, length-31 code | as above | P = 124, 248, 496 and 992: 1 of 4,000, 4.13 %, 2.82 % and 0 % (missed). No 16-symbol search can meet it: the ideal search reaches 33.6, 29.6, 25.9 and 22.5 % at -15 dB, and 99 % near -11.3 dB. The RTL lies 2.0 dB from the ideal search (71.03 % at -11.3 dB, P = 496) | `make acq-target-k31 ACQ_LOG2L=2` to `5`, `ACQ_SNR=-11.3` |
+| Acquisition, length-31 code | as above | P = 124, 248, 496 and 992: 1 of 4,000, 4.13 %, 2.82 % and 0 % (missed). No 16-symbol search can meet it: the ideal search reaches 33.6, 29.6, 25.9 and 22.5 % at -15 dB, and 99 % near -11.3 dB. The RTL lies 2.0 dB from the ideal search (71.03 % at -11.3 dB, P = 496). Measured before the early strong test and the 13 and 23 DFT bins at P = 124 and 248, and not run again | `make acq-target-k31 ACQ_LOG2L=2` to `5`, `ACQ_SNR=-11.3` |
 | First path through the top, 20 dB CIR peak-to-noise, 0 and +40 against -40 ppm | 95 % of RX timestamps within 10 cm | suite of 4 frames a case, 32-symbol preamble, 12 STS symbols: 1 of 4 within 10 cm at 0 ppm (three frames NO_FRAME, known failure), 0 of 4 at +40 against -40 ppm (every frame NO_FRAME, known failure). The 200-frame runs were not made | `make fp-target-full`, suite `make test-top_fp` |
 | First path 10 dB under the strongest, through the top | 90 % within 30 cm | suite: 0 of 4 at 0 ppm and at +40 against -40 ppm, every frame NO_FRAME (known failures). The 200-frame runs were not made | `make fp-target-full`, suite `make test-top_fp` |
 | DS-TWR round with the responder's first path 10 dB under the strongest | ToF within 30 cm | ToF 0.1 cm off at 0 ppm; at +40 against -40 ppm the genuine FINAL was flagged STS_FAIL and no ToF was computed (known failure) | `make test-top_fp_twr` |
-| Clock offset, 64-symbol preamble at -10 dB per pulse, 0 ppm and +40 against -40 ppm | under 0.1 ppm rms over every frame | missed: 65 of 200 trials reached on the tracker's branch before its last change, 0.071 ppm rms on the 32 trials at 0 ppm, and at +40 against -40 ppm two frames NO_FRAME and one 6.8 ppm off, 0.863 ppm rms over all 63 estimates | `make ppm-target` |
+| Clock offset, 64-symbol preamble at -10 dB per pulse, 0 ppm and +40 against -40 ppm | under 0.1 ppm rms over every frame | not shown: the full run was not made on this design. Suite of 16 frames (12 at 0 ppm, 4 at +-80 ppm relative): 11 full fits at 0.087 ppm rms, 0.094 ppm rms over the 15 estimates, one frame NO_FRAME. The model of the fit gives 98 % full fits at 0.080 to 0.082 ppm rms for a detection by symbol 10 | `make ppm-target`, suite `make job.ppm_target.test_fit_full.full_fit_at_minus_10_db`, model `make test-trk` (fit_bound_at_minus_10_db) |
 | Crystal trim over 64-symbol DS-TWR rounds | converges, third-party frames leave it | responder at +6 ppm stepped 128 to 80 (0.000 ppm) in six rounds with the trim held through each exchange, and the run was stopped after seven of its ten rounds; third-party and host-armed frames left the trim unmoved | `make job.top_trim.test_trim.<name>` with `NPL_TRIM_ROUNDS=10 NPL_TRIM_OFFSET_PPM=6` |
 | Transmit timing | RMARKER on the programmed chip | 48 of 48 delayed transmits, 6 at each chip offset | `make test-tx` |
 | STS check, attacks, one and 64 STS symbols, RTL | a 10 ns early copy with a wrong STS raises the flag, no first path moved early without it | 200 frames a row on the first-path branch: no attacked frame passed with its first path moved early; the 0 dB and +10 dB copies and the comb flagged on every frame. Not measured again after the ratio reference moved to the strongest of three taps | `make sts-attacks` |
@@ -148,7 +148,7 @@ measured again.
 | DS-TWR round between two instances, 18 m | ToF within the tolerance of the timestamp accuracy | -1.61 ticks at 0 ppm (tolerance 21.38) and -1.79 ticks at +40 against -40 ppm (tolerance 21.68), on Verilator | `make test-top_ranging` |
 | Eight sessions over one block, slow host | every record as the model expects | passed on Verilator, 10.35 ms simulated, on the CI branch | `make ranging-long` |
 | Time of flight from the four intervals | | within 0.0031 m over 120 exchanges up to 100 m at +-40 ppm, earlier design | `make test-rrc_tof` |
-| Clean strong frames at +12 dB per pulse (K = 127, L = 4, and K = 31, L = 4 to 16), 0 to +-40 ppm | every frame OK with its payload, timestamp within 10 cm | suite: every frame OK with its payload and within 10 cm in `clean_frames` (3), `clean_k31_long_preamble` (5), `long_preamble_k31` (4, NPRE 40 to 255), `long_preamble_k127` (2), the three runs of frames with a slip in the accumulation (10), P = 124 frames of 60 to 127 bytes (`p124_long_payload`), LS_EN 0 (`ls_off_k31_l8`, `ls_off_k127_l4`) and FINE_PAIRS 0 (`fine_pairs_0_k31_l8`), and the small-build cases. The 300-frame and 200-frame runs were not made on this design | `make rxclean-full`, suite `make test-top_rxclean test-top_rxclean_small` |
+| Clean strong frames at +12 dB per pulse (K = 127, L = 4, and K = 31, L = 4 to 16), 0 to +-40 ppm | every frame OK with its payload, timestamp within 10 cm | suite: every frame OK with its payload and within 10 cm in `clean_frames` (3), `clean_k31_long_preamble` (5), `long_preamble_k31` (4, NPRE 40 to 255), `long_preamble_k127` (2), the three runs of frames with a slip in the accumulation (10), P = 124 frames of 60 to 127 bytes (`p124_long_payload`), LS_EN 0 (`ls_off_k31_l8`, `ls_off_k127_l4`) and FINE_PAIRS 0 (`fine_pairs_0_k31_l8`), long STS after P = 124 preambles (`long_sts_p124` (4, NSTS 96 to 127), `long_sts_p124_short_preamble` (2)), short length-31 preambles with FINE_PAIRS 0 and ZK_SKIP 0 (`short_k31_p124` (7, NPRE 16 to 47), `short_k31_p248` (5)), and the small-build cases. The 300-frame and 200-frame runs and the full counts of the long-STS and short-preamble tests were not made on this design. At P = 124 the acquisition unit's bench declares 1 frame of 6 too late for a 16-symbol preamble (known failure) | `make rxclean-full`, suite `make test-top_rxclean test-top_rxclean_small` |
 | Data frames at -10 and -4 dB per pulse, +-40 ppm | | with the carrier phase loop, on the payload unit's branch before the merge: RTL 0 and model 0 frame errors of 20 at -10 dB, and of 4 at -4 and +2 dB; the full count at -4 and +2 dB was not run | `make data-fer` with `NPL_DATA_FER_SNR` one point at a time |
 
 The proofs of `make formal` at two sessions: every armed receive ends in
