@@ -582,6 +582,7 @@
 #define NPL_PAY_ST_RX_BUSY 1u
 #define NPL_PAY_ST_PHR_OK 2u
 #define NPL_PAY_ST_CRC_OK 3u
+#define NPL_PAY_ST_STS_START 4u
 #define NPL_PAY_ST_RX_LEN_LSB 8u
 #define NPL_PAY_ST_PHR_LSB 16u
 #define NPL_PAY_ST_FRAMES_LSB 32u
