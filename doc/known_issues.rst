@@ -212,12 +212,6 @@ Failing tests and surviving mutants
        the frames before move the phase that frame 3 starts with. The
        tracker's step just after the lock (about 0.9 ppm, within the fit's
        noise at this SNR) decides it.
-   * - ``top_fp_twr`` weak_first_path_round_40ppm: the genuine FINAL with its
-       first path 10 dB under the strongest ends STS_FAIL at +40 against -40
-       ppm, where the model expects OK, so the responder computes no ToF.
-     - The STS check flags most genuine frames with such a weak first path
-       (76.5 % with one STS symbol, ``make sts-attacks``), the cost of its
-       presence factor. The 0 ppm round passes.
    * - ``verilator:trk`` and ``verilator:trk_small``
        lock_at_deadline_on_pairs_taken: the lock comes after 10 z_k where the
        deadline is 21. The test passes on the simulator.

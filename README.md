@@ -138,7 +138,7 @@ measured again.
 | Acquisition, length-31 code | as above | P = 124, 248, 496 and 992: 1 of 4,000, 4.13 %, 2.82 % and 0 % (missed). No 16-symbol search can meet it: the ideal search reaches 33.6, 29.6, 25.9 and 22.5 % at -15 dB, and 99 % near -11.3 dB. The RTL lies 2.0 dB from the ideal search (71.03 % at -11.3 dB, P = 496). Measured before the early strong test and the 13 and 23 DFT bins at P = 124 and 248, and not run again | `make acq-target-k31 ACQ_LOG2L=2` to `5`, `ACQ_SNR=-11.3` |
 | First path through the top, 20 dB CIR peak-to-noise, 0 and +40 against -40 ppm | 95 % of RX timestamps within 10 cm | suite of 4 frames a case, 32-symbol preamble, 12 STS symbols: 1 of 4 within 10 cm at 0 ppm (three frames NO_FRAME, known failure), 0 of 4 at +40 against -40 ppm (every frame NO_FRAME, known failure). The 200-frame runs were not made | `make fp-target-full`, suite `make test-top_fp` |
 | First path 10 dB under the strongest, through the top | 90 % within 30 cm | suite: 0 of 4 at 0 ppm and at +40 against -40 ppm, every frame NO_FRAME (known failures). The 200-frame runs were not made | `make fp-target-full`, suite `make test-top_fp` |
-| DS-TWR round with the responder's first path 10 dB under the strongest | ToF within 30 cm | ToF 0.1 cm off at 0 ppm; at +40 against -40 ppm the genuine FINAL was flagged STS_FAIL and no ToF was computed (known failure) | `make test-top_fp_twr` |
+| DS-TWR round with the responder's first path 10 dB under the strongest | ToF within 30 cm | one round each: ToF 0.1 cm off at 0 ppm and 0.7 cm at +40 against -40 ppm. The STS check still flags most genuine frames with such a weak first path (see STS check, genuine frames), so a round can end without a ToF | `make test-top_fp_twr` |
 | Clock offset, 64-symbol preamble at -10 dB per pulse, 0 ppm and +40 against -40 ppm | under 0.1 ppm rms over every frame | not shown: the full run was not made on this design. Suite of 16 frames (12 at 0 ppm, 4 at +-80 ppm relative): 11 full fits at 0.087 ppm rms, 0.094 ppm rms over the 15 estimates, one frame NO_FRAME. The model of the fit gives 98 % full fits at 0.080 to 0.082 ppm rms for a detection by symbol 10 | `make ppm-target`, suite `make job.ppm_target.test_fit_full.full_fit_at_minus_10_db`, model `make test-trk` (fit_bound_at_minus_10_db) |
 | Crystal trim over 64-symbol DS-TWR rounds | converges, third-party frames leave it | responder at +6 ppm stepped 128 to 80 (0.000 ppm) in six rounds with the trim held through each exchange, and the run was stopped after seven of its ten rounds; third-party and host-armed frames left the trim unmoved | `make job.top_trim.test_trim.<name>` with `NPL_TRIM_ROUNDS=10 NPL_TRIM_OFFSET_PPM=6` |
 | Transmit timing | RMARKER on the programmed chip | 48 of 48 delayed transmits, 6 at each chip offset | `make test-tx` |
