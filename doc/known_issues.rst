@@ -314,11 +314,13 @@ Weaknesses found by probes and reviews
        delay-line cells of its 2048 x 64 SRAM were not found.
      - Not traced. LVS of that unit was not run, so the merged GDS is not
        shown to be complete.
-   * - Equivalence is proved for tx, key, rrc, trk, sts and pay only. The
-       proofs of sfd (its present RTL, three attempts, the second on a netlist
-       that keeps every register), fe and fp (1,598 s budget, 17,290 compare
-       points undecided, no difference found) ended undecided, and cir and
-       acq were not run (``make eqcheck-<unit>``).
+   * - Equivalence is proved for tx, key, rrc, sts and pay only. The
+       proofs of trk (its present layout, 7,200 s budget, 84 compare points
+       undecided, 319 registers without a partner, no difference found), sfd
+       (its present RTL, three attempts, the second on a netlist that keeps
+       every register), fe and fp (1,598 s budget, 17,290 compare points
+       undecided, no difference found) ended undecided, and cir and acq were
+       not run (``make eqcheck-<unit>``).
      - Not traced. The SFD unit's proofs stalled after 10 to 20 minutes
        (synthesis and layout manual, Equivalence), where its earlier RTL had
        been proved in 1,330 s. The decided proofs took 20 s to 25 minutes.

@@ -161,27 +161,27 @@ its own slot (induction, 120 of 120 checks at 8,383 cycles with 3 slots and at
 asserted are in `formal/README.rst`.
 
 Line and branch coverage on Verilator (`make coverage` in the clean-clone
-`.ci/run` below, 306 runs merged: the unit folders and the Verilator runs of
+`.ci/run` below, 338 runs merged: the unit folders and the Verilator runs of
 `top`, `top_review` and `top_ranging`). 26 of the 54 covergroup bins of the
 top checker and 4 of the 5 cover properties were hit, and the rest are listed
 as known holes with their reasons in `scripts/coverage_exclusions.txt`.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| acq | 100 % | 99.2 % |
+| acq | 100 % | 99.3 % |
 | cir | 100 % | 100 % |
 | common | 100 % | 100 % |
 | fe | 99.4 % | 96.9 % |
 | fp | 99.7 % | 98.3 % |
 | hif | 97.7 % | 98.1 % |
 | key | 99.1 % | 93.8 % |
-| pay | 99.4 % | 99.6 % |
+| pay | 99.5 % | 99.7 % |
 | rrc | 98.8 % | 97.5 % |
 | sfd | 100 % | 99.6 % |
 | sts | 100 % | 100 % |
-| trk | 98.3 % | 97.9 % |
+| trk | 98.1 % | 97.2 % |
 | tx | 100 % | 100 % |
-| all | 99.3 % | 98.4 % |
+| all | 99.2 % | 98.3 % |
 
 Mutants (`make mutants`, 54 rows, deliberate test bugs applied to a copy):
 the mutant step runs every row and ends with the count of each result. In the
@@ -202,23 +202,26 @@ units that own chip ports take the top's delays on them (`syn/README.rst`).
 
 `make synth` of the default build gives 1,313,959 cells, 131,432 registers
 (the 22 SRAM macros included) and 20.06 mm2, with 0.181 ns to spare by the
-layout estimate (-4.433 ns static). The small build met it by 0.360 ns and
-the wide build by 0.165 ns before the last receive changes (`make synth
-BUILD=small`, `BUILD=wide`). Every unit
+layout estimate (-4.433 ns static), on the design before this round's changes
+to the acquisition unit, the tracker and the payload unit, and it was not run
+again. The small build met it by 0.360 ns and the wide build by 0.165 ns on
+an earlier design (`make synth BUILD=small`, `BUILD=wide`). Every unit
 synthesized alone meets the clock by the layout estimate, the tightest with
-0.019 ns to spare (rrc and key, `make synth-<unit>`), and the payload and SFD
-units with 0.026 and 0.025 ns. The first-path unit is
+0.017 ns to spare (pay, `make synth-<unit>`), and rrc and key with 0.019 ns. The first-path unit is
 322,286 cells against a plan of 120,000 (`make synth-fp`), which is listed.
 
 The layout is made unit by unit (`make pnr-<unit>`, `make pnr-table`). Eleven
 units routed every net with no router DRC or antenna violation and met hold
 and removal at the fast corner and recovery at the slow corner. Nine of them
 (tx, key, fe, rrc, trk, sts, sfd, pay, cir) also meet setup at both corners.
-fp misses setup at the slow corner by 0.397 ns and acq by 1.658 ns, and hif
-fails global routing, so `make pnr` does not pass. The payload unit, the
-tracker and the SFD unit were laid out again after the last receive changes
-(`make unit-<unit>`). tx, key, rrc, trk, sts and pay are proved equal to their
-source (`make eqcheck-<unit>`). The proofs of sfd, fe and fp ended undecided,
+fp misses setup at the slow corner by 0.397 ns and acq by 0.364 ns, and hif
+fails global routing, so `make pnr` does not pass. The payload unit and the
+tracker were laid out again after this round's receive changes (`make
+unit-<unit>`), and the acquisition unit by `make synth-acq` and `make
+pnr-acq`. tx, key, rrc, sts and pay are proved equal to their
+source (`make eqcheck-<unit>`). The proof of the tracker's present layout
+ended undecided after its budget of 7,200 s, with 84 compare points open and
+no difference found. The proofs of sfd, fe and fp ended undecided as well,
 and cir and acq were not proved. The PDK's LVS of tx
 matches and its DRC finds only six density markers, because the flow has no
 fill step (`make layout-lvs`, `make layout-drc`, `LAYOUT_UNIT=tx`). Neither
@@ -230,13 +233,13 @@ The figures and misses are in `syn/README.rst` and `doc/known_issues.rst`.
 ## CI
 
 A clean clone of the merged design was run with `.ci/run` on 8 cores, with
-HOME set to an empty folder, and exited 0 after about 2,820 s: lint 33 s,
-elab 4 s, `make test` 1,734 s (769 passed, 0 failed, 7 known failures), `make
-coverage` 308 s (passed), `make mutants` 512 s (54 rows: 43 killed, 9
-equivalent, 2 waived) and `make formal` 233 s (passed). After it, only the
-reasons of two known failures and the documents changed. An earlier run of
-the same RTL, made while an equivalence proof loaded the machine, failed the
-two tests that are now listed and passed every other step.
+HOME set to an empty folder, and exited 0 after about 1,300 s: lint 22 s,
+elab 2 s, `make test` 828 s (840 passed, 0 failed, 8 known failures), `make
+coverage` 178 s (passed), `make mutants` 153 s (54 rows: 43 killed, 9
+equivalent, 2 waived) and `make formal` 116 s (passed). Only documents
+changed after it. The run before it, on the same RTL, failed one test,
+because the register header lacked the payload codec's new status bit; the
+header was generated again and that test passed alone.
 
 `.ci/run` does not fit 3,600 s on two cores. It was not run pinned to two
 cores. The plan in `doc/test_plan.rst`, from measured processor times, gives
