@@ -31,13 +31,24 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 25 25
 export MACRO_PLACEMENT_TCL = $(NPL_ROOT)/syn/layout/macro_place.tcl
 
-# the acquisition unit's four SRAMs overflow global routing when stacked in a column
-ifeq ($(NPL_DESIGN),npl_acq)
+# In the column, the acquisition unit's four SRAMs overflow global routing, and the host
+# interface's 784 um SRAM takes most of the lower edge from its pins and crowds its channel.
+ifneq ($(filter $(NPL_DESIGN),npl_acq npl_hif),)
 export MACRO_PLACEMENT_TCL = $(NPL_ROOT)/syn/layout/macro_place_centre.tcl
 endif
 
 # a unit alone has its configuration bus on pins, which needs every track of the edge
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# The host interface alone has 8,053 pins. On one layer a side they fill adjacent tracks
+# over most of each edge, and the detailed router could not turn their wires at the edge.
+# Two layers a side, each with a free track between pins, give every pin room for its via.
+ifeq ($(NPL_DESIGN),npl_hif)
+export IO_PLACER_H = Metal3 Metal5
+export IO_PLACER_V = Metal2 Metal4
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
+
 export PDN_TCL = $(NPL_ROOT)/syn/layout/pdn.tcl
 export PRE_FLOORPLAN_TCL = $(NPL_ROOT)/syn/layout/data_pins_only.tcl
 export POST_FLOORPLAN_TCL = $(NPL_ROOT)/syn/layout/all_pins.tcl
