@@ -525,6 +525,17 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        the preamble path on the last tap with the STS bank one chip early
        (``fp.test_mutants``), where the joint sum one tap past the bank holds
        an STS tap and must not be taken
+   * - multipath flag at the top level
+     - ``top_mpath.multipath_later_path``,
+       ``top_mpath.multipath_earlier_path``, ``top_mpath.multipath_window_end``
+     - two-path frames through the channel model, MPATH in the record and the
+       fp status against the rule on the model receiver's preamble CIR. A frame
+       is judged only when its flag holds on the noise-free channel at every
+       sampling phase with both thresholds moved 0.5 dB either way, and the
+       paths are drawn again until it does.
+     - a later path 3 and 1.5 dB under and 1.5 and 2 dB over MP_FRAC 64 and
+       128, an earlier path under and over the first-path threshold and under
+       MP_FRAC, MP_WIN 8 with the second path inside and past it
    * - first-path abort
      - ``fp.abort_mid_run``, ``fp.abort_reads_stop``
      - an abort 3, 40 and 100 cycles into a run, a new start in the next
@@ -747,6 +758,16 @@ where marked, on the small (1, 512, 5) and wide (8, 1016, 8) builds.
        transfer in flight at ``rst_n``, ports checked in every reset cycle and
        a transfer in the first cycle after each reset
      - receiver and transmitter reset, FIFO read during the soft reset
+   * - hardware reset in acquisition
+     - ``top_rxreset.rst_n_in_search``, ``top_rxreset.rst_n_after_detection``
+     - ``rst_n`` of a receiver in SEARCH (in the noise ahead of the preamble
+       and 0.5, 1.5 and 2.5 symbols into it) and in LOCK (at the first phase
+       read that shows it and 40 cycles later), an acquisition register read
+       in the first cycle after the reset with its reset value, then a clean
+       frame with its code boundary half a symbol away received OK with its
+       payload and a timestamp within 10 cm
+     - reset before and after the detection, non-reset setting left by the
+       host before the reset
    * - receive timestamp
      - ``top_review.rx_timestamp_slips_fast_tx``,
        ``top_review.rx_timestamp_slips_slow_tx``
