@@ -569,7 +569,8 @@ $(addprefix unit-,$(PNR_UNITS)): unit-%:
 # outside CI. GL_BUILD=small takes the small build's netlist instead.
 GL_ROOT := build/gl
 GL_BUILD ?= default
-GL_NETLIST ?= $(ROOT)/$(SYN_ROOT)/npl_top$(if $(filter-out default,$(GL_BUILD)),_$(GL_BUILD))/npl_top.v
+gl_syn_netlist := $(ROOT)/$(SYN_ROOT)/npl_top$(if $(filter-out default,$(GL_BUILD)),_$(GL_BUILD))/npl_top.v
+GL_NETLIST ?= $(gl_syn_netlist)
 gl_models := $(ROOT)/dv/models/npl_sram_model.v $(ROOT)/dv/models/npl_sram_macros.v
 gl_path := $(subst $(space),:,$(ROOT)/dv/tests/gl $(ROOT)/dv/tests $(ROOT)/dv/model)
 gl_adc_width = $(patsubst ADC_WIDTH=%,%,$(filter ADC_WIDTH=%,$(call build_values,$(GL_BUILD))))
@@ -577,24 +578,27 @@ gl_test_name := test_gl.transmit_with_record
 
 .PHONY: gl-test gl-reset-synth gl-transmit
 
-gl-test:
+# A missing netlist, or one older than the RTL, file lists or constraints of its build, is
+# synthesized first, so that a clean checkout runs and a stale netlist is never simulated.
+$(gl_syn_netlist): $(rtl_files) $(wildcard rtl/include/*.vh) rtl/npl_files.f rtl/npl_$(GL_BUILD).f syn/npl_top.sdc
+	@$(MAKE) --no-print-directory synth BUILD=$(GL_BUILD)
+
+gl-test: $(GL_NETLIST)
 	@rm -rf $(GL_ROOT)
 	@status=0; for step in gl-reset-synth gl-transmit; do \
 	  $(MAKE) --no-print-directory $$step || status=1; done; exit $$status
 
 # every output must be known from the second edge after the release of rst_n
-gl-reset-synth:
+gl-reset-synth: $(GL_NETLIST)
 	@echo "gl-test reset ($(GL_BUILD))"
 	@run=$(ROOT)/$(GL_ROOT)/reset; rm -rf $$run && mkdir -p $$run; \
-	test -f $(GL_NETLIST) || { echo "gl-test: $(GL_NETLIST) missing"; exit 1; }; \
 	cd $$run && $(call sim_gate_plain,npl_top_reset_tb,,$(gl_models) \
 	  $(ROOT)/dv/tests/top/npl_top_reset_tb.sv $(GL_NETLIST),sim.log) \
 	  && grep -q '^outputs known' sim.log || { tail -n 5 sim.log; exit 1; }
 
-gl-transmit:
+gl-transmit: $(GL_NETLIST)
 	@echo "gl-test $(gl_test_name) ($(GL_BUILD))"
 	@run=$(ROOT)/$(GL_ROOT)/transmit; rm -rf $$run && mkdir -p $$run/$(gl_test_name); \
-	test -f $(GL_NETLIST) || { echo "gl-test: $(GL_NETLIST) missing"; exit 1; }; \
 	( cd $$run/$(gl_test_name) && COCOTB_TEST_MODULES=test_gl COCOTB_TOPLEVEL=npl_gl_tb \
 	  COCOTB_RESULTS_FILE=$$run/$(gl_test_name)/results.xml PYTHONPATH=$(gl_path) \
 	  NPL_BUILD=$(GL_BUILD) NPL_ADC_WIDTH=$(gl_adc_width) \
