@@ -574,7 +574,7 @@ GL_NETLIST ?= $(gl_syn_netlist)
 gl_models := $(ROOT)/dv/models/npl_sram_model.v $(ROOT)/dv/models/npl_sram_macros.v
 gl_path := $(subst $(space),:,$(ROOT)/dv/tests/gl $(ROOT)/dv/tests $(ROOT)/dv/model)
 gl_adc_width = $(patsubst ADC_WIDTH=%,%,$(filter ADC_WIDTH=%,$(call build_values,$(GL_BUILD))))
-gl_test_name := test_gl.transmit_with_record
+gl_test_name := transmit_with_record
 
 .PHONY: gl-test gl-reset-synth gl-transmit
 
@@ -599,11 +599,10 @@ gl-reset-synth: $(GL_NETLIST)
 gl-transmit: $(GL_NETLIST)
 	@echo "gl-test $(gl_test_name) ($(GL_BUILD))"
 	@run=$(ROOT)/$(GL_ROOT)/transmit; rm -rf $$run && mkdir -p $$run/$(gl_test_name); \
-	( cd $$run/$(gl_test_name) && COCOTB_TEST_MODULES=test_gl COCOTB_TOPLEVEL=npl_gl_tb \
-	  COCOTB_RESULTS_FILE=$$run/$(gl_test_name)/results.xml PYTHONPATH=$(gl_path) \
-	  NPL_BUILD=$(GL_BUILD) NPL_ADC_WIDTH=$(gl_adc_width) \
-	  $(call sim_gate,npl_gl_tb,-GADC_WIDTH=$(gl_adc_width),$(gl_models) $(ROOT)/dv/tests/gl/npl_gl_tb.sv \
-	    $(GL_NETLIST),sim.log); echo $$? > rc ); \
+	( cd $$run/$(gl_test_name) && PYTHONPATH=$(gl_path) \
+	  NPL_SIM="$(call sim_gate_plain,npl_gl_tb,-GADC_WIDTH=$(gl_adc_width),$(gl_models) \
+	    $(ROOT)/dv/tests/gl/npl_gl_tb.sv $(GL_NETLIST),simulator.log)" \
+	  $(PYTHON) $(ROOT)/dv/tests/gl/test_gl.py > sim.log 2>&1; echo $$? > rc ); \
 	$(PYTHON) scripts/cocotb_tests.py count $$run $(gl_test_name) \
 	  && $(PYTHON) scripts/cocotb_tests.py total $$run
 
