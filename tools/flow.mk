@@ -112,12 +112,8 @@ eq_run = cd $(1) && { \
 EQ_THREADS ?= 4
 
 # gate-level runs of a netlist from unknown values, with the PDK's cell models and no
-# timing checks, with cocotb and without
+# timing checks, without cocotb
 # $(1) top module, $(2) parameter words, $(3) sources, $(4) log
 SIM_CELLS := $(SYN_STDCELL)/verilog/sg13g2_udp.v $(SYN_STDCELL)/verilog/sg13g2_stdcell.v
-sim_gate = PYGPI_PYTHON_BIN='$(COCOTB_PYTHON)' GPI_USERS='$(COCOTB_GPI_USERS)' \
-  poppy sim $(3) $(SIM_CELLS) --top $(1) $(2) -nospecify \
-  --timescale 1ns/1ps --threads $(SIM_THREADS) --stop-after-errors 1 \
-  -vpi $(COCOTB_VPI) > $(4) 2>&1
 sim_gate_plain = poppy sim $(3) $(SIM_CELLS) --top $(1) $(2) -nospecify \
   --timescale 1ns/1ps --threads $(SIM_THREADS) --stop-after-errors 1 > $(4) 2>&1
