@@ -574,6 +574,7 @@ GL_NETLIST ?= $(gl_syn_netlist)
 gl_models := $(ROOT)/dv/models/npl_sram_model.v $(ROOT)/dv/models/npl_sram_macros.v
 gl_path := $(subst $(space),:,$(ROOT)/dv/tests/gl $(ROOT)/dv/tests $(ROOT)/dv/model)
 gl_adc_width = $(patsubst ADC_WIDTH=%,%,$(filter ADC_WIDTH=%,$(call build_values,$(GL_BUILD))))
+gl_env = $(foreach p,$(call build_values,$(GL_BUILD)),NPL_$(p))
 gl_test_name := transmit_with_record
 
 .PHONY: gl-test gl-reset-synth gl-transmit
@@ -599,7 +600,7 @@ gl-reset-synth: $(GL_NETLIST)
 gl-transmit: $(GL_NETLIST)
 	@echo "gl-test $(gl_test_name) ($(GL_BUILD))"
 	@run=$(ROOT)/$(GL_ROOT)/transmit; rm -rf $$run && mkdir -p $$run/$(gl_test_name); \
-	( cd $$run/$(gl_test_name) && PYTHONPATH=$(gl_path) \
+	( cd $$run/$(gl_test_name) && PYTHONPATH=$(gl_path) $(gl_env) \
 	  NPL_SIM="$(call sim_gate_plain,npl_gl_tb,-GADC_WIDTH=$(gl_adc_width),$(gl_models) \
 	    $(ROOT)/dv/tests/gl/npl_gl_tb.sv $(GL_NETLIST),simulator.log)" \
 	  $(PYTHON) $(ROOT)/dv/tests/gl/test_gl.py > sim.log 2>&1; echo $$? > rc ); \

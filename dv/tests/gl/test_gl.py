@@ -14,7 +14,7 @@ import numpy as np
 from common.device import KEY, PAY, RRC, session_word, unit_config, unit_status
 from common.radio import lane_chips
 from common.records import parse_stream, tx_timestamp
-from common.scenarios import EPOCH, ROOT_KEY, SESSION, WATCHDOG_CYCLES
+from common.scenarios import CIR_TAPS, EPOCH, ROOT_KEY, SESSION, WATCHDOG_CYCLES
 from npl_model import crypto, frame, timing
 from npl_model.headers import DEFS
 
@@ -145,7 +145,7 @@ def write_junit(message):
 
 def main():
     keys = crypto.kdf(ROOT_KEY, SESSION, EPOCH)
-    config = frame.FrameConfig(k=127, l_log2=2, n_pre=16, n_sfd=8, n_sts=1, sts_key=keys.sts_key,
+    config = frame.FrameConfig(k=127, l_log2=2, n_pre=16, n_sfd=8, n_sts=1, cir_taps=CIR_TAPS, sts_key=keys.sts_key,
                                upper96=keys.upper96, sts_counter=0x10, payload=b"gate level")
     Path("commands.txt").write_text("".join(transmit_commands(config)))
 
