@@ -269,6 +269,10 @@ module npl_fp #(
       .scale(nlos_scale)
   );
 
+  // NLOS level of the preamble run, a cycle ahead of its compare
+  reg [POW_W+15:0] nlos_level;
+  always @(posedge clk) nlos_level <= peak * nlos_scale;
+
   // STS run: joint first path of both banks and the inputs of the STS check
   assign joint_start = sfd_fp_start && sfd_fp_bank == NPL_BANK_STS && pre_idle && !joint_busy && !stop;
   wire joint_rd;
@@ -438,7 +442,7 @@ module npl_fp #(
         fp_peak_pow <= peak_scaled[NPL_POW_W-1:0];
         fp_noise    <= noise_scaled[NPL_POW_W-1:0];
         fp_mpath    <= mpath;
-        fp_nlos     <= {first_pow, 16'd0} < peak * nlos_scale;
+        fp_nlos     <= {first_pow, 16'd0} < nlos_level;
         begin
           fp_rake_vld <= 1'b1;
           fp_rake_n   <= rake_count;

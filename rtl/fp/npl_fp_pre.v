@@ -93,7 +93,7 @@ module npl_fp_pre #(
   output reg [POW_W-1:0] keep_noise;
   output reg [NPL_TAP_W-1:0] first_tap;
   output wire [NPL_FRAC_W-1:0] first_frac;
-  output wire [POW_W-1:0] first_pow;
+  output reg [POW_W-1:0] first_pow;
   output reg [NPL_TAP_W-1:0] peak_tap;
   output reg [POW_W-1:0] peak;
   output reg [POW_W-1:0] noise;
@@ -560,16 +560,20 @@ module npl_fp_pre #(
 
   assign post_done = !rake_busy && !interp_busy && !rake_go && !interp_go && interp_started;
 
+  // multipath flag and first path power, registered
+  // The window buffer and first_tap settle before ST_POST, which lasts at least two
+  // cycles, so both are ready when ST_DONE reads them.
+  reg [BUF_TAPS-1:0] mp_hit;
   reg mpath_any;
   integer mp_slot;
-  always @(*) begin
-    mpath_any = 1'b0;
+  always @(posedge clk) begin
     for (mp_slot = 0; mp_slot < BUF_TAPS; mp_slot = mp_slot + 1) begin
-      if (offset[mp_slot] >= 6'd2 && {1'b0, offset[mp_slot]} <= {2'd0, cfg_mp_win} &&
-          {1'b0, first_tap} + {5'd0, offset[mp_slot]} < CIR_TAPS[NPL_TAP_W:0] &&
-          {8'd0, buf_pow[mp_slot]} > (thr_mp >> 8))
-        mpath_any = 1'b1;
+      mp_hit[mp_slot] <= offset[mp_slot] >= 6'd2 && {1'b0, offset[mp_slot]} <= {2'd0, cfg_mp_win} &&
+                         {1'b0, first_tap} + {5'd0, offset[mp_slot]} < CIR_TAPS[NPL_TAP_W:0] &&
+                         {8'd0, buf_pow[mp_slot]} > (thr_mp >> 8);
     end
+    mpath_any <= |mp_hit;
+    first_pow <= buf_pow[first_tap[BUF_W-1:0]];
   end
 
   assign rd = pre_rd;
@@ -577,7 +581,6 @@ module npl_fp_pre #(
   assign busy = pre_busy;
   assign idle = state == ST_IDLE;
   assign done = state == ST_DONE;
-  assign first_pow = buf_pow[first_tap[BUF_W-1:0]];
   assign mpath = mpath_any;
 
   // upper bits are zero by construction, and a pass starts on a whole row
