@@ -425,9 +425,15 @@ synth-units: $(addprefix synth-,$(UNITS))
 # a unit at another build's parameters (BUILD=small or wide) goes to build/syn/<unit>_<build>
 syn_unit = $(SYN_ROOT)/$(1)$(if $(filter-out default,$(BUILD)),_$(BUILD))
 
+# The units of SYN_KEEP_UNITS keep every register that is read, also one that is constant,
+# equal to another or its complement from reset on. Synthesis otherwise drops or joins such
+# registers, and the equivalence checker then finds no partner for them in the source.
+SYN_KEEP_UNITS ?= fe trk sfd cir
+$(addprefix synth-,$(SYN_KEEP_UNITS)): SYN_KEEP_REGISTERS = 1
+
 $(addprefix synth-,$(UNITS)): synth-%:
 	@rm -rf $(call syn_unit,$*) && mkdir -p $(call syn_unit,$*)
-	@echo "synth npl_$* ($(BUILD))"
+	@echo "synth npl_$* ($(BUILD)$(if $(filter 1,$(SYN_KEEP_REGISTERS)),$(comma) every register kept))"
 	@$(call synth_run,npl_$*,-f rtl/npl_files.f $(call param_words,npl_$*,$(call build_values,$(BUILD)),$(rtl_files)),syn/npl_unit.sdc,$(call syn_unit,$*)) \
 	  || { tail -n 40 $(call syn_unit,$*)/synth.log; exit 1; }
 
@@ -503,22 +509,43 @@ layout-lvs:
 layout-report:
 	@$(PYTHON) syn/layout_report.py --signoff $(layout_dir)
 
-# pnr: every unit laid out alone to GDS from the one config and unit SDC, PNR_JOBS at a time,
-# without DRC and LVS, then one row of results per unit
-PNR_UNITS ?= fe pay tx key hif trk acq cir sfd fp sts rrc
+# pnr: every unit synthesized and laid out alone to GDS from the one config and unit SDC,
+# PNR_JOBS at a time, without DRC and LVS, then one row of results per unit, the proof of
+# every routed unit and the gate-level tests of the top from make synth. Every step runs
+# even after a failure, and any failure fails the target.
+PNR_UNITS ?= acq fe pay tx key hif trk cir sfd sts rrc fp
 PNR_JOBS ?= 2
 
-.PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS))
+# At most one of the large units is laid out at a time, whatever PNR_JOBS is, because two
+# together would take most of the machine's memory. The list starts and ends with them
+# so that the small units share the other job slot.
+PNR_LARGE := acq fp
+pnr_lock := $(LAYOUT_ROOT)/large.lock
+
+.PHONY: pnr pnr-layouts pnr-table $(addprefix pnr-,$(PNR_UNITS))
 
 pnr:
-	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
-	  $(MAKE) --no-print-directory pnr-table || status=1; exit $$status
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-layouts || status=1; \
+	$(MAKE) --no-print-directory pnr-table || status=1; \
+	$(MAKE) --no-print-directory eqcheck EQ_UNITS="$(PNR_UNITS)" || status=1; \
+	$(MAKE) --no-print-directory gl-test || status=1; \
+	[ $$status = 0 ] || echo "pnr: a layout, row, proof or gate-level test failed"; exit $$status
+
+pnr-layouts:
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-table:
 	@$(PYTHON) syn/layout_report.py $(addprefix $(LAYOUT_ROOT)/npl_,$(PNR_UNITS))
 
+# The old layout is removed before synthesis, so that a failed synthesis leaves no row or
+# netlist behind for the table and the proof.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	@$(MAKE) --no-print-directory layout-flow LAYOUT_UNIT=$*
+	@rm -rf $(LAYOUT_ROOT)/npl_$*
+	@$(MAKE) --no-print-directory synth-$*
+	@mkdir -p $(LAYOUT_ROOT)
+	@$(if $(filter $*,$(PNR_LARGE)),flock $(pnr_lock)) \
+	  $(MAKE) --no-print-directory layout-flow LAYOUT_UNIT=$*
 
 # eqcheck: the routed netlist of each unit against its source, with the stages of the synthesis
 # run that made it, outside CI. eqcheck-<unit> takes one unit, and eqcheck-one the design that
@@ -538,30 +565,36 @@ EQ_JOBS ?= 2
 eqcheck:
 	@$(MAKE) --no-print-directory -k -j$(EQ_JOBS) $(addprefix eqcheck-,$(EQ_UNITS))
 
+# the proofs of the large units take one at a time as well
 $(addprefix eqcheck-,$(EQ_UNITS)): eqcheck-%:
-	@$(MAKE) --no-print-directory eqcheck-one LAYOUT_UNIT=$*
+	@mkdir -p $(EQ_ROOT)
+	@$(if $(filter $*,$(PNR_LARGE)),flock $(EQ_ROOT)/large.lock) \
+	  $(MAKE) --no-print-directory eqcheck-one LAYOUT_UNIT=$*
 
+# The layout must have been made from the netlist of the last synthesis, whose stages guide
+# the proof.
 eqcheck-one:
 	@rm -rf $(eq_dir) && mkdir -p $(eq_dir)/in
 	@echo "eqcheck $(layout_name)"
 	@test -f $(EQ_NETLIST) && test -d $(layout_syn)/stages \
 	  || { echo "eqcheck: $(EQ_NETLIST) or the stages in $(layout_syn) missing"; exit 1; }
+	@test $(layout_syn)/$(layout_name).v -ot $(EQ_NETLIST) \
+	  || { echo "eqcheck: $(layout_syn) is newer than the layout of $(layout_name)"; exit 1; }
 	@cp $(EQ_NETLIST) $(eq_dir)/in/net.v
 	@cp -r $(layout_syn)/stages $(eq_dir)/in/stages
 	@$(call eq_reference,$(layout_name),$(eq_sources),$(eq_dir)/in/ref.v) \
 	  > $(eq_dir)/reference.log 2>&1 || { tail -n 20 $(eq_dir)/reference.log; exit 1; }
-	@$(call eq_run,$(eq_dir),$(layout_name),$(EQ_SECONDS)) || { tail -n 20 $(ROOT)/$(eq_dir)/proof.log; exit 1; }
-	@tail -n 3 $(eq_dir)/proof.log
+	@start=$$(date +%s); $(call eq_run,$(eq_dir),$(layout_name),$(EQ_SECONDS)) \
+	  || { tail -n 20 $(ROOT)/$(eq_dir)/proof.log; echo "eqcheck $(layout_name): failed or undecided after $$(( $$(date +%s) - start )) s"; exit 1; }; \
+	  tail -n 3 $(ROOT)/$(eq_dir)/proof.log; echo "eqcheck $(layout_name): equivalent in $$(( $$(date +%s) - start )) s"
 
-# unit-<unit>: one changed unit from its RTL to a routed layout, its row of results and its proof.
-# The layout only waits for a netlist to exist, and the proof takes the stages of the last
-# synthesis, so synthesis is run here first to avoid laying out or proving a stale netlist.
+# unit-<unit>: one unit from its RTL to a routed layout (pnr-<unit> synthesizes it first), its
+# row of results and its proof
 .PHONY: $(addprefix unit-,$(PNR_UNITS))
 
 $(addprefix unit-,$(PNR_UNITS)): unit-%:
-	@$(MAKE) --no-print-directory synth-$*
-	@$(MAKE) --no-print-directory pnr-$*
-	@status=0; $(MAKE) --no-print-directory pnr-table PNR_UNITS=$* || status=1; \
+	@status=0; $(MAKE) --no-print-directory pnr-$* || status=1; \
+	  $(MAKE) --no-print-directory pnr-table PNR_UNITS=$* || status=1; \
 	  $(MAKE) --no-print-directory eqcheck-$* || status=1; exit $$status
 
 # gl-test: the synthesized top from unknown values, with the PDK's cell models and the project's
