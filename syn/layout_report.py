@@ -4,8 +4,9 @@
   layout_report.py [--signoff] LAYOUT_FOLDER...
 
 Each folder is build/layout/<design>. With --signoff the kit's DRC and LVS results are
-read as well. Exits 1 if a figure is out of bounds, or if a report, or a line of it, is
-missing or cannot be read.
+read as well. Exits 1 if a figure is out of bounds, if a port lacks a minimum or maximum
+delay, if the clock is not the stated one, or if a report, or a line of it, is missing or
+cannot be read.
 """
 import json
 import re
@@ -94,6 +95,62 @@ def read_unrouted(path):
     return unrouted
 
 
+def read_stated_clock():
+    """Period and uncertainty of the clock as the constraints state them."""
+    text = (Path(__file__).parent / "npl_clock.sdc").read_text()
+    values = dict(re.findall(r"^set (clock_period|clock_uncertainty) (\S+)$", text, re.M))
+    if len(values) != 2:
+        raise ReportError("npl_clock.sdc: no clock_period or clock_uncertainty")
+    return float(values["clock_period"]), float(values["clock_uncertainty"])
+
+
+def read_pins(path):
+    """Signal ports of the final DEF by direction."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    text = path.read_text()
+    section = re.search(r"^PINS (\d+) ;(.*?)^END PINS", text, re.M | re.S)
+    if not section:
+        raise ReportError(f"{path}: no PINS section")
+    pins = {}
+    statements = [words.split() for words in section.group(2).split(";")]
+    for words in statements:
+        if not words or words[0] != "-":
+            continue
+        use = words[words.index("USE") + 1] if "USE" in words else "SIGNAL"
+        if use in ("POWER", "GROUND"):
+            continue
+        direction = words[words.index("DIRECTION") + 1] if "DIRECTION" in words else None
+        pins[words[1].replace("\\", "")] = direction
+    if not pins:
+        raise ReportError(f"{path}: no signal pins")
+    return pins
+
+
+def read_port_delays(sdc_path, pins, stated):
+    """Ports without both a minimum and a maximum delay of their own direction, and the clock
+    as the final SDC gives it."""
+    if not sdc_path.is_file():
+        raise ReportError(f"{sdc_path}: missing")
+    text = sdc_path.read_text()
+    clocks = re.findall(r"^create_clock .*-period (\S+) \[get_ports \{([^}]*)\}\]$", text, re.M)
+    uncertainty = re.findall(r"^set_clock_uncertainty (\S+) ", text, re.M)
+    if len(clocks) != 1 or len(uncertainty) != 1:
+        raise ReportError(f"{sdc_path}: not one clock with one uncertainty")
+    period, clock_ports = float(clocks[0][0]), clocks[0][1].split()
+    if abs(period - stated[0]) > 1e-4 or abs(float(uncertainty[0]) - stated[1]) > 1e-4:
+        raise ReportError(f"{sdc_path}: clock {period} ns, uncertainty {uncertainty[0]} ns, "
+                          f"not {stated[0]} and {stated[1]}")
+    bounds = {}
+    for kind, flags, names in re.findall(r"^set_(input|output)_delay (.*)\[get_ports \{([^}]*)\}\]$", text, re.M):
+        words = flags.split()
+        given = {bound for bound in ("min", "max") if f"-{bound}" in words} or {"min", "max"}
+        for name in names.split():
+            bounds.setdefault((name.replace("\\", ""), kind.upper()), set()).update(given)
+    return sum(1 for name, direction in pins.items()
+               if name not in clock_ports and bounds.get((name, direction), set()) != {"min", "max"})
+
+
 def read_drc(folder):
     databases = sorted(folder.glob("*.lyrdb"))
     if not databases:
@@ -135,10 +192,12 @@ def read_design(folder, signoff):
         "cells": final["cells"], "macros": final["macros"], "area": final["area"] / 1e6,
         "die": final["die"] / 1e6, "util": 100 * final["utilization"],
         "unrouted": read_unrouted(results / "6_final.def"),
+        "undelayed": read_port_delays(results / "6_final.sdc", read_pins(results / "6_final.def"),
+                                      read_stated_clock()),
         "drc": route["drc"], "antenna": route["antenna"],
     })
     failed = [f"{corner} {check}" for corner in CORNERS for check in CHECKS if row[f"{corner} {check}"] < 0]
-    failed += [name for name in ("unrouted", "drc", "antenna") if row[name] != 0]
+    failed += [name for name in ("unrouted", "drc", "antenna", "undelayed") if row[name] != 0]
     if signoff:
         row["kit drc"] = read_drc(folder / "drc")
         row["lvs"] = read_lvs(folder / "lvs")
@@ -158,6 +217,7 @@ COLUMNS = [
     ("cells", "cells", "{:.0f}"), ("macros", "macros", "{:.0f}"),
     ("area", "area mm2", "{:.3f}"), ("die", "die mm2", "{:.3f}"), ("util", "util %", "{:.1f}"),
     ("unrouted", "unrouted", "{:.0f}"), ("drc", "router drc", "{:.0f}"), ("antenna", "antenna", "{:.0f}"),
+    ("undelayed", "ports w/o min, max", "{:.0f}"),
 ]
 SIGNOFF_COLUMNS = [("kit drc", "kit drc", "{}"), ("lvs", "lvs", "{}")]
 
