@@ -428,7 +428,7 @@ syn_unit = $(SYN_ROOT)/$(1)$(if $(filter-out default,$(BUILD)),_$(BUILD))
 # The units of SYN_KEEP_UNITS keep every register that is read, also one that is constant,
 # equal to another or its complement from reset on. Synthesis otherwise drops or joins such
 # registers, and the equivalence checker then finds no partner for them in the source.
-SYN_KEEP_UNITS ?= fe trk sfd cir
+SYN_KEEP_UNITS ?= fe trk cir
 $(addprefix synth-,$(SYN_KEEP_UNITS)): SYN_KEEP_REGISTERS = 1
 
 $(addprefix synth-,$(UNITS)): synth-%:
