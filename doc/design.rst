@@ -1818,6 +1818,12 @@ which is p / N with 8 fractional bits, and it saturates at 30 bits, about
 the presence test is made on these quantized values. The fallback test takes
 10^(-FALLBACK / 10) from the 16-bit table of the NLOS flag.
 
+The preamble run registers the power at its first-path tap and the multipath
+compare of each of the 64 buffer slots, so that the result takes them from
+registers. The buffer, the first-path tap and the threshold hold still while
+the run waits for the rake and the fit, so these values are those of a direct
+read.
+
 The STS run reads in this order, each read one CIR row of one bank:
 
 1. every row of the STS bank, for the peak and the eight floors;

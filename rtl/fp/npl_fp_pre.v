@@ -93,7 +93,7 @@ module npl_fp_pre #(
   output reg [POW_W-1:0] keep_noise;
   output reg [NPL_TAP_W-1:0] first_tap;
   output wire [NPL_FRAC_W-1:0] first_frac;
-  output wire [POW_W-1:0] first_pow;
+  output reg [POW_W-1:0] first_pow;
   output reg [NPL_TAP_W-1:0] peak_tap;
   output reg [POW_W-1:0] peak;
   output reg [POW_W-1:0] noise;
@@ -118,13 +118,22 @@ module npl_fp_pre #(
   reg [LANES*WORD_W-1:0] raw;
   integer lane;
 
+  // The sum reaches its top bit only when both parts are the most negative value, so that bit is decoded
+  // alone. As the carry out of the adder it had a short path as well as the long one, and its hold delay
+  // fell on the long path.
+  function [POW_W-1:0] tap_power;
+    input [WORD_W-1:0] word;
+    reg [POW_W-2:0] sum;
+    begin
+      sum = $signed(word[0+:CW]) * $signed(word[0+:CW]) + $signed(word[CW+:CW]) * $signed(word[CW+:CW]);
+      tap_power = {word == {1'b1, {(CW - 1) {1'b0}}, 1'b1, {(CW - 1) {1'b0}}}, sum};
+    end
+  endfunction
+
   always @(posedge clk) begin
     pw_row <= ret_row;
     raw    <= rdata;
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      pw[lane] <= $signed(rdata[lane*WORD_W+:CW]) * $signed(rdata[lane*WORD_W+:CW]) +
-          $signed(rdata[lane*WORD_W+CW+:CW]) * $signed(rdata[lane*WORD_W+CW+:CW]);
-    end
+    for (lane = 0; lane < LANES; lane = lane + 1) pw[lane] <= tap_power(rdata[lane*WORD_W+:WORD_W]);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -560,14 +569,26 @@ module npl_fp_pre #(
 
   assign post_done = !rake_busy && !interp_busy && !rake_go && !interp_go && interp_started;
 
+  // power at the first path and multipath taps above the threshold, registered
+  // Both are taken one cycle before ST_DONE reads them, to keep the buffer read and the compare off the
+  // result paths. The buffer, first_tap and thr_mp hold still through ST_POST and ST_DONE, so the
+  // values read are the same.
+  reg [BUF_TAPS-1:0] mp_strong;
   reg mpath_any;
   integer mp_slot;
+
+  always @(posedge clk) begin
+    first_pow <= buf_pow[first_tap[BUF_W-1:0]];
+    for (mp_slot = 0; mp_slot < BUF_TAPS; mp_slot = mp_slot + 1) begin
+      mp_strong[mp_slot] <= {8'd0, buf_pow[mp_slot]} > (thr_mp >> 8);
+    end
+  end
+
   always @(*) begin
     mpath_any = 1'b0;
     for (mp_slot = 0; mp_slot < BUF_TAPS; mp_slot = mp_slot + 1) begin
       if (offset[mp_slot] >= 6'd2 && {1'b0, offset[mp_slot]} <= {2'd0, cfg_mp_win} &&
-          {1'b0, first_tap} + {5'd0, offset[mp_slot]} < CIR_TAPS[NPL_TAP_W:0] &&
-          {8'd0, buf_pow[mp_slot]} > (thr_mp >> 8))
+          {1'b0, first_tap} + {5'd0, offset[mp_slot]} < CIR_TAPS[NPL_TAP_W:0] && mp_strong[mp_slot])
         mpath_any = 1'b1;
     end
   end
@@ -577,7 +598,6 @@ module npl_fp_pre #(
   assign busy = pre_busy;
   assign idle = state == ST_IDLE;
   assign done = state == ST_DONE;
-  assign first_pow = buf_pow[first_tap[BUF_W-1:0]];
   assign mpath = mpath_any;
 
   // upper bits are zero by construction, and a pass starts on a whole row
