@@ -318,7 +318,7 @@ module npl_sfd_match #(
   wire signed [L_W+8:0] excess = $signed({8'd0, window_s8, 5'd0}) + excess_weight * $signed({1'b0, reference_s8});
   wire [AN_W+CN_W-1:0] pattern_product = reference_s8 * pattern_s8;
   wire [AN_W+9:0] floor_product = weight_s8 * weight_s8 * reference_s8;
-  reg signed [L_W+8:0] excess_s9;
+  reg excess_neg_s9;
   reg [2*(L_W+8)-1:0] excess_sq_s9;
   reg [AN_W+CN_W+11:0] pattern_bound_s9;
   reg floor_ok_s9;
@@ -327,7 +327,7 @@ module npl_sfd_match #(
   reg reference_ok_s9;
 
   always @(posedge clk) begin
-    excess_s9        <= excess;
+    excess_neg_s9    <= excess[L_W+8];
     excess_sq_s9     <= excess[L_W+7:0] * excess[L_W+7:0];
     pattern_bound_s9 <= {pattern_product, 12'd0};
     floor_ok_s9      <= {pattern_s8, 2'b00} >= floor_product;
@@ -336,7 +336,7 @@ module npl_sfd_match #(
     reference_ok_s9  <= reference_s8 != {AN_W{1'b0}};
   end
 
-  wire close_enough = excess_s9[L_W+8] ||
+  wire close_enough = excess_neg_s9 ||
                       (excess_sq_s9 <= {{(2 * (L_W + 8) - AN_W - CN_W - 12) {1'b0}}, pattern_bound_s9});
   wire soft_match = have_ref && reference_ok_s9 && (hist_count >= frm_nsfd + GUARD) && guard_s9 && floor_ok_s9 &&
                     close_enough;

@@ -76,30 +76,32 @@ module npl_sfd_ts #(
   // stage 2: chips from the beat to the boundary, mean products
   reg [TS_W-1:0] acc_t2;
   reg signed [TS_W-1:0] fp_ticks_t2;
-  reg signed [SUMS_W+17:0] slip_prod_t2;
-  reg [CYC_W+16:0] center_prod_t2;
+  wire signed [SUMS_W+16:0] slip_prod = $signed(sum_sigma) * $signed({1'b0, recip_t1});
+  wire [CYC_W+CENTER_SHIFT-1:0] center_prod = sum_cyc * recip_t1;
+  reg signed [SUMS_W+16-SLIP_SHIFT:0] mean_slip_t2;
+  reg [CYC_W-1:0] center_t2;
 
   always @(posedge clk) begin
     acc_t2 <= acc_t1 + {{(TS_W - 13) {1'b0}}, bnd_chips_t1, 7'd0};
     fp_ticks_t2 <= fp_ticks_t1;
-    slip_prod_t2 <= $signed(sum_sigma) * $signed({1'b0, recip_t1});
-    center_prod_t2 <= sum_cyc * recip_t1;
+    mean_slip_t2 <= slip_prod[SUMS_W+16:SLIP_SHIFT];
+    center_t2 <= center_prod[CYC_W+CENTER_SHIFT-1:CENTER_SHIFT];
   end
 
   // stage 3: first path added, drift interval
   reg [TS_W-1:0] acc_t3;
-  reg signed [SUMS_W+17:0] mean_slip_t3;
+  reg signed [SUMS_W+16-SLIP_SHIFT:0] mean_slip_t3;
   reg signed [CYC_W:0] delta_t3;
 
   always @(posedge clk) begin
     acc_t3 <= acc_t2 + fp_ticks_t2;
-    mean_slip_t3 <= slip_prod_t2 >>> SLIP_SHIFT;
+    mean_slip_t3 <= mean_slip_t2;
     delta_t3 <= $signed(
         {1'b0, bnd_rel_cyc}
     ) + $signed(
         {1'b0, {(CYC_W - 7) {1'b0}}, sym_len[10:4]}
     ) - $signed(
-        {1'b0, center_prod_t2[CYC_W+CENTER_SHIFT-1:CENTER_SHIFT]}
+        {1'b0, center_t2}
     );
   end
 
@@ -111,30 +113,30 @@ module npl_sfd_ts #(
   reg signed [PPM_W+CYC_W+1:0] drift_a_t4;
 
   always @(posedge clk) begin
-    acc_t4     <= acc_t3 + {{(TS_W - SUMS_W - 18) {mean_slip_t3[SUMS_W+17]}}, mean_slip_t3};
+    acc_t4     <= acc_t3 + {{(TS_W - SUMS_W - 17 + SLIP_SHIFT) {mean_slip_t3[SUMS_W+16-SLIP_SHIFT]}}, mean_slip_t3};
     drift_a_t4 <= late_rate * delta_t3;
   end
 
   // stage 5: drift scaled to ticks
   reg [TS_W-1:0] acc_t5;
-  reg signed [PPM_W+CYC_W+17:0] drift_b_t5;
+  wire signed [PPM_W+CYC_W+17:0] drift_b = drift_a_t4 * $signed({1'b0, DRIFT_K});
+  reg signed [PPM_W+CYC_W+17-DRIFT_SHIFT:0] drift_ticks_t5;
 
   always @(posedge clk) begin
-    acc_t5     <= acc_t4;
-    drift_b_t5 <= drift_a_t4 * $signed({1'b0, DRIFT_K});
+    acc_t5         <= acc_t4;
+    drift_ticks_t5 <= drift_b[PPM_W+CYC_W+17:DRIFT_SHIFT];
   end
 
   // stage 6: drift added
   reg [TS_W-1:0] acc_t6;
-  wire signed [PPM_W+CYC_W+17-DRIFT_SHIFT:0] drift_ticks = drift_b_t5[PPM_W+CYC_W+17:DRIFT_SHIFT];
 
   always @(posedge clk) begin
-    acc_t6 <= acc_t5 + {{(TS_W - (PPM_W + CYC_W + 18 - DRIFT_SHIFT)) {drift_ticks[PPM_W+CYC_W+17-DRIFT_SHIFT]}},
-                        drift_ticks};
+    acc_t6 <= acc_t5 + {{(TS_W - (PPM_W + CYC_W + 18 - DRIFT_SHIFT)) {drift_ticks_t5[PPM_W+CYC_W+17-DRIFT_SHIFT]}},
+                        drift_ticks_t5};
   end
 
-  assign unused_bits = &{1'b0, sym_len[3:0], center_prod_t2[CYC_W+16], center_prod_t2[CENTER_SHIFT-1:0],
-                        drift_b_t5[DRIFT_SHIFT-1:0]};
+  assign unused_bits = &{1'b0, sym_len[3:0], slip_prod[SLIP_SHIFT-1:0], center_prod[CENTER_SHIFT-1:0],
+                        drift_b[DRIFT_SHIFT-1:0]};
 
   // stage 7: antenna delay
   always @(posedge clk or negedge rst_n) begin
