@@ -290,47 +290,43 @@ Weaknesses found by probes and reviews
 
    * - Issue
      - Reason
-   * - Two units miss setup at the slow corner in layout: fp by 0.397 ns
-       (0.946 ns total) and acq by 0.364 ns (49.5 ns total), so ``make pnr``
-       does not pass. The other nine units that routed meet every check at
-       both corners (``make pnr-table``).
-     - fp: the path from ``u_pre.thr_mp`` to ``fp_mpath`` runs through a
-       linear chain of at least ten minimum-size and-or-invert cells, which
-       synthesis estimated with margin and repair did not resize. acq: the
-       worst path of its present layout runs from the input ``rst_n`` to
-       ``u_win.best``, and its stages were not read. Neither was mended, and
-       neither has had a second attempt.
-   * - The host interface has no layout. Global routing ends with
-       congestion (GRT-0116, ``make pnr-hif``), as its earlier layout ended
-       with over 3,000 violations in the detailed router.
-     - Not mended. The logs point at the macro placement: the unit has
-       8,053 pins on 10,366 edge slots, and the column placement puts its
-       784 um wide SRAM against the lower edge, so 608 nets reach pins
-       behind the macro over 229 tracks (worst overflow 153 % at its left
-       end). Hold repair in the clock-tree step also stopped at its buffer
-       limit near those pins. The centre placement that the acquisition unit
-       now takes was not tried on it.
+   * - The acquisition unit misses setup at the slow corner in layout by
+       0.364 ns (49.5 ns total, ``make synth-acq``, ``make pnr-acq``), so
+       ``make pnr`` does not pass. Its proof was not run. The other eleven
+       units meet every check at both corners (``make pnr-table``).
+     - The failing endpoints are the unit's outputs to other units, each
+       driven straight from a register and due 0.20 of the period after the
+       edge, and the unit's clock tree reaches those registers 2.3 to 2.4 ns
+       after its port. A tree of inverters alone with the SRAMs set apart
+       met every output, but hold repair then slowed nine paths from the
+       inputs ``sfd_mf_mode`` and ``cfg_frm``, which missed by up to
+       0.636 ns, and lower placement densities lengthened the tree (synthesis
+       and layout manual, Layout results). A registered copy of those inputs
+       in the unit, or a smaller unit, was not made.
+   * - The SFD unit's proof ended undecided after 3,600 s on its normal
+       netlist and on one with every register kept (``make eqcheck-sfd``),
+       with no difference found. The first-path unit's proof ended undecided
+       after 3,600 s as well (``make eqcheck-fp``), so ``make eqcheck``
+       fails.
+     - 103 register bits of the SFD reference, on which no output depends
+       (the low bits of ``u_match.excess_s9`` and of three ``u_ts``
+       products), have no partner in the netlist. fe, trk and cir are proved
+       only when synthesis keeps every register, at 2.5 to 4 % more cells.
+   * - The PDK's DRC and LVS were run on tx alone, on an earlier layout of
+       the same netlist and constraints. The gate-level checks run with zero
+       delays and cover a transmit only, with no receive (``make gl-test``).
+     - The LVS of key and fe was stopped unfinished after 50 minutes in an
+       earlier round, and the time for the others was spent on layout.
    * - When the payload unit's GDS was merged, the flow warned that two
        delay-line cells of its 2048 x 64 SRAM were not found.
      - Not traced. LVS of that unit was not run, so the merged GDS is not
        shown to be complete.
-   * - Equivalence is proved for tx, key, rrc, sts and pay only. The
-       proofs of trk (its present layout, 7,200 s budget, 84 compare points
-       undecided, 319 registers without a partner, no difference found), sfd
-       (its present RTL, three attempts, the second on a netlist that keeps
-       every register), fe and fp (1,598 s budget, 17,290 compare points
-       undecided, no difference found) ended undecided, and cir and acq were
-       not run (``make eqcheck-<unit>``).
-     - Not traced. The SFD unit's proofs stalled after 10 to 20 minutes
-       (synthesis and layout manual, Equivalence), where its earlier RTL had
-       been proved in 1,330 s. The decided proofs took 20 s to 25 minutes.
-   * - The PDK's DRC and LVS were run on tx alone, on an earlier layout of
-       the same netlist and constraints. The gate-level transmit test has not
-       passed: on the small build's netlist the simulator was killed for
-       memory (``make gl-transmit GL_BUILD=small``, exit 137), and it was not
-       run on the default netlist.
-     - The LVS of key and fe was stopped unfinished after 50 minutes in an
-       earlier round, and the time for the others was spent on layout.
+   * - 8,463 of the host interface's 46,085 cells are hold buffers, and its
+       pins need two layers a side and a free track between two pins of one
+       layer to route.
+     - The unit laid out alone has its wide configuration buses (about 8,000
+       bits) as ports with zero minimum input delay. In the top they are
+       internal wires.
    * - The PDK's density deck flags Metal1 to Metal5 and active fill on a
        unit's GDS (``make layout-drc LAYOUT_UNIT=tx``, six markers), so
        ``make layout-report LAYOUT_UNIT=tx`` fails.

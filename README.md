@@ -117,11 +117,14 @@ the slowest runs of the last `make test`.
 
 `make synth` synthesizes the top at the slow corner, `make synth-units` and
 `make synth-<unit>` each unit alone, and `make synth-fp-parts` the
-first-path unit's submodules. `make pnr` lays out every unit from one config
-and one unit SDC and `make pnr-table` reads their reports into one row each,
-`make eqcheck` proves each routed unit equal to its source, and `make
-gl-test` runs the gate-level reset check and a transmit with its record on
-the synthesized top. These stay outside `.ci/run` and are described in
+first-path unit's submodules. The top is far past 40,000 cells, so it is
+synthesized and timed whole but laid out unit by unit. `make pnr` synthesizes
+and lays out each of the twelve units from one config and one unit SDC, reads
+their reports into one row each (`make pnr-table`), proves each routed unit
+equal to its source (`make eqcheck`) and runs the gate-level reset check and a
+transmit with its record on the synthesized top (`make gl-test`). It runs every
+step and fails if any layout, row, proof or gate-level check fails.
+These stay outside `.ci/run` and are described in
 `syn/README.rst`. The tools that run each step, and their versions, are
 listed in `tools/README.rst`.
 
@@ -200,34 +203,30 @@ and gate-level run. Each signal between two units has a share of the period,
 so the budgets of a path through two units add up to the period, and the
 units that own chip ports take the top's delays on them (`syn/README.rst`).
 
-`make synth` of the default build gives 1,313,959 cells, 131,432 registers
-(the 22 SRAM macros included) and 20.06 mm2, with 0.181 ns to spare by the
-layout estimate (-4.433 ns static), on the design before this round's changes
-to the acquisition unit, the tracker and the payload unit, and it was not run
-again. The small build met it by 0.360 ns and the wide build by 0.165 ns on
+`make synth` of the default build gives 1,327,314 cells, 132,891 registers
+(the 22 SRAM macros included) and 20.26 mm2, with 0.229 ns to spare by the
+layout estimate (-4.621 ns static), on the design before the last changes to
+the first-path and SFD units. The small build met it by 0.360 ns and the wide build by 0.165 ns on
 an earlier design (`make synth BUILD=small`, `BUILD=wide`). Every unit
 synthesized alone meets the clock by the layout estimate, the tightest with
 0.017 ns to spare (pay, `make synth-<unit>`), and rrc and key with 0.019 ns. The first-path unit is
-322,286 cells against a plan of 120,000 (`make synth-fp`), which is listed.
+321,202 cells against a plan of 120,000 (`make synth-fp`), which is listed.
 
-The layout is made unit by unit (`make pnr-<unit>`, `make pnr-table`). Eleven
-units routed every net with no router DRC or antenna violation and met hold
-and removal at the fast corner and recovery at the slow corner. Nine of them
-(tx, key, fe, rrc, trk, sts, sfd, pay, cir) also meet setup at both corners.
-fp misses setup at the slow corner by 0.397 ns and acq by 0.364 ns, and hif
-fails global routing, so `make pnr` does not pass. The payload unit and the
-tracker were laid out again after this round's receive changes (`make
-unit-<unit>`), and the acquisition unit by `make synth-acq` and `make
-pnr-acq`. tx, key, rrc, sts and pay are proved equal to their
-source (`make eqcheck-<unit>`). The proof of the tracker's present layout
-ended undecided after its budget of 7,200 s, with 84 compare points open and
-no difference found. The proofs of sfd, fe and fp ended undecided as well,
-and cir and acq were not proved. The PDK's LVS of tx
-matches and its DRC finds only six density markers, because the flow has no
-fill step (`make layout-lvs`, `make layout-drc`, `LAYOUT_UNIT=tx`). Neither
-check was run on the other units. The synthesized top leaves reset with every
-output known (`make gl-reset-synth`). The gate-level transmit test has not
-passed, because its run on the small build's netlist was killed for memory.
+Every unit was synthesized and laid out again on its present RTL (`make
+pnr-<unit>` or `make unit-<unit>`). Eleven units route every net with no
+router DRC or antenna violation, meet setup and hold at both corners and
+recovery and removal, and give every port a minimum and a maximum delay
+(`make pnr-table`). The acquisition unit misses setup at the slow corner by
+0.364 ns on its outputs to other units, so `make pnr` does not pass. fe, trk
+and cir are synthesized with every register kept, and tx, sts, hif, key,
+rrc, pay, fe, trk and cir are proved equal to their source (`make
+eqcheck-<unit>`). The proofs of fp and sfd ended undecided after 3,600 s, and
+that of acq was not run. `make pnr` was not run end to end on the merged
+design. The PDK's LVS of tx matches and its DRC finds only six density
+markers, because the flow has no fill step (`make layout-lvs`, `make
+layout-drc`, `LAYOUT_UNIT=tx`), and neither check was run on the other
+units. The synthesized top leaves reset with every output known and passes a
+transmit with its record read over APB (`make gl-test`).
 The figures and misses are in `syn/README.rst` and `doc/known_issues.rst`.
 
 ## CI
