@@ -2311,8 +2311,10 @@ derotation is measured in the model only and is not built.
        five passes, though global routing finds no overflow. Its tightest
        spot lies at the lower edge near the macro's pins.
      - serious
-     - None yet. A core spread from 45 % to 15 % left more violations, so the
-       pin count alone is not the cause, and the config stays at 45 %.
+     - The unit's pins go on two layers a side with a free track between two
+       pins of one layer, and its SRAM sits at the middle of the core
+       (``npl_hif`` only). A core spread from 45 % to 15 % had left more
+       violations, because the pins stayed on adjacent tracks.
      - ``make pnr-hif``
    * - 335
      - The layout flow draws no metal or active fill, so the PDK's density
