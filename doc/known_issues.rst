@@ -345,14 +345,12 @@ Weaknesses found by probes and reviews
      - The units are laid out alone, each against its share of the period.
        The top is synthesized whole with the layout estimate of its wires,
        but not laid out.
-   * - The top of the default build meets 16.0256 ns with 0.181 ns to spare
-       by the layout estimate and misses by 4.433 ns by the static estimate
-       (``make synth``, 1,313,959 cells).
-     - The worst path by the layout estimate runs from the APB port
-       ``penable`` to ``prdata``, and the next ones in the first-path unit's
-       rake groups and joint search. The static estimate has been negative
-       in every round, and the layout estimate does not foresee the misses
-       of fp and acq in layout.
+   * - The top of the default build meets 16.0256 ns with 0.378 ns to spare
+       by the layout estimate and misses by 5.002 ns by the static estimate
+       (``make synth``, 1,328,684 cells).
+     - The worst path by the layout estimate runs in the first-path unit's
+       joint search. The static estimate has been negative in every round,
+       and the layout estimate does not foresee the miss of acq in layout.
    * - Length-31 codes (P = 496): 2.82 % detection within 16 symbols at
        -15 dB per pulse, against 99 % (``make acq-target-k31``). The
        false-alarm limit holds (1 in 10,000 windows).

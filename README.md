@@ -203,10 +203,9 @@ and gate-level run. Each signal between two units has a share of the period,
 so the budgets of a path through two units add up to the period, and the
 units that own chip ports take the top's delays on them (`syn/README.rst`).
 
-`make synth` of the default build gives 1,327,314 cells, 132,891 registers
-(the 22 SRAM macros included) and 20.26 mm2, with 0.229 ns to spare by the
-layout estimate (-4.621 ns static), on the design before the last changes to
-the first-path and SFD units. The small build met it by 0.360 ns and the wide build by 0.165 ns on
+`make synth` of the default build gives 1,328,684 cells, 132,841 registers
+(the 22 SRAM macros included) and 20.28 mm2, with 0.378 ns to spare by the
+layout estimate (-5.002 ns static). The small build met it by 0.360 ns and the wide build by 0.165 ns on
 an earlier design (`make synth BUILD=small`, `BUILD=wide`). Every unit
 synthesized alone meets the clock by the layout estimate, the tightest with
 0.017 ns to spare (pay, `make synth-<unit>`), and rrc and key with 0.019 ns. The first-path unit is
