@@ -303,15 +303,18 @@ Weaknesses found by probes and reviews
        0.636 ns, and lower placement densities lengthened the tree (synthesis
        and layout manual, Layout results). A registered copy of those inputs
        in the unit, or a smaller unit, was not made.
-   * - The SFD unit's proof ended undecided after 3,600 s on its normal
-       netlist and on one with every register kept (``make eqcheck-sfd``),
-       with no difference found. The first-path unit's proof ended undecided
-       after 3,600 s as well (``make eqcheck-fp``), so ``make eqcheck``
+   * - The SFD unit's proof ended undecided (``make eqcheck-sfd``, 2,400 s on
+       the present RTL, 3,600 s on the RTL before and on a netlist of it with
+       every register kept), with no difference found. The first-path unit's
+       proof ended undecided after 2,270 s of a 3,000 s budget
+       (``make eqcheck-fp``), with no difference found. So ``make eqcheck``
        fails.
-     - 103 register bits of the SFD reference, on which no output depends
-       (the low bits of ``u_match.excess_s9`` and of three ``u_ts``
-       products), have no partner in the netlist. fe, trk and cir are proved
-       only when synthesis keeps every register, at 2.5 to 4 % more cells.
+     - Not traced to the end. In the SFD proof 3,577 compare points stay
+       open, about 400 on one wide data bus, and 128 reference registers have
+       no partner. The first-path proof found no relation between the
+       registers of the two netlists (1,331 without a partner). Neither was
+       tried on the present RTL with every register kept, which fe, trk and
+       cir need to be proved, at 2.5 to 4 % more cells.
    * - The PDK's DRC and LVS were run on tx alone, on an earlier layout of
        the same netlist and constraints. The gate-level checks run with zero
        delays and cover a transmit only, with no receive (``make gl-test``).

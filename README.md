@@ -219,7 +219,7 @@ recovery and removal, and give every port a minimum and a maximum delay
 0.364 ns on its outputs to other units, so `make pnr` does not pass. fe, trk
 and cir are synthesized with every register kept, and tx, sts, hif, key,
 rrc, pay, fe, trk and cir are proved equal to their source (`make
-eqcheck-<unit>`). The proofs of fp and sfd ended undecided after 3,600 s, and
+eqcheck-<unit>`). The proofs of fp and sfd ended undecided at their budgets, and
 that of acq was not run. `make pnr` was not run end to end on the merged
 design. The PDK's LVS of tx matches and its DRC finds only six density
 markers, because the flow has no fill step (`make layout-lvs`, `make
