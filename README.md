@@ -231,13 +231,11 @@ The figures and misses are in `syn/README.rst` and `doc/known_issues.rst`.
 ## CI
 
 A clean clone of the merged design was run with `.ci/run` on 8 cores, with
-HOME set to an empty folder, and exited 0 after about 1,300 s: lint 22 s,
-elab 2 s, `make test` 828 s (840 passed, 0 failed, 8 known failures), `make
-coverage` 178 s (passed), `make mutants` 153 s (54 rows: 43 killed, 9
-equivalent, 2 waived) and `make formal` 116 s (passed). Only documents
-changed after it. The run before it, on the same RTL, failed one test,
-because the register header lacked the payload codec's new status bit; the
-header was generated again and that test passed alone.
+HOME set to an empty folder, while layouts and proofs shared the machine, and
+exited 0: lint 51 s, elab 7 s, `make test` 2,130 s (845 passed, 0 failed, 8
+known failures), `make coverage` 310 s (passed), `make mutants` 356 s (54
+rows: 43 killed, 9 equivalent, 2 waived) and `make formal` 240 s (passed).
+Only documents changed after it.
 
 `.ci/run` does not fit 3,600 s on two cores. It was not run pinned to two
 cores. The plan in `doc/test_plan.rst`, from measured processor times, gives
