@@ -108,12 +108,23 @@ def read_pins(path):
     """Signal ports of the final DEF by direction."""
     if not path.is_file():
         raise ReportError(f"{path}: missing")
-    text = path.read_text()
-    section = re.search(r"^PINS (\d+) ;(.*?)^END PINS", text, re.M | re.S)
-    if not section:
+    # the PINS section comes ahead of the components and nets, so the file is read up to its end only
+    section = None
+    with path.open() as lines:
+        for line in lines:
+            if section is None:
+                if re.match(r"PINS \d+ ;", line):
+                    section = []
+                continue
+            if line.startswith("END PINS"):
+                break
+            section.append(line)
+        else:
+            section = None
+    if section is None:
         raise ReportError(f"{path}: no PINS section")
     pins = {}
-    statements = [words.split() for words in section.group(2).split(";")]
+    statements = [words.split() for words in "".join(section).split(";")]
     for words in statements:
         if not words or words[0] != "-":
             continue
